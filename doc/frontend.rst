@@ -1,0 +1,139 @@
+Front-end processing
+====================
+
+The front end turns each accepted spectrum into one signed 8-bit normalized
+spectrum and writes it, with its two decimated versions, to the three input
+rings. It runs at four channels a cycle, so one spectrum of the full
+configuration takes 256 cycles and a period of 32 beams 8,192 cycles. The
+arithmetic below is exact: every ring byte follows from the input bytes, the
+configuration sets and ``RFI_SEED``, whatever the timing.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ingest (``mfrb_ingest``)
+     - header checks, sequence rules, lag fill, input FIFO
+   * - RFI excision (``mfrb_rfi``)
+     - channel statistics, masks, clipping, replacement, zero-DM subtraction
+   * - normalization (``mfrb_norm``)
+     - scaling and requantization to signed 8 bits
+   * - decimators (``mfrb_decim``)
+     - pass-1 and pass-2 samples
+   * - ring writer (``mfrb_ring_writer``)
+     - the three input rings, gap fill, durable and valid positions
+
+Ingest hands on three kinds of item: a spectrum, a gap of one or more missing
+samples, and a resync. Only a spectrum carries data. A missing sample never
+enters the statistics and is written to the rings as zero.
+
+Channel statistics
+------------------
+
+For every beam ``b`` and channel ``c`` the RFI unit keeps a running mean ``M``
+and a running scale ``S``, both unsigned 8.8 (16 bits), where ``S`` estimates
+the mean absolute deviation. Each beam also has a valid bit. A spectrum of a
+beam whose valid bit is clear uses the seed values of ``RFI_SEED`` for every
+channel (a seed scale of 0 is taken as 1) and sets the bit. The bits are clear
+after a hard reset or a search reset, and a resync item clears the bit of its
+beam.
+
+Each spectrum of beam ``b`` with sequence number ``s`` uses the configuration
+bank chosen for ``s``. Its fields are named as in the shadow registers (``K``,
+``A_M``, ``A_S``, ``G``, the mask and the enables). For every channel, with the
+input byte ``x`` and the stored ``M`` and ``S``:
+
+#. Form the deviation ``D = 256 x - M``.
+#. The channel is masked when its static mask bit is set, or when automatic
+   masking is enabled and ``S`` is below the lowest scale or above the highest
+   scale.
+#. With clipping enabled, the limit is ``L = (K * S) >> 4`` and the clipped
+   deviation is ``Dc = min(max(D, -L), L)``. With clipping disabled,
+   ``Dc = D``. A masked channel has ``Dc = 0``, which replaces it by the
+   channel mean.
+#. An unmasked channel updates its statistics:
+   ``M' = clamp(M + (Dc >>> A_M), 0, 65535)`` and
+   ``S' = clamp(S + ((|Dc| - S) >>> A_S), 1, 65535)``. A masked channel keeps
+   ``M`` and ``S``.
+
+Here ``>>>`` is an arithmetic right shift, which rounds toward minus infinity.
+The clipped deviation feeds the update, so a single outlier moves the mean by at
+most ``L >> A_M``.
+
+Zero-DM subtraction
+-------------------
+
+With zero-DM enabled, the spectrum mean ``Z = (sum of Dc over all channels)
+>>> log2(NUM_CHANNELS)`` is subtracted from every unmasked channel,
+``E = Dc - Z``. Masked channels keep ``E = 0``, and they count as zero in the
+sum, so the divisor is always the channel count. With zero-DM disabled,
+``E = Dc``. The sum is known only after the last channel, so the RFI unit holds
+one spectrum of ``Dc`` and ``S`` values locally and subtracts ``Z`` in a second
+pass over them. It keeps two such buffers, so the first pass of the next
+spectrum overlaps the second pass of this one.
+
+Normalization
+-------------
+
+The normalized sample is ``q = sat8(round(E * (G / 256) / S))`` with the ``S``
+that the spectrum used, computed without a divide as follows:
+
+#. Let ``n`` be the position of the leading one of ``S`` (0 to 15).
+#. Take the 8-bit mantissa ``m = S >> (n - 7)`` when ``n >= 7``, otherwise
+   ``m = S << (7 - n)``, so that ``128 <= m <= 255``.
+#. Look up ``R = floor((65536 + floor(m / 2)) / m)`` in a 128-entry constant
+   table indexed by ``m - 128``.
+#. Form ``P = E * R * G`` exactly.
+#. ``q = sat8((P + 2^(16+n)) >>> (17 + n))``, where ``sat8`` clamps to -128
+   to 127.
+
+A masked channel therefore gives 0. A missing sample gives 0 in every channel.
+With Gaussian input of standard deviation ``sigma`` counts, ``S`` settles near
+``0.8 sigma``, so the default gain of 3.0 gives ``q`` a standard deviation of
+about 3.75.
+
+Decimation
+----------
+
+Pass-1 sample ``j`` combines pass-0 samples ``2j`` and ``2j+1``, and pass-2
+sample ``k`` combines pass-1 samples ``2k`` and ``2k+1``, channel by channel:
+
+``dec(a, b) = sat8((181 * (a + b) + 128) >>> 8)``
+
+The factor 181/256 is close to the inverse square root of 2, so noise keeps its
+scale in every pass. A missing input sample counts as 0, and so does a sample
+before the beam's epoch. A decimated sample is written once its second input is
+known. When a beam resynchronizes, a decimated sample of the old epoch that
+still waits for its second input is discarded.
+
+Ring writing
+------------
+
+The ring writer writes every pass-0 sample from the beam's epoch ``e`` on, every
+pass-1 sample from ``floor(e / 2)`` and every pass-2 sample from ``floor(e /
+4)``, at the addresses of *Interface specification*, section Input rings. A
+spectrum is written as soon as it is normalized. A gap is filled with zeros in
+the background, at a lower priority than live spectra, so live spectra never
+wait behind a fill. A second gap of a beam whose earlier fill is still running
+waits until that fill completes, and that fill then goes ahead of the others.
+
+Each beam and pass publishes its epoch, durable and valid-from positions. The
+durable position advances only when every sample below it, filled or live, has
+its write response. The ring writer never waits for a reader. Before it writes
+a sample ``w`` it raises ``valid_from`` to ``max(epoch, w + 1 - depth)``. When a
+reader reports that it still needs a sample below the new ``valid_from``, the
+overwrite is counted in ``CNT_RING_OVERRUN`` and sets ``RING_OVERRUN``. The
+reader then uses zeros for that sample, as *Interface specification*, section
+Concurrent requests, requires.
+
+Bank selection
+--------------
+
+The RFI unit chooses the bank once per spectrum from its sequence number and
+passes the bank index with the spectrum to normalization. A decimated sample
+takes no configuration. Masks, clipping, scale limits, zero-DM and gain of a
+spectrum all come from the one bank.

@@ -1,0 +1,14 @@
+// Small configuration constants
+
+package mfrb_cfg_pkg;
+
+  localparam string CFG_NAME = "small";
+
+  localparam int unsigned NUM_BEAMS = 4;
+  localparam int unsigned NUM_CHANNELS = 64;
+  localparam int unsigned NUM_DELAYS = 128;
+
+  // Input FIFO sized from the worst stall of the specification
+  localparam int unsigned IN_FIFO_DEPTH = 512;
+
+endpackage
