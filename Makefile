@@ -1,0 +1,140 @@
+# Margaretville-FRB build entry
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+PYTHON ?= python3
+BUILD ?= build
+CONFIGS := small full
+TOP ?= mfrb_top
+LIST_DIR ?= rtl
+TESTS ?=
+UNIT ?= mfrb_top
+CONFIG ?= full
+
+export TMPDIR := /tmp
+
+LINT_WAIVERS := rtl/lint/verilator.vlt
+MACRO_MODELS := $(sort $(wildcard rtl/macro/*.sv))
+VERIBLE_FLAGS := --indentation_spaces=2 --port_declarations_indentation=indent \
+  --formal_parameters_indentation=indent --named_port_indentation=indent \
+  --named_parameter_indentation=indent
+
+# Stop with a message when a tool or a file is missing
+require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; exit 1; }
+require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
+
+.PHONY: help all lint elab test tables mutants model synth pnr format clean
+
+help:
+	@echo "targets: lint elab test tables mutants model synth pnr format clean"
+	@echo "  make test TESTS=name,name runs some test groups"
+	@echo "  make synth UNIT=module CONFIG=small|full PARAMS=\"NAME VALUE ...\" synthesizes one unit"
+
+all: lint elab test
+
+# Lint each shipped build, its macro view and the checkers
+lint: $(foreach config,$(CONFIGS),lint-$(config) lint-macro-$(config)) lint-chk
+
+lint-%:
+	@$(call require,verilator)
+	@$(call require,slang)
+	@$(call require_file,$(LIST_DIR)/$*.f)
+	@echo "lint: verilator, $* build"
+	verilator --lint-only --quiet -Wall $(LINT_WAIVERS) -f $(LIST_DIR)/$*.f --top-module $(TOP)
+	@echo "lint: slang, $* build"
+	slang -q -Werror -f $(LIST_DIR)/$*.f --top $(TOP)
+
+lint-macro-%:
+	@$(call require,verilator)
+	@$(call require,slang)
+	@$(call require_file,$(LIST_DIR)/$*.f)
+	@echo "lint: verilator, $* build with ASAP7 macros"
+	verilator --lint-only --quiet -Wall +define+MFRB_ASAP7_MACROS $(LINT_WAIVERS) -f $(LIST_DIR)/$*.f \
+	  $(MACRO_MODELS) --top-module $(TOP)
+	@echo "lint: slang, $* build with ASAP7 macros"
+	slang -q -Werror -DMFRB_ASAP7_MACROS -f $(LIST_DIR)/$*.f $(MACRO_MODELS) --top $(TOP)
+
+# Checkers are bound from testbenches, so each one is its own top here.
+lint-chk:
+	@$(call require,verilator)
+	@$(call require,slang)
+	@$(call require_file,$(LIST_DIR)/small.f)
+	@$(call require_file,$(LIST_DIR)/chk.f)
+	@echo "lint: verilator, checkers"
+	verilator --lint-only --quiet -Wall -Wno-MULTITOP $(LINT_WAIVERS) -f $(LIST_DIR)/small.f -f $(LIST_DIR)/chk.f
+	@echo "lint: slang, checkers"
+	slang -q -Werror -f $(LIST_DIR)/small.f -f $(LIST_DIR)/chk.f
+
+# Elaborate each shipped build in Yosys
+elab: $(foreach config,$(CONFIGS),elab-$(config))
+
+elab-%:
+	@$(call require,yosys)
+	@$(call require_file,$(LIST_DIR)/$*.f)
+	MFRB_FILE_LIST=$(LIST_DIR)/$*.f MFRB_TOP=$(TOP) MFRB_ELAB_DIR=$(BUILD)/elab/$* \
+	  yosys -q -l $(BUILD)/elab/$*.log -c syn/yosys_elab.tcl
+
+$(BUILD)/elab:
+	mkdir -p $@
+
+elab-small elab-full: | $(BUILD)/elab
+
+# Run every test group
+test:
+	@$(call require,$(PYTHON))
+	@$(call require,verilator)
+	$(PYTHON) dv/tests/run_tests.py $(if $(TESTS),--only $(TESTS))
+
+# Regenerate the FDMT constant tables
+tables:
+	@$(call require_file,rtl/gen/mfrb_fdmt_gen.py)
+	$(foreach config,$(CONFIGS),$(PYTHON) rtl/gen/mfrb_fdmt_gen.py --config $(config) \
+	  --out rtl/cfg/$(config)/mfrb_fdmt_tab_pkg.sv;)
+
+# Apply and run the mutants of the table
+mutants:
+	@$(call require,shuf)
+	$(PYTHON) dv/mutants/mfrb_mutants.py run
+
+# Check the Murphi models
+MURPHI_MODELS := $(sort $(wildcard dv/model/murphi/*.m))
+RUMUR_TIMEOUT := 300
+
+model:
+	@$(call require,rumur)
+	@$(call require,cc)
+	@test -n "$(MURPHI_MODELS)" || { echo "make: no Murphi models in dv/model/murphi" >&2; exit 1; }
+	mkdir -p $(BUILD)/model
+	@for model in $(MURPHI_MODELS); do \
+	  name=$$(basename $$model .m); \
+	  echo "model: $$name"; \
+	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout $(RUMUR_TIMEOUT) $(BUILD)/model/$$name; \
+	done
+
+# Synthesize one unit with the OpenROAD flow
+synth:
+	@$(call require,yosys)
+	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call require_file,$(LIST_DIR)/$(CONFIG).f)
+	mkdir -p $(BUILD)/syn/$(UNIT)-$(CONFIG)
+	$(MAKE) -C $(BUILD)/syn/$(UNIT)-$(CONFIG) -f $${FLOW_HOME}/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MFRB_ROOT=$(CURDIR) \
+	  MFRB_LIST=$(CURDIR)/$(LIST_DIR)/$(CONFIG).f UNIT=$(UNIT) CONFIG=$(CONFIG) PARAMS="$(PARAMS)" \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(UNIT)-$(CONFIG) synth
+
+pnr:
+	@echo "make pnr: placement and routing are not set up yet" >&2
+	@exit 1
+
+# Format the given files in the house style
+format:
+	@$(call require,verible-verilog-format)
+	@test -n "$(FILES)" || { echo "make: name the files with FILES=..." >&2; exit 1; }
+	verible-verilog-format --inplace $(VERIBLE_FLAGS) $(FILES)
+
+clean:
+	rm -rf $(BUILD)

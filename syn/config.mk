@@ -1,0 +1,45 @@
+# OpenROAD flow configuration, shared by every unit
+#
+# Run through make synth, which sets MFRB_ROOT, MFRB_LIST, UNIT and CONFIG. PARAMS sets
+# top-level parameters of the unit as name and value pairs, for example
+# PARAMS="DEPTH 4096 WIDTH 130".
+
+MFRB_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+UNIT ?= mfrb_top
+CONFIG ?= full
+PARAMS ?=
+
+# Macros that the RAM wrappers can pick
+MFRB_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
+  fakeram7_256x32 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MFRB_LIST ?= $(MFRB_ROOT)/rtl/$(CONFIG).f
+MFRB_SOURCES := $(shell grep -E '^[^-+#].*\.s?v$$' $(MFRB_LIST))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)_$(CONFIG)
+export VERILOG_FILES = $(addprefix $(MFRB_ROOT)/,$(MFRB_SOURCES))
+export VERILOG_DEFINES = -DMFRB_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(PARAMS)
+export SDC_FILE = $(MFRB_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Macro views
+export ADDITIONAL_LEFS = $(foreach macro,$(MFRB_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MFRB_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2

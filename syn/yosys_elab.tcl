@@ -1,0 +1,78 @@
+# Elaboration check
+#
+# Run as: yosys -c syn/yosys_elab.tcl, with MFRB_FILE_LIST, MFRB_TOP and
+# MFRB_ELAB_DIR set in the environment.
+
+set file_list $::env(MFRB_FILE_LIST)
+set top $::env(MFRB_TOP)
+set work_dir $::env(MFRB_ELAB_DIR)
+file mkdir $work_dir
+
+# Intended exceptions, one {check pattern reason} each. The check is latch,
+# check or undriven, and the pattern is a glob on the reported line.
+set exceptions {}
+
+proc excepted {check line} {
+  global exceptions
+  foreach exception $exceptions {
+    lassign $exception kind pattern reason
+    if {$kind eq $check && [string match $pattern $line]} {
+      puts "elab: excepted $check: $line ($reason)"
+      return 1
+    }
+  }
+  return 0
+}
+
+proc report {check lines} {
+  set count 0
+  foreach line $lines {
+    if {![excepted $check $line]} {
+      puts "elab: $check: $line"
+      incr count
+    }
+  }
+  return $count
+}
+
+set failures 0
+
+# Read and elaborate
+puts "elab: reading $file_list, top $top"
+yosys read_slang --no-proc -f $file_list --top $top
+yosys hierarchy -check -top $top
+yosys proc
+
+# Find latches
+yosys tee -q -o $work_dir/latch.txt select -list {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
+set latch_file [open $work_dir/latch.txt]
+set latches [lsearch -all -inline -not [split [read $latch_file] "\n"] ""]
+close $latch_file
+incr failures [report latch $latches]
+
+# Find loops and conflicting or missing drivers
+yosys flatten
+yosys tee -q -o $work_dir/check.txt check -noinit
+set check_file [open $work_dir/check.txt]
+set problems [lsearch -all -inline -glob [split [read $check_file] "\n"] "Warning:*"]
+close $check_file
+incr failures [report check $problems]
+
+# Find undriven nets that are kept
+# The frontend ties a variable without a driver to x. Tie the don't-care
+# constants inside cells first, so that only those nets get an $anyseq cell.
+yosys opt_clean
+yosys setundef -zero t:*
+yosys setundef -undriven -anyseq
+yosys opt_clean
+yosys tee -q -o $work_dir/undriven.txt select -list {t:$anyseq} %co1 w:* %i
+set undriven_file [open $work_dir/undriven.txt]
+set undriven [lsearch -all -inline -not [split [read $undriven_file] "\n"] ""]
+close $undriven_file
+incr failures [report undriven $undriven]
+
+if {$failures > 0} {
+  puts "elab: FAIL, $failures problems in $top"
+  exit 1
+}
+puts "elab: PASS, $top"
