@@ -1,0 +1,264 @@
+// Read reorder buffer
+
+module mfrb_mm_rob
+  import mfrb_pkg::*;
+#(
+  parameter  int unsigned NUM_IDS     = MEM_MAX_READS,
+  parameter  int unsigned BURST_W     = 4,
+  parameter  int unsigned ORDER_DEPTH = MEM_MAX_READS,
+  localparam int unsigned ID_W        = $clog2(NUM_IDS)
+) (
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  logic                          issue_valid,
+  input  logic        [MM_CLIENT_W-1:0] issue_client,
+  input  logic        [       ID_W-1:0] issue_id,
+  input  logic        [    BURST_W-1:0] issue_len,
+  input  logic                          issue_last,
+  output logic        [ MM_CLIENTS-1:0] issue_ready,
+  input  logic        [   AXI_ID_W-1:0] m_axi_rid,
+  input  logic        [ AXI_DATA_W-1:0] m_axi_rdata,
+  input  logic        [            1:0] m_axi_rresp,
+  input  logic                          m_axi_rlast,
+  input  logic                          m_axi_rvalid,
+  output logic                          m_axi_rready,
+  output logic        [       ID_W-1:0] resp_id,
+  input  logic                          resp_known,
+  output logic                          free_valid,
+  output logic        [       ID_W-1:0] free_id,
+  output logic        [ MM_CLIENTS-1:0] mm_cli_rd_valid,
+  output mm_rd_data_t [ MM_CLIENTS-1:0] mm_cli_rd_data,
+  output logic                          rd_err,
+  output logic                          busy
+);
+
+  localparam int unsigned ROB_DEPTH = NUM_IDS * MEM_MAX_BURST;
+  localparam int unsigned ROB_ADDR_W = ID_W + BURST_W;
+  localparam int unsigned ROB_WIDTH = AXI_DATA_W + 1;
+  localparam int unsigned ARRIVED_W = BURST_W + 1;
+  localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  typedef struct packed {
+    logic [ID_W-1:0]    id;
+    logic [BURST_W-1:0] len;
+    logic               last;
+  } order_t;
+
+  logic                                         r_take;
+  logic        [ ROB_ADDR_W-1:0]                write_addr;
+  logic                                         write_beat;
+  logic        [ MM_CLIENTS-1:0]                order_valid;
+  order_t      [ MM_CLIENTS-1:0]                order_head;
+  logic        [ MM_CLIENTS-1:0]                order_pop;
+  logic        [ MM_CLIENTS-1:0]                beat_ready;
+  logic                                         pick_valid;
+  logic        [MM_CLIENT_W-1:0]                pick;
+  order_t                                       pick_head;
+  logic        [    BURST_W-1:0]                pick_beat;
+  logic                                         pick_end;
+  logic        [  ROB_WIDTH-1:0]                read_data;
+
+  logic                                         r_valid_q;
+  logic        [       ID_W-1:0]                r_id_q;
+  logic        [ AXI_DATA_W-1:0]                r_data_q;
+  logic                                         r_err_q;
+  logic        [    NUM_IDS-1:0][ARRIVED_W-1:0] arrived_q;
+  logic        [ MM_CLIENTS-1:0][  BURST_W-1:0] beat_q;
+  logic        [MM_CLIENT_W-1:0]                rr_q;
+  logic                                         s1_valid_q;
+  logic        [MM_CLIENT_W-1:0]                s1_client_q;
+  logic                                         s1_last_q;
+  logic        [ MM_CLIENTS-1:0]                out_valid_q;
+  mm_rd_data_t                                  out_data_q;
+  logic                                         rd_err_q;
+
+  // Take every beat, the space was reserved with the ID. Ready follows the
+  // synchronized reset so that it is high in the first cycle after release.
+  assign m_axi_rready = rst_n;
+
+  // Register the read data
+  assign r_take = m_axi_rvalid && m_axi_rready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else if (r_valid_q || r_take) begin
+      r_valid_q <= r_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      r_id_q   <= ID_W'(m_axi_rid);
+      r_data_q <= m_axi_rdata;
+      r_err_q  <= m_axi_rresp != RESP_OKAY;
+    end
+  end
+
+  // Write the beat behind the ones of its ID already here
+  assign resp_id = r_id_q;
+  assign write_beat = r_valid_q && resp_known;
+  assign write_addr = {r_id_q, arrived_q[r_id_q][BURST_W-1:0]};
+
+  mfrb_ram_1r1w #(
+    .DEPTH(ROB_DEPTH),
+    .WIDTH(ROB_WIDTH)
+  ) u_ram (
+    .clk  (clk),
+    .re   (pick_valid),
+    .raddr({pick_head.id, pick_beat}),
+    .rdata(read_data),
+    .we   (write_beat),
+    .waddr(write_addr),
+    .wdata({r_data_q, r_err_q})
+  );
+
+  // Count the beats arrived per ID
+  for (genvar i = 0; i < NUM_IDS; i++) begin : g_arrived
+    logic count_up;
+    logic clear;
+
+    assign count_up = write_beat && (r_id_q == ID_W'(i));
+    assign clear = free_valid && (free_id == ID_W'(i));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arrived_q[i] <= '0;
+      end else if (count_up || clear) begin
+        arrived_q[i] <= clear ? '0 : arrived_q[i] + 1'b1;
+      end
+    end
+  end
+
+  // Flag failed reads
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_err_q <= 1'b0;
+    end else if (rd_err_q || r_valid_q) begin
+      rd_err_q <= r_valid_q && r_err_q;
+    end
+  end
+
+  assign rd_err = rd_err_q;
+
+  // Keep each client's bursts in issue order
+  for (genvar c = 0; c < MM_CLIENTS; c++) begin : g_order
+    logic [ORDER_LEVEL_W-1:0] level;
+    logic                     full;
+    logic                     empty;
+    logic                     unused_status;
+
+    mfrb_fifo #(
+      .WIDTH($bits(order_t)),
+      .DEPTH(ORDER_DEPTH)
+    ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_valid && (issue_client == MM_CLIENT_W'(c))),
+      .in_ready (issue_ready[c]),
+      .in_data  ({issue_id, issue_len, issue_last}),
+      .out_valid(order_valid[c]),
+      .out_ready(order_pop[c]),
+      .out_data (order_head[c]),
+      .level    (level),
+      .full     (full),
+      .empty    (empty)
+    );
+
+    assign unused_status = full ^ empty ^ (^level);
+    assign beat_ready[c] = order_valid[c] && (arrived_q[order_head[c].id] > ARRIVED_W'(beat_q[c]));
+  end
+
+  // Pick a client with its next beat here, round robin
+  always_comb begin
+    logic [MM_CLIENT_W:0] candidate;
+    pick_valid = 1'b0;
+    pick = rr_q;
+    for (int unsigned offset = 1; offset <= MM_CLIENTS; offset++) begin
+      candidate = {1'b0, rr_q} + (MM_CLIENT_W + 1)'(offset);
+      if (candidate >= (MM_CLIENT_W + 1)'(MM_CLIENTS)) begin
+        candidate = candidate - (MM_CLIENT_W + 1)'(MM_CLIENTS);
+      end
+      if (!pick_valid && beat_ready[candidate[MM_CLIENT_W-1:0]]) begin
+        pick_valid = 1'b1;
+        pick = candidate[MM_CLIENT_W-1:0];
+      end
+    end
+  end
+
+  assign pick_head = order_head[pick];
+  assign pick_beat = beat_q[pick];
+  assign pick_end  = pick_beat == pick_head.len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_q <= '0;
+    end else if (pick_valid) begin
+      rr_q <= pick;
+    end
+  end
+
+  // Step through the burst, free its ID after the last beat
+  for (genvar c = 0; c < MM_CLIENTS; c++) begin : g_beat
+    logic step;
+
+    assign step = pick_valid && (pick == MM_CLIENT_W'(c));
+    assign order_pop[c] = step && pick_end;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_q[c] <= '0;
+      end else if (step) begin
+        beat_q[c] <= pick_end ? '0 : beat_q[c] + 1'b1;
+      end
+    end
+  end
+
+  assign free_valid = pick_valid && pick_end;
+  assign free_id = pick_head.id;
+
+  // Follow the RAM read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_valid_q || pick_valid) begin
+      s1_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      s1_client_q <= pick;
+      s1_last_q   <= pick_end && pick_head.last;
+    end
+  end
+
+  // Register the client outputs
+  for (genvar c = 0; c < MM_CLIENTS; c++) begin : g_out
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_valid_q[c] <= 1'b0;
+      end else if (out_valid_q[c] || s1_valid_q) begin
+        out_valid_q[c] <= s1_valid_q && (s1_client_q == MM_CLIENT_W'(c));
+      end
+    end
+
+    assign mm_cli_rd_data[c] = out_data_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      out_data_q.data <= read_data[ROB_WIDTH-1:1];
+      out_data_q.err  <= read_data[0];
+      out_data_q.last <= s1_last_q;
+    end
+  end
+
+  assign mm_cli_rd_valid = out_valid_q;
+  assign busy = r_valid_q || s1_valid_q || (|out_valid_q) || (|order_valid);
+
+  logic unused_rlast;
+  assign unused_rlast = m_axi_rlast;
+
+endmodule

@@ -1,0 +1,166 @@
+// Write combiner for one client
+
+module mfrb_mm_wr_comb
+  import mfrb_pkg::*;
+#(
+  parameter int unsigned BURST_W    = 4,
+  parameter int unsigned DATA_DEPTH = 32,
+  parameter int unsigned DESC_DEPTH = 8,
+  parameter int unsigned IDLE_CLOSE = 8
+) (
+  input  logic                                    clk,
+  input  logic                                    rst_n,
+  input  logic                                    halt,
+  input  logic                                    beat_valid,
+  input  mm_wr_beat_t                             beat,
+  output logic                                    beat_ready,
+  output logic                                    desc_valid,
+  output logic        [           MEM_ADDR_W-1:0] desc_addr,
+  output logic        [              BURST_W-1:0] desc_len,
+  output logic                                    desc_mark,
+  input  logic                                    desc_take,
+  output logic                                    data_valid,
+  output logic        [AXI_DATA_W+AXI_STRB_W-1:0] data,
+  input  logic                                    data_take,
+  output logic                                    busy
+);
+
+  localparam int unsigned OFFSET_W = $clog2(MEM_PAGE_BEATS);
+  localparam int unsigned COUNT_W = BURST_W + 1;
+  localparam int unsigned IDLE_W = $clog2(IDLE_CLOSE + 1);
+  localparam int unsigned DATA_W = AXI_DATA_W + AXI_STRB_W;
+  localparam int unsigned DATA_LEVEL_W = $clog2(DATA_DEPTH + 1);
+  localparam int unsigned DESC_LEVEL_W = $clog2(DESC_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(MEM_MAX_BURST);
+  localparam logic [OFFSET_W-1:0] PAGE_END = '1;
+  localparam logic [IDLE_W-1:0] IDLE_LIMIT = IDLE_W'(IDLE_CLOSE);
+
+  typedef struct packed {
+    logic [MEM_ADDR_W-1:0] addr;
+    logic [BURST_W-1:0]    len;
+    logic                  mark;
+  } desc_t;
+
+  logic                     data_in_ready;
+  logic  [DATA_LEVEL_W-1:0] data_level;
+  logic                     data_full;
+  logic                     data_empty;
+  logic                     desc_in_ready;
+  desc_t                    desc_in;
+  desc_t                    desc_out;
+  logic  [DESC_LEVEL_W-1:0] desc_level;
+  logic                     desc_full;
+  logic                     desc_empty;
+  logic                     accept;
+  logic                     force_close;
+  logic                     joinable;
+  logic                     close;
+  logic                     beat_closes;
+  logic  [     COUNT_W-1:0] count_next;
+
+  logic                     open_q;
+  logic  [  MEM_ADDR_W-1:0] start_q;
+  logic  [  MEM_ADDR_W-1:0] expect_q;
+  logic  [     COUNT_W-1:0] count_q;
+  logic                     full_q;
+  logic                     mark_q;
+  logic  [      IDLE_W-1:0] idle_q;
+
+  // Take a beat when both queues have room, also under halt, because a client
+  // cannot withdraw a beat it has raised
+  assign beat_ready = data_in_ready && desc_in_ready;
+  assign accept = beat_valid && beat_ready;
+
+  // Close the open burst when it is complete, has waited too long or a halt
+  // comes, or when the new beat does not follow it
+  assign force_close = open_q && (full_q || (idle_q == IDLE_LIMIT) || halt);
+  assign joinable = open_q && !force_close && (beat.addr == expect_q);
+  assign close = open_q && desc_in_ready && (force_close || (accept && !joinable));
+
+  // Mark the burst complete on a marked beat, 16 beats or the page end
+  assign count_next = joinable ? count_q + 1'b1 : COUNT_W'(1);
+  assign beat_closes = beat.mark || (count_next == FULL_COUNT)
+      || (beat.addr[OFFSET_W-1:0] == PAGE_END);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (accept || close) begin
+      open_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      expect_q <= beat.addr + 1'b1;
+      count_q  <= count_next;
+      full_q   <= beat_closes;
+      mark_q   <= beat.mark;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && !joinable) begin
+      start_q <= beat.addr;
+    end
+  end
+
+  // Count the cycles without a beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+    end else if (accept || (open_q && (idle_q != IDLE_LIMIT))) begin
+      idle_q <= accept ? '0 : idle_q + 1'b1;
+    end
+  end
+
+  // Queue the beats
+  mfrb_fifo_ram #(
+    .WIDTH(DATA_W),
+    .DEPTH(DATA_DEPTH)
+  ) u_data (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (accept),
+    .in_ready (data_in_ready),
+    .in_data  ({beat.data, beat.strb}),
+    .out_valid(data_valid),
+    .out_ready(data_take),
+    .out_data (data),
+    .level    (data_level),
+    .full     (data_full),
+    .empty    (data_empty)
+  );
+
+  // Queue the closed bursts
+  assign desc_in.addr = start_q;
+  assign desc_in.len  = BURST_W'(count_q - 1'b1);
+  assign desc_in.mark = mark_q;
+
+  mfrb_fifo #(
+    .WIDTH($bits(desc_t)),
+    .DEPTH(DESC_DEPTH)
+  ) u_desc (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (close),
+    .in_ready (desc_in_ready),
+    .in_data  (desc_in),
+    .out_valid(desc_valid),
+    .out_ready(desc_take),
+    .out_data (desc_out),
+    .level    (desc_level),
+    .full     (desc_full),
+    .empty    (desc_empty)
+  );
+
+  assign desc_addr = desc_out.addr;
+  assign desc_len = desc_out.len;
+  assign desc_mark = desc_out.mark;
+
+  assign busy = open_q || !data_empty || !desc_empty;
+
+  logic unused_status;
+  assign unused_status = data_full ^ desc_full ^ (^data_level) ^ (^desc_level);
+
+endmodule
