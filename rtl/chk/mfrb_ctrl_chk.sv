@@ -1,0 +1,81 @@
+// Control checker
+
+module mfrb_ctrl_chk
+  import mfrb_pkg::*;
+  import mfrb_reg_pkg::*;
+(
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       psel,
+  input logic                       penable,
+  input logic                       pready,
+  input logic                       ctrl_all_halt,
+  input logic                       ctrl_all_clear,
+  input cfg_commit_t                ctrl_all_commit,
+  input bank_info_t [NUM_BANKS-1:0] ctrl_all_bank_info,
+  input logic                       ctrl_ing_commit_hold,
+  input logic                       ing_ctrl_newest_valid,
+  input logic [SEQ_W-1:0]           ing_ctrl_newest_seq
+);
+
+  logic [NUM_BANKS-1:0] bank_valid;
+  logic [NUM_BANKS:0] valid_count;
+  logic ranks_unique;
+  logic ranks_ordered;
+  logic booted_q;
+
+  // Summarize the bank table
+  always_comb begin
+    valid_count = '0;
+    ranks_unique = 1'b1;
+    ranks_ordered = 1'b1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_valid[bank] = ctrl_all_bank_info[bank].valid;
+      valid_count = valid_count + (NUM_BANKS + 1)'(bank_valid[bank]);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int other = 0; other < NUM_BANKS; other++) begin
+        if (bank != other && bank_valid[bank] && bank_valid[other]) begin
+          if (ctrl_all_bank_info[bank].rank == ctrl_all_bank_info[other].rank) begin
+            ranks_unique = 1'b0;
+          end
+          if (ctrl_all_bank_info[bank].rank < ctrl_all_bank_info[other].rank &&
+              ctrl_all_bank_info[bank].eff >= ctrl_all_bank_info[other].eff) begin
+            ranks_ordered = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // APB completes without wait states
+  apb_ready: assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
+
+  // Valid banks have distinct ranks ordered by effective sample
+  banks_unique: assert property (@(posedge clk) disable iff (!rst_n) ranks_unique);
+  banks_ordered: assert property (@(posedge clk) disable iff (!rst_n) ranks_ordered);
+  banks_rank_range: assert property (@(posedge clk) disable iff (!rst_n)
+    valid_count <= (NUM_BANKS + 1)'(NUM_BANKS));
+
+  // Some bank is valid from the first broadcast on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      booted_q <= 1'b0;
+    end else if (ctrl_all_commit.valid) begin
+      booted_q <= 1'b1;
+    end
+  end
+
+  banks_present: assert property (@(posedge clk) disable iff (!rst_n)
+    booted_q |-> valid_count != '0);
+
+  // An accepted commit lies beyond the newest ingested sample
+  commit_beyond_ingest: assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_all_commit.valid && $past(ctrl_ing_commit_hold) && ing_ctrl_newest_valid |->
+      ctrl_all_bank_info[ctrl_all_commit.bank].eff > ing_ctrl_newest_seq);
+
+  // The clear happens only under halt
+  clear_under_halt: assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_all_clear |-> ctrl_all_halt);
+
+endmodule
