@@ -328,8 +328,10 @@ arrives and is committed at its last beat, or removed again when a length check
 fails. ``s_axis_tready`` is low while the block is in hard reset, while a
 software search reset runs, while ``CONTROL.ENABLE`` is 0 (at a packet boundary,
 so a packet that has started is taken whole), while the FIFO has no room for
-the next entry, and for up to ``NUM_BEAMS`` cycles between packets while the
-lag check runs. ``CNT_IN_STALL`` counts the cycles in which ``s_axis_tvalid``
+the next entry, and between packets while the lag check runs (a few cycles,
+plus one for each beam filled, and up to ``2 * NUM_BEAMS + 3`` cycles after a
+resync that moves a beam backward, because the newest position is then
+recomputed). ``CNT_IN_STALL`` counts the cycles in which ``s_axis_tvalid``
 is high and ``s_axis_tready`` is low because the FIFO is full.
 ``IN_FIFO_HWM`` holds the highest FIFO level seen.
 
@@ -778,7 +780,7 @@ integer and four fraction bits).
    * - 0x220
      - ``SH_RATE``
      - 0x0008_0040
-     - 15:0 candidates, 31:16 triggers allowed per rate window
+     - 15:0 candidates, 31:16 triggers allowed per beam and rate window
    * - 0x224
      - ``SH_RATE_WINDOW``
      - 0x0400
@@ -798,7 +800,8 @@ integer and four fraction bits).
    * - 0x24C + 16p
      - ``SH_INJ_SHAPE[p]``
      - 0
-     - 11:0 DM trial index, 18:12 width in samples, 31:24 amplitude
+     - 11:0 DM trial index, 18:12 width in samples, 31:24 amplitude,
+       unsigned, added to every channel on the track
    * - 0x400 + 4w
      - ``SH_MASK[w]``
      - 0
@@ -892,13 +895,13 @@ the clear, so no event is lost.
      - detections dropped below a beam's release floor
    * - 0x160
      - ``CNT_CUTOUT_DONE``
-     - cut-outs completed
+     - cut-outs completed with status 0
    * - 0x164
      - ``CNT_CUTOUT_REFUSED``
      - cut-outs refused
    * - 0x168
      - ``CNT_CUTOUT_INCOMPLETE``
-     - cut-outs overtaken by the ring writer
+     - cut-outs overtaken by the ring writer or cut short by a new epoch
    * - 0x16C
      - ``CNT_BLOCKS``
      - FDMT blocks completed
@@ -990,7 +993,8 @@ DM-time plane and cut-out slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The plane holds, for every beam and reported DM row, four slots of 32 samples,
-one companded byte a sample (the code of *FDMT formulation*). Slot ``k`` of row
+one companded byte a sample (the code of *FDMT formulation* with code scale 0,
+in quarter S/N units). Slot ``k`` of row
 ``r`` of beam ``b`` occupies 32 bytes at ``PLANE_BASE + ((b * 4 + k) * R + r)
 * 32``, where ``R`` is the number of reported rows (4,096 full, 256 small).
 Block ``n`` of a pass uses slot ``n mod 4``.
@@ -1018,7 +1022,8 @@ drop every transaction in flight with it. RAM and external memory contents are
 never assumed after a hard reset. Every ring, the FDMT history and the plane
 track how many blocks of each beam and pass are valid and read zero before
 that. The RFI statistics carry a valid bit per beam, which starts them from
-``RFI_SEED``. While reset is asserted and until the synchronized reset is
+``RFI_SEED``, and the trial statistics carry a valid bit per beam and row
+group. While reset is asserted and until the synchronized reset is
 released, ``s_axis_tready``, ``m_axis_tvalid``, every AXI valid and ready
 output and ``irq`` are low, and no port accepts a transfer. ``pready`` stays 1
 so that an APB access during reset completes, but it reads zero and writes
@@ -1035,7 +1040,9 @@ it has started and issues no new ones. When the memory manager reports that no
 read or write is outstanding, the search state is cleared in one cycle: beam
 tracking, the input FIFO, the RFI valid bits, decimators, ring positions, the
 FDMT and back-end state and the record queues. A record that is leaving on the
-output stream completes first. Bank 0 is then loaded from the shadow set with
+output stream completes first. Cut-outs queued or being copied are dropped
+without a completion record, and ``CUTOUT_FILL`` keeps its value. Bank 0 is
+then loaded from the shadow set with
 effective sequence number 0. ``SEARCH_RESET`` reads 0 again, ``SEARCH_RESET_DONE``
 is set, and intake resumes in the next cycle if ``CONTROL.ENABLE`` is 1.
 
@@ -1078,6 +1085,8 @@ Concurrent requests
    * - search reset and open bursts
      - Open bursts complete and their responses are taken before the state is
        cleared.
+   * - a trigger record dropped on a full trigger queue
+     - An admitted cut-out is still copied and its completion record sent.
    * - software slot release and the cut-out DMA
      - A slot counts as free from the cycle after the write of
        ``CUTOUT_RELEASE``.
