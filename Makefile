@@ -56,16 +56,17 @@ lint-macro-%:
 	@echo "lint: slang, $* build with ASAP7 macros"
 	slang -q -Werror -DMFRB_ASAP7_MACROS -f $(LIST_DIR)/$*.f $(MACRO_MODELS) --top $(TOP)
 
-# Checkers are bound from testbenches, so each one is its own top here.
+# Checkers are bound into the top, as the testbenches bind them
 lint-chk:
 	@$(call require,verilator)
 	@$(call require,slang)
 	@$(call require_file,$(LIST_DIR)/small.f)
 	@$(call require_file,$(LIST_DIR)/chk.f)
 	@echo "lint: verilator, checkers"
-	verilator --lint-only --quiet -Wall -Wno-MULTITOP $(LINT_WAIVERS) -f $(LIST_DIR)/small.f -f $(LIST_DIR)/chk.f
+	verilator --lint-only --quiet -Wall $(LINT_WAIVERS) -f $(LIST_DIR)/small.f -f $(LIST_DIR)/chk.f \
+	  --top-module $(TOP)
 	@echo "lint: slang, checkers"
-	slang -q -Werror -f $(LIST_DIR)/small.f -f $(LIST_DIR)/chk.f
+	slang -q -Werror -f $(LIST_DIR)/small.f -f $(LIST_DIR)/chk.f --top $(TOP)
 
 # Elaborate each shipped build in Yosys
 elab: $(foreach config,$(CONFIGS),elab-$(config))

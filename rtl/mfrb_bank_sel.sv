@@ -21,7 +21,7 @@ module mfrb_bank_sel
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_started_s0[bank] = ctrl_bank_info[bank].valid &&
-                              (sel_seq_s0 >= ctrl_bank_info[bank].eff);
+                              !seq_before(sel_seq_s0, ctrl_bank_info[bank].eff);
     end
   end
 

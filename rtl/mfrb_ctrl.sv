@@ -393,11 +393,11 @@ module mfrb_ctrl
         scan_found_q <= 1'b0;
         oldest_valid_q <= fe_oldest_valid || be_ctrl_oldest_valid;
         if (fe_oldest_valid && be_ctrl_oldest_valid) begin
-          oldest_seq_q <= (fe_oldest_seq < be_ctrl_oldest_seq) ? fe_oldest_seq : be_ctrl_oldest_seq;
+          oldest_seq_q <= seq_before(fe_oldest_seq, be_ctrl_oldest_seq) ? fe_oldest_seq : be_ctrl_oldest_seq;
         end else begin
           oldest_seq_q <= fe_oldest_valid ? fe_oldest_seq : be_ctrl_oldest_seq;
         end
-      end else if (scan_live && (!scan_found_q || scan_pos < scan_min_q)) begin
+      end else if (scan_live && (!scan_found_q || seq_before(scan_pos, scan_min_q))) begin
         scan_found_q <= 1'b1;
         scan_min_q <= scan_pos;
       end
@@ -408,7 +408,7 @@ module mfrb_ctrl
   always_comb begin
     fe_oldest_valid = scan_found_q;
     fe_oldest_seq = scan_min_q;
-    if (scan_live && (!scan_found_q || scan_pos < scan_min_q)) begin
+    if (scan_live && (!scan_found_q || seq_before(scan_pos, scan_min_q))) begin
       fe_oldest_valid = 1'b1;
       fe_oldest_seq = scan_pos;
     end

@@ -96,7 +96,7 @@ module mfrb_ctrl_bank
 
   // Retire the oldest set once everything has passed the next one
   assign retire = (state_q == BANK_IDLE) && !ctrl_bank_commit_req && second_valid &&
-                  ctrl_bank_oldest_valid && (ctrl_bank_oldest_seq >= second_eff);
+                  ctrl_bank_oldest_valid && !seq_before(ctrl_bank_oldest_seq, second_eff);
 
   assign accept = beyond_ingest_q && beyond_set_q && have_free_q;
 
@@ -150,8 +150,8 @@ module mfrb_ctrl_bank
       free_bank_q <= '0;
       valid_count_q <= '0;
     end else if (state_q == BANK_COMPARE) begin
-      beyond_ingest_q <= !ing_ctrl_newest_valid || (commit_seq_q > ing_ctrl_newest_seq);
-      beyond_set_q <= !any_valid || (commit_seq_q > newest_eff);
+      beyond_ingest_q <= !ing_ctrl_newest_valid || seq_before(ing_ctrl_newest_seq, commit_seq_q);
+      beyond_set_q <= !any_valid || seq_before(newest_eff, commit_seq_q);
       have_free_q <= have_free;
       free_bank_q <= free_bank;
       valid_count_q <= valid_count;

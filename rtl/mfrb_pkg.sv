@@ -22,6 +22,13 @@ package mfrb_pkg;
   localparam int unsigned NUM_BANKS = 4;
   localparam int unsigned BANK_W = 2;
 
+  // Sequence numbers compare by their signed 48-bit difference
+  function automatic logic seq_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    return diff[SEQ_W-1];
+  endfunction
+
   // Input stream
   localparam int unsigned IN_DATA_W = 128;
   localparam int unsigned IN_BYTES = IN_DATA_W / 8;
@@ -304,6 +311,70 @@ package mfrb_pkg;
     logic in_stall;
     logic spectrum;
   } ing_event_t;
+
+  // FDMT block of one beam and pass
+  localparam int unsigned DM_W = 12;
+  localparam int unsigned ROW_W = 12;
+  localparam int unsigned FDMT_WORD_W = 16;
+
+  typedef struct packed {
+    logic [BEAM_W-1:0] beam;
+    logic [PASS_W-1:0] pass;
+    logic [SEQ_W-1:0] start;
+    logic first;
+    logic [BANK_W-1:0] bank;
+  } fdmt_blk_t;
+
+  // Input block beat from the reader, 64 channels of one sample
+  typedef struct packed {
+    fdmt_blk_t blk;
+    logic [5:0] sample;
+    logic last;
+    logic [AXI_DATA_W-1:0] data;
+  } fdmt_in_beat_t;
+
+  // One row of 32 samples between the engines and to the trial unit
+  typedef struct packed {
+    fdmt_blk_t blk;
+    logic [ROW_W-1:0] row;
+    logic last;
+    logic [BLOCK_LEN-1:0][FDMT_WORD_W-1:0] sample;
+  } fdmt_row_t;
+
+  // Block settings the trial unit resolves for clustering and the queues
+  typedef struct packed {
+    logic [15:0] clus_time_link;
+    logic [11:0] clus_dm_link;
+    logic [3:0] clus_width_link;
+    logic [15:0] clus_max_window;
+    logic [15:0] cand_rate;
+    logic [15:0] trig_rate;
+    logic [15:0] rate_window;
+  } blk_cfg_t;
+
+  // Detection of one row block, or the end marker of a block
+  typedef struct packed {
+    logic block_end;
+    logic [BEAM_W-1:0] beam;
+    logic [PASS_W-1:0] pass;
+    logic [SEQ_W-1:0] block_end_seq;
+    logic first;
+    blk_cfg_t cfg;
+    logic [DM_W-1:0] dm;
+    logic [3:0] width;
+    logic [SEQ_W-1:0] time_seq;
+    logic [15:0] snr;
+    logic [15:0] trig_thresh;
+  } det_t;
+
+  // Cut-out request of a trigger
+  typedef struct packed {
+    logic [BEAM_W-1:0] beam;
+    logic [SEQ_W-1:0] peak_seq;
+    logic [DM_W-1:0] dm;
+    logic [3:0] width;
+    logic [15:0] snr;
+  } cut_req_t;
 
   // Back-end event strobes for counters and status
   typedef struct packed {

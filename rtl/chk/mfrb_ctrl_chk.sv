@@ -40,7 +40,7 @@ module mfrb_ctrl_chk
             ranks_unique = 1'b0;
           end
           if (ctrl_all_bank_info[bank].rank < ctrl_all_bank_info[other].rank &&
-              ctrl_all_bank_info[bank].eff >= ctrl_all_bank_info[other].eff) begin
+              !seq_before(ctrl_all_bank_info[bank].eff, ctrl_all_bank_info[other].eff)) begin
             ranks_ordered = 1'b0;
           end
         end
@@ -72,7 +72,7 @@ module mfrb_ctrl_chk
   // An accepted commit lies beyond the newest ingested sample
   commit_beyond_ingest: assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_all_commit.valid && $past(ctrl_ing_commit_hold) && ing_ctrl_newest_valid |->
-      ctrl_all_bank_info[ctrl_all_commit.bank].eff > ing_ctrl_newest_seq);
+      seq_before(ing_ctrl_newest_seq, ctrl_all_bank_info[ctrl_all_commit.bank].eff));
 
   // The clear happens only under halt
   clear_under_halt: assert property (@(posedge clk) disable iff (!rst_n)
