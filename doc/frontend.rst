@@ -110,6 +110,10 @@ before the beam's epoch. A decimated sample is written once its second input is
 known. When a beam resynchronizes, a decimated sample of the old epoch that
 still waits for its second input is discarded.
 
+A gap that starts on an odd sample first completes the pending pair. When the
+even sample holds data, the pair is emitted as a spectrum ``dec(even, 0)``, and
+the rest of the gap goes on as a gap of the decimated pass.
+
 Ring writing
 ------------
 
@@ -118,17 +122,28 @@ pass-1 sample from ``floor(e / 2)`` and every pass-2 sample from ``floor(e /
 4)``, at the addresses of *Interface specification*, section Input rings. A
 spectrum is written as soon as it is normalized. A gap is filled with zeros in
 the background, at a lower priority than live spectra, so live spectra never
-wait behind a fill. A second gap of a beam whose earlier fill is still running
-waits until that fill completes, and that fill then goes ahead of the others.
+wait behind a fill.
 
 Each beam and pass publishes its epoch, durable and valid-from positions. The
 durable position advances only when every sample below it, filled or live, has
-its write response. The ring writer never waits for a reader. Before it writes
-a sample ``w`` it raises ``valid_from`` to ``max(epoch, w + 1 - depth)``. When a
-reader reports that it still needs a sample below the new ``valid_from``, the
-overwrite is counted in ``CNT_RING_OVERRUN`` and sets ``RING_OVERRUN``. The
-reader then uses zeros for that sample, as *Interface specification*, section
-Concurrent requests, requires.
+its write response. The ring writer never waits for a reader. It raises
+``valid_from`` to ``max(epoch, w + 1 - depth)`` in the cycle the first beat of
+sample ``w`` is offered to the memory manager. When a reader reports that it
+still needs a sample below the new ``valid_from``, the overwrite is counted in
+``CNT_RING_OVERRUN`` and sets ``RING_OVERRUN``. It is counted once for each
+sample write that raises ``valid_from`` above the oldest sample the reader
+needs. The reader then uses zeros for that sample, as *Interface
+specification*, section Concurrent requests, requires.
+
+A second gap of a beam and pass waits until every write of the earlier fill has
+its completion, and that fill then goes ahead of the others. A resync waits
+until its beam and pass have no write outstanding. The part of a fill that is
+not yet written when the resync arrives is dropped, because it belongs to the
+old epoch.
+
+Live writes can run more than one ring depth ahead of a slow fill. A fill
+sample that is already below ``valid_from`` when it would be written is
+skipped and counts as complete, because its slot holds a newer live sample.
 
 Bank selection
 --------------

@@ -1,0 +1,313 @@
+// Ring writer checker
+
+module mfrb_ring_writer_chk
+  import mfrb_pkg::*;
+#(
+    parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     ctrl_all_halt,
+    input logic                                                     ctrl_all_clear,
+    input logic        [     PAGE_W-1:0]                            ctrl_rw_hist_base,
+    input logic        [     PAGE_W-1:0]                            ctrl_rw_p1_base,
+    input logic        [     PAGE_W-1:0]                            ctrl_rw_p2_base,
+    input logic        [ NUM_PASSES-1:0]                            dec_rw_valid,
+    input dec_beat_t   [ NUM_PASSES-1:0]                            dec_rw_beat,
+    input logic        [ NUM_PASSES-1:0]                            rw_dec_ready,
+    input logic                                                     rw_mm_wr_valid,
+    input mm_wr_beat_t                                              rw_mm_wr_beat,
+    input logic                                                     mm_rw_wr_ready,
+    input logic                                                     mm_rw_wr_done,
+    input ring_state_t [  NUM_BEAMS-1:0][NUM_PASSES-1:0]            rw_all_ring_state,
+    input logic        [  NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest,
+    input logic        [  NUM_BEAMS-1:0][NUM_PASSES-1:0]            rd_rw_oldest_valid,
+    input logic                                                     rw_ctrl_idle,
+    input logic        [     PASS_W-1:0]                            iss_out_pass,
+    input logic        [     BEAM_W-1:0]                            iss_out_beam,
+    input logic        [      SEQ_W-1:0]                            iss_out_seq,
+    input logic        [SPEC_BEAT_W-1:0]                            iss_out_index,
+    input logic                                                     iss_out_live,
+    input logic                                                     iss_skip,
+    input logic        [      SEQ_W-1:0]                            iss_skip_seq,
+    input logic        [     PASS_W-1:0]                            iss_trk_pass,
+    input logic        [     BEAM_W-1:0]                            iss_trk_beam
+);
+
+  localparam int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS;
+  localparam int unsigned PAGE_SHIFT = 12 - MEM_BEAT_SHIFT;
+
+  typedef struct {
+    int entry;
+    longint seq;
+  } mark_t;
+
+  logic                              mm_fire;
+  logic                              mm_mark;
+  longint unsigned                   ring_depth;
+  longint unsigned                   region_base;
+  longint unsigned                   expect_addr;
+  longint signed                     old_sample;
+  ring_state_t                       out_state;
+  logic                              slot_ok;
+  logic                              cover_ok;
+  logic                              addr_ok;
+  logic                              region_ok;
+
+  mark_t                             marks             [          $];
+  bit                                incomplete        [NUM_ENTRIES] [longint];
+  logic            [NUM_ENTRIES-1:0] durable_ok;
+  int                                done_without_mark;
+
+  function automatic longint signed seq_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+
+    diff = a - b;
+    return longint'($signed(diff));
+  endfunction
+
+  function automatic int entry_of(int pass, int beam);
+    return pass * NUM_BEAMS + beam;
+  endfunction
+
+  assign mm_fire = rw_mm_wr_valid && mm_rw_wr_ready;
+  assign mm_mark = mm_fire && rw_mm_wr_beat.mark;
+
+  // Quiet ports in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !rw_mm_wr_valid && (rw_dec_ready == '0));
+
+  // Memory write held under back-pressure
+  a_mm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rw_mm_wr_valid && !mm_rw_wr_ready |=> rw_mm_wr_valid && $stable(
+      rw_mm_wr_beat
+  ));
+
+  a_mm_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      rw_mm_wr_valid
+  ) && (!rw_mm_wr_valid || !$isunknown(
+      rw_mm_wr_beat.addr
+  )));
+
+  // Input streams held under back-pressure
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_in
+    a_in_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dec_rw_valid[pass] && !rw_dec_ready[pass] |=>
+      dec_rw_valid[pass] && $stable(
+        dec_rw_beat[pass]
+    ));
+  end
+
+  // Expected slot of the beat on the port
+  always_comb begin
+    ring_depth = (iss_out_pass == '0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
+    case (iss_out_pass)
+      PASS_W'(0): region_base = longint'(ctrl_rw_hist_base) << PAGE_SHIFT;
+      PASS_W'(1): region_base = longint'(ctrl_rw_p1_base) << PAGE_SHIFT;
+      default:    region_base = longint'(ctrl_rw_p2_base) << PAGE_SHIFT;
+    endcase
+    expect_addr = region_base +
+                  ((longint'(iss_out_beam) * ring_depth + (longint'(iss_out_seq) % ring_depth)) *
+                   SPEC_BEATS) + longint'(iss_out_index);
+    addr_ok = longint'(rw_mm_wr_beat.addr) == expect_addr;
+    region_ok = (longint'(rw_mm_wr_beat.addr) >= region_base) &&
+                (longint'(rw_mm_wr_beat.addr) < region_base + NUM_BEAMS * ring_depth * SPEC_BEATS);
+    out_state = rw_all_ring_state[iss_out_beam][iss_out_pass];
+    old_sample = longint'(iss_out_seq) - longint'(ring_depth);
+  end
+
+  // Every write lands in its own ring region, at the slot of its sample
+  a_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> addr_ok && region_ok);
+
+  a_mark_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mm_fire |-> rw_mm_wr_beat.mark == (32'(iss_out_index) == SPEC_BEATS - 1));
+
+  a_full_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> &rw_mm_wr_beat.strb);
+
+  // The slot's old sample is below valid_from, or no reader needs it
+  always_comb begin
+    slot_ok = 1'b1;
+    if (rd_rw_oldest_valid[iss_out_beam][iss_out_pass] && (seq_diff(
+            SEQ_W'(old_sample), rd_rw_oldest[iss_out_beam][iss_out_pass]
+        ) >= 0) && (seq_diff(
+            SEQ_W'(old_sample), out_state.valid_from
+        ) >= 0)) begin
+      slot_ok = 1'b0;
+    end
+    cover_ok = seq_diff(iss_out_seq, out_state.valid_from) < longint'(ring_depth);
+  end
+
+  a_ring_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> slot_ok);
+
+  a_valid_from_cover :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> cover_ok);
+
+  // A fill beat never lands on a slot that a newer live sample has taken
+  a_fill_current :
+  assert property (@(posedge clk) disable iff (!rst_n) mm_fire && !iss_out_live |-> seq_diff(
+      iss_out_seq, out_state.valid_from
+  ) >= 0);
+
+  // A fill sample is skipped only when its slot was taken
+  a_skip_superseded :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_skip |-> seq_diff(
+      iss_skip_seq, rw_all_ring_state[iss_trk_beam][iss_trk_pass].valid_from
+  ) < 0);
+
+  // The beats of one sample leave as one run at consecutive addresses
+  logic                  in_run_q;
+  logic [MEM_ADDR_W-1:0] run_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_run_q   <= 1'b0;
+      run_addr_q <= '0;
+    end else if (mm_fire) begin
+      in_run_q   <= !rw_mm_wr_beat.mark;
+      run_addr_q <= rw_mm_wr_beat.addr + 1'b1;
+    end
+  end
+
+  a_sample_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mm_fire && in_run_q |-> rw_mm_wr_beat.addr == run_addr_q);
+
+  // Completions never outnumber marked beats
+  a_done_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) done_without_mark == 0);
+
+  // Nothing new after halt has settled, and clear only when idle
+  a_halt_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_all_halt && rw_ctrl_idle |=> !ctrl_all_halt || !rw_mm_wr_valid);
+
+  a_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> rw_ctrl_idle);
+
+  // Check durable against the set as it stood, then update the set. Both are
+  // done in one block so that a sample taken in this cycle is never compared
+  // with positions that still belong to the previous epoch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      marks.delete();
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        incomplete[entry].delete();
+      end
+      done_without_mark <= 0;
+      durable_ok <= '1;
+    end else begin
+      // Durable never passes a sample that is not complete
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+          int entry;
+          longint lowest;
+
+          entry = entry_of(pass, beam);
+          durable_ok[entry] <= 1'b1;
+          if (incomplete[entry].first(lowest) == 1) begin
+            durable_ok[entry] <= longint'(rw_all_ring_state[beam][pass].durable) <= lowest;
+            if (longint'(rw_all_ring_state[beam][pass].durable) > lowest) begin
+              $display("%t durable %0d of beam %0d pass %0d passes incomplete sample %0d", $time,
+                       rw_all_ring_state[beam][pass].durable, beam, pass, lowest);
+            end
+          end
+        end
+      end
+
+      // Shadow the samples accepted but not yet complete
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        fe_desc_t desc;
+        int entry;
+
+        desc  = dec_rw_beat[pass].desc;
+        entry = entry_of(pass, int'(desc.beam));
+        if (dec_rw_valid[pass] && rw_dec_ready[pass] && dec_rw_beat[pass].is_desc &&
+            !ctrl_all_halt) begin
+          case (desc.kind)
+            FE_RESYNC: incomplete[entry].delete();
+            FE_GAP: begin
+              for (int sample = 0; sample < int'(desc.count); sample ++) begin
+                incomplete[entry][longint'(desc.seq)+longint'(sample)] = 1'b1;
+              end
+            end
+            default:   incomplete[entry][longint'(desc.seq)] = 1'b1;
+          endcase
+        end
+      end
+      if (iss_skip) begin
+        incomplete[entry_of(int'(iss_trk_pass), int'(iss_trk_beam))].delete(longint'(iss_skip_seq));
+      end
+      if (mm_mark) begin
+        marks.push_back('{entry: entry_of(int'(iss_out_pass), int'(iss_out_beam)),
+                        seq: longint'(iss_out_seq)});
+      end
+      if (mm_rw_wr_done) begin
+        if (marks.size() == 0) begin
+          done_without_mark <= done_without_mark + 1;
+        end else begin
+          mark_t head;
+
+          head = marks.pop_front();
+          incomplete[head.entry].delete(head.seq);
+        end
+      end
+    end
+  end
+
+  // Sampled one cycle late, against the set as it stood
+  a_durable_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) &durable_ok);
+
+  // Positions never move back within an epoch
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pass
+    for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
+      ring_state_t state;
+      ring_state_t prev_q;
+      logic        same_epoch;
+
+      assign state = rw_all_ring_state[beam][pass];
+
+      // Keep the previous state in a flop. Verilator 5.052 takes $past of a
+      // signal declared in a generate loop from the first loop instance.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          prev_q <= '0;
+        end else begin
+          prev_q <= state;
+        end
+      end
+
+      assign same_epoch = prev_q.started && state.started && (state.epoch == prev_q.epoch);
+
+      a_durable_forward :
+      assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+        same_epoch |-> seq_diff(
+          state.durable, prev_q.durable
+      ) >= 0);
+
+      a_valid_from_forward :
+      assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+        same_epoch |-> seq_diff(
+          state.valid_from, prev_q.valid_from
+      ) >= 0);
+
+      a_valid_from_epoch :
+      assert property (@(posedge clk) disable iff (!rst_n) state.started |-> seq_diff(
+          state.valid_from, state.epoch
+      ) >= 0);
+
+      a_durable_epoch :
+      assert property (@(posedge clk) disable iff (!rst_n) state.started |-> seq_diff(
+          state.durable, state.epoch
+      ) >= 0);
+    end
+  end
+
+endmodule

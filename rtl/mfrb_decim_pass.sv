@@ -1,0 +1,399 @@
+// One 2x decimation stage
+
+module mfrb_decim_pass
+  import mfrb_pkg::*;
+#(
+    parameter int unsigned OUT_PASS = 1
+) (
+    input  logic      clk,
+    input  logic      rst_n,
+    input  logic      ctrl_all_clear,
+    input  logic      src_dec_valid,
+    input  dec_beat_t src_dec_beat,
+    output logic      dec_src_ready,
+    output logic      dec_dst_valid,
+    output dec_beat_t dec_dst_beat,
+    input  logic      dst_dec_ready,
+    output logic      dec_ctrl_idle
+);
+
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned RAM_DEPTH = NUM_BEAMS * FE_BEATS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned WORD_W = FE_LANES * 8;
+  localparam int unsigned PROD_W = 18;
+  localparam int unsigned ROUND_SHIFT = 8;
+  localparam logic signed [PROD_W-1:0] DEC_GAIN = PROD_W'(181);
+  localparam logic signed [PROD_W-1:0] DEC_ROUND = PROD_W'(128);
+  localparam logic signed [PROD_W-1:0] SAT_MAX = PROD_W'(127);
+  localparam logic signed [PROD_W-1:0] SAT_MIN = -PROD_W'(128);
+  localparam logic [FE_BEAT_W-1:0] LAST_BEAT = FE_BEAT_W'(FE_BEATS - 1);
+  localparam logic [GAP_W-1:0] ONE_SAMPLE = GAP_W'(1);
+
+  typedef enum logic [1:0] {
+    MODE_DESC,
+    MODE_STORE,
+    MODE_COMBINE,
+    MODE_FLUSH
+  } mode_e;
+
+  // Beat moving through the arithmetic stages
+  typedef struct packed {
+    logic is_desc;
+    logic last;
+    fe_desc_t desc;
+    logic partner_zero;
+    logic [FE_LANES-1:0][7:0] sample;
+  } work_t;
+
+  typedef struct packed {
+    logic is_desc;
+    logic last;
+    fe_desc_t desc;
+    logic [FE_LANES-1:0][PROD_W-1:0] scaled;
+  } prod_t;
+
+  mode_e                      mode_q;
+  logic      [    BEAM_W-1:0] beam_q;
+  logic      [ FE_BEAT_W-1:0] beat_q;
+  logic                       partner_zero_q;
+  logic                       flush_done_q;
+  logic                       flush_desc_sent_q;
+  logic      [ NUM_BEAMS-1:0] partial_valid_q;
+  logic      [ NUM_BEAMS-1:0] partial_zero_q;
+
+  fe_desc_t                   in_desc;
+  logic                       in_is_spectrum;
+  logic                       in_is_gap;
+  logic                       in_is_resync;
+  logic                       in_odd;
+  logic                       in_partial_live;
+  logic                       needs_flush;
+  logic                       credit_ok;
+  logic                       take;
+  logic                       flush_step;
+  logic                       flush_last;
+  logic                       beat_step;
+  logic                       beam_update;
+
+  logic      [     GAP_W-1:0] gap_out_count;
+  logic      [     SEQ_W-1:0] gap_out_seq;
+  logic                       gap_leaves_partial;
+
+  logic                       ram_we;
+  logic      [RAM_ADDR_W-1:0] ram_waddr;
+  logic                       ram_re;
+  logic      [RAM_ADDR_W-1:0] ram_raddr;
+  logic      [    WORD_W-1:0] ram_rdata;
+
+  logic                       s1_load;
+  logic                       s1_valid_q;
+  work_t                      s1_work;
+  work_t                      s1_work_q;
+  logic                       s1_uses_ram_q;
+
+  logic                       s2_valid_q;
+  prod_t                      s2_prod;
+  prod_t                      s2_prod_q;
+
+  dec_beat_t                  out_beat;
+  logic                       fifo_in_ready;
+  logic      [   LEVEL_W-1:0] fifo_level;
+  logic                       fifo_full;
+  logic                       fifo_empty;
+  logic                       fifo_unused;
+
+  // Decode the offered beat
+  assign in_desc = src_dec_beat.desc;
+  assign in_is_spectrum = src_dec_beat.is_desc && (in_desc.kind == FE_SPECTRUM);
+  assign in_is_gap = src_dec_beat.is_desc && (in_desc.kind == FE_GAP);
+  assign in_is_resync = src_dec_beat.is_desc && (in_desc.kind == FE_RESYNC);
+  assign in_odd = in_desc.seq[0];
+  assign in_partial_live = partial_valid_q[in_desc.beam] && !partial_zero_q[in_desc.beam];
+
+  // A gap that starts on an odd sample completes a stored even sample. When
+  // that sample holds data, the pair is emitted as a spectrum first, and the
+  // gap is taken afterwards with its first decimated sample removed.
+  assign needs_flush = (mode_q == MODE_DESC) && src_dec_valid && in_is_gap && in_odd &&
+                       in_partial_live && !flush_done_q;
+
+  // Reserve a FIFO entry for every beat that can leave the stage
+  assign credit_ok = (32'(fifo_level) + 32'(s1_valid_q) + 32'(s2_valid_q)) < OUT_DEPTH;
+
+  assign dec_src_ready = credit_ok && (mode_q != MODE_FLUSH) && !needs_flush;
+  assign take = src_dec_valid && dec_src_ready;
+  assign flush_step = (mode_q == MODE_FLUSH) && credit_ok;
+  assign flush_last = flush_step && flush_desc_sent_q && (beat_q == LAST_BEAT);
+
+  // Count the decimated samples a gap completes
+  always_comb begin
+    if (flush_done_q) begin
+      gap_out_seq   = (in_desc.seq >> 1) + SEQ_W'(1);
+      gap_out_count = (in_desc.count - ONE_SAMPLE) >> 1;
+    end else begin
+      gap_out_seq   = in_desc.seq >> 1;
+      gap_out_count = (in_desc.count + GAP_W'(in_odd)) >> 1;
+    end
+  end
+
+  assign gap_leaves_partial = in_desc.seq[0] ^ in_desc.count[0];
+
+  // Track the item in progress
+  assign beat_step = take && !src_dec_beat.is_desc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= MODE_DESC;
+    end else if (ctrl_all_clear) begin
+      mode_q <= MODE_DESC;
+    end else if (needs_flush) begin
+      mode_q <= MODE_FLUSH;
+    end else if (flush_last) begin
+      mode_q <= MODE_DESC;
+    end else if (take && in_is_spectrum) begin
+      mode_q <= in_odd ? MODE_COMBINE : MODE_STORE;
+    end else if (beat_step && src_dec_beat.last) begin
+      mode_q <= MODE_DESC;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beam_q <= '0;
+      partner_zero_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      beam_q <= '0;
+      partner_zero_q <= 1'b0;
+    end else if ((take && in_is_spectrum) || needs_flush) begin
+      beam_q <= in_desc.beam;
+      partner_zero_q <= !in_partial_live;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (ctrl_all_clear || (take && src_dec_beat.is_desc) || needs_flush) begin
+      beat_q <= '0;
+    end else if (beat_step || (flush_step && flush_desc_sent_q)) begin
+      beat_q <= beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_desc_sent_q <= 1'b0;
+    end else if (ctrl_all_clear || needs_flush || flush_last) begin
+      flush_desc_sent_q <= 1'b0;
+    end else if (flush_step) begin
+      flush_desc_sent_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_done_q <= 1'b0;
+    end else if (ctrl_all_clear || take) begin
+      flush_done_q <= 1'b0;
+    end else if (flush_last) begin
+      flush_done_q <= 1'b1;
+    end
+  end
+
+  // Keep one partial flag pair per beam
+  assign beam_update = take && src_dec_beat.is_desc;
+
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_partial
+    logic hit;
+
+    assign hit = beam_update && (in_desc.beam == BEAM_W'(beam));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        partial_valid_q[beam] <= 1'b0;
+        partial_zero_q[beam]  <= 1'b0;
+      end else if (ctrl_all_clear) begin
+        partial_valid_q[beam] <= 1'b0;
+        partial_zero_q[beam]  <= 1'b0;
+      end else if (flush_last && (beam_q == BEAM_W'(beam))) begin
+        partial_valid_q[beam] <= 1'b0;
+      end else if (hit) begin
+        case (in_desc.kind)
+          FE_SPECTRUM: begin
+            partial_valid_q[beam] <= !in_odd;
+            partial_zero_q[beam]  <= 1'b0;
+          end
+          FE_GAP: begin
+            partial_valid_q[beam] <= gap_leaves_partial;
+            partial_zero_q[beam]  <= 1'b1;
+          end
+          default: begin
+            partial_valid_q[beam] <= 1'b0;
+            partial_zero_q[beam]  <= 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Store even samples and fetch them for the odd ones
+  assign ram_we = beat_step && (mode_q == MODE_STORE);
+  assign ram_waddr = RAM_ADDR_W'({beam_q, beat_q});
+  assign ram_re = (beat_step && (mode_q == MODE_COMBINE)) || (flush_step && flush_desc_sent_q);
+  assign ram_raddr = RAM_ADDR_W'({beam_q, beat_q});
+
+  mfrb_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_partial_ram (
+      .clk  (clk),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(src_dec_beat.sample)
+  );
+
+  // Form the beat that enters the arithmetic
+  always_comb begin
+    s1_load = 1'b0;
+    s1_work = '0;
+    if (flush_step) begin
+      s1_load = 1'b1;
+      s1_work.is_desc = !flush_desc_sent_q;
+      s1_work.last = flush_desc_sent_q && (beat_q == LAST_BEAT);
+      s1_work.partner_zero = 1'b0;
+      if (!flush_desc_sent_q) begin
+        s1_work.desc.kind  = FE_SPECTRUM;
+        s1_work.desc.beam  = beam_q;
+        s1_work.desc.seq   = in_desc.seq >> 1;
+        s1_work.desc.count = ONE_SAMPLE;
+        s1_work.desc.flags = in_desc.flags;
+      end
+    end else if (take) begin
+      if (in_is_spectrum && in_odd) begin
+        s1_load = 1'b1;
+        s1_work.is_desc = 1'b1;
+        s1_work.desc = in_desc;
+        s1_work.desc.seq = in_desc.seq >> 1;
+        s1_work.desc.count = ONE_SAMPLE;
+      end else if (in_is_gap && (gap_out_count != '0)) begin
+        s1_load = 1'b1;
+        s1_work.is_desc = 1'b1;
+        s1_work.last = 1'b1;
+        s1_work.desc = in_desc;
+        s1_work.desc.seq = gap_out_seq;
+        s1_work.desc.count = gap_out_count;
+      end else if (in_is_resync) begin
+        s1_load = 1'b1;
+        s1_work.is_desc = 1'b1;
+        s1_work.last = 1'b1;
+        s1_work.desc = in_desc;
+        s1_work.desc.seq = in_desc.seq >> 1;
+      end else if (!src_dec_beat.is_desc && (mode_q == MODE_COMBINE)) begin
+        s1_load = 1'b1;
+        s1_work.last = src_dec_beat.last;
+        s1_work.partner_zero = partner_zero_q;
+        s1_work.sample = src_dec_beat.sample;
+      end
+    end
+  end
+
+  // Stage 1 register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_valid_q || s1_load) begin
+      s1_valid_q <= s1_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_load) begin
+      s1_work_q <= s1_work;
+      s1_uses_ram_q <= ram_re;
+    end
+  end
+
+  // Add the pair and scale by 181
+  always_comb begin
+    s2_prod.is_desc = s1_work_q.is_desc;
+    s2_prod.last = s1_work_q.last;
+    s2_prod.desc = s1_work_q.desc;
+    for (int lane = 0; lane < FE_LANES; lane++) begin
+      logic signed [PROD_W-1:0] even_sample;
+      logic signed [PROD_W-1:0] odd_sample;
+      logic signed [PROD_W-1:0] pair_sum;
+
+      even_sample = (s1_uses_ram_q && !s1_work_q.partner_zero) ?
+          PROD_W'($signed(ram_rdata[lane*8+:8])) : '0;
+      odd_sample = PROD_W'($signed(s1_work_q.sample[lane]));
+      pair_sum = even_sample + odd_sample;
+      s2_prod.scaled[lane] = pair_sum * DEC_GAIN;
+    end
+  end
+
+  // Stage 2 register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      s2_valid_q <= 1'b0;
+    end else if (s2_valid_q || s1_valid_q) begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_prod_q <= s2_prod;
+    end
+  end
+
+  // Round, shift and saturate
+  always_comb begin
+    out_beat.is_desc = s2_prod_q.is_desc;
+    out_beat.last = s2_prod_q.last;
+    out_beat.pass = PASS_W'(OUT_PASS);
+    out_beat.desc = s2_prod_q.desc;
+    for (int lane = 0; lane < FE_LANES; lane++) begin
+      logic signed [PROD_W-1:0] rounded;
+
+      rounded = ($signed(s2_prod_q.scaled[lane]) + DEC_ROUND) >>> ROUND_SHIFT;
+      if (rounded > SAT_MAX) begin
+        out_beat.sample[lane] = SAT_MAX[7:0];
+      end else if (rounded < SAT_MIN) begin
+        out_beat.sample[lane] = SAT_MIN[7:0];
+      end else begin
+        out_beat.sample[lane] = rounded[7:0];
+      end
+    end
+  end
+
+  // Output FIFO
+  mfrb_fifo #(
+      .WIDTH($bits(dec_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_valid_q),
+      .in_ready (fifo_in_ready),
+      .in_data  (out_beat),
+      .out_valid(dec_dst_valid),
+      .out_ready(dst_dec_ready),
+      .out_data (dec_dst_beat),
+      .level    (fifo_level),
+      .full     (fifo_full),
+      .empty    (fifo_empty)
+  );
+
+  // The credit count keeps the FIFO from filling, and the input pass is implied
+  assign fifo_unused   = fifo_in_ready || fifo_full || (|src_dec_beat.pass);
+  assign dec_ctrl_idle = fifo_empty && !s1_valid_q && !s2_valid_q && (mode_q == MODE_DESC);
+
+endmodule

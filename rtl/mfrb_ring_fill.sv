@@ -1,0 +1,165 @@
+// Background zero fill of ring gaps
+
+module mfrb_ring_fill
+  import mfrb_pkg::*;
+#(
+    parameter  int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS,
+    localparam int unsigned ENTRY_W     = PASS_W + BEAM_W
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               ctrl_all_clear,
+    input  logic                               ctrl_all_halt,
+    input  logic [NUM_ENTRIES-1:0]             trk_fill_active,
+    input  logic [NUM_ENTRIES-1:0]             trk_fill_cancel,
+    input  logic [NUM_ENTRIES-1:0][ GAP_W-1:0] trk_fill_left,
+    input  logic [NUM_ENTRIES-1:0][ SEQ_W-1:0] trk_fill_hi,
+    input  logic [ NUM_PASSES-1:0]             pack_fill_urgent,
+    input  logic [ NUM_PASSES-1:0][BEAM_W-1:0] pack_fill_urgent_beam,
+    output logic                               fill_iss_valid,
+    output logic [    ENTRY_W-1:0]             fill_iss_entry,
+    output logic [      SEQ_W-1:0]             fill_iss_seq,
+    input  logic                               iss_fill_take,
+    output logic                               fill_wr_busy
+);
+
+  logic [NUM_ENTRIES-1:0] eligible;
+  logic                   urgent_any;
+  logic [    ENTRY_W-1:0] urgent_entry;
+  logic                   pick_found;
+  logic [    ENTRY_W-1:0] pick_entry;
+  logic                   pick_load;
+
+  logic                   pick_valid_q;
+  logic [    ENTRY_W-1:0] pick_entry_q;
+  logic                   load_valid_q;
+  logic [    ENTRY_W-1:0] load_entry_q;
+  logic [      SEQ_W-1:0] load_hi_q;
+  logic [      GAP_W-1:0] load_left_q;
+
+  logic                   cur_valid_q;
+  logic [    ENTRY_W-1:0] cur_entry_q;
+  logic [      SEQ_W-1:0] cur_seq_q;
+  logic [      GAP_W-1:0] cur_left_q;
+  logic                   cur_ok;
+  logic                   cur_preempt;
+  logic                   cur_end;
+
+  // Entries with samples still to write
+  for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_eligible
+    assign eligible[entry] = trk_fill_active[entry] && !trk_fill_cancel[entry] &&
+                             (trk_fill_left[entry] != '0);
+  end
+
+  // A gap that holds up its pass goes first
+  always_comb begin
+    urgent_any   = 1'b0;
+    urgent_entry = '0;
+    for (int pass = NUM_PASSES - 1; pass >= 0; pass--) begin
+      logic [ENTRY_W-1:0] entry;
+
+      entry = ENTRY_W'({PASS_W'(pass), pack_fill_urgent_beam[pass]});
+      if (pack_fill_urgent[pass] && eligible[entry]) begin
+        urgent_any   = 1'b1;
+        urgent_entry = entry;
+      end
+    end
+  end
+
+  // Otherwise take the lowest entry
+  always_comb begin
+    pick_found = urgent_any;
+    pick_entry = urgent_entry;
+    if (!urgent_any) begin
+      for (int entry = NUM_ENTRIES - 1; entry >= 0; entry--) begin
+        if (eligible[entry]) begin
+          pick_found = 1'b1;
+          pick_entry = ENTRY_W'(entry);
+        end
+      end
+    end
+  end
+
+  // Pick, load and hold one entry at a time
+  assign pick_load = !cur_valid_q && !pick_valid_q && !load_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_entry_q <= '0;
+    end else if (ctrl_all_clear) begin
+      pick_valid_q <= 1'b0;
+      pick_entry_q <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= pick_found;
+      pick_entry_q <= pick_entry;
+    end else if (pick_valid_q) begin
+      pick_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+      load_entry_q <= '0;
+      load_hi_q <= '0;
+      load_left_q <= '0;
+    end else if (ctrl_all_clear) begin
+      load_valid_q <= 1'b0;
+      load_entry_q <= '0;
+      load_hi_q <= '0;
+      load_left_q <= '0;
+    end else if (pick_valid_q) begin
+      load_valid_q <= 1'b1;
+      load_entry_q <= pick_entry_q;
+      load_hi_q <= trk_fill_hi[pick_entry_q];
+      load_left_q <= trk_fill_left[pick_entry_q];
+    end else if (load_valid_q) begin
+      load_valid_q <= 1'b0;
+    end
+  end
+
+  // Present the next sample of the held entry
+  assign cur_ok = cur_valid_q && trk_fill_active[cur_entry_q] && !trk_fill_cancel[cur_entry_q] &&
+                  (cur_left_q != '0);
+  assign fill_iss_valid = cur_ok && !ctrl_all_halt;
+  assign fill_iss_entry = cur_entry_q;
+  assign fill_iss_seq = cur_seq_q;
+
+  assign cur_preempt = urgent_any && (urgent_entry != cur_entry_q);
+  assign cur_end = !cur_ok || cur_preempt || (iss_fill_take && (cur_left_q == GAP_W'(1)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      cur_valid_q <= 1'b0;
+    end else if (load_valid_q) begin
+      cur_valid_q <= 1'b1;
+    end else if (cur_valid_q && cur_end) begin
+      cur_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_entry_q <= '0;
+      cur_seq_q   <= '0;
+      cur_left_q  <= '0;
+    end else if (ctrl_all_clear) begin
+      cur_entry_q <= '0;
+      cur_seq_q   <= '0;
+      cur_left_q  <= '0;
+    end else if (load_valid_q) begin
+      cur_entry_q <= load_entry_q;
+      cur_seq_q   <= load_hi_q - SEQ_W'(load_left_q);
+      cur_left_q  <= load_left_q;
+    end else if (iss_fill_take) begin
+      cur_seq_q  <= cur_seq_q + 1'b1;
+      cur_left_q <= cur_left_q - 1'b1;
+    end
+  end
+
+  assign fill_wr_busy = cur_valid_q || pick_valid_q || load_valid_q;
+
+endmodule

@@ -1,0 +1,430 @@
+// Ring write arbitration and completion order
+
+module mfrb_ring_issue
+  import mfrb_pkg::*;
+#(
+    parameter  int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1,
+    localparam int unsigned ENTRY_W     = PASS_W + BEAM_W
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      ctrl_all_clear,
+    input  logic                                                      ctrl_all_halt,
+    input  logic        [     PAGE_W-1:0]                             ctrl_rw_hist_base,
+    input  logic        [     PAGE_W-1:0]                             ctrl_rw_p1_base,
+    input  logic        [     PAGE_W-1:0]                             ctrl_rw_p2_base,
+    input  logic        [ NUM_PASSES-1:0]                             pack_iss_sample,
+    input  logic        [ NUM_PASSES-1:0]                             pack_iss_valid,
+    input  logic        [ NUM_PASSES-1:0][ AXI_DATA_W-1:0]            pack_iss_data,
+    input  logic        [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_iss_beam,
+    input  logic        [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_iss_seq,
+    input  logic        [ NUM_PASSES-1:0][SPEC_BEAT_W-1:0]            pack_iss_index,
+    input  logic        [ NUM_PASSES-1:0]                             pack_iss_last,
+    output logic        [ NUM_PASSES-1:0]                             iss_pack_pop,
+    input  logic                                                      fill_iss_valid,
+    input  logic        [    ENTRY_W-1:0]                             fill_iss_entry,
+    input  logic        [      SEQ_W-1:0]                             fill_iss_seq,
+    output logic                                                      iss_fill_take,
+    input  logic        [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][SEQ_W-1:0] trk_iss_valid_from,
+    output logic                                                      rw_mm_wr_valid,
+    output mm_wr_beat_t                                               rw_mm_wr_beat,
+    input  logic                                                      mm_rw_wr_ready,
+    input  logic                                                      mm_rw_wr_done,
+    output logic                                                      iss_trk_first,
+    output logic        [     PASS_W-1:0]                             iss_trk_pass,
+    output logic        [     BEAM_W-1:0]                             iss_trk_beam,
+    output logic        [      SEQ_W-1:0]                             iss_trk_cand,
+    output logic                                                      cmp_trk_done,
+    output logic        [     PASS_W-1:0]                             cmp_trk_pass,
+    output logic        [     BEAM_W-1:0]                             cmp_trk_beam,
+    output logic                                                      cmp_trk_live,
+    output logic        [      SEQ_W-1:0]                             cmp_trk_next,
+    output logic        [     PASS_W-1:0]                             iss_out_pass,
+    output logic        [     BEAM_W-1:0]                             iss_out_beam,
+    output logic        [      SEQ_W-1:0]                             iss_out_seq,
+    output logic        [SPEC_BEAT_W-1:0]                             iss_out_index,
+    output logic                                                      iss_out_live,
+    output logic                                                      iss_skip,
+    output logic        [      SEQ_W-1:0]                             iss_skip_seq,
+    output logic                                                      iss_wr_busy,
+    output logic                                                      iss_wr_pending
+);
+
+  localparam int unsigned HIST_DEPTH_W = $clog2(HIST_DEPTH);
+  localparam int unsigned DEC_DEPTH_W = $clog2(DEC_DEPTH);
+  localparam int unsigned PAGE_SHIFT = 12 - MEM_BEAT_SHIFT;
+  localparam int unsigned SPEC_SHIFT = $clog2(SPEC_BEATS);
+  localparam int unsigned COMP_DEPTH = 64;
+  localparam int unsigned COMP_LEVEL_W = $clog2(COMP_DEPTH + 1);
+  localparam int unsigned PEND_W = COMP_LEVEL_W + 1;
+  localparam logic [SPEC_BEAT_W-1:0] SPEC_LAST = SPEC_BEAT_W'(SPEC_BEATS - 1);
+
+  typedef enum logic [1:0] {
+    SRC_NONE,
+    SRC_LIVE,
+    SRC_FILL
+  } src_e;
+
+  // Completion order record of one marked beat
+  typedef struct packed {
+    logic [PASS_W-1:0] pass;
+    logic [BEAM_W-1:0] beam;
+    logic live;
+    logic skip;
+    logic [SEQ_W-1:0] seq;
+  } comp_t;
+
+  src_e                           src_q;
+  logic        [      PASS_W-1:0] src_pass_q;
+  logic        [      BEAM_W-1:0] fill_beam_q;
+  logic        [       SEQ_W-1:0] fill_seq_q;
+  logic        [ SPEC_BEAT_W-1:0] fill_index_q;
+
+  logic                           live_any;
+  logic        [      PASS_W-1:0] live_pass;
+  logic                           start_live;
+  logic                           start_fill;
+  logic                           cont_live;
+  logic                           cont_fill;
+  logic                           a_load;
+  logic                           a_free;
+  logic                           b_load;
+  logic                           b_write;
+  logic        [      PASS_W-1:0] fill_pass;
+  logic        [      BEAM_W-1:0] fill_beam;
+  logic        [       SEQ_W-1:0] fill_floor;
+  logic                           fill_below_floor;
+  logic                           fill_below_a;
+  logic                           fill_ahead_in_a;
+  logic                           fill_superseded;
+
+  logic                           a_valid_q;
+  logic        [      PASS_W-1:0] a_pass_q;
+  logic        [      BEAM_W-1:0] a_beam_q;
+  logic        [       SEQ_W-1:0] a_seq_q;
+  logic        [       SEQ_W-1:0] a_cand_q;
+  logic        [ SPEC_BEAT_W-1:0] a_index_q;
+  logic                           a_first_q;
+  logic                           a_last_q;
+  logic                           a_live_q;
+  logic                           a_skip_q;
+  logic        [  AXI_DATA_W-1:0] a_data_q;
+
+  logic        [      PASS_W-1:0] next_pass;
+  logic        [      BEAM_W-1:0] next_beam;
+  logic        [       SEQ_W-1:0] next_seq;
+  logic        [ SPEC_BEAT_W-1:0] next_index;
+  logic                           next_last;
+  logic                           next_live;
+  logic                           next_skip;
+  logic        [  AXI_DATA_W-1:0] next_data;
+  logic        [       SEQ_W-1:0] next_cand;
+
+  logic        [  MEM_ADDR_W-1:0] a_base;
+  logic        [  MEM_ADDR_W-1:0] a_offset;
+
+  logic                           b_valid_q;
+  mm_wr_beat_t                    b_beat_q;
+  logic        [      PASS_W-1:0] b_pass_q;
+  logic        [      BEAM_W-1:0] b_beam_q;
+  logic        [       SEQ_W-1:0] b_seq_q;
+  logic        [ SPEC_BEAT_W-1:0] b_index_q;
+  logic                           b_live_q;
+
+  comp_t                          comp_in;
+  comp_t                          comp_out;
+  logic                           comp_push;
+  logic                           comp_in_ready;
+  logic                           comp_out_valid;
+  logic                           comp_pop;
+  logic                           comp_pop_write;
+  logic        [COMP_LEVEL_W-1:0] comp_level;
+  logic                           comp_full;
+  logic                           comp_empty;
+  logic        [      PEND_W-1:0] pend_q;
+
+  logic                           cmp_valid_q;
+  comp_t                          cmp_q;
+  logic        [       SEQ_W-1:0] cmp_next_q;
+  logic                           comp_unused;
+
+  // Lowest pass with a whole sample waiting
+  always_comb begin
+    live_any  = 1'b0;
+    live_pass = '0;
+    for (int pass = NUM_PASSES - 1; pass >= 0; pass--) begin
+      if (pack_iss_sample[pass] && pack_iss_valid[pass]) begin
+        live_any  = 1'b1;
+        live_pass = PASS_W'(pass);
+      end
+    end
+  end
+
+  // Start whole samples only, so every sample leaves as one run of beats.
+  // Live samples take precedence at every sample boundary.
+  assign a_free = !a_valid_q || b_load;
+  assign start_live = (src_q == SRC_NONE) && a_free && !ctrl_all_halt && live_any;
+  assign start_fill = (src_q == SRC_NONE) && a_free && !ctrl_all_halt && !live_any &&
+                      fill_iss_valid;
+  assign cont_live = (src_q == SRC_LIVE) && a_free && pack_iss_valid[src_pass_q];
+  assign cont_fill = (src_q == SRC_FILL) && a_free;
+  assign a_load = start_live || start_fill || cont_live || cont_fill;
+  assign iss_fill_take = start_fill;
+
+  always_comb begin
+    iss_pack_pop = '0;
+    if (start_live) begin
+      iss_pack_pop[live_pass] = 1'b1;
+    end else if (cont_live) begin
+      iss_pack_pop[src_pass_q] = 1'b1;
+    end
+  end
+
+  // Find a fill sample whose slot already holds a newer live sample
+  assign fill_pass = fill_iss_entry[ENTRY_W-1:BEAM_W];
+  assign fill_beam = fill_iss_entry[BEAM_W-1:0];
+  assign fill_floor = trk_iss_valid_from[fill_pass][fill_beam];
+
+  assign fill_below_floor = $signed(fill_iss_seq - fill_floor) < 0;
+  assign fill_below_a = $signed(fill_iss_seq - a_cand_q) < 0;
+
+  // The sample in stage A has not raised valid_from yet
+  assign fill_ahead_in_a = a_valid_q && a_first_q && (a_pass_q == fill_pass) &&
+                           (a_beam_q == fill_beam) && fill_below_a;
+
+  assign fill_superseded = fill_below_floor || fill_ahead_in_a;
+
+  // Select the beat entering stage A
+  always_comb begin
+    next_pass  = '0;
+    next_beam  = '0;
+    next_seq   = '0;
+    next_index = '0;
+    next_last  = 1'b0;
+    next_live  = 1'b0;
+    next_skip  = 1'b0;
+    next_data  = '0;
+    if (start_live || cont_live) begin
+      next_pass  = start_live ? live_pass : src_pass_q;
+      next_beam  = pack_iss_beam[next_pass];
+      next_seq   = pack_iss_seq[next_pass];
+      next_index = pack_iss_index[next_pass];
+      next_last  = pack_iss_last[next_pass];
+      next_live  = 1'b1;
+      next_data  = pack_iss_data[next_pass];
+    end else if (start_fill) begin
+      next_pass = fill_iss_entry[ENTRY_W-1:BEAM_W];
+      next_beam = fill_iss_entry[BEAM_W-1:0];
+      next_seq  = fill_iss_seq;
+      next_skip = fill_superseded;
+      next_last = (SPEC_BEATS == 1) || fill_superseded;
+    end else begin
+      next_pass  = src_pass_q;
+      next_beam  = fill_beam_q;
+      next_seq   = fill_seq_q;
+      next_index = fill_index_q;
+      next_last  = fill_index_q == SPEC_LAST;
+    end
+  end
+
+  // The slot of sample w held sample w - depth, so valid_from must reach w + 1 - depth
+  always_comb begin
+    if (next_pass == PASS_W'(0)) begin
+      next_cand = next_seq + SEQ_W'(1) - SEQ_W'(HIST_DEPTH);
+    end else begin
+      next_cand = next_seq + SEQ_W'(1) - SEQ_W'(DEC_DEPTH);
+    end
+  end
+
+  // Follow the sample being sent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_q <= SRC_NONE;
+      src_pass_q <= '0;
+    end else if (ctrl_all_clear) begin
+      src_q <= SRC_NONE;
+      src_pass_q <= '0;
+    end else if (a_load) begin
+      src_q <= next_last ? SRC_NONE : (next_live ? SRC_LIVE : SRC_FILL);
+      src_pass_q <= next_pass;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_beam_q  <= '0;
+      fill_seq_q   <= '0;
+      fill_index_q <= '0;
+    end else if (ctrl_all_clear) begin
+      fill_beam_q  <= '0;
+      fill_seq_q   <= '0;
+      fill_index_q <= '0;
+    end else if (start_fill || cont_fill) begin
+      fill_beam_q  <= next_beam;
+      fill_seq_q   <= next_seq;
+      fill_index_q <= next_index + 1'b1;
+    end
+  end
+
+  // Stage A
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      a_valid_q <= 1'b0;
+    end else if (a_free) begin
+      a_valid_q <= a_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_load) begin
+      a_pass_q  <= next_pass;
+      a_beam_q  <= next_beam;
+      a_seq_q   <= next_seq;
+      a_cand_q  <= next_cand;
+      a_index_q <= next_index;
+      a_first_q <= next_index == '0;
+      a_last_q  <= next_last;
+      a_live_q  <= next_live;
+      a_skip_q  <= next_skip;
+      a_data_q  <= next_data;
+    end
+  end
+
+  // Ring address of the beat
+  always_comb begin
+    case (a_pass_q)
+      PASS_W'(0): a_base = MEM_ADDR_W'({ctrl_rw_hist_base, PAGE_SHIFT'(0)});
+      PASS_W'(1): a_base = MEM_ADDR_W'({ctrl_rw_p1_base, PAGE_SHIFT'(0)});
+      default:    a_base = MEM_ADDR_W'({ctrl_rw_p2_base, PAGE_SHIFT'(0)});
+    endcase
+    if (a_pass_q == PASS_W'(0)) begin
+      a_offset = MEM_ADDR_W'({a_beam_q, a_seq_q[HIST_DEPTH_W-1:0]}) << SPEC_SHIFT;
+    end else begin
+      a_offset = MEM_ADDR_W'({a_beam_q, a_seq_q[DEC_DEPTH_W-1:0]}) << SPEC_SHIFT;
+    end
+    a_offset = a_offset | MEM_ADDR_W'(a_index_q);
+  end
+
+  // A marked beat needs room for its completion record
+  assign b_load  = a_valid_q && (!b_valid_q || mm_rw_wr_ready) && (!a_last_q || comp_in_ready);
+
+  // A skipped fill sample leaves stage A without a memory write
+  assign b_write = b_load && !a_skip_q;
+
+  // Stage B drives the memory manager
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      b_valid_q <= 1'b0;
+    end else if (!b_valid_q || mm_rw_wr_ready) begin
+      b_valid_q <= b_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_write) begin
+      b_beat_q.addr <= a_base + a_offset;
+      b_beat_q.data <= a_live_q ? a_data_q : '0;
+      b_beat_q.strb <= '1;
+      b_beat_q.mark <= a_last_q;
+      b_pass_q <= a_pass_q;
+      b_beam_q <= a_beam_q;
+      b_seq_q <= a_seq_q;
+      b_index_q <= a_index_q;
+      b_live_q <= a_live_q;
+    end
+  end
+
+  assign rw_mm_wr_valid = b_valid_q;
+  assign rw_mm_wr_beat = b_beat_q;
+
+  // Raise valid_from in the cycle the first beat reaches the port
+  assign iss_trk_first = b_write && a_first_q;
+  assign iss_trk_pass = a_pass_q;
+  assign iss_trk_beam = a_beam_q;
+  assign iss_trk_cand = a_cand_q;
+
+  // Record every marked beat and every skipped sample in write order
+  assign comp_push = b_load && a_last_q;
+
+  always_comb begin
+    comp_in.pass = a_pass_q;
+    comp_in.beam = a_beam_q;
+    comp_in.live = a_live_q;
+    comp_in.skip = a_skip_q;
+    comp_in.seq  = a_seq_q;
+  end
+
+  mfrb_fifo_ram #(
+      .WIDTH($bits(comp_t)),
+      .DEPTH(COMP_DEPTH)
+  ) u_comp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (comp_push),
+      .in_ready (comp_in_ready),
+      .in_data  (comp_in),
+      .out_valid(comp_out_valid),
+      .out_ready(comp_pop),
+      .out_data (comp_out),
+      .level    (comp_level),
+      .full     (comp_full),
+      .empty    (comp_empty)
+  );
+
+  // A skipped sample completes when it reaches the head
+  assign comp_pop = comp_out_valid && (comp_out.skip || (pend_q != '0) || mm_rw_wr_done);
+  assign comp_pop_write = comp_pop && !comp_out.skip;
+
+  // Count completions that arrive ahead of their record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= '0;
+    end else if (ctrl_all_clear) begin
+      pend_q <= '0;
+    end else if (mm_rw_wr_done != comp_pop_write) begin
+      pend_q <= mm_rw_wr_done ? pend_q + 1'b1 : pend_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      cmp_valid_q <= 1'b0;
+    end else if (cmp_valid_q || comp_pop) begin
+      cmp_valid_q <= comp_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (comp_pop) begin
+      cmp_q <= comp_out;
+      cmp_next_q <= comp_out.seq + 1'b1;
+    end
+  end
+
+  assign cmp_trk_done = cmp_valid_q;
+  assign cmp_trk_pass = cmp_q.pass;
+  assign cmp_trk_beam = cmp_q.beam;
+  assign cmp_trk_live = cmp_q.live;
+  assign cmp_trk_next = cmp_next_q;
+
+  assign iss_out_pass = b_pass_q;
+  assign iss_out_beam = b_beam_q;
+  assign iss_out_seq = b_seq_q;
+  assign iss_out_index = b_index_q;
+  assign iss_out_live = b_live_q;
+
+  assign iss_skip = b_load && a_skip_q;
+  assign iss_skip_seq = a_seq_q;
+
+  assign comp_unused = comp_full || (|comp_level) || (|cmp_q.seq) || cmp_q.skip;
+
+  assign iss_wr_busy = (src_q != SRC_NONE) || a_valid_q || b_valid_q;
+  assign iss_wr_pending = !comp_empty || (pend_q != '0) || cmp_valid_q;
+
+endmodule

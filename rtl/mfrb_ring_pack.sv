@@ -1,0 +1,318 @@
+// Ring writer input of one pass
+
+module mfrb_ring_pack
+  import mfrb_pkg::*;
+#(
+    parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        ctrl_all_clear,
+    input  logic                        wr_pack_drop,
+    input  logic                        dec_rw_valid,
+    input  dec_beat_t                   dec_rw_beat,
+    output logic                        rw_dec_ready,
+    input  logic      [  NUM_BEAMS-1:0] trk_pack_fill_active,
+    input  logic      [  NUM_BEAMS-1:0] trk_pack_quiet,
+    output logic                        pack_trk_resync,
+    output logic                        pack_trk_live,
+    output logic                        pack_trk_gap,
+    output logic      [     BEAM_W-1:0] pack_trk_beam,
+    output logic      [      SEQ_W-1:0] pack_trk_seq,
+    output logic      [      SEQ_W-1:0] pack_trk_next,
+    output logic      [      GAP_W-1:0] pack_trk_count,
+    output logic                        pack_trk_cancel,
+    output logic      [     BEAM_W-1:0] pack_trk_cancel_beam,
+    output logic                        pack_fill_urgent,
+    output logic      [     BEAM_W-1:0] pack_fill_urgent_beam,
+    output logic                        pack_iss_sample,
+    output logic                        pack_iss_valid,
+    output logic      [ AXI_DATA_W-1:0] pack_iss_data,
+    output logic      [     BEAM_W-1:0] pack_iss_beam,
+    output logic      [      SEQ_W-1:0] pack_iss_seq,
+    output logic      [SPEC_BEAT_W-1:0] pack_iss_index,
+    output logic                        pack_iss_last,
+    input  logic                        iss_pack_pop,
+    output logic                        pack_wr_idle
+);
+
+  localparam int unsigned LANE_BYTES = FE_LANES;
+  localparam int unsigned WORD_BEATS = MEM_BEAT_BYTES / LANE_BYTES;
+  localparam int unsigned WORD_BEAT_W = $clog2(WORD_BEATS);
+  localparam int unsigned LANE_W = LANE_BYTES * 8;
+  localparam int unsigned FIFO_DEPTH = 2 * SPEC_BEATS;
+  localparam int unsigned FIFO_LEVEL_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned SAMPLES_W = 2;
+  localparam logic [WORD_BEAT_W-1:0] WORD_LAST = WORD_BEAT_W'(WORD_BEATS - 1);
+  localparam logic [SPEC_BEAT_W-1:0] SPEC_LAST = SPEC_BEAT_W'(SPEC_BEATS - 1);
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [BEAM_W-1:0] beam;
+    logic [SEQ_W-1:0] seq;
+    logic [SPEC_BEAT_W-1:0] index;
+    logic last;
+  } pack_entry_t;
+
+  fe_desc_t                                   in_desc;
+  logic                                       in_spectrum;
+  logic                                       in_gap;
+  logic                                       in_resync;
+  logic                                       in_data;
+  logic                                       gap_ok;
+  logic                                       resync_ok;
+  logic                                       take;
+  logic                                       event_load;
+  logic        [ WORD_BEAT_W-1:0]             lane_index;
+  logic        [ SPEC_BEAT_W-1:0]             word_index;
+  logic                                       word_done;
+  logic                                       push;
+  logic                                       push_last;
+  logic                                       pop;
+  logic                                       pop_last;
+
+  logic                                       awake_q;
+  logic                                       data_phase_q;
+  logic        [   FE_BEAT_W-1:0]             fe_count_q;
+  logic        [      BEAM_W-1:0]             beam_q;
+  logic        [       SEQ_W-1:0]             seq_q;
+  logic        [  WORD_BEATS-1:0][LANE_W-1:0] word_q;
+  logic        [   SAMPLES_W-1:0]             samples_q;
+
+  logic                                       event_resync_q;
+  logic                                       event_live_q;
+  logic                                       event_gap_q;
+  logic        [      BEAM_W-1:0]             event_beam_q;
+  logic        [       SEQ_W-1:0]             event_seq_q;
+  logic        [       SEQ_W-1:0]             event_next_q;
+  logic        [       GAP_W-1:0]             event_count_q;
+
+  pack_entry_t                                fifo_in;
+  pack_entry_t                                fifo_out;
+  logic                                       fifo_in_ready;
+  logic                                       fifo_out_valid;
+  logic                                       fifo_out_ready;
+  logic        [FIFO_LEVEL_W-1:0]             fifo_level;
+  logic                                       fifo_full;
+  logic                                       fifo_empty;
+  logic                                       fifo_unused;
+
+  // Decode the offered beat
+  assign in_desc = dec_rw_beat.desc;
+  assign in_spectrum = dec_rw_valid && dec_rw_beat.is_desc && (in_desc.kind == FE_SPECTRUM);
+  assign in_gap = dec_rw_valid && dec_rw_beat.is_desc && (in_desc.kind == FE_GAP);
+  assign in_resync = dec_rw_valid && dec_rw_beat.is_desc && (in_desc.kind == FE_RESYNC);
+  assign in_data = dec_rw_valid && !dec_rw_beat.is_desc;
+
+  // A gap or resync waits until every earlier beat of this pass has left, so
+  // the fill and the new epoch are ordered behind the live writes before them.
+  assign gap_ok = fifo_empty && !event_gap_q && !event_resync_q &&
+                  !trk_pack_fill_active[in_desc.beam];
+  assign resync_ok = fifo_empty && !event_gap_q && !event_resync_q && trk_pack_quiet[in_desc.beam];
+
+  // Accept the beat
+  assign lane_index = fe_count_q[WORD_BEAT_W-1:0];
+  if (SPEC_BEATS > 1) begin : g_multi_word
+    assign word_index = fe_count_q[FE_BEAT_W-1:WORD_BEAT_W];
+  end else begin : g_single_word
+    assign word_index = '0;
+  end
+  assign word_done = lane_index == WORD_LAST;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake_q <= 1'b0;
+    end else if (!awake_q) begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!awake_q) begin
+      rw_dec_ready = 1'b0;
+    end else if (wr_pack_drop) begin
+      rw_dec_ready = 1'b1;
+    end else if (!dec_rw_beat.is_desc) begin
+      rw_dec_ready = !word_done || fifo_in_ready;
+    end else if (in_desc.kind == FE_GAP) begin
+      rw_dec_ready = gap_ok;
+    end else if (in_desc.kind == FE_RESYNC) begin
+      rw_dec_ready = resync_ok;
+    end else begin
+      rw_dec_ready = 1'b1;
+    end
+  end
+
+  assign take = dec_rw_valid && rw_dec_ready && !wr_pack_drop;
+
+  // Ask for the fill of a waiting gap first, and cancel it for a resync
+  assign pack_fill_urgent = in_gap && !wr_pack_drop && trk_pack_fill_active[in_desc.beam];
+  assign pack_fill_urgent_beam = in_desc.beam;
+  assign pack_trk_cancel = in_resync && !wr_pack_drop && !trk_pack_quiet[in_desc.beam];
+  assign pack_trk_cancel_beam = in_desc.beam;
+
+  // Follow the item
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_phase_q <= 1'b0;
+      fe_count_q   <= '0;
+    end else if (ctrl_all_clear) begin
+      data_phase_q <= 1'b0;
+      fe_count_q   <= '0;
+    end else if (take) begin
+      if (dec_rw_beat.is_desc) begin
+        data_phase_q <= in_desc.kind == FE_SPECTRUM;
+        fe_count_q   <= '0;
+      end else begin
+        data_phase_q <= !dec_rw_beat.last;
+        fe_count_q   <= fe_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beam_q <= '0;
+      seq_q  <= '0;
+    end else if (ctrl_all_clear) begin
+      beam_q <= '0;
+      seq_q  <= '0;
+    end else if (take && in_spectrum) begin
+      beam_q <= in_desc.beam;
+      seq_q  <= in_desc.seq;
+    end
+  end
+
+  // Gather four channels a beat into a memory word
+  always_ff @(posedge clk) begin
+    if (take && in_data) begin
+      word_q[lane_index] <= dec_rw_beat.sample;
+    end
+  end
+
+  always_comb begin
+    fifo_in.data = word_q;
+    fifo_in.data[lane_index*LANE_W+:LANE_W] = dec_rw_beat.sample;
+    fifo_in.beam = beam_q;
+    fifo_in.seq = seq_q;
+    fifo_in.index = word_index;
+    fifo_in.last = word_index == SPEC_LAST;
+  end
+
+  assign push = take && in_data && word_done;
+  assign push_last = push && fifo_in.last;
+
+  // Hold up to two samples
+  if (FIFO_DEPTH > 4) begin : g_ram_fifo
+    mfrb_fifo_ram #(
+        .WIDTH($bits(pack_entry_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push),
+        .in_ready (fifo_in_ready),
+        .in_data  (fifo_in),
+        .out_valid(fifo_out_valid),
+        .out_ready(fifo_out_ready),
+        .out_data (fifo_out),
+        .level    (fifo_level),
+        .full     (fifo_full),
+        .empty    (fifo_empty)
+    );
+  end else begin : g_flop_fifo
+    mfrb_fifo #(
+        .WIDTH($bits(pack_entry_t)),
+        .DEPTH(FIFO_DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push),
+        .in_ready (fifo_in_ready),
+        .in_data  (fifo_in),
+        .out_valid(fifo_out_valid),
+        .out_ready(fifo_out_ready),
+        .out_data (fifo_out),
+        .level    (fifo_level),
+        .full     (fifo_full),
+        .empty    (fifo_empty)
+    );
+  end
+
+  // Drain the FIFO without writing while halted
+  assign fifo_out_ready = iss_pack_pop || wr_pack_drop;
+  assign pop = fifo_out_valid && fifo_out_ready;
+  assign pop_last = pop && fifo_out.last;
+
+  // Count whole samples waiting
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      samples_q <= '0;
+    end else if (ctrl_all_clear) begin
+      samples_q <= '0;
+    end else if (push_last != pop_last) begin
+      samples_q <= push_last ? samples_q + 1'b1 : samples_q - 1'b1;
+    end
+  end
+
+  assign pack_iss_sample = samples_q != '0;
+  assign pack_iss_valid = fifo_out_valid && !wr_pack_drop;
+  assign pack_iss_data = fifo_out.data;
+  assign pack_iss_beam = fifo_out.beam;
+  assign pack_iss_seq = fifo_out.seq;
+  assign pack_iss_index = fifo_out.index;
+  assign pack_iss_last = fifo_out.last;
+
+  // Register the position events
+  assign event_load = take && dec_rw_beat.is_desc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_resync_q <= 1'b0;
+      event_live_q <= 1'b0;
+      event_gap_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      event_resync_q <= 1'b0;
+      event_live_q <= 1'b0;
+      event_gap_q <= 1'b0;
+    end else if (event_load || event_resync_q || event_live_q || event_gap_q) begin
+      event_resync_q <= event_load && (in_desc.kind == FE_RESYNC);
+      event_live_q <= event_load && (in_desc.kind == FE_SPECTRUM);
+      event_gap_q <= event_load && (in_desc.kind == FE_GAP);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_beam_q  <= '0;
+      event_seq_q   <= '0;
+      event_next_q  <= '0;
+      event_count_q <= '0;
+    end else if (ctrl_all_clear) begin
+      event_beam_q  <= '0;
+      event_seq_q   <= '0;
+      event_next_q  <= '0;
+      event_count_q <= '0;
+    end else if (event_load) begin
+      event_beam_q <= in_desc.beam;
+      event_seq_q <= in_desc.seq;
+      event_next_q <= (in_desc.kind == FE_GAP) ? in_desc.seq + SEQ_W'(in_desc.count) :
+                                                 in_desc.seq + 1'b1;
+      event_count_q <= in_desc.count;
+    end
+  end
+
+  assign pack_trk_resync = event_resync_q;
+  assign pack_trk_live = event_live_q;
+  assign pack_trk_gap = event_gap_q;
+  assign pack_trk_beam = event_beam_q;
+  assign pack_trk_seq = event_seq_q;
+  assign pack_trk_next = event_next_q;
+  assign pack_trk_count = event_count_q;
+
+  assign fifo_unused = fifo_full || (|fifo_level) || (|dec_rw_beat.pass) || (|in_desc.flags);
+
+  assign pack_wr_idle = fifo_empty && !data_phase_q && (samples_q == '0) &&
+                        !event_resync_q && !event_live_q && !event_gap_q;
+
+endmodule

@@ -1,0 +1,300 @@
+// Ring positions of one beam and pass
+
+module mfrb_ring_track #(
+    parameter int unsigned POS_W  = 48,
+    parameter int unsigned CNT_W  = 8,
+    parameter int unsigned FILL_W = 11
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              ctrl_all_clear,
+    input  logic              pack_trk_resync,
+    input  logic              pack_trk_live,
+    input  logic              pack_trk_gap,
+    input  logic [ POS_W-1:0] pack_trk_seq,
+    input  logic [ POS_W-1:0] pack_trk_next,
+    input  logic [FILL_W-1:0] pack_trk_count,
+    input  logic              pack_trk_cancel,
+    input  logic              fill_trk_take,
+    input  logic              iss_trk_first,
+    input  logic [ POS_W-1:0] iss_trk_cand,
+    input  logic              cmp_trk_done,
+    input  logic              cmp_trk_live,
+    input  logic [ POS_W-1:0] cmp_trk_next,
+    input  logic              rd_trk_oldest_valid,
+    input  logic [ POS_W-1:0] rd_trk_oldest,
+    output logic              trk_started,
+    output logic [ POS_W-1:0] trk_epoch,
+    output logic [ POS_W-1:0] trk_durable,
+    output logic [ POS_W-1:0] trk_valid_from,
+    output logic              trk_fill_active,
+    output logic              trk_fill_cancel,
+    output logic [FILL_W-1:0] trk_fill_left,
+    output logic [ POS_W-1:0] trk_fill_hi,
+    output logic              trk_quiet,
+    output logic              trk_overrun
+);
+
+  logic              started_q;
+  logic [ POS_W-1:0] epoch_q;
+  logic [ POS_W-1:0] known_q;
+  logic [ POS_W-1:0] durable_q;
+  logic [ POS_W-1:0] valid_from_q;
+  logic [ CNT_W-1:0] live_out_q;
+  logic [ CNT_W-1:0] live_after_q;
+  logic [ POS_W-1:0] live_lo_q;
+  logic              fill_active_q;
+  logic              fill_cancel_q;
+  logic [ POS_W-1:0] fill_pos_q;
+  logic [ POS_W-1:0] fill_hi_q;
+  logic [FILL_W-1:0] fill_left_q;
+  logic [FILL_W-1:0] fill_out_q;
+  logic              update_q;
+  logic              frozen_q;
+  logic              raised_q;
+  logic              overrun_q;
+
+  logic              live_done;
+  logic              fill_done;
+  logic              all_after;
+  logic [ CNT_W-1:0] live_remaining;
+  logic              live_jump;
+  logic              fill_retire;
+  logic              raise;
+  logic [ POS_W-1:0] durable_next;
+  logic              any_event;
+
+  // Classify the completion
+  assign live_done = cmp_trk_done && cmp_trk_live;
+  assign fill_done = cmp_trk_done && !cmp_trk_live;
+
+  // Every pending live sample lies above the gap being filled
+  assign all_after = live_out_q == live_after_q;
+  assign live_remaining = live_out_q - CNT_W'(live_done);
+
+  // The oldest pending live sample skips over the gap being filled
+  assign live_jump = fill_active_q && !all_after && (live_remaining == live_after_q);
+
+  // Retire a finished or cancelled fill
+  assign fill_retire = fill_active_q && (fill_out_q == '0) &&
+                       ((fill_left_q == '0) || fill_cancel_q);
+
+  // Epoch and started
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      epoch_q   <= '0;
+    end else if (ctrl_all_clear) begin
+      started_q <= 1'b0;
+      epoch_q   <= '0;
+    end else if (pack_trk_resync) begin
+      started_q <= 1'b1;
+      epoch_q   <= pack_trk_seq;
+    end
+  end
+
+  // One past the newest sample handed to the writer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q <= '0;
+    end else if (ctrl_all_clear) begin
+      known_q <= '0;
+    end else if (pack_trk_resync) begin
+      known_q <= pack_trk_seq;
+    end else if (pack_trk_live || pack_trk_gap) begin
+      known_q <= pack_trk_next;
+    end
+  end
+
+  // Count the live samples waiting for their completion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_out_q <= '0;
+    end else if (ctrl_all_clear) begin
+      live_out_q <= '0;
+    end else if (pack_trk_live || live_done) begin
+      live_out_q <= live_remaining + CNT_W'(pack_trk_live);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_after_q <= '0;
+    end else if (ctrl_all_clear || pack_trk_gap) begin
+      live_after_q <= '0;
+    end else if (fill_active_q && (pack_trk_live || (live_done && all_after))) begin
+      live_after_q <= live_after_q + CNT_W'(pack_trk_live) - CNT_W'(live_done && all_after);
+    end
+  end
+
+  // Track the oldest pending live sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_lo_q <= '0;
+    end else if (ctrl_all_clear) begin
+      live_lo_q <= '0;
+    end else if (pack_trk_live && (live_remaining == '0)) begin
+      live_lo_q <= pack_trk_seq;
+    end else if (live_done && (live_remaining != '0)) begin
+      live_lo_q <= live_jump ? fill_hi_q : cmp_trk_next;
+    end
+  end
+
+  // Fill range of the accepted gap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_active_q <= 1'b0;
+      fill_cancel_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      fill_active_q <= 1'b0;
+      fill_cancel_q <= 1'b0;
+    end else if (pack_trk_gap) begin
+      fill_active_q <= 1'b1;
+      fill_cancel_q <= 1'b0;
+    end else if (fill_retire) begin
+      fill_active_q <= 1'b0;
+      fill_cancel_q <= 1'b0;
+    end else if (pack_trk_cancel && fill_active_q) begin
+      fill_cancel_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_hi_q <= '0;
+    end else if (ctrl_all_clear) begin
+      fill_hi_q <= '0;
+    end else if (pack_trk_gap) begin
+      fill_hi_q <= pack_trk_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_pos_q <= '0;
+    end else if (ctrl_all_clear) begin
+      fill_pos_q <= '0;
+    end else if (pack_trk_gap) begin
+      fill_pos_q <= pack_trk_seq;
+    end else if (fill_done) begin
+      fill_pos_q <= fill_pos_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_left_q <= '0;
+    end else if (ctrl_all_clear) begin
+      fill_left_q <= '0;
+    end else if (pack_trk_gap) begin
+      fill_left_q <= pack_trk_count;
+    end else if (fill_trk_take) begin
+      fill_left_q <= fill_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_out_q <= '0;
+    end else if (ctrl_all_clear || pack_trk_gap) begin
+      fill_out_q <= '0;
+    end else if (fill_trk_take != fill_done) begin
+      fill_out_q <= fill_trk_take ? fill_out_q + 1'b1 : fill_out_q - 1'b1;
+    end
+  end
+
+  // A cancelled fill leaves its samples unwritten, so durable stays below them
+  // until the resync that asked for the cancel starts the new epoch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frozen_q <= 1'b0;
+    end else if (ctrl_all_clear || pack_trk_resync) begin
+      frozen_q <= 1'b0;
+    end else if (fill_retire && fill_cancel_q) begin
+      frozen_q <= 1'b1;
+    end
+  end
+
+  // Recompute durable after every change
+  assign any_event = pack_trk_live || pack_trk_gap || cmp_trk_done || fill_retire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      update_q <= 1'b0;
+    end else if (update_q || any_event) begin
+      update_q <= any_event;
+    end
+  end
+
+  always_comb begin
+    if (fill_active_q && all_after) begin
+      durable_next = fill_pos_q;
+    end else if (live_out_q != '0) begin
+      durable_next = live_lo_q;
+    end else begin
+      durable_next = known_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      durable_q <= '0;
+    end else if (ctrl_all_clear) begin
+      durable_q <= '0;
+    end else if (pack_trk_resync) begin
+      durable_q <= pack_trk_seq;
+    end else if (update_q && !frozen_q) begin
+      durable_q <= durable_next;
+    end
+  end
+
+  // Raise valid_from as the first beat of a sample goes out
+  assign raise = iss_trk_first && ($signed(iss_trk_cand - valid_from_q) > 0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_from_q <= '0;
+    end else if (ctrl_all_clear) begin
+      valid_from_q <= '0;
+    end else if (pack_trk_resync) begin
+      valid_from_q <= pack_trk_seq;
+    end else if (raise) begin
+      valid_from_q <= iss_trk_cand;
+    end
+  end
+
+  // Flag an overwrite that a reader still needed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raised_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      raised_q <= 1'b0;
+    end else if (raised_q || raise) begin
+      raised_q <= raise;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      overrun_q <= 1'b0;
+    end else if (overrun_q || raised_q) begin
+      overrun_q <= raised_q && rd_trk_oldest_valid && ($signed(valid_from_q - rd_trk_oldest) > 0);
+    end
+  end
+
+  assign trk_started = started_q;
+  assign trk_epoch = epoch_q;
+  assign trk_durable = durable_q;
+  assign trk_valid_from = valid_from_q;
+  assign trk_fill_active = fill_active_q;
+  assign trk_fill_cancel = fill_cancel_q;
+  assign trk_fill_left = fill_left_q;
+  assign trk_fill_hi = fill_hi_q;
+  assign trk_quiet = (live_out_q == '0) && !fill_active_q;
+  assign trk_overrun = overrun_q;
+
+endmodule

@@ -1,0 +1,269 @@
+// Input ring writer
+
+module mfrb_ring_writer
+  import mfrb_pkg::*;
+(
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    ctrl_all_halt,
+    input  logic                                                    ctrl_all_clear,
+    input  logic        [    PAGE_W-1:0]                            ctrl_rw_hist_base,
+    input  logic        [    PAGE_W-1:0]                            ctrl_rw_p1_base,
+    input  logic        [    PAGE_W-1:0]                            ctrl_rw_p2_base,
+    input  logic        [NUM_PASSES-1:0]                            dec_rw_valid,
+    input  dec_beat_t   [NUM_PASSES-1:0]                            dec_rw_beat,
+    output logic        [NUM_PASSES-1:0]                            rw_dec_ready,
+    output logic                                                    rw_mm_wr_valid,
+    output mm_wr_beat_t                                             rw_mm_wr_beat,
+    input  logic                                                    mm_rw_wr_ready,
+    input  logic                                                    mm_rw_wr_done,
+    input  logic                                                    mm_rw_wr_done_err,
+    output ring_state_t [ NUM_BEAMS-1:0][NUM_PASSES-1:0]            rw_all_ring_state,
+    input  logic        [ NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest,
+    input  logic        [ NUM_BEAMS-1:0][NUM_PASSES-1:0]            rd_rw_oldest_valid,
+    output logic                                                    rw_ctrl_overrun,
+    output logic                                                    rw_ctrl_idle
+);
+
+  localparam int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1;
+  localparam int unsigned ENTRY_W = PASS_W + BEAM_W;
+  localparam int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS;
+  localparam int unsigned LIVE_CNT_W = 8;
+
+  // Packer outputs
+  logic [ NUM_PASSES-1:0]                             pack_trk_resync;
+  logic [ NUM_PASSES-1:0]                             pack_trk_live;
+  logic [ NUM_PASSES-1:0]                             pack_trk_gap;
+  logic [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_trk_beam;
+  logic [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_trk_seq;
+  logic [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_trk_next;
+  logic [ NUM_PASSES-1:0][      GAP_W-1:0]            pack_trk_count;
+  logic [ NUM_PASSES-1:0]                             pack_trk_cancel;
+  logic [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_trk_cancel_beam;
+  logic [ NUM_PASSES-1:0]                             pack_fill_urgent;
+  logic [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_fill_urgent_beam;
+  logic [ NUM_PASSES-1:0]                             pack_iss_sample;
+  logic [ NUM_PASSES-1:0]                             pack_iss_valid;
+  logic [ NUM_PASSES-1:0][ AXI_DATA_W-1:0]            pack_iss_data;
+  logic [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_iss_beam;
+  logic [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_iss_seq;
+  logic [ NUM_PASSES-1:0][SPEC_BEAT_W-1:0]            pack_iss_index;
+  logic [ NUM_PASSES-1:0]                             pack_iss_last;
+  logic [ NUM_PASSES-1:0]                             iss_pack_pop;
+  logic [ NUM_PASSES-1:0]                             pack_wr_idle;
+  logic                                               wr_pack_drop;
+
+  // Fill engine
+  logic                                               fill_iss_valid;
+  logic [    ENTRY_W-1:0]                             fill_iss_entry;
+  logic [      SEQ_W-1:0]                             fill_iss_seq;
+  logic                                               iss_fill_take;
+  logic                                               fill_wr_busy;
+
+  // Issue and completion
+  logic                                               iss_trk_first;
+  logic [     PASS_W-1:0]                             iss_trk_pass;
+  logic [     BEAM_W-1:0]                             iss_trk_beam;
+  logic [      SEQ_W-1:0]                             iss_trk_cand;
+  logic                                               cmp_trk_done;
+  logic [     PASS_W-1:0]                             cmp_trk_pass;
+  logic [     BEAM_W-1:0]                             cmp_trk_beam;
+  logic                                               cmp_trk_live;
+  logic [      SEQ_W-1:0]                             cmp_trk_next;
+  logic [     PASS_W-1:0]                             iss_out_pass;
+  logic [     BEAM_W-1:0]                             iss_out_beam;
+  logic [      SEQ_W-1:0]                             iss_out_seq;
+  logic [SPEC_BEAT_W-1:0]                             iss_out_index;
+  logic                                               iss_out_live;
+  logic                                               iss_skip;
+  logic [      SEQ_W-1:0]                             iss_skip_seq;
+  logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][SEQ_W-1:0] trk_iss_valid_from;
+  logic                                               iss_wr_busy;
+  logic                                               iss_wr_pending;
+
+  // Tracker outputs by entry
+  logic [NUM_ENTRIES-1:0]                             trk_fill_active;
+  logic [NUM_ENTRIES-1:0]                             trk_fill_cancel;
+  logic [NUM_ENTRIES-1:0][      GAP_W-1:0]            trk_fill_left;
+  logic [NUM_ENTRIES-1:0][      SEQ_W-1:0]            trk_fill_hi;
+  logic [NUM_ENTRIES-1:0]                             trk_quiet;
+  logic [NUM_ENTRIES-1:0]                             trk_overrun;
+  logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_fill_active;
+  logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_quiet;
+  logic                                               done_err_unused;
+
+  // Drop the remaining input once the last started sample has gone out
+  assign wr_pack_drop = ctrl_all_halt && !iss_wr_busy;
+
+  // One packer per pass
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pack
+    mfrb_ring_pack u_pack (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .ctrl_all_clear       (ctrl_all_clear),
+        .wr_pack_drop         (wr_pack_drop),
+        .dec_rw_valid         (dec_rw_valid[pass]),
+        .dec_rw_beat          (dec_rw_beat[pass]),
+        .rw_dec_ready         (rw_dec_ready[pass]),
+        .trk_pack_fill_active (trk_pack_fill_active[pass]),
+        .trk_pack_quiet       (trk_pack_quiet[pass]),
+        .pack_trk_resync      (pack_trk_resync[pass]),
+        .pack_trk_live        (pack_trk_live[pass]),
+        .pack_trk_gap         (pack_trk_gap[pass]),
+        .pack_trk_beam        (pack_trk_beam[pass]),
+        .pack_trk_seq         (pack_trk_seq[pass]),
+        .pack_trk_next        (pack_trk_next[pass]),
+        .pack_trk_count       (pack_trk_count[pass]),
+        .pack_trk_cancel      (pack_trk_cancel[pass]),
+        .pack_trk_cancel_beam (pack_trk_cancel_beam[pass]),
+        .pack_fill_urgent     (pack_fill_urgent[pass]),
+        .pack_fill_urgent_beam(pack_fill_urgent_beam[pass]),
+        .pack_iss_sample      (pack_iss_sample[pass]),
+        .pack_iss_valid       (pack_iss_valid[pass]),
+        .pack_iss_data        (pack_iss_data[pass]),
+        .pack_iss_beam        (pack_iss_beam[pass]),
+        .pack_iss_seq         (pack_iss_seq[pass]),
+        .pack_iss_index       (pack_iss_index[pass]),
+        .pack_iss_last        (pack_iss_last[pass]),
+        .iss_pack_pop         (iss_pack_pop[pass]),
+        .pack_wr_idle         (pack_wr_idle[pass])
+    );
+  end
+
+  // Gap fill
+  mfrb_ring_fill u_fill (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_all_clear       (ctrl_all_clear),
+      .ctrl_all_halt        (ctrl_all_halt),
+      .trk_fill_active      (trk_fill_active),
+      .trk_fill_cancel      (trk_fill_cancel),
+      .trk_fill_left        (trk_fill_left),
+      .trk_fill_hi          (trk_fill_hi),
+      .pack_fill_urgent     (pack_fill_urgent),
+      .pack_fill_urgent_beam(pack_fill_urgent_beam),
+      .fill_iss_valid       (fill_iss_valid),
+      .fill_iss_entry       (fill_iss_entry),
+      .fill_iss_seq         (fill_iss_seq),
+      .iss_fill_take        (iss_fill_take),
+      .fill_wr_busy         (fill_wr_busy)
+  );
+
+  // Memory writes and completions
+  mfrb_ring_issue u_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_all_clear    (ctrl_all_clear),
+      .ctrl_all_halt     (ctrl_all_halt),
+      .ctrl_rw_hist_base (ctrl_rw_hist_base),
+      .ctrl_rw_p1_base   (ctrl_rw_p1_base),
+      .ctrl_rw_p2_base   (ctrl_rw_p2_base),
+      .pack_iss_sample   (pack_iss_sample),
+      .pack_iss_valid    (pack_iss_valid),
+      .pack_iss_data     (pack_iss_data),
+      .pack_iss_beam     (pack_iss_beam),
+      .pack_iss_seq      (pack_iss_seq),
+      .pack_iss_index    (pack_iss_index),
+      .pack_iss_last     (pack_iss_last),
+      .iss_pack_pop      (iss_pack_pop),
+      .fill_iss_valid    (fill_iss_valid),
+      .fill_iss_entry    (fill_iss_entry),
+      .fill_iss_seq      (fill_iss_seq),
+      .iss_fill_take     (iss_fill_take),
+      .trk_iss_valid_from(trk_iss_valid_from),
+      .rw_mm_wr_valid    (rw_mm_wr_valid),
+      .rw_mm_wr_beat     (rw_mm_wr_beat),
+      .mm_rw_wr_ready    (mm_rw_wr_ready),
+      .mm_rw_wr_done     (mm_rw_wr_done),
+      .iss_trk_first     (iss_trk_first),
+      .iss_trk_pass      (iss_trk_pass),
+      .iss_trk_beam      (iss_trk_beam),
+      .iss_trk_cand      (iss_trk_cand),
+      .cmp_trk_done      (cmp_trk_done),
+      .cmp_trk_pass      (cmp_trk_pass),
+      .cmp_trk_beam      (cmp_trk_beam),
+      .cmp_trk_live      (cmp_trk_live),
+      .cmp_trk_next      (cmp_trk_next),
+      .iss_out_pass      (iss_out_pass),
+      .iss_out_beam      (iss_out_beam),
+      .iss_out_seq       (iss_out_seq),
+      .iss_out_index     (iss_out_index),
+      .iss_out_live      (iss_out_live),
+      .iss_skip          (iss_skip),
+      .iss_skip_seq      (iss_skip_seq),
+      .iss_wr_busy       (iss_wr_busy),
+      .iss_wr_pending    (iss_wr_pending)
+  );
+
+  // Positions of every beam and pass
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pass
+    for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
+      localparam logic [PASS_W-1:0] PASS_ID = PASS_W'(pass);
+      localparam logic [BEAM_W-1:0] BEAM_ID = BEAM_W'(beam);
+      localparam int unsigned ENTRY = pass * NUM_BEAMS + beam;
+
+      logic pack_hit;
+      logic fill_hit;
+      logic issue_hit;
+      logic done_hit;
+
+      // Decode the events of this entry
+      assign pack_hit  = pack_trk_beam[pass] == BEAM_ID;
+      assign fill_hit  = iss_fill_take && (fill_iss_entry == ENTRY_W'({PASS_ID, BEAM_ID}));
+      assign issue_hit = iss_trk_first && (iss_trk_pass == PASS_ID) && (iss_trk_beam == BEAM_ID);
+      assign done_hit  = cmp_trk_done && (cmp_trk_pass == PASS_ID) && (cmp_trk_beam == BEAM_ID);
+
+      mfrb_ring_track #(
+          .POS_W (SEQ_W),
+          .CNT_W (LIVE_CNT_W),
+          .FILL_W(GAP_W)
+      ) u_track (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .ctrl_all_clear     (ctrl_all_clear),
+          .pack_trk_resync    (pack_trk_resync[pass] && pack_hit),
+          .pack_trk_live      (pack_trk_live[pass] && pack_hit),
+          .pack_trk_gap       (pack_trk_gap[pass] && pack_hit),
+          .pack_trk_seq       (pack_trk_seq[pass]),
+          .pack_trk_next      (pack_trk_next[pass]),
+          .pack_trk_count     (pack_trk_count[pass]),
+          .pack_trk_cancel    (pack_trk_cancel[pass] && (pack_trk_cancel_beam[pass] == BEAM_ID)),
+          .fill_trk_take      (fill_hit),
+          .iss_trk_first      (issue_hit),
+          .iss_trk_cand       (iss_trk_cand),
+          .cmp_trk_done       (done_hit),
+          .cmp_trk_live       (cmp_trk_live),
+          .cmp_trk_next       (cmp_trk_next),
+          .rd_trk_oldest_valid(rd_rw_oldest_valid[beam][pass]),
+          .rd_trk_oldest      (rd_rw_oldest[beam][pass]),
+          .trk_started        (rw_all_ring_state[beam][pass].started),
+          .trk_epoch          (rw_all_ring_state[beam][pass].epoch),
+          .trk_durable        (rw_all_ring_state[beam][pass].durable),
+          .trk_valid_from     (rw_all_ring_state[beam][pass].valid_from),
+          .trk_fill_active    (trk_fill_active[ENTRY]),
+          .trk_fill_cancel    (trk_fill_cancel[ENTRY]),
+          .trk_fill_left      (trk_fill_left[ENTRY]),
+          .trk_fill_hi        (trk_fill_hi[ENTRY]),
+          .trk_quiet          (trk_quiet[ENTRY]),
+          .trk_overrun        (trk_overrun[ENTRY])
+      );
+
+      assign trk_pack_fill_active[pass][beam] = trk_fill_active[ENTRY];
+      assign trk_pack_quiet[pass][beam] = trk_quiet[ENTRY];
+      assign trk_iss_valid_from[pass][beam] = rw_all_ring_state[beam][pass].valid_from;
+    end
+  end
+
+  // At most one sample raises valid_from in a cycle
+  assign rw_ctrl_overrun = |trk_overrun;
+
+  // A failed write is counted by the memory manager and still completes the sample
+  assign done_err_unused = mm_rw_wr_done_err || iss_out_live || (|iss_out_index) ||
+                           (|iss_out_pass) || (|iss_out_beam) || (|iss_out_seq) ||
+                           iss_skip || (|iss_skip_seq);
+
+  // Nothing in flight, and while halted nothing more will start
+  assign rw_ctrl_idle = !iss_wr_busy && !iss_wr_pending &&
+                        (ctrl_all_halt || ((&pack_wr_idle) && !fill_wr_busy && !(|trk_fill_active)));
+
+endmodule
