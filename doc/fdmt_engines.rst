@@ -1,0 +1,527 @@
+FDMT engines
+============
+
+On-chip FDMT engine
+-------------------
+
+The on-chip engine (``mfrb_fdmt_on``) takes one block of one beam and pass from
+the input block reader, forms iteration 0 and runs iterations 1 to
+``ONCHIP_LAST`` of that pass with exact integer words. It then hands the rows of
+its last iteration to the off-chip engine in table order. Blocks of any beam and
+pass follow each other, and a block needs nothing from the previous one except
+the history of its own beam and pass.
+
+Ports
+^^^^^
+
+=========================  =========  =====================================================
+Port                       Direction  Meaning
+=========================  =========  =====================================================
+``rd_on_valid``            in         input beat valid
+``rd_on_beat``             in         ``fdmt_in_beat_t``, 64 channels of one sample
+``on_rd_ready``            out        input beat taken, low in reset
+``on_off_valid``           out        output row valid
+``on_off_row``             out        ``fdmt_row_t``, one row of the last on-chip iteration
+``off_on_ready``           in         output row taken
+``ctrl_all_halt``          in         no effect, see below
+``ctrl_all_clear``         in         empties the engine and invalidates all history
+``on_ctrl_block_busy``     out        a block is in iteration 0 to ``ONCHIP_LAST``
+``on_ctrl_iteration``      out        iteration of that block
+``on_ctrl_idle``           out        no block held, nothing in flight
+=========================  =========  =====================================================
+
+A block is ``INPUT_OVERLAP + 32`` samples of ``SPEC_BEATS`` beats each, oldest
+sample first, with ``last`` on the final beat. The engine counts beats itself
+and closes the block on ``last``. The ``sample`` field and the block descriptor
+of later beats are checked by the bound checker, not used. An output row
+carries the block descriptor, the row index among the iteration's rows and
+``last`` on the final row. Its samples are the exact sums, sign-extended from
+the datapath width to 16 bits.
+
+``ctrl_all_halt`` is not used. The engine starts no memory work, and a block
+that it has taken must finish before the unit can report idle.
+
+Datapath
+^^^^^^^^
+
+Input beats are written to a transpose buffer of two halves, one bank per
+sample (35 banks of ``2 * SPEC_BEATS`` words of 512 bits). One read returns all
+35 samples of 64 channels. While one half feeds the current block, the next
+block fills the other half, so the reader is stalled only when two blocks are
+waiting.
+
+Iteration 0 takes one channel pair per cycle. It picks the two channels from
+the read, builds the running sums of each channel as a chain, one add per
+stage, and writes up to two rows of each channel per cycle. A pair whose
+channels have three or four rows takes two cycles.
+
+Iterations 1 and later run on 64 lanes. Lanes 0 to 31 form one output row and
+lanes 32 to 63 the next row in table order, which may belong to the next
+sub-band. The operands come from two row streams of the previous iteration.
+The low stream holds the rows of the even sub-bands and the high stream those of
+the odd sub-bands, both in table order. Every row of the previous iteration is
+read exactly once, and each stream advances by zero, one or two rows per cycle.
+The last row of each stream is kept in a register, so an output row whose
+``d_lo`` or ``d_hi`` did not step reuses it.
+
+The delay split is stepped per sub-band with the accumulator of the FDMT
+formulation. Two accumulators hold ``A`` for the next two rows and both add
+``2P`` per cycle, so ``d_lo = A >> 20`` needs no multiply. A step of ``d_lo``
+advances the low stream, no step advances the high stream, and the first row of
+a sub-band advances both.
+
+The high operand at time ``t`` is the high row at ``t - d_lo``. The lane stage
+shifts the high row up by ``d_lo`` and the history samples down by
+``Lmax - d_lo``, takes the history sample for ``t < d_lo`` and the row sample
+otherwise, and adds the low row. The two shifts are 32-sample barrel shifts
+with their own pipeline stage. Words are kept at ``BUF_W`` bits, the widest
+on-chip iteration (14 in both configurations), and the sums are exact.
+
+========  ==================================================================
+Stage     Work
+========  ==================================================================
+issue     sub-band records, accumulators, stream selects, write positions
+1         pair registered, history table lookup
+2         buffer read addresses, history word address
+3         buffer and history RAM reads
+4         buffer banks put in order, history words rotated to each row
+5         history samples unpacked at the row width
+6         operand select, stream registers updated, new tails taken
+7         ``d_lo`` and history shifts, tails packed
+8         lane adds, tail words placed on history banks
+9         buffer and history writes
+========  ==================================================================
+
+Block buffers
+^^^^^^^^^^^^^
+
+The block buffer has two halves. One iteration reads one half and writes the
+other. Each half has four RAMs, one per sub-band parity and row parity, so the
+two streams each read two consecutive rows and the lanes write two rows in every
+cycle without a conflict. The depth of a RAM is derived from ``ROW_TOTAL``,
+because the package has no per-parity row count. In the full configuration it
+is 1,280 words of 448 bits, 4.59 Mbit for the eight RAMs.
+
+Iteration ``i`` of a block writes the half ``h0 ^ (i & 1)``, where ``h0`` is
+the half that the previous block's last iteration did not write. The output
+reader reads the last iteration's half while it is being written, and it reads
+a row only after the lanes have written it. The next block's iteration 0
+writes the other half, and its iteration 1 starts only after the output reader
+has sent every row. The bound checker asserts that no iteration reads the half
+it writes and that every read hits a row written since the half was last taken.
+
+History
+^^^^^^^
+
+The history SRAM follows the layout of the FDMT formulation, section On-chip
+history. It is built as 64 banks of 16-bit words interleaved by word address
+(bank ``a mod 64``, line ``a >> 6``), so any 64 consecutive words can be read
+or written in one cycle. The fields of consecutive high rows are consecutive in
+memory, and the at most two new high rows of a cycle take at most 40 words in the full
+configuration. The
+history of a row is read when the high stream first takes the row and written
+with the row's last ``Lmax`` samples six stages later, so every field is read
+before it is written.
+
+A valid flag per beam and pass is set when a block of that beam and pass has
+finished its last iteration. A block uses its history only when its flag is set
+and its ``first`` bit is clear. Otherwise every history sample reads as zero,
+and the block writes its tails as usual. ``rst_n`` and ``ctrl_all_clear`` clear
+every flag, and RAM contents are never assumed. Iteration 0 does not use the
+history, because the reader supplies the ``INPUT_OVERLAP`` older samples. A
+block with ``first`` set therefore still sums the overlap samples it receives.
+
+Cycle counts
+^^^^^^^^^^^^
+
+The counts below were measured in simulation with the output always ready. A
+block runs from the cycle it is taken to the end of its last iteration. Each
+iteration costs about 13 cycles of pipeline drain. The rows of the last
+iteration leave at one row per cycle, so the output stream ends about
+``ROW_TOTAL / 2`` cycles after the block. A pass-1 or pass-2 block that follows
+a pass-0 block waits for that output before its iteration 1, which is the
+larger figure in the table.
+
+======  =======  ===========  ============  ===========  ===========  ===========  ==============
+Config  Pass     Iteration 0  Iteration 1   Iteration 2  Iteration 3  Iteration 4  Block
+======  =======  ===========  ============  ===========  ===========  ===========  ==============
+small   0        72           94            86           82           80           414
+small   1 and 2  47           62 to 81      54           50                        213 to 232
+full    0        1,011        1,294         1,166        1,102        1,070        5,643
+full    1 and 2  630          782 to 1,208  654          590                       2,656 to 3,082
+======  =======  ===========  ============  ===========  ===========  ===========  ==============
+
+In 32 periods of the full configuration an instance has 32 pass-0, 16 pass-1
+and 8 pass-2 blocks. They take at most 254,544 cycles, 21% of the 1,228,800
+cycles of those periods.
+
+Block scheduler and input reader
+--------------------------------
+
+The block scheduler (``mfrb_fdmt_sched``) decides which block of which beam and
+pass runs next, and the input block reader (``mfrb_fdmt_reader``) fetches that
+block from its input ring and streams it to the on-chip engine. Both sit in the
+subsystem top ``mfrb_fdmt``, which you instantiate once per instance.
+
+Scheduling
+^^^^^^^^^^
+
+The scheduler keeps, for every beam and pass, the start of the next block, a
+``first`` flag, an in-flight flag and the epoch it last saw in
+``rw_all_ring_state``. When a beam starts, or its epoch changes, the next
+block is the one that holds the epoch sample (``start = floor(epoch/32)*32``)
+and ``first`` is set. A block is ready when the beam is started, no block of
+that beam and pass is in flight, and ``durable >= start + 32``.
+
+Ready blocks are chosen round robin over all beams and passes, starting after
+the last one chosen. A chosen block goes through three register stages. The
+first reads the entry, the second checks readiness again and looks up the
+configuration bank of the full-rate sample ``start << pass``, and the third
+reads that bank's pass enable. An enabled block is then handed to the reader.
+A disabled block is skipped without being read and counts as done, and the
+next block of that pass carries ``first = 1``. The scheduler handles one block
+at a time in these stages, so it issues or skips at most one block every four
+cycles. Blocks of different beams and passes overlap in the reader and the
+engines, and each beam and pass has at most one block in flight, from issue
+until its completion comes back from the off-chip engine.
+
+Block reports
+^^^^^^^^^^^^^
+
+``fdmt_ctrl_block_start`` is asserted for one cycle in the cycle after the
+scheduler issues a block, and ``fdmt_ctrl_block_done`` in the cycle after the
+off-chip engine reports it complete. Both share ``fdmt_ctrl_block``, which
+holds the block of the strobe that is asserted. The two strobes are never
+asserted together: a block that would be issued in the cycle of a completion
+waits one cycle. A skipped block is not reported.
+
+Oldest samples
+^^^^^^^^^^^^^^
+
+The scheduler publishes, for every beam and pass, the oldest sample that the
+reader may still read. ``rd_rw_oldest_valid`` is high while the beam is
+started.
+
+==========================  ============================================
+State of the beam and pass  ``rd_rw_oldest``
+==========================  ============================================
+no block being read         next block start minus ``INPUT_OVERLAP``
+a block being read          that block's start minus ``INPUT_OVERLAP``
+==========================  ============================================
+
+A block counts as being read from its issue until its last beat has left the
+reader. Inside an epoch the value never decreases. It follows a new epoch two
+cycles after ``rw_all_ring_state`` shows it.
+
+``fdmt_ctrl_oldest_seq`` is the smallest of ``start << pass`` over every
+started beam and every pass, where ``start`` is the block in flight or, when
+none is, the next block. Disabled passes are included, because their blocks
+still read the configuration bank to decide the skip, so a bank must stay
+valid until those blocks have passed it. The value is formed by a scan that
+visits one beam and pass per cycle and publishes at the end of each sweep of
+``NUM_BEAMS * NUM_PASSES`` cycles. The value can therefore be up to twice that
+many cycles plus three behind the scheduler. ``fdmt_ctrl_oldest_valid`` is low
+until a sweep has found a started beam.
+
+Reading a block
+^^^^^^^^^^^^^^^
+
+For a block with start ``S`` the reader streams samples ``S - INPUT_OVERLAP``
+to ``S + 31`` of the beam's ring of that pass, oldest first, ``SPEC_BEATS``
+beats a sample. It takes the epoch of the beam and pass when it accepts the
+block. Samples before the epoch are sent as zeros and are not read. The other
+samples are read through memory-manager client 1 at the addresses of the
+interface specification, section Input rings. A request covers whole samples
+and ends at the ring wrap, at the end of the block or at 64 beats (4 samples
+in the full configuration, the whole block in the small one).
+
+Read data has no ready, so the reader reserves room in its own buffer before
+it forms each request and gets the room back as beats leave. In the cycle
+after a beat returns, the reader samples the ring's ``valid_from``, and it
+writes zeros into the buffer for a sample below it. The output takes the leading zeros of a block first and then the buffer.
+The reader accepts the next block as soon as the previous one has formed its
+last request, so its requests run while the previous block still drains.
+
+==================  =====  ===============================================
+Parameter           Value  Meaning
+==================  =====  ===============================================
+``BUF_BEATS``       256    buffer beats, 16 KiB
+``REQ_BEATS_MAX``   64     longest request in beats
+``TRACK_DEPTH``     8      requests outstanding at the memory manager
+``DESC_DEPTH``      4      blocks accepted and not yet fully streamed
+==================  =====  ===============================================
+
+With 256 beats in the buffer, about 1.6 beats a cycle can be in flight at the
+largest read latency of 160 cycles, which covers a stream of one beat a cycle.
+
+Resynchronization
+^^^^^^^^^^^^^^^^^
+
+A block that is in flight when its beam restarts is completed, and the first
+block of the new epoch is issued only after it. Its contents are not defined.
+If the reader has not yet formed all requests of such a block, it forms no
+more, because its samples are no longer durable in the new epoch, and it sends
+zeros for the samples it has not read. Samples already read are checked
+against the new ``valid_from`` and may therefore also turn to zeros.
+
+Halt, clear and idle
+^^^^^^^^^^^^^^^^^^^^
+
+While ``ctrl_all_halt`` is high the scheduler issues and skips nothing, and
+the reader forms no new request. Requests already taken by the memory manager
+return and are streamed. A block that was issued but not fully requested stays
+unfinished until the clear. ``fdmt_ctrl_idle`` is therefore asserted under halt
+as soon as the reader has no read outstanding and the off-chip engine reports
+idle. The on-chip engine is left out of the idle under halt, because it does no
+memory work and may hold such an unfinished block. Outside a halt,
+``fdmt_ctrl_idle`` means that no block is in flight anywhere in the subsystem.
+
+``ctrl_all_clear`` returns the scheduler to its reset state. The reader then
+empties its queues, which takes up to ``BUF_BEATS`` cycles, and accepts no
+block until they are empty.
+
+Off-chip FDMT engine
+--------------------
+
+The off-chip engine (``mfrb_fdmt_off``) runs iterations ``ONCHIP_LAST + 1`` to
+``L`` of a block. It takes the rows of the last on-chip iteration from the
+on-chip engine, keeps the high halves of its iterations in the HBM rings of
+the FDMT formulation, section HBM rings, and sends the rows of the last
+iteration to the trial unit. Blocks of any beams and passes follow each other
+without a gap. Its arithmetic is that of the FDMT formulation, section Word
+formats and rounding, so a row depends only on the input rows and the ring
+contents, never on timing.
+
+Ports
+^^^^^
+
+==========================  =========  ==========================================================
+Port                        Direction  Meaning
+==========================  =========  ==========================================================
+``on_off_valid``            in         input row valid
+``on_off_row``              in         ``fdmt_row_t``, a row of the last on-chip iteration
+``off_on_ready``            out        input row taken, low in reset
+``off_mm_rd_*``             out, in    memory-manager client 2, read requests
+``mm_off_rd_*``             in         read data of client 2
+``off_mm_wr_*``             out, in    memory-manager client 2, write beats
+``mm_off_wr_done``          in         completion of a marked write beat
+``mm_off_wr_done_err``      in         not used, the memory manager counts write errors
+``fdmt_trl_valid``          out        reported row valid
+``fdmt_trl_row``            out        ``fdmt_row_t``, a row of the last iteration
+``trl_fdmt_ready``          in         reported row taken
+``off_sch_done_valid``      out        one-cycle strobe, the block is complete
+``off_sch_done_blk``        out        the completed block
+``ctrl_off_fdmt_base``      in         ``FDMT_BASE``, address bits 33:12, from ``ctrl_all_mem_cfg``
+``ctrl_all_halt``           in         stop new memory work
+``ctrl_all_clear``          in         empty the engine and forget every ring
+``off_ctrl_idle``           out        see Halt, clear and idle
+==========================  =========  ==========================================================
+
+The engine takes the FDMT base as its own input, so you connect
+``ctrl_all_mem_cfg.fdmt_base`` to ``ctrl_off_fdmt_base`` in ``mfrb_fdmt``.
+
+Input rows must arrive in table order with ``row`` equal to the index among
+the iteration's rows, and ``last`` on the final row of the block. The engine
+reads ``blk`` from the first row and ignores it on the others. Only one block
+of a beam and pass may be in the engine at a time, from its first row to its
+done strobe. The scheduler guarantees this, and the bound checker asserts it.
+
+Reported rows leave one per beat, in increasing delay order. ``row`` is the
+unified DM index (``d``, ``D/2 + d`` and ``D + d`` for passes 0, 1 and 2),
+``blk`` is the block's descriptor, ``last`` marks the block's final row and
+the samples are the 16-bit words of the last iteration.
+
+``off_sch_done_valid`` is asserted once per block, in block order, after the
+block's last reported row has been taken and after every one of its ring
+writes has completed. The engine marks the last beat of every ring it writes,
+so a block of pass 0 waits for ``L - ONCHIP_LAST[0]`` completions (6 in the
+full configuration) and a block of pass 1 or 2 for one more. Completions
+return in write order, and the oldest block owns the first ones.
+
+Block flow
+^^^^^^^^^^
+
+A block passes through four steps, and different blocks can be in different
+steps at the same time.
+
+1. When a new block appears at the input, the engine allocates one of four
+   block contexts. A serial unit reduces the block index ``start / 32``
+   modulo every ring depth of the pass, one bit a cycle, and forms the slot
+   offsets and the ring addresses. It takes ``SEQ_W - 3`` cycles.
+2. The rows are loaded into the free half of the iteration buffer, one row a
+   cycle. Rows of odd sub-bands are also encoded with the code scale of the
+   first off-chip iteration and written to that iteration's ring.
+3. The sequencer runs the iterations, two output rows a cycle. Rows of odd
+   sub-bands are encoded for the next iteration and written to its ring.
+   Rows of iteration ``L`` go to the output queue instead.
+4. The block waits for its ring write completions and for its last row to
+   leave, and then raises its done strobe.
+
+The next block may load while the current one runs its last iteration,
+because that iteration writes no buffer rows.
+
+Sequencer and lanes
+^^^^^^^^^^^^^^^^^^^
+
+The sequencer (``mfrb_fdmt_off_iter``) walks the sub-bands of an iteration and
+their rows in pairs. For each sub-band it looks up the constant tables and
+starts two split accumulators, ``A`` and ``A + P``, which both step by ``2P``.
+Each operation holds two rows ``d`` and ``d + 1`` of one sub-band, or one row at
+the end of an odd sub-band. Every row has its low-row index, its high-row
+index among the ring rows, its lag ``d_lo`` and its output index. A sub-band
+costs three cycles of table lookups.
+
+The iteration buffer (``mfrb_fdmt_off_buf``) has two halves of two banks. Row
+``n`` of an iteration sits in bank ``n mod 2`` at word ``n / 2``, so the two low
+rows of an operation, which are equal or consecutive, are read in one cycle,
+and the two output rows are written in one cycle. In the full configuration a
+bank is 1,056 words of 512 bits.
+
+The lanes (``mfrb_fdmt_off_lanes``) keep a window of two tile records, which
+cover four consecutive high rows. An operation is taken when both its high rows
+are in the window. Because ``d_lo + d_hi = d``, the high row of two neighbor
+rows differs by at most one, and the window moves on by at most one record per
+operation. At the end of an iteration the records left in the window are
+dropped.
+
+=========  ===================================================================
+Stage      Work
+=========  ===================================================================
+1          window select of the two tiles around each lag, low row read
+2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, low row taken
+3          decode of the high half and the 18-bit add
+4          rounding shift when ``K = 1``
+5 and 6    encoder, for rows of odd sub-bands
+=========  ===================================================================
+
+The encoder (``mfrb_fdmt_off_code``) compares the magnitude with the seven
+level limits ``63 << (G + e - 2)`` at once and takes the first exponent that
+fits. The second stage rounds the magnitude at that exponent and forms the
+byte. Both stages cover 64 words.
+
+Ring writes
+^^^^^^^^^^^
+
+The write unit (``mfrb_fdmt_off_write``) pairs encoded tiles into beats in
+table order of the ring rows, row ``2k`` in bytes 0 to 31 and row ``2k + 1`` in
+bytes 32 to 63. A padding row is written as zero. Every beat goes both to the write queue and to the lag-0 queue,
+which gives the next iteration its own block's tiles, so the high half always
+passes through the code.
+
+A block writes each ring as one run of consecutive beats, beat ``k`` of slot
+``b mod RING_DEPTH`` at beat address
+``FDMT_BASE * 64 + beam * RING_BEAM_BYTES / 64 + (RING_OFFSET(2k) + slot * RING_SLOT_BYTES) / 64``.
+All strobes are set, and the last beat of the run is marked. The memory
+manager combines the run into 16-beat bursts.
+
+Ring reads and prefetch
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The read sweep (``mfrb_fdmt_off_ring``) walks the same pairs of ring rows as
+the lanes, iteration by iteration and block by block. For each pair it looks up
+the first and last tile lag of both rows and clips the last lag to the number
+of blocks written since the block with ``first`` set. A tile older than that
+is never read and reads as zero. For every lag it keeps an open run. A run
+closes when a pair no longer needs its lag, at the end of an iteration and at
+every 64th pair, and each closed run becomes one read request of consecutive
+beats in slot ``(b - lag) mod RING_DEPTH``. A beat is read once per block.
+
+The prefetch buffer (``mfrb_fdmt_off_prefetch``) holds a window of 256 pairs.
+Each pair has room for three ring tiles of each row, indexed by the lag minus
+the row's first lag, so a beat lands in the tile of each row that needs it. The
+sweep moves on to a pair only when it lies within 256 pairs of the loader, so
+every request has its room reserved before it is made. The loader takes the
+pairs in order. It waits until every tile that a pair needs has arrived, adds
+the pair's lag-0 tiles from the lag-0 queue and hands the record to the lanes.
+
+With runs closed every 64 pairs, the sweep stays at least 192 pairs ahead of
+the pair it is still reading for. The lanes take at most one pair a cycle, so
+that is at least 192 cycles of work, more than the 160-cycle read latency.
+The next iteration's and the next block's runs are requested while the current
+iteration runs.
+
+Memories
+^^^^^^^^
+
+The sizes are those of the full configuration.
+
+===================  ================================  ==========
+Memory               Organization                      Bits
+===================  ================================  ==========
+iteration buffer     2 halves x 2 banks x 1,056 x 512  2,162,688
+prefetch tiles       6 x 256 x 256                     393,216
+prefetch pair table  2 x 256 x 25                      12,800
+lag-0 queue          1,024 x 512                       524,288
+write queue          64 x 541                          34,624
+output queue         16 x 1,053                        16,848
+===================  ================================  ==========
+
+The lag-0 queue holds the tiles of one iteration, up to 525 beats, while the
+next iteration's tiles come in, and the next block's first iteration while the
+current block finishes, up to 929 beats in all. The prefetch tiles and the
+lag-0 queue together take 917,504 bits, against 951,296 bits for the prefetch
+buffer in the SRAM budget of the FDMT formulation.
+
+Halt, clear and idle
+^^^^^^^^^^^^^^^^^^^^
+
+While ``ctrl_all_halt`` is high the engine requests no new read and offers no
+new write beat. A request or beat already offered is held until it is taken.
+Read data already requested still arrives and is used. ``off_ctrl_idle`` is
+asserted under halt once no read is outstanding, every marked write has its
+completion and the lanes and the encoder are empty. A block may then be left
+unfinished. Outside a halt, ``off_ctrl_idle`` means that no block is in the
+engine and nothing is in flight.
+
+``ctrl_all_clear`` and ``rst_n`` empty every queue and context and set the count
+of blocks written to zero for every beam and pass, so the next block of every
+ring reads zeros for its history, whatever its ``first`` bit.
+
+Measured cycles
+^^^^^^^^^^^^^^^
+
+The figures below were measured in a simulation that drives blocks of four
+beams of one pass in turn through the engine and ``mfrb_mm`` into the sparse
+AXI4 memory model, with 80 to 160 cycles of read latency, no input gaps and the
+output always ready. The block period is the mean time between two done
+strobes over the second half of the run, and the latency is the mean time from
+a block's first input row to its done strobe. Read and write beats are the
+means on the client port per block once every ring slot has been written, and
+they equal the figures of the FDMT formulation.
+
+======  =====  ============  =======  ==========  ===========  ==========
+Config  Pass   Block period  Latency  Read beats  Write beats  Mean read
+                                                               burst
+======  =====  ============  =======  ==========  ===========  ==========
+small   0      230           362      77          56           10.0
+small   1      194           263      65          46           8.8
+full    0      7,530         9,582    4,938       2,887        10.4
+======  =====  ============  =======  ==========  ===========  ==========
+
+A full pass-0 block moves 7,825 beats in 7,530 cycles, about one beat a cycle.
+The period is the input load of 2,111 rows at one row a cycle plus iterations
+5 to 9 at two rows a cycle. Iteration 10 sends one row a cycle to the output
+and overlaps the next block's load. A full pass-1 run reached a period of 4,829
+cycles, but its rings were not yet full when it ended, so that figure is not
+in the table.
+
+Checks
+^^^^^^
+
+The checker ``mfrb_fdmt_off_chk`` is bound to ``mfrb_fdmt_off``. It asserts the
+stream rules, that every write lands in slot ``b mod RING_DEPTH`` of its own
+block and in no slot that a block in flight still reads, that no write lands on
+a beat whose read data has not returned, that every read stays in one slot of a
+ring and reads only a slot written since the block with ``first`` set, that a
+block is done only after its own completions and its last row, that read data
+lands only in reserved prefetch room, and that one block of a beam and pass is
+in flight. Some inputs of the checker are internal signals of the engine,
+which you connect by hierarchical name in the bind.
+
+The proof ``dv/formal/fdmt_ring`` takes the slot unit of the engine in the
+small configuration with 5-bit block indices, for pass 0 and for pass 1, and
+shows with ``abc pdr`` (an unbounded proof) that a block writes slot
+``b mod RING_DEPTH``, that it never writes a slot that it or the block before
+it reads, that every slot it reads still holds the tile of block ``b - lag``,
+and that its count of valid lags equals the blocks written since the block
+with ``first`` set.

@@ -1,0 +1,69 @@
+// FDMT block model with history and rings
+
+#ifndef MFRB_FDMT_MODEL_H
+#define MFRB_FDMT_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "fdmt_tables.h"
+
+namespace mfrb::fdmt {
+
+uint8_t encode(int32_t word, uint32_t code_scale);
+int32_t decode(uint8_t code, uint32_t code_scale);
+
+using RowSamples = std::array<int16_t, kBlock>;
+using RowValues = std::array<int32_t, kBlock>;
+
+// Reported rows of one block and the ring slots it wrote
+struct BlockResult {
+  std::vector<uint32_t> trial;
+  std::vector<RowSamples> rows;
+  std::vector<std::vector<uint8_t>> slots;
+  bool linear = true;
+};
+
+class Model {
+ public:
+  Model(const Tables& tables, uint32_t beams);
+
+  // Forget every history and ring, as after a hard reset
+  void reset();
+
+  // Run block b of a beam and pass; input holds INPUT_OVERLAP + 32
+  // spectra, oldest first, already zeroed where the reader zeroes them
+  BlockResult run(uint32_t beam, uint32_t pass, uint64_t block, bool first,
+                  const std::vector<int8_t>& input);
+
+  // Ring slot as the model last wrote it, and the block that wrote it
+  const std::vector<uint8_t>& slot(uint32_t beam, uint32_t pass, uint32_t iteration,
+                                   uint32_t index) const;
+  int64_t slot_block(uint32_t beam, uint32_t pass, uint32_t iteration, uint32_t index) const;
+
+  const Tables& tables() const { return tables_; }
+
+ private:
+  struct State {
+    bool valid = false;
+    uint64_t first_block = 0;
+    // Last block of every on-chip high row, by iteration
+    std::vector<std::vector<RowValues>> history;
+    std::vector<bool> history_written;
+    // Ring slots of every off-chip iteration
+    std::vector<std::vector<std::vector<uint8_t>>> ring;
+    std::vector<std::vector<int64_t>> ring_block;
+  };
+
+  State& state(uint32_t beam, uint32_t pass) { return states_[beam * kPasses + pass]; }
+  const State& state(uint32_t beam, uint32_t pass) const { return states_[beam * kPasses + pass]; }
+
+  const Tables& tables_;
+  uint32_t beams_;
+  std::vector<State> states_;
+};
+
+}  // namespace mfrb::fdmt
+
+#endif

@@ -1,0 +1,214 @@
+// FDMT block scheduler checker
+
+module mfrb_fdmt_sched_chk
+  import mfrb_pkg::*;
+(
+  input logic                                                   clk,
+  input logic                                                   rst_n,
+  input logic                                                   ctrl_all_halt,
+  input logic                                                   ctrl_all_clear,
+  input ring_state_t [NUM_BEAMS-1:0][NUM_PASSES-1:0]            rw_all_ring_state,
+  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest,
+  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            rd_rw_oldest_valid,
+  input logic                                                   sch_rd_valid,
+  input fdmt_blk_t                                              sch_rd_blk,
+  input logic                                                   rd_sch_ready,
+  input logic                                                   rd_sch_read_done,
+  input logic        [   BEAM_W-1:0]                            rd_sch_read_beam,
+  input logic        [   PASS_W-1:0]                            rd_sch_read_pass,
+  input logic                                                   off_sch_done_valid,
+  input fdmt_blk_t                                              off_sch_done_blk,
+  input logic                                                   fdmt_ctrl_block_start,
+  input logic                                                   fdmt_ctrl_block_done,
+  input fdmt_blk_t                                              fdmt_ctrl_block,
+  input logic                                                   sch_ctrl_idle,
+  input logic                                                   s3_issue,
+  input fdmt_blk_t                                              s3_blk
+);
+
+  localparam int unsigned OVERLAP = mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
+
+  function automatic longint signed seq_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+
+    diff = a - b;
+    return longint'($signed(diff));
+  endfunction
+
+  // Shadow of the blocks handed out
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            shadow_busy;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            shadow_reading;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            shadow_seen;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] shadow_start;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] shadow_epoch;
+  ring_state_t                                            issue_ring;
+  logic                                                   sch_fire;
+
+  assign sch_fire   = sch_rd_valid && rd_sch_ready;
+  assign issue_ring = rw_all_ring_state[s3_blk.beam][s3_blk.pass];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      shadow_busy <= '0;
+      shadow_reading <= '0;
+      shadow_seen <= '0;
+      shadow_start <= '0;
+      shadow_epoch <= '0;
+    end else begin
+      if (s3_issue) begin
+        shadow_busy[s3_blk.beam][s3_blk.pass] <= 1'b1;
+        shadow_reading[s3_blk.beam][s3_blk.pass] <= 1'b1;
+        shadow_seen[s3_blk.beam][s3_blk.pass] <= 1'b1;
+        shadow_start[s3_blk.beam][s3_blk.pass] <= s3_blk.start;
+        shadow_epoch[s3_blk.beam][s3_blk.pass] <= issue_ring.epoch;
+      end
+      if (rd_sch_read_done) begin
+        shadow_reading[rd_sch_read_beam][rd_sch_read_pass] <= 1'b0;
+      end
+      if (off_sch_done_valid) begin
+        shadow_busy[off_sch_done_blk.beam][off_sch_done_blk.pass] <= 1'b0;
+      end
+    end
+  end
+
+  // Quiet outputs in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !sch_rd_valid && !fdmt_ctrl_block_start &&
+                   !fdmt_ctrl_block_done && (rd_rw_oldest_valid == '0));
+
+  // Block held for the reader
+  a_sch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    sch_rd_valid && !rd_sch_ready |=> sch_rd_valid && $stable(
+      sch_rd_blk
+  ));
+
+  a_sch_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      sch_rd_valid
+  ) && (!sch_rd_valid || !$isunknown(
+      sch_rd_blk
+  )));
+
+  // One block of a beam and pass at a time
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_issue |-> !shadow_busy[s3_blk.beam][s3_blk.pass]);
+
+  // Aligned blocks, issued only when every sample is durable
+  a_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_issue |-> s3_blk.start[BLOCK_LEN_W-1:0] == '0);
+
+  a_durable :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue |-> issue_ring.started && (seq_diff(
+      issue_ring.durable, s3_blk.start
+  ) >= longint'(BLOCK_LEN)));
+
+  // The first block of an epoch holds the epoch sample
+  a_epoch_first :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue |-> seq_diff(
+      s3_blk.start + SEQ_W'(BLOCK_LEN), issue_ring.epoch
+  ) > 0);
+
+  a_epoch_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue && (seq_diff(
+      s3_blk.start, issue_ring.epoch
+  ) <= 0) |-> s3_blk.first);
+
+  // Blocks of one epoch in order
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_issue && shadow_seen[s3_blk.beam][s3_blk.pass] &&
+    (shadow_epoch[s3_blk.beam][s3_blk.pass] == issue_ring.epoch) |->
+    seq_diff(
+      s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass]
+  ) >= longint'(BLOCK_LEN));
+
+  a_next_not_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_issue && shadow_seen[s3_blk.beam][s3_blk.pass] &&
+    (shadow_epoch[s3_blk.beam][s3_blk.pass] == issue_ring.epoch) &&
+    (seq_diff(
+      s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass]
+  ) == longint'(BLOCK_LEN)) |-> !s3_blk.first);
+
+  // Completions and read releases belong to a block in flight
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    off_sch_done_valid |-> shadow_busy[off_sch_done_blk.beam][off_sch_done_blk.pass]);
+
+  a_read_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_sch_read_done |-> shadow_reading[rd_sch_read_beam][rd_sch_read_pass]);
+
+  // Start and completion never share the block report
+  a_report_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(fdmt_ctrl_block_start && fdmt_ctrl_block_done));
+
+  a_report_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_issue |=> fdmt_ctrl_block_start && (fdmt_ctrl_block == $past(
+      s3_blk
+  )));
+
+  // Idle outside a halt means no block in flight
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    sch_ctrl_idle && !ctrl_all_halt && !$past(
+      ctrl_all_halt
+  ) |-> (shadow_busy == '0));
+
+  // Halt starts no new block
+  a_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_halt |-> !s3_issue);
+
+  // The published oldest sample never asks for more than the reader needs
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
+    for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pass
+      logic [SEQ_W-1:0] need;
+      logic             steady;
+
+      assign need = shadow_start[beam][pass] - SEQ_W'(OVERLAP);
+      assign steady = rw_all_ring_state[beam][pass].started &&
+                      (rw_all_ring_state[beam][pass].epoch == shadow_epoch[beam][pass]);
+
+      a_oldest_reading :
+      assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+        shadow_reading[beam][pass] && steady && $past(
+          steady
+      ) && rd_rw_oldest_valid[beam][pass] |-> seq_diff(
+          rd_rw_oldest[beam][pass], need
+      ) <= 0);
+
+      a_oldest_issue :
+      assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+        s3_issue && (s3_blk.beam == BEAM_W'(beam)) && (s3_blk.pass == PASS_W'(pass)) &&
+        rd_rw_oldest_valid[beam][pass] &&
+        $stable(
+          rw_all_ring_state[beam][pass].epoch
+      ) && $past(
+          $stable(rw_all_ring_state[beam][pass].epoch)
+      ) |-> seq_diff(
+          rd_rw_oldest[beam][pass], s3_blk.start - SEQ_W'(OVERLAP)
+      ) <= 0);
+
+      // Forward only inside an epoch, allowing two cycles to follow a restart
+      a_oldest_forward :
+      assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+        rd_rw_oldest_valid[beam][pass] && $past(
+          rd_rw_oldest_valid[beam][pass]
+      ) && $stable(
+          rw_all_ring_state[beam][pass].epoch
+      ) && $past(
+          $stable(rw_all_ring_state[beam][pass].epoch)
+      ) && $past(
+          $stable(rw_all_ring_state[beam][pass].epoch), 2
+      ) |-> seq_diff(
+          rd_rw_oldest[beam][pass], $past(rd_rw_oldest[beam][pass])
+      ) >= 0);
+    end
+  end
+
+endmodule

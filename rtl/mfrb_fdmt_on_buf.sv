@@ -1,0 +1,62 @@
+// FDMT ping-pong block buffers
+
+module mfrb_fdmt_on_buf
+  import mfrb_pkg::*;
+  import mfrb_fdmt_on_pkg::*;
+(
+  input  logic                    clk,
+  input  logic                    seq_buf_wr_half,
+  input  logic                    seq_buf_rd_half,
+  input  buf_wr_t [BUF_PORTS-1:0] ini_buf_wr,
+  input  buf_wr_t [BUF_PORTS-1:0] lan_buf_wr,
+  input  buf_rd_t [BUF_PORTS-1:0] lan_buf_rd,
+  output row_t    [BUF_PORTS-1:0] buf_lan_rdata,
+  input  buf_rd_t [BUF_PORTS-1:0] out_buf_rd,
+  output row_t    [BUF_PORTS-1:0] buf_out_rdata
+);
+
+  // The iteration reads one half and the output reader the other, so every
+  // RAM has exactly one reader at a time.
+
+  logic rd_half_q;
+  row_t [1:0][BUF_PORTS-1:0] half_rdata;
+  buf_wr_t [BUF_PORTS-1:0] write_port;
+
+  // Merge the writers, only one of which runs at a time
+  for (genvar port = 0; port < BUF_PORTS; port++) begin : g_merge
+    assign write_port[port] = ini_buf_wr[port].we ? ini_buf_wr[port] : lan_buf_wr[port];
+  end
+
+  always_ff @(posedge clk) begin
+    rd_half_q <= seq_buf_rd_half;
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    for (genvar port = 0; port < BUF_PORTS; port++) begin : g_port
+      logic                  read_enable;
+      logic [BUF_ADDR_W-1:0] read_addr;
+      logic                  write_enable;
+
+      assign read_enable = (seq_buf_rd_half == 1'(half)) ? lan_buf_rd[port].re : out_buf_rd[port].re;
+      assign read_addr = (seq_buf_rd_half == 1'(half)) ? lan_buf_rd[port].addr : out_buf_rd[port].addr;
+      assign write_enable = (seq_buf_wr_half == 1'(half)) && write_port[port].we;
+
+      mfrb_ram_1r1w #(
+        .DEPTH(BUF_BANK_DEPTH),
+        .WIDTH(ROW_BITS)
+      ) u_ram (
+        .clk  (clk),
+        .re   (read_enable),
+        .raddr(read_addr),
+        .rdata(half_rdata[half][port]),
+        .we   (write_enable),
+        .waddr(write_port[port].addr),
+        .wdata(write_port[port].data)
+      );
+    end
+  end
+
+  assign buf_lan_rdata = half_rdata[rd_half_q];
+  assign buf_out_rdata = half_rdata[!rd_half_q];
+
+endmodule
