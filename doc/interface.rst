@@ -517,11 +517,12 @@ Global registers
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0x16
+     - 0x36
      - 0 search reset busy, 1 memory manager idle, 2 input FIFO empty, 3 some
        beam lost, 4 front end idle (no item in ingest, RFI, normalization, the
        decimators or the ring writer, no fill pending and every ring write
-       durable)
+       durable), 5 search idle (no block in the FDMT engines or the back end,
+       and no block whose samples are durable waiting to start)
    * - 0x010
      - ``EVENT``
      - W1C

@@ -83,6 +83,8 @@ module mfrb_ctrl
   localparam int unsigned MASK_WORDS = NUM_CHANNELS / 32;
   localparam int unsigned BEAM_IDX_W = BEAM_W;
   localparam int unsigned SR_SETTLE = 2;
+  localparam int unsigned START_SETTLE = 4 * IN_FIFO_DEPTH + 1024;
+  localparam int unsigned START_SETTLE_W = $clog2(START_SETTLE + 1);
   localparam int unsigned INC_W = GAP_W;
   localparam int unsigned REG_WORD_LSB = 2;
   localparam logic [31:0] INJ_CTRL_MASK = 32'h0000_1F01;
@@ -160,6 +162,9 @@ module mfrb_ctrl
   logic [SEQ_W-1:0] scan_pos;
   logic scan_last;
   logic fe_oldest_valid;
+  logic [NUM_BEAMS-1:0] started_seen_q;
+  logic [START_SETTLE_W-1:0] start_settle_q;
+  logic beam_restart;
   logic [SEQ_W-1:0] fe_oldest_seq;
 
   assign apb_setup = psel && !penable;
@@ -371,6 +376,23 @@ module mfrb_ctrl
     .ctrl_bank_refused_pulse (bank_refused_pulse)
   );
 
+  // Hold off retirement after a beam starts or resynchronizes. Its new
+  // samples are in the front end before the ring writer shows the new
+  // epoch, so the ring positions alone would be too new for a while.
+  assign beam_restart = (ing_ctrl_started != started_seen_q) || ing_ctrl_event.resync;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_seen_q <= '0;
+      start_settle_q <= '0;
+    end else if (beam_restart) begin
+      started_seen_q <= ing_ctrl_started;
+      start_settle_q <= START_SETTLE_W'(START_SETTLE);
+    end else if (start_settle_q != '0) begin
+      start_settle_q <= start_settle_q - START_SETTLE_W'(1);
+    end
+  end
+
   // Scan the live beams for the oldest pass-0 position
   assign scan_live = ing_ctrl_started[scan_beam_q] && !ing_ctrl_lost[scan_beam_q];
   assign scan_pos = rw_all_ring_state[scan_beam_q][0].durable;
@@ -391,7 +413,8 @@ module mfrb_ctrl
       scan_beam_q <= scan_last ? '0 : scan_beam_q + BEAM_IDX_W'(1);
       if (scan_last) begin
         scan_found_q <= 1'b0;
-        oldest_valid_q <= fe_oldest_valid || be_ctrl_oldest_valid;
+        oldest_valid_q <= (fe_oldest_valid || be_ctrl_oldest_valid) && (start_settle_q == '0) &&
+                          !beam_restart;
         if (fe_oldest_valid && be_ctrl_oldest_valid) begin
           oldest_seq_q <= seq_before(fe_oldest_seq, be_ctrl_oldest_seq) ? fe_oldest_seq : be_ctrl_oldest_seq;
         end else begin
@@ -577,6 +600,7 @@ module mfrb_ctrl
         read_data_d[3] = |ing_ctrl_lost;
         read_data_d[4] = ing_ctrl_idle && rfi_ctrl_idle && nrm_ctrl_idle && dec_ctrl_idle &&
                          rw_ctrl_idle;
+        read_data_d[5] = be_ctrl_idle;
       end
       REG_EVENT: read_data_d = event_q;
       REG_IRQ_ENABLE: read_data_d = irq_enable_q;

@@ -32,6 +32,7 @@
 #define MFRB_STATUS_FIFO_EMPTY        (1u << 2)
 #define MFRB_STATUS_BEAM_LOST         (1u << 3)
 #define MFRB_STATUS_FRONT_END_IDLE    (1u << 4)
+#define MFRB_STATUS_SEARCH_IDLE       (1u << 5)
 
 #define MFRB_BEAM_EXP_HI_STARTED  (1u << 16)
 #define MFRB_BEAM_EXP_HI_LOST     (1u << 17)

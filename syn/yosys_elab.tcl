@@ -39,7 +39,7 @@ set failures 0
 
 # Read and elaborate
 puts "elab: reading $file_list, top $top"
-yosys read_slang --no-proc -f $file_list --top $top
+yosys read_slang --no-proc --unroll-limit=1000000 -f $file_list --top $top
 yosys hierarchy -check -top $top
 yosys proc
 
@@ -52,6 +52,7 @@ incr failures [report latch $latches]
 
 # Find loops and conflicting or missing drivers
 yosys flatten
+yosys bmuxmap
 yosys tee -q -o $work_dir/check.txt check -noinit
 set check_file [open $work_dir/check.txt]
 set problems [lsearch -all -inline -glob [split [read $check_file] "\n"] "Warning:*"]

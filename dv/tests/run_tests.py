@@ -28,18 +28,21 @@ def read_list(path):
     return groups
 
 
-def run_group(command, log_path, timeout):
+def start_group(command, log_path):
     env = dict(os.environ, TMPDIR="/tmp")
-    with log_path.open("w") as log:
-        process = subprocess.Popen(["bash", "-c", command], cwd=ROOT, env=env,
-                                   stdin=subprocess.DEVNULL, stdout=log,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout), False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None, True
+    log = log_path.open("w")
+    process = subprocess.Popen(["bash", "-c", command], cwd=ROOT, env=env,
+                               stdin=subprocess.DEVNULL, stdout=log,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    return process, log
+
+
+def family(command):
+    """Groups that share a script also share its build, so the first one builds alone."""
+    for word in command.split():
+        if word.endswith((".sh", ".py")):
+            return word
+    return command
 
 
 def tail(path, lines):
@@ -53,6 +56,8 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated group names")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per group")
     parser.add_argument("--log-dir", type=Path, default=ROOT / "build/tests")
+    parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
+                        help="groups run at once")
     args = parser.parse_args()
 
     groups = read_list(args.list)
@@ -69,18 +74,18 @@ def main():
     passed = failed = 0
     blocking = []
     known_failures = []
-    for index, (name, known, command) in enumerate(groups, start=1):
-        print(f"[{index}/{len(groups)}] {name}: {command}", flush=True)
-        log_path = args.log_dir / f"{name}.log"
-        start = time.monotonic()
-        status, timed_out = run_group(command, log_path, args.timeout)
-        seconds = time.monotonic() - start
+    pending = list(enumerate(groups, start=1))
+    running = {}
+    built = set()
+    building = set()
+
+    def report(index, name, known, status, timed_out, seconds, log_path):
+        nonlocal passed, failed
         if status == 0:
             passed += 1
             note = " (listed as a known issue, now passes)" if known else ""
-            print(f"    PASS in {seconds:.1f} s{note}", flush=True)
-            continue
-
+            print(f"[{index}/{len(groups)}] {name}: PASS in {seconds:.1f} s{note}", flush=True)
+            return
         failed += 1
         if timed_out:
             verdict = f"TIMEOUT after {args.timeout} s"
@@ -88,13 +93,52 @@ def main():
             verdict = "BUILD ERROR"
         else:
             verdict = f"FAIL (exit {status})"
-        print(f"    {verdict} in {seconds:.1f} s, log {os.path.relpath(log_path, ROOT)}")
+        print(f"[{index}/{len(groups)}] {name}: {verdict} in {seconds:.1f} s, "
+              f"log {os.path.relpath(log_path, ROOT)}")
         if log_path.stat().st_size:
             print(tail(log_path, 15), flush=True)
         if known:
             known_failures.append((name, known))
         else:
             blocking.append(name)
+
+    while pending or running:
+        # Start what may start
+        for item in list(pending):
+            if len(running) >= args.jobs:
+                break
+            index, (name, known, command) = item
+            key = family(command)
+            if key in building:
+                continue
+            if key not in built:
+                building.add(key)
+            pending.remove(item)
+            log_path = args.log_dir / f"{name}.log"
+            print(f"[{index}/{len(groups)}] {name}: {command}", flush=True)
+            process, log = start_group(command, log_path)
+            running[process.pid] = (process, log, index, name, known, key, log_path,
+                                    time.monotonic())
+
+        # Collect what has finished
+        time.sleep(0.2)
+        for pid in list(running):
+            process, log, index, name, known, key, log_path, start = running[pid]
+            seconds = time.monotonic() - start
+            timed_out = False
+            status = process.poll()
+            if status is None and seconds > args.timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                status, timed_out = None, True
+            if status is None and not timed_out:
+                continue
+            log.close()
+            del running[pid]
+            if key in building:
+                building.discard(key)
+                built.add(key)
+            report(index, name, known, status, timed_out, seconds, log_path)
 
     for name, reason in known_failures:
         print(f"known issue: {name}: {reason}")

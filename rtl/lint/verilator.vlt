@@ -20,4 +20,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'pprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'mm_cli_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'out_*_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'ctrl_all_mem_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'out_ctrl_idle'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'fdmt_trl_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'fdmt_ctrl_block*"
+
+// Checkers take whole records and ports and look at some fields only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"

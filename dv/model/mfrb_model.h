@@ -1,0 +1,91 @@
+// Transaction-level model of the block
+
+#ifndef MFRB_MODEL_H
+#define MFRB_MODEL_H
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <vector>
+
+#include "mfrb_model_banks.h"
+#include "mfrb_model_frontend.h"
+#include "mfrb_model_ingest.h"
+#include "mfrb_model_regs.h"
+#include "mfrb_model_status.h"
+#include "mfrb_model_types.h"
+
+namespace mfrb {
+
+// What the model knows about a bank being freed
+enum class BankUse { kFree, kInUse, kUnknown };
+
+struct CommitDecision {
+  bool refused = false;
+  uint32_t reason = 0;
+  uint64_t eff = 0;
+};
+
+class MfrbModel {
+ public:
+  explicit MfrbModel(const Sizes& sizes);
+
+  const Sizes& sizes() const { return sizes_; }
+
+  // Resets
+  void hard_reset();
+  void search_reset();
+
+  // Port activity, in the order the block sees it
+  void stream_beat(const uint8_t* bytes, bool last);
+  void apb_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
+
+  // Commits
+  BankUse bank_use(uint32_t bank) const;
+  void free_bank(uint32_t bank);
+  CommitDecision decide_commit() const;
+  void apply_commit(const CommitDecision& decision, uint32_t bank);
+
+  // Expected register values
+  uint32_t counter(uint32_t offset) const { return status_.counter(offset); }
+  bool counter_modeled(uint32_t offset) const;
+  uint32_t events() const { return status_.events(); }
+  uint32_t event_mask() const { return ev::kFrontEndMask; }
+  uint32_t irq_enable() const { return irq_enable_; }
+  uint32_t lag_limit() const { return lag_limit_; }
+  uint32_t rfi_seed() const { return rfi_seed_; }
+  uint32_t last_commit_bank() const { return last_commit_bank_; }
+  bool last_commit_refused() const { return last_refused_; }
+  uint32_t last_refuse_reason() const { return last_reason_; }
+
+  const IngestModel& ingest() const { return ingest_; }
+  const FrontEndModel& frontend() const { return frontend_; }
+  const BankTable& banks() const { return banks_; }
+  const ConfigSet& shadow() const { return shadow_; }
+
+  // Expected output records, oldest first
+  std::deque<Record>& records(uint8_t kind) { return records_[kind & 7]; }
+
+ private:
+  void item(const FeItem& item);
+
+  Sizes sizes_;
+  StatusBlock status_;
+  ConfigSet shadow_;
+  BankTable banks_;
+  IngestModel ingest_;
+  FrontEndModel frontend_;
+  std::deque<Record> records_[8];
+
+  uint32_t irq_enable_ = 0;
+  uint32_t lag_limit_ = 256;
+  uint32_t rfi_seed_ = 0x0A008000;
+  uint64_t commit_seq_ = 0;
+  uint32_t last_commit_bank_ = 0;
+  bool last_refused_ = false;
+  uint32_t last_reason_ = 0;
+};
+
+}  // namespace mfrb
+
+#endif

@@ -1,0 +1,42 @@
+// Output record sink with random back-pressure
+
+#ifndef MFRB_TB_SINK_H
+#define MFRB_TB_SINK_H
+
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "mfrb_model_types.h"
+
+class RecordSink {
+ public:
+  explicit RecordSink(uint64_t seed) : rng_(seed) {}
+
+  uint32_t ready_percent = 70;
+
+  bool drive();
+  // Returns a message when the stream broke a rule at this edge
+  std::string edge(bool tvalid, bool tready, uint64_t tdata, bool tlast);
+
+  void abort_record() {
+    partial_.words.clear();
+    shown_ = false;
+  }
+  std::deque<mfrb::Record>& received(uint8_t kind) { return received_[kind & 7]; }
+  uint64_t words() const { return words_; }
+  bool mid_record() const { return !partial_.words.empty(); }
+
+ private:
+  std::mt19937_64 rng_;
+  mfrb::Record partial_;
+  std::deque<mfrb::Record> received_[8];
+  bool shown_ = false;
+  uint64_t shown_data_ = 0;
+  bool shown_last_ = false;
+  uint64_t words_ = 0;
+};
+
+#endif

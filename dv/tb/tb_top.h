@@ -1,0 +1,123 @@
+// Top-level harness
+
+#ifndef MFRB_TB_TOP_H
+#define MFRB_TB_TOP_H
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "axi_mem.h"
+#include "mfrb_model.h"
+#include "tb_beamformer.h"
+#include "tb_sink.h"
+
+class Vmfrb_top;
+class VerilatedContext;
+
+class TopHarness {
+ public:
+  TopHarness(const std::string& test, int argc, char** argv);
+  ~TopHarness();
+
+  const std::string& test() const { return test_; }
+  uint64_t seed() const { return seed_; }
+  uint64_t cycle() const { return cycle_; }
+  Vmfrb_top& top() { return *top_; }
+
+  mfrb::MfrbModel model;
+  Beamformer beamformer;
+  StreamDriver stream;
+  RecordSink sink;
+  AxiMem mem;
+
+  // Clock
+  void tick();
+  void run(uint64_t cycles);
+  bool wait_for(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+
+  // Resets
+  void power_on();
+  void assert_reset();
+  void release_reset();
+  void search_reset();
+  bool in_reset() const { return reset_guard_ > 0; }
+
+  // APB
+  uint32_t read(uint32_t addr, bool* slverr = nullptr);
+  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
+
+  // Traffic
+  void send(const Packet& packet) { stream.push(packet); }
+  void send_period(uint64_t seq, uint32_t beam_mask = 0xFFFFFFFF, Rfi rfi = Rfi::kNone);
+  void drain_stream(uint64_t limit = 2000000);
+  void wait_front_end_idle(uint64_t limit = 4000000);
+
+  // Configuration
+  mfrb::CommitDecision commit(uint64_t eff, const Packet* race = nullptr);
+  std::vector<uint64_t> ring_bases() const { return bases_; }
+
+  // Checking
+  void check(bool ok, const char* format, ...) __attribute__((format(printf, 3, 4)));
+  void expect_reg(uint32_t addr, uint32_t expected, uint32_t mask, const char* name);
+  void progress(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void check_records(bool final_check);
+  void check_rings();
+  void final_check();
+  int finish();
+  uint64_t errors() const { return errors_; }
+
+  uint64_t watchdog_cycles = 4000000;
+  // Cycles between a BEAM_SEL write and the BEAM_EXP reads of the final check
+  uint32_t beam_sel_delay = 4;
+
+  // Write bursts whose data is incomplete, and writes without a response
+  int64_t open_write_bursts() const { return int64_t(aw_taken_) - int64_t(wlast_taken_); }
+  uint64_t writes_outstanding() const { return aw_taken_ - b_taken_; }
+
+ private:
+  void drive_apb(bool sel, bool enable, bool write, uint32_t addr, uint32_t data, uint32_t strb);
+  void sample_reset_outputs();
+  void apply_rsp(const AxiRsp& rsp);
+  AxiReq collect_req() const;
+
+  std::string test_;
+  uint64_t seed_ = 1;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmfrb_top> top_;
+  uint64_t cycle_ = 0;
+  uint64_t errors_ = 0;
+  uint32_t reset_guard_ = 0;
+  bool rst_low_ = false;
+  uint64_t stall_cycles_ = 0;
+  std::vector<uint64_t> bases_;
+
+  // Values sampled ahead of the last edge
+  uint32_t prdata_ = 0;
+  bool pslverr_ = false;
+  bool pready_ = true;
+  bool tready_ = false;
+  bool sink_ready_ = false;
+
+  AxiRsp last_rsp_{};
+  uint64_t aw_taken_ = 0;
+  uint64_t wlast_taken_ = 0;
+  uint64_t b_taken_ = 0;
+
+  // Search reset window
+  bool watch_halt_ = false;
+  std::vector<uint64_t> halt_ready_cycles_;
+};
+
+// Test entry points
+using TestBody = std::function<void(TopHarness&)>;
+struct TestEntry {
+  const char* name;
+  const char* summary;
+  TestBody body;
+};
+const std::vector<TestEntry>& test_list();
+
+#endif

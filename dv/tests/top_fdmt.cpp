@@ -1,0 +1,676 @@
+// FDMT tests at the top level
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <numeric>
+#include <stdexcept>
+#include <vector>
+
+#include "../../sw/mfrb_regs.h"
+#include "Vmfrb_top.h"
+#include "fdmt/fdmt_model.h"
+#include "fdmt/fdmt_tables.h"
+#include "svdpi.h"
+#include "tb_top.h"
+
+
+namespace {
+
+using mfrb::seq_add;
+using mfrb::seq_diff;
+namespace fdmt = mfrb::fdmt;
+
+struct Row {
+  uint32_t index = 0;
+  bool last = false;
+  fdmt::RowSamples samples{};
+};
+
+// One block as the design reported it
+struct Block {
+  uint32_t beam = 0;
+  uint32_t pass = 0;
+  uint64_t start = 0;
+  bool first = false;
+  uint32_t bank = 0;
+  uint64_t start_cycle = 0;
+  uint64_t done_cycle = 0;
+  bool done = false;
+  std::vector<Row> rows;
+};
+
+// Input samples of one epoch, copied from the front-end model
+struct Segment {
+  uint64_t epoch = 0;
+  uint64_t next = 0;
+  std::vector<int8_t> bytes;
+};
+
+struct Lane {
+  std::vector<Segment> segments;
+  std::vector<Block> blocks;
+  int open = -1;
+  std::vector<std::pair<uint64_t, uint64_t>> epoch_changes;
+};
+
+struct PassSet {
+  uint64_t eff;
+  uint32_t bank;
+  uint32_t pass_en;
+};
+
+// Everything seen between two hard resets
+struct Life {
+  std::vector<Lane> lanes;
+  std::vector<PassSet> sets;
+  bool cut_by_reset = false;
+};
+
+class FdmtMonitor;
+FdmtMonitor* monitor = nullptr;
+
+class FdmtMonitor {
+ public:
+  explicit FdmtMonitor(TopHarness& h)
+      : h_(h), tables_(fdmt::Tables::named("small")), model_(tables_, tables_.beams()) {
+    beams_ = h.model.sizes().num_beams;
+    channels_ = h.model.sizes().num_channels;
+    new_life();
+    monitor = this;
+  }
+  ~FdmtMonitor() { monitor = nullptr; }
+
+  uint64_t reader_reads = 0;
+  uint64_t engine_reads = 0;
+
+  // Probe callbacks
+
+  void cycle(int reader_issued, int reader_returned, int engine_issued, int engine_returned) {
+    reader_reads += reader_issued;
+    reader_reads -= std::min<uint64_t>(reader_reads, reader_returned);
+    engine_reads += engine_issued;
+    engine_reads -= std::min<uint64_t>(engine_reads, engine_returned);
+    poll();
+  }
+
+  void block(bool done, uint32_t beam, uint32_t pass, uint64_t start, bool first, uint32_t bank) {
+    Lane& lane = this_lane(beam, pass);
+    last_activity_ = h_.cycle();
+    if (!done) {
+      h_.check(lane.open < 0, "block start of beam %u pass %u at %llu while another is in flight",
+               beam, pass, (unsigned long long)start);
+      Block b;
+      b.beam = beam;
+      b.pass = pass;
+      b.start = start;
+      b.first = first;
+      b.bank = bank;
+      b.start_cycle = h_.cycle();
+      lane.blocks.push_back(b);
+      lane.open = int(lane.blocks.size()) - 1;
+      in_flight_++;
+      return;
+    }
+    if (lane.open < 0) {
+      h_.check(false, "block done of beam %u pass %u at %llu without a start", beam, pass,
+               (unsigned long long)start);
+      return;
+    }
+    Block& b = lane.blocks[lane.open];
+    h_.check(b.start == start && b.first == first && b.bank == bank,
+             "block done of beam %u pass %u at %llu differs from its start at %llu", beam, pass,
+             (unsigned long long)start, (unsigned long long)b.start);
+    b.done = true;
+    b.done_cycle = h_.cycle();
+    lane.open = -1;
+    in_flight_--;
+    blocks_done_++;
+    busy_total_ += b.done_cycle - b.start_cycle;
+    busy_max_ = std::max(busy_max_, b.done_cycle - b.start_cycle);
+  }
+
+  void row(uint32_t beam, uint32_t pass, uint64_t start, bool first, uint32_t bank, uint32_t index,
+           bool last, const svBitVecVal* samples) {
+    Lane& lane = this_lane(beam, pass);
+    last_activity_ = h_.cycle();
+    if (lane.open < 0) {
+      h_.check(false, "row %u of beam %u pass %u block %llu outside a block", index, beam, pass,
+               (unsigned long long)start);
+      return;
+    }
+    Block& b = lane.blocks[lane.open];
+    h_.check(b.start == start && b.first == first && b.bank == bank,
+             "row %u of beam %u pass %u carries block %llu, block in flight is %llu", index, beam,
+             pass, (unsigned long long)start, (unsigned long long)b.start);
+    Row r;
+    r.index = index;
+    r.last = last;
+    for (uint32_t j = 0; j < fdmt::kBlock; j++) {
+      r.samples[j] = int16_t(samples[j / 2] >> (16 * (j % 2)));
+    }
+    b.rows.push_back(r);
+    rows_seen_++;
+  }
+
+  void epoch(uint32_t beam, uint32_t pass, uint64_t value, bool started) {
+    if (started) this_lane(beam, pass).epoch_changes.push_back({h_.cycle(), value});
+  }
+
+  void axi_read(uint64_t addr, uint32_t beats) {
+    if (addr >= fdmt_low_ && addr < fdmt_high_) {
+      fdmt_bursts_++;
+      fdmt_beats_ += beats;
+    }
+  }
+
+  // Test hooks
+
+  void set_fdmt_region(uint64_t low, uint64_t high) {
+    fdmt_low_ = low;
+    fdmt_high_ = high;
+  }
+
+  void commit(uint64_t eff, uint32_t pass_en) {
+    mfrb::CommitDecision decision = h_.commit(eff);
+    if (!decision.refused) {
+      lives_.back().sets.push_back({eff, h_.model.last_commit_bank(), pass_en});
+    }
+  }
+
+  // Close the current life just ahead of a hard reset
+  void before_reset() {
+    poll();
+    lives_.back().cut_by_reset = true;
+    new_life();
+    in_flight_ = 0;
+    reader_reads = 0;
+    engine_reads = 0;
+  }
+
+  void wait_settled() {
+    h_.progress("waiting for the FDMT to finish every durable block");
+    uint64_t begin = h_.cycle();
+    last_activity_ = h_.cycle();
+    h_.wait_for(
+        [&] {
+          return in_flight_ == 0 && h_.cycle() - last_activity_ > 4000;
+        },
+        2000000, "the FDMT to go quiet");
+    h_.progress("FDMT quiet after %llu cycles", (unsigned long long)(h_.cycle() - begin));
+  }
+
+  void compare() {
+    poll();
+    uint64_t blocks = 0;
+    uint64_t rows = 0;
+    uint64_t undefined = 0;
+    uint64_t wrong_rows = 0;
+    for (size_t l = 0; l < lives_.size(); l++) {
+      Life& life = lives_[l];
+      model_.reset();
+      for (uint32_t beam = 0; beam < beams_; beam++) {
+        for (uint32_t pass = 0; pass < fdmt::kPasses; pass++) {
+          compare_lane(life, l, beam, pass, blocks, rows, undefined, wrong_rows);
+        }
+      }
+    }
+    h_.check(wrong_rows == 0, "%llu reported rows differ from the FDMT model",
+             (unsigned long long)wrong_rows);
+    h_.progress("FDMT: %llu blocks and %llu rows compared, %llu blocks of an interrupted epoch "
+                "left out",
+                (unsigned long long)blocks, (unsigned long long)rows,
+                (unsigned long long)undefined);
+    h_.check(blocks > 0, "no FDMT block was compared");
+  }
+
+  void report_figures() {
+    double burst = fdmt_bursts_ ? double(fdmt_beats_) / double(fdmt_bursts_) : 0.0;
+    double busy = blocks_done_ ? double(busy_total_) / double(blocks_done_) : 0.0;
+    h_.progress("FDMT region reads: %llu bursts, %llu beats, mean burst %.2f beats",
+                (unsigned long long)fdmt_bursts_, (unsigned long long)fdmt_beats_, burst);
+    h_.progress("FDMT blocks: %llu done, busy cycles a block mean %.1f max %llu, %llu rows",
+                (unsigned long long)blocks_done_, busy, (unsigned long long)busy_max_,
+                (unsigned long long)rows_seen_);
+  }
+
+  uint64_t blocks_done() const { return blocks_done_; }
+
+ private:
+  // Bank 0 holds the reset shadow set, every pass enabled
+  void new_life() {
+    lives_.emplace_back();
+    lives_.back().lanes.assign(beams_ * fdmt::kPasses, Lane{});
+    lives_.back().sets = {{0, 0, 7}};
+  }
+
+  Lane& this_lane(uint32_t beam, uint32_t pass) {
+    if (beam >= beams_ || pass >= fdmt::kPasses) {
+      throw std::runtime_error("probe reported beam or pass out of range");
+    }
+    return lives_.back().lanes[beam * fdmt::kPasses + pass];
+  }
+
+  // Copy new ring samples from the front-end model, which writes in order
+  void poll() {
+    const mfrb::RingImage& rings = h_.model.frontend().rings();
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      for (uint32_t pass = 0; pass < fdmt::kPasses; pass++) {
+        const mfrb::RingTrack& track = rings.track(beam, pass);
+        if (!track.started) continue;
+        Lane& lane = this_lane(beam, pass);
+        if (lane.segments.empty() || lane.segments.back().epoch != track.epoch ||
+            track.next < lane.segments.back().next) {
+          Segment segment;
+          segment.epoch = track.epoch;
+          segment.next = track.epoch;
+          lane.segments.push_back(segment);
+        }
+        Segment& segment = lane.segments.back();
+        if (track.next == segment.next) continue;
+        uint64_t depth = h_.model.sizes().ring_depth(pass);
+        if (track.next - segment.next > depth) {
+          h_.check(false, "model ring of beam %u pass %u moved %llu samples between polls", beam,
+                   pass, (unsigned long long)(track.next - segment.next));
+        }
+        for (uint64_t index = segment.next; index < track.next; index++) {
+          for (uint32_t c = 0; c < channels_; c++) {
+            segment.bytes.push_back(rings.sample(beam, pass, index, c));
+          }
+        }
+        segment.next = track.next;
+      }
+    }
+  }
+
+  static const PassSet& set_for(const std::vector<PassSet>& sets, uint64_t seq) {
+    const PassSet* best = nullptr;
+    const PassSet* oldest = &sets.front();
+    for (const PassSet& set : sets) {
+      if (seq_diff(seq, set.eff) >= 0 && (!best || seq_diff(set.eff, best->eff) > 0)) best = &set;
+      if (seq_diff(set.eff, oldest->eff) < 0) oldest = &set;
+    }
+    return best ? *best : *oldest;
+  }
+
+  struct Expected {
+    uint64_t start;
+    bool first;
+    uint32_t bank;
+    size_t segment;
+  };
+
+  std::vector<Expected> expected_blocks(const Life& life, const Lane& lane, uint32_t pass) const {
+    std::vector<Expected> list;
+    for (size_t s = 0; s < lane.segments.size(); s++) {
+      const Segment& segment = lane.segments[s];
+      bool first = true;
+      for (uint64_t start = segment.epoch & ~uint64_t(fdmt::kBlock - 1);
+           start + fdmt::kBlock <= segment.next; start += fdmt::kBlock) {
+        const PassSet& set = set_for(life.sets, start << pass);
+        if (!(set.pass_en >> pass & 1)) {
+          first = true;
+          continue;
+        }
+        list.push_back({start, first, set.bank, s});
+        first = false;
+      }
+    }
+    return list;
+  }
+
+  std::vector<int8_t> block_input(const Segment& segment, uint64_t start) const {
+    uint32_t overlap = tables_.input_overlap();
+    std::vector<int8_t> input((overlap + fdmt::kBlock) * channels_, 0);
+    for (uint32_t k = 0; k < overlap + fdmt::kBlock; k++) {
+      int64_t index = int64_t(start) + k - overlap;
+      if (index < int64_t(segment.epoch)) continue;
+      uint64_t offset = (uint64_t(index) - segment.epoch) * channels_;
+      std::copy(segment.bytes.begin() + offset, segment.bytes.begin() + offset + channels_,
+                input.begin() + size_t(k) * channels_);
+    }
+    return input;
+  }
+
+  // A block in flight when the ring writer moved to a new epoch has no defined rows
+  bool interrupted(const Lane& lane, const Block& b) const {
+    for (const auto& change : lane.epoch_changes) {
+      if (change.first > b.start_cycle && change.first <= b.done_cycle) return true;
+    }
+    return false;
+  }
+
+  void compare_lane(const Life& life, size_t life_index, uint32_t beam, uint32_t pass,
+                    uint64_t& blocks, uint64_t& rows, uint64_t& undefined, uint64_t& wrong_rows) {
+    const Lane& lane = life.lanes[beam * fdmt::kPasses + pass];
+    std::vector<Expected> expected = expected_blocks(life, lane, pass);
+    bool last_life = life_index + 1 == lives_.size();
+    size_t next = 0;
+    uint64_t missing_tail = 0;
+
+    for (const Block& b : lane.blocks) {
+      if (!b.done) {
+        h_.check(life.cut_by_reset, "beam %u pass %u block %llu never finished", beam, pass,
+                 (unsigned long long)b.start);
+        continue;
+      }
+
+      // Allow the unprocessed tail of an epoch that a resync ended
+      size_t match = next;
+      while (match < expected.size() && expected[match].start != b.start) match++;
+      bool tail_only = match < expected.size();
+      for (size_t k = next; tail_only && k < match; k++) {
+        bool segment_ends = expected[k].segment < expected[match].segment;
+        if (!segment_ends) tail_only = false;
+      }
+      if (match == expected.size() || !tail_only) {
+        h_.check(false, "life %zu beam %u pass %u: block %llu first %u reported, model expects "
+                 "block %lld next",
+                 life_index, beam, pass, (unsigned long long)b.start, unsigned(b.first),
+                 next < expected.size() ? (long long)expected[next].start : -1ll);
+        continue;
+      }
+      missing_tail += match - next;
+      const Expected& want = expected[match];
+      next = match + 1;
+      h_.check(b.first == want.first, "life %zu beam %u pass %u block %llu: first %u, model %u",
+               life_index, beam, pass, (unsigned long long)b.start, unsigned(b.first),
+               unsigned(want.first));
+      h_.check(b.bank == want.bank, "life %zu beam %u pass %u block %llu: bank %u, model %u",
+               life_index, beam, pass, (unsigned long long)b.start, b.bank, want.bank);
+
+      const Segment& segment = lane.segments[want.segment];
+      if (interrupted(lane, b)) {
+        undefined++;
+        continue;
+      }
+      fdmt::BlockResult result;
+      try {
+        result = model_.run(beam, pass, b.start / fdmt::kBlock, want.first,
+                            block_input(segment, b.start));
+      } catch (const std::exception& error) {
+        h_.check(false, "FDMT model on beam %u pass %u block %llu: %s", beam, pass,
+                 (unsigned long long)b.start, error.what());
+        continue;
+      }
+      blocks++;
+      compare_rows(b, result, life_index, rows, wrong_rows);
+    }
+
+    // Durable blocks at the end must have run
+    uint64_t left = expected.size() - next;
+    if (left > 0 && last_life) {
+      h_.check(false, "life %zu beam %u pass %u: %llu durable blocks not processed, first %llu",
+               life_index, beam, pass, (unsigned long long)left,
+               (unsigned long long)expected[next].start);
+    }
+    if (missing_tail > 0) {
+      h_.progress("life %zu beam %u pass %u: %llu blocks at the end of an epoch not run",
+                  life_index, beam, pass, (unsigned long long)missing_tail);
+    }
+  }
+
+  void compare_rows(const Block& b, const fdmt::BlockResult& result, size_t life_index,
+                    uint64_t& rows, uint64_t& wrong_rows) {
+    if (b.rows.size() != result.rows.size()) {
+      h_.check(false, "life %zu beam %u pass %u block %llu: %zu rows, model %zu", life_index,
+               b.beam, b.pass, (unsigned long long)b.start, b.rows.size(), result.rows.size());
+    }
+    size_t count = std::min(b.rows.size(), result.rows.size());
+    for (size_t k = 0; k < count; k++) {
+      const Row& got = b.rows[k];
+      rows++;
+      bool ok = got.index == result.trial[k] && got.last == (k + 1 == result.rows.size()) &&
+                got.samples == result.rows[k];
+      if (ok) continue;
+      wrong_rows++;
+      if (wrong_rows > 6) continue;
+      uint32_t j = 0;
+      while (j + 1 < fdmt::kBlock && got.samples[j] == result.rows[k][j]) j++;
+      h_.check(false,
+               "life %zu beam %u pass %u block %llu row %zu: index %u last %u sample %u = %d, "
+               "model index %u sample %d",
+               life_index, b.beam, b.pass, (unsigned long long)b.start, k, got.index,
+               unsigned(got.last), j, got.samples[j], result.trial[k], result.rows[k][j]);
+    }
+  }
+
+  TopHarness& h_;
+  fdmt::Tables tables_;
+  fdmt::Model model_;
+  uint32_t beams_ = 0;
+  uint32_t channels_ = 0;
+  std::vector<Life> lives_;
+
+  uint64_t in_flight_ = 0;
+  uint64_t last_activity_ = 0;
+  uint64_t blocks_done_ = 0;
+  uint64_t busy_total_ = 0;
+  uint64_t busy_max_ = 0;
+  uint64_t rows_seen_ = 0;
+  uint64_t fdmt_low_ = 0;
+  uint64_t fdmt_high_ = 0;
+  uint64_t fdmt_bursts_ = 0;
+  uint64_t fdmt_beats_ = 0;
+};
+
+// Periods of traffic with per-beam silences, jumps and restarts
+class Feed {
+ public:
+  Feed(TopHarness& h, uint64_t first) : h_(h), beams_(h.model.sizes().num_beams) {
+    next_.assign(beams_, first);
+    quiet_.assign(beams_, 0);
+  }
+
+  void run(uint64_t periods) {
+    std::vector<uint32_t> order(beams_);
+    std::iota(order.begin(), order.end(), 0);
+    for (uint64_t p = 0; p < periods; p++) {
+      std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
+      for (uint32_t beam : order) {
+        if (quiet_[beam] > 0) {
+          quiet_[beam]--;
+        } else {
+          h_.send(h_.beamformer.spectrum_packet(beam, next_[beam]));
+        }
+        next_[beam] = seq_add(next_[beam], 1);
+      }
+    }
+  }
+
+  void silence(uint32_t beam, uint64_t periods) { quiet_[beam] = periods; }
+  void jump(uint32_t beam, int64_t samples) { next_[beam] = seq_add(next_[beam], samples); }
+  void restart(uint32_t beam, uint64_t seq) { next_[beam] = seq; }
+  uint64_t newest() const { return *std::max_element(next_.begin(), next_.end()); }
+
+ private:
+  TopHarness& h_;
+  uint32_t beams_;
+  std::vector<uint64_t> next_;
+  std::vector<uint64_t> quiet_;
+};
+
+void noise_per_beam(TopHarness& h) {
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    h.beamformer.noise(beam).mean = 70.0 + 25.0 * beam;
+    h.beamformer.noise(beam).sigma = 5.0 + 5.0 * beam;
+  }
+}
+
+void fdmt_region(TopHarness& h, FdmtMonitor& monitor) {
+  uint64_t low = uint64_t(h.read(MFRB_FDMT_BASE)) << MFRB_PAGE_SHIFT;
+  uint64_t high = uint64_t(h.read(MFRB_PLANE_BASE)) << MFRB_PAGE_SHIFT;
+  monitor.set_fdmt_region(low, high);
+}
+
+// Let the front end and the FDMT finish, then compare
+void finish(TopHarness& h, FdmtMonitor& monitor) {
+  h.wait_front_end_idle();
+  monitor.wait_settled();
+  monitor.compare();
+  monitor.report_figures();
+}
+
+// Tests
+
+void test_normal(TopHarness& h) {
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  noise_per_beam(h);
+  Feed feed(h, 4000);
+  h.progress("400 periods with random valid gaps");
+  feed.run(400);
+  h.drain_stream();
+  h.progress("200 periods back to back");
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+  feed.run(200);
+  h.drain_stream();
+  finish(h, monitor);
+}
+
+void test_gaps(TopHarness& h) {
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  noise_per_beam(h);
+  h.write(MFRB_LAG_LIMIT, 1024);
+  Feed feed(h, 777);
+  feed.run(100);
+  h.drain_stream();
+
+  h.progress("silent gaps of 1 and 60 samples");
+  feed.silence(0, 1);
+  feed.silence(1, 60);
+  feed.run(120);
+  h.drain_stream();
+
+  h.progress("silent gap of 1,024 samples in beam 2");
+  feed.silence(2, 1024);
+  feed.run(1100);
+  h.drain_stream();
+
+  h.progress("jumps of 1, 60 and 1,024 samples");
+  feed.jump(3, 1);
+  feed.run(40);
+  feed.jump(0, 60);
+  feed.run(40);
+  feed.jump(1, 1024);
+  feed.run(150);
+  h.drain_stream();
+  finish(h, monitor);
+}
+
+void test_resync(TopHarness& h) {
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  noise_per_beam(h);
+  Feed feed(h, 20000);
+  feed.run(300);
+  h.drain_stream();
+
+  h.progress("beam 1 jumps 5,000 samples and beam 3 restarts from 100");
+  feed.jump(1, 5000);
+  feed.restart(3, 100);
+  feed.run(300);
+  h.drain_stream();
+  finish(h, monitor);
+}
+
+void test_pass_enable(TopHarness& h) {
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  noise_per_beam(h);
+  Feed feed(h, 3000);
+  feed.run(200);
+  h.drain_stream();
+
+  h.progress("commits: pass 1 off, then passes 0 and 2 off, then every pass on");
+  uint64_t base = feed.newest() + 40;
+  h.write(MFRB_SH_PASS_EN, 0x5);
+  monitor.commit(base, 0x5);
+  h.write(MFRB_SH_PASS_EN, 0x2);
+  monitor.commit(base + 256, 0x2);
+  h.write(MFRB_SH_PASS_EN, 0x7);
+  monitor.commit(base + 520, 0x7);
+  h.progress("1,000 periods across the three sets");
+  feed.run(1000);
+  h.drain_stream();
+  finish(h, monitor);
+}
+
+void test_hard_reset(TopHarness& h) {
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  noise_per_beam(h);
+  Feed feed(h, 6000);
+  feed.run(500);
+
+  // Reset with FDMT reads in flight once some blocks have finished
+  h.wait_for([&] { return monitor.blocks_done() >= 12; }, 600000, "12 FDMT blocks done");
+  h.wait_for([&] { return monitor.reader_reads > 0 && monitor.engine_reads > 0; }, 600000,
+             "reads in flight from the FDMT reader and the off-chip engine");
+  h.progress("hard reset with %llu reader and %llu off-chip engine reads in flight",
+             (unsigned long long)monitor.reader_reads, (unsigned long long)monitor.engine_reads);
+  monitor.before_reset();
+  h.assert_reset();
+  h.run(5);
+
+  // Drop the packets not yet sent and start again inside the first block, so
+  // that stale ring and FDMT contents lie under the new epoch. Abort the open
+  // packet first because StreamDriver::clear pops it from an emptied queue.
+  h.stream.abort_packet();
+  h.stream.clear();
+  uint64_t resume = 6016;
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) feed.restart(beam, resume);
+
+  // Access on every port in the first cycle after the synchronized release
+  feed.run(1);
+  h.sink.ready_percent = 100;
+  h.release_reset();
+  h.tick();
+  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+  h.expect_reg(MFRB_CONTROL, MFRB_CONTROL_ENABLE, 0xFFFFFFFF, "CONTROL written in the first cycle");
+  h.sink.ready_percent = 70;
+
+  h.progress("traffic after reset from sample %llu", (unsigned long long)resume);
+  feed.run(400);
+  h.drain_stream();
+  finish(h, monitor);
+}
+
+}  // namespace
+
+// Probe entry points
+
+extern "C" void tb_fdmt_cycle(int reader_issued, int reader_returned, int engine_issued,
+                              int engine_returned) {
+  if (monitor) monitor->cycle(reader_issued, reader_returned, engine_issued, engine_returned);
+}
+
+extern "C" void tb_fdmt_block(int done, int beam, int pass, long long start, int first, int bank) {
+  if (monitor) monitor->block(done, beam, pass, uint64_t(start), first, bank);
+}
+
+extern "C" void tb_fdmt_row(int beam, int pass, long long start, int first, int bank, int row,
+                            int last, const svBitVecVal* samples) {
+  if (monitor) monitor->row(beam, pass, uint64_t(start), first, bank, row, last, samples);
+}
+
+extern "C" void tb_fdmt_epoch(int beam, int pass, long long epoch, int started) {
+  if (monitor) monitor->epoch(beam, pass, uint64_t(epoch), started);
+}
+
+extern "C" void tb_axi_read(long long addr, int beats) {
+  if (monitor) monitor->axi_read(uint64_t(addr), beats);
+}
+
+const std::vector<TestEntry>& fdmt_test_list() {
+  static const std::vector<TestEntry> tests = {
+      {"fdmt_top_normal", "front end into the FDMT, normal traffic", test_normal},
+      {"fdmt_top_gaps", "FDMT across gaps of 1, 60 and 1,024 samples", test_gaps},
+      {"fdmt_top_resync", "FDMT across a resync and a restart", test_resync},
+      {"fdmt_top_pass_enable", "passes disabled and enabled again by commits", test_pass_enable},
+      {"fdmt_top_hard_reset", "hard reset with FDMT reads in flight", test_hard_reset},
+  };
+  return tests;
+}

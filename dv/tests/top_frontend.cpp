@@ -1,0 +1,509 @@
+// Front-end tests at the top level
+
+#include <algorithm>
+#include <cstdio>
+#include <numeric>
+#include <vector>
+
+#include "../../sw/mfrb_regs.h"
+#include "Vmfrb_top.h"
+#include "tb_top.h"
+
+namespace {
+
+using mfrb::seq_add;
+
+// Periods of traffic, one spectrum a beam each
+class Traffic {
+ public:
+  Traffic(TopHarness& h, uint64_t first) : h_(h), beams_(h.model.sizes().num_beams) {
+    next_.assign(beams_, first);
+    silent_.assign(beams_, 0);
+  }
+
+  Rfi rfi = Rfi::kNone;
+  uint32_t flag_percent = 0;
+  uint32_t mask = 0xFFFFFFFF;
+
+  void run(uint64_t periods) {
+    std::vector<uint32_t> order(beams_);
+    std::iota(order.begin(), order.end(), 0);
+    for (uint64_t p = 0; p < periods; p++) {
+      std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
+      for (uint32_t beam : order) {
+        if (silent_[beam] > 0) {
+          silent_[beam]--;
+        } else if (mask >> beam & 1) {
+          uint16_t flags = h_.beamformer.chance(flag_percent) ? MFRB_UFLAG_BAD : 0;
+          h_.send(h_.beamformer.spectrum_packet(beam, next_[beam], rfi, flags));
+        }
+        next_[beam] = seq_add(next_[beam], 1);
+      }
+    }
+  }
+
+  // A silent beam sends nothing while its time runs on
+  void silence(uint32_t beam, uint64_t periods) { silent_[beam] = periods; }
+  void skip(uint32_t beam, uint64_t samples) { next_[beam] = seq_add(next_[beam], int64_t(samples)); }
+  void restart(uint64_t seq) { next_.assign(beams_, seq); }
+  uint64_t next(uint32_t beam) const { return next_[beam]; }
+  uint64_t newest() const { return *std::max_element(next_.begin(), next_.end()); }
+
+ private:
+  TopHarness& h_;
+  uint32_t beams_;
+  std::vector<uint64_t> next_;
+  std::vector<uint64_t> silent_;
+};
+
+void varied_noise(TopHarness& h) {
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    h.beamformer.noise(beam).mean = 60.0 + 30.0 * beam;
+    h.beamformer.noise(beam).sigma = 4.0 + 6.0 * beam;
+  }
+}
+
+void report_counts(TopHarness& h) {
+  h.drain_stream();
+  const mfrb::MfrbModel& m = h.model;
+  h.progress("model: spectra %u flagged %u gap %u lag %u dup %u jump %u resync %u lost %u",
+             m.counter(MFRB_CNT_SPECTRA), m.counter(MFRB_CNT_FLAGGED),
+             m.counter(MFRB_CNT_GAP_SAMPLES), m.counter(MFRB_CNT_LAG_SAMPLES),
+             m.counter(MFRB_CNT_DUP), m.counter(MFRB_CNT_JUMP), m.counter(MFRB_CNT_RESYNC),
+             m.counter(MFRB_CNT_BEAM_LOST));
+}
+
+// Tests
+
+void test_normal(TopHarness& h) {
+  // Identity, reset values and the register window
+  h.expect_reg(MFRB_ID, MFRB_ID_VALUE, 0xFFFFFFFF, "ID");
+  uint32_t hwcfg = (1u << 24) | (7u << 12) | (6u << 8) | 4u;
+  h.expect_reg(MFRB_HWCFG, hwcfg, 0xFF00FFFF, "HWCFG");
+  h.expect_reg(MFRB_STATUS, 0x36, 0xFFFFFFFF, "STATUS after reset");
+  h.expect_reg(MFRB_LAG_LIMIT, 256, 0xFFFFFFFF, "LAG_LIMIT after reset");
+  h.expect_reg(MFRB_COMMIT_STATUS, 0x100, 0xFFFFFFFF, "COMMIT_STATUS after reset");
+  h.expect_reg(MFRB_SH_RFI_CLIP, 0x00076650, 0xFFFFFFFF, "SH_RFI_CLIP after reset");
+  h.expect_reg(MFRB_MM_STATUS, 0x10000, 0xFFFFFFFF, "MM_STATUS after reset");
+  bool slverr = false;
+  uint32_t outside = h.read(0xFFFC, &slverr);
+  h.check(slverr && outside == 0, "read outside the map: pslverr %u data 0x%x", slverr, outside);
+  h.write(MFRB_ID, 0x12345678);
+  h.expect_reg(MFRB_ID, MFRB_ID_VALUE, 0xFFFFFFFF, "ID after a write");
+
+  // Traffic in every beam, a few flagged spectra, some back to back
+  varied_noise(h);
+  h.write(MFRB_IRQ_ENABLE, MFRB_EVT_GAP | MFRB_EVT_HDR_ERR);
+  Traffic traffic(h, 1000);
+  traffic.flag_percent = 2;
+  h.progress("300 periods with random valid gaps");
+  traffic.run(300);
+  h.drain_stream();
+  h.progress("300 periods back to back");
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+  traffic.run(300);
+  report_counts(h);
+}
+
+void test_beam_sel(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 1000);
+  traffic.run(20);
+  traffic.mask = 0x5;
+  traffic.run(3);
+  report_counts(h);
+
+  // BEAM_EXP read right after the BEAM_SEL write
+  h.wait_front_end_idle();
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    h.write(MFRB_BEAM_SEL, beam);
+    uint32_t lo = h.read(MFRB_BEAM_EXP_LO);
+    h.check(lo == uint32_t(h.model.ingest().track(beam).expected),
+            "BEAM_EXP_LO read after selecting beam %u is %u, model %u", beam, lo,
+            uint32_t(h.model.ingest().track(beam).expected));
+  }
+}
+
+void test_gaps(TopHarness& h) {
+  varied_noise(h);
+  h.write(MFRB_LAG_LIMIT, 1024);
+  Traffic traffic(h, 200);
+  traffic.run(40);
+
+  h.progress("gaps of 1 and 60 samples");
+  traffic.silence(0, 1);
+  traffic.silence(1, 60);
+  traffic.run(100);
+
+  h.progress("gap of 1,024 samples in beam 2");
+  traffic.silence(2, 1024);
+  traffic.run(1060);
+
+  h.progress("gap of 1,025 samples in beam 3");
+  traffic.silence(3, 1025);
+  traffic.run(1060);
+
+  h.progress("jumps of 1,024 and 1,025 samples");
+  traffic.skip(1, 1024);
+  traffic.run(20);
+  traffic.skip(0, 1025);
+  traffic.run(40);
+
+  h.progress("every beam jumps 1,025 samples");
+  for (uint32_t beam = 0; beam < 4; beam++) traffic.skip(beam, 1025);
+  traffic.run(40);
+  report_counts(h);
+}
+
+void test_duplicates(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 5000);
+  traffic.run(50);
+
+  h.progress("duplicates and older spectra");
+  for (int round = 0; round < 40; round++) {
+    uint32_t beam = h.beamformer.uniform(0, 3);
+    uint64_t newest = traffic.next(beam) - 1;
+    static const uint64_t back[] = {0, 1, 5, 100, 1023, 1024, 1025, 3000};
+    uint64_t age = back[h.beamformer.uniform(0, 7)];
+    h.send(h.beamformer.spectrum_packet(beam, newest - age));
+    traffic.run(3);
+  }
+  traffic.run(20);
+  report_counts(h);
+}
+
+void test_bad_headers(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 77);
+  traffic.run(20);
+
+  static const Fault faults[] = {Fault::kTlastOnHeader, Fault::kBadMagic,   Fault::kBadVersion,
+                                 Fault::kBadBeam,       Fault::kBadChannels, Fault::kEarlyTlast,
+                                 Fault::kMissingTlast};
+  for (int round = 0; round < 12; round++) {
+    for (Fault fault : faults) {
+      uint32_t beam = h.beamformer.uniform(0, 3);
+      uint64_t seq = traffic.next(beam);
+      h.send(h.beamformer.packet(beam, seq, h.beamformer.spectrum(beam), 0, fault));
+      traffic.run(1);
+    }
+    if (round == 0) h.progress("every header fault once; more rounds follow");
+  }
+  traffic.run(20);
+
+  // Clear a counter and an event bit mid-run
+  h.drain_stream();
+  h.write(MFRB_CNT_HDR_ERR, 0);
+  h.write(MFRB_EVENT, MFRB_EVT_HDR_ERR | MFRB_EVT_BEAM_ERR);
+  h.expect_reg(MFRB_CNT_HDR_ERR, 0, 0xFFFFFFFF, "CNT_HDR_ERR after a clear");
+  h.send(h.beamformer.packet(2, traffic.next(2), h.beamformer.spectrum(2), 0, Fault::kBadMagic));
+  traffic.run(10);
+  report_counts(h);
+}
+
+void test_rfi_storm(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 0);
+  traffic.run(64);
+  static const Rfi storms[] = {Rfi::kNarrowband, Rfi::kBroadband, Rfi::kZeroDm};
+  static const char* names[] = {"narrowband", "broadband", "zero-DM"};
+  for (int i = 0; i < 3; i++) {
+    h.progress("%s storm in every beam", names[i]);
+    traffic.rfi = storms[i];
+    traffic.run(80);
+    traffic.rfi = Rfi::kNone;
+    traffic.run(30);
+  }
+}
+
+void test_saturation(TopHarness& h) {
+  for (uint32_t beam = 0; beam < 4; beam++) {
+    h.beamformer.noise(beam).mean = 128.0;
+    h.beamformer.noise(beam).sigma = 40.0 + 30.0 * beam;
+  }
+  Traffic traffic(h, 300);
+  traffic.run(60);
+  h.progress("saturated input in every beam");
+  traffic.rfi = Rfi::kSaturate;
+  traffic.run(60);
+
+  h.progress("highest gain, clipping off");
+  h.write(MFRB_SH_NORM_GAIN, 0xFFF);
+  h.write(MFRB_SH_RFI_CLIP, 0x00046650);
+  h.commit(traffic.newest() + 4);
+  traffic.run(60);
+  traffic.rfi = Rfi::kNone;
+  traffic.run(60);
+}
+
+void test_masked_beam(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 40);
+  traffic.run(50);
+
+  h.progress("static mask over every channel");
+  for (uint32_t w = 0; w < h.model.sizes().num_channels / 32; w++) {
+    h.write(MFRB_SH_MASK(w), 0xFFFFFFFF);
+  }
+  h.commit(traffic.newest() + 10);
+  traffic.run(80);
+
+  h.progress("mask removed, statistics resume");
+  for (uint32_t w = 0; w < h.model.sizes().num_channels / 32; w++) h.write(MFRB_SH_MASK(w), 0);
+  h.commit(traffic.newest() + 10);
+  traffic.run(60);
+
+  // A flat beam falls below the lowest scale and masks itself
+  h.progress("flat beam under automatic masking");
+  h.beamformer.noise(2).sigma = 0.0;
+  traffic.run(150);
+}
+
+void test_reconfig(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 10);
+  traffic.run(50);
+
+  // Two commits for future samples
+  h.write(MFRB_SH_NORM_GAIN, 0x180);
+  h.write(MFRB_SH_MASK(0), 0x0000F00F);
+  h.write(MFRB_SH_RFI_CLIP, 0x00073330);
+  h.commit(70);
+  h.write(MFRB_SH_NORM_GAIN, 0x500);
+  h.write(MFRB_SH_MASK(1), 0x80000001);
+  h.write(MFRB_SH_RFI_CLIP, 0x00004650);
+  h.commit(90);
+
+  // Refused commits, one of each reason
+  h.commit(80);
+  h.commit(30);
+  h.write(MFRB_SH_RFI_SCALE, 0x08000040);
+  h.commit(100);
+  h.commit(110);
+
+  h.progress("traffic across the effective samples");
+  traffic.run(90);
+
+  h.progress("later commits after progress");
+  h.write(MFRB_SH_RFI_CLIP, 0x00077750);
+  h.write(MFRB_SH_NORM_GAIN, 0x2A0);
+  h.commit(traffic.newest() + 3);
+  traffic.run(40);
+  h.commit(traffic.newest() + 1);
+  traffic.run(40);
+}
+
+void test_commit_race(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 3000);
+  traffic.run(40);
+
+  // Commit written in the cycle that shows the next header
+  h.progress("commit racing a packet header");
+  h.write(MFRB_SH_NORM_GAIN, 0x3C0);
+  uint32_t newest_beam = 0;
+  for (uint32_t beam = 1; beam < 4; beam++) {
+    if (traffic.next(beam) > traffic.next(newest_beam)) newest_beam = beam;
+  }
+  uint64_t racing_seq = traffic.next(newest_beam);
+  Packet racing = h.beamformer.spectrum_packet(newest_beam, racing_seq);
+  mfrb::CommitDecision raced = h.commit(racing_seq, &racing);
+  h.check(!raced.refused, "commit at the racing packet's sample should be taken first");
+  traffic.skip(newest_beam, 1);
+  traffic.mask = ~(1u << newest_beam);
+  traffic.run(1);
+  traffic.mask = 0xFFFFFFFF;
+  traffic.run(40);
+}
+
+void test_seq_corrupt(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 12345);
+  traffic.run(60);
+
+  h.progress("one corrupted sequence number in beam 1");
+  h.send(h.beamformer.spectrum_packet(1, traffic.next(1) + 900000000ull));
+  traffic.silence(1, 1);
+  traffic.run(60);
+  report_counts(h);
+  h.check(h.model.counter(MFRB_CNT_JUMP) == 1 && h.model.counter(MFRB_CNT_RESYNC) == 0 &&
+              h.model.counter(MFRB_CNT_GAP_SAMPLES) == 1,
+          "model counts a corrupt number differently than the document");
+}
+
+void test_restart(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 5000000);
+  traffic.run(80);
+
+  h.progress("beamformer restarts from sequence 0");
+  traffic.restart(0);
+  traffic.run(80);
+  report_counts(h);
+  h.check(h.model.counter(MFRB_CNT_RESYNC) == 4 && h.model.counter(MFRB_CNT_JUMP) == 4,
+          "model resynchronizes a restart differently than the document");
+}
+
+void test_common_gap(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 100);
+  traffic.run(100);
+  h.drain_stream();
+
+  // Input at one packet every 400 cycles, 24 times the real-time rate
+  h.progress("gap of 1,000 samples in every beam");
+  h.write(MFRB_IN_FIFO_HWM, 0);
+  h.stream.packet_spacing = 400;
+  for (uint32_t beam = 0; beam < 4; beam++) traffic.skip(beam, 1000);
+  traffic.run(100);
+  h.drain_stream();
+  h.check(h.read(MFRB_CNT_IN_STALL) == 0, "input stalled on a full FIFO while gaps were filled");
+  uint32_t hwm = h.read(MFRB_IN_FIFO_HWM);
+  h.check(hwm < h.model.sizes().in_fifo_depth, "input FIFO filled up (%u)", hwm);
+  report_counts(h);
+}
+
+void test_lag_fill(TopHarness& h) {
+  varied_noise(h);
+
+  // Lag limit clamping
+  h.write(MFRB_LAG_LIMIT, 0);
+  h.expect_reg(MFRB_LAG_LIMIT, 1, 0xFFFFFFFF, "LAG_LIMIT written 0");
+  h.write(MFRB_LAG_LIMIT, 2000);
+  h.expect_reg(MFRB_LAG_LIMIT, 1024, 0xFFFFFFFF, "LAG_LIMIT written 2000");
+  h.write(MFRB_LAG_LIMIT, 100);
+
+  Traffic traffic(h, 64);
+  traffic.run(30);
+  h.progress("beam 3 falls silent");
+  traffic.silence(3, 1400);
+  traffic.run(1400);
+  h.drain_stream();
+  h.check(h.read(MFRB_STATUS) & MFRB_STATUS_BEAM_LOST, "STATUS does not show the lost beam");
+
+  h.progress("beam 3 returns");
+  traffic.run(50);
+  report_counts(h);
+}
+
+void test_hard_reset(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 900);
+  traffic.run(40);
+  traffic.silence(2, 400);
+  traffic.run(120);
+
+  // Reset while a write burst is open, once the gap fill is under way
+  h.wait_for([&] { return h.stream.packets_sent() >= 400; }, 400000, "400 packets sent");
+  h.progress("waiting for an open write burst");
+  h.wait_for([&] { return h.open_write_bursts() != 0 && h.writes_outstanding() > 1; }, 400000,
+             "a write burst with its data incomplete");
+  h.progress("hard reset with a write burst open, %llu writes outstanding",
+             (unsigned long long)h.writes_outstanding());
+  h.assert_reset();
+  h.run(3);
+  h.write(MFRB_IRQ_ENABLE, 0x3FFF);
+  bool slverr = true;
+  h.check(h.read(MFRB_ID, &slverr) == 0, "register read during reset returned data");
+  h.run(3);
+
+  // Access on every port in the first cycle after the synchronized release
+  traffic.run(1);
+  h.sink.ready_percent = 100;
+  h.release_reset();
+  h.tick();
+  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+  h.expect_reg(MFRB_IRQ_ENABLE, 0, 0xFFFFFFFF, "IRQ_ENABLE written during reset");
+  h.expect_reg(MFRB_CONTROL, MFRB_CONTROL_ENABLE, 0xFFFFFFFF, "CONTROL written in the first cycle");
+  h.sink.ready_percent = 70;
+
+  h.progress("traffic after reset");
+  traffic.run(150);
+}
+
+void test_search_reset(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 2000);
+  traffic.run(40);
+  traffic.silence(1, 300);
+  traffic.run(100);
+
+  // Shadow change that only a search reset loads
+  h.write(MFRB_SH_NORM_GAIN, 0x240);
+  h.wait_for([&] { return h.stream.in_packet(); }, 10000, "a packet under way");
+  h.search_reset();
+  h.expect_reg(MFRB_STATUS, 0, MFRB_STATUS_SEARCH_RESET_BUSY, "STATUS busy bit after search reset");
+
+  h.progress("traffic after the search reset");
+  traffic.run(150);
+}
+
+void test_random_long(TopHarness& h) {
+  varied_noise(h);
+  h.write(MFRB_IRQ_ENABLE, 0x3FFF);
+  Traffic traffic(h, 1ull << 40);
+  traffic.run(50);
+  static const Fault faults[] = {Fault::kTlastOnHeader, Fault::kBadMagic,   Fault::kBadVersion,
+                                 Fault::kBadBeam,       Fault::kBadChannels, Fault::kEarlyTlast,
+                                 Fault::kMissingTlast};
+  const int chunks = 300;
+  for (int chunk = 0; chunk < chunks; chunk++) {
+    uint32_t pick = h.beamformer.uniform(0, 99);
+    uint32_t beam = h.beamformer.uniform(0, 3);
+    traffic.rfi = Rfi::kNone;
+    traffic.flag_percent = h.beamformer.uniform(0, 3);
+    h.stream.valid_gap_percent = h.beamformer.uniform(0, 40);
+    h.stream.packet_gap_max = h.beamformer.uniform(0, 6);
+    h.sink.ready_percent = h.beamformer.uniform(20, 100);
+    if (pick < 15) {
+      traffic.silence(beam, h.beamformer.uniform(1, 300));
+    } else if (pick < 25) {
+      uint64_t seq = traffic.next(beam) - h.beamformer.uniform(1, 40);
+      h.send(h.beamformer.spectrum_packet(beam, seq));
+    } else if (pick < 40) {
+      Fault fault = faults[h.beamformer.uniform(0, 6)];
+      h.send(h.beamformer.packet(beam, traffic.next(beam), h.beamformer.spectrum(beam), 0, fault));
+    } else if (pick < 55) {
+      traffic.rfi = static_cast<Rfi>(h.beamformer.uniform(1, 4));
+    } else if (pick < 60) {
+      h.write(MFRB_LAG_LIMIT, h.beamformer.uniform(8, 600));
+    } else if (pick < 65) {
+      h.send(h.beamformer.spectrum_packet(beam, traffic.next(beam) + 5000 + pick));
+    } else if (pick < 70) {
+      h.write(MFRB_SH_NORM_GAIN, h.beamformer.uniform(0x100, 0x600));
+      h.write(MFRB_SH_MASK(h.beamformer.uniform(0, 1)), uint32_t(h.beamformer.rng()()));
+      h.write(MFRB_SH_RFI_CLIP, 0x00070000 | h.beamformer.uniform(0x1110, 0x8880));
+      h.commit(traffic.newest() + h.beamformer.uniform(0, 20));
+    }
+    traffic.run(h.beamformer.uniform(20, 60));
+    if (chunk % 50 == 49) h.progress("chunk %d of %d", chunk + 1, chunks);
+  }
+  report_counts(h);
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& test_list() {
+  static const std::vector<TestEntry> tests = {
+      {"fe_normal", "normal traffic in every beam", test_normal},
+      {"fe_beam_sel", "BEAM_EXP read right after BEAM_SEL", test_beam_sel},
+      {"fe_gaps", "gaps of 1, 60, 1,024 and 1,025 samples", test_gaps},
+      {"fe_duplicates", "duplicate and older spectra", test_duplicates},
+      {"fe_bad_headers", "every header and length fault", test_bad_headers},
+      {"fe_rfi_storm", "RFI storms in every beam", test_rfi_storm},
+      {"fe_saturation", "8-bit saturation", test_saturation},
+      {"fe_masked_beam", "every channel masked", test_masked_beam},
+      {"fe_reconfig", "commits mid-stream with banks chosen per sample", test_reconfig},
+      {"fe_commit_race", "commit in the cycle of a packet header", test_commit_race},
+      {"fe_seq_corrupt", "one corrupted sequence number", test_seq_corrupt},
+      {"fe_restart", "beamformer restart from sequence 0", test_restart},
+      {"fe_common_gap", "gap of 1,000 samples common to every beam", test_common_gap},
+      {"fe_lag_fill", "lag fill of a silent beam and its cap", test_lag_fill},
+      {"fe_hard_reset", "hard reset in mid-traffic", test_hard_reset},
+      {"fe_search_reset", "search reset in mid-traffic", test_search_reset},
+      {"fe_random_long", "random long run", test_random_long},
+  };
+  return tests;
+}

@@ -1,0 +1,16 @@
+rtl/chk/mfrb_ctrl_chk.sv
+rtl/chk/mfrb_decim_chk.sv
+rtl/chk/mfrb_fdmt_off_chk.sv
+rtl/chk/mfrb_fdmt_on_chk.sv
+rtl/chk/mfrb_fdmt_reader_chk.sv
+rtl/chk/mfrb_fdmt_sched_chk.sv
+rtl/chk/mfrb_fifo_chk.sv
+rtl/chk/mfrb_ingest_chk.sv
+rtl/chk/mfrb_mm_chk.sv
+rtl/chk/mfrb_norm_chk.sv
+rtl/chk/mfrb_out_chk.sv
+rtl/chk/mfrb_ram_chk.sv
+rtl/chk/mfrb_rfi_chk.sv
+rtl/chk/mfrb_ring_writer_chk.sv
+rtl/chk/mfrb_prim_bind.sv
+rtl/chk/mfrb_bind.sv
