@@ -1,0 +1,668 @@
+Back-end units
+==============
+
+Clustering unit
+---------------
+
+The clustering unit (``mfrb_cluster``) applies the clustering rules of
+*Back-end rules*, section Clustering, to the detections and block-end markers of
+the trial unit. It keeps the cluster table of the beam in progress in flops and
+the tables of the other beams in one RAM word per beam. Detections are decided
+at one a cycle. Block starts, block ends, evictions and merges of several
+clusters are stepped through by a small sequencer that stalls the detection
+pipeline while it works. Every candidate, trigger and beam restart leaves on its
+own cycle, in the order of the rules, and nothing waits for the candidate
+queue.
+
+Ports
+^^^^^
+
+=======================  =========  ===========================================================
+Port                     Direction  Meaning
+=======================  =========  ===========================================================
+``trl_clu_valid``        in         detection or block-end marker valid
+``trl_clu_det``          in         ``det_t``
+``clu_trl_ready``        out        item taken, low in reset and in the first cycle after it
+``clu_cq_cand_valid``    out        one-cycle candidate strobe
+``clu_cq_cand``          out        ``rec_candidate_t``, complete candidate record
+``clu_cq_cand_blk``      out        ``clu_blk_t`` of the candidate
+``cq_clu_cand_ready``    in         must be high whenever ``clu_cq_cand_valid`` is, not used
+``clu_cq_trig_valid``    out        one-cycle trigger strobe
+``clu_cq_trig``          out        ``cut_req_t``, the peak when the trigger is raised
+``clu_cq_trig_blk``      out        ``clu_blk_t`` of the trigger
+``cq_clu_trig_ready``    in         must be high whenever ``clu_cq_trig_valid`` is, not used
+``clu_cq_beam_clear``    out        one-cycle strobe, clear the rate windows and ``Fb`` of a beam
+``clu_cq_clear_beam``    out        beam of ``clu_cq_beam_clear``
+``clu_ctrl_evict``       out        ``CLUSTER_EVICT`` event, with the evicted candidate
+``clu_ctrl_late_drop``   out        ``LATE_DROP`` event
+``clu_ctrl_idle``        out        no item held or in flight, no strobe pending
+``ctrl_all_clear``       in         clears every table, floor and last key
+``ctrl_all_halt``        in         not used, the unit does no memory work
+=======================  =========  ===========================================================
+
+``clu_blk_t`` is defined in ``mfrb_cluster_pkg``. It carries the settings of the
+block being clustered when the record was released or raised, because the
+candidate queue applies the rate limits of that block and the cut-out DMA needs
+its end sample ``E``.
+
+.. table:: Fields of ``clu_blk_t``, most significant first
+
+   ===============  ====  ================================================
+   Field            Bits  Contents
+   ===============  ====  ================================================
+   ``cand_rate``    16    ``SH_RATE`` bits 15:0 of the block
+   ``trig_rate``    16    ``SH_RATE`` bits 31:16 of the block
+   ``rate_window``  16    ``SH_RATE_WINDOW`` of the block
+   ``block_end``    48    end sample ``E`` of the block
+   ===============  ====  ================================================
+
+At most one of ``clu_cq_cand_valid``, ``clu_cq_trig_valid`` and
+``clu_cq_beam_clear`` is high in a cycle, so the cycle order is the order of
+the rules. A trigger always leaves before the candidate of its cluster.
+``clu_cq_beam_clear`` follows the last candidate of the flush that caused it,
+and you must apply it to both rate windows and to ``Fb`` of that beam before the
+next record. The candidate record is complete, with kind 1, the beam in the
+header and zeros in the reserved fields.
+
+Input order
+^^^^^^^^^^^
+
+Every item of a block carries the beam, pass, ``block_end_seq``, ``first`` flag
+and ``cfg`` of its block, detections as much as the marker. The unit needs the
+key and the ``first`` flag at the first item of a block, because a flush and
+the time check come before the block's detections. The items of one block are
+contiguous, and the block ends with its marker. The trigger bit of a detection
+is ``snr >= trig_thresh``, taken from the detection's own ``trig_thresh``.
+
+Pipeline
+^^^^^^^^
+
+The input passes a two-entry FIFO, so ``clu_trl_ready`` is a flop. The next item
+then goes through three stages:
+
+#. Load. The link bounds ``t + Lt``, ``t - Lt``, ``u + Ld``, ``u - Ld``,
+   ``x + Lx`` and ``x - Lx``, the width code ``x``, the trigger bit and the
+   watermark offset of the block key are computed on the way into the first
+   stage register.
+#. Compare. All 48-bit comparisons of the detection with the 16 entries run in
+   parallel: the two time conditions of a friend, the detection time against
+   ``first``, ``last`` and the peak time, and the time against the beam's floor.
+   The results are registered.
+#. Decide. The DM and width conditions (13 and 5 bits) are evaluated against the
+   current entries, the friend set is formed and the detection is placed in the
+   same cycle: joined to its one friend, started in the lowest free entry, or
+   dropped below the floor.
+
+A detection in the compare stage sees the table before the update that the
+decide stage makes in the same cycle. That update changes at most one entry,
+and each of its time fields either stays or becomes the time of the decided
+detection. The compare stage therefore also compares the new detection with the
+time of the one being decided, and the decide stage of the next cycle takes
+those results for the fields that were replaced. So back-to-back detections of
+one beam are decided at one a cycle. Any other change of the table (a
+sequencer step) holds the next detection in the compare stage until one cycle
+after the change, and it is compared again.
+
+Cluster table
+^^^^^^^^^^^^^
+
+The working table holds the 16 entries of *Back-end rules*, section Cluster
+table (231 bits each), their valid bits and a 16 x 16 bit order matrix. Bit
+``(i, j)`` of the matrix is set when the peak time of entry ``i`` is strictly
+earlier than that of entry ``j``. The entry with the earliest peak of any set,
+the lower index on a tie, is then found in one cycle without a 48-bit
+comparison. The matrix row and column of an entry are written whenever its peak
+changes, from the compare results of the detection or by copying the row and
+column of the folded entry.
+
+When the first item of a block belongs to another beam than the working table,
+the sequencer writes the working table with its matrix back to the RAM word of
+that beam, reads the word of the new beam and loads it in the next cycle. The
+valid bits of every beam stay in flops. The RAM is an ``mfrb_ram_1r1w`` of
+``NUM_BEAMS`` words of 3,952 bits (16 entries of 231 bits and the 256 matrix
+bits). Consecutive blocks of one beam swap nothing.
+
+.. table:: Storage, full configuration
+
+   =========================================  ========================  =======
+   Item                                       Kind                      Bits
+   =========================================  ========================  =======
+   working table, valid bits and matrix       flops                     3,968
+   valid bits, floors and last keys of beams  flops                     3,712
+   pipeline, sequencer and output registers   flops                     2,844
+   tables of all beams                        RAM, 32 x 3,952 bits      126,464
+   =========================================  ========================  =======
+
+The unit has 10,524 flops in the full configuration, as Yosys counts them after
+elaboration. The small configuration has the same working table and pipeline,
+and 464 bits of per-beam flops for its four beams.
+
+Sequencer
+^^^^^^^^^
+
+The sequencer runs one of the sequences below while the detection pipeline
+waits. A release run picks the valid entry with the earliest peak each cycle and
+releases it while it is closed. Each release sets the beam's floor.
+
+.. table:: Sequences
+
+   =============================  =========================================================
+   Case                           Steps (one cycle each unless a loop)
+   =============================  =========================================================
+   first item of a block          swap tables (2 cycles, only on a beam change), compare
+                                  the key with the beam's last key, store the key, then
+                                  the flush if ``first = 1``
+   flush                          close every open cluster, raise every owed trigger in
+                                  peak order (loop), release every cluster (loop), then
+                                  clear the floor and strobe ``clu_cq_beam_clear`` when
+                                  time has gone back
+   block-end marker               form ``Wm``, form ``Wm - Lt`` and ``Wm - Wc``, compare
+                                  all entries, close, raise triggers in peak order (loop),
+                                  release run
+   detection, no friend, no room  pick the earliest peak, raise its owed trigger, release
+                                  it as evicted, release run, compare ``t`` with the new
+                                  floor, then drop it or start it in the lowest free entry
+   detection, several friends     join the lowest friend in the decide cycle, then fold
+                                  each further friend into it: capture, compare, apply
+                                  (3 cycles a friend)
+   =============================  =========================================================
+
+A block end with ``n`` triggers and ``m`` releases takes ``7 + n + m`` cycles,
+a flush a few cycles more. Both are rare next to the detections, so the sustained
+rate stays close to one detection a cycle. The unit's share of the period budget
+is well below that of the trial unit.
+
+The watermark offset ``Wm - E`` lies between -127 and 1 and depends only on the
+low seven bits of ``E`` and on the pass. It is computed on the way in, so the
+48-bit work at a block end is one add and two subtracts, each in its own cycle.
+
+Special cases
+^^^^^^^^^^^^^
+
+A block whose key is not greater than the beam's last key counts as time going
+back only when it has ``first = 1``. The first block of a beam after a reset or
+a search clear has no last key, so it clears nothing and sends no
+``clu_cq_beam_clear`` (the queue side starts cleared anyway). The last key is
+stored at the start of every block.
+
+``ctrl_all_clear`` clears every valid bit, floor and last key and forgets which
+beam is in the working table. It is given only when the unit is idle, so no
+item is half done. RAM contents are not cleared, because the valid bits in
+flops cover them.
+
+Checker
+^^^^^^^
+
+``mfrb_cluster_chk`` is bound to ``mfrb_cluster``. It checks the ports in reset,
+the input handshake and the fields that must be equal across a block, that at
+most one record leaves a cycle and the queue side is ready for it, that the
+candidates of each beam leave in non-decreasing peak time until a beam clear,
+that a trigger is raised only for a cluster that owes one, that new entries go
+to free entries and releases, folds and joins to entries in use, that a
+detection enters the decide stage only behind a finished one and is forwarded
+when it follows a placed one, and that every detection taken is joined,
+started or dropped and counted once the unit is idle.
+
+Candidate queue and cut-out DMA
+-------------------------------
+
+The candidate queue (``mfrb_cq``) and the cut-out DMA (``mfrb_cutout``) take
+the candidates and triggers that the cluster unit releases and turn them into
+records on the output stream and cut-outs in memory. Both work one record a
+cycle and never hold up the cluster unit. A record is taken, or it is dropped
+and counted. The rules they implement are those of *Back-end rules*, sections
+Candidate queue and triggers and Cut-out DMA. This section describes how they
+are built and fixes the details that those sections leave open.
+
+Data flow
+^^^~~~~~~
+
+A candidate passes the candidate rate limiter (``mfrb_cq_rate``) and is written
+to the candidate queue, 256 entries of 256 bits in a RAM. A trigger passes its
+own rate limiter and is then offered to admission (``mfrb_cutout_adm``) inside
+the DMA. Admission returns the finished trigger record with its flags, slot and
+span, and the candidate queue writes it to the trigger queue of 16 entries. An
+admitted cut-out also goes into the request queue of the DMA, 256 entries of
+128 bits. The copy engine (``mfrb_cutout_copy``) takes the cut-outs from that
+queue in admission order, one at a time, and sends a completion record when the
+last write of the slot has its completion.
+
+.. table:: Latency from the cluster port
+
+   ============================================  ======
+   Path                                          Cycles
+   ============================================  ======
+   record to rate decision (drop event)          3
+   trigger to admission decision                 9
+   candidate or trigger into its queue to the    3
+   head of the queue
+   ============================================  ======
+
+Every queue is a RAM FIFO (``mfrb_cq_fifo``) built on ``mfrb_ram_1r1w`` with a
+three-entry flop stage at its output. It has a clear input, so
+``ctrl_all_clear`` empties it in one cycle.
+
+Ports toward the cluster unit
+^^^~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both readies are low in reset and in the first cycle after it, and high from
+then on. Each record carries the rate settings of the block being clustered in
+a ``cq_blk_t`` (``mfrb_cq_pkg``), which has the fields of ``clu_blk_t`` in the
+same order. The candidate limiter uses ``cand_rate`` and
+``rate_window``. The trigger limiter uses ``trig_rate`` and ``rate_window``, and
+admission takes ``block_end`` as the end ``E`` of the block during which the
+trigger was raised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clu_cq_cand_valid``, ``clu_cq_cand``
+     - in
+     - ``rec_candidate_t``
+     - released candidate, kind and all fields filled in
+   * - ``clu_cq_cand_blk``
+     - in
+     - ``cq_blk_t``
+     - rate settings for the candidate
+   * - ``cq_clu_cand_ready``
+     - out
+     - 1
+     - high except in reset
+   * - ``clu_cq_trig_valid``, ``clu_cq_trig``
+     - in
+     - ``cut_req_t``
+     - raised trigger
+   * - ``clu_cq_trig_blk``
+     - in
+     - ``cq_blk_t``
+     - rate settings and block end for the trigger
+   * - ``cq_clu_trig_ready``
+     - out
+     - 1
+     - high except in reset
+   * - ``clu_cq_beam_clear``, ``clu_cq_clear_beam``
+     - in
+     - 1, ``BEAM_W``
+     - time has gone back on this beam: clear its two rate windows and its
+       finish time ``Fb``
+
+A beam clear is applied after the records presented in the same cycle, so you
+can raise it together with the last record of the flush. It travels down the
+trigger path behind those records and reaches admission in order.
+
+Rate limiter
+^^^~~~~~~~~~
+
+The window state of every beam (open bit, start ``Rs`` and count) is held in
+flops. The limiter has three stages. The first registers the record. The second
+forms ``t - Rs`` for the stored start and ``t - t'`` for the record one stage
+ahead. The third decides. When the record ahead was of the same beam and opened
+a new window, the third stage uses ``t - t'``, because the stored start was
+read before that record wrote it. Counts are read in the third stage and are
+therefore always current. Both counts after the decision are formed ahead of the
+window compare, which keeps the 48-bit compare off the count adder.
+
+Trigger ahead of candidate
+^^^~~~~~~~~~~~~~~~~~~~~~~~
+
+The trigger path through admission is seven cycles longer than the candidate
+path. To keep a trigger ahead of the candidate of its cluster, the head of the
+candidate queue is shown to the output framing only while no trigger is in the
+trigger limiter, in admission or in the trigger queue. A candidate that is
+already shown stays valid until it is taken. The output framing then takes
+triggers first.
+
+Admission
+^^^~~~~~~
+
+Admission is a pipeline of six stages that takes one trigger a cycle. The first
+five stages compute the pass ``p``, the sweep ``F(u)``, the span, the cost
+``c`` as a shift of the length (the bytes of a period are a power of two in both
+configurations) and the time limit ``first + HIST_DEPTH - CUT_LAG``. The last
+stage reads ``Fb`` of the beam and decides. It computes ``Fb + c`` and both
+compares against ``Fb`` and against ``E + 1`` in parallel and then selects, so
+one 48-bit compare sits between the ``Fb`` flops and the decision. A trigger of
+the same beam one cycle behind takes the value being written.
+
+The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
+``CUTOUT_SLOTS``, using the register value of the same cycle, so an admission
+in the cycle of a ``CUTOUT_RELEASE`` write sees the count before the write.
+
+The slot is taken from a ring pointer that counts admissions modulo
+``CUTOUT_SLOTS`` and restarts at 0 when ``CUTOUT_SLOTS`` changes. It equals
+``CUTOUT_FILL mod CUTOUT_SLOTS`` whenever ``CUTOUT_SLOTS`` divides 256, which
+includes the reset value of 16. For other slot counts the two differ after
+``CUTOUT_FILL`` wraps, and the pointer is the one that never hands out a slot
+that software still holds. Change ``CUTOUT_SLOTS`` only when every slot has been
+released.
+
+Copy
+^^^~
+
+The copy engine reads whole samples in chunks that end on a 16-beat boundary of
+the ring (one sample a chunk in the full configuration, up to 16 in the small
+one). A chunk is requested once all its samples are below ``durable`` and the
+copy buffer has room for it. The buffer holds 32 beats of 512 bits, and room is
+reserved at the request and given back as beats leave, because read data has no
+ready. Samples before the epoch are not read.
+
+Each returned beat is compared with the ring's ``valid_from`` of the cycle in
+which it returned. A beat below it, and every beat that returns after the epoch
+of the beam has changed, is written as zeros and makes the cut-out incomplete.
+Requests already issued when the epoch changes are completed, but their data is
+replaced by zeros. No further chunk is requested after an epoch change.
+
+The slot is written in aligned groups of 16 beats, and a group starts only when
+all of its beats are at hand, so the memory manager forms full write bursts. The
+last beat of the slot is marked. When its completion arrives, the completion
+record is loaded into the output register, and the next cut-out starts. A
+completion whose write response was not OKAY still reports status 0, because
+the status describes the ring writer only and the memory error is counted by
+the memory manager.
+
+Overtaking
+^^^~~~~~~~
+
+The read position is the oldest sample of the span, at or after the epoch, whose
+data has not yet returned. While it is below ``valid_from`` of the beam, the
+cut-out is marked incomplete within two cycles. An epoch change while samples
+are still to be returned also marks it incomplete.
+
+``dma_rw_oldest`` reports this read position for the beam being copied, and
+``dma_rw_oldest_valid`` is low for every other beam. Cut-outs that wait in the
+queue are not reported, because finding the oldest of them would need a search
+of the queue. Their spans are protected by the time rule of admission, and a
+copy that starts too late is marked incomplete.
+
+Events and idle
+^^^~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Strobe
+   * - ``cq_ctrl_candidate``, ``cq_ctrl_trigger``
+     - one cycle after the record is taken by the output framing
+   * - ``cq_ctrl_cand_drop_rate``, ``cq_ctrl_trig_drop_rate``
+     - with the rate decision
+   * - ``cq_ctrl_cand_drop_full``, ``cq_ctrl_trig_drop_full``
+     - one cycle after the record found its queue full
+   * - ``dma_ctrl_cutout_refused``
+     - one cycle after the admission decision
+   * - ``dma_ctrl_cutout_done``, ``dma_ctrl_cutout_incomplete``
+     - one cycle after the completion record is taken by the output framing
+
+``cq_ctrl_idle`` is high when no record is in a rate limiter or on its way into
+a queue. ``dma_ctrl_idle`` is high when no trigger is in admission, no read
+request or read beat is open, no write group is being sent and no write
+completion is awaited. Records that wait in the queues, and a cut-out that
+waits for durable data, do not count as busy, because the output framing does
+not start records under ``ctrl_all_halt`` and the clear empties the queues.
+
+Halt and clear
+^^^~~~~~~~~~~~
+
+Under ``ctrl_all_halt`` the DMA requests no new chunk, starts no new write group
+and starts no new cut-out. Reads already requested return into the buffer, and a
+write group that has started is completed. ``ctrl_all_clear`` empties all
+queues and pipelines, drops the cut-out being copied without a completion
+record and clears every rate window and finish time. ``CUTOUT_FILL`` and the
+slot pointer keep their values.
+
+Memory
+^^^~~~
+
+.. table:: SRAM of the two units
+
+   ======================  ===============  ======
+   Memory                  Words by bits    Bits
+   ======================  ===============  ======
+   candidate queue         256 by 256       65,536
+   cut-out request queue   256 by 127       32,512
+   copy buffer             32 by 512        16,384
+   trigger queue (flops)   16 by 192        3,072
+   ======================  ===============  ======
+
+A request queue entry holds the beam, the first sample, the length, the pass,
+the slot and the epoch at admission. The peak time of the completion record is
+computed again from these.
+
+Checkers
+^^^~~~~~
+
+``mfrb_cq_chk`` checks that every candidate and trigger is either queued or
+dropped and counted, never both, that nothing is lost between the stages, and
+that a trigger leaves before any candidate that reached the queue after it.
+``mfrb_cutout_chk`` checks that every admission finds a released slot, that
+every write lies in the slot of the cut-out being copied and that software has
+released that slot, that every read lies in the beam's part of the history ring
+and covers whole samples, that read data is requested only with room in the
+buffer, and, as a concurrent assertion, that a read position below
+``valid_from`` is followed by the incomplete flag.
+
+Known limits
+^^^~~~~~~~~~
+
+A cut-out whose span never becomes durable, for example on a beam that stops,
+holds the DMA until ``ctrl_all_clear``, because the copy waits for durable data
+and cut-outs are copied one at a time.
+
+Trial unit
+----------
+
+The trial unit (``mfrb_trial``) turns the reported rows of each block into
+detections and block-end markers, following *Back-end rules*, sections
+Per-trial normalization, Boxcar bank and Peak finding. A row of 32 samples is
+issued into the datapath at most every fourth cycle and passes through it as
+four beats of 8 samples, so the unit processes 8 samples a cycle. Nothing inside
+the datapath stalls. Every resource that a row needs is reserved before the row
+is issued: the plane data of its row group, a place in the write FIFO for its
+plane beat and a place in the record FIFO for its detection and marker.
+
+Ports
+^^^^^
+
+==========================  =========  =================================================
+Port                        Direction  Meaning
+==========================  =========  =================================================
+``fdmt_trl_valid``          in         row valid
+``fdmt_trl_row``            in         ``fdmt_row_t``, rows of a block in increasing ``u``
+``trl_fdmt_ready``          out        row taken, low in reset and while the unit flushes
+``trl_mm_rd_*``             out, in    memory-manager client 3, plane reads
+``trl_mm_wr_*``             out, in    memory-manager client 3, plane writes
+``mm_trl_wr_done``          in         completion of a block's marked write beat
+``mm_trl_wr_done_err``      in         not used, the memory manager counts write errors
+``trl_clu_valid``           out        detection or block-end marker valid
+``trl_clu_det``             out        ``det_t``
+``clu_trl_ready``           in         record taken
+``trl_ctrl_idle``           out        see Halt, clear and idle
+``trl_ctrl_block_done``     out        one-cycle strobe when a block-end marker is taken
+``ctrl_all_commit``         in         trial and trigger thresholds and ``blk_cfg_t`` per bank
+``ctrl_all_bank_info``      in         bank choice for every sample of a new block
+``ctrl_all_mem_cfg``        in         only ``plane_base`` is used
+==========================  =========  =================================================
+
+Submodules
+^^^^^^^^^^
+
+=====================  ===========================================================
+Module                 Job
+=====================  ===========================================================
+``mfrb_trial_ctx``     block contexts, bank choice per sample, stored bank fields
+``mfrb_trial_fetch``   plane prefetch, read buffer, slot counts, write completions
+``mfrb_trial_stats``   row statistics SRAM and valid bits, seed, reciprocal, update
+``mfrb_trial_snr``     ``Z``, companded code and decoded value ``v``
+``mfrb_trial_wr``      plane beats and write FIFO
+``mfrb_trial_box``     prefix sums, boxcar sums and scaling
+``mfrb_trial_peak``    thresholds and the best pair of each row block
+``mfrb_trial_pkg``     types, constants, code and decode functions
+=====================  ===========================================================
+
+Block contexts
+^^^^^^^^^^^^^^
+
+The first row of a block opens one of four contexts when it is taken. In that
+cycle the context stores the block fields, ``blk_cfg_t`` of the block's bank and
+the trial and trigger thresholds of all four banks. The bank of each of the 32
+sample times ``(start + j) << p`` is chosen by 32 instances of
+``mfrb_bank_sel`` in the same cycle and stored one cycle later. Later steps read
+only the context, so a commit or a retirement after the first row cannot change
+a result. ``trl_fdmt_ready`` is low while the next row would open a block and no
+context is free. A context is freed when its block-end marker enters the record
+FIFO.
+
+Rows wait in a row FIFO of 64 entries (``mfrb_fifo_ram``) with the tag of their
+context. The FIFO lets the first row of the next block arrive, and its plane
+reads start, while the rows of the current block are still being processed.
+
+Plane prefetch
+^^^^^^^^^^^^^^
+
+The prefetcher takes the contexts in order. For each block it decides from a
+per-beam, per-pass count of blocks since the last ``first = 1`` block which of
+the slots ``(n - 1) mod 4`` and ``(n - 2) mod 4`` are used. It then walks the
+row groups of the pass. Each group takes one of four read-buffer entries and
+issues a 16-beat read for every used slot, slot ``n - 1`` first. An entry is
+reserved before its reads are issued, so read data always has room. Returning
+beats are written into two buffer RAMs, one per slot, in request order. A group
+whose slots are both unused takes an entry with no reads, which is ready at
+once.
+
+A block that reads anything waits until no earlier block of its beam and pass
+still owes its write completion. A per-beam, per-pass counter is raised when a
+block starts and lowered when the completion of its marked beat returns.
+Completions are matched to blocks through a four-entry FIFO in write order.
+
+With four entries the prefetcher runs up to four row groups, or 512 cycles,
+ahead of the datapath, which hides the read latency of 80 to 160 cycles within
+a block. Across blocks of different beams or passes the row FIFO provides the
+look-ahead. Two blocks of one beam and pass in a row cannot overlap, because the
+second waits for the write completion of the first.
+
+Datapath
+^^^^^^^^
+
+All cycle numbers count from the issue of a row.
+
+=====  ==================================================================
+Cycle  Step
+=====  ==================================================================
+0      statistics SRAM read, group valid bit, samples kept in a ring of four
+1-3    sum of ``|y|`` for the seed, then the seed scale and the row key
+4-7    leading one and mantissa of ``S``, reciprocal, ``Rc * SNR_GAIN``
+9-12   beats leave the statistics stage, one a cycle
+10-16  ``16y - M``, the 41-bit product in two halves, rounding, shift,
+       clamp, code and decoded value
+15     read-buffer read of the earlier 64 codes for the row
+16-19  codes go to the plane writer, values to the boxcar bank
+17-24  suffix sums of the earlier samples, prefix sums of the beat,
+       boxcar sums, product with ``BOX_SCALE`` in two halves, ``T``
+25-31  threshold test, reduction of the 96 pairs of each beat, best of
+       the row block
+32     detection into the record FIFO, the block-end marker one cycle
+       later
+=====  ==================================================================
+
+The statistics update runs beside the S/N steps. Each beat clips its
+deviations, sums ``Dc`` and ``|Dc|`` in two steps and adds them to the row
+totals. After the fourth beat ``M'`` and ``S'`` are formed, clamped and written
+back, and the group valid bit is set with the last row of the group. A row of a
+block with ``first = 1`` is always seeded, which is equivalent to clearing the
+valid bits of its beam and pass, because such a block seeds every group of the
+pass before any later block reads them.
+
+The boxcar bank holds the prefix sums of the 96 samples as one array. Entries
+for the earlier samples are negated suffix sums, formed in three stages while
+the beat prefix sums are being formed, and entries for the current samples are
+written beat by beat. Each of the 96 boxcar sums of a beat is one subtraction,
+and every width reaches its lower prefix through a four-way multiplexer on the
+beat index. All sums are 18 bits.
+
+The best pair is found by comparing keys of ``{qualifies, T, ~s, ~w}``, so the
+largest key is the largest qualifying ``T`` with ties going to the smaller
+``s`` and then the smaller ``w``. The detection carries ``trig_thresh`` of the
+bank of its own sample.
+
+Memory and SRAM
+^^^^^^^^^^^^^^^
+
+.. table:: Memories of the trial unit, full configuration
+
+   ==================  ===================  ====================  =========
+   Memory              Primitive            Organization          Bits
+   ==================  ===================  ====================  =========
+   row statistics      ``mfrb_ram_1r1w``    131,072 x 32 bits     4,194,304
+   row FIFO            ``mfrb_fifo_ram``    64 x 527 bits         33,728
+   plane read buffer   ``mfrb_ram_1r1w``    2 x 64 x 512 bits     65,536
+   ==================  ===================  ====================  =========
+
+The group valid bits (4,096 in the full configuration), the four contexts, the
+sample ring of four rows, the record FIFO of 8 entries and the write FIFO of 4
+beats are flops. ``BOX_SCALE`` is a constant table in ``mfrb_box_tab_pkg``,
+written by ``rtl/gen/mfrb_box_gen.py``, which takes the split ratios from the
+FDMT table generator::
+
+    python3 rtl/gen/mfrb_box_gen.py --config full --out rtl/cfg/full/mfrb_box_tab_pkg.sv
+
+Rate
+^^^^
+
+A row needs 4 cycles, so a pass-0 block of the full configuration takes 8,192
+cycles and a 32-period frame of 32 beams about 360,000 cycles. Pipeline fill at
+a block boundary and the wait for a write completion between two blocks of one
+beam and pass add to that. In the small configuration, whose blocks have only 64
+or 128 rows, a mixed stream of 50 blocks ran at 4.8 cycles a row.
+
+Halt, clear and idle
+^^^^^^^^^^^^^^^^^^^^
+
+Under ``ctrl_all_halt`` the prefetcher starts no block, reserves no entry and
+offers no new read. A read already offered stays until it is taken. A row that
+starts a row group is not issued, but the rows of a group already started are,
+so its write burst finishes. ``trl_ctrl_idle`` is then high as soon as no beat
+is in the datapath or the write FIFO, no read is owed and no completion is
+outstanding, even if rows wait in the row FIFO. Outside a halt it means that
+nothing is held anywhere in the unit.
+
+``ctrl_all_clear`` resets the contexts, pointers, counters, valid bits and slot
+counts. Because the row FIFO and the record FIFO have no clear input, the unit
+then drops their contents, holding ``trl_fdmt_ready`` and ``trl_clu_valid`` low
+until both are empty.
+
+Assumptions and choices
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The unit relies on the order that *Back-end rules* and the FDMT subsystem give.
+Every block sends all rows of its pass, in increasing ``u``, and the blocks of
+one beam and pass arrive in consecutive order unless a block has ``first = 1``.
+The slot counts therefore count blocks and do not compare block numbers. The
+checker assumes the row order.
+
+``trl_ctrl_block_done`` is raised when the cluster unit takes the block-end
+marker. A group valid bit is set when the last row of the group is written
+back. A read beat with an error is stored as it is, because the memory manager
+reports the error.
+
+Checker
+^^^^^^^
+
+``rtl/chk/mfrb_trial_chk.sv`` is bound to ``mfrb_trial``. It checks that:
+
+* the record, read and write streams hold their payload until taken, and the
+  outputs are quiet in reset,
+* the records of each block follow the blocks in arrival order, with
+  detections in increasing ``u`` (so at most one a row block) and exactly one
+  block-end marker carrying the block key and ``first``,
+* every read is a 16-beat burst aligned on a row group, inside the plane, of a
+  slot whose writes have completed since the last ``first = 1`` block of the
+  beam and pass and that no later block has started to overwrite,
+* every write beat lies inside the plane with all strobes set, and only the
+  last beat of each block is marked,
+* read beats owed never exceed the 128 beats of the read buffer, and read data
+  arrives only when owed,
+* an idle unit outside a halt offers nothing.

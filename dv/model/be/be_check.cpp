@@ -1,0 +1,313 @@
+// Back-end model self-checks
+
+#include <cmath>
+#include <cstdio>
+#include <algorithm>
+#include <cctype>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <regex>
+#include <sstream>
+#include <string>
+
+#include "be_model.h"
+#include "be_sky.h"
+#include "be_tables.h"
+
+using namespace mfrb::be;
+
+namespace {
+
+int failures = 0;
+
+// Samples after an epoch before the row statistics have settled
+constexpr uint64_t kWarmUp = 2048;
+
+void check(bool condition, const std::string& what) {
+  std::printf("  %s %s\n", condition ? "ok  " : "FAIL", what.c_str());
+  if (!condition) ++failures;
+}
+
+std::string fmt(const char* format, double a = 0, double b = 0, double c = 0, double d = 0) {
+  char text[256];
+  std::snprintf(text, sizeof text, format, a, b, c, d);
+  return text;
+}
+
+// Feed every enabled pass of one beam in key order up to a full-rate end
+void run_beam(Model& model, Sky& sky, uint32_t beam, uint64_t epoch, uint64_t end) {
+  const Dims& dims = model.dims();
+  (void)dims;
+  std::array<uint64_t, kPasses> next{};
+  std::array<bool, kPasses> started{};
+  for (uint32_t p = 0; p < kPasses; ++p) next[p] = (epoch >> p) / kBlock * kBlock;
+  for (;;) {
+    int pick = -1;
+    uint64_t pick_end = 0;
+    for (uint32_t p = 0; p < kPasses; ++p) {
+      const uint64_t block_end = ((next[p] + kBlock) << p) - 1;
+      if (block_end > end) continue;
+      if (pick < 0 || block_end < pick_end) {
+        pick = int(p);
+        pick_end = block_end;
+      }
+    }
+    if (pick < 0) return;
+    RowBlock block;
+    block.beam = beam;
+    block.pass = uint32_t(pick);
+    block.start = next[pick];
+    block.first = !started[pick];
+    block.rows = sky.block_rows(beam, block.pass, block.start);
+    model.process(block);
+    started[pick] = true;
+    next[pick] += kBlock;
+  }
+}
+
+void check_tables(const Dims& dims, uint32_t first1, uint32_t last1, uint32_t first11, uint32_t last11,
+                  uint32_t longest) {
+  std::printf("tables, %s configuration\n", dims.name.c_str());
+  const Tables tables(dims);
+  const uint32_t groups = dims.groups();
+  bool width0 = true;
+  for (uint32_t g = 0; g < groups; ++g) width0 = width0 && tables.box_scale(g, 0) == 32768;
+  check(width0, "BOX_SCALE width 0 is 32,768 in every group");
+  check(tables.box_scale(0, 1) == first1 && tables.box_scale(groups - 1, 1) == last1,
+        fmt("BOX_SCALE index 1 first and last group %.0f, %.0f", tables.box_scale(0, 1),
+            tables.box_scale(groups - 1, 1)));
+  check(tables.box_scale(0, 11) == first11 && tables.box_scale(groups - 1, 11) == last11,
+        fmt("BOX_SCALE index 11 first and last group %.0f, %.0f", tables.box_scale(0, 11),
+            tables.box_scale(groups - 1, 11)));
+
+  // Check the row variance and the overlap over every delay
+  bool variance = true;
+  uint32_t deepest = 0;
+  for (uint32_t d = 0; d < dims.delays; ++d) {
+    uint64_t v1 = 0;
+    for (const ChannelRun& run : tables.track(d)) {
+      v1 += run.terms;
+      deepest = std::max(deepest, run.terms - 1);
+    }
+    variance = variance && v1 == dims.channels + d;
+  }
+  check(variance, "V(1) equals NUM_CHANNELS + d for every delay");
+  check(deepest == 3, fmt("largest iteration-0 last row %.0f", deepest));
+
+  // Reduce to 1/sqrt(W) where every channel sums one sample
+  bool unit = true;
+  for (uint32_t w = 0; w < kWidths; ++w) {
+    const uint64_t v1 = dims.channels;
+    const uint64_t vw = dims.channels * Tables::run_variance(kWidth[w], 1);
+    const double exact = std::sqrt(double(v1) / double(vw)) * 32768.0;
+    uint64_t x = 1;
+    while ((2 * (x + 1) - 1) * (2 * (x + 1) - 1) * vw <= (v1 << 32)) ++x;
+    unit = unit && vw == dims.channels * kWidth[w] && x == uint64_t(std::floor(exact + 0.5));
+  }
+  check(unit, "scaling reduces to 1/sqrt(W) when every n_c is 1");
+
+  // Longest span and its cost
+  uint64_t first = 0;
+  uint32_t len = 0;
+  Model::span_of(dims, 100000, dims.rows() - 1, kWidths - 1, first, len);
+  Model model(dims);
+  const uint64_t cost = model.span_cost(len);
+  const uint64_t expected_cost = dims.name == "full" ? (len + 1) / 2 : (len + 255) / 256;
+  check(len == longest && cost == expected_cost,
+        fmt("longest span %.0f samples, %.0f periods", len, double(cost)));
+
+  // Watermark bounds
+  bool bounds = true;
+  for (uint64_t end = 31; end < 4096; end += 32) {
+    for (uint32_t p = 0; p < kPasses; ++p) {
+      if (((end + 1) % (uint64_t(kBlock) << p)) != 0) continue;
+      const int64_t mark = int64_t(Model::watermark(end, p));
+      bounds = bounds && mark >= int64_t(end) - 127 && mark <= int64_t(end) + 1;
+    }
+  }
+  check(bounds, "watermark between E - 127 and E + 1");
+}
+
+void check_code() {
+  std::printf("companded code and reciprocal\n");
+  bool round_trip = true;
+  for (uint32_t code = 0; code < 256; ++code) {
+    if (code == 0x80) continue;
+    round_trip = round_trip && code_encode(code_decode(uint8_t(code), 0), 0) == code;
+  }
+  check(round_trip, "every code decodes and encodes to itself");
+  bool nearest = true;
+  for (int64_t value = -2200; value <= 2200; ++value) {
+    const int32_t level = code_decode(code_encode(value, 0), 0);
+    const int64_t magnitude = std::abs(value);
+    if (magnitude >= 2016) {
+      nearest = nearest && std::abs(level) == 1984;
+      continue;
+    }
+    const int64_t step = magnitude < 32 ? 1 : (int64_t(1) << (leading_one(uint64_t(std::abs(level) | 16)) - 4));
+    nearest = nearest && std::abs(int64_t(std::abs(level)) - magnitude) * 2 <= step && (level == 0 || (level < 0) == (value < 0));
+  }
+  check(nearest, "code of -2,200 to 2,200 is within half a step, saturating at 1,984");
+  check(code_decode(code_encode(31, 0), 0) == 31 && code_decode(code_encode(1984, 0), 0) == 1984,
+        "linear to 31, largest 1,984");
+  bool reciprocal = true;
+  for (uint32_t m = 128; m < 256; ++m) reciprocal = reciprocal && std::abs(int64_t(m * recip(m)) - 65536) <= m / 2;
+  check(reciprocal, "m * Rc within m / 2 of 65,536");
+  check(std::lround(4.0 / std::sqrt(M_PI / 2.0) * 256.0) == kSnrGain, "SNR_GAIN is 4 / sqrt(pi / 2) in u2.8");
+}
+
+void check_noise(const Dims& dims) {
+  std::printf("normalization in noise, %s configuration\n", dims.name.c_str());
+  Model model(dims);
+  Sky sky(model.tables(), 11);
+  model.collect_noise_from(kWarmUp);
+  run_beam(model, sky, 0, 0, kWarmUp + 2048 - 1);
+  double ratio = 0;
+  for (uint32_t u = 0; u < dims.rows(); ++u) ratio += double(model.stat_scale(0, u)) / 16.0 / sky.row_sigma(u);
+  ratio /= dims.rows();
+  check(ratio > 0.76 && ratio < 0.84, fmt("S settles at %.3f sigma of the row noise", ratio));
+  bool unit = true;
+  std::string figures;
+  for (uint32_t w = 0; w < kWidths; ++w) {
+    const double sigma = model.noise()[w].sigma() / 256.0;
+    unit = unit && sigma > 0.8 && sigma < 1.2;
+    figures += fmt(" %.2f", sigma);
+  }
+  check(unit, "boxcar S/N noise sigma per width within 0.8 to 1.2:" + figures);
+  uint64_t early = 0;
+  uint64_t late = 0;
+  for (const Detection& det : model.detections()) (det.time < kWarmUp ? early : late) += 1;
+  std::printf("    detections at the default threshold: %lu in the first %lu samples after the epoch\n",
+              (unsigned long)early, (unsigned long)kWarmUp);
+  check(late == 0, fmt("no detection after the warm-up, %.0f found", double(late)));
+}
+
+void check_masked(const Dims& dims) {
+  std::printf("masked beam\n");
+  Model model(dims);
+  Sky sky(model.tables(), 3);
+  sky.set_mode(0, BeamMode::zero);
+  run_beam(model, sky, 0, 0, 32 * 8 - 1);
+  bool floor = true;
+  for (uint32_t u = 0; u < dims.rows(); ++u) {
+    floor = floor && model.stat_scale(0, u) == kScaleFloor && model.stat_mean(0, u) == 0;
+  }
+  check(floor, "all-zero rows give S = SCALE_FLOOR and M = 0");
+  check(model.counts().detections == 0, "no detection");
+}
+
+// Candidates within a window around a time
+std::vector<Candidate> near(const Model& model, uint32_t beam, uint64_t time, int64_t reach) {
+  std::vector<Candidate> found;
+  for (const Candidate& candidate : model.candidates(beam)) {
+    if (std::abs(int64_t(candidate.peak) - int64_t(time)) <= reach) found.push_back(candidate);
+  }
+  return found;
+}
+
+void check_straddle(const Dims& dims) {
+  std::printf("pulse across the pass-0 and pass-1 boundary\n");
+  Model model(dims);
+  Sky sky(model.tables(), 5);
+  const uint64_t time = kWarmUp + 600;
+  sky.add_pulse(Pulse{0, time, dims.delays - 1, 4, sky.amplitude_for(40, 4)});
+  run_beam(model, sky, 0, 0, kWarmUp + 1535);
+  uint32_t passes = 0;
+  for (const Detection& det : model.detections()) {
+    if (det.time + 300 > time && det.time < time + 300) passes |= 1u << det.pass;
+  }
+  const std::vector<Candidate> found = near(model, 0, time, 300);
+  const bool one = found.size() == 1;
+  check(one && (found[0].passes & 3) == 3,
+        fmt("one candidate (%.0f) with passes 0x%.0f, detections in passes 0x%.0f", double(found.size()),
+            one ? found[0].passes : 0, passes));
+  if (one) {
+    std::printf("    peak u %u w %u S/N %.2f, trials %u to %u\n", found[0].dm, found[0].width,
+                found[0].snr / 256.0, found[0].dm_min, found[0].dm_max);
+  }
+}
+
+void check_pulses(const Dims& dims) {
+  std::printf("pulse S/N recovery\n");
+  const double targets[] = {12, 25, 50, 100, 200};
+  const uint32_t widths[] = {1, 4, 16, 64};
+  bool all = true;
+  const uint64_t time = kWarmUp + 500;
+  for (uint32_t width : widths) {
+    std::string figures;
+    for (double target : targets) {
+      Model model(dims);
+      Sky sky(model.tables(), 7);
+      sky.add_pulse(Pulse{0, time, 40, width, sky.amplitude_for(target, width)});
+      run_beam(model, sky, 0, 0, kWarmUp + 2047);
+      const std::vector<Candidate> found = near(model, 0, time, 600);
+      double best = 0;
+      for (const Candidate& candidate : found) best = std::max(best, candidate.snr / 256.0);
+      const bool ok = !found.empty() && best > 0.6 * target && best < 1.2 * target;
+      all = all && ok;
+      figures += fmt(" %.0f->%.1f(%.0f)", target, best, double(found.size()));
+    }
+    std::printf("    width %2u:%s\n", width, figures.c_str());
+  }
+  check(all, "best candidate of each pulse within 0.6 to 1.2 of the target S/N (candidates in brackets)");
+}
+
+// Compare BOX_SCALE with the generated table packages
+void check_package(const Dims& dims, const std::vector<std::string>& paths) {
+  std::printf("table packages of the %s configuration\n", dims.name.c_str());
+  const Tables tables(dims);
+  auto array_of = [&](const std::string& name, std::vector<uint64_t>& values, std::string& where) {
+    const std::regex pattern("localparam\\s+int\\s+unsigned\\s+" + name + "\\s*\\[[^\\]]*\\]\\s*=\\s*'\\{([^}]*)\\}");
+    for (const std::string& path : paths) {
+      std::ifstream file(path);
+      if (!file) continue;
+      std::stringstream text;
+      text << file.rdbuf();
+      const std::string source = text.str();
+      std::smatch match;
+      if (!std::regex_search(source, match, pattern)) continue;
+      std::stringstream items(match[1].str());
+      std::string item;
+      while (std::getline(items, item, ',')) {
+        item.erase(std::remove_if(item.begin(), item.end(), [](char c) { return c == '_' || std::isspace(c); }),
+                   item.end());
+        if (!item.empty()) values.push_back(std::stoull(item));
+      }
+      where = path;
+      return true;
+    }
+    return false;
+  };
+  std::vector<uint64_t> box;
+  std::string where;
+  const bool have_box = array_of("BOX_SCALE", box, where);
+  check(have_box, "BOX_SCALE present" + (have_box ? " in " + where : std::string()));
+  if (have_box) {
+    bool same = box.size() == tables.box_scale_table().size();
+    for (size_t i = 0; same && i < box.size(); ++i) same = box[i] == tables.box_scale_table()[i];
+    check(same, fmt("BOX_SCALE equals the model, %.0f entries", double(box.size())));
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const std::string mode = argc > 1 ? argv[1] : "model";
+  if (mode == "tables") {
+    for (const char* name : {"small", "full"}) {
+      const std::string dir = std::string(argc > 2 ? argv[2] : "rtl/cfg") + "/" + name + "/";
+      check_package(dims_by_name(name), {dir + "mfrb_fdmt_tab_pkg.sv", dir + "mfrb_box_tab_pkg.sv"});
+    }
+  } else {
+    check_tables(small_dims(), 21152, 18113, 3470, 2428, 896);
+    check_tables(full_dims(), 22994, 17957, 4035, 2334, 8576);
+    check_code();
+    check_noise(small_dims());
+    check_masked(small_dims());
+    check_straddle(small_dims());
+    check_pulses(small_dims());
+  }
+  std::printf("%s be_%s: %d failed checks\n", failures == 0 ? "PASS" : "FAIL", mode.c_str(), failures);
+  return failures == 0 ? 0 : 1;
+}

@@ -1,0 +1,1382 @@
+// Back-end unit testbench
+
+#include <algorithm>
+#include <array>
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vmfrb_be_tb.h"
+#include "axi_mem.h"
+#include "be_model.h"
+#include "be_sky.h"
+#include "verilated.h"
+
+namespace {
+
+using namespace mfrb::be;
+
+constexpr uint64_t kWatchdogCycles = 200000;
+constexpr uint64_t kDefaultCycleLimit = 40000000;
+constexpr uint64_t kWarmUp = 2048;
+constexpr int64_t kRingLead = 256;
+constexpr uint32_t kIdleAll = 0x3F;
+constexpr uint32_t kQuietCycles = 64;
+constexpr uint32_t kQueuedBlocks = 2;
+constexpr uint32_t kRecordWords[5] = {0, 4, 3, 2, 3};
+
+template <std::size_t N>
+void put_bits(VlWide<N>& wide, uint32_t lsb, uint32_t width, uint64_t value) {
+  while (width > 0) {
+    const uint32_t word = lsb / 32;
+    const uint32_t offset = lsb % 32;
+    const uint32_t count = std::min<uint32_t>(width, 32 - offset);
+    const uint32_t mask = (count == 32 ? 0xFFFFFFFFu : ((1u << count) - 1)) << offset;
+    wide[word] = (wide[word] & ~mask) | ((uint32_t(value) << offset) & mask);
+    value >>= count;
+    lsb += count;
+    width -= count;
+  }
+}
+
+template <std::size_t N>
+uint64_t get_bits(const VlWide<N>& wide, uint32_t lsb, uint32_t width) {
+  uint64_t value = 0;
+  uint32_t done = 0;
+  while (done < width) {
+    const uint32_t word = lsb / 32;
+    const uint32_t offset = lsb % 32;
+    const uint32_t count = std::min<uint32_t>(width - done, 32 - offset);
+    const uint64_t chunk = (wide[word] >> offset) & (count == 32 ? 0xFFFFFFFFu : ((1u << count) - 1));
+    value |= chunk << done;
+    done += count;
+    lsb += count;
+  }
+  return value;
+}
+
+uint64_t field(uint64_t word, uint32_t lsb, uint32_t width) {
+  return (word >> lsb) & (width == 64 ? ~uint64_t(0) : ((uint64_t(1) << width) - 1));
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
+  return text;
+}
+
+// One block as fed, with the plane bytes it must leave
+struct FedBlock {
+  uint32_t beam = 0;
+  uint32_t pass = 0;
+  uint64_t start = 0;
+  bool first = false;
+  int64_t previous = -1;
+  bool checked = false;
+  std::vector<std::array<uint8_t, kBlock>> plane;
+};
+
+// Expected item of the detection stream
+struct ExpectedDet {
+  bool block_end = false;
+  Detection det{};
+  uint32_t beam = 0;
+  uint32_t pass = 0;
+  uint64_t end_seq = 0;
+  bool first = false;
+  CfgSet cfg{};
+};
+
+struct BeamFeed {
+  bool started = false;
+  uint64_t epoch = 0;
+  uint64_t end = 0;
+  std::array<uint64_t, kPasses> next{};
+  std::array<bool, kPasses> first{};
+  uint64_t fed_end = 0;
+  uint64_t durable = 0;
+  uint64_t written = 0;
+  bool have_peak = false;
+  uint64_t last_peak = 0;
+};
+
+struct Received {
+  uint64_t position;
+  uint32_t index;
+};
+
+struct Events {
+  uint64_t block_done = 0;
+  uint64_t evict = 0;
+  uint64_t late_drop = 0;
+  uint64_t candidate = 0;
+  uint64_t trigger = 0;
+  uint64_t cand_drop_rate = 0;
+  uint64_t cand_drop_full = 0;
+  uint64_t trig_drop_rate = 0;
+  uint64_t trig_drop_full = 0;
+  uint64_t cutout_done = 0;
+  uint64_t cutout_refused = 0;
+  uint64_t cutout_incomplete = 0;
+};
+
+class Bench {
+ public:
+  Bench(const std::string& test, uint64_t seed, uint64_t cycle_limit, int argc, char** argv);
+  int run();
+  void trace() { trace_ = true; }
+
+ private:
+  void fail(const std::string& message);
+
+  // Set-up
+  void apply_reset();
+  void start_beam(uint32_t beam, uint64_t epoch, uint64_t end);
+  void set_release(uint32_t release);
+
+  // Clocking
+  void drive();
+  void sample();
+  void clock();
+
+  // Harness steps
+  void feed_step();
+  bool queue_block();
+  void ring_step();
+  void write_ring(uint32_t beam, uint64_t upto);
+  void on_word(uint64_t word, bool last);
+  void on_record(const std::vector<uint64_t>& words);
+  void on_candidate(const std::vector<uint64_t>& words);
+  void on_trigger(const std::vector<uint64_t>& words);
+  void on_cutout(const std::vector<uint64_t>& words);
+  void on_det();
+  void on_block_done();
+  void check_plane(FedBlock& block, const char* when);
+
+  bool feeding() const;
+  bool quiet() const;
+  bool run_until(uint64_t limit, bool (Bench::*done)() const);
+  bool fed_and_quiet() const { return !feeding() && quiet(); }
+  bool all_done() const;
+  bool settled() const { return fed_and_quiet() && all_done(); }
+  void final_checks();
+  int finish(const std::string& figures);
+
+  // Tests
+  int test_noise();
+  int test_pulses();
+  int test_straddle();
+  int test_wide();
+  int test_masked();
+  int test_flood();
+  int test_cutout();
+
+  std::vector<Candidate> received_candidates(uint32_t beam) const;
+  std::vector<Candidate> near(uint32_t beam, uint64_t time, int64_t reach) const;
+
+  std::string test_;
+  uint64_t seed_;
+  uint64_t cycle_limit_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmfrb_be_tb> top_;
+  std::unique_ptr<AxiMem> mem_;
+  std::mt19937_64 rng_;
+  Dims dims_;
+  Model model_;
+  Sky sky_;
+  CfgSet cfg_;
+  MemCfg mem_cfg_;
+  uint32_t release_ = 0;
+
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  uint64_t failures_ = 0;
+  std::string first_failure_;
+  bool in_reset_ = false;
+  bool checked_ = false;
+  bool stalled_ = false;
+  bool trace_ = false;
+
+  // Feed and row stream
+  std::vector<BeamFeed> beams_;
+  std::vector<FedBlock> fed_;
+  std::deque<std::pair<size_t, std::vector<RowWords>>> row_queue_;
+  uint32_t row_index_ = 0;
+  bool row_valid_ = false;
+  uint32_t row_gap_percent_ = 10;
+  uint64_t rows_sent_ = 0;
+
+  // Output stream
+  bool hold_output_ = false;
+  uint32_t ready_percent_ = 70;
+  bool tready_ = false;
+  std::vector<uint64_t> words_;
+  uint64_t records_ = 0;
+  uint64_t hold_cycles_ = 0;
+
+  // Expected and received
+  std::deque<ExpectedDet> det_queue_;
+  uint64_t dets_seen_ = 0;
+  std::array<uint64_t, kWidths> det_width_{};
+  uint64_t blocks_done_ = 0;
+  std::vector<uint32_t> cand_next_;
+  std::vector<uint32_t> trig_next_;
+  std::vector<uint64_t> cand_skipped_;
+  std::vector<uint64_t> trig_skipped_;
+  std::vector<std::vector<Received>> cand_received_;
+  std::vector<std::vector<Received>> trig_received_;
+  uint32_t cutouts_received_ = 0;
+  uint64_t cutout_bytes_checked_ = 0;
+  uint64_t order_errors_ = 0;
+  Events events_;
+
+  // Sampled before the edge
+  AxiReq req_{};
+  AxiRsp rsp_{};
+  bool row_fire_ = false;
+  bool det_fire_ = false;
+  bool out_fire_ = false;
+  uint64_t out_word_ = 0;
+  bool out_last_ = false;
+  uint32_t idle_ = 0;
+  uint32_t idle_run_ = 0;
+};
+
+Bench::Bench(const std::string& test, uint64_t seed, uint64_t cycle_limit, int argc, char** argv)
+    : test_(test),
+      seed_(seed),
+      cycle_limit_(cycle_limit),
+      rng_(seed * 0x9E3779B97F4A7C15ull + 3),
+      dims_(small_dims()),
+      model_(dims_),
+      sky_(model_.tables(), seed * 7919 + 1),
+      beams_(dims_.beams),
+      cand_next_(dims_.beams),
+      trig_next_(dims_.beams),
+      cand_skipped_(dims_.beams),
+      trig_skipped_(dims_.beams),
+      cand_received_(dims_.beams),
+      trig_received_(dims_.beams) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->commandArgs(argc, argv);
+  context_->fatalOnError(false);
+  top_ = std::make_unique<Vmfrb_be_tb>(context_.get());
+  AxiMemConfig config;
+  config.seed = seed * 31 + 7;
+  mem_ = std::make_unique<AxiMem>(config);
+  mem_cfg_.cutout_slots = 256;
+}
+
+void Bench::fail(const std::string& message) {
+  if (failures_ == 0) first_failure_ = "cycle " + std::to_string(cycle_) + ": " + message;
+  if (failures_ < 20) std::printf("  error at cycle %" PRIu64 ": %s\n", cycle_, message.c_str());
+  ++failures_;
+}
+
+void Bench::apply_reset() {
+  in_reset_ = true;
+  top_->rst_n = 0;
+  drive();
+  for (int i = 0; i < 5; ++i) clock();
+  in_reset_ = false;
+  top_->rst_n = 1;
+  mem_->reset();
+  rsp_ = AxiRsp{};
+
+  // Load bank 0 as the control unit does after a reset
+  model_.banks().valid = {true, false, false, false};
+  model_.banks().eff = {0, 0, 0, 0};
+  model_.banks().set[0] = cfg_;
+  model_.set_mem(mem_cfg_);
+  model_.set_release(release_);
+  top_->tb_commit_valid = 1;
+  top_->tb_commit_bank = 0;
+  top_->tb_commit_pass_en = cfg_.pass_en;
+  top_->tb_commit_trial_thresh = cfg_.trial_thresh;
+  top_->tb_commit_trig_thresh = cfg_.trig_thresh;
+  top_->tb_commit_time_link = cfg_.time_link;
+  top_->tb_commit_dm_link = cfg_.dm_link;
+  top_->tb_commit_width_link = cfg_.width_link;
+  top_->tb_commit_max_window = cfg_.max_window;
+  top_->tb_commit_cand_rate = cfg_.cand_rate;
+  top_->tb_commit_trig_rate = cfg_.trig_rate;
+  top_->tb_commit_rate_window = cfg_.rate_window;
+  drive();
+  clock();
+  top_->tb_commit_valid = 0;
+  top_->tb_bank_valid = 1;
+  drive();
+  for (int i = 0; i < 4; ++i) clock();
+}
+
+void Bench::set_release(uint32_t release) {
+  release_ = release & 0xFF;
+  model_.set_release(release_);
+}
+
+void Bench::start_beam(uint32_t beam, uint64_t epoch, uint64_t end) {
+  BeamFeed& feed = beams_[beam];
+  feed.started = true;
+  feed.epoch = epoch;
+  feed.end = end;
+  feed.have_peak = false;
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    feed.next[p] = (epoch >> p) / kBlock * kBlock;
+    feed.first[p] = true;
+  }
+  feed.fed_end = epoch;
+  feed.durable = epoch;
+  feed.written = epoch;
+  sky_.set_epoch(beam, epoch);
+  model_.set_epoch(beam, epoch);
+}
+
+void Bench::drive() {
+  Vmfrb_be_tb& t = *top_;
+  t.tb_halt = 0;
+  t.tb_clear = 0;
+  t.tb_bank_rank = 0;
+  t.tb_hist_base = mem_cfg_.hist_base;
+  t.tb_plane_base = mem_cfg_.plane_base;
+  t.tb_cutout_base = mem_cfg_.cutout_base;
+  t.tb_cutout_slots = mem_cfg_.cutout_slots;
+  t.tb_cutout_slot_size = mem_cfg_.cutout_slot_size;
+  t.tb_cutout_release = release_;
+
+  // Pass-0 ring state
+  t.tb_ring_started = 0;
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    const BeamFeed& feed = beams_[beam];
+    if (feed.started) t.tb_ring_started |= 1u << beam;
+    const int64_t from = std::max<int64_t>(int64_t(feed.epoch), int64_t(feed.durable) - kHistDepth);
+    put_bits(t.tb_ring_epoch, beam * kSeqBits, kSeqBits, feed.epoch);
+    put_bits(t.tb_ring_durable, beam * kSeqBits, kSeqBits, feed.durable);
+    put_bits(t.tb_ring_valid_from, beam * kSeqBits, kSeqBits, uint64_t(from));
+  }
+
+  // Row stream
+  t.tb_row_valid = row_valid_;
+  if (row_valid_) {
+    const FedBlock& block = fed_[row_queue_.front().first];
+    const RowWords& words = row_queue_.front().second[row_index_];
+    t.tb_row_beam = block.beam;
+    t.tb_row_pass = block.pass;
+    t.tb_row_start = block.start;
+    t.tb_row_first = block.first;
+    t.tb_row_bank = 0;
+    t.tb_row_index = first_row(dims_, block.pass) + row_index_;
+    t.tb_row_last = row_index_ + 1 == row_count(dims_, block.pass);
+    for (uint32_t j = 0; j < kBlock; ++j) put_bits(t.tb_row_data, 16 * j, 16, uint16_t(words[j]));
+  }
+
+  t.m_axis_tready = tready_;
+
+  t.m_axi_awready = rsp_.awready;
+  t.m_axi_wready = rsp_.wready;
+  t.m_axi_bvalid = rsp_.bvalid;
+  t.m_axi_bid = rsp_.bid;
+  t.m_axi_bresp = rsp_.bresp;
+  t.m_axi_arready = rsp_.arready;
+  t.m_axi_rvalid = rsp_.rvalid;
+  t.m_axi_rid = rsp_.rid;
+  t.m_axi_rresp = rsp_.rresp;
+  t.m_axi_rlast = rsp_.rlast;
+  for (uint32_t word = 0; word < 16; ++word) t.m_axi_rdata[word] = rsp_.rdata[word];
+}
+
+void Bench::sample() {
+  Vmfrb_be_tb& t = *top_;
+  t.clk = 0;
+  t.eval();
+
+  req_.awvalid = t.m_axi_awvalid;
+  req_.awid = t.m_axi_awid;
+  req_.awaddr = t.m_axi_awaddr;
+  req_.awlen = t.m_axi_awlen;
+  req_.awsize = t.m_axi_awsize;
+  req_.awburst = t.m_axi_awburst;
+  req_.wvalid = t.m_axi_wvalid;
+  for (uint32_t word = 0; word < 16; ++word) req_.wdata[word] = t.m_axi_wdata[word];
+  req_.wstrb = t.m_axi_wstrb;
+  req_.wlast = t.m_axi_wlast;
+  req_.bready = t.m_axi_bready;
+  req_.arvalid = t.m_axi_arvalid;
+  req_.arid = t.m_axi_arid;
+  req_.araddr = t.m_axi_araddr;
+  req_.arlen = t.m_axi_arlen;
+  req_.arsize = t.m_axi_arsize;
+  req_.arburst = t.m_axi_arburst;
+  req_.rready = t.m_axi_rready;
+  if ((req_.arvalid && rsp_.arready) || (req_.wvalid && rsp_.wready) || (rsp_.rvalid && req_.rready)) {
+    last_progress_ = cycle_;
+  }
+
+  // Print the bursts on request
+  if (trace_ && req_.arvalid && rsp_.arready) {
+    std::printf("    %" PRIu64 " AR %s len %u\n", cycle_, hex(req_.araddr).c_str(), req_.arlen + 1);
+  }
+  if (trace_ && req_.awvalid && rsp_.awready) {
+    std::printf("    %" PRIu64 " AW %s len %u id %u\n", cycle_, hex(req_.awaddr).c_str(), req_.awlen + 1, req_.awid);
+  }
+  if (trace_ && rsp_.bvalid && req_.bready) std::printf("    %" PRIu64 " B id %u\n", cycle_, rsp_.bid);
+
+  row_fire_ = !in_reset_ && row_valid_ && t.tb_row_ready;
+  det_fire_ = !in_reset_ && t.tb_det_fire;
+  out_fire_ = !in_reset_ && t.m_axis_tvalid && tready_;
+  out_word_ = t.m_axis_tdata;
+  out_last_ = t.m_axis_tlast;
+  idle_ = t.tb_idle;
+}
+
+void Bench::clock() {
+  sample();
+  Vmfrb_be_tb& t = *top_;
+
+  // Events of this edge
+  if (!in_reset_) {
+    const bool any = t.tb_ev_block_done || t.tb_ev_evict || t.tb_ev_late_drop || t.tb_ev_candidate ||
+                     t.tb_ev_trigger || t.tb_ev_cand_drop_rate || t.tb_ev_cand_drop_full ||
+                     t.tb_ev_trig_drop_rate || t.tb_ev_trig_drop_full || t.tb_ev_cutout_done ||
+                     t.tb_ev_cutout_refused || t.tb_ev_cutout_incomplete;
+    events_.evict += t.tb_ev_evict;
+    events_.late_drop += t.tb_ev_late_drop;
+    events_.candidate += t.tb_ev_candidate;
+    events_.trigger += t.tb_ev_trigger;
+    events_.cand_drop_rate += t.tb_ev_cand_drop_rate;
+    events_.cand_drop_full += t.tb_ev_cand_drop_full;
+    events_.trig_drop_rate += t.tb_ev_trig_drop_rate;
+    events_.trig_drop_full += t.tb_ev_trig_drop_full;
+    events_.cutout_done += t.tb_ev_cutout_done;
+    events_.cutout_refused += t.tb_ev_cutout_refused;
+    events_.cutout_incomplete += t.tb_ev_cutout_incomplete;
+    if (t.tb_ev_block_done) {
+      if (trace_) std::printf("    %" PRIu64 " block done %" PRIu64 "\n", cycle_, blocks_done_);
+      on_block_done();
+    }
+    if (det_fire_) on_det();
+    if (any || det_fire_) last_progress_ = cycle_;
+  }
+
+  rsp_ = in_reset_ ? AxiRsp{} : mem_->step(req_);
+  t.clk = 1;
+  t.eval();
+  ++cycle_;
+  if (context_->gotError()) {
+    fail("design assertion failed");
+    context_->gotError(false);
+  }
+
+  if (!in_reset_) {
+    // Row accepted
+    if (row_fire_) {
+      ++rows_sent_;
+      last_progress_ = cycle_;
+      if (++row_index_ == row_queue_.front().second.size()) {
+        row_queue_.pop_front();
+        row_index_ = 0;
+      }
+    }
+
+    // Output word accepted
+    if (out_fire_) {
+      last_progress_ = cycle_;
+      on_word(out_word_, out_last_);
+    }
+    idle_run_ = idle_ == kIdleAll ? idle_run_ + 1 : 0;
+    if (hold_output_) ++hold_cycles_;
+
+    feed_step();
+    ring_step();
+
+    // Next row valid and output ready
+    if (!(row_valid_ && !row_fire_)) {
+      row_valid_ = !row_queue_.empty() && uint32_t(rng_() % 100) >= row_gap_percent_;
+    }
+    tready_ = !hold_output_ && uint32_t(rng_() % 100) < ready_percent_;
+  }
+  drive();
+  t.eval();
+
+  if (!in_reset_ && cycle_ - last_progress_ > kWatchdogCycles && !(fed_and_quiet() && all_done())) {
+    std::string where = "no row waiting";
+    if (!row_queue_.empty()) {
+      const FedBlock& block = fed_[row_queue_.front().first];
+      where = "row " + std::to_string(row_index_) + " of beam " + std::to_string(block.beam) + " pass " +
+              std::to_string(block.pass) + " block " + std::to_string(block.start / kBlock) +
+              (row_valid_ ? " offered" : " not offered") + (top_->tb_row_ready ? ", ready" : ", not ready");
+    }
+    fail("watchdog: no progress for " + std::to_string(kWatchdogCycles) + " cycles, " +
+         std::to_string(fed_.size() - blocks_done_) + " blocks not done, " + std::to_string(det_queue_.size()) +
+         " detection stream items expected, idle flags " + hex(idle_) + ", " + where);
+    stalled_ = true;
+  }
+}
+
+bool Bench::feeding() const {
+  if (!row_queue_.empty()) return true;
+  for (const BeamFeed& feed : beams_) {
+    if (!feed.started) continue;
+    for (uint32_t p = 0; p < kPasses; ++p) {
+      if (((feed.next[p] + kBlock) << p) - 1 <= feed.end) return true;
+    }
+  }
+  return false;
+}
+
+bool Bench::queue_block() {
+  // Choose a beam at random among those with a block to feed
+  std::vector<uint32_t> ready;
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    const BeamFeed& feed = beams_[beam];
+    if (!feed.started) continue;
+    for (uint32_t p = 0; p < kPasses; ++p) {
+      if (((feed.next[p] + kBlock) << p) - 1 <= feed.end) {
+        ready.push_back(beam);
+        break;
+      }
+    }
+  }
+  if (ready.empty()) return false;
+  const uint32_t beam = ready[rng_() % ready.size()];
+  BeamFeed& feed = beams_[beam];
+
+  // Take the pass with the smallest key
+  int pass = -1;
+  uint64_t end = 0;
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    const uint64_t block_end = ((feed.next[p] + kBlock) << p) - 1;
+    if (block_end > feed.end) continue;
+    if (pass < 0 || block_end < end) {
+      pass = int(p);
+      end = block_end;
+    }
+  }
+
+  RowBlock block;
+  block.beam = beam;
+  block.pass = uint32_t(pass);
+  block.start = feed.next[pass];
+  block.first = feed.first[pass];
+  block.bank = 0;
+  block.rows = sky_.block_rows(beam, block.pass, block.start);
+  feed.next[pass] += kBlock;
+  feed.first[pass] = false;
+  feed.fed_end = std::max(feed.fed_end, end);
+
+  // Run the model and note what the design must produce
+  const size_t before = model_.detections().size();
+  model_.process(block);
+  const CfgSet& cfg = model_.banks().set[block.bank];
+  for (size_t i = before; i < model_.detections().size(); ++i) {
+    ExpectedDet expected;
+    expected.det = model_.detections()[i];
+    expected.beam = beam;
+    expected.pass = block.pass;
+    expected.cfg = cfg;
+    det_queue_.push_back(expected);
+  }
+  ExpectedDet marker;
+  marker.block_end = true;
+  marker.beam = beam;
+  marker.pass = block.pass;
+  marker.end_seq = block.end();
+  marker.first = block.first;
+  marker.cfg = cfg;
+  det_queue_.push_back(marker);
+
+  FedBlock fed;
+  fed.beam = beam;
+  fed.pass = block.pass;
+  fed.start = block.start;
+  fed.first = block.first;
+  const int64_t n = int64_t(block.start / kBlock);
+  const uint32_t base = first_row(dims_, block.pass);
+  for (uint32_t r = 0; r < row_count(dims_, block.pass); ++r) {
+    fed.plane.push_back(model_.plane_slot(beam, uint32_t(n % kPlaneSlots), base + r));
+  }
+  if (!block.first) {
+    for (int64_t i = int64_t(fed_.size()) - 1; i >= 0; --i) {
+      if (fed_[i].beam == beam && fed_[i].pass == block.pass) {
+        if (int64_t(fed_[i].start / kBlock) == n - 1) fed.previous = i;
+        break;
+      }
+    }
+  }
+  fed_.push_back(std::move(fed));
+  row_queue_.emplace_back(fed_.size() - 1, std::move(block.rows));
+  return true;
+}
+
+void Bench::feed_step() {
+  while (row_queue_.size() < kQueuedBlocks && queue_block()) {
+  }
+}
+
+void Bench::write_ring(uint32_t beam, uint64_t upto) {
+  BeamFeed& feed = beams_[beam];
+  std::vector<int8_t> spectrum(dims_.channels);
+  for (uint64_t s = feed.written; s < upto; ++s) {
+    sky_.spectrum(beam, s, spectrum.data());
+    const uint64_t addr = mem_cfg_.hist_base * kPageBytes +
+                          (uint64_t(beam) * kHistDepth + s % kHistDepth) * dims_.channels;
+    for (uint32_t c = 0; c < dims_.channels; ++c) mem_->poke(addr + c, uint8_t(spectrum[c]));
+  }
+  feed.written = std::max(feed.written, upto);
+}
+
+void Bench::ring_step() {
+  const std::vector<Cutout>& cutouts = model_.cutouts();
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    BeamFeed& feed = beams_[beam];
+    if (!feed.started) continue;
+    int64_t target = int64_t(feed.fed_end) + 1 + kRingLead;
+
+    // Cover pending spans, but never overwrite one; a span may start before sample 0
+    int64_t cap = INT64_MAX;
+    for (size_t i = cutouts_received_; i < cutouts.size(); ++i) {
+      if (cutouts[i].beam != beam) continue;
+      const int64_t first = seq_diff(cutouts[i].span_start, 0);
+      target = std::max(target, first + int64_t(cutouts[i].span_len));
+      cap = std::min(cap, std::max(first, int64_t(feed.epoch)) + kHistDepth);
+    }
+    target = std::min(target, cap);
+    if (target > int64_t(feed.durable)) {
+      write_ring(beam, uint64_t(target));
+      feed.durable = uint64_t(target);
+    }
+  }
+}
+
+void Bench::on_word(uint64_t word, bool last) {
+  words_.push_back(word);
+  const uint32_t kind = uint32_t(field(words_.front(), 56, 8));
+  const uint32_t expected = kind < 5 ? kRecordWords[kind] : 0;
+  if (expected == 0) {
+    fail("record of unknown kind " + std::to_string(kind));
+    words_.clear();
+    return;
+  }
+  if (last != (words_.size() == expected) && (last || words_.size() >= expected)) {
+    fail("tlast on word " + std::to_string(words_.size()) + " of a record of kind " + std::to_string(kind));
+    words_.clear();
+    return;
+  }
+  if (!last) return;
+  on_record(words_);
+  words_.clear();
+  ++records_;
+}
+
+void Bench::on_record(const std::vector<uint64_t>& words) {
+  const uint32_t kind = uint32_t(field(words[0], 56, 8));
+  if (kind == 1) on_candidate(words);
+  if (kind == 2) on_trigger(words);
+  if (kind == 3) fail("resync record from a back end without resync input");
+  if (kind == 4) on_cutout(words);
+}
+
+std::string describe(const Candidate& c) {
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "beam %u peak %" PRIu64 " u %u w %u snr %u members %u flags %u passes %u dm %u..%u time %" PRIu64
+                "..%" PRIu64,
+                c.beam, c.peak, c.dm, c.width, c.snr, c.members, c.flags, c.passes, c.dm_min, c.dm_max, c.first,
+                c.last);
+  return text;
+}
+
+std::string describe(const Trigger& t) {
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "beam %u peak %" PRIu64 " u %u w %u snr %u flags %u slot %u span %" PRIu64 " +%u", t.beam, t.peak,
+                t.dm, t.width, t.snr, t.flags, t.slot, t.span_start, t.span_len);
+  return text;
+}
+
+void Bench::on_candidate(const std::vector<uint64_t>& words) {
+  Candidate got{};
+  got.beam = uint32_t(field(words[0], 48, 8));
+  got.peak = field(words[0], 0, 48);
+  got.dm = uint32_t(field(words[1], 52, 12));
+  got.width = uint32_t(field(words[1], 48, 4));
+  got.snr = uint32_t(field(words[1], 32, 16));
+  got.members = uint32_t(field(words[1], 16, 16));
+  got.flags = uint32_t(field(words[1], 8, 8));
+  got.passes = uint32_t(field(words[1], 0, 8));
+  got.dm_min = uint32_t(field(words[2], 48, 12));
+  got.first = field(words[2], 0, 48);
+  got.dm_max = uint32_t(field(words[3], 48, 12));
+  got.last = field(words[3], 0, 48);
+  if (field(words[2], 60, 4) != 0 || field(words[3], 60, 4) != 0) fail("candidate reserved bits set");
+  if (got.beam >= dims_.beams) {
+    fail("candidate of beam " + std::to_string(got.beam));
+    return;
+  }
+
+  // Match the next model candidate of the beam, allowing for queue-full drops
+  const std::vector<Candidate>& expected = model_.candidates(got.beam);
+  auto same = [&](const Candidate& c) {
+    return c.peak == got.peak && c.dm == got.dm && c.width == got.width && c.snr == got.snr &&
+           c.members == got.members && c.flags == got.flags && c.passes == got.passes && c.dm_min == got.dm_min &&
+           c.dm_max == got.dm_max && c.first == got.first && c.last == got.last;
+  };
+  uint32_t& next = cand_next_[got.beam];
+  uint32_t at = next;
+  while (at < expected.size() && !same(expected[at])) ++at;
+  if (at == expected.size()) {
+    fail("candidate not expected: " + describe(got) +
+         (next < expected.size() ? "; next expected " + describe(expected[next]) : "; none expected"));
+    return;
+  }
+  cand_skipped_[got.beam] += at - next;
+  next = at + 1;
+  cand_received_[got.beam].push_back(Received{records_, at});
+
+  // Time order per beam
+  BeamFeed& feed = beams_[got.beam];
+  if (feed.have_peak && seq_less(got.peak, feed.last_peak)) {
+    ++order_errors_;
+    fail("candidate peak " + std::to_string(got.peak) + " of beam " + std::to_string(got.beam) +
+         " before the previous " + std::to_string(feed.last_peak));
+  }
+  feed.have_peak = true;
+  feed.last_peak = got.peak;
+}
+
+void Bench::on_trigger(const std::vector<uint64_t>& words) {
+  Trigger got{};
+  got.beam = uint32_t(field(words[0], 48, 8));
+  got.peak = field(words[0], 0, 48);
+  got.dm = uint32_t(field(words[1], 52, 12));
+  got.width = uint32_t(field(words[1], 48, 4));
+  got.snr = uint32_t(field(words[1], 32, 16));
+  got.flags = uint32_t(field(words[1], 24, 8));
+  got.slot = uint32_t(field(words[1], 16, 8));
+  got.span_len = uint32_t(field(words[2], 48, 16));
+  got.span_start = field(words[2], 0, 48);
+  if (field(words[1], 0, 16) != 0) fail("trigger reserved bits set");
+  if (got.beam >= dims_.beams) {
+    fail("trigger of beam " + std::to_string(got.beam));
+    return;
+  }
+  const std::vector<Trigger>& expected = model_.triggers(got.beam);
+  auto same = [&](const Trigger& t) {
+    return t.peak == got.peak && t.dm == got.dm && t.width == got.width && t.snr == got.snr &&
+           t.flags == got.flags && t.slot == got.slot && t.span_len == got.span_len &&
+           t.span_start == got.span_start;
+  };
+  uint32_t& next = trig_next_[got.beam];
+  uint32_t at = next;
+  while (at < expected.size() && !same(expected[at])) ++at;
+  if (at == expected.size()) {
+    fail("trigger not expected: " + describe(got) +
+         (next < expected.size() ? "; next expected " + describe(expected[next]) : "; none expected"));
+    return;
+  }
+  trig_skipped_[got.beam] += at - next;
+  next = at + 1;
+  trig_received_[got.beam].push_back(Received{records_, at});
+}
+
+void Bench::on_cutout(const std::vector<uint64_t>& words) {
+  const uint32_t beam = uint32_t(field(words[0], 48, 8));
+  const uint64_t peak = field(words[0], 0, 48);
+  const uint32_t status = uint32_t(field(words[1], 56, 8));
+  const uint32_t slot = uint32_t(field(words[1], 48, 8));
+  const uint64_t span_start = field(words[1], 0, 48);
+  const uint32_t span_len = uint32_t(field(words[2], 48, 16));
+  const uint64_t bytes = field(words[2], 0, 32);
+  const std::vector<Cutout>& expected = model_.cutouts();
+  if (cutouts_received_ >= expected.size()) {
+    fail("cut-out completion not expected: beam " + std::to_string(beam) + " peak " + std::to_string(peak));
+    return;
+  }
+  const Cutout& want = expected[cutouts_received_++];
+  const uint64_t want_bytes = uint64_t(want.samples) * dims_.channels;
+  if (beam != want.beam || peak != want.peak || status != 0 || slot != want.slot || span_start != want.span_start ||
+      span_len != want.span_len || bytes != want_bytes) {
+    char text[320];
+    std::snprintf(text, sizeof text,
+                  "cut-out completion beam %u peak %" PRIu64 " status %u slot %u span %" PRIu64 " +%u bytes %" PRIu64
+                  ", expected beam %u peak %" PRIu64 " status 0 slot %u span %" PRIu64 " +%u bytes %" PRIu64,
+                  beam, peak, status, slot, span_start, span_len, bytes, want.beam, want.peak, want.slot,
+                  want.span_start, want.span_len, want_bytes);
+    fail(text);
+    return;
+  }
+
+  // Compare every byte of the slot with the ring
+  const uint64_t base = (mem_cfg_.cutout_base + uint64_t(want.slot) * mem_cfg_.cutout_slot_size) * kPageBytes;
+  std::vector<int8_t> spectrum(dims_.channels);
+  uint64_t wrong = 0;
+  for (uint32_t k = 0; k < want.samples; ++k) {
+    const uint64_t s = seq_wrap(int64_t(want.span_start) + k);
+    if (seq_less(s, want.epoch)) {
+      std::fill(spectrum.begin(), spectrum.end(), 0);
+    } else {
+      sky_.spectrum(beam, s, spectrum.data());
+    }
+    for (uint32_t c = 0; c < dims_.channels; ++c) {
+      const uint64_t addr = base + uint64_t(k) * dims_.channels + c;
+      if (mem_->peek(addr) != uint8_t(spectrum[c])) {
+        if (wrong == 0) {
+          fail("cut-out slot " + std::to_string(want.slot) + " sample " + std::to_string(s) + " channel " +
+               std::to_string(c) + " holds " + hex(mem_->peek(addr)) + ", expected " + hex(uint8_t(spectrum[c])));
+        }
+        ++wrong;
+      }
+    }
+  }
+  cutout_bytes_checked_ += want_bytes;
+}
+
+void Bench::on_det() {
+  Vmfrb_be_tb& t = *top_;
+  ++dets_seen_;
+  if (det_queue_.empty()) {
+    fail("detection stream item not expected");
+    return;
+  }
+  const ExpectedDet want = det_queue_.front();
+  det_queue_.pop_front();
+  const bool block_end = t.tb_det_block_end;
+  const uint64_t end_seq = t.tb_det_block_end_seq;
+  const uint64_t time = t.tb_det_time;
+  char text[400];
+  if (block_end != want.block_end || t.tb_det_beam != want.beam || t.tb_det_pass != want.pass) {
+    std::snprintf(text, sizeof text,
+                  "detection stream: block_end %u beam %u pass %u u %u time %" PRIu64
+                  ", expected block_end %u beam %u pass %u u %u time %" PRIu64,
+                  unsigned(block_end), unsigned(t.tb_det_beam), unsigned(t.tb_det_pass), unsigned(t.tb_det_dm), time,
+                  unsigned(want.block_end), want.beam, want.pass, want.det.dm, want.det.time);
+    fail(text);
+    return;
+  }
+  if (t.tb_det_time_link != want.cfg.time_link || t.tb_det_cand_rate != want.cfg.cand_rate) {
+    fail("detection stream: block settings differ from the block's bank");
+  }
+  if (block_end) {
+    if (end_seq != want.end_seq || bool(t.tb_det_first) != want.first) {
+      std::snprintf(text, sizeof text,
+                    "block end of beam %u pass %u: end %" PRIu64 " first %u, expected end %" PRIu64 " first %u",
+                    want.beam, want.pass, end_seq, unsigned(t.tb_det_first), want.end_seq, unsigned(want.first));
+      fail(text);
+    }
+    return;
+  }
+  ++det_width_[want.det.width];
+  if (t.tb_det_dm != want.det.dm || t.tb_det_width != want.det.width || time != want.det.time ||
+      t.tb_det_snr != want.det.snr || t.tb_det_trig_thresh != want.det.trig_thresh) {
+    std::snprintf(text, sizeof text,
+                  "detection beam %u pass %u: u %u w %u time %" PRIu64 " snr %u trig_thresh %u, expected u %u w %u time "
+                  "%" PRIu64 " snr %u trig_thresh %u",
+                  want.beam, want.pass, unsigned(t.tb_det_dm), unsigned(t.tb_det_width), time,
+                  unsigned(t.tb_det_snr), unsigned(t.tb_det_trig_thresh), want.det.dm, want.det.width,
+                  want.det.time, want.det.snr, want.det.trig_thresh);
+    fail(text);
+  }
+}
+
+void Bench::check_plane(FedBlock& block, const char* when) {
+  block.checked = true;
+  const int64_t n = int64_t(block.start / kBlock);
+  const uint32_t base = first_row(dims_, block.pass);
+  for (uint32_t r = 0; r < block.plane.size(); ++r) {
+    const uint64_t addr = model_.plane_addr(block.beam, uint32_t(n % kPlaneSlots), base + r);
+    for (uint32_t j = 0; j < kBlock; ++j) {
+      const uint8_t got = mem_->peek(addr + j);
+      if (got != block.plane[r][j]) {
+        char text[256];
+        std::snprintf(text, sizeof text,
+                      "plane %s: beam %u pass %u block %" PRId64 " trial %u sample %u holds %s, expected %s", when,
+                      block.beam, block.pass, n, base + r, j, hex(got).c_str(), hex(block.plane[r][j]).c_str());
+        fail(text);
+        return;
+      }
+    }
+  }
+}
+
+void Bench::on_block_done() {
+  if (blocks_done_ >= fed_.size()) {
+    fail("block done strobe without a block");
+    return;
+  }
+  FedBlock& block = fed_[blocks_done_++];
+
+  // The slot of the block before has its write completion by now
+  if (block.previous >= 0 && !fed_[block.previous].checked) check_plane(fed_[block.previous], "at the next block");
+}
+
+bool Bench::quiet() const {
+  return row_queue_.empty() && det_queue_.empty() && blocks_done_ == fed_.size() && idle_run_ >= kQuietCycles &&
+         words_.empty();
+}
+
+bool Bench::all_done() const { return cutouts_received_ == model_.cutouts().size(); }
+
+bool Bench::run_until(uint64_t limit, bool (Bench::*done)() const) {
+  const uint64_t stop = cycle_ + limit;
+  while (!(this->*done)()) {
+    if (cycle_ >= stop || cycle_ >= cycle_limit_) {
+      fail("cycle limit reached, " + std::to_string(fed_.size() - blocks_done_) + " blocks not done");
+      return false;
+    }
+    if (failures_ > 50 || stalled_) return false;
+    clock();
+  }
+  return true;
+}
+
+void Bench::final_checks() {
+  if (checked_) return;
+  checked_ = true;
+
+  // Drain everything still under way
+  hold_output_ = false;
+  run_until(4000000, &Bench::fed_and_quiet);
+  const uint64_t stop = cycle_ + 2000000;
+  while ((!all_done() || !quiet()) && cycle_ < stop && cycle_ < cycle_limit_ && failures_ <= 50 && !stalled_) clock();
+  if (!all_done()) {
+    fail(std::to_string(model_.cutouts().size() - cutouts_received_) + " cut-out completions missing");
+  }
+  if (stalled_) std::printf("  test stalled, checks of records and counters are partial\n");
+
+  // Plane slots that no later block overwrote
+  std::map<std::pair<uint32_t, uint32_t>, uint32_t> seen;
+  for (int64_t i = int64_t(fed_.size()) - 1; i >= 0; --i) {
+    FedBlock& block = fed_[i];
+    const uint32_t slot_bit = 1u << ((block.start / kBlock) % kPlaneSlots);
+    uint32_t& mask = seen[{block.beam, block.pass}];
+    if (mask & slot_bit) continue;
+    mask |= slot_bit;
+    if (!block.checked && size_t(i) < blocks_done_) check_plane(block, "at the end");
+  }
+
+  // Records not received are queue-full drops
+  uint64_t cand_skipped = 0;
+  uint64_t trig_skipped = 0;
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    cand_skipped += cand_skipped_[beam] + (model_.candidates(beam).size() - cand_next_[beam]);
+    trig_skipped += trig_skipped_[beam] + (model_.triggers(beam).size() - trig_next_[beam]);
+  }
+  const Counts& counts = model_.counts();
+  uint64_t cand_received = 0;
+  uint64_t trig_received = 0;
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    cand_received += cand_received_[beam].size();
+    trig_received += trig_received_[beam].size();
+  }
+  auto compare = [&](const char* name, uint64_t got, uint64_t want) {
+    if (got != want) fail(std::string(name) + " " + std::to_string(got) + ", expected " + std::to_string(want));
+  };
+  compare("block done strobes", blocks_done_, fed_.size());
+  compare("candidate strobes", events_.candidate, cand_received);
+  compare("trigger strobes", events_.trigger, trig_received);
+  compare("cand_drop_rate strobes", events_.cand_drop_rate, counts.cand_drop_rate);
+  compare("trig_drop_rate strobes", events_.trig_drop_rate, counts.trig_drop_rate);
+  compare("cand_drop_full strobes", events_.cand_drop_full, cand_skipped);
+  compare("trig_drop_full strobes", events_.trig_drop_full, trig_skipped);
+  compare("cluster_evict strobes", events_.evict, counts.evict);
+  compare("late_drop strobes", events_.late_drop, counts.late_drop);
+  compare("cutout_refused strobes", events_.cutout_refused, counts.refused_time + counts.refused_slot);
+  compare("cutout_done strobes", events_.cutout_done, cutouts_received_);
+  compare("cutout_incomplete strobes", events_.cutout_incomplete, 0);
+  compare("CUTOUT_FILL", top_->tb_cutout_fill, model_.fill());
+
+  // A trigger leaves before the candidate of its cluster
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    std::map<uint32_t, uint64_t> trigger_at;
+    for (const Received& r : trig_received_[beam]) trigger_at[r.index] = r.position;
+    for (const Received& r : cand_received_[beam]) {
+      for (uint32_t index : model_.candidates(beam)[r.index].triggers) {
+        const auto found = trigger_at.find(index);
+        if (found != trigger_at.end() && found->second > r.position) {
+          ++order_errors_;
+          fail("candidate of beam " + std::to_string(beam) + " left before the trigger of its cluster");
+        }
+      }
+    }
+  }
+  if (mem_->protocol_errors() != 0) fail("AXI4 protocol: " + mem_->first_error());
+}
+
+int Bench::finish(const std::string& figures) {
+  final_checks();
+  const Counts& counts = model_.counts();
+  uint64_t cand_received = 0;
+  uint64_t trig_received = 0;
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    cand_received += cand_received_[beam].size();
+    trig_received += trig_received_[beam].size();
+  }
+  char text[768];
+  std::snprintf(text, sizeof text,
+                "cycles %" PRIu64 ", blocks %zu, rows %" PRIu64 ", detections %" PRIu64 "/%" PRIu64
+                ", candidates %" PRIu64 "/%" PRIu64 ", triggers %" PRIu64 "/%" PRIu64 ", cut-outs %u/%zu (%" PRIu64
+                " bytes compared), drops rate %" PRIu64 "+%" PRIu64 " full %" PRIu64 "+%" PRIu64
+                ", evictions %" PRIu64 ", late %" PRIu64 ", refused time %" PRIu64 " slot %" PRIu64,
+                cycle_, fed_.size(), rows_sent_, dets_seen_ - blocks_done_, counts.detections, cand_received,
+                counts.candidates, trig_received, counts.triggers, cutouts_received_, model_.cutouts().size(),
+                cutout_bytes_checked_, events_.cand_drop_rate, events_.trig_drop_rate, events_.cand_drop_full,
+                events_.trig_drop_full, events_.evict, events_.late_drop, counts.refused_time, counts.refused_slot);
+  std::printf("  %s\n", text);
+  if (!figures.empty()) std::printf("  %s\n", figures.c_str());
+  if (failures_ == 0) {
+    std::printf("PASS be_%s\n", test_.c_str());
+    return 0;
+  }
+  std::printf("FAIL be_%s: %" PRIu64 " errors, first at %s\n", test_.c_str(), failures_, first_failure_.c_str());
+  return 1;
+}
+
+std::vector<Candidate> Bench::received_candidates(uint32_t beam) const {
+  std::vector<Candidate> found;
+  for (const Received& r : cand_received_[beam]) found.push_back(model_.candidates(beam)[r.index]);
+  return found;
+}
+
+std::vector<Candidate> Bench::near(uint32_t beam, uint64_t time, int64_t reach) const {
+  std::vector<Candidate> found;
+  for (const Candidate& c : received_candidates(beam)) {
+    if (std::abs(seq_diff(c.peak, time)) <= reach) found.push_back(c);
+  }
+  return found;
+}
+
+// Noise in every beam from unaligned epochs
+int Bench::test_noise() {
+  model_.collect_noise_from(kWarmUp + 512);
+  apply_reset();
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) start_beam(beam, 41 * beam, kWarmUp + 2048 + 511);
+  std::printf("  4 beams of noise, 4,608 samples each\n");
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  std::printf("  fed at cycle %" PRIu64 "\n", cycle_);
+
+  std::array<uint64_t, kWidths> early{};
+  std::array<uint64_t, kWidths> late{};
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    for (const Candidate& c : received_candidates(beam)) {
+      (c.peak < beams_[beam].epoch + kWarmUp ? early : late)[c.width] += 1;
+    }
+  }
+  std::string figures = "candidates per width in the first 2,048 samples:";
+  for (uint64_t count : early) figures += " " + std::to_string(count);
+  figures += "; after:";
+  uint64_t late_total = 0;
+  for (uint64_t count : late) {
+    figures += " " + std::to_string(count);
+    late_total += count;
+  }
+  figures += "; detections per width:";
+  for (uint64_t count : det_width_) figures += " " + std::to_string(count);
+  figures += "; boxcar noise sigma per width:";
+  bool unit = true;
+  for (const WidthStats& stats : model_.noise()) {
+    char text[16];
+    std::snprintf(text, sizeof text, " %.2f", stats.sigma() / 256.0);
+    figures += text;
+    unit = unit && stats.sigma() > 0.8 * 256 && stats.sigma() < 1.2 * 256;
+  }
+  if (late_total != 0) fail("false candidates after the warm-up: " + std::to_string(late_total));
+  if (!unit) fail("boxcar noise sigma outside 0.8 to 1.2");
+  return finish(figures);
+}
+
+// Pulses of S/N 12 to 200 and widths 1 to 64, dispersed and in single rows
+int Bench::test_pulses() {
+  apply_reset();
+  struct Plan {
+    uint32_t beam;
+    bool dispersed;
+    uint64_t time;
+    uint32_t dm;
+    uint32_t width;
+    double snr;
+  };
+  std::vector<Plan> plans;
+  const double snrs[] = {12, 25, 50, 100, 200};
+  const uint32_t widths[] = {1, 4, 16, 64, 2, 8, 32, 3, 12, 48};
+  for (uint32_t i = 0; i < 10; ++i) {
+    plans.push_back(Plan{i % 2, true, kWarmUp + 400 + 900 * (i / 2), 20 + 23 * i, widths[i], snrs[i % 5]});
+    plans.push_back(Plan{2 + i % 2, false, 200 + 300 * (i / 2), 5 + 25 * i, std::min<uint32_t>(widths[i], 32),
+                         snrs[(i + 2) % 5]});
+  }
+  sky_.set_mode(2, BeamMode::rows);
+  sky_.set_mode(3, BeamMode::rows);
+  for (const Plan& plan : plans) {
+    if (plan.dispersed) {
+      sky_.add_pulse(Pulse{plan.beam, plan.time, plan.dm, plan.width, sky_.amplitude_for(plan.snr, plan.width)});
+    } else {
+      const Trial trial = trial_of(dims_, plan.dm);
+      const double amplitude = plan.snr * sky_.row_sigma(plan.dm) / std::sqrt(double(plan.width));
+      sky_.add_row_pulse(RowPulse{plan.beam, plan.dm, plan.time >> trial.pass, plan.width, amplitude});
+    }
+  }
+  const uint64_t end_dispersed = kWarmUp + 400 + 900 * 5 + 600;
+  start_beam(0, 0, end_dispersed);
+  start_beam(1, 0, end_dispersed);
+  start_beam(2, 0, 200 + 300 * 5 + 400);
+  start_beam(3, 0, 200 + 300 * 5 + 400);
+  std::printf("  10 dispersed pulses in beams 0 and 1, 10 single-row pulses in beams 2 and 3\n");
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+
+  std::string figures = "pulse S/N target->found(candidates):";
+  uint32_t missed = 0;
+  for (const Plan& plan : plans) {
+    const std::vector<Candidate> found = near(plan.beam, plan.time, plan.dispersed ? 400 : 100);
+    double best = 0;
+    for (const Candidate& c : found) best = std::max(best, c.snr / 256.0);
+    const double low = plan.dispersed ? 0.6 : 0.75;
+    if (found.empty() || best < low * plan.snr || best > 1.25 * plan.snr) ++missed;
+    char text[64];
+    std::snprintf(text, sizeof text, " %c%u/W%u %.0f->%.1f(%zu)", plan.dispersed ? 'd' : 'r', plan.dm, plan.width,
+                  plan.snr, best, found.size());
+    figures += text;
+  }
+  if (missed != 0) fail(std::to_string(missed) + " pulses not found at their S/N");
+  return finish(figures);
+}
+
+// One pulse across the pass-0 and pass-1 boundary
+int Bench::test_straddle() {
+  apply_reset();
+  const uint64_t time = kWarmUp + 500;
+  sky_.add_pulse(Pulse{0, time, dims_.delays - 1, 4, sky_.amplitude_for(40, 4)});
+  sky_.add_pulse(Pulse{1, time + 37, dims_.delays, 6, sky_.amplitude_for(30, 6)});
+  start_beam(0, 0, kWarmUp + 1535);
+  start_beam(1, 0, kWarmUp + 1535);
+  std::printf("  pulses at trials %u and %u\n", dims_.delays - 1, dims_.delays);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+  std::string figures;
+  for (uint32_t beam = 0; beam < 2; ++beam) {
+    const std::vector<Candidate> found = near(beam, time, 400);
+    figures += "beam " + std::to_string(beam) + ": " + std::to_string(found.size()) + " candidates";
+    for (const Candidate& c : found) figures += " [" + describe(c) + "]";
+    figures += "; ";
+    uint32_t across = 0;
+    for (const Candidate& c : found) {
+      if (c.dm_min <= dims_.delays - 1 && c.dm_max >= dims_.delays) across += (c.passes & 3) == 3 ? 1 : 100;
+    }
+    if (across != 1) fail("beam " + std::to_string(beam) + ": the pulse is not one candidate with passes 0 and 1");
+  }
+  return finish(figures);
+}
+
+// A pulse of 200 samples, wider than the widest boxcar of pass 0
+int Bench::test_wide() {
+  apply_reset();
+  const uint64_t time = kWarmUp + 500;
+  sky_.add_pulse(Pulse{0, time, 60, 200, sky_.amplitude_for(50, 200)});
+  start_beam(0, 0, kWarmUp + 2047);
+  std::printf("  pulse of 200 samples at trial 60\n");
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+  const std::vector<Candidate> found = near(0, time + 100, 500);
+  std::string figures = std::to_string(found.size()) + " candidates:";
+  for (const Candidate& c : found) figures += " [" + describe(c) + "]";
+  if (found.empty()) {
+    fail("wide pulse not found");
+  } else {
+    const Candidate* best = &found[0];
+    for (const Candidate& c : found) {
+      if (c.snr > best->snr) best = &c;
+    }
+    const uint32_t pass = trial_of(dims_, best->dm).pass;
+    if (width_code(pass, best->width) < 12 || !(best->passes & 4)) {
+      fail("the brightest candidate of the wide pulse has no width above 64 samples or no pass-2 member");
+    }
+  }
+  return finish(figures);
+}
+
+// Every channel of beam 1 masked, so its rows are zero
+int Bench::test_masked() {
+  apply_reset();
+  sky_.set_mode(1, BeamMode::zero);
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    sky_.add_pulse(Pulse{beam, kWarmUp + 300, 50, 8, sky_.amplitude_for(40, 8)});
+    start_beam(beam, 0, kWarmUp + 1023);
+  }
+  std::printf("  beam 1 all zero, pulses of S/N 40 in every beam\n");
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+  uint64_t masked_dets = 0;
+  for (const Detection& det : model_.detections()) masked_dets += det.beam == 1;
+  const size_t masked_cands = received_candidates(1).size();
+  std::string figures = "beam 1: " + std::to_string(masked_dets) + " detections, " + std::to_string(masked_cands) +
+                        " candidates; other beams:";
+  for (uint32_t beam : {0u, 2u, 3u}) figures += " " + std::to_string(near(beam, kWarmUp + 300, 400).size());
+  if (masked_dets != 0 || masked_cands != 0) fail("detections from the masked beam");
+  for (uint32_t u = 0; u < dims_.rows(); ++u) {
+    if (model_.stat_scale(1, u) != kScaleFloor || model_.stat_mean(1, u) != 0) {
+      fail("model statistics of the masked beam are not at the floor");
+      break;
+    }
+  }
+  return finish(figures);
+}
+
+// Spikes in every other row of every beam, output held for 200 sample periods
+int Bench::test_flood() {
+  cfg_.time_link = 0;
+  cfg_.dm_link = 0;
+  cfg_.width_link = 0;
+  cfg_.cand_rate = 0xFFFF;
+  cfg_.trig_rate = 0xFFFF;
+  mem_cfg_.cutout_slots = 16;
+  apply_reset();
+  const uint64_t flood_start = 256;
+  const uint64_t flood_end = flood_start + 320;
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    sky_.set_mode(beam, BeamMode::rows);
+    for (uint32_t u = 0; u < dims_.rows(); u += 2) {
+      const uint32_t pass = trial_of(dims_, u).pass;
+      for (uint64_t t = flood_start; t < flood_end; t += 32) {
+        const uint64_t at = (t + rng_() % 32) >> pass;
+        const double snr = 9 + double(rng_() % 16);
+        sky_.add_row_pulse(RowPulse{beam, u, at, 1, snr * sky_.row_sigma(u)});
+      }
+    }
+    start_beam(beam, 0, flood_end + 511);
+  }
+  std::printf("  spikes in every other trial of every beam from sample %" PRIu64 " to %" PRIu64 "\n", flood_start,
+              flood_end);
+
+  // Hold the output while the back end processes 200 sample periods of the flood
+  auto reached = [&](uint64_t seq) {
+    for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+      if (beams_[beam].fed_end < seq) return false;
+    }
+    return true;
+  };
+  while (!reached(flood_start) && cycle_ < cycle_limit_ && failures_ <= 50 && !stalled_) clock();
+  hold_output_ = true;
+  const uint64_t held_from = cycle_;
+  while (!reached(flood_start + 200 + 128) && cycle_ < cycle_limit_ && failures_ <= 50 && !stalled_) clock();
+  while (blocks_done_ < fed_.size() && cycle_ < cycle_limit_ && failures_ <= 50 && !stalled_) clock();
+  hold_output_ = false;
+  const uint64_t held = cycle_ - held_from;
+  std::printf("  output held for %" PRIu64 " cycles\n", held);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+  char text[160];
+  std::snprintf(text, sizeof text, "output held %" PRIu64 " cycles; order errors %" PRIu64, held, order_errors_);
+  if (events_.cand_drop_full == 0) fail("the flood did not fill the candidate queue");
+  return finish(text);
+}
+
+// Cut-outs admitted, refused by the slot rule and the time rule, slots released late
+int Bench::test_cutout() {
+  cfg_.trig_rate = 7;
+  cfg_.rate_window = 0x8000;
+  mem_cfg_.cutout_slots = 4;
+  mem_cfg_.cutout_slot_size = 4;
+  apply_reset();
+  sky_.set_mode(0, BeamMode::rows);
+  sky_.set_mode(1, BeamMode::rows);
+  const uint64_t epoch = 500;
+
+  // Bright single-row pulses in beam 0, one every 300 samples
+  const uint32_t dms[] = {100, 10, 200, 60, 150, 30, 250, 90, 5};
+  std::vector<uint64_t> times;
+  for (uint32_t i = 0; i < 9; ++i) {
+    const uint64_t time = epoch + 40 + 300 * i;
+    const Trial trial = trial_of(dims_, dms[i]);
+    sky_.add_row_pulse(RowPulse{0, dms[i], time >> trial.pass, 2, 40 * sky_.row_sigma(dms[i])});
+    times.push_back(time);
+  }
+
+  // Pulses 0 to 4 fill the four slots and meet the slot rule
+  start_beam(0, epoch, times[4] + 290);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  std::printf("  phase 1 at cycle %" PRIu64 ": fill %u, admitted %" PRIu64 ", refused by slot %" PRIu64 "\n", cycle_,
+              model_.fill(), model_.counts().admitted, model_.counts().refused_slot);
+  run_until(2000000, &Bench::settled);
+
+  // Release the slots late, then pulses 5 to 8 reuse them until the rate limit
+  set_release(model_.fill());
+  beams_[0].end = times[8] + 290;
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  run_until(2000000, &Bench::settled);
+  std::printf("  phase 2 at cycle %" PRIu64 ": fill %u, admitted %" PRIu64 ", rate drops %" PRIu64 "\n", cycle_,
+              model_.fill(), model_.counts().admitted, model_.counts().trig_drop_rate);
+
+  // Beam 1 owes a trigger when it restarts 15,000 samples later, so the time rule refuses it
+  set_release(model_.fill());
+  const uint64_t pulse = 1000;
+  sky_.add_row_pulse(RowPulse{1, 40, pulse, 2, 40 * sky_.row_sigma(40)});
+  start_beam(1, 0, pulse + 31);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  start_beam(1, pulse + 15000, pulse + 15000 + 255);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  std::printf("  phase 3 at cycle %" PRIu64 ": refused by time %" PRIu64 "\n", cycle_,
+              model_.counts().refused_time);
+  final_checks();
+
+  const Counts& counts = model_.counts();
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "admitted %" PRIu64 " (truncated %" PRIu64 "), refused by slot %" PRIu64 ", by time %" PRIu64
+                ", rate drops %" PRIu64,
+                counts.admitted, counts.truncated, counts.refused_slot, counts.refused_time, counts.trig_drop_rate);
+  if (counts.refused_slot == 0 || counts.refused_time == 0 || counts.trig_drop_rate == 0 || counts.truncated == 0 ||
+      counts.admitted < 5) {
+    fail("the test did not reach every admission outcome");
+  }
+  return finish(text);
+}
+
+int Bench::run() {
+  std::printf("be_%s seed=%" PRIu64 "\n", test_.c_str(), seed_);
+  top_->clk = 0;
+  top_->rst_n = 1;
+  drive();
+  top_->eval();
+  try {
+    if (test_ == "noise") return test_noise();
+    if (test_ == "pulses") return test_pulses();
+    if (test_ == "straddle") return test_straddle();
+    if (test_ == "wide") return test_wide();
+    if (test_ == "masked") return test_masked();
+    if (test_ == "flood") return test_flood();
+    if (test_ == "cutout") return test_cutout();
+  } catch (const std::exception& error) {
+    std::printf("FAIL be_%s: harness stopped: %s\n", test_.c_str(), error.what());
+    return 1;
+  }
+  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout)\n", test_.c_str());
+  return 2;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  std::string test = "noise";
+  uint64_t seed = 1;
+  uint64_t cycles = kDefaultCycleLimit;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
+    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
+    if (arg.rfind("+cycles=", 0) == 0) cycles = std::stoull(arg.substr(8));
+  }
+  Bench bench(test, seed, cycles, argc, argv);
+  for (int i = 1; i < argc; ++i) {
+    if (std::string(argv[i]) == "+trace") bench.trace();
+  }
+  const int status = bench.run();
+  return status;
+}

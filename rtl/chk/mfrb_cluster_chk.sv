@@ -1,0 +1,264 @@
+// Cluster unit checker
+
+module mfrb_cluster_chk
+  import mfrb_pkg::*;
+  import mfrb_cluster_pkg::*;
+(
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic                                 ctrl_all_clear,
+  input logic                                 trl_clu_valid,
+  input det_t                                 trl_clu_det,
+  input logic                                 clu_trl_ready,
+  input logic                                 clu_cq_cand_valid,
+  input rec_candidate_t                       clu_cq_cand,
+  input logic                                 cq_clu_cand_ready,
+  input logic                                 clu_cq_trig_valid,
+  input cut_req_t                             clu_cq_trig,
+  input logic                                 cq_clu_trig_ready,
+  input clu_blk_t                             clu_cq_cand_blk,
+  input clu_blk_t                             clu_cq_trig_blk,
+  input logic                                 clu_cq_beam_clear,
+  input logic           [         BEAM_W-1:0] clu_cq_clear_beam,
+  input logic                                 clu_ctrl_evict,
+  input logic                                 clu_ctrl_late_drop,
+  input logic                                 clu_ctrl_idle,
+  input clu_op_e                              op,
+  input logic           [CLUSTER_ENTRIES-1:0] op_target,
+  input logic           [CLUSTER_ENTRIES-1:0] op_source,
+  input clu_entry_t     [CLUSTER_ENTRIES-1:0] table_entry,
+  input logic           [CLUSTER_ENTRIES-1:0] table_valid,
+  input logic                                 s1_load,
+  input logic                                 seq_idle,
+  input logic                                 s2_done,
+  input clu_fwd_t                             s2_fwd,
+  input logic                                 s2_valid_q,
+  input clu_item_t                            s2_item_q
+);
+
+  localparam int unsigned COUNT_W = 32;
+
+  logic                            take;
+  logic                            take_det;
+  logic                            placed;
+  logic                            same_block;
+
+  logic                            in_block_q;
+  det_t                            block_q;
+  logic [  COUNT_W-1:0]            dets_in_q;
+  logic [  COUNT_W-1:0]            dets_done_q;
+  logic [NUM_BEAMS-1:0]            released_q;
+  logic [NUM_BEAMS-1:0][SEQ_W-1:0] released_peak_q;
+
+  assign take = trl_clu_valid && clu_trl_ready;
+  assign take_det = take && !trl_clu_det.block_end;
+  assign placed = (op == OP_JOIN) || (op == OP_NEW);
+
+  // Quiet ports in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n |-> !clu_trl_ready && !clu_cq_cand_valid && !clu_cq_trig_valid && !clu_cq_beam_clear);
+
+  // Input held under back-pressure
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trl_clu_valid && !clu_trl_ready |=> trl_clu_valid && $stable(
+      trl_clu_det
+  ));
+
+  // Known control outputs
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        clu_trl_ready,
+        clu_cq_cand_valid,
+        clu_cq_trig_valid,
+        clu_cq_beam_clear,
+        clu_ctrl_evict,
+        clu_ctrl_late_drop,
+        clu_ctrl_idle
+      }
+  ));
+
+  // The queue side never holds a record back
+  a_cand_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) clu_cq_cand_valid |-> cq_clu_cand_ready);
+
+  a_trig_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) clu_cq_trig_valid |-> cq_clu_trig_ready);
+
+  // One record or restart a cycle, in the order of raising and release
+  a_one_record :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {clu_cq_cand_valid, clu_cq_trig_valid, clu_cq_beam_clear}
+  ));
+
+  a_evict_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clu_ctrl_evict |-> clu_cq_cand_valid && clu_cq_cand.flags[0]);
+
+  a_record_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clu_cq_cand_valid |-> clu_cq_cand.head.kind == REC_CANDIDATE);
+
+  // Every item of a block carries the block's key, flag and settings
+  assign same_block = (trl_clu_det.beam == block_q.beam) && (trl_clu_det.pass == block_q.pass) &&
+      (trl_clu_det.block_end_seq == block_q.block_end_seq) &&
+      (trl_clu_det.first == block_q.first) && (trl_clu_det.cfg == block_q.cfg);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_block_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      in_block_q <= 1'b0;
+    end else if (take) begin
+      in_block_q <= !trl_clu_det.block_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && !in_block_q) begin
+      block_q <= trl_clu_det;
+    end
+  end
+
+  a_block_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) take && in_block_q |-> same_block);
+
+  // Candidates of a beam leave in peak time order
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
+    logic cand_here;
+    logic restart_here;
+
+    assign cand_here = clu_cq_cand_valid && (clu_cq_cand.head.beam == 8'(beam));
+    assign restart_here = clu_cq_beam_clear && (clu_cq_clear_beam == BEAM_W'(beam));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        released_q[beam] <= 1'b0;
+      end else if (ctrl_all_clear || restart_here || cand_here) begin
+        released_q[beam] <= cand_here && !ctrl_all_clear;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (cand_here) begin
+        released_peak_q[beam] <= clu_cq_cand.head.seq;
+      end
+    end
+
+    a_peak_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cand_here && released_q[beam] |->
+      !seq_before(
+        clu_cq_cand.head.seq, released_peak_q[beam]
+    ));
+  end
+
+  // A cluster raises its trigger once
+  a_trigger_once :
+  assert property (@(posedge clk) disable iff (!rst_n) op == OP_TRIGGERED |-> $onehot(
+      op_target
+  ) && ((op_target & table_valid) == op_target) && !table_entry[$clog2(
+      op_target
+  )].triggered && table_entry[$clog2(
+      op_target
+  )].peak_trig);
+
+  // Table operations stay within the entries in use
+  a_new_free :
+  assert property (@(posedge clk) disable iff (!rst_n) op == OP_NEW |-> $onehot(
+      op_target
+  ) && ((op_target & table_valid) == '0));
+
+  a_join_open :
+  assert property (@(posedge clk) disable iff (!rst_n) op == OP_JOIN |-> $onehot(
+      op_target
+  ) && ((op_target & table_valid) == op_target) && !table_entry[$clog2(
+      op_target
+  )].closed);
+
+  a_fold_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) op == OP_FOLD |-> $onehot(
+      op_target
+  ) && $onehot(
+      op_source
+  ) && (op_target != op_source) && ((op_target & table_valid) == op_target) &&
+      ((op_source & table_valid) == op_source));
+
+  a_free_used :
+  assert property (@(posedge clk) disable iff (!rst_n) op == OP_FREE |-> $onehot(
+      op_source
+  ) && ((op_source & table_valid) == op_source));
+
+  a_free_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) op == OP_FREE |=> clu_cq_cand_valid);
+
+  // Every detection joins, starts a cluster or is dropped and counted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dets_in_q <= '0;
+    end else if (ctrl_all_clear) begin
+      dets_in_q <= '0;
+    end else if (take_det) begin
+      dets_in_q <= dets_in_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dets_done_q <= '0;
+    end else if (ctrl_all_clear) begin
+      dets_done_q <= '0;
+    end else if (placed || clu_ctrl_late_drop) begin
+      dets_done_q <= dets_done_q + COUNT_W'(placed) + COUNT_W'(clu_ctrl_late_drop);
+    end
+  end
+
+  a_det_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) dets_done_q <= dets_in_q);
+
+  a_det_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    clu_ctrl_idle |-> dets_done_q == dets_in_q);
+
+  // A detection enters the decide stage only behind a finished one, and when
+  // the one ahead placed itself in the same cycle its entry is forwarded
+  a_load_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_load |-> seq_idle && (!s2_valid_q || s2_done));
+
+  a_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_load && s2_done && ((op == OP_JOIN) || (op == OP_NEW)) |->
+      s2_fwd.valid && (s2_fwd.target == op_target));
+
+  a_forward_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s2_fwd.valid |-> s2_done && ((op == OP_JOIN) || (op == OP_NEW)));
+
+  // Outcomes only for detections in the decide stage
+  a_outcome_has_det :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (op == OP_JOIN) || (op == OP_NEW) |-> s2_valid_q && !s2_item_q.det.block_end);
+
+  // Cover the rare paths
+  c_evict :
+  cover property (@(posedge clk) disable iff (!rst_n) clu_ctrl_evict);
+
+  c_late :
+  cover property (@(posedge clk) disable iff (!rst_n) clu_ctrl_late_drop);
+
+  c_fold :
+  cover property (@(posedge clk) disable iff (!rst_n) op == OP_FOLD);
+
+  c_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) clu_cq_beam_clear);
+
+  c_window :
+  cover property (@(posedge clk) disable iff (!rst_n) clu_cq_cand_valid && clu_cq_cand.flags[2]);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_load ##1 s1_load);
+
+endmodule

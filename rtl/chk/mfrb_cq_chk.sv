@@ -1,0 +1,202 @@
+// Candidate queue checker
+
+module mfrb_cq_chk
+  import mfrb_pkg::*;
+  import mfrb_cq_pkg::*;
+(
+  input logic           clk,
+  input logic           rst_n,
+  input logic           ctrl_all_halt,
+  input logic           ctrl_all_clear,
+  input logic           clu_cq_cand_valid,
+  input rec_candidate_t clu_cq_cand,
+  input logic           cq_clu_cand_ready,
+  input logic           clu_cq_trig_valid,
+  input logic           cq_clu_trig_ready,
+  input logic           cq_dma_adm_valid,
+  input logic           dma_cq_adm_valid,
+  input logic           cq_out_candidate_valid,
+  input rec_candidate_t cq_out_candidate,
+  input logic           out_cq_candidate_ready,
+  input logic           cq_out_trigger_valid,
+  input rec_trigger_t   cq_out_trigger,
+  input logic           out_cq_trigger_ready,
+  input logic           cq_ctrl_cand_drop_rate,
+  input logic           cq_ctrl_cand_drop_full,
+  input logic           cq_ctrl_trig_drop_rate,
+  input logic           cq_ctrl_trig_drop_full,
+  input logic           cq_ctrl_idle,
+  input logic           cand_pass,
+  input logic           cand_push,
+  input logic           trig_pass,
+  input logic           trig_push,
+  input logic           trig_path_busy,
+  input logic           dma_cq_adm_busy
+);
+
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned LIMITER_DEPTH = 4;
+  localparam int unsigned ADMISSION_DEPTH = 8;
+
+  logic               cand_in;
+  logic               trig_in;
+  logic               cand_taken;
+  logic               trig_taken;
+  logic [COUNT_W-1:0] cand_in_count;
+  logic [COUNT_W-1:0] cand_out_count;
+  logic [COUNT_W-1:0] trig_in_count;
+  logic [COUNT_W-1:0] trig_decided_count;
+  logic [COUNT_W-1:0] trig_adm_count;
+  logic [COUNT_W-1:0] trig_offered_count;
+  logic [COUNT_W-1:0] trig_done_count;
+  logic [COUNT_W-1:0] cand_stamp         [$];
+  logic [COUNT_W-1:0] queued_stamp       [$];
+  logic [COUNT_W-1:0] front_stamp;
+
+  assign cand_in = clu_cq_cand_valid && cq_clu_cand_ready;
+  assign trig_in = clu_cq_trig_valid && cq_clu_trig_ready;
+  assign cand_taken = cq_out_candidate_valid && out_cq_candidate_ready;
+  assign trig_taken = cq_out_trigger_valid && out_cq_trigger_ready;
+
+  // Count records in and outcomes out of every stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      cand_in_count = '0;
+      cand_out_count = '0;
+      trig_in_count = '0;
+      trig_offered_count = '0;
+      trig_decided_count = '0;
+      trig_adm_count = '0;
+      trig_done_count = '0;
+      cand_stamp.delete();
+      queued_stamp.delete();
+    end else begin
+      // Stamp each candidate with the triggers that came in before it
+      if (cand_in) begin
+        cand_stamp.push_back(trig_in_count + COUNT_W'(trig_in));
+        cand_in_count = cand_in_count + 1'b1;
+      end
+      if (trig_in) begin
+        trig_in_count = trig_in_count + 1'b1;
+      end
+      if (cand_pass || cq_ctrl_cand_drop_rate) begin
+        front_stamp = cand_stamp.pop_front();
+        if (cand_push) begin
+          queued_stamp.push_back(front_stamp);
+        end
+      end
+      cand_out_count = cand_out_count + COUNT_W'(cand_push) + COUNT_W'(cq_ctrl_cand_drop_rate) +
+                       COUNT_W'(cand_pass && !cand_push);
+      trig_offered_count = trig_offered_count + COUNT_W'(cq_dma_adm_valid) +
+                           COUNT_W'(cq_ctrl_trig_drop_rate);
+      trig_decided_count = trig_decided_count + COUNT_W'(dma_cq_adm_valid);
+      trig_adm_count = trig_adm_count + COUNT_W'(cq_dma_adm_valid);
+      trig_done_count = trig_done_count + COUNT_W'(trig_taken) + COUNT_W'(cq_ctrl_trig_drop_rate) +
+                        COUNT_W'(dma_cq_adm_valid && !trig_push);
+      if (cand_taken) begin
+        front_stamp = queued_stamp.pop_front();
+      end
+    end
+  end
+
+  // Readies stay high once reset is over
+  a_cand_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cq_clu_cand_ready
+  ) |-> cq_clu_cand_ready);
+
+  a_trig_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cq_clu_trig_ready
+  ) |-> cq_clu_trig_ready);
+
+  // A record either passes or is dropped by its limiter, never both
+  a_cand_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cand_pass && cq_ctrl_cand_drop_rate));
+
+  a_trig_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trig_pass && cq_ctrl_trig_drop_rate));
+
+  // A passed record is queued or counted as a full drop, never both
+  a_cand_full_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_pass |=> cq_ctrl_cand_drop_full == !$past(
+      cand_push
+  ));
+
+  a_trig_full_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_cq_adm_valid |=> cq_ctrl_trig_drop_full == !$past(
+      trig_push
+  ));
+
+  a_cand_push_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_push |-> cand_pass);
+
+  a_trig_push_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_push |-> dma_cq_adm_valid);
+
+  // Nothing is lost or made up between the stages
+  a_cand_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cand_in_count - cand_out_count) <= COUNT_W'(LIMITER_DEPTH));
+
+  a_trig_limiter_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trig_in_count - trig_offered_count) <= COUNT_W'(LIMITER_DEPTH));
+
+  a_trig_admission_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trig_adm_count >= trig_decided_count) &&
+    ((trig_adm_count - trig_decided_count) <= COUNT_W'(ADMISSION_DEPTH)));
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_ctrl_idle && !dma_cq_adm_busy && !clu_cq_cand_valid && !clu_cq_trig_valid |->
+      (cand_in_count == cand_out_count) && (trig_in_count == trig_offered_count));
+
+  // A trigger leaves ahead of every candidate that came in after it
+  a_trigger_first :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    cand_taken |-> (queued_stamp.size() > 0) && (trig_done_count >= queued_stamp[0]));
+
+  a_trigger_priority :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_taken |-> !cq_out_trigger_valid);
+
+  a_new_candidate_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_out_candidate_valid && !$past(
+      cq_out_candidate_valid
+  ) |-> !trig_path_busy);
+
+  // Records held until taken
+  a_cand_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_out_candidate_valid && !out_cq_candidate_ready && !ctrl_all_clear |=>
+      cq_out_candidate_valid && $stable(
+      cq_out_candidate
+  ));
+
+  a_trig_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cq_out_trigger_valid && !out_cq_trigger_ready && !ctrl_all_clear |=>
+      cq_out_trigger_valid && $stable(
+      cq_out_trigger
+  ));
+
+  // Kinds on the output
+  a_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cq_out_candidate_valid |-> cq_out_candidate.head.kind == REC_CANDIDATE) and
+    (cq_out_trigger_valid |-> cq_out_trigger.head.kind == REC_TRIGGER));
+
+  // Cover both drops
+  c_cand_drop_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_ctrl_cand_drop_full);
+
+  c_trig_drop_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cq_ctrl_trig_drop_full);
+
+  c_held_candidate :
+  cover property (@(posedge clk) disable iff (!rst_n) cand_push && trig_path_busy);
+
+endmodule

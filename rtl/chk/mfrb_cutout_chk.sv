@@ -1,0 +1,221 @@
+// Cut-out DMA checker
+
+module mfrb_cutout_chk
+  import mfrb_pkg::*;
+  import mfrb_cq_pkg::*;
+(
+  input logic                               clk,
+  input logic                               rst_n,
+  input logic                               ctrl_all_halt,
+  input logic                               ctrl_all_clear,
+  input mem_cfg_t                           ctrl_all_mem_cfg,
+  input ring_state_t  [      NUM_BEAMS-1:0] ring_hist,
+  input logic                               cq_dma_adm_valid,
+  input logic                               dma_cq_adm_valid,
+  input rec_trigger_t                       dma_cq_adm_trigger,
+  input logic                               dma_mm_rd_valid,
+  input mm_rd_req_t                         dma_mm_rd_req,
+  input logic                               mm_dma_rd_ready,
+  input logic                               mm_dma_rd_valid,
+  input logic                               dma_mm_wr_valid,
+  input mm_wr_beat_t                        dma_mm_wr_beat,
+  input logic                               mm_dma_wr_ready,
+  input logic                               mm_dma_wr_done,
+  input logic                               dma_out_cutout_valid,
+  input rec_cutout_t                        dma_out_cutout,
+  input logic                               out_dma_cutout_ready,
+  input logic         [                7:0] dma_ctrl_fill,
+  input logic                               dma_ctrl_cutout_refused,
+  input logic                               dma_ctrl_idle,
+  input logic                               queue_push,
+  input cut_entry_t                         queue_entry,
+  input logic                               queue_in_ready,
+  input logic                               queue_pop,
+  input logic                               copy_oldest_valid,
+  input logic         [         BEAM_W-1:0] copy_oldest_beam,
+  input logic         [          SEQ_W-1:0] copy_oldest_seq,
+  input logic         [CUT_BUF_LEVEL_W-1:0] copy_buf_reserved,
+  input logic                               copy_incomplete
+);
+
+  localparam int unsigned PAGE_BEAT_SHIFT = 12 - MEM_BEAT_SHIFT;
+  localparam int unsigned WIDE_W = MEM_ADDR_W + 16;
+  localparam longint unsigned RING_BEATS = HIST_DEPTH * SPEC_BEATS;
+
+  typedef struct {
+    logic [SLOT_W-1:0] fill;
+    logic [SLOT_W-1:0] slot;
+    logic [BEAM_W-1:0] beam;
+    logic [SEQ_W-1:0]  first;
+  } copy_t;
+
+  copy_t              waiting           [$];
+  copy_t              active_copy;
+  copy_t              reported          [$];
+  logic               active_q;
+  logic  [WIDE_W-1:0] outstanding_beats;
+  logic  [WIDE_W-1:0] rd_first;
+  logic  [WIDE_W-1:0] rd_last;
+  logic  [WIDE_W-1:0] ring_lo;
+  logic  [WIDE_W-1:0] ring_hi;
+  logic  [WIDE_W-1:0] slot_lo;
+  logic  [WIDE_W-1:0] slot_hi;
+  logic  [WIDE_W-1:0] region_hi;
+  logic  [WIDE_W-1:0] wr_addr;
+  logic               rd_take;
+  logic               wr_take;
+  logic               behind;
+  copy_t              admitted;
+  copy_t              sent_copy;
+
+  assign rd_take = dma_mm_rd_valid && mm_dma_rd_ready;
+  assign wr_take = dma_mm_wr_valid && mm_dma_wr_ready;
+
+  // Follow the admitted cut-outs into the copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      waiting.delete();
+      reported.delete();
+      active_q = 1'b0;
+      outstanding_beats = '0;
+    end else begin
+      if (queue_push) begin
+        admitted.fill  = dma_ctrl_fill - 1'b1;
+        admitted.slot  = queue_entry.slot;
+        admitted.beam  = queue_entry.beam;
+        admitted.first = queue_entry.first;
+        waiting.push_back(admitted);
+      end
+      if (queue_pop) begin
+        active_copy = waiting.pop_front();
+        active_q = 1'b1;
+        reported.push_back(active_copy);
+      end
+      if (dma_out_cutout_valid && out_dma_cutout_ready) begin
+        sent_copy = reported.pop_front();
+      end
+      outstanding_beats = outstanding_beats +
+                          (rd_take ? WIDE_W'(dma_mm_rd_req.len) + 1'b1 : '0) -
+                          WIDE_W'(mm_dma_rd_valid);
+    end
+  end
+
+  // Every admission finds a released slot
+  a_slot_free_at_admission :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_push |-> SLOTS_W'(SLOT_W'(dma_ctrl_fill - 1'b1 - $past(
+      ctrl_all_mem_cfg.cutout_release
+  ))) < $past(
+      ctrl_all_mem_cfg.cutout_slots
+  ));
+
+  a_slot_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_push |-> SLOTS_W'(queue_entry.slot) < ctrl_all_mem_cfg.cutout_slots);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
+
+  a_admitted_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_cq_adm_valid |-> queue_push == dma_cq_adm_trigger.flags[TRIG_FLAG_ADMITTED]);
+
+  a_one_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cq_adm_valid |-> $onehot(
+      dma_cq_adm_trigger.flags[2:0]
+  ));
+
+  a_refused_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_ctrl_cutout_refused == (dma_cq_adm_valid && !queue_push));
+
+  // The slot being written has been released by software since its last use
+  a_slot_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_take |-> active_q &&
+      (SLOTS_W'(active_copy.fill - ctrl_all_mem_cfg.cutout_release) < ctrl_all_mem_cfg.cutout_slots));
+
+  // Every write lies inside the slot of the cut-out being copied
+  assign wr_addr = WIDE_W'(dma_mm_wr_beat.addr);
+  assign slot_lo = (WIDE_W'(ctrl_all_mem_cfg.cutout_base) +
+                    WIDE_W'(active_copy.slot) * WIDE_W'(ctrl_all_mem_cfg.cutout_slot_size))
+                   << PAGE_BEAT_SHIFT;
+  assign slot_hi = slot_lo + (WIDE_W'(ctrl_all_mem_cfg.cutout_slot_size) << PAGE_BEAT_SHIFT);
+  assign region_hi = (WIDE_W'(ctrl_all_mem_cfg.cutout_base) +
+                      WIDE_W'(ctrl_all_mem_cfg.cutout_slots) *
+                      WIDE_W'(ctrl_all_mem_cfg.cutout_slot_size)) << PAGE_BEAT_SHIFT;
+
+  a_write_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_take |-> (wr_addr >= slot_lo) && (wr_addr < slot_hi) && (wr_addr < region_hi));
+
+  a_write_full_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_take |-> &dma_mm_wr_beat.strb);
+
+  // Every read lies inside the history ring of the beam being copied
+  assign rd_first = WIDE_W'(dma_mm_rd_req.addr);
+  assign rd_last = rd_first + WIDE_W'(dma_mm_rd_req.len);
+  assign ring_lo = (WIDE_W'(ctrl_all_mem_cfg.hist_base) << PAGE_BEAT_SHIFT) +
+                   WIDE_W'(active_copy.beam) * WIDE_W'(RING_BEATS);
+  assign ring_hi = ring_lo + WIDE_W'(RING_BEATS);
+
+  a_read_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_take |-> active_q && (rd_first >= ring_lo) && (rd_last < ring_hi));
+
+  a_read_whole_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_take |-> ((dma_mm_rd_req.addr & MEM_ADDR_W'(SPEC_BEATS - 1)) == '0) &&
+      (((WIDE_W'(dma_mm_rd_req.len) + 1'b1) & WIDE_W'(SPEC_BEATS - 1)) == '0));
+
+  // Read data is requested only with room for it in the buffer
+  a_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (outstanding_beats <= WIDE_W'(copy_buf_reserved)) &&
+    (copy_buf_reserved <= CUT_BUF_LEVEL_W'(CUT_BUF_BEATS)));
+
+  // The read position never falls below valid_from without the flag
+  assign behind = copy_oldest_valid && ($signed(
+      copy_oldest_seq - ring_hist[copy_oldest_beam].valid_from
+  ) < 0);
+
+  a_overtaken_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) behind |-> ##2 copy_incomplete);
+
+  // Completion records in admission order, with the fields of their trigger
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_out_cutout_valid && out_dma_cutout_ready |->
+      (reported.size() > 0) && (dma_out_cutout.slot == reported[0].slot) &&
+      (dma_out_cutout.span_start == reported[0].first) &&
+      (dma_out_cutout.head.beam == 8'(reported[0].beam)));
+
+  a_record_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_out_cutout_valid && !out_dma_cutout_ready && !ctrl_all_clear |=>
+      dma_out_cutout_valid && $stable(
+      dma_out_cutout
+  ));
+
+  // No memory work under halt once idle
+  a_halt_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_all_halt && dma_ctrl_idle |-> !dma_mm_rd_valid && !dma_mm_wr_valid);
+
+  // Cover the outcomes
+  c_refused_late :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dma_cq_adm_valid && dma_cq_adm_trigger.flags[TRIG_FLAG_LATE]);
+
+  c_refused_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dma_cq_adm_valid && dma_cq_adm_trigger.flags[TRIG_FLAG_NO_SLOT]);
+
+  c_incomplete :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dma_out_cutout_valid && (dma_out_cutout.status != CUT_COMPLETE));
+
+  c_done :
+  cover property (@(posedge clk) disable iff (!rst_n) mm_dma_wr_done);
+
+endmodule

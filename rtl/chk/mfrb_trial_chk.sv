@@ -1,0 +1,308 @@
+// Trial unit checker
+
+module mfrb_trial_chk
+  import mfrb_pkg::*;
+  import mfrb_trial_pkg::*;
+(
+  input logic        clk,
+  input logic        rst_n,
+  input logic        ctrl_all_halt,
+  input logic        ctrl_all_clear,
+  input mem_cfg_t    ctrl_all_mem_cfg,
+  input logic        fdmt_trl_valid,
+  input fdmt_row_t   fdmt_trl_row,
+  input logic        trl_fdmt_ready,
+  input logic        trl_mm_rd_valid,
+  input mm_rd_req_t  trl_mm_rd_req,
+  input logic        mm_trl_rd_ready,
+  input logic        mm_trl_rd_valid,
+  input mm_rd_data_t mm_trl_rd_data,
+  input logic        trl_mm_wr_valid,
+  input mm_wr_beat_t trl_mm_wr_beat,
+  input logic        mm_trl_wr_ready,
+  input logic        mm_trl_wr_done,
+  input logic        trl_clu_valid,
+  input det_t        trl_clu_det,
+  input logic        clu_trl_ready,
+  input logic        trl_ctrl_idle
+);
+
+  localparam int unsigned BUF_BEATS = 4 * PREV_SLOTS * GROUP_BEATS;
+  localparam int unsigned PAIR_W = $clog2(NUM_DELAYS);
+  localparam int unsigned PLANE_BEATS = NUM_BEAMS * 4 * NUM_DELAYS;
+  localparam int unsigned PASS_GROUPS = NUM_GROUPS / 2;
+
+  typedef struct packed {
+    logic [BEAM_W-1:0] beam;
+    logic [PASS_W-1:0] pass;
+    logic [SEQ_W-1:0] start;
+    logic first;
+  } block_t;
+
+  typedef struct packed {
+    logic [BEAM_W-1:0] beam;
+    logic [PASS_W-1:0] pass;
+    logic [1:0] slot;
+  } mark_t;
+
+  // Rows of one pass
+  function automatic logic [ROW_W-1:0] pass_first_row(logic [PASS_W-1:0] pass);
+    case (pass)
+      2'd0: return '0;
+      2'd1: return ROW_W'(NUM_DELAYS);
+      default: return ROW_W'(3 * NUM_DELAYS / 2);
+    endcase
+  endfunction
+
+  function automatic logic [ROW_W-1:0] pass_last_row(logic [PASS_W-1:0] pass);
+    case (pass)
+      2'd0: return ROW_W'(NUM_DELAYS - 1);
+      2'd1: return ROW_W'(3 * NUM_DELAYS / 2 - 1);
+      default: return ROW_W'(2 * NUM_DELAYS - 1);
+    endcase
+  endfunction
+
+  function automatic logic [PASS_W-1:0] group_pass(int unsigned group);
+    if (group < PASS_GROUPS) return 2'd0;
+    if (group < PASS_GROUPS + PASS_GROUPS / 2) return 2'd1;
+    return 2'd2;
+  endfunction
+
+  logic in_take;
+  logic out_take;
+  logic rd_take;
+  logic wr_take;
+  logic expect_first_q;
+  logic [ROW_W-1:0] next_row_q;
+  block_t in_block_q;
+  block_t out_queue[$];
+  block_t wr_queue[$];
+  mark_t mark_queue[$];
+  logic [DM_W:0] last_dm_q;
+  int unsigned wr_count_q;
+  int unsigned rd_outstanding_q;
+  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][3:0] slot_ok_q;
+
+  logic [MEM_ADDR_W-1:0] plane_first;
+  logic [MEM_ADDR_W-1:0] rd_offset;
+  logic [MEM_ADDR_W-1:0] wr_offset;
+  logic rd_inside;
+  logic wr_inside;
+  logic rd_slot_ok;
+  logic out_match;
+  logic out_order_ok;
+  logic wr_mark_ok;
+  logic in_row_ok;
+  block_t out_head;
+  block_t wr_head;
+
+  assign in_take = fdmt_trl_valid && trl_fdmt_ready;
+  assign out_take = trl_clu_valid && clu_trl_ready;
+  assign rd_take = trl_mm_rd_valid && mm_trl_rd_ready;
+  assign wr_take = trl_mm_wr_valid && mm_trl_wr_ready;
+
+  // Plane region in beats
+  assign plane_first = MEM_ADDR_W'(ctrl_all_mem_cfg.plane_base) << (12 - MEM_BEAT_SHIFT);
+  assign rd_offset = trl_mm_rd_req.addr - plane_first;
+  assign wr_offset = trl_mm_wr_beat.addr - plane_first;
+  assign rd_inside = (trl_mm_rd_req.addr >= plane_first) &&
+                     (rd_offset + MEM_ADDR_W'(trl_mm_rd_req.len) < MEM_ADDR_W'(PLANE_BEATS));
+  assign wr_inside = (trl_mm_wr_beat.addr >= plane_first) && (wr_offset < MEM_ADDR_W'(PLANE_BEATS));
+
+  // A read needs a slot whose writes have completed since the last first block
+  always_comb begin
+    int unsigned beam;
+    int unsigned slot;
+    int unsigned group;
+    beam = int'(rd_offset) >> (PAIR_W + 2);
+    slot = int'(rd_offset[PAIR_W+:2]);
+    group = int'(rd_offset[PAIR_W-1:GROUP_BEAT_W]);
+    rd_slot_ok = rd_inside && (beam < NUM_BEAMS) && slot_ok_q[beam][group_pass(group)][slot];
+  end
+
+  // Expected rows of the input, in the order of the pass
+  always_comb begin
+    if (expect_first_q) begin
+      in_row_ok = fdmt_trl_row.row == pass_first_row(fdmt_trl_row.blk.pass);
+    end else begin
+      in_row_ok = (fdmt_trl_row.row == next_row_q) && (fdmt_trl_row.blk.beam == in_block_q.beam) &&
+                  (fdmt_trl_row.blk.pass == in_block_q.pass) &&
+                  (fdmt_trl_row.blk.start == in_block_q.start);
+    end
+    in_row_ok = in_row_ok &&
+        (fdmt_trl_row.last == (fdmt_trl_row.row == pass_last_row(fdmt_trl_row.blk.pass)));
+  end
+
+  // Records follow the blocks in arrival order
+  always_comb begin
+    out_head = (out_queue.size() != 0) ? out_queue[0] : '0;
+    out_match = (out_queue.size() != 0) && (trl_clu_det.beam == out_head.beam) &&
+                (trl_clu_det.pass == out_head.pass) && (trl_clu_det.first == out_head.first) &&
+                (trl_clu_det.block_end_seq ==
+                 ((out_head.start + SEQ_W'(BLOCK_LEN)) << out_head.pass) - SEQ_W'(1));
+    out_order_ok = trl_clu_det.block_end ||
+                   ((DM_W + 1)'(trl_clu_det.dm) > last_dm_q) || (last_dm_q == '1);
+    wr_head = (wr_queue.size() != 0) ? wr_queue[0] : '0;
+    wr_mark_ok = (wr_queue.size() != 0) &&
+                 (trl_mm_wr_beat.mark ==
+                  (wr_count_q + 1 == ((wr_head.pass == '0) ? NUM_DELAYS / 2 : NUM_DELAYS / 4)));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_first_q <= 1'b1;
+      next_row_q <= '0;
+      in_block_q <= '0;
+      out_queue.delete();
+      wr_queue.delete();
+      mark_queue.delete();
+      last_dm_q <= '1;
+      wr_count_q <= 0;
+      rd_outstanding_q <= 0;
+      slot_ok_q <= '0;
+    end else if (ctrl_all_clear) begin
+      expect_first_q <= 1'b1;
+      next_row_q <= '0;
+      out_queue.delete();
+      wr_queue.delete();
+      mark_queue.delete();
+      last_dm_q <= '1;
+      wr_count_q <= 0;
+      rd_outstanding_q <= 0;
+      slot_ok_q <= '0;
+    end else begin
+      if (in_take) begin
+        expect_first_q <= fdmt_trl_row.last;
+        next_row_q <= fdmt_trl_row.row + 1'b1;
+        if (expect_first_q) begin
+          in_block_q <= '{
+              beam: fdmt_trl_row.blk.beam,
+              pass: fdmt_trl_row.blk.pass,
+              start: fdmt_trl_row.blk.start,
+              first: fdmt_trl_row.blk.first
+          };
+          out_queue.push_back('{beam: fdmt_trl_row.blk.beam, pass: fdmt_trl_row.blk.pass,
+                              start: fdmt_trl_row.blk.start, first: fdmt_trl_row.blk.first});
+          wr_queue.push_back('{beam: fdmt_trl_row.blk.beam, pass: fdmt_trl_row.blk.pass,
+                             start: fdmt_trl_row.blk.start, first: fdmt_trl_row.blk.first});
+        end
+      end
+      if (out_take) begin
+        if (trl_clu_det.block_end) begin
+          last_dm_q <= '1;
+          if (out_queue.size() != 0) begin
+            void'(out_queue.pop_front());
+          end
+        end else begin
+          last_dm_q <= (DM_W + 1)'(trl_clu_det.dm);
+        end
+      end
+
+      // Attribute write beats to blocks and track completed slots
+      if (wr_take && (wr_queue.size() != 0)) begin
+        logic [1:0] slot;
+        slot = wr_head.start[BLOCK_LEN_W+:2];
+        if (wr_count_q == 0) begin
+          if (wr_head.first) begin
+            slot_ok_q[wr_head.beam][wr_head.pass] <= '0;
+          end else begin
+            slot_ok_q[wr_head.beam][wr_head.pass][slot] <= 1'b0;
+          end
+        end
+        if (trl_mm_wr_beat.mark) begin
+          mark_queue.push_back('{beam: wr_head.beam, pass: wr_head.pass, slot: slot});
+          void'(wr_queue.pop_front());
+          wr_count_q <= 0;
+        end else begin
+          wr_count_q <= wr_count_q + 1;
+        end
+      end
+      if (mm_trl_wr_done && (mark_queue.size() != 0)) begin
+        slot_ok_q[mark_queue[0].beam][mark_queue[0].pass][mark_queue[0].slot] <= 1'b1;
+        void'(mark_queue.pop_front());
+      end
+
+      // Count read beats owed
+      rd_outstanding_q <= rd_outstanding_q + (rd_take ? 32'(trl_mm_rd_req.len) + 1 : 0) -
+                          (mm_trl_rd_valid ? 1 : 0);
+    end
+  end
+
+  // Handshakes hold their payload
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    trl_clu_valid && !clu_trl_ready |=> trl_clu_valid && $stable(
+      trl_clu_det
+  ));
+
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    trl_mm_rd_valid && !mm_trl_rd_ready |=> trl_mm_rd_valid && $stable(
+      trl_mm_rd_req
+  ));
+
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    trl_mm_wr_valid && !mm_trl_wr_ready |=> trl_mm_wr_valid && $stable(
+      trl_mm_wr_beat
+  ));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {trl_fdmt_ready, trl_mm_rd_valid, trl_mm_wr_valid, trl_clu_valid, trl_ctrl_idle}
+  ));
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !trl_clu_valid && !trl_mm_rd_valid &&
+                                             !trl_mm_wr_valid && !trl_fdmt_ready);
+
+  // Input rows come in the order of the pass
+  m_in_rows :
+  assume property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) in_take |-> in_row_ok);
+
+  // Records: detections in row order, then one marker for each block in turn
+  a_out_block :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) out_take |-> out_match);
+
+  a_out_one_per_row :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) out_take |-> out_order_ok);
+
+  a_out_width :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    out_take && !trl_clu_det.block_end |-> trl_clu_det.width < 4'(NUM_WIDTHS));
+
+  // Plane reads and writes stay in the plane and read only finished slots
+  a_rd_burst :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    trl_mm_rd_valid |-> (trl_mm_rd_req.len == MM_REQ_LEN_W'(GROUP_BEATS - 1)) &&
+                        (trl_mm_rd_req.addr[GROUP_BEAT_W-1:0] == '0));
+
+  a_rd_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    trl_mm_rd_valid |-> rd_inside);
+
+  a_rd_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) rd_take |-> rd_slot_ok);
+
+  a_wr_inside :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    trl_mm_wr_valid |-> wr_inside && (trl_mm_wr_beat.strb == '1));
+
+  a_wr_mark :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) wr_take |-> wr_mark_ok);
+
+  // Read data is requested only within the buffer and arrives only when owed
+  a_rd_room :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    rd_outstanding_q <= BUF_BEATS);
+
+  a_rd_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    mm_trl_rd_valid |-> rd_outstanding_q != 0);
+
+  // An idle unit offers nothing
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    trl_ctrl_idle && !ctrl_all_halt |-> !trl_mm_rd_valid && !trl_mm_wr_valid && !trl_clu_valid);
+
+endmodule

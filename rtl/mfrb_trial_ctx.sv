@@ -1,0 +1,152 @@
+// Trial block contexts
+
+module mfrb_trial_ctx
+  import mfrb_pkg::*;
+  import mfrb_trial_pkg::*;
+(
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        ctrl_all_clear,
+  input  cfg_commit_t                 ctrl_all_commit,
+  input  bank_info_t  [NUM_BANKS-1:0] ctrl_all_bank_info,
+  input  logic                        in_ctx_alloc,
+  input  fdmt_blk_t                   in_ctx_blk,
+  input  logic                        out_ctx_free,
+  output logic                        ctx_in_room,
+  output logic        [    CTX_W-1:0] ctx_in_tag,
+  output logic        [      CTX_W:0] ctx_fetch_ptr,
+  output trl_ctx_t    [  NUM_CTX-1:0] ctx_all,
+  output logic                        ctx_ctrl_busy
+);
+
+  logic [NUM_BANKS-1:0][SNR_W-1:0] trial_thresh_q;
+  logic [NUM_BANKS-1:0][SNR_W-1:0] trig_thresh_q;
+  blk_cfg_t [NUM_BANKS-1:0] blk_cfg_q;
+  logic [CTX_W:0] alloc_ptr_q;
+  logic [CTX_W:0] ready_ptr_q;
+  logic [CTX_W:0] free_ptr_q;
+  logic alloc_s1;
+  logic [CTX_W-1:0] alloc_tag_s1;
+  logic [BLOCK_LEN-1:0][BANK_W-1:0] sample_bank_s1;
+  // verilator lint_off UNUSEDSIGNAL
+  // The sample banks of a context are kept apart, because they arrive a cycle later.
+  trl_ctx_t [NUM_CTX-1:0] block_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NUM_CTX-1:0][BLOCK_LEN-1:0][BANK_W-1:0] sample_bank_q;
+
+  // Store the fields of a committed set
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trial_thresh_q[bank] <= '0;
+        trig_thresh_q[bank] <= '0;
+        blk_cfg_q[bank] <= '0;
+      end else if (ctrl_all_commit.valid && (ctrl_all_commit.bank == BANK_W'(bank))) begin
+        trial_thresh_q[bank] <= ctrl_all_commit.set.trial_thresh;
+        trig_thresh_q[bank] <= ctrl_all_commit.set.trig_thresh;
+        blk_cfg_q[bank] <= '{
+            clus_time_link: ctrl_all_commit.set.clus_time_link,
+            clus_dm_link: ctrl_all_commit.set.clus_dm_link,
+            clus_width_link: ctrl_all_commit.set.clus_width_link,
+            clus_max_window: ctrl_all_commit.set.clus_max_window,
+            cand_rate: ctrl_all_commit.set.cand_rate,
+            trig_rate: ctrl_all_commit.set.trig_rate,
+            rate_window: ctrl_all_commit.set.rate_window
+        };
+      end
+    end
+  end
+
+  // Choose the bank of every sample time of the block
+  for (genvar index = 0; index < BLOCK_LEN; index++) begin : g_sample
+    logic [SEQ_W-1:0] sample_time;
+
+    // The start is a multiple of 32, so the sample index fills its low bits
+    // and no adder is needed ahead of the comparators.
+    assign sample_time = {in_ctx_blk.start[SEQ_W-1:BLOCK_LEN_W], BLOCK_LEN_W'(index)} <<
+        in_ctx_blk.pass;
+
+    mfrb_bank_sel u_bank_sel (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sel_enable_s0 (in_ctx_alloc),
+      .sel_seq_s0    (sample_time),
+      .ctrl_bank_info(ctrl_all_bank_info),
+      .sel_bank_s1   (sample_bank_s1[index])
+    );
+  end
+
+  // Fill a context, the sample banks one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_s1 <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      alloc_s1 <= 1'b0;
+    end else begin
+      alloc_s1 <= in_ctx_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ctx_alloc) begin
+      alloc_tag_s1 <= alloc_ptr_q[CTX_W-1:0];
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    always_ff @(posedge clk) begin
+      if (in_ctx_alloc && (alloc_ptr_q[CTX_W-1:0] == CTX_W'(ctx))) begin
+        block_q[ctx] <= '{
+            beam: in_ctx_blk.beam,
+            pass: in_ctx_blk.pass,
+            start: in_ctx_blk.start,
+            first: in_ctx_blk.first,
+            cfg: blk_cfg_q[in_ctx_blk.bank],
+            trial_thresh: trial_thresh_q,
+            trig_thresh: trig_thresh_q,
+            sample_bank: '0
+        };
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_s1 && (alloc_tag_s1 == CTX_W'(ctx))) begin
+        sample_bank_q[ctx] <= sample_bank_s1;
+      end
+    end
+
+    always_comb begin
+      ctx_all[ctx] = block_q[ctx];
+      ctx_all[ctx].sample_bank = sample_bank_q[ctx];
+    end
+  end
+
+  // Hand out contexts in order and take them back in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q <= '0;
+      ready_ptr_q <= '0;
+      free_ptr_q  <= '0;
+    end else if (ctrl_all_clear) begin
+      alloc_ptr_q <= '0;
+      ready_ptr_q <= '0;
+      free_ptr_q  <= '0;
+    end else begin
+      if (in_ctx_alloc) begin
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+      if (alloc_s1) begin
+        ready_ptr_q <= ready_ptr_q + 1'b1;
+      end
+      if (out_ctx_free) begin
+        free_ptr_q <= free_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  assign ctx_in_room = (alloc_ptr_q - free_ptr_q) != (CTX_W + 1)'(NUM_CTX);
+  assign ctx_in_tag = alloc_ptr_q[CTX_W-1:0];
+  assign ctx_fetch_ptr = ready_ptr_q;
+  assign ctx_ctrl_busy = alloc_ptr_q != free_ptr_q;
+
+endmodule

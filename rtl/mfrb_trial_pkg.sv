@@ -1,0 +1,146 @@
+// Trial unit types and constants
+
+package mfrb_trial_pkg;
+
+  import mfrb_pkg::*;
+
+  // verilator lint_off UNUSEDPARAM
+  // The checker and the submodules each use a part of these constants.
+
+  // Rows, groups and beats
+  localparam int unsigned NUM_TRIALS = 2 * NUM_DELAYS;
+  localparam int unsigned TRIAL_W = $clog2(NUM_TRIALS);
+  localparam int unsigned GROUP_ROWS = 32;
+  localparam int unsigned GROUP_ROW_W = $clog2(GROUP_ROWS);
+  localparam int unsigned NUM_GROUPS = NUM_TRIALS / GROUP_ROWS;
+  localparam int unsigned GROUP_W = $clog2(NUM_GROUPS);
+  localparam int unsigned TRL_LANES = 8;
+  localparam int unsigned TRL_BEATS = BLOCK_LEN / TRL_LANES;
+  localparam int unsigned TRL_BEAT_W = $clog2(TRL_BEATS);
+  localparam int unsigned LANE_W = $clog2(TRL_LANES);
+
+  // Block contexts in flight
+  localparam int unsigned NUM_CTX = 4;
+  localparam int unsigned CTX_W = $clog2(NUM_CTX);
+
+  // Plane geometry
+  localparam int unsigned PLANE_SLOT_W = 2;
+  localparam int unsigned GROUP_BEATS = GROUP_ROWS * BLOCK_LEN / MEM_BEAT_BYTES;
+  localparam int unsigned GROUP_BEAT_W = $clog2(GROUP_BEATS);
+  localparam int unsigned PREV_SLOTS = 2;
+  localparam int unsigned PREV_LEN = PREV_SLOTS * BLOCK_LEN;
+
+  // Row statistics
+  localparam int unsigned TRIAL_MEAN_SHIFT = 4;
+  localparam int unsigned TRIAL_SCALE_SHIFT = 4;
+  localparam int unsigned TRIAL_CLIP = 4;
+  localparam int unsigned SCALE_FLOOR = 16;
+  localparam int unsigned SNR_GAIN = 817;
+  localparam int unsigned STATS_W = 16;
+  localparam int unsigned WORD_FRAC = 4;
+  localparam int unsigned LEAD_W = $clog2(STATS_W);
+  localparam int unsigned RECIP_PRODUCT_W = 19;
+
+  // Companded code and boxcar words
+  localparam int unsigned CODE_W = 8;
+  localparam int unsigned CODE_MANT = 4;
+  localparam int unsigned VALUE_W = 12;
+  localparam int unsigned SNR_W = 16;
+  localparam int unsigned BOX_SUM_W = 18;
+  localparam int unsigned BOX_SCALE_W = 16;
+  localparam int unsigned NUM_WIDTHS = 12;
+  localparam int unsigned WIDTH_W = 4;
+  localparam int unsigned SAMPLE_W = $clog2(BLOCK_LEN);
+
+  // verilator lint_on UNUSEDPARAM
+
+  typedef logic signed [FDMT_WORD_W-1:0] row_word_t;
+  typedef logic signed [VALUE_W-1:0] value_t;
+  typedef logic signed [BOX_SUM_W-1:0] box_sum_t;
+
+  // Row held in the input FIFO
+  typedef struct packed {
+    logic [CTX_W-1:0] tag;
+    logic [ROW_W-1:0] row;
+    logic last;
+    logic [BLOCK_LEN-1:0][FDMT_WORD_W-1:0] sample;
+  } trl_row_t;
+
+  // Settings of one block, fixed when its first row arrives
+  typedef struct packed {
+    logic [BEAM_W-1:0] beam;
+    logic [PASS_W-1:0] pass;
+    logic [SEQ_W-1:0] start;
+    logic first;
+    blk_cfg_t cfg;
+    logic [NUM_BANKS-1:0][SNR_W-1:0] trial_thresh;
+    logic [NUM_BANKS-1:0][SNR_W-1:0] trig_thresh;
+    logic [BLOCK_LEN-1:0][BANK_W-1:0] sample_bank;
+  } trl_ctx_t;
+
+  // Row position carried with every beat
+  typedef struct packed {
+    logic [CTX_W-1:0] tag;
+    logic [ROW_W-1:0] row;
+    logic last;
+    logic [TRL_BEAT_W-1:0] beat;
+  } trl_info_t;
+
+  // Best boxcar of a row block
+  typedef struct packed {
+    logic hit;
+    logic [SNR_W-1:0] snr;
+    logic [SAMPLE_W-1:0] sample;
+    logic [WIDTH_W-1:0] width;
+  } trl_peak_t;
+
+  // Encode a word with code scale 0
+  function automatic logic [CODE_W-1:0] code_encode(logic signed [SNR_W-1:0] word);
+    logic [SNR_W:0] magnitude;
+    // verilator lint_off UNUSEDSIGNAL
+    // A rounded level lies in 16 to 31, so its low bits are the mantissa.
+    logic [SNR_W:0] level;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [2:0] exponent;
+    logic [CODE_MANT-1:0] mantissa;
+    logic found;
+
+    magnitude = word[SNR_W-1] ? -{word[SNR_W-1], word} : {1'b0, word};
+    exponent = 3'd7;
+    mantissa = 4'd15;
+    found = 1'b0;
+    if (magnitude < (SNR_W + 1)'(16)) begin
+      exponent = 3'd0;
+      mantissa = magnitude[CODE_MANT-1:0];
+      found = 1'b1;
+    end else if (magnitude < (SNR_W + 1)'(32)) begin
+      exponent = 3'd1;
+      mantissa = magnitude[CODE_MANT-1:0];
+      found = 1'b1;
+    end
+    for (int e = 2; e <= 7; e++) begin
+      if (!found && (magnitude < (SNR_W + 1)'((1 << (e + 4)) - (1 << (e - 2))))) begin
+        level = (magnitude + (SNR_W + 1)'(1 << (e - 2))) >> (e - 1);
+        exponent = 3'(e);
+        mantissa = level[CODE_MANT-1:0];
+        found = 1'b1;
+      end
+    end
+    return {word[SNR_W-1] && ({exponent, mantissa} != '0), exponent, mantissa};
+  endfunction
+
+  // Decode a byte with code scale 0
+  function automatic value_t code_decode(logic [CODE_W-1:0] code);
+    logic [VALUE_W-1:0] magnitude;
+    logic [2:0] exponent;
+
+    exponent = code[6:4];
+    if (exponent == '0) begin
+      magnitude = VALUE_W'(code[3:0]);
+    end else begin
+      magnitude = VALUE_W'({1'b1, code[3:0]}) << (exponent - 3'd1);
+    end
+    return code[7] ? -$signed(magnitude) : $signed(magnitude);
+  endfunction
+
+endpackage

@@ -1,0 +1,525 @@
+// Trial row statistics
+
+module mfrb_trial_stats
+  import mfrb_pkg::*;
+  import mfrb_trial_pkg::*;
+(
+  input  logic                            clk,
+  input  logic                            rst_n,
+  input  logic                            ctrl_all_clear,
+  input  logic                            iss_stat_valid,
+  input  trl_row_t                        iss_stat_row,
+  input  logic      [         BEAM_W-1:0] iss_stat_beam,
+  input  logic                            iss_stat_first,
+  output logic                            stat_snr_valid,
+  output trl_info_t                       stat_snr_info,
+  output row_word_t [      TRL_LANES-1:0] stat_snr_sample,
+  output logic      [        STATS_W-1:0] stat_snr_mean,
+  output logic      [RECIP_PRODUCT_W-1:0] stat_snr_recip,
+  output logic      [         LEAD_W-1:0] stat_snr_lead,
+  output logic                            stat_ctrl_busy
+);
+
+  localparam int unsigned STAT_WORD_W = 2 * STATS_W;
+  localparam int unsigned STAT_DEPTH = NUM_BEAMS * NUM_TRIALS;
+  localparam int unsigned STAT_ADDR_W = $clog2(STAT_DEPTH);
+  localparam int unsigned VALID_BITS = NUM_BEAMS * NUM_GROUPS;
+  localparam int unsigned VALID_ADDR_W = $clog2(VALID_BITS);
+  localparam int unsigned RING_DEPTH = 4;
+  localparam int unsigned RING_W = $clog2(RING_DEPTH);
+  localparam int unsigned ABS_W = FDMT_WORD_W + 1;
+  localparam int unsigned TOTAL_W = ABS_W + $clog2(BLOCK_LEN);
+  localparam int unsigned RECIP_W = 10;
+  localparam int unsigned MANTISSA_W = 8;
+  localparam int unsigned INDEX_W = MANTISSA_W - 1;
+  localparam int unsigned DELTA_W = FDMT_WORD_W + WORD_FRAC + 1;
+  localparam int unsigned LIMIT_W = STATS_W + 2;
+  localparam int unsigned CLIP_W = LIMIT_W + 1;
+  localparam int unsigned BEAT_SUM_W = CLIP_W + LANE_W;
+  localparam int unsigned ROW_SUM_W = CLIP_W + SAMPLE_W + 1;
+  localparam int unsigned UPDATE_W = ROW_SUM_W + 2;
+  localparam int unsigned MEAN_SHIFT = SAMPLE_W + TRIAL_MEAN_SHIFT;
+  localparam int unsigned SCALE_SHIFT = SAMPLE_W + TRIAL_SCALE_SHIFT;
+  localparam int unsigned KEY_STAGE = 8;
+  localparam int unsigned LAST_ROW_STAGE = KEY_STAGE + TRL_BEATS - 1;
+  localparam int unsigned UPDATE_STAGES = 6;
+  localparam logic signed [STATS_W+1:0] MEAN_MAX = (STATS_W + 2)'(32767);
+  localparam logic signed [STATS_W+1:0] MEAN_MIN = -(STATS_W + 2)'(32768);
+  localparam logic signed [STATS_W+2:0] SCALE_MAX = (STATS_W + 3)'(65535);
+  localparam logic signed [STATS_W+2:0] SCALE_MIN = (STATS_W + 3)'(SCALE_FLOOR);
+
+  typedef logic signed [DELTA_W-1:0] dev_t;
+  typedef logic signed [CLIP_W-1:0] clip_t;
+  typedef logic signed [BEAT_SUM_W-1:0] beat_sum_t;
+  typedef logic signed [UPDATE_W-1:0] update_t;
+
+  // Row carried down the key chain
+  typedef struct packed {
+    trl_info_t info;
+    logic [BEAM_W-1:0] beam;
+    logic [RING_W-1:0] slot;
+    logic seed;
+    logic [STATS_W-1:0] mean;
+    logic [STATS_W-1:0] scale;
+    logic [LEAD_W-1:0] lead;
+    logic [INDEX_W-1:0] index;
+    logic [RECIP_W-1:0] recip;
+    logic [RECIP_PRODUCT_W-1:0] part_hi;
+    logic [RECIP_PRODUCT_W-1:0] part_lo;
+    logic [RECIP_PRODUCT_W-1:0] recip_gain;
+  } key_t;
+
+  // Beat carried down the update chain
+  typedef struct packed {
+    trl_info_t info;
+    logic [BEAM_W-1:0] beam;
+    logic seed;
+    logic [STATS_W-1:0] mean;
+    logic [STATS_W-1:0] scale;
+  } upd_t;
+
+  logic [LAST_ROW_STAGE:1] row_valid_q;
+  key_t [KEY_STAGE:1] key_q;
+  logic [RING_W-1:0] ring_ptr_q;
+  logic [RING_DEPTH-1:0][BLOCK_LEN-1:0][FDMT_WORD_W-1:0] ring_q;
+  logic [VALID_BITS-1:0] group_valid_q;
+
+  logic [STAT_ADDR_W-1:0] stat_raddr;
+  logic [STAT_WORD_W-1:0] stat_rdata;
+  logic stat_we;
+  logic [STAT_ADDR_W-1:0] stat_waddr;
+  logic [STAT_WORD_W-1:0] stat_wdata;
+  logic [VALID_ADDR_W-1:0] valid_raddr;
+  logic seed_s1;
+
+  logic [BLOCK_LEN/2-1:0][ABS_W:0] abs_pair_s1;
+  logic [BLOCK_LEN/2-1:0][ABS_W:0] abs_pair_s2;
+  logic [BLOCK_LEN/8-1:0][ABS_W+2:0] abs_quad_s2;
+  logic [BLOCK_LEN/8-1:0][ABS_W+2:0] abs_quad_s3;
+  logic [TOTAL_W-1:0] abs_total_s3;
+  logic [STATS_W-1:0] seed_scale_s3;
+  key_t key_s3;
+  key_t key_s4;
+
+  logic beat_go;
+  logic [TRL_BEAT_W-1:0] beat_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the fields that the beats need are taken from the row key.
+  key_t key_beat;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic [UPDATE_STAGES:1] upd_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Each stage reads only the fields it needs.
+  upd_t [UPDATE_STAGES:1] upd_q;
+  // verilator lint_on UNUSEDSIGNAL
+  dev_t [TRL_LANES-1:0] dev_u1;
+  clip_t [TRL_LANES-1:0] clip_u1;
+  clip_t [TRL_LANES-1:0] clip_u2;
+  logic [TRL_LANES-1:0][CLIP_W-2:0] mag_u2;
+  beat_sum_t [1:0] clip_sum_u2;
+  logic [1:0][BEAT_SUM_W-1:0] mag_sum_u2;
+  beat_sum_t [1:0] clip_sum_u3;
+  logic [1:0][BEAT_SUM_W-1:0] mag_sum_u3;
+  logic signed [ROW_SUM_W-1:0] clip_acc_q;
+  logic [ROW_SUM_W-1:0] mag_acc_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The steps are at most 16 bits, so their upper bits only repeat the sign.
+  update_t mean_step_u5;
+  update_t scale_step_u5;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [STATS_W+1:0] mean_next_u5;
+  logic signed [STATS_W+2:0] scale_next_u5;
+  logic signed [STATS_W+1:0] mean_next_q;
+  logic signed [STATS_W+2:0] scale_next_q;
+  logic [STATS_W-1:0] mean_write;
+  logic [STATS_W-1:0] scale_write;
+
+  // Check the gain that the shifts below implement
+  if (SNR_GAIN != 817) begin : g_gain_check
+    $error("mfrb_trial_stats multiplies by a fixed SNR_GAIN");
+  end
+
+  // Row statistics SRAM, M in the high half and S in the low half
+  assign stat_raddr = STAT_ADDR_W'({iss_stat_beam, iss_stat_row.row[TRIAL_W-1:0]});
+
+  mfrb_ram_1r1w #(
+    .DEPTH(STAT_DEPTH),
+    .WIDTH(STAT_WORD_W)
+  ) u_stat_ram (
+    .clk  (clk),
+    .re   (iss_stat_valid),
+    .raddr(stat_raddr),
+    .rdata(stat_rdata),
+    .we   (stat_we),
+    .waddr(stat_waddr),
+    .wdata(stat_wdata)
+  );
+
+  // Advance the row chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= '0;
+    end else if (ctrl_all_clear) begin
+      row_valid_q <= '0;
+    end else begin
+      row_valid_q <= {row_valid_q[LAST_ROW_STAGE-1:1], iss_stat_valid};
+    end
+  end
+
+  // Keep the samples of the last four rows
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_ptr_q <= '0;
+    end else if (ctrl_all_clear) begin
+      ring_ptr_q <= '0;
+    end else if (iss_stat_valid) begin
+      ring_ptr_q <= ring_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (iss_stat_valid) begin
+      ring_q[ring_ptr_q] <= iss_stat_row.sample;
+    end
+  end
+
+  // Look up the group valid bit
+  assign valid_raddr = VALID_ADDR_W'({iss_stat_beam, iss_stat_row.row[TRIAL_W-1:GROUP_ROW_W]});
+
+  always_ff @(posedge clk) begin
+    if (iss_stat_valid) begin
+      key_q[1] <= '{
+          info: '{
+              tag: iss_stat_row.tag,
+              row: iss_stat_row.row,
+              last: iss_stat_row.last,
+              beat: '0
+          },
+          beam: iss_stat_beam,
+          slot: ring_ptr_q,
+          seed: iss_stat_first || !group_valid_q[valid_raddr],
+          default: '0
+      };
+    end
+  end
+
+  // Sum the magnitudes for a seed
+  assign seed_s1 = key_q[1].seed;
+
+  always_comb begin
+    for (int pair = 0; pair < BLOCK_LEN / 2; pair++) begin
+      row_word_t first_word;
+      row_word_t second_word;
+      first_word = $signed(ring_q[key_q[1].slot][2*pair]);
+      second_word = $signed(ring_q[key_q[1].slot][2*pair+1]);
+      abs_pair_s1[pair] = (ABS_W + 1)'(first_word[FDMT_WORD_W-1] ? -(ABS_W'(first_word)) :
+                                                                    ABS_W'(first_word)) +
+                          (ABS_W + 1)'(second_word[FDMT_WORD_W-1] ? -(ABS_W'(second_word)) :
+                                                                      ABS_W'(second_word));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[1]) begin
+      key_q[2] <= key_q[1];
+      key_q[2].mean <= seed_s1 ? '0 : stat_rdata[STAT_WORD_W-1:STATS_W];
+      key_q[2].scale <= stat_rdata[STATS_W-1:0];
+      abs_pair_s2 <= abs_pair_s1;
+    end
+  end
+
+  always_comb begin
+    for (int quad = 0; quad < BLOCK_LEN / 8; quad++) begin
+      abs_quad_s2[quad] = (ABS_W + 3)'(abs_pair_s2[4*quad]) + (ABS_W + 3)'(abs_pair_s2[4*quad+1]) +
+                          (ABS_W + 3)'(abs_pair_s2[4*quad+2]) + (ABS_W + 3)'(abs_pair_s2[4*quad+3]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[2]) begin
+      key_q[3] <= key_q[2];
+      abs_quad_s3 <= abs_quad_s2;
+    end
+  end
+
+  // Form the seed scale and choose the row key
+  always_comb begin
+    abs_total_s3 = '0;
+    for (int quad = 0; quad < BLOCK_LEN / 8; quad++) begin
+      abs_total_s3 = abs_total_s3 + TOTAL_W'(abs_quad_s3[quad]);
+    end
+    if ((abs_total_s3 >> 1) > TOTAL_W'(65535)) begin
+      seed_scale_s3 = '1;
+    end else if ((abs_total_s3 >> 1) < TOTAL_W'(SCALE_FLOOR)) begin
+      seed_scale_s3 = STATS_W'(SCALE_FLOOR);
+    end else begin
+      seed_scale_s3 = STATS_W'(abs_total_s3 >> 1);
+    end
+    key_s3 = key_q[3];
+    if (key_q[3].seed) begin
+      key_s3.scale = seed_scale_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[3]) begin
+      key_q[4] <= key_s3;
+    end
+  end
+
+  // Find the leading one and the mantissa of S
+  always_comb begin
+    logic [MANTISSA_W-1:0] mantissa;
+    // verilator lint_off UNUSEDSIGNAL
+    // The leading one of the mantissa is always set.
+    logic mantissa_top;
+    // verilator lint_on UNUSEDSIGNAL
+    key_s4 = key_q[4];
+    key_s4.lead = '0;
+    for (int bit_index = 0; bit_index < STATS_W; bit_index++) begin
+      if (key_q[4].scale[bit_index]) begin
+        key_s4.lead = LEAD_W'(bit_index);
+      end
+    end
+    if (key_s4.lead >= LEAD_W'(INDEX_W)) begin
+      mantissa = MANTISSA_W'(key_q[4].scale >> (key_s4.lead - LEAD_W'(INDEX_W)));
+    end else begin
+      mantissa = MANTISSA_W'(key_q[4].scale << (LEAD_W'(INDEX_W) - key_s4.lead));
+    end
+    {mantissa_top, key_s4.index} = mantissa;
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[4]) begin
+      key_q[5] <= key_s4;
+    end
+  end
+
+  // Look up the reciprocal
+  logic [RECIP_W-1:0] recip_s5;
+
+  mfrb_norm_recip #(
+    .INDEX_W(INDEX_W),
+    .RECIP_W(RECIP_W)
+  ) u_recip (
+    .recip_index(key_q[5].index),
+    .recip_value(recip_s5)
+  );
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[5]) begin
+      key_q[6] <= key_q[5];
+      key_q[6].recip <= recip_s5;
+    end
+  end
+
+  // Multiply by SNR_GAIN as 512 + 256 + 32 + 16 + 1
+  always_ff @(posedge clk) begin
+    if (row_valid_q[6]) begin
+      key_q[7] <= key_q[6];
+      key_q[7].part_hi <= (RECIP_PRODUCT_W'(key_q[6].recip) << 9) +
+                          (RECIP_PRODUCT_W'(key_q[6].recip) << 8);
+      key_q[7].part_lo <= (RECIP_PRODUCT_W'(key_q[6].recip) << 5) +
+                          (RECIP_PRODUCT_W'(key_q[6].recip) << 4) +
+                          RECIP_PRODUCT_W'(key_q[6].recip);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_valid_q[7]) begin
+      key_q[8] <= key_q[7];
+      key_q[8].recip_gain <= key_q[7].part_hi + key_q[7].part_lo;
+    end
+  end
+
+  // Send the row as four beats in consecutive cycles
+  assign beat_go = |row_valid_q[LAST_ROW_STAGE:KEY_STAGE];
+
+  always_comb begin
+    beat_index = '0;
+    for (int beat = 0; beat < TRL_BEATS; beat++) begin
+      if (row_valid_q[KEY_STAGE+beat]) begin
+        beat_index = TRL_BEAT_W'(beat);
+      end
+    end
+    key_beat = key_q[KEY_STAGE];
+    key_beat.info.beat = beat_index;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_snr_valid <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      stat_snr_valid <= 1'b0;
+    end else begin
+      stat_snr_valid <= beat_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_go) begin
+      stat_snr_info <= key_beat.info;
+      for (int lane = 0; lane < TRL_LANES; lane++) begin
+        stat_snr_sample[lane] <= $signed(ring_q[key_beat.slot][TRL_LANES*beat_index+lane]);
+      end
+      stat_snr_mean  <= key_beat.mean;
+      stat_snr_recip <= key_beat.recip_gain;
+      stat_snr_lead  <= key_beat.lead;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_go) begin
+      upd_q[1] <= '{
+          info: key_beat.info,
+          beam: key_beat.beam,
+          seed: key_beat.seed,
+          mean: key_beat.mean,
+          scale: key_beat.scale
+      };
+    end
+  end
+
+  // Advance the update chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid_q <= '0;
+    end else if (ctrl_all_clear) begin
+      upd_valid_q <= '0;
+    end else begin
+      upd_valid_q <= {upd_valid_q[UPDATE_STAGES-1:1], beat_go};
+    end
+  end
+
+  for (genvar stage = 2; stage <= UPDATE_STAGES; stage++) begin : g_upd
+    always_ff @(posedge clk) begin
+      if (upd_valid_q[stage-1]) begin
+        upd_q[stage] <= upd_q[stage-1];
+      end
+    end
+  end
+
+  // Clip the deviations to TRIAL_CLIP scales
+  always_comb begin
+    logic signed [CLIP_W:0] limit;
+    limit = (CLIP_W + 1)'(upd_q[1].scale) * (CLIP_W + 1)'(TRIAL_CLIP);
+    for (int lane = 0; lane < TRL_LANES; lane++) begin
+      dev_u1[lane] = (DELTA_W'($signed(stat_snr_sample[lane])) <<< WORD_FRAC) -
+          DELTA_W'($signed(upd_q[1].mean));
+      if (dev_u1[lane] > DELTA_W'(limit)) begin
+        clip_u1[lane] = CLIP_W'(limit);
+      end else if (dev_u1[lane] < -DELTA_W'(limit)) begin
+        clip_u1[lane] = -CLIP_W'(limit);
+      end else begin
+        clip_u1[lane] = CLIP_W'(dev_u1[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid_q[1]) begin
+      clip_u2 <= clip_u1;
+      for (int lane = 0; lane < TRL_LANES; lane++) begin
+        mag_u2[lane] <= clip_u1[lane][CLIP_W-1] ? (CLIP_W - 1)'(-clip_u1[lane]) :
+                                                  (CLIP_W - 1)'(clip_u1[lane]);
+      end
+    end
+  end
+
+  // Sum the beat in two steps
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      clip_sum_u2[half] = '0;
+      mag_sum_u2[half]  = '0;
+      for (int lane = 0; lane < TRL_LANES / 2; lane++) begin
+        clip_sum_u2[half] = clip_sum_u2[half] + BEAT_SUM_W'(clip_u2[half*TRL_LANES/2+lane]);
+        mag_sum_u2[half]  = mag_sum_u2[half] + BEAT_SUM_W'(mag_u2[half*TRL_LANES/2+lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid_q[2]) begin
+      clip_sum_u3 <= clip_sum_u2;
+      mag_sum_u3  <= mag_sum_u2;
+    end
+  end
+
+  // Accumulate the row
+  always_ff @(posedge clk) begin
+    if (upd_valid_q[3]) begin
+      clip_acc_q <= ((upd_q[3].info.beat == '0) ? '0 : clip_acc_q) +
+                    ROW_SUM_W'(clip_sum_u3[0]) + ROW_SUM_W'(clip_sum_u3[1]);
+      mag_acc_q <= ((upd_q[3].info.beat == '0) ? '0 : mag_acc_q) +
+                   ROW_SUM_W'(mag_sum_u3[0]) + ROW_SUM_W'(mag_sum_u3[1]);
+    end
+  end
+
+  // Update M and S with rounding to nearest
+  always_comb begin
+    update_t mean_half;
+    update_t scale_half;
+    update_t clip_total;
+    update_t mag_total;
+    update_t scale_term;
+    mean_half = update_t'(1 << (MEAN_SHIFT - 1));
+    scale_half = update_t'(1 << (SCALE_SHIFT - 1));
+    clip_total = update_t'(clip_acc_q);
+    mag_total = $signed({{(UPDATE_W - ROW_SUM_W) {1'b0}}, mag_acc_q});
+    scale_term = $signed({{(UPDATE_W - STATS_W - SAMPLE_W) {1'b0}}, upd_q[4].scale, SAMPLE_W'(0)});
+    mean_step_u5 = (clip_total + mean_half) >>> MEAN_SHIFT;
+    scale_step_u5 = (mag_total - scale_term + scale_half) >>> SCALE_SHIFT;
+    mean_next_u5 = (STATS_W + 2)'($signed(upd_q[4].mean)) + mean_step_u5[STATS_W+1:0];
+    scale_next_u5 = $signed({3'b000, upd_q[4].scale}) + scale_step_u5[STATS_W+2:0];
+    if (upd_q[4].seed) begin
+      mean_next_u5  = '0;
+      scale_next_u5 = $signed({3'b000, upd_q[4].scale});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid_q[4] && (upd_q[4].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
+      mean_next_q  <= mean_next_u5;
+      scale_next_q <= scale_next_u5;
+    end
+  end
+
+  // Clamp and write back
+  always_comb begin
+    if (mean_next_q > MEAN_MAX) begin
+      mean_write = STATS_W'(MEAN_MAX);
+    end else if (mean_next_q < MEAN_MIN) begin
+      mean_write = STATS_W'(MEAN_MIN);
+    end else begin
+      mean_write = STATS_W'(mean_next_q);
+    end
+    if (scale_next_q > SCALE_MAX) begin
+      scale_write = STATS_W'(SCALE_MAX);
+    end else if (scale_next_q < SCALE_MIN) begin
+      scale_write = STATS_W'(SCALE_MIN);
+    end else begin
+      scale_write = STATS_W'(scale_next_q);
+    end
+  end
+
+  assign stat_we = upd_valid_q[5] && (upd_q[5].info.beat == TRL_BEAT_W'(TRL_BEATS - 1));
+  assign stat_waddr = STAT_ADDR_W'({upd_q[5].beam, upd_q[5].info.row[TRIAL_W-1:0]});
+  assign stat_wdata = {mean_write, scale_write};
+
+  // Mark a group valid once its last row is written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q <= '0;
+    end else if (ctrl_all_clear) begin
+      group_valid_q <= '0;
+    end else if (stat_we && (upd_q[5].info.row[GROUP_ROW_W-1:0] == '1)) begin
+      group_valid_q[VALID_ADDR_W'({
+        upd_q[5].beam, upd_q[5].info.row[TRIAL_W-1:GROUP_ROW_W]
+      })] <= 1'b1;
+    end
+  end
+
+  assign stat_ctrl_busy = (row_valid_q != '0) || (upd_valid_q != '0);
+
+endmodule
