@@ -12,6 +12,7 @@ LIST_DIR ?= rtl
 TESTS ?=
 UNIT ?= mfrb_top
 CONFIG ?= full
+JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
 
 export TMPDIR := /tmp
 
@@ -86,7 +87,7 @@ elab-small elab-full: | $(BUILD)/elab
 test:
 	@$(call require,$(PYTHON))
 	@$(call require,verilator)
-	$(PYTHON) dv/tests/run_tests.py $(if $(TESTS),--only $(TESTS))
+	$(PYTHON) dv/tests/run_tests.py --jobs $(JOBS) $(if $(TESTS),--only $(TESTS))
 
 # Regenerate the FDMT constant tables
 tables:
@@ -97,7 +98,7 @@ tables:
 # Apply and run the mutants of the table
 mutants:
 	@$(call require,shuf)
-	$(PYTHON) dv/mutants/mfrb_mutants.py run
+	$(PYTHON) dv/mutants/mfrb_mutants.py run --jobs $(JOBS)
 
 # Check the Murphi models
 MURPHI_MODELS := $(sort $(wildcard dv/model/murphi/*.m))

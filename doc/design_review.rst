@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
-covering test that has not been written yet is named as planned.
+covering test that has not been written yet is said to be missing.
 
 .. list-table::
    :header-rows: 1
@@ -23,63 +23,68 @@ covering test that has not been written yet is named as planned.
      - Decimated rings of 1,024 samples, gaps filled up to 1,024 samples with
        resynchronization above that, the writer bounded by ``valid_from``
        with readers using zero below it, overruns counted.
-     - ``top_gaps`` (gaps of 1, 60, 1,024 and 1,025 samples); ring pointer
-       proof ``formal_ring_ptr``; the 200-period output stall is planned with
-       the back end.
+     - ``fe_gaps`` (gaps of 1, 60, 1,024 and 1,025 samples),
+       ``fdmt_top_gaps``, ``fdmt_overrun`` and the ring pointer proof
+       ``formal_ring_ptr``. The 200-period output stall runs in ``be_flood``
+       on the back end alone.
    * - 2
      - One channel a cycle needs 32,768 cycles a period at 32 beams, above the
        30,720 budget, and a second statistics pass doubles it.
      - serious
      - Four channels a cycle, one spectrum held locally for zero-DM.
-     - Rate of four channels a cycle in the RFI checker; the per-period figure
-       of the full acceptance run is planned with the back end.
+     - ``fe_common_gap`` checks the input FIFO high-water mark. The per-period
+       figure of the full acceptance run is not measured yet.
    * - 3
      - Linear 8-bit ring words clip a width-1 pulse of S/N 100 at about 62.
      - serious
      - Companded byte code for the FDMT rings and the plane.
-     - Planned: fidelity test with pulses up to S/N 200 and the pass-0 NumPy
-       check with the documented bound (``fdmt_ref``).
+     - ``fdmt_model`` (codes beyond the linear range and saturation, full
+       configuration), ``fdmt_basic`` with the pass-0 NumPy track-sum check.
+       The fidelity test is not written yet.
    * - 4
      - 32 maximum cut-outs at 0.5 GB/s are overwritten by the ring before they
        are copied.
      - serious
      - 2 GB/s guarantee for the cut-out DMA, admission counted in periods,
        refusals flagged and counted, DMA position checked.
-     - Memory-manager share test ``mm_share``; cut-out test planned.
+     - ``mm_share`` and ``be_cutout`` (admission by both rules). The
+       broadband pulse in every beam is not run yet.
    * - 5
      - One pending configuration set is applied to a lagging pass-2 block
        with the wrong values, and a second commit is lost.
      - serious
      - Four banks with effective sequence numbers, bank chosen per sample,
        refused commits reported.
-     - ``top_reconfig``.
+     - ``fe_reconfig``, ``fe_commit_race``, ``fdmt_passes`` and
+       ``fdmt_top_pass_enable``.
    * - 6
      - After a hard reset under traffic stale read beats and a half-sent write
        burst corrupt the memory port, and statistics start from random SRAM.
      - serious
      - ``rst_n`` also resets the memory port, search reset drains first,
        statistics carry valid bits and seeds.
-     - ``mm_reset``, ``top_hard_reset``, ``top_search_reset``; all tests start
-       from random initial state.
+     - ``mm_reset``, ``fe_hard_reset``, ``fe_search_reset`` and
+       ``fdmt_top_hard_reset``; every test starts from random initial state.
    * - 7
      - A full cluster table with release held for time order stalls the trial
        unit and hangs the search.
      - serious
      - Evict the cluster with the smallest peak, floor per beam, release never
        waits on the output, triggers dropped and counted too.
-     - Planned: RFI storm and candidate flood with the output held for 200
-       periods.
+     - ``be_flood`` (flood in every beam, output held, time-order checker,
+       drop counters against the model) on the back end alone.
    * - 8
      - A ring row with lags 63 to 65 needs three tile slots.
      - moderate
      - Table gives first and last slot, ring depth ``ceil(Lmax/32) + 2``.
-     - Planned: FDMT engine testbench over every row of the small table.
+     - ``fdmt_stream`` and ``fdmt_model`` (every row of the small table in the
+       testbench, the three-slot rows of the full table in the model).
    * - 9
      - The plan's history and SRAM figures were wrong and close to 4 MiB.
      - moderate
      - Exact history table and SRAM budget per unit in *FDMT formulation*.
-     - ``fdmt_ref`` checks the table figures; ``make synth`` macro bits are
-       planned.
+     - ``fdmt_ref`` checks the table figures. Macro bits per unit from
+       ``make synth`` are not reported yet.
    * - R1
      - One packet with a flipped high sequence bit resynchronizes its beam far
        ahead, every later packet reads as old, and lag fill floods the other
@@ -89,7 +94,8 @@ covering test that has not been written yet is named as planned.
        resynchronizes only when the next packet continues it. Held packets do
        not move the newest position, and lag fill is limited to a window and
        to 1,024 samples.
-     - ``top_seq_jump`` (one corrupt header, restart from 0).
+     - ``fe_seq_corrupt`` (one corrupt header) and ``fe_restart`` (restart
+       from 0).
    * - R2
      - A 1,000-sample gap in all 32 beams pushes 32,000 flagged spectra
        through the statistics at 256 cycles each, so about 7 MB of live input
@@ -97,14 +103,15 @@ covering test that has not been written yet is named as planned.
      - serious
      - A gap travels as one item and the ring writer fills the rings with
        zeros in the background, below live spectra.
-     - ``top_common_gap``.
+     - ``fe_common_gap``.
    * - R3
      - Iteration-0 running sums correlate neighbouring samples, so a width-64
        boxcar at a high delay has noise 1.77 times the assumed value.
      - serious
      - Boxcar scaling by a generated constant per row group and width
        (*Back-end rules*, section Boxcar scaling).
-     - Planned: noise-only run checking the false-candidate rate per width.
+     - ``be_tables`` checks the constants. ``be_noise`` fails (see the known
+       issues).
    * - R4
      - Which of two blocks completing together enters clustering first
        depends on write-response timing, so eviction and merging differ from
@@ -112,7 +119,8 @@ covering test that has not been written yet is named as planned.
      - serious
      - Blocks of a beam enter clustering by end sample, then pass
        (*Back-end rules*, section Block order into clustering).
-     - Planned: cluster test with a full table under random memory latency.
+     - The rule is in the back-end model. The FDMT scheduler does not issue in
+       this order yet (see the known issues).
    * - R5
      - A repeating interferer links every detection and keeps a cluster open
        without limit, so release either breaks time order or waits for
@@ -120,10 +128,11 @@ covering test that has not been written yet is named as planned.
      - moderate
      - A cluster also closes at its first sample plus a window limit, and
        closed clusters wait only for open ones with earlier peaks.
-     - Planned: periodic interferer test with a time-order checker.
+     - Implemented in the cluster unit. A periodic interferer test is not
+       written yet.
    * - R6
      - The cut-out DMA wraps onto a slot that software is still reading.
      - moderate
      - Software release count, admission only with a free slot, refusal
        flagged and counted.
-     - Planned: cut-out test with slots held by the test.
+     - ``be_cutout`` (slots released late by the test).

@@ -13,7 +13,8 @@ test -f "$dir/$name.sby" || { echo "FAIL $name (no $name.sby)"; exit 2; }
 echo "run_sby: proving $name"
 mkdir -p "$root/build/formal"
 cd "$dir"
-if sby -f -d "$out" "$name.sby" > "$out.log" 2>&1 && grep -q "DONE (PASS" "$out.log"; then
+if sby -f --prefix "$out" "$name.sby" > "$out.log" 2>&1 && grep -q "DONE (PASS" "$out.log" &&
+  ! grep "DONE (" "$out.log" | grep -qv "DONE (PASS"; then
   tail -n 3 "$out.log"
   echo "PASS $name"
   exit 0

@@ -2,6 +2,7 @@
 """Draw one-line RTL mutants into the mutant table and run them on copies."""
 
 import argparse
+import concurrent.futures
 import csv
 import random
 import re
@@ -274,16 +275,19 @@ def run(args):
         sys.exit("run: no mutants to run")
     report_path = WORK / "report.csv"
     report_path.parent.mkdir(parents=True, exist_ok=True)
-    results = []
-    for index, row in enumerate(rows, start=1):
+    # Run the copies side by side; each has its own tree and build
+    def one(item):
+        index, row = item
         start = time.monotonic()
-        print(f"[{index}/{len(rows)}] {row['id']} {row['file']}:{row['line']} "
-              f"{row['operator']}, test {row['test']}", flush=True)
         result = run_one(row, args.timeout)
         seconds = time.monotonic() - start
-        print(f"    {result} in {seconds:.0f} s", flush=True)
-        results.append({"id": row["id"], "test": row["test"], "result": result,
-                        "seconds": f"{seconds:.0f}"})
+        print(f"[{index}/{len(rows)}] {row['id']} {row['file']}:{row['line']} "
+              f"{row['operator']}, test {row['test']}: {result} in {seconds:.0f} s", flush=True)
+        return {"id": row["id"], "test": row["test"], "result": result,
+                "seconds": f"{seconds:.0f}"}
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(one, enumerate(rows, start=1)))
     with report_path.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=["id", "test", "result", "seconds"])
         writer.writeheader()
@@ -310,6 +314,7 @@ def main():
     run_parser = commands.add_parser("run", help="run the table's mutants on copies")
     run_parser.add_argument("--ids", default="", help="comma-separated mutant ids")
     run_parser.add_argument("--timeout", type=int, default=1200, help="seconds per mutant")
+    run_parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     args = parser.parse_args()
     TABLE = args.table.resolve()
     WORK = args.work.resolve()
