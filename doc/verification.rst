@@ -277,6 +277,36 @@ the rings, counters and records of each test are compared with the model.
        restarting inside the first block over stale ring and FDMT memory
      - *Interface specification*: Hard reset; *FDMT formulation*
 
+Tests that are planned but not written yet follow. They need the back end in
+the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planned test
+     - What it will cover
+     - Section checked
+   * - ``top_noise_widths``
+     - noise only at the top level, false candidates counted per boxcar width
+       and compared with the Gaussian expectation after the scaling constants
+     - *Back-end rules*: Boxcar scaling
+   * - ``top_block_order``
+     - a full cluster table with pass-0 and pass-1 blocks finishing together
+       under random memory latency, records compared with the model
+     - *Back-end rules*: Block order into clustering
+   * - ``top_periodic_rfi``
+     - an interferer every 50 samples that links every detection, a real pulse
+       at another DM, the window limit and the time-order checker
+     - *Back-end rules*: Cluster closing and release
+   * - ``top_slot_release``
+     - more triggers than cut-out slots with software holding a slot,
+       refusals flagged and counted, no slot overwritten
+     - *Interface specification*: DM-time plane and cut-out slots
+   * - ``top_fidelity``
+     - Gaussian noise and dispersed pulses of S/N 12 to 200, misses listed,
+       fraction at 80% of the NumPy matched-filter S/N
+     - *Back-end rules*; requirement of 95%
+
 Memory manager testbench
 ------------------------
 
