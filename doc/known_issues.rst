@@ -55,10 +55,13 @@ Features not built or not in the top level
        S/N) and the trigger latency (target 512 periods) are not measured.
    * - coverage, mutants and formal in CI
      - ``make coverage`` does not exist. The 30 mutant rows are drawn and
-       ``make mutants`` runs them, but CI does not. The memory-manager read
-       tracker and the ring writer pointer proofs run in ``make test``; the
-       FDMT ring proof runs there only if its runtime allows (see
-       ``dv/tests/tests.list``).
+       ``make mutants`` runs them on copies, but CI does not yet. In the first
+       run, M002 (a reset value of the write-response path), M004 (the
+       round-robin turn of the arbiter) and M006 (the oldest position used for
+       bank retirement) survived their tests, and M005 does not build. The
+       three proofs (memory-manager read tracker, ring writer pointers, FDMT
+       ring slots) run in ``make test``; the ring writer proof is bounded to
+       12 cycles.
    * - Murphi models
      - ``make model`` fails, because rumur is not installed and no model is
        written.
