@@ -93,6 +93,8 @@ module mfrb_fdmt_reader
   rq_state_e                              rq_state_q;
   fdmt_blk_t                              rq_blk_q;
   logic       [                SEQ_W-1:0] rq_epoch_q;
+  logic                                   rq_generation_q;
+  logic                                   rq_gone_q;
   logic       [                SEQ_W-1:0] rq_window_q;
   logic       [              COUNT_W-1:0] rq_skip_q;
   logic       [                SEQ_W-1:0] rq_seq_q;
@@ -261,7 +263,9 @@ module mfrb_fdmt_reader
   assign rq_chunk_beats = CREDIT_W'(rq_chunk_q) << SPEC_SHIFT;
   // Stop reading a block whose beam has restarted, because its samples are no
   // longer durable in the new epoch
-  assign rq_stale = rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].epoch != rq_epoch_q;
+  assign rq_stale = rq_gone_q ||
+                    (rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].epoch != rq_epoch_q) ||
+                    (rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].generation != rq_generation_q);
   assign rq_truncate = (rq_state_q == RQ_ISSUE) && rq_stale;
   assign rq_form = (rq_state_q == RQ_ISSUE) && !rq_stale && !req_valid_q && track_push_ready &&
                    (credit_q >= rq_chunk_beats) && !ctrl_all_halt;
@@ -310,9 +314,17 @@ module mfrb_fdmt_reader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_epoch_q  <= '0;
+      rq_generation_q <= 1'b0;
+      rq_gone_q <= 1'b0;
       rq_window_q <= '0;
     end else if (rq_state_q == RQ_EPOCH) begin
+      // A block that waited in the hand-off while its beam restarted is no
+      // longer durable in the epoch it now sees, so it is treated as stale
+      rq_gone_q <= !rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].started ||
+                   seq_before(rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].durable,
+                              rq_blk_q.start + SEQ_W'(BLOCK_LEN));
       rq_epoch_q  <= rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].epoch;
+      rq_generation_q <= rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].generation;
       rq_window_q <= rq_blk_q.start - SEQ_W'(OVERLAP);
     end
   end

@@ -44,6 +44,7 @@ module mfrb_fdmt_sched
   // Per beam and pass state
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            active_q;
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] epoch_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            generation_q;
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][BLK_W-1:0] next_block_q;
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            first_q;
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            in_flight_q;
@@ -161,7 +162,8 @@ module mfrb_fdmt_sched
 
       // Detect a start or a new epoch
       assign restart[beam][pass] = ring.started &&
-                                   (!active_q[beam][pass] || (ring.epoch != epoch_q[beam][pass]));
+                                   (!active_q[beam][pass] || (ring.epoch != epoch_q[beam][pass]) ||
+                                    (ring.generation != generation_q[beam][pass]));
       assign stop = !ring.started && active_q[beam][pass];
 
       // Decode the events of this entry
@@ -176,12 +178,15 @@ module mfrb_fdmt_sched
         if (!rst_n) begin
           active_q[beam][pass] <= 1'b0;
           epoch_q[beam][pass]  <= '0;
+          generation_q[beam][pass] <= 1'b0;
         end else if (ctrl_all_clear) begin
           active_q[beam][pass] <= 1'b0;
           epoch_q[beam][pass]  <= '0;
+          generation_q[beam][pass] <= 1'b0;
         end else if (restart[beam][pass] || stop) begin
           active_q[beam][pass] <= ring.started;
           epoch_q[beam][pass]  <= ring.epoch;
+          generation_q[beam][pass] <= ring.generation;
         end
       end
 

@@ -173,8 +173,10 @@ package mfrb_pkg;
     logic [FE_LANES-1:0][7:0] sample;
   } dec_beat_t;
 
-  // Ring state published per beam and pass
+  // Ring state published per beam and pass; generation toggles at every start
+  // and resynchronization, so a restart at an unchanged epoch is seen too
   typedef struct packed {
+    logic generation;
     logic started;
     logic [SEQ_W-1:0] epoch;
     logic [SEQ_W-1:0] durable;

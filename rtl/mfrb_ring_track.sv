@@ -24,6 +24,7 @@ module mfrb_ring_track #(
     input  logic              rd_trk_oldest_valid,
     input  logic [ POS_W-1:0] rd_trk_oldest,
     output logic              trk_started,
+    output logic              trk_generation,
     output logic [ POS_W-1:0] trk_epoch,
     output logic [ POS_W-1:0] trk_durable,
     output logic [ POS_W-1:0] trk_valid_from,
@@ -37,6 +38,7 @@ module mfrb_ring_track #(
 
   logic              started_q;
   logic [ POS_W-1:0] epoch_q;
+  logic              generation_q;
   logic [ POS_W-1:0] known_q;
   logic [ POS_W-1:0] durable_q;
   logic [ POS_W-1:0] valid_from_q;
@@ -287,6 +289,18 @@ module mfrb_ring_track #(
   end
 
   assign trk_started = started_q;
+  assign trk_generation = generation_q;
+
+  // Toggle the generation at every start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      generation_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      generation_q <= 1'b0;
+    end else if (pack_trk_resync) begin
+      generation_q <= !generation_q;
+    end
+  end
   assign trk_epoch = epoch_q;
   assign trk_durable = durable_q;
   assign trk_valid_from = valid_from_q;

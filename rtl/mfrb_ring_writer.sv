@@ -237,6 +237,7 @@ module mfrb_ring_writer
           .rd_trk_oldest_valid(rd_rw_oldest_valid[beam][pass]),
           .rd_trk_oldest      (rd_rw_oldest[beam][pass]),
           .trk_started        (rw_all_ring_state[beam][pass].started),
+          .trk_generation     (rw_all_ring_state[beam][pass].generation),
           .trk_epoch          (rw_all_ring_state[beam][pass].epoch),
           .trk_durable        (rw_all_ring_state[beam][pass].durable),
           .trk_valid_from     (rw_all_ring_state[beam][pass].valid_from),
