@@ -972,8 +972,8 @@ mod DEC_DEPTH) * NUM_CHANNELS``, and pass-2 sample ``k`` (full-rate samples
 ``4k`` to ``4k+3``) at ``P2_BASE`` in the same way. The bytes are the signed
 8-bit samples of *Front-end processing*. A missing sample is written as zeros.
 
-The ring writer keeps three positions for each beam and pass, in samples of
-that pass:
+The ring writer keeps three positions and a generation bit for each beam and
+pass, with positions in samples of that pass:
 
 .. list-table::
    :header-rows: 1
@@ -989,6 +989,9 @@ that pass:
    * - valid_from
      - oldest sample that has not been overwritten; it is ``max(epoch, w -
        depth)`` where ``w`` is one past the newest sample written
+   * - generation
+     - one bit that toggles at every start and resynchronization, so that a
+       restart at an unchanged epoch is seen
 
 DM-time plane and cut-out slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
