@@ -54,14 +54,16 @@ Features not built or not in the top level
        24 GB/s), the fidelity test (target 95% of pulses at 80% of the ideal
        S/N) and the trigger latency (target 512 periods) are not measured.
    * - coverage, mutants and formal in CI
-     - ``make coverage`` does not exist. The 30 mutant rows are drawn and
-       ``make mutants`` runs them on copies, but CI does not yet. In the first
-       run, M002 (a reset value of the write-response path), M004 (the
-       round-robin turn of the arbiter) and M006 (the oldest position used for
-       bank retirement) survived their tests, and M005 does not build. The
-       three proofs (memory-manager read tracker, ring writer pointers, FDMT
-       ring slots) run in ``make test``; the ring writer proof is bounded to
-       12 cycles.
+     - ``make coverage`` does not exist, and CI does not run the mutants yet.
+       ``make mutants`` ran all 30 rows on copies: 22 were killed by their
+       tests; M002 (a reset value of the write-response path), M004 (the
+       round-robin turn of the arbiter), M006 (the oldest position used for
+       bank retirement), M013 (a ring-track output) and M022 (a scheduler
+       line) survived and need a test or an equivalence proof; M005 and M025
+       do not build and M021's line is gone, so those three rows leave the
+       table at the next draw. The three proofs (memory-manager read tracker,
+       ring writer pointers, FDMT ring slots) run in ``make test``; the ring
+       writer proof is bounded to 12 cycles.
    * - Murphi models
      - ``make model`` fails, because rumur is not installed and no model is
        written.
