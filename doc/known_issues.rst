@@ -80,9 +80,10 @@ Timing and area
    * - Item
      - State
    * - RFI statistics path
-     - Placement of ``mfrb_rfi`` (full configuration) fails setup by 421 ps
+     - Placement of ``mfrb_rfi`` (full configuration) failed setup by 421 ps
        at the slow corner, from the statistics RAM read data into the first
-       multiply stage. A register stage after the RAM is needed.
+       multiply stage. A register stage now follows the RAM, but placement
+       has not been run again, so the fix is not confirmed.
    * - other units
      - Only ``mfrb_norm`` has been placed (93.7 ps of setup slack at the slow
        corner). The FDMT engines, the back end and the memory manager have

@@ -75,13 +75,13 @@ module mfrb_rfi
   logic [NUM_BANKS-1:0] cfg_zdm_en;
 
   // Statistics to buffers
-  logic stat_zdm_valid_s4;
-  logic stat_zdm_buffer_s4;
-  logic [FE_BEAT_W-1:0] stat_zdm_beat_s4;
-  logic [BANK_W-1:0] stat_zdm_bank_s4;
-  logic [FE_LANES-1:0][DC_W-1:0] stat_zdm_dev_s4;
-  logic [FE_LANES-1:0][STAT_W-1:0] stat_zdm_scale_s4;
-  logic [FE_LANES-1:0] stat_zdm_masked_s4;
+  logic stat_zdm_valid_s5;
+  logic stat_zdm_buffer_s5;
+  logic [FE_BEAT_W-1:0] stat_zdm_beat_s5;
+  logic [BANK_W-1:0] stat_zdm_bank_s5;
+  logic [FE_LANES-1:0][DC_W-1:0] stat_zdm_dev_s5;
+  logic [FE_LANES-1:0][STAT_W-1:0] stat_zdm_scale_s5;
+  logic [FE_LANES-1:0] stat_zdm_masked_s5;
   logic stat_ctrl_idle;
   logic zdm_ctrl_idle;
 
@@ -237,13 +237,13 @@ module mfrb_rfi
     .stat_ram_we             (stat_ram_we),
     .stat_ram_waddr          (stat_ram_waddr),
     .stat_ram_wdata          (stat_ram_wdata),
-    .stat_zdm_valid_s4       (stat_zdm_valid_s4),
-    .stat_zdm_buffer_s4      (stat_zdm_buffer_s4),
-    .stat_zdm_beat_s4        (stat_zdm_beat_s4),
-    .stat_zdm_bank_s4        (stat_zdm_bank_s4),
-    .stat_zdm_dev_s4         (stat_zdm_dev_s4),
-    .stat_zdm_scale_s4       (stat_zdm_scale_s4),
-    .stat_zdm_masked_s4      (stat_zdm_masked_s4),
+    .stat_zdm_valid_s5       (stat_zdm_valid_s5),
+    .stat_zdm_buffer_s5      (stat_zdm_buffer_s5),
+    .stat_zdm_beat_s5        (stat_zdm_beat_s5),
+    .stat_zdm_bank_s5        (stat_zdm_bank_s5),
+    .stat_zdm_dev_s5         (stat_zdm_dev_s5),
+    .stat_zdm_scale_s5       (stat_zdm_scale_s5),
+    .stat_zdm_masked_s5      (stat_zdm_masked_s5),
     .stat_ctrl_idle          (stat_ctrl_idle)
   );
 
@@ -275,13 +275,13 @@ module mfrb_rfi
     .zdm_admit_buffer  (zdm_admit_buffer),
     .sel_bank_s1       (sel_bank_s1),
     .cfg_zdm_en        (cfg_zdm_en),
-    .stat_zdm_valid_s4 (stat_zdm_valid_s4),
-    .stat_zdm_buffer_s4(stat_zdm_buffer_s4),
-    .stat_zdm_beat_s4  (stat_zdm_beat_s4),
-    .stat_zdm_bank_s4  (stat_zdm_bank_s4),
-    .stat_zdm_dev_s4   (stat_zdm_dev_s4),
-    .stat_zdm_scale_s4 (stat_zdm_scale_s4),
-    .stat_zdm_masked_s4(stat_zdm_masked_s4),
+    .stat_zdm_valid_s4 (stat_zdm_valid_s5),
+    .stat_zdm_buffer_s4(stat_zdm_buffer_s5),
+    .stat_zdm_beat_s4  (stat_zdm_beat_s5),
+    .stat_zdm_bank_s4  (stat_zdm_bank_s5),
+    .stat_zdm_dev_s4   (stat_zdm_dev_s5),
+    .stat_zdm_scale_s4 (stat_zdm_scale_s5),
+    .stat_zdm_masked_s4(stat_zdm_masked_s5),
     .buffer_ram_re     (buffer_ram_re),
     .buffer_ram_raddr  (buffer_ram_raddr),
     .buffer_ram_rdata  (buffer_ram_rdata),

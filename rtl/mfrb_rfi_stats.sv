@@ -42,20 +42,20 @@ module mfrb_rfi_stats
   output logic [STAT_WORD_W-1:0] stat_ram_wdata,
 
   // Clipped deviations to the zero-DM buffers
-  output logic                             stat_zdm_valid_s4,
-  output logic                             stat_zdm_buffer_s4,
-  output logic [FE_BEAT_W-1:0]             stat_zdm_beat_s4,
-  output logic [   BANK_W-1:0]             stat_zdm_bank_s4,
-  output logic [ FE_LANES-1:0][  DC_W-1:0] stat_zdm_dev_s4,
-  output logic [ FE_LANES-1:0][STAT_W-1:0] stat_zdm_scale_s4,
-  output logic [ FE_LANES-1:0]             stat_zdm_masked_s4,
+  output logic                             stat_zdm_valid_s5,
+  output logic                             stat_zdm_buffer_s5,
+  output logic [FE_BEAT_W-1:0]             stat_zdm_beat_s5,
+  output logic [   BANK_W-1:0]             stat_zdm_bank_s5,
+  output logic [ FE_LANES-1:0][  DC_W-1:0] stat_zdm_dev_s5,
+  output logic [ FE_LANES-1:0][STAT_W-1:0] stat_zdm_scale_s5,
+  output logic [ FE_LANES-1:0]             stat_zdm_masked_s5,
 
   output logic stat_ctrl_idle
 );
 
-  localparam int unsigned ZDM_STAGE = 4;
-  localparam int unsigned SCALE_STAGE = 6;
-  localparam int unsigned LAST_STAGE = 7;
+  localparam int unsigned ZDM_STAGE = 5;
+  localparam int unsigned SCALE_STAGE = 7;
+  localparam int unsigned LAST_STAGE = 8;
   localparam int unsigned NIBBLE = 4;
   localparam int unsigned PRODUCT_W = NIBBLE + STAT_W;
   localparam int unsigned LIMIT_W = 8 + STAT_W - NIBBLE;
@@ -88,55 +88,61 @@ module mfrb_rfi_stats
   stat_word_t ram_word_s1;
   lane_stat_t mean_s1;
   lane_stat_t scale_s1;
-  lane_dev_t dev_s1;
-  logic [FE_LANES-1:0] masked_s1;
-  logic [FE_LANES-1:0][PRODUCT_W-1:0] product_lo_s1;
-  logic [FE_LANES-1:0][PRODUCT_W-1:0] product_hi_s1;
 
   // Stage 2
+  logic [FE_LANES-1:0][7:0] byte_s2;
+  logic [FE_LANES-1:0] mask_s2;
   lane_stat_t mean_s2;
   lane_stat_t scale_s2;
   lane_dev_t dev_s2;
   logic [FE_LANES-1:0] masked_s2;
   logic [FE_LANES-1:0][PRODUCT_W-1:0] product_lo_s2;
   logic [FE_LANES-1:0][PRODUCT_W-1:0] product_hi_s2;
-  logic [FE_LANES-1:0][LIMIT_W-1:0] limit_s2;
 
   // Stage 3
   lane_stat_t mean_s3;
   lane_stat_t scale_s3;
   lane_dev_t dev_s3;
   logic [FE_LANES-1:0] masked_s3;
+  logic [FE_LANES-1:0][PRODUCT_W-1:0] product_lo_s3;
+  logic [FE_LANES-1:0][PRODUCT_W-1:0] product_hi_s3;
   logic [FE_LANES-1:0][LIMIT_W-1:0] limit_s3;
-  lane_dev_t clip_s3;
 
   // Stage 4
   lane_stat_t mean_s4;
   lane_stat_t scale_s4;
-  lane_dev_t clip_s4;
+  lane_dev_t dev_s4;
   logic [FE_LANES-1:0] masked_s4;
-  lane_dev_t mean_step_s4;
-  lane_dev_t magnitude_s4;
+  logic [FE_LANES-1:0][LIMIT_W-1:0] limit_s4;
+  lane_dev_t clip_s4;
 
   // Stage 5
   lane_stat_t mean_s5;
   lane_stat_t scale_s5;
+  lane_dev_t clip_s5;
   logic [FE_LANES-1:0] masked_s5;
   lane_dev_t mean_step_s5;
   lane_dev_t magnitude_s5;
-  lane_stat_t mean_new_s5;
-  lane_dev_t scale_diff_s5;
 
   // Stage 6
   lane_stat_t mean_s6;
   lane_stat_t scale_s6;
   logic [FE_LANES-1:0] masked_s6;
+  lane_dev_t mean_step_s6;
+  lane_dev_t magnitude_s6;
   lane_stat_t mean_new_s6;
   lane_dev_t scale_diff_s6;
-  lane_stat_t scale_new_s6;
 
   // Stage 7
-  stat_word_t write_word_s7;
+  lane_stat_t mean_s7;
+  lane_stat_t scale_s7;
+  logic [FE_LANES-1:0] masked_s7;
+  lane_stat_t mean_new_s7;
+  lane_dev_t scale_diff_s7;
+  lane_stat_t scale_new_s7;
+
+  // Stage 8
+  stat_word_t write_word_s8;
 
   // Advance the stage bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -205,38 +211,37 @@ module mfrb_rfi_stats
     end
   end
 
-  // Pick seed or stored values, form D, the masks and the limit products
+  // Pick seed or stored values
   assign ram_word_s1 = stat_word_t'(stat_ram_rdata);
 
   always_comb begin
     for (int lane = 0; lane < FE_LANES; lane++) begin
       mean_s1[lane] = seed_s1 ? seed_mean_s1 : ram_word_s1[lane].mean;
       scale_s1[lane] = seed_s1 ? seed_scale_s1 : ram_word_s1[lane].scale;
-      dev_s1[lane] = dev_t'({byte_s1[lane], 8'd0}) - dev_t'(mean_s1[lane]);
-      masked_s1[lane] = cfg_mask_s1[lane] ||
-                        (cfg_automask_en[bank_q[1]] &&
-                         ((scale_s1[lane] < cfg_scale_min[bank_q[1]]) ||
-                          (scale_s1[lane] > cfg_scale_max[bank_q[1]])));
-      product_lo_s1[lane] = PRODUCT_W'(cfg_clip_k[bank_q[1]][NIBBLE-1:0]) * PRODUCT_W'(scale_s1[lane]);
-      product_hi_s1[lane] = PRODUCT_W'(cfg_clip_k[bank_q[1]][7:NIBBLE]) * PRODUCT_W'(scale_s1[lane]);
     end
   end
 
+  // Register the RAM word before any arithmetic. The RAM clock-to-out and the
+  // seed select leave no room for the products in the same cycle.
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
+      byte_s2 <= byte_s1;
+      mask_s2 <= cfg_mask_s1;
       mean_s2 <= mean_s1;
       scale_s2 <= scale_s1;
-      dev_s2 <= dev_s1;
-      masked_s2 <= masked_s1;
-      product_lo_s2 <= product_lo_s1;
-      product_hi_s2 <= product_hi_s1;
     end
   end
 
-  // Finish the limit from the two nibble products
+  // Form D, the masks and the limit products
   always_comb begin
     for (int lane = 0; lane < FE_LANES; lane++) begin
-      limit_s2[lane] = LIMIT_W'(product_hi_s2[lane]) + LIMIT_W'(product_lo_s2[lane] >> NIBBLE);
+      dev_s2[lane] = dev_t'({byte_s2[lane], 8'd0}) - dev_t'(mean_s2[lane]);
+      masked_s2[lane] = mask_s2[lane] ||
+                        (cfg_automask_en[bank_q[2]] &&
+                         ((scale_s2[lane] < cfg_scale_min[bank_q[2]]) ||
+                          (scale_s2[lane] > cfg_scale_max[bank_q[2]])));
+      product_lo_s2[lane] = PRODUCT_W'(cfg_clip_k[bank_q[2]][NIBBLE-1:0]) * PRODUCT_W'(scale_s2[lane]);
+      product_hi_s2[lane] = PRODUCT_W'(cfg_clip_k[bank_q[2]][7:NIBBLE]) * PRODUCT_W'(scale_s2[lane]);
     end
   end
 
@@ -246,7 +251,25 @@ module mfrb_rfi_stats
       scale_s3 <= scale_s2;
       dev_s3 <= dev_s2;
       masked_s3 <= masked_s2;
-      limit_s3 <= limit_s2;
+      product_lo_s3 <= product_lo_s2;
+      product_hi_s3 <= product_hi_s2;
+    end
+  end
+
+  // Finish the limit from the two nibble products
+  always_comb begin
+    for (int lane = 0; lane < FE_LANES; lane++) begin
+      limit_s3[lane] = LIMIT_W'(product_hi_s3[lane]) + LIMIT_W'(product_lo_s3[lane] >> NIBBLE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      mean_s4 <= mean_s3;
+      scale_s4 <= scale_s3;
+      dev_s4 <= dev_s3;
+      masked_s4 <= masked_s3;
+      limit_s4 <= limit_s3;
     end
   end
 
@@ -255,54 +278,54 @@ module mfrb_rfi_stats
     logic signed [CMP_W-1:0] dev_wide;
     logic signed [CMP_W-1:0] limit_wide;
     for (int lane = 0; lane < FE_LANES; lane++) begin
-      dev_wide = CMP_W'($signed(dev_s3[lane]));
-      limit_wide = $signed({1'b0, limit_s3[lane]});
-      clip_s3[lane] = dev_s3[lane];
-      if (cfg_clip_en[bank_q[3]]) begin
+      dev_wide = CMP_W'($signed(dev_s4[lane]));
+      limit_wide = $signed({1'b0, limit_s4[lane]});
+      clip_s4[lane] = dev_s4[lane];
+      if (cfg_clip_en[bank_q[4]]) begin
         if (dev_wide > limit_wide) begin
-          clip_s3[lane] = DC_W'(limit_wide);
+          clip_s4[lane] = DC_W'(limit_wide);
         end else if (dev_wide < -limit_wide) begin
-          clip_s3[lane] = DC_W'(-limit_wide);
+          clip_s4[lane] = DC_W'(-limit_wide);
         end
       end
-      if (masked_s3[lane]) begin
-        clip_s3[lane] = '0;
+      if (masked_s4[lane]) begin
+        clip_s4[lane] = '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      mean_s4   <= mean_s3;
-      scale_s4  <= scale_s3;
-      clip_s4   <= clip_s3;
-      masked_s4 <= masked_s3;
+    if (valid_q[4]) begin
+      mean_s5   <= mean_s4;
+      scale_s5  <= scale_s4;
+      clip_s5   <= clip_s4;
+      masked_s5 <= masked_s4;
     end
   end
 
   // Form the mean step and the magnitude
   always_comb begin
     for (int lane = 0; lane < FE_LANES; lane++) begin
-      mean_step_s4[lane] = $signed(clip_s4[lane]) >>> cfg_mean_shift[bank_q[4]];
-      magnitude_s4[lane] = clip_s4[lane][DC_W-1] ? -$signed(clip_s4[lane]) : clip_s4[lane];
+      mean_step_s5[lane] = $signed(clip_s5[lane]) >>> cfg_mean_shift[bank_q[5]];
+      magnitude_s5[lane] = clip_s5[lane][DC_W-1] ? -$signed(clip_s5[lane]) : clip_s5[lane];
     end
   end
 
-  assign stat_zdm_valid_s4 = valid_q[4];
-  assign stat_zdm_buffer_s4 = buffer_q[ZDM_STAGE];
-  assign stat_zdm_beat_s4 = addr_q[4][FE_BEAT_W-1:0];
-  assign stat_zdm_bank_s4 = bank_q[4];
-  assign stat_zdm_dev_s4 = clip_s4;
-  assign stat_zdm_scale_s4 = scale_s4;
-  assign stat_zdm_masked_s4 = masked_s4;
+  assign stat_zdm_valid_s5 = valid_q[ZDM_STAGE];
+  assign stat_zdm_buffer_s5 = buffer_q[ZDM_STAGE];
+  assign stat_zdm_beat_s5 = addr_q[ZDM_STAGE][FE_BEAT_W-1:0];
+  assign stat_zdm_bank_s5 = bank_q[ZDM_STAGE];
+  assign stat_zdm_dev_s5 = clip_s5;
+  assign stat_zdm_scale_s5 = scale_s5;
+  assign stat_zdm_masked_s5 = masked_s5;
 
   always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      mean_s5 <= mean_s4;
-      scale_s5 <= scale_s4;
-      masked_s5 <= masked_s4;
-      mean_step_s5 <= mean_step_s4;
-      magnitude_s5 <= magnitude_s4;
+    if (valid_q[5]) begin
+      mean_s6 <= mean_s5;
+      scale_s6 <= scale_s5;
+      masked_s6 <= masked_s5;
+      mean_step_s6 <= mean_step_s5;
+      magnitude_s6 <= magnitude_s5;
     end
   end
 
@@ -310,25 +333,25 @@ module mfrb_rfi_stats
   always_comb begin
     logic signed [SUM_W-1:0] mean_sum;
     for (int lane = 0; lane < FE_LANES; lane++) begin
-      mean_sum = $signed({3'b000, mean_s5[lane]}) + SUM_W'($signed(mean_step_s5[lane]));
+      mean_sum = $signed({3'b000, mean_s6[lane]}) + SUM_W'($signed(mean_step_s6[lane]));
       if (mean_sum < 0) begin
-        mean_new_s5[lane] = '0;
+        mean_new_s6[lane] = '0;
       end else if (mean_sum > $signed({3'b000, STAT_MAX})) begin
-        mean_new_s5[lane] = STAT_MAX;
+        mean_new_s6[lane] = STAT_MAX;
       end else begin
-        mean_new_s5[lane] = mean_sum[STAT_W-1:0];
+        mean_new_s6[lane] = mean_sum[STAT_W-1:0];
       end
-      scale_diff_s5[lane] = magnitude_s5[lane] - dev_t'(scale_s5[lane]);
+      scale_diff_s6[lane] = magnitude_s6[lane] - dev_t'(scale_s6[lane]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      mean_s6 <= mean_s5;
-      scale_s6 <= scale_s5;
-      masked_s6 <= masked_s5;
-      mean_new_s6 <= mean_new_s5;
-      scale_diff_s6 <= scale_diff_s5;
+    if (valid_q[6]) begin
+      mean_s7 <= mean_s6;
+      scale_s7 <= scale_s6;
+      masked_s7 <= masked_s6;
+      mean_new_s7 <= mean_new_s6;
+      scale_diff_s7 <= scale_diff_s6;
     end
   end
 
@@ -336,24 +359,24 @@ module mfrb_rfi_stats
   always_comb begin
     logic signed [SUM_W-1:0] scale_sum;
     for (int lane = 0; lane < FE_LANES; lane++) begin
-      scale_sum = $signed({3'b000, scale_s6[lane]}) +
-          SUM_W'($signed(scale_diff_s6[lane]) >>> cfg_scale_shift[bank_q[SCALE_STAGE]]);
+      scale_sum = $signed({3'b000, scale_s7[lane]}) +
+          SUM_W'($signed(scale_diff_s7[lane]) >>> cfg_scale_shift[bank_q[SCALE_STAGE]]);
       if (scale_sum < $signed({3'b000, SCALE_MIN})) begin
-        scale_new_s6[lane] = SCALE_MIN;
+        scale_new_s7[lane] = SCALE_MIN;
       end else if (scale_sum > $signed({3'b000, STAT_MAX})) begin
-        scale_new_s6[lane] = STAT_MAX;
+        scale_new_s7[lane] = STAT_MAX;
       end else begin
-        scale_new_s6[lane] = scale_sum[STAT_W-1:0];
+        scale_new_s7[lane] = scale_sum[STAT_W-1:0];
       end
     end
   end
 
   // Keep the old values of a masked channel
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
+    if (valid_q[7]) begin
       for (int lane = 0; lane < FE_LANES; lane++) begin
-        write_word_s7[lane].mean  <= masked_s6[lane] ? mean_s6[lane] : mean_new_s6[lane];
-        write_word_s7[lane].scale <= masked_s6[lane] ? scale_s6[lane] : scale_new_s6[lane];
+        write_word_s8[lane].mean  <= masked_s7[lane] ? mean_s7[lane] : mean_new_s7[lane];
+        write_word_s8[lane].scale <= masked_s7[lane] ? scale_s7[lane] : scale_new_s7[lane];
       end
     end
   end
@@ -361,7 +384,7 @@ module mfrb_rfi_stats
   // Write the word back
   assign stat_ram_we = valid_q[LAST_STAGE];
   assign stat_ram_waddr = addr_q[LAST_STAGE];
-  assign stat_ram_wdata = STAT_WORD_W'(write_word_s7);
+  assign stat_ram_wdata = STAT_WORD_W'(write_word_s8);
 
   assign stat_ctrl_idle = valid_q == '0;
 
