@@ -7,7 +7,7 @@ test_name=${1:?test name}
 seed=${2:-1}
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/be_verif"
+build="$root/${BE_VERIF_DIR:-build/be_verif}"
 obj="$build/obj"
 mkdir -p "$build"
 cd "$root"

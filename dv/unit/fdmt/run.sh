@@ -7,7 +7,7 @@ test_name=${1:?test name}
 seed=${2:-1}
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/fdmt_verif"
+build="$root/${FDMT_VERIF_DIR:-build/fdmt_verif}"
 obj="$build/obj"
 mkdir -p "$build"
 cd "$root"

@@ -7,7 +7,7 @@ test_name=${1:?test name}
 seed=${2:-1}
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/mm_verif"
+build="$root/${MM_VERIF_DIR:-build/mm_verif}"
 obj="$build/obj"
 mkdir -p "$build"
 
