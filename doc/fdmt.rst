@@ -487,35 +487,59 @@ The ring bytes per beam include the padding of every ring to 4 KiB.
 SRAM budget
 -----------
 
-The table lists every SRAM of one instance in the full configuration. The
-history is exact from the tables. The FDMT block and prefetch buffers are
-derived from the tables, for engines that hold one iteration of a block in each
-half of a ping-pong buffer and prefetch the ring reads of the next iteration.
-The sizes of the other units are their planned sizes.
+The table lists every RAM of one instance in the full configuration, that is
+every instance of the wrappers ``mfrb_ram_1r1w`` and ``mfrb_ram_sp``. Rows with
+the basis "tables" follow from the constant tables and are exact. Rows with the
+basis "RTL" are sized by parameters of their units, and the figures are those
+of the full build. Organization is instances x words x bits. The RAM wrapper
+builds an array of at most 4,096 bits from flops, and such arrays are listed
+as well.
 
 .. table:: Full configuration
 
-   ===============  =======================  ===================================  ==========  =======  =======
-   Unit             Memory                   Organization                         Bits        KiB      Basis
-   ===============  =======================  ===================================  ==========  =======  =======
-   fdmt on-chip     history                  33,515 x 16 bits per beam, 32 beams  17,159,680  2,094.7  exact
-   fdmt on-chip     input block buffers      2 x 1,024 x 35 x 8 bits              573,440     70.0     derived
-   fdmt on-chip     iteration buffers        2 x 2,559 rows x 32 x 16 bits        2,620,416   319.9    derived
-   fdmt off-chip    iteration buffers        2 x 2,111 rows x 32 x 16 bits        2,161,664   263.9    derived
-   fdmt off-chip    prefetch buffer          2 x 929 x 512 bits                   951,296     116.1    derived
-   ingest           input FIFO               4,096 x 132 bits                     540,672     66.0     planned
-   rfi              channel statistics       32 x 1,024 x 32 bits                 1,048,576   128.0    planned
-   rfi              spectrum buffers         2 x 1,024 x 36 bits                  73,728      9.0      planned
-   norm             decimator partials       2 x 32 x 1,024 x 8 bits              524,288     64.0     planned
-   memory manager   reorder buffer           1,024 x 512 bits                     524,288     64.0     planned
-   memory manager   write combining buffers  5 x 16 x 576 bits                    46,080      5.6      planned
-   trial            row statistics           32 x 4,096 x 32 bits                 4,194,304   512.0    planned
-   candidate queue  candidate FIFO           256 x 256 bits                       65,536      8.0      planned
-   total                                                                          30,483,968  3,721.2
-   ===============  =======================  ===================================  ==========  =======  =======
+   ===============  =========================  ================  ==========  =======  ======
+   Unit             Memory                     Organization      Bits        KiB      Basis
+   ===============  =========================  ================  ==========  =======  ======
+   fdmt on-chip     history                    64 x 16,758 x 16  17,160,192  2,094.8  tables
+   fdmt on-chip     input block buffer         35 x 32 x 512     573,440     70.0     tables
+   fdmt on-chip     block buffers              8 x 840 x 448     3,010,560   367.5    tables
+   fdmt off-chip    iteration buffers          4 x 1,056 x 512   2,162,688   264.0    tables
+   fdmt off-chip    prefetch tiles             6 x 256 x 256     393,216     48.0     RTL
+   fdmt off-chip    prefetch pair tables       2 x 256 x 25      12,800      1.6      RTL
+   fdmt off-chip    prefetch record queue      1 x 4 x 2,061     8,244       1.0      RTL
+   fdmt off-chip    lag-0 queue                1 x 1,024 x 512   524,288     64.0     RTL
+   fdmt off-chip    write queue                1 x 64 x 541      34,624      4.2      RTL
+   fdmt off-chip    output queue               1 x 16 x 1,053    16,848      2.1      RTL
+   fdmt off-chip    ring walk queue            1 x 4 x 99        396         0.0      RTL
+   fdmt off-chip    ring request queue         1 x 8 x 57        456         0.1      RTL
+   fdmt off-chip    ring run queue             1 x 64 x 21       1,344       0.2      RTL
+   fdmt reader      read buffer                1 x 256 x 512     131,072     16.0     RTL
+   ingest           input FIFO                 1 x 4,096 x 130   532,480     65.0     RTL
+   ingest           resync queue               1 x 16 x 128      2,048       0.2      RTL
+   rfi              channel statistics         1 x 8,192 x 128   1,048,576   128.0    RTL
+   rfi              spectrum buffer            1 x 512 x 140     71,680      8.8      RTL
+   norm             decimator partials         2 x 8,192 x 32    524,288     64.0     RTL
+   ring writer      packer FIFOs               3 x 32 x 570      54,720      6.7      RTL
+   ring writer      completion queue           1 x 64 x 57       3,648       0.4      RTL
+   memory manager   reorder buffer             1 x 1,024 x 513   525,312     64.1     RTL
+   memory manager   write combining buffers    5 x 64 x 576      184,320     22.5     RTL
+   trial            row statistics             1 x 131,072 x 32  4,194,304   512.0    RTL
+   trial            row FIFO                   1 x 64 x 527      33,728      4.1      RTL
+   trial            plane read buffers         2 x 64 x 512      65,536      8.0      RTL
+   cluster          tables and order matrices  1 x 32 x 3,952    126,464     15.4     RTL
+   candidate queue  candidate FIFO             1 x 256 x 256     65,536      8.0      RTL
+   candidate queue  trigger FIFO               1 x 16 x 192      3,072       0.4      RTL
+   cut-out          request queue              1 x 256 x 127     32,512      4.0      RTL
+   cut-out          copy buffer                1 x 32 x 512      16,384      2.0      RTL
+   total                                                         31,514,776  3,847.0
+   ===============  =========================  ================  ==========  =======  ======
 
-The FDMT history takes 2.05 MiB of the 4 MiB that the specification allows,
-and all SRAMs of the instance together take 3.63 MiB.
+The FDMT history takes 2.05 MiB of the 4 MiB that the specification allows for
+it. All RAMs of the instance together take 3.76 MiB. The history is stored in
+64 banks of ``ceil(NUM_BEAMS * HIST_BEAM_WORDS / 64)`` lines, so it holds up to
+63 words more than the beams need. The on-chip block buffers have
+``ONCHIP_BANK_WORDS`` words, enough for the larger sub-band parity of the
+largest on-chip iteration (``ONCHIP_GROUP_ROWS`` rows, iteration 0 of pass 0).
 
 Constant tables
 ---------------
@@ -555,6 +579,8 @@ Name                       Index     Contents
 ``RING_BEAM_BYTES``                  ring bytes per beam, a multiple of 4,096
 ``NUM_RING_ROWS``                    entries of the ring arrays
 ``NUM_SUB_BANDS``                    entries of the sub-band arrays
+``ONCHIP_GROUP_ROWS``                most rows of one sub-band parity, on-chip iterations
+``ONCHIP_BANK_WORDS``                words of an on-chip block buffer RAM
 ``ONCHIP_LAST``            p         last on-chip iteration
 ``REPORTED_FIRST``         p         first reported delay
 ``ADDS_ONCHIP``            p         adds per beam-sample, iterations 0 to ``ONCHIP_LAST``

@@ -98,9 +98,9 @@ Block buffers
 The block buffer has two halves. One iteration reads one half and writes the
 other. Each half has four RAMs, one per sub-band parity and row parity, so the
 two streams each read two consecutive rows and the lanes write two rows in every
-cycle without a conflict. The depth of a RAM is derived from ``ROW_TOTAL``,
-because the package has no per-parity row count. In the full configuration it
-is 1,280 words of 448 bits, 4.59 Mbit for the eight RAMs.
+cycle without a conflict. A RAM has ``ONCHIP_BANK_WORDS`` words, enough for
+the larger sub-band parity of the largest on-chip iteration. In the full
+configuration that is 840 words of 448 bits, 3.01 Mbit for the eight RAMs.
 
 Iteration ``i`` of a block writes the half ``h0 ^ (i & 1)``, where ``h0`` is
 the half that the previous block's last iteration did not write. The output
@@ -167,22 +167,63 @@ Scheduling
 ^^^^^^^^^^
 
 The scheduler keeps, for every beam and pass, the start of the next block, a
-``first`` flag, an in-flight flag and the epoch it last saw in
-``rw_all_ring_state``. When a beam starts, or its epoch changes, the next
-block is the one that holds the epoch sample (``start = floor(epoch/32)*32``)
-and ``first`` is set. A block is ready when the beam is started, no block of
-that beam and pass is in flight, and ``durable >= start + 32``.
+``first`` flag, an in-flight flag, the epoch it last saw in
+``rw_all_ring_state`` and a two-bit count of restarts. When a beam starts, or
+its epoch or generation changes, the next block is the one that holds the
+epoch sample (``start = floor(epoch/32)*32``) and ``first`` is set. A block is
+ready when the beam is started, no block of that beam and pass is in flight,
+and ``durable >= start + 32``.
 
-Ready blocks are chosen round robin over all beams and passes, starting after
-the last one chosen. A chosen block goes through three register stages. The
-first reads the entry, the second checks readiness again and looks up the
-configuration bank of the full-rate sample ``start << pass``, and the third
-reads that bank's pass enable. An enabled block is then handed to the reader.
-A disabled block is skipped without being read and counts as done, and the
-next block of that pass carries ``first = 1``. The scheduler handles one block
-at a time in these stages, so it issues or skips at most one block every four
-cycles. Blocks of different beams and passes overlap in the reader and the
-engines, and each beam and pass has at most one block in flight, from issue
+The blocks of one beam are issued, or skipped, in increasing key order (*Back-end
+rules*, section Block order into clustering). For every beam the scheduler
+registers its head, the pass whose next block has the smallest key, with
+enabled and disabled passes alike. Only the head of a beam can be picked, and
+only once it is ready, so a beam waits for its head even when a later block of
+another pass is already durable. The reader and both engines keep the order in
+which blocks are issued, so the rows of one beam reach the trial unit in key
+order. Ready heads are chosen round robin over all beams and passes, starting
+after the last one chosen.
+
+A few cases follow from the rule.
+
+* A pass-1 block becomes durable at about the same time as the pass-0 block
+  with the same end, and it goes right after that block.
+* The pass-2 block with end ``E`` waits until it is durable itself, and every
+  block with a larger key waits for it. The next such block (pass 0, end ``E +
+  32``) needs 32 more periods of input, so the pass-2 lag costs nothing.
+* A block of a disabled pass is skipped in its place in the key order, after
+  the bank of its first full-rate sample has been looked up.
+* A pass that is enabled again starts with ``first = 1`` at a key above the
+  last block of the beam.
+
+The next blocks of the passes of one beam always end within 128 full-rate
+samples of each other, because every pass starts at the block that holds the
+epoch sample and then follows the key order. Keys are therefore compared as
+signed differences of the low 8 bits of ``(E + 1) / 32``, where ``E`` is the
+last full-rate sample of the block.
+
+A restart reaches the three passes of a beam one after the other, because each
+ring tracker takes the resynchronization when its own writes have drained. The
+scheduler picks nothing from a beam whose restart counts differ between passes,
+and nothing in the cycle of a restart of the beam or the cycle after. A block
+of the beam that is in the issue stages at that time is dropped. Blocks of the
+old epoch that are already in flight finish ahead of the new epoch. The first
+block of the new epoch has ``first = 1`` and may have a smaller key than the
+last block of the old one. The counts wrap after four restarts, so the passes
+of a beam must never be four restarts apart, and the bound checker asserts
+that they stay less than two apart.
+
+A chosen block goes through three register stages. The first reads the entry,
+the second checks readiness again and looks up the configuration bank of the
+full-rate sample ``start << pass``, and the third reads that bank's pass
+enable. An enabled block is then handed to the reader. A disabled block is
+skipped without being read and counts as done, and the next block of that pass
+carries ``first = 1``. The scheduler handles one block at a time in these
+stages and waits one more cycle after the third, so that the head and ready
+flags of the beam see the new next block. It issues or skips at most one block
+every five cycles, far more than the 56 blocks in 32 periods that a full
+instance needs. Blocks of different beams and passes overlap in the reader and
+the engines, and each beam and pass has at most one block in flight, from issue
 until its completion comes back from the off-chip engine.
 
 Block reports
@@ -279,6 +320,34 @@ memory work and may hold such an unfinished block. Outside a halt,
 ``ctrl_all_clear`` returns the scheduler to its reset state. The reader then
 empties its queues, which takes up to ``BUF_BEATS`` cycles, and accepts no
 block until they are empty.
+
+Order checks
+^^^^^^^^^^^^
+
+The checker ``mfrb_fdmt_sched_chk`` asserts that the blocks each beam issues or
+skips rise in key, except the first block after a restart of the beam, and
+that the restart counts of the passes of a beam stay less than two apart.
+
+The checker ``mfrb_row_order_chk`` watches a stream of ``fdmt_row_t`` rows and
+has plain ports, so that you can bind it at the FDMT output or at the input of
+the trial unit.
+
+=========  =========  ==========================================
+Port       Direction  Meaning
+=========  =========  ==========================================
+``clk``    in         clock
+``rst_n``  in         reset, active low
+``valid``  in         row valid
+``ready``  in         row taken
+``row``    in         ``fdmt_row_t``, the row
+=========  =========  ==========================================
+
+For every beam it asserts that a block starts on the first unified row of its
+pass, that the rows of the block follow one by one with ``last`` on the final
+row of the pass, and that each block has a larger key than the block before
+it unless its ``first`` bit is set. A search clear can cut the stream inside a
+block, so a block with ``first`` set may also start while another block of the
+beam is open.
 
 Off-chip FDMT engine
 --------------------
@@ -458,9 +527,8 @@ output queue         16 x 1,053                        16,848
 
 The lag-0 queue holds the tiles of one iteration, up to 525 beats, while the
 next iteration's tiles come in, and the next block's first iteration while the
-current block finishes, up to 929 beats in all. The prefetch tiles and the
-lag-0 queue together take 917,504 bits, against 951,296 bits for the prefetch
-buffer in the SRAM budget of the FDMT formulation.
+current block finishes, up to 929 beats in all. The other RAMs of the engine
+are listed in *FDMT formulation*, section SRAM budget.
 
 Halt, clear and idle
 ^^^^^^^^^^^^^^^^^^^^

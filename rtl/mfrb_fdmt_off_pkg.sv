@@ -97,6 +97,60 @@ package mfrb_fdmt_off_pkg;
   localparam int unsigned RUN_MAX = 64;
   localparam int unsigned RUN_W = $clog2(RUN_MAX + 1);
 
+  // Table reads by pass and iteration. The arithmetic runs on constants inside
+  // the loops, so each read becomes a small constant mux with no divider.
+  function automatic logic [PAIR_W-1:0] tab_high_pairs(logic [PASS_W-1:0] pass,
+                                                       logic [ITER_W-1:0] iter);
+    logic [PAIR_W-1:0] pairs = '0;
+    for (int p = 0; p < NUM_PASSES; p++) begin
+      for (int i = 0; i < NUM_ITER_SLOTS; i++) begin
+        if ((pass == PASS_W'(p)) && (iter == ITER_W'(i))) begin
+          pairs = PAIR_W'((HIGH_TOTAL[p][i] + 1) / 2);
+        end
+      end
+    end
+    return pairs;
+  endfunction
+
+  function automatic logic [SLOT_OFF_W:0] tab_slot_beats(logic [PASS_W-1:0] pass,
+                                                         logic [ITER_W-1:0] iter);
+    logic [SLOT_OFF_W:0] beats = '0;
+    for (int p = 0; p < NUM_PASSES; p++) begin
+      for (int i = 0; i < NUM_ITER_SLOTS; i++) begin
+        if ((pass == PASS_W'(p)) && (iter == ITER_W'(i))) begin
+          beats = (SLOT_OFF_W + 1)'(RING_SLOT_BYTES[p][i] / MEM_BEAT_BYTES);
+        end
+      end
+    end
+    return beats;
+  endfunction
+
+  function automatic logic [SLOT_OFF_W:0] tab_ring_beats(logic [PASS_W-1:0] pass,
+                                                         logic [ITER_W-1:0] iter);
+    logic [SLOT_OFF_W:0] beats = '0;
+    for (int p = 0; p < NUM_PASSES; p++) begin
+      for (int i = 0; i < NUM_ITER_SLOTS; i++) begin
+        if ((pass == PASS_W'(p)) && (iter == ITER_W'(i))) begin
+          beats = (SLOT_OFF_W + 1)'(RING_DEPTH[p][i] * (RING_SLOT_BYTES[p][i] / MEM_BEAT_BYTES));
+        end
+      end
+    end
+    return beats;
+  endfunction
+
+  function automatic logic [MEM_ADDR_W-1:0] tab_ring_base(logic [PASS_W-1:0] pass,
+                                                          logic [ITER_W-1:0] iter);
+    logic [MEM_ADDR_W-1:0] beats = '0;
+    for (int p = 0; p < NUM_PASSES; p++) begin
+      for (int i = 0; i < NUM_ITER_SLOTS; i++) begin
+        if ((pass == PASS_W'(p)) && (iter == ITER_W'(i))) begin
+          beats = MEM_ADDR_W'(RING_BASE[p][i] / MEM_BEAT_BYTES);
+        end
+      end
+    end
+    return beats;
+  endfunction
+
   // Ring slot that a tile lag points at, from the slot of the block
   function automatic logic [SLOT_W-1:0] lag_slot(logic [SLOT_W-1:0] slot, logic [LAG_W-1:0] lag,
                                                  logic [SLOT_W-1:0] depth);

@@ -150,13 +150,13 @@ module mfrb_fdmt_off_ring
     if (ctx_valid && !active_q) begin
       ctx_q   <= ctx;
       iter_q  <= ITER_W'(ONCHIP_LAST[ctx.blk.pass] + 1);
-      pairs_q <= PAIR_W'((HIGH_TOTAL[ctx.blk.pass][ONCHIP_LAST[ctx.blk.pass]+1] + 1) / 2);
+      pairs_q <= tab_high_pairs(ctx.blk.pass, ITER_W'(ONCHIP_LAST[ctx.blk.pass] + 1));
       pair_q  <= '0;
     end else if (walk_issue) begin
       if (pair_q == pairs_q - 1'b1) begin
         iter_q  <= iter_q + 1'b1;
         pair_q  <= '0;
-        pairs_q <= PAIR_W'((HIGH_TOTAL[ctx_q.blk.pass][iter_q+1'b1] + 1) / 2);
+        pairs_q <= tab_high_pairs(ctx_q.blk.pass, iter_q + 1'b1);
       end else begin
         pair_q <= pair_q + 1'b1;
       end
@@ -181,8 +181,7 @@ module mfrb_fdmt_off_ring
       walk_s1_q.count <= count_q;
       walk_s1_q.slot <= ctx_q.slot[iter_q];
       walk_s1_q.depth <= SLOT_W'(RING_DEPTH[ctx_q.blk.pass][iter_q]);
-      walk_s1_q.slot_beats <=
-          SLOT_BEATS_W'(RING_SLOT_BYTES[ctx_q.blk.pass][iter_q] / MEM_BEAT_BYTES);
+      walk_s1_q.slot_beats <= SLOT_BEATS_W'(tab_slot_beats(ctx_q.blk.pass, iter_q));
       walk_s1_q.ring_base <= ctx_q.ring_base[iter_q];
       limit_s1_q <= ctx_q.valid_lags;
       for (int l = 0; l < LANES; l++) begin

@@ -78,7 +78,7 @@ module mfrb_fdmt_off_slot
       logic [SLOT_OFF_W:0] slot_beats;
 
       depth = (SLOT_W + 1)'(RING_DEPTH[blk_q.pass][i]);
-      slot_beats = (SLOT_OFF_W + 1)'(RING_SLOT_BYTES[blk_q.pass][i] / MEM_BEAT_BYTES);
+      slot_beats = tab_slot_beats(blk_q.pass, ITER_W'(i));
       remainder = {slot_q[i], index_bit};
       offset = {off_q[i], 1'b0} + (index_bit ? slot_beats : '0);
       if (depth == '0) begin
@@ -86,8 +86,7 @@ module mfrb_fdmt_off_slot
         offset = '0;
       end else if (remainder >= depth) begin
         remainder = remainder - depth;
-        offset = offset - (SLOT_OFF_W + 1)'(RING_DEPTH[blk_q.pass][i] *
-                                            (RING_SLOT_BYTES[blk_q.pass][i] / MEM_BEAT_BYTES));
+        offset = offset - tab_ring_beats(blk_q.pass, ITER_W'(i));
       end
       slot_next[i] = SLOT_W'(remainder);
       off_next[i]  = SLOT_OFF_W'(offset);
@@ -137,7 +136,7 @@ module mfrb_fdmt_off_slot
       beam_base_q <= (MEM_ADDR_W'(fdmt_base) << BASE_SHIFT) + beam_off_q;
     end else if (busy_q) begin
       for (int i = 0; i < NUM_ITER_SLOTS; i++) begin
-        ring_base_q[i] <= beam_base_q + MEM_ADDR_W'(RING_BASE[blk_q.pass][i] / MEM_BEAT_BYTES);
+        ring_base_q[i] <= beam_base_q + tab_ring_base(blk_q.pass, ITER_W'(i));
       end
     end
   end

@@ -21,7 +21,7 @@ module mfrb_fdmt_on
 );
 
   // Check that the configuration and table packages agree
-  if ((TAB_BEAMS != NUM_BEAMS) || (TAB_CHANNELS != NUM_CHANNELS) || (TAB_DELAYS != NUM_DELAYS)) begin : g_tab_check
+  if ((TAB_BEAMS < NUM_BEAMS) || (TAB_CHANNELS != NUM_CHANNELS) || (TAB_DELAYS != NUM_DELAYS)) begin : g_tab_check
     $error("mfrb_fdmt_on: table package does not match the configuration");
   end
   if ((NUM_CHANNELS % (AXI_DATA_W / IN_SAMPLE_W)) != 0) begin : g_beat_check

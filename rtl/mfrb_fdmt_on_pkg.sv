@@ -29,26 +29,11 @@ package mfrb_fdmt_on_pkg;
     return widest;
   endfunction
 
-  // Bound on the rows of one sub-band parity in an on-chip iteration. Every
-  // sub-band holds at least one row, so the other parity takes at least one
-  // row per sub-band.
-  function automatic int unsigned group_rows_max();
-    int unsigned most = 0;
-    for (int unsigned p = 0; p < NUM_PASSES; p++) begin
-      for (int unsigned i = 0; i <= ONCHIP_LAST[p]; i++) begin
-        if (ROW_TOTAL[p][i] - (NUM_CHANNELS >> (i + 1)) > most) begin
-          most = ROW_TOTAL[p][i] - (NUM_CHANNELS >> (i + 1));
-        end
-      end
-    end
-    return most;
-  endfunction
-
   // Block buffers
   localparam int unsigned BUF_W = onchip_width();
   localparam int unsigned ROW_BITS = BLOCK_LEN * BUF_W;
-  localparam int unsigned BUF_GROUP_ROWS = group_rows_max();
-  localparam int unsigned BUF_BANK_DEPTH = (BUF_GROUP_ROWS + 1) / 2;
+  localparam int unsigned BUF_GROUP_ROWS = ONCHIP_GROUP_ROWS;
+  localparam int unsigned BUF_BANK_DEPTH = ONCHIP_BANK_WORDS;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_BANK_DEPTH);
   localparam int unsigned POS_W = $clog2(BUF_GROUP_ROWS + 2);
   localparam int unsigned BUF_PORTS = 4;

@@ -36,95 +36,104 @@ module mfrb_fdmt_sched
   localparam logic [BLOCK_LEN_W-1:0] OLDEST_LOW = BLOCK_LEN_W'(BLOCK_LEN - OVERLAP);
   localparam logic [BEAM_W-1:0] LAST_BEAM = BEAM_W'(NUM_BEAMS - 1);
   localparam logic [PASS_W-1:0] LAST_PASS = PASS_W'(NUM_PASSES - 1);
+  localparam int unsigned KEY_W = 8;
+  localparam int unsigned RESTART_W = 2;
 
   if (OVERLAP < 1 || OVERLAP > BLOCK_LEN) begin : g_overlap_check
     $error("mfrb_fdmt_sched needs an input overlap of 1 to BLOCK_LEN samples");
   end
 
   // Per beam and pass state
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            active_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] epoch_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            generation_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][BLK_W-1:0] next_block_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            first_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            in_flight_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            reading_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            ready_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]            restart;
-  logic                                                 restart_any;
-  logic                                                 scan_first;
-  logic                                                 sweep_dirty_q;
-  logic                                                 sa_dirty_q;
-  logic                                                 sb_dirty_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                active_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][    SEQ_W-1:0] epoch_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                generation_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][    BLK_W-1:0] next_block_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                first_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                in_flight_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                reading_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                ready_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                restart;
+  logic                                                     restart_any;
+  logic      [NUM_BEAMS-1:0]                                beam_restart;
+  logic      [NUM_BEAMS-1:0]                                beam_restart_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][RESTART_W-1:0] restarts_q;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][    KEY_W-1:0] end_key;
+  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                head_q;
+  logic      [NUM_BEAMS-1:0]                                beam_open_q;
+  logic                                                     scan_first;
+  logic                                                     sweep_dirty_q;
+  logic                                                     sa_dirty_q;
+  logic                                                     sb_dirty_q;
 
   // Configuration banks
-  logic      [NUM_BANKS-1:0][NUM_PASSES-1:0]            bank_pass_en_q;
+  logic      [NUM_BANKS-1:0][NUM_PASSES-1:0]                bank_pass_en_q;
 
   // Pick stage
-  logic      [NUM_SLOTS-1:0]                            slot_ready;
-  logic      [NUM_SLOTS-1:0]                            slot_restart;
-  logic      [NUM_SLOTS-1:0]                            slot_above;
-  logic                                                 busy;
-  logic                                                 pick;
-  logic      [   SLOT_W-1:0]                            pick_slot;
-  logic      [   SLOT_W-1:0]                            rr_last_q;
+  logic      [NUM_SLOTS-1:0]                                slot_ready;
+  logic      [NUM_SLOTS-1:0]                                slot_restart;
+  logic      [NUM_SLOTS-1:0]                                slot_above;
+  logic                                                     busy;
+  logic                                                     settle_q;
+  logic                                                     pick;
+  logic      [   SLOT_W-1:0]                                pick_slot;
+  logic      [   SLOT_W-1:0]                                rr_last_q;
 
   // Mux stage
-  logic                                                 s1_valid_q;
-  logic      [   SLOT_W-1:0]                            s1_slot_q;
-  logic      [   BEAM_W-1:0]                            s1_beam;
-  logic      [   PASS_W-1:0]                            s1_pass;
-  logic                                                 s1_kill;
+  logic                                                     s1_valid_q;
+  logic      [   SLOT_W-1:0]                                s1_slot_q;
+  logic      [   BEAM_W-1:0]                                s1_beam;
+  logic      [   PASS_W-1:0]                                s1_pass;
+  logic                                                     s1_kill;
 
   // Check stage
-  logic                                                 s2_valid_q;
-  logic      [   SLOT_W-1:0]                            s2_slot_q;
-  logic      [    BLK_W-1:0]                            s2_block_q;
-  logic      [    BLK_W-1:0]                            s2_durable_q;
-  logic                                                 s2_first_q;
-  logic                                                 s2_free_q;
-  logic                                                 s2_kill;
-  logic                                                 s2_ready;
-  logic      [    SEQ_W-1:0]                            s2_start;
-  logic      [    SEQ_W-1:0]                            s2_full_seq;
+  logic                                                     s2_valid_q;
+  logic      [   SLOT_W-1:0]                                s2_slot_q;
+  logic      [    BLK_W-1:0]                                s2_block_q;
+  logic      [    BLK_W-1:0]                                s2_durable_q;
+  logic                                                     s2_first_q;
+  logic                                                     s2_free_q;
+  logic                                                     s2_kill;
+  logic                                                     s2_ready;
+  logic      [    SEQ_W-1:0]                                s2_start;
+  logic      [    SEQ_W-1:0]                                s2_full_seq;
 
   // Resolve stage
-  logic                                                 s3_valid_q;
-  logic      [   SLOT_W-1:0]                            s3_slot_q;
-  logic      [    BLK_W-1:0]                            s3_block_q;
-  logic                                                 s3_first_q;
-  logic                                                 s3_ready_q;
-  logic      [   BANK_W-1:0]                            s3_bank;
-  logic      [   PASS_W-1:0]                            s3_pass;
-  logic                                                 s3_enabled;
-  logic                                                 s3_go;
-  logic                                                 s3_hold;
-  logic                                                 s3_issue;
-  logic                                                 s3_skip;
-  fdmt_blk_t                                            s3_blk;
+  logic                                                     s3_valid_q;
+  logic      [   SLOT_W-1:0]                                s3_slot_q;
+  logic      [    BLK_W-1:0]                                s3_block_q;
+  logic                                                     s3_first_q;
+  logic                                                     s3_ready_q;
+  logic      [   BANK_W-1:0]                                s3_bank;
+  logic      [   PASS_W-1:0]                                s3_pass;
+  logic                                                     s3_enabled;
+  logic                                                     s3_go;
+  logic                                                     s3_hold;
+  logic                                                     s3_issue;
+  logic                                                     s3_skip;
+  fdmt_blk_t                                                s3_blk;
 
   // Hand-off to the reader
-  logic                                                 out_valid_q;
-  fdmt_blk_t                                            out_blk_q;
+  logic                                                     out_valid_q;
+  fdmt_blk_t                                                out_blk_q;
 
   // Oldest full-rate sample scan
-  logic      [   BEAM_W-1:0]                            scan_beam_q;
-  logic      [   PASS_W-1:0]                            scan_pass_q;
-  logic                                                 scan_wrap;
-  logic                                                 sa_valid_q;
-  logic                                                 sa_last_q;
-  logic                                                 sa_active_q;
-  logic      [   PASS_W-1:0]                            sa_pass_q;
-  logic      [    BLK_W-1:0]                            sa_block_q;
-  logic                                                 sb_valid_q;
-  logic                                                 sb_last_q;
-  logic                                                 sb_active_q;
-  logic      [    SEQ_W-1:0]                            sb_seq_q;
-  logic                                                 sc_found_q;
-  logic      [    SEQ_W-1:0]                            sc_min_q;
-  logic                                                 sb_older;
+  logic      [   BEAM_W-1:0]                                scan_beam_q;
+  logic      [   PASS_W-1:0]                                scan_pass_q;
+  logic                                                     scan_wrap;
+  logic                                                     sa_valid_q;
+  logic                                                     sa_last_q;
+  logic                                                     sa_active_q;
+  logic      [   PASS_W-1:0]                                sa_pass_q;
+  logic      [    BLK_W-1:0]                                sa_block_q;
+  logic                                                     sb_valid_q;
+  logic                                                     sb_last_q;
+  logic                                                     sb_active_q;
+  logic      [    SEQ_W-1:0]                                sb_seq_q;
+  logic                                                     sc_found_q;
+  logic      [    SEQ_W-1:0]                                sc_min_q;
+  logic                                                     sb_older;
 
-  logic                                                 any_in_flight;
+  logic                                                     any_in_flight;
 
   // Keep the pass enables of every committed set
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -177,16 +186,27 @@ module mfrb_fdmt_sched
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           active_q[beam][pass] <= 1'b0;
-          epoch_q[beam][pass]  <= '0;
+          epoch_q[beam][pass] <= '0;
           generation_q[beam][pass] <= 1'b0;
         end else if (ctrl_all_clear) begin
           active_q[beam][pass] <= 1'b0;
-          epoch_q[beam][pass]  <= '0;
+          epoch_q[beam][pass] <= '0;
           generation_q[beam][pass] <= 1'b0;
         end else if (restart[beam][pass] || stop) begin
           active_q[beam][pass] <= ring.started;
-          epoch_q[beam][pass]  <= ring.epoch;
+          epoch_q[beam][pass] <= ring.epoch;
           generation_q[beam][pass] <= ring.generation;
+        end
+      end
+
+      // Count the restarts, which reach the passes of a beam one by one
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          restarts_q[beam][pass] <= '0;
+        end else if (ctrl_all_clear) begin
+          restarts_q[beam][pass] <= '0;
+        end else if (restart[beam][pass]) begin
+          restarts_q[beam][pass] <= restarts_q[beam][pass] + 1'b1;
         end
       end
 
@@ -254,8 +274,43 @@ module mfrb_fdmt_sched
         end
       end
 
-      assign slot_ready[SLOT]   = ready_q[beam][pass];
-      assign slot_restart[SLOT] = restart[beam][pass];
+      // End of the next block in units of BLOCK_LEN full-rate samples, plus one
+      assign end_key[beam][pass] = KEY_W'((next_block_q[beam][pass] + 1'b1) << pass);
+
+      assign slot_ready[SLOT] = ready_q[beam][pass] && head_q[beam][pass] && beam_open_q[beam];
+      assign slot_restart[SLOT] = beam_restart[beam] || beam_restart_q[beam];
+    end
+
+    // Find the pass whose next block has the smallest key. The next blocks of
+    // one beam always end within 4 * BLOCK_LEN full-rate samples of each
+    // other, so a signed compare of KEY_W low bits is exact.
+    assign beam_restart[beam] = |restart[beam];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q[beam] <= '0;
+        beam_open_q[beam] <= 1'b0;
+        beam_restart_q[beam] <= 1'b0;
+      end else begin
+        for (int pass = 0; pass < NUM_PASSES; pass++) begin
+          logic lowest;
+
+          lowest = active_q[beam][pass];
+          for (int other = 0; other < NUM_PASSES; other++) begin
+            logic [KEY_W-1:0] distance;
+
+            distance = end_key[beam][pass] - end_key[beam][other];
+            if (other < pass) begin
+              lowest = lowest && (!active_q[beam][other] || distance[KEY_W-1]);
+            end else if (other > pass) begin
+              lowest = lowest && (!active_q[beam][other] || distance[KEY_W-1] || (distance == '0));
+            end
+          end
+          head_q[beam][pass] <= lowest;
+        end
+        beam_open_q[beam] <= !beam_restart[beam] && (restarts_q[beam] == {NUM_PASSES{restarts_q[beam][0]}});
+        beam_restart_q[beam] <= beam_restart[beam];
+      end
     end
 
     for (genvar pass = NUM_PASSES; pass < SLOT_PASSES; pass++) begin : g_spare
@@ -264,8 +319,18 @@ module mfrb_fdmt_sched
     end
   end
 
-  // Take one block at a time through the issue stages
-  assign busy = s1_valid_q || s2_valid_q || s3_valid_q || out_valid_q;
+  // Take one block at a time through the issue stages. Wait one more cycle
+  // after a block leaves stage 3, so that the ready and head flags of its
+  // beam see the new next block before the following pick.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= 1'b0;
+    end else begin
+      settle_q <= s3_valid_q;
+    end
+  end
+
+  assign busy = s1_valid_q || s2_valid_q || s3_valid_q || settle_q || out_valid_q;
   assign pick = !busy && !ctrl_all_halt && !ctrl_all_clear && (|slot_ready);
 
   // Pick round robin, starting after the last grant
@@ -444,8 +509,8 @@ module mfrb_fdmt_sched
   end
 
   // Scan the entries for the oldest full-rate sample
-  assign scan_wrap = (scan_pass_q == LAST_PASS);
-  assign scan_first = (scan_beam_q == '0) && (scan_pass_q == '0);
+  assign scan_wrap   = (scan_pass_q == LAST_PASS);
+  assign scan_first  = (scan_beam_q == '0) && (scan_pass_q == '0);
   assign restart_any = |restart;
 
   // A start or a new epoch during a sweep can hide an older block, so such a

@@ -76,6 +76,7 @@ class FdmtMonitor {
       : h_(h), tables_(fdmt::Tables::named("small")), model_(tables_, tables_.beams()) {
     beams_ = h.model.sizes().num_beams;
     channels_ = h.model.sizes().num_channels;
+    order_.assign(beams_, Order{});
     new_life();
     monitor = this;
   }
@@ -143,6 +144,7 @@ class FdmtMonitor {
     h_.check(b.start == start && b.first == first && b.bank == bank,
              "row %u of beam %u pass %u carries block %llu, block in flight is %llu", index, beam,
              pass, (unsigned long long)start, (unsigned long long)b.start);
+    check_order(b, index, last);
     Row r;
     r.index = index;
     r.last = last;
@@ -183,6 +185,7 @@ class FdmtMonitor {
     poll();
     lives_.back().cut_by_reset = true;
     new_life();
+    order_.assign(beams_, Order{});
     in_flight_ = 0;
     reader_reads = 0;
     engine_reads = 0;
@@ -242,6 +245,27 @@ class FdmtMonitor {
     lives_.emplace_back();
     lives_.back().lanes.assign(beams_ * fdmt::kPasses, Lane{});
     lives_.back().sets = {{0, 0, 7}};
+  }
+
+  // A beam's rows leave block by block in increasing key (E, p), except at a block with first set
+  void check_order(const Block& b, uint32_t index, bool last) {
+    Order& o = order_[b.beam];
+    const uint64_t end = ((b.start + fdmt::kBlock) << b.pass) - 1;
+    if (b.rows.empty()) {
+      const bool newer = !o.have || end > o.end || (end == o.end && b.pass > o.pass);
+      h_.check(b.first || (!o.open && newer),
+               "beam %u pass %u block %llu (E %llu) leaves after pass %u E %llu%s", b.beam, b.pass,
+               (unsigned long long)b.start, (unsigned long long)end, o.pass, (unsigned long long)o.end,
+               o.open ? " before that block's last row" : "");
+      o.have = true;
+      o.end = end;
+      o.pass = b.pass;
+    } else {
+      h_.check(index > o.row, "beam %u pass %u block %llu row %u after row %u", b.beam, b.pass,
+               (unsigned long long)b.start, index, o.row);
+    }
+    o.row = index;
+    o.open = !last;
   }
 
   Lane& this_lane(uint32_t beam, uint32_t pass) {
@@ -441,6 +465,15 @@ class FdmtMonitor {
   uint32_t beams_ = 0;
   uint32_t channels_ = 0;
   std::vector<Life> lives_;
+
+  struct Order {
+    bool have = false;
+    bool open = false;
+    uint64_t end = 0;
+    uint32_t pass = 0;
+    uint32_t row = 0;
+  };
+  std::vector<Order> order_;
 
   uint64_t in_flight_ = 0;
   uint64_t last_activity_ = 0;

@@ -23,7 +23,10 @@ module mfrb_fdmt_sched_chk
   input fdmt_blk_t                                              fdmt_ctrl_block,
   input logic                                                   sch_ctrl_idle,
   input logic                                                   s3_issue,
-  input fdmt_blk_t                                              s3_blk
+  input logic                                                   s3_skip,
+  input fdmt_blk_t                                              s3_blk,
+  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            restart,
+  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][      1:0] restarts_q
 );
 
   localparam int unsigned OVERLAP = mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
@@ -163,6 +166,56 @@ module mfrb_fdmt_sched_chk
   // Halt starts no new block
   a_halt :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_halt |-> !s3_issue);
+
+  // Issue and skip every beam in key order, by end sample and then by pass.
+  // Only the first block after a restart of the beam may have a smaller key.
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_order
+    logic              taken;
+    logic [ SEQ_W-1:0] block_end;
+    logic              seen_q;
+    logic              renewed_q;
+    logic [ SEQ_W-1:0] end_q;
+    logic [PASS_W-1:0] pass_q;
+    logic              later;
+
+    assign taken = (s3_issue || s3_skip) && (s3_blk.beam == BEAM_W'(beam));
+    assign block_end = ((s3_blk.start + SEQ_W'(BLOCK_LEN)) << s3_blk.pass) - SEQ_W'(1);
+    assign later = (seq_diff(
+        block_end, end_q
+    ) > 0) || ((block_end == end_q) && (s3_blk.pass > pass_q));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n || ctrl_all_clear) begin
+        seen_q <= 1'b0;
+        renewed_q <= 1'b0;
+        end_q <= '0;
+        pass_q <= '0;
+      end else begin
+        if (taken) begin
+          seen_q <= 1'b1;
+          end_q  <= block_end;
+          pass_q <= s3_blk.pass;
+        end
+        if (taken || (|restart[beam])) begin
+          renewed_q <= |restart[beam];
+        end
+      end
+    end
+
+    a_key_order :
+    assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      taken && seen_q && !renewed_q |-> later);
+
+    // Keep the passes of a beam within one restart of each other
+    for (genvar pass = 1; pass < NUM_PASSES; pass++) begin : g_spread
+      logic [1:0] spread;
+
+      assign spread = restarts_q[beam][pass] - restarts_q[beam][0];
+
+      a_restart_spread :
+      assert property (@(posedge clk) disable iff (!rst_n) spread != 2'd2);
+    end
+  end
 
   // The published oldest sample never asks for more than the reader needs
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam

@@ -32,18 +32,40 @@ TIE_MARGIN = 1e-3
 
 GENERATOR = "rtl/gen/mfrb_fdmt_gen.py"
 
-# Planned SRAMs of the other units, full configuration
-PLANNED_SRAM = (
-    ("ingest", "input FIFO", "4,096 x 132 bits", 4096 * 132),
-    ("rfi", "channel statistics", "32 x 1,024 x 32 bits", 32 * 1024 * 32),
-    ("rfi", "spectrum buffers", "2 x 1,024 x 36 bits", 2 * 1024 * 36),
-    ("norm", "decimator partials", "2 x 32 x 1,024 x 8 bits",
-     2 * 32 * 1024 * 8),
-    ("memory manager", "reorder buffer", "1,024 x 512 bits", 1024 * 512),
-    ("memory manager", "write combining buffers", "5 x 16 x 576 bits",
-     5 * 16 * 576),
-    ("trial", "row statistics", "32 x 4,096 x 32 bits", 32 * 4096 * 32),
-    ("candidate queue", "candidate FIFO", "256 x 256 bits", 256 * 256),
+HIST_BANKS = 64
+ONCHIP_PORTS = 8
+OFFCHIP_BANKS = 4
+
+# RAMs whose size is an RTL parameter rather than a table figure, as the full
+# build instantiates them: unit, memory, instances, depth, width
+RTL_SRAM = (
+    ("fdmt off-chip", "prefetch tiles", 6, 256, 256),
+    ("fdmt off-chip", "prefetch pair tables", 2, 256, 25),
+    ("fdmt off-chip", "prefetch record queue", 1, 4, 2061),
+    ("fdmt off-chip", "lag-0 queue", 1, 1024, 512),
+    ("fdmt off-chip", "write queue", 1, 64, 541),
+    ("fdmt off-chip", "output queue", 1, 16, 1053),
+    ("fdmt off-chip", "ring walk queue", 1, 4, 99),
+    ("fdmt off-chip", "ring request queue", 1, 8, 57),
+    ("fdmt off-chip", "ring run queue", 1, 64, 21),
+    ("fdmt reader", "read buffer", 1, 256, 512),
+    ("ingest", "input FIFO", 1, 4096, 130),
+    ("ingest", "resync queue", 1, 16, 128),
+    ("rfi", "channel statistics", 1, 8192, 128),
+    ("rfi", "spectrum buffer", 1, 512, 140),
+    ("norm", "decimator partials", 2, 8192, 32),
+    ("ring writer", "packer FIFOs", 3, 32, 570),
+    ("ring writer", "completion queue", 1, 64, 57),
+    ("memory manager", "reorder buffer", 1, 1024, 513),
+    ("memory manager", "write combining buffers", 5, 64, 576),
+    ("trial", "row statistics", 1, 131072, 32),
+    ("trial", "row FIFO", 1, 64, 527),
+    ("trial", "plane read buffers", 2, 64, 512),
+    ("cluster", "tables and order matrices", 1, 32, 3952),
+    ("candidate queue", "candidate FIFO", 1, 256, 256),
+    ("candidate queue", "trigger FIFO", 1, 16, 192),
+    ("cut-out", "request queue", 1, 256, 127),
+    ("cut-out", "copy buffer", 1, 32, 512),
 )
 
 
@@ -180,6 +202,11 @@ class Tables:
         info["rows"] = [sum(l - f + 1 for f, l in zip(first[i], last[i]))
                         for i in self.levels]
         info["high_rows"] = [0] + [len(lag_max[i]) for i in range(1, top + 1)]
+        info["group_rows"] = [
+            [sum(last[i][s] - first[i][s] + 1
+                 for s in range(parity, self.channels >> i, 2))
+             for parity in (0, 1)]
+            for i in self.levels]
         info["adds"] = [sum(last[0])] + info["rows"][1:]
         self._numeric(info)
         return info
@@ -269,6 +296,12 @@ class Tables:
                     info["hist_bits"][i] += lmax * w
                     offset += words
         self.hist_beam_words = offset
+
+    # Rows of one sub-band parity in the largest on-chip iteration
+    def onchip_group_rows(self):
+        return max(max(info["group_rows"][i])
+                   for info in self.passes
+                   for i in range(info["onchip_last"] + 1))
 
     # Off-chip ring layout
     def _layout_rings(self):
@@ -521,36 +554,36 @@ def noise_range(limits):
     return f"{limits[0]:.1f} to {limits[1]:.1f}"
 
 
-def budget_table(t):
-    """SRAM per unit of the full configuration."""
-    on_rows = max(max(info["rows"][1:info["onchip_last"] + 1])
-                  for info in t.passes)
-    off_rows = max(max(info["rows"][info["onchip_last"]:])
-                   for info in t.passes)
-    prefetch = max(max(info["read_beats"]) for info in t.passes)
+def onchip_rams(t):
+    """RAMs whose size follows from the tables: memory, instances, depth, width."""
     overlap = max(max(info["last"][0]) for info in t.passes)
-    entries = [
-        ["fdmt on-chip", "history", f"{t.hist_beam_words:,} x "
-         f"{HIST_WORD_BITS} bits per beam, {t.beams} beams",
-         t.hist_beam_words * HIST_WORD_BITS * t.beams, "exact"],
-        ["fdmt on-chip", "input block buffers",
-         f"2 x {t.channels:,} x {BLOCK + overlap} x {INPUT_BITS} bits",
-         2 * t.channels * (BLOCK + overlap) * INPUT_BITS, "derived"],
-        ["fdmt on-chip", "iteration buffers",
-         f"2 x {on_rows:,} rows x {BLOCK} x {WORD_BITS} bits",
-         2 * on_rows * BLOCK * WORD_BITS, "derived"],
-        ["fdmt off-chip", "iteration buffers",
-         f"2 x {off_rows:,} rows x {BLOCK} x {WORD_BITS} bits",
-         2 * off_rows * BLOCK * WORD_BITS, "derived"],
-        ["fdmt off-chip", "prefetch buffer",
-         f"2 x {prefetch:,} x {BEAT_BYTES * 8} bits",
-         2 * prefetch * BEAT_BYTES * 8, "derived"],
+    spec_beats = ceil_div(t.channels, BEAT_BYTES)
+    buf_width = max(max(info["width"][:info["onchip_last"] + 1])
+                    for info in t.passes)
+    off_rows = max(info["rows"][info["onchip_last"]] for info in t.passes)
+    return [
+        ("fdmt on-chip", "history", HIST_BANKS,
+         ceil_div(t.beams * t.hist_beam_words, HIST_BANKS), HIST_WORD_BITS),
+        ("fdmt on-chip", "input block buffer", BLOCK + overlap,
+         2 * spec_beats, BEAT_BYTES * 8),
+        ("fdmt on-chip", "block buffers", ONCHIP_PORTS,
+         ceil_div(t.onchip_group_rows(), 2), BLOCK * buf_width),
+        ("fdmt off-chip", "iteration buffers", OFFCHIP_BANKS,
+         ceil_div(off_rows, 2), BLOCK * WORD_BITS),
     ]
-    for unit, memory, shape, bits in PLANNED_SRAM:
-        entries.append([unit, memory, shape, bits, "planned"])
-    total = sum(e[3] for e in entries)
-    rows = [[u, m, sh, f"{b:,}", f"{b / 8 / 1024:,.1f}", k]
-            for u, m, sh, b, k in entries]
+
+
+def budget_table(t):
+    """Every RAM of one instance in the full configuration."""
+    entries = [row + ("tables",) for row in onchip_rams(t)]
+    entries += [row + ("RTL",) for row in RTL_SRAM]
+    rows = []
+    total = 0
+    for unit, memory, count, depth, width, basis in entries:
+        bits = count * depth * width
+        total += bits
+        rows.append([unit, memory, f"{count} x {depth:,} x {width:,}",
+                     f"{bits:,}", f"{bits / 8 / 1024:,.1f}", basis])
     rows.append(["total", "", "", f"{total:,}", f"{total / 8 / 1024:,.1f}",
                  ""])
     return rst_table(["Unit", "Memory", "Organization", "Bits", "KiB",
@@ -647,6 +680,8 @@ def package(t):
     lines += sv_scalar("RING_BEAM_BYTES", t.ring_beam_bytes)
     lines += sv_scalar("NUM_RING_ROWS", len(t.ring_rows))
     lines += sv_scalar("NUM_SUB_BANDS", len(t.sub["first"]))
+    lines += sv_scalar("ONCHIP_GROUP_ROWS", t.onchip_group_rows())
+    lines += sv_scalar("ONCHIP_BANK_WORDS", ceil_div(t.onchip_group_rows(), 2))
     lines += ["", "  // Per pass"]
     lines += sv_array("ONCHIP_LAST", per("onchip_last"))
     lines += sv_array("REPORTED_FIRST", per("reported_first"))

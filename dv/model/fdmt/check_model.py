@@ -2,6 +2,7 @@
 """FDMT model against the table packages and the NumPy reference."""
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -10,7 +11,7 @@ from pathlib import Path
 import numpy as np
 
 ROOT = Path(__file__).resolve().parents[3]
-BUILD = ROOT / "build" / "fdmt_verif"
+BUILD = ROOT / os.environ.get("FDMT_VERIF_DIR", "build/fdmt_verif")
 TOOL = BUILD / "fdmt_dump"
 SOURCES = sorted((ROOT / "dv" / "model" / "fdmt").glob("*.cpp"))
 

@@ -44,6 +44,7 @@ uint64_t code_error(uint64_t magnitude, uint32_t code_scale) {
 Tables Tables::named(const std::string& config) {
   if (config == "small") return Tables(4, 64, 128);
   if (config == "full") return Tables(32, 1024, 2048);
+  if (config == "full4") return Tables(4, 1024, 2048);
   throw std::runtime_error("unknown configuration " + config);
 }
 
@@ -358,6 +359,19 @@ std::string Tables::dump() const {
   scalar("RING_BEAM_BYTES", ring_beam_bytes_);
   scalar("NUM_RING_ROWS", ring_rows_);
   scalar("NUM_SUB_BANDS", sub_bands_);
+
+  // Rows of the larger sub-band parity of any on-chip iteration, two rows a buffer word
+  uint32_t group_rows = 0;
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    const Pass& pass = passes_[p];
+    for (uint32_t i = 0; i <= pass.onchip_last; ++i) {
+      uint32_t parity_rows[2] = {0, 0};
+      for (uint32_t s = 0; s < pass.iter[i].subs.size(); ++s) parity_rows[s % 2] += pass.iter[i].subs[s].count;
+      group_rows = std::max({group_rows, parity_rows[0], parity_rows[1]});
+    }
+  }
+  scalar("ONCHIP_GROUP_ROWS", group_rows);
+  scalar("ONCHIP_BANK_WORDS", ceil_div(group_rows, 2));
 
   // Per pass
   per_pass("ONCHIP_LAST", [](const Pass& p) { return p.onchip_last; });

@@ -13,6 +13,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vmfrb_fdmt_tb.h"
@@ -25,8 +26,16 @@ namespace {
 
 using namespace mfrb::fdmt;
 
-// Sizes of mfrb_pkg and the small configuration
-constexpr uint32_t kBeams = 4;
+// Configuration of the build, small unless the run script says otherwise
+#ifndef MFRB_TB_CONFIG
+#define MFRB_TB_CONFIG "small"
+#endif
+#ifndef MFRB_TB_BEAMS
+#define MFRB_TB_BEAMS 4
+#endif
+
+// Sizes of mfrb_pkg and the configuration
+constexpr uint32_t kBeams = MFRB_TB_BEAMS;
 constexpr uint32_t kBanks = 4;
 constexpr uint32_t kSeqBits = 48;
 constexpr uint64_t kSeqMask = (uint64_t{1} << kSeqBits) - 1;
@@ -41,6 +50,10 @@ constexpr uint64_t kP2Base = 0x22000;
 constexpr uint64_t kFdmtBase = 0x24000;
 
 constexpr uint64_t kWatchdogCycles = 200000;
+constexpr uint64_t kPeriodCycles = 38400;
+constexpr uint64_t kPeriodLimit = 30720;
+constexpr uint32_t kStages = 3;
+const char* const kStageNames[kStages] = {"reader", "on-chip", "off-chip"};
 
 template <std::size_t N>
 void put_bits(VlWide<N>& wide, uint32_t lsb, uint32_t width, uint64_t value) {
@@ -72,6 +85,20 @@ uint64_t get_bits(const VlWide<N>& wide, uint32_t lsb, uint32_t width) {
   return value;
 }
 
+template <typename T>
+void put_bits(T& scalar, uint32_t lsb, uint32_t width, uint64_t value) {
+  static_assert(std::is_integral<T>::value, "scalar port expected");
+  const uint64_t mask = (width >= 64 ? ~uint64_t{0} : ((uint64_t{1} << width) - 1)) << lsb;
+  scalar = static_cast<T>((uint64_t(scalar) & ~mask) | ((value << lsb) & mask));
+}
+
+template <typename T>
+uint64_t get_bits(const T& scalar, uint32_t lsb, uint32_t width) {
+  static_assert(std::is_integral<T>::value, "scalar port expected");
+  const uint64_t mask = width >= 64 ? ~uint64_t{0} : ((uint64_t{1} << width) - 1);
+  return (uint64_t(scalar) >> lsb) & mask;
+}
+
 uint64_t mix(uint64_t value) {
   value ^= value >> 33;
   value *= 0xff51afd7ed558ccdULL;
@@ -98,6 +125,7 @@ struct Block {
   uint64_t since_first = 0;
   BlockResult result;
   bool started = false;
+  uint32_t generation = 0;
   uint64_t start_cycle = 0;
   uint64_t done_cycle = 0;
   uint32_t rows_taken = 0;
@@ -126,6 +154,29 @@ struct Beam {
   uint64_t written = 0;
   uint64_t end = 0;
   uint32_t generation = 0;
+
+  // Key of the last block whose rows left, and whether that block is still open
+  bool have_key = false;
+  uint64_t key_end = 0;
+  uint32_t key_pass = 0;
+  uint32_t key_generation = 0;
+  bool rows_open = false;
+  uint32_t last_row = 0;
+};
+
+// One block seen entering and leaving a stage
+struct StageVisit {
+  uint32_t beam;
+  uint32_t pass;
+  uint64_t start;
+  uint64_t enter;
+  uint64_t leave;
+};
+
+struct Stage {
+  std::deque<StageVisit> inside;
+  std::vector<StageVisit> visits;
+  uint64_t busy = 0;
 };
 
 struct BankEntry {
@@ -148,6 +199,7 @@ class Bench {
  public:
   Bench(const std::string& test, uint64_t seed, int argc, char** argv);
   int run();
+  void take_stage(uint32_t stage, bool leave, uint32_t beam, uint32_t pass, uint64_t start);
 
  private:
   // Clocking and checks
@@ -170,6 +222,8 @@ class Bench {
 
   // Monitors
   void take_row();
+  void check_order(const Block& block, uint32_t k, uint32_t row_index, bool last);
+  void write_stages();
   void take_block_strobe(bool done);
   void take_ring_beat(uint64_t addr, bool write);
   void check_done(Block& block);
@@ -180,6 +234,9 @@ class Bench {
   int finish();
   void report_blocks();
   void dump_pass0();
+  bool beam_done(uint32_t beam) const;
+  void run_until_beam_done(uint32_t beam, uint64_t limit);
+  void report_coverage();
 
   // Tests
   int test_basic();
@@ -188,9 +245,14 @@ class Bench {
   int test_restart();
   int test_overrun();
   int test_throughput();
+  int test_order();
+  int test_full_rows();
+  int test_load();
 
   std::string test_;
   uint64_t seed_;
+  std::string out_dir_ = "build/fdmt_verif";
+  std::vector<std::string> args_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmfrb_fdmt_tb> top_;
   std::unique_ptr<AxiMem> mem_;
@@ -253,7 +315,20 @@ class Bench {
   uint64_t saturated_codes_ = 0;
   uint64_t wide_code_blocks_ = 0;
   uint64_t deepest_since_first_ = 0;
+  uint64_t deepest_by_pass_[kPasses] = {};
+  uint64_t three_slot_rows_[kPasses] = {};
+  uint64_t three_slot_lag_[kPasses] = {};
+  uint64_t three_slot_blocks_[kPasses] = {};
+  uint32_t wrap_passes_ = 0;
   std::vector<BlockTiming> timings_;
+
+  // Block order and stage occupancy
+  bool full_scale_ = false;
+  uint64_t order_faults_ = 0;
+  uint64_t order_blocks_ = 0;
+  uint64_t order_epoch_steps_ = 0;
+  uint64_t order_later_firsts_ = 0;
+  Stage stages_[kStages];
 
   // Pass-0 dump of beam 0
   bool dump_ = false;
@@ -267,7 +342,7 @@ Bench::Bench(const std::string& test, uint64_t seed, int argc, char** argv)
     : test_(test),
       seed_(seed),
       context_(new VerilatedContext),
-      tables_(Tables::named("small")),
+      tables_(Tables::named(MFRB_TB_CONFIG)),
       model_(tables_, kBeams),
       rng_(seed * 0x9E3779B97F4A7C15ULL + 7) {
   context_->commandArgs(argc, argv);
@@ -279,9 +354,24 @@ Bench::Bench(const std::string& test, uint64_t seed, int argc, char** argv)
   config.write_stall_percent = 20;
   config.seed = seed;
   mem_.reset(new AxiMem(config));
+
+  // Ring rows that span three tile slots, and the tile lag a block needs to read all of them
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    const Pass& pass = tables_.pass(p);
+    for (uint32_t i = pass.onchip_last + 1; i < pass.iter.size(); ++i)
+      for (const HighRow& row : pass.iter[i].high)
+        if (row.slot_last >= row.slot_first + 2) {
+          ++three_slot_rows_[p];
+          three_slot_lag_[p] = std::max<uint64_t>(three_slot_lag_[p], row.slot_last);
+        }
+    if (!three_slot_rows_[p]) three_slot_lag_[p] = ~uint64_t{0};
+  }
+
   for (int index = 1; index < argc; ++index) {
     const std::string arg = argv[index];
     if (arg.rfind("+cycles=", 0) == 0) cycle_limit_ = std::strtoull(arg.c_str() + 8, nullptr, 0);
+    if (arg.rfind("+out=", 0) == 0) out_dir_ = arg.substr(5);
+    args_.push_back(arg);
   }
 }
 
@@ -293,6 +383,9 @@ void Bench::fail(const std::string& message) {
 
 // Noise near the normalized level, with bright and full-scale stretches
 int8_t Bench::channel_value(uint32_t beam, uint32_t pass, uint64_t t, uint32_t c) const {
+  // Drive every channel to one rail in one stretch of eight, which saturates codes of the full table
+  if (full_scale_ && (t >> 5) % 8 == 5) return ((t >> 8) & 1) ? int8_t(127) : int8_t(-128);
+
   const uint64_t key = (seed_ << 40) ^ (uint64_t{beams_[beam].generation} << 36) ^
                        (uint64_t{beam} << 32) ^ (uint64_t{pass} << 30);
   const uint32_t mode = mix(key ^ (t >> 5) ^ 0x5bd1e995) % 100;
@@ -405,6 +498,7 @@ void Bench::schedule(uint32_t beam, uint32_t pass) {
       continue;
     }
     block.first = l.first_pending;
+    block.generation = beams_[beam].generation;
     l.first_pending = false;
     if (block.first) l.first_index = start / kBlock;
     block.since_first = start / kBlock - l.first_index;
@@ -435,6 +529,8 @@ void Bench::schedule(uint32_t beam, uint32_t pass) {
     for (const std::vector<uint8_t>& slot : block.result.slots)
       for (uint8_t code : slot) saturated_codes_ += (code & 0x7F) == 0x7F;
     deepest_since_first_ = std::max(deepest_since_first_, block.since_first);
+    deepest_by_pass_[pass] = std::max(deepest_by_pass_[pass], block.since_first);
+    if (block.since_first >= three_slot_lag_[pass]) ++three_slot_blocks_[pass];
 
     if (dump_ && beam == 0 && pass == 0) {
       if (dump_blocks_ == 0) dump_first_ = start;
@@ -494,18 +590,16 @@ void Bench::drive() {
   t.tb_fdmt_base = kFdmtBase;
 
   // Ring positions
-  uint32_t started = 0;
   for (uint32_t beam = 0; beam < kBeams; ++beam) {
     for (uint32_t p = 0; p < kPasses; ++p) {
       const uint32_t index = beam * kPasses + p;
       const Lane& l = lane(beam, p);
-      if (beams_[beam].started) started |= 1u << index;
+      put_bits(t.tb_ring_started, index, 1, beams_[beam].started);
       put_bits(t.tb_ring_epoch, index * kSeqBits, kSeqBits, l.epoch & kSeqMask);
       put_bits(t.tb_ring_durable, index * kSeqBits, kSeqBits, l.durable & kSeqMask);
       put_bits(t.tb_ring_valid_from, index * kSeqBits, kSeqBits, l.valid_from & kSeqMask);
     }
   }
-  t.tb_ring_started = started;
 
   // Row back-pressure, in stretches
   if (rng_() % 64 == 0) ready_percent_ = (rng_() % 4 == 0) ? 5 : 60 + rng_() % 41;
@@ -560,6 +654,7 @@ void Bench::take_row() {
     fail(std::string("row index: ") + where + ", expected " + std::to_string(block.result.trial[k]));
   const bool last = k + 1 == block.result.rows.size();
   if (bool(t.tb_row_last) != last) fail(std::string("row last flag: ") + where);
+  check_order(block, k, uint32_t(t.tb_row_index), bool(t.tb_row_last));
   uint32_t wrong = 0;
   for (uint32_t j = 0; j < kBlock; ++j) {
     const int16_t seen = static_cast<int16_t>(get_bits(t.tb_row_data, j * kRowBits, kRowBits));
@@ -569,6 +664,76 @@ void Bench::take_row() {
            " expected " + std::to_string(expect));
     if (dump_ && beam == 0 && pass == 0) dump_rows_.push_back(seen);
   }
+}
+
+// Rows of one beam leave in increasing key (E, p), one block at a time, rows in order
+void Bench::check_order(const Block& block, uint32_t k, uint32_t row_index, bool last) {
+  Beam& b = beams_[block.beam];
+  const uint64_t end = ((block.start + kBlock) << block.pass) - 1;
+  char text[200];
+  text[0] = 0;
+  if (k == 0) {
+    if (b.rows_open) {
+      std::snprintf(text, sizeof(text), "order: beam %u pass %u block %llu begins before the last row of pass %u (E %llu)",
+                    block.beam, block.pass, static_cast<unsigned long long>(block.start), b.key_pass,
+                    static_cast<unsigned long long>(b.key_end));
+    } else if (b.have_key) {
+      const bool newer = end > b.key_end || (end == b.key_end && block.pass > b.key_pass);
+      const bool new_epoch = block.first && block.generation != b.key_generation;
+      if (!newer && new_epoch) ++order_epoch_steps_;
+      if (!newer && !new_epoch)
+        std::snprintf(text, sizeof(text), "order: beam %u pass %u block %llu has key (%llu, %u) after (%llu, %u)%s",
+                      block.beam, block.pass, static_cast<unsigned long long>(block.start),
+                      static_cast<unsigned long long>(end), block.pass, static_cast<unsigned long long>(b.key_end),
+                      b.key_pass, block.first ? ", first set inside one epoch" : "");
+      if (block.first && !new_epoch) ++order_later_firsts_;
+    }
+    ++order_blocks_;
+    b.have_key = true;
+    b.key_end = end;
+    b.key_pass = block.pass;
+    b.key_generation = block.generation;
+  } else if (row_index <= b.last_row) {
+    std::snprintf(text, sizeof(text), "order: beam %u pass %u block %llu row %u after row %u", block.beam, block.pass,
+                  static_cast<unsigned long long>(block.start), row_index, b.last_row);
+  }
+  b.last_row = row_index;
+  b.rows_open = !last;
+  if (!text[0]) return;
+  fail(text);
+  ++order_faults_;
+}
+
+// A block enters or leaves the reader, the on-chip or the off-chip engine
+void Bench::take_stage(uint32_t stage, bool leave, uint32_t beam, uint32_t pass, uint64_t start) {
+  Stage& st = stages_[stage];
+  if (!leave) {
+    st.inside.push_back(StageVisit{beam, pass, start, cycle_, 0});
+    return;
+  }
+  for (auto it = st.inside.begin(); it != st.inside.end(); ++it) {
+    if (it->beam == beam && it->pass == pass && it->start == start) {
+      it->leave = cycle_;
+      st.visits.push_back(*it);
+      st.inside.erase(it);
+      return;
+    }
+  }
+  char text[160];
+  std::snprintf(text, sizeof(text), "%s stage: beam %u pass %u block %llu leaves without entering", kStageNames[stage],
+                beam, pass, static_cast<unsigned long long>(start));
+  fail(text);
+}
+
+void Bench::write_stages() {
+  const std::string path = out_dir_ + "/" + test_ + "_" + std::to_string(seed_) + "_stages.txt";
+  std::ofstream out(path);
+  out << "stage beam pass start enter leave\n";
+  for (uint32_t k = 0; k < kStages; ++k)
+    for (const StageVisit& v : stages_[k].visits)
+      out << kStageNames[k] << " " << v.beam << " " << v.pass << " " << v.start << " " << v.enter << " " << v.leave
+          << "\n";
+  std::printf("  stage visits written to %s\n", path.c_str());
 }
 
 void Bench::take_block_strobe(bool done) {
@@ -837,7 +1002,7 @@ void Bench::sample() {
     for (uint32_t p = 0; p < kPasses; ++p) {
       const uint32_t index = beam * kPasses + p;
       const Lane& l = lane(beam, p);
-      if (!((t.tb_oldest_valid >> index) & 1) || !beams_[beam].started) continue;
+      if (!get_bits(t.tb_oldest_valid, index, 1) || !beams_[beam].started) continue;
       const uint64_t oldest = get_bits(t.tb_oldest, index * kSeqBits, kSeqBits);
       uint64_t next = l.next_block * kBlock;
       for (const Block& b : l.pending)
@@ -865,6 +1030,8 @@ void Bench::clock() {
   top_->clk = 1;
   top_->eval();
   ++cycle_;
+  for (Stage& stage : stages_)
+    if (!stage.inside.empty()) ++stage.busy;
   if (context_->gotError()) {
     fail("design assertion failed");
     context_->gotError(false);
@@ -918,9 +1085,27 @@ bool Bench::all_done() const {
   return true;
 }
 
+bool Bench::beam_done(uint32_t beam) const {
+  if (beams_[beam].written < beams_[beam].end) return false;
+  for (uint32_t p = 0; p < kPasses; ++p)
+    if (!lanes_[beam * kPasses + p].pending.empty()) return false;
+  return true;
+}
+
+void Bench::run_until_beam_done(uint32_t beam, uint64_t limit) {
+  const uint64_t stop = cycle_ + limit;
+  while (!beam_done(beam) && cycle_ < stop && cycle_ < cycle_limit_ && failures_ < 20) clock();
+  if (!beam_done(beam)) fail("work of beam " + std::to_string(beam) + " left at the cycle limit");
+}
+
 bool Bench::run_until_done(uint64_t limit) {
   const uint64_t stop = cycle_ + limit;
-  while (!all_done() && cycle_ < stop && cycle_ < cycle_limit_ && failures_ < 20) clock();
+  while (!all_done() && cycle_ < stop && cycle_ < cycle_limit_ && failures_ < 20) {
+    clock();
+    if (cycle_ % 250000 == 0)
+      std::printf("  cycle %llu: %llu blocks done, %llu rows taken\n", static_cast<unsigned long long>(cycle_),
+                  static_cast<unsigned long long>(blocks_done_), static_cast<unsigned long long>(rows_taken_));
+  }
   if (!all_done()) {
     fail("work left at the cycle limit");
     return false;
@@ -933,7 +1118,7 @@ void Bench::run_cycles(uint64_t cycles) {
 }
 
 void Bench::report_blocks() {
-  const std::string path = "build/fdmt_verif/" + test_ + "_" + std::to_string(seed_) + "_blocks.txt";
+  const std::string path = out_dir_ + "/" + test_ + "_" + std::to_string(seed_) + "_blocks.txt";
   std::ofstream out(path);
   out << "beam pass start start_cycle done_cycle busy read_beats write_beats\n";
   uint64_t busy_sum[kPasses] = {};
@@ -962,7 +1147,7 @@ void Bench::report_blocks() {
 }
 
 void Bench::dump_pass0() {
-  const std::string stem = "build/fdmt_verif/" + test_ + "_" + std::to_string(seed_);
+  const std::string stem = out_dir_ + "/" + test_ + "_" + std::to_string(seed_);
   const uint32_t rows = tables_.delays();
   const uint32_t blocks = std::min<uint32_t>(dump_blocks_, uint32_t(dump_rows_.size() / (rows * kBlock)));
   std::ofstream input(stem + "_pass0_input.bin", std::ios::binary);
@@ -985,6 +1170,7 @@ int Bench::finish() {
       if (!lane(beam, p).pending.empty()) fail("blocks left over");
 
   report_blocks();
+  write_stages();
   const double mean_burst = fdmt_read_bursts_ ? double(fdmt_read_beats_) / fdmt_read_bursts_ : 0.0;
   std::printf("  FDMT region: %llu read bursts, mean %.2f beats; client 2: %llu read and %llu write beats\n",
               static_cast<unsigned long long>(fdmt_read_bursts_), mean_burst,
@@ -1000,6 +1186,12 @@ int Bench::finish() {
               static_cast<unsigned long long>(epoch_inside_block_), static_cast<unsigned long long>(below_valid_from_),
               static_cast<unsigned long long>(input_wraps_), static_cast<unsigned long long>(wide_code_blocks_),
               static_cast<unsigned long long>(saturated_codes_), static_cast<unsigned long long>(deepest_since_first_));
+
+  std::printf("  order: %llu blocks, %llu faults, %llu steps back at a new epoch, %llu first blocks after another "
+              "block of their epoch\n",
+              static_cast<unsigned long long>(order_blocks_), static_cast<unsigned long long>(order_faults_),
+              static_cast<unsigned long long>(order_epoch_steps_),
+              static_cast<unsigned long long>(order_later_firsts_));
 
   if (seq_ahead_cycles_)
     std::printf("  fdmt_ctrl_oldest_seq ahead of a pending block in %llu cycles, at most %llu in a row\n",
@@ -1116,6 +1308,169 @@ int Bench::test_throughput() {
   return finish();
 }
 
+// Every pass, a pass enabled again mid-run and beams restarted, rows checked for key order
+int Bench::test_order() {
+  lead_blocks_ = 16;
+  const uint64_t base = 8192;
+  commit(1, base + 128 * 6 + 64, 0b101);
+  run_cycles(2);
+  commit(2, base + 128 * 12, 0b111);
+  run_cycles(2);
+  for (uint32_t beam = 0; beam < kBeams; ++beam) {
+    beams_[beam].end = base + 128 * (20 + 2 * beam);
+    start_beam(beam, base + 37 * beam);
+  }
+
+  // Restart beam 2 below its old epoch once its first stretch is done
+  beams_[2].end = base + 128 * 9 + 40;
+  run_until_beam_done(2, 20000000);
+  const uint64_t back = 1000 + rng_() % 500;
+  start_beam(2, back);
+  beams_[2].end = (back & ~uint64_t{127}) + 128 * 10;
+
+  // Restart beam 1 ahead of every other beam while they still run
+  run_until_beam_done(1, 20000000);
+  const uint64_t ahead = beams_[1].written + 1025 + rng_() % 3000;
+  start_beam(1, ahead);
+  beams_[1].end = (ahead & ~uint64_t{127}) + 128 * 6;
+
+  run_until_done(20000000);
+  return finish();
+}
+
+// Full channel and delay counts: one beam long enough that its rings wrap, three short ones
+int Bench::test_full_rows() {
+  bool every_ring = false;
+  for (const std::string& arg : args_)
+    if (arg == "+wrap=all") every_ring = true;
+  full_scale_ = true;
+  const uint64_t base = (uint64_t{0x2D} << 36) + 4 * kHistDepth - 300;
+  const uint64_t aligned = (base + 127) & ~uint64_t{127};
+
+  // Switch pass 0 and then pass 1 off once their rings have wrapped
+  wrap_passes_ = every_ring ? 0b111 : 0b001;
+  if (every_ring) {
+    commit(1, aligned + 128 * 12, 0b110);
+    run_cycles(2);
+    commit(2, aligned + 128 * 24, 0b100);
+    run_cycles(2);
+  }
+  beams_[0].end = aligned + 128 * (every_ring ? 45 : 11);
+  start_beam(0, base);
+  for (uint32_t beam = 1; beam < kBeams; ++beam) {
+    run_cycles(3000 + rng_() % 3000);
+    const uint64_t epoch = base + 1000 * beam + 11 * beam;
+    beams_[beam].end = (epoch & ~uint64_t{127}) + 128 * 2;
+    start_beam(beam, epoch);
+  }
+  run_until_done(40000000);
+  report_coverage();
+  return finish();
+}
+
+// Every beam of the full configuration paced at one sample a period, busy cycles per stage measured
+int Bench::test_load() {
+  uint64_t periods = 32;
+  uint64_t frames = 1;
+  for (const std::string& arg : args_) {
+    if (arg.rfind("+periods=", 0) == 0) periods = std::strtoull(arg.c_str() + 9, nullptr, 0);
+    if (arg.rfind("+frames=", 0) == 0) frames = std::strtoull(arg.c_str() + 8, nullptr, 0);
+  }
+  const uint64_t base = uint64_t{1} << 20;
+
+  // Fill every beam ahead, offset by 4 samples a beam so that block ends spread over the periods
+  write_percent_ = 100;
+  write_step_max_ = 128;
+  lead_blocks_ = 8;
+  for (uint32_t beam = 0; beam < kBeams; ++beam) {
+    beams_[beam].end = base + 128 * frames + 4 * beam;
+    start_beam(beam, base);
+  }
+  run_until_done(400000000);
+  std::printf("  cycle %llu: %llu frames written ahead in every beam, paced run of %llu periods starts\n",
+              static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(frames),
+              static_cast<unsigned long long>(periods));
+
+  // Pace the writer, one sample of every beam a period
+  write_percent_ = 0;
+  const uint64_t origin = cycle_;
+  uint64_t marks[kStages];
+  for (uint32_t k = 0; k < kStages; ++k) marks[k] = stages_[k].busy;
+  const size_t visits_before[kStages] = {stages_[0].visits.size(), stages_[1].visits.size(),
+                                         stages_[2].visits.size()};
+  for (uint64_t period = 0; period < periods && failures_ < 20; ++period) {
+    for (uint32_t beam = 0; beam < kBeams; ++beam) {
+      beams_[beam].end = beams_[beam].written + 1;
+      if (write_limit(beam) <= beams_[beam].written) fail("writer held back, the engines fell behind");
+      write_to(beam, beams_[beam].written + 1);
+    }
+    run_cycles(kPeriodCycles);
+    if ((period + 1) % 8 == 0)
+      std::printf("  cycle %llu: period %llu of %llu, off-chip busy %llu cycles so far\n",
+                  static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(period + 1),
+                  static_cast<unsigned long long>(periods),
+                  static_cast<unsigned long long>(stages_[2].busy - marks[2]));
+  }
+  // Charge every block that fell due in the paced periods in full
+  write_percent_ = 0;
+  run_until_done(4000000);
+  std::printf("  cycle %llu: the blocks of the paced periods are done, %llu cycles after the last period\n",
+              static_cast<unsigned long long>(cycle_),
+              static_cast<unsigned long long>(cycle_ - origin - periods * kPeriodCycles));
+  const uint64_t window = periods * kPeriodCycles;
+
+  // Busy cycles per period of every stage against the limit
+  std::printf("  stage     blocks p0/p1/p2   busy cycles   per period   limit   mean per block p0/p1/p2\n");
+  uint64_t busiest = 0;
+  for (uint32_t k = 0; k < kStages; ++k) {
+    uint64_t count[kPasses] = {};
+    uint64_t cycles[kPasses] = {};
+    for (size_t v = visits_before[k]; v < stages_[k].visits.size(); ++v) {
+      const StageVisit& visit = stages_[k].visits[v];
+      if (visit.enter < origin) continue;
+      ++count[visit.pass];
+      cycles[visit.pass] += visit.leave - visit.enter;
+    }
+    const uint64_t busy = stages_[k].busy - marks[k];
+    const uint64_t per_period = busy * kPeriodCycles / window;
+    busiest = std::max(busiest, per_period);
+    std::printf("  %-9s %4llu/%3llu/%3llu   %11llu   %10llu   %5llu   %.0f/%.0f/%.0f\n", kStageNames[k],
+                static_cast<unsigned long long>(count[0]), static_cast<unsigned long long>(count[1]),
+                static_cast<unsigned long long>(count[2]), static_cast<unsigned long long>(busy),
+                static_cast<unsigned long long>(per_period), static_cast<unsigned long long>(kPeriodLimit),
+                count[0] ? double(cycles[0]) / count[0] : 0.0, count[1] ? double(cycles[1]) / count[1] : 0.0,
+                count[2] ? double(cycles[2]) / count[2] : 0.0);
+  }
+  std::printf("  busiest stage %llu cycles per period over %llu periods, %.1f%% of the %llu-cycle period\n",
+              static_cast<unsigned long long>(busiest), static_cast<unsigned long long>(periods),
+              100.0 * double(busiest) / kPeriodCycles, static_cast<unsigned long long>(kPeriodCycles));
+  if (busiest > kPeriodLimit) fail("busiest stage above " + std::to_string(kPeriodLimit) + " cycles per period");
+  return finish();
+}
+
+// Print which parts of the table the run reached, and fail where the test needs more
+void Bench::report_coverage() {
+  const uint32_t top = tables_.delays() - 1;
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    const Pass& pass = tables_.pass(p);
+    uint32_t depth = 0;
+    for (uint32_t i = pass.onchip_last + 1; i < pass.iter.size(); ++i) depth = std::max(depth, pass.iter[i].ring_depth);
+    const bool wrapped = deepest_by_pass_[p] >= depth;
+    std::printf("  coverage pass %u: %llu ring rows span three tile slots, %llu blocks read back to tile lag %llu; "
+                "deepest ring %u slots, %llu blocks after a first block%s; row %u of the last iteration in every block\n",
+                p, static_cast<unsigned long long>(three_slot_rows_[p]),
+                static_cast<unsigned long long>(three_slot_blocks_[p]),
+                static_cast<unsigned long long>(three_slot_rows_[p] ? three_slot_lag_[p] : 0), depth,
+                static_cast<unsigned long long>(deepest_by_pass_[p]), wrapped ? ", every ring wrapped" : "",
+                tables_.trial(p, top));
+    if ((wrap_passes_ >> p) & 1) {
+      if (!wrapped) fail("the rings of pass " + std::to_string(p) + " did not wrap");
+      if (three_slot_rows_[p] && !three_slot_blocks_[p])
+        fail("no block of pass " + std::to_string(p) + " read every three-slot row");
+    }
+  }
+}
+
 int Bench::run() {
   std::printf("fdmt_%s seed=%llu\n", test_.c_str(), static_cast<unsigned long long>(seed_));
   top_->clk = 0;
@@ -1131,17 +1486,30 @@ int Bench::run() {
     if (test_ == "restart") return test_restart();
     if (test_ == "overrun") return test_overrun();
     if (test_ == "throughput") return test_throughput();
+    if (test_ == "order") return test_order();
+    if (test_ == "full_rows") return test_full_rows();
+    if (test_ == "load") return test_load();
   } catch (const std::exception& error) {
     std::printf("FAIL fdmt_%s: model stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL fdmt_%s: unknown test (basic stream passes restart overrun throughput)\n", test_.c_str());
+  std::printf("FAIL fdmt_%s: unknown test (basic stream passes restart overrun throughput order full_rows load)\n", test_.c_str());
   return 2;
 }
 
+Bench* current_bench = nullptr;
+
 }  // namespace
 
+extern "C" void tb_fdmt_stage(int stage, int leave, int beam, int pass, long long start) {
+  if (current_bench)
+    current_bench->take_stage(uint32_t(stage), leave != 0, uint32_t(beam), uint32_t(pass), uint64_t(start));
+}
+
 int main(int argc, char** argv) {
+  // Print progress line by line, also into a log file
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+
   std::string test = "basic";
   uint64_t seed = 1;
   for (int index = 1; index < argc; ++index) {
@@ -1150,7 +1518,9 @@ int main(int argc, char** argv) {
     if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
   }
   Bench bench(test, seed, argc, argv);
+  current_bench = &bench;
   const int status = bench.run();
+  current_bench = nullptr;
   std::fflush(stdout);
   return status;
 }

@@ -245,6 +245,7 @@ module mfrb_fdmt_tb
     .mm_cli_rd_data    (mm_cli_rd_data),
     .cli_mm_wr_valid   (cli_mm_wr_valid),
     .cli_mm_wr_beat    (cli_mm_wr_beat),
+    .rw_mm_wr_fill     (1'b0),
     .mm_cli_wr_ready   (mm_cli_wr_ready),
     .mm_cli_wr_done    (mm_cli_wr_done),
     .mm_cli_wr_done_err(mm_cli_wr_done_err),

@@ -1,35 +1,56 @@
 #!/usr/bin/env bash
 # FDMT subsystem testbench: build once, run one test
-# Usage: dv/unit/fdmt/run.sh TEST SEED
+# Usage: [FDMT_CONFIG=small|full4|full] dv/unit/fdmt/run.sh TEST SEED [+args]
 set -euo pipefail
 
 test_name=${1:?test name}
 seed=${2:-1}
+config=${FDMT_CONFIG:-small}
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/${FDMT_VERIF_DIR:-build/fdmt_verif}"
+cd "$root"
+
+# Pick the file list and the beam count of the configuration
+case "$config" in
+  small | full4) beams=4 ;;
+  full) beams=32 ;;
+  *)
+    echo "FAIL fdmt_$test_name: unknown configuration $config"
+    exit 2
+    ;;
+esac
+list="rtl/$config.f"
+cxx_opt=-O2
+make_opt=()
+if [ "$config" != small ]; then
+  build="$build/$config"
+
+  # Compile the full-size model with less optimization to shorten its build
+  cxx_opt=-O1
+  make_opt=(-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+fi
 obj="$build/obj"
 mkdir -p "$build"
-cd "$root"
 
 # Prepare and build under a lock so that parallel runs share one model
 (
   flock 9
 
-  # Take the subsystem, the memory manager and the primitives from the small list
+  # Take the subsystem, the memory manager and the primitives from the list
   sources=()
   while read -r entry; do
     case "$(basename "$entry")" in
       *_pkg.sv | mfrb_fdmt*.sv | mfrb_mm*.sv | mfrb_ram_*.sv | mfrb_fifo*.sv | mfrb_bank_sel.sv)
         sources+=("$entry") ;;
     esac
-  done < <(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*#' -e '^[[:space:]]*//' rtl/small.f)
+  done < <(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*#' -e '^[[:space:]]*//' "$list")
 
   # Add FDMT files that the list does not name yet, packages first
   for file in rtl/mfrb_fdmt*_pkg.sv rtl/mfrb_fdmt*.sv; do
     [ -e "$file" ] || continue
     if [[ " ${sources[*]} " != *" $file "* ]]; then
-      echo "note: $file is not in rtl/small.f, added for this build"
+      echo "note: $file is not in $list, added for this build"
       sources+=("$file")
     fi
   done
@@ -66,15 +87,26 @@ cd "$root"
   done
   checkers+=("$build/mfrb_fdmt_binds.sv")
 
+  # Bind the row order checker at the FDMT output
+  if [ -e rtl/chk/mfrb_row_order_chk.sv ]; then
+    [[ " ${checkers[*]} " == *" rtl/chk/mfrb_row_order_chk.sv "* ]] || checkers+=(rtl/chk/mfrb_row_order_chk.sv)
+    checkers+=(dv/unit/fdmt/mfrb_fdmt_order_bind.sv)
+  else
+    echo "note: rtl/chk/mfrb_row_order_chk.sv does not exist, rows are order-checked in C++ only"
+  fi
+
   # Verilate and compile
   verilator --cc --exe --build -j 2 \
     --assert --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_fdmt_tb \
     -Mdir "$obj" -o Vmfrb_fdmt_tb \
-    -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/model/fdmt" \
+    -CFLAGS "-std=c++17 $cxx_opt -I$root/dv/tb -I$root/dv/model/fdmt -DMFRB_TB_CONFIG=\\\"$config\\\" -DMFRB_TB_BEAMS=$beams" \
+    "${make_opt[@]}" \
     "${sources[@]}" \
     rtl/lint/verilator.vlt \
     "${checkers[@]}" \
+    dv/unit/fdmt/mfrb_fdmt_stage_probe.sv \
+    dv/unit/fdmt/mfrb_fdmt_stage_bind.sv \
     dv/unit/fdmt/mfrb_fdmt_tb.sv \
     "$root/dv/unit/fdmt/fdmt_tb.cpp" \
     "$root/dv/model/fdmt/fdmt_tables.cpp" \
@@ -84,6 +116,6 @@ cd "$root"
 
 ) 9> "$build/.lock"
 
-echo "running fdmt_$test_name seed $seed"
+echo "running fdmt_$test_name seed $seed, $config configuration"
 exec "$obj/Vmfrb_fdmt_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  +test="$test_name" +seed="$seed" "${@:3}"
+  +test="$test_name" +seed="$seed" +out="$build" "${@:3}"

@@ -23,6 +23,8 @@ package mfrb_fdmt_tab_pkg;
   localparam int unsigned RING_BEAM_BYTES = 5672960;
   localparam int unsigned NUM_RING_ROWS = 12764;
   localparam int unsigned NUM_SUB_BANDS = 6141;
+  localparam int unsigned ONCHIP_GROUP_ROWS = 1679;
+  localparam int unsigned ONCHIP_BANK_WORDS = 840;
 
   // Per pass
   localparam int unsigned ONCHIP_LAST[3] = '{

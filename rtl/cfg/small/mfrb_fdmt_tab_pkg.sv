@@ -23,6 +23,8 @@ package mfrb_fdmt_tab_pkg;
   localparam int unsigned RING_BEAM_BYTES = 53248;
   localparam int unsigned NUM_RING_ROWS = 292;
   localparam int unsigned NUM_SUB_BANDS = 381;
+  localparam int unsigned ONCHIP_GROUP_ROWS = 105;
+  localparam int unsigned ONCHIP_BANK_WORDS = 53;
 
   // Per pass
   localparam int unsigned ONCHIP_LAST[3] = '{
