@@ -17,7 +17,7 @@ per cycle, and the reorder buffer hands out one read beat per cycle in total.
      - ``MM_WEIGHT`` field
    * - 0
      - ring writer
-     - served first
+     - live writes served first, gap fill after the cut-out credit
      - none
    * - 1
      - input reader
@@ -44,6 +44,10 @@ of ``cli_mm_rd_req``, ``mm_cli_rd_data`` or ``cli_mm_wr_beat`` and bit ``c`` of
 each valid, ready and done belong to client ``c``. ``ctrl_mm_weight[k]`` is the
 weight of client ``k + 1``. Addresses on the client port count 64-byte beats.
 
+The ring writer also drives ``rw_mm_wr_fill`` with each beat. It is high for a
+beat of a gap fill (a zero sample written below the live spectra of its beam)
+and low for a live sample. A burst never mixes the two kinds.
+
 The read data register is shared, so every element of ``mm_cli_rd_data``
 carries the same beat and ``mm_cli_rd_valid`` tells which client it belongs to.
 The read and write readies are low in the first cycle after reset because the
@@ -53,15 +57,27 @@ outputs are high in that cycle.
 Arbitration
 -----------
 
-Each path has its own arbiter, which grants one burst a cycle. A request of the
-ring writer always wins. The ring writer makes no reads, so its priority matters
-on the write path only. Clients 1 to 4 share what is left by weighted round
-robin counted in beats. The client whose turn it is keeps the turn while it has
-a burst waiting and has issued fewer than ``16 * weight`` beats in this turn,
-where a weight of 0 counts as 1. The last burst of a turn may overrun the
-quantum. When the turn ends, or the client has nothing waiting, the turn passes
-to the next client in index order that has a burst waiting, and its beat count
-starts again. The weights take effect at once.
+Each path has its own arbiter, which grants one burst a cycle, in this order:
+
+1. a live burst of the ring writer,
+2. a burst of the cut-out DMA whose credit covers it (see below),
+3. a gap-fill burst of the ring writer,
+4. clients 1 to 4 by weighted round robin.
+
+The ring writer makes no reads, so its place in the order matters on the write
+path only. A gap fill of up to 1,024 samples per beam and pass can keep the
+write path busy for several sample periods, so it yields to the cut-out credit.
+A live sample can still wait in the ring writer's combiner behind gap-fill
+bursts that arrived before it. Each of those bursts waits for at most 64 beats
+of DMA credit, so the live sample is taken within a few hundred cycles.
+
+Clients 1 to 4 share what is left by weighted round robin counted in beats. The
+client whose turn it is keeps the turn while it has a burst waiting and has
+issued fewer than ``16 * weight`` beats in this turn, where a weight of 0 counts
+as 1. The last burst of a turn may overrun the quantum. When the turn ends, or
+the client has nothing waiting, the turn passes to the next client in index
+order that has a burst waiting, and its beat count starts again. The weights
+take effect at once.
 
 A read burst is granted only when a read ID is free and the read-address queue
 has room. A write burst is granted only when the write-address queue has room
@@ -73,13 +89,17 @@ Cut-out guarantee
 ~~~~~~~~~~~~~~~~~
 
 The cut-out DMA is guaranteed 2 GB/s on its reads and, separately, on its writes
-while it has work waiting, whatever the weights. Each arbiter keeps a credit in
-beats for the DMA. While the DMA has a burst waiting, the credit grows by 5
-beats every 96 waiting cycles, up to 64 beats. Each DMA burst granted, by the
-credit or by its round-robin turn, takes its length from the credit, down to 0.
-When the credit covers the DMA's next burst, the DMA goes ahead of the round
-robin, but never ahead of the ring writer. 5 beats of 64 bytes every 96 cycles
-at 600 MHz is 2.0 GB/s.
+while it has work waiting, whatever the weights and whether or not a gap fill
+is running. Each arbiter keeps a credit in beats for the DMA. While the DMA has
+a burst waiting, the credit grows by 7 beats every 128 waiting cycles, up to 64
+beats. Each DMA burst granted, by the credit or by its round-robin turn, takes
+its length from the credit, down to 0. When the credit covers the DMA's next
+burst, the DMA goes ahead of the round robin and of a gap fill, but never ahead
+of a live ring-writer burst.
+
+7 beats of 64 bytes every 128 cycles at 600 MHz is 2.1 GB/s. The 5% above
+2.0 GB/s covers the credit that a window loses at its ends, because a burst
+waits until the credit covers all of its beats.
 
 .. list-table:: Credit figures
    :header-rows: 1
@@ -87,21 +107,24 @@ at 600 MHz is 2.0 GB/s.
    * - Figure
      - Value
    * - credit step
-     - 5 beats
+     - 7 beats
    * - credit period
-     - 96 cycles in which the DMA has a burst waiting
+     - 128 cycles in which the DMA has a burst waiting
    * - credit limit
      - 64 beats
+   * - credit rate
+     - 7/128 beat a cycle (2.1 GB/s)
    * - guaranteed rate
-     - 5/96 beat a cycle (2.0 GB/s)
+     - 1/19.2 beat a cycle (2.0 GB/s)
 
 You can measure the guarantee over any window of ``W`` cycles in which the DMA
-has a burst waiting in every cycle, the ring writer has none, and the path
-could issue a burst in every cycle (``arready`` or ``awready`` and ``wready``
-high, and a read ID free). The DMA then issues at least
-``5 * floor(W / 96) - 20`` beats on that path. Count write beats by ``awid`` 4.
-The read ID does not name the client, so count the DMA's reads by their
-addresses or by the beats returned on ``mm_cli_rd_valid[4]``.
+has a burst waiting in every cycle, the ring writer has no live burst, and the
+path could issue a burst in every cycle (``arready`` or ``awready`` and
+``wready`` high, and a read ID free). The DMA then issues at least
+``7 * floor(W / 128) - 22`` beats on that path, which is above ``W / 19.2``
+for every window of 11,008 cycles or more. Count write beats by ``awid`` 4. The
+read ID does not name the client, so count the DMA's reads by their addresses
+or by the beats returned on ``mm_cli_rd_valid[4]``.
 
 Read path
 ---------
@@ -162,6 +185,8 @@ the next one after the last beat of that burst. The open burst is closed by any
 of these:
 
 - a beat at another address, which then starts a new burst,
+- a ring-writer beat whose ``rw_mm_wr_fill`` differs from the open burst,
+  which then starts a new burst,
 - a marked beat, which is the last beat of its burst,
 - its 16th beat,
 - a beat in the last 64 bytes of a 4 KiB page,

@@ -36,6 +36,7 @@ module mfrb_cutout
   output logic                                         dma_ctrl_cutout_done,
   output logic                                         dma_ctrl_cutout_refused,
   output logic                                         dma_ctrl_cutout_incomplete,
+  output logic                                         dma_ctrl_cutout_timeout,
   output logic                                         dma_ctrl_idle
 );
 
@@ -65,11 +66,12 @@ module mfrb_cutout
 
   logic                                         done_q;
   logic                                         incomplete_q;
+  logic                                         timeout_q;
   logic        [      NUM_BEAMS-1:0][SEQ_W-1:0] oldest_q;
   logic        [      NUM_BEAMS-1:0]            oldest_valid_q;
 
   // A failed write response is counted by the memory manager, and the
-  // completion status reports only the ring writer overtaking the copy.
+  // completion status reports only an overtaken, cut short or timed-out copy.
   assign done_err_unused = mm_dma_wr_done_err;
 
   // The input rings, the FDMT rings and the plane belong to other units
@@ -165,14 +167,17 @@ module mfrb_cutout
     if (!rst_n) begin
       done_q <= 1'b0;
       incomplete_q <= 1'b0;
-    end else if (record_sent || done_q || incomplete_q) begin
+      timeout_q <= 1'b0;
+    end else if (record_sent || done_q || incomplete_q || timeout_q) begin
       done_q <= record_sent && (dma_out_cutout.status == CUT_COMPLETE);
-      incomplete_q <= record_sent && (dma_out_cutout.status != CUT_COMPLETE);
+      incomplete_q <= record_sent && (dma_out_cutout.status == CUT_INCOMPLETE);
+      timeout_q <= record_sent && (dma_out_cutout.status == CUT_TIMED_OUT);
     end
   end
 
   assign dma_ctrl_cutout_done = done_q;
   assign dma_ctrl_cutout_incomplete = incomplete_q;
+  assign dma_ctrl_cutout_timeout = timeout_q;
 
   // Report the oldest pass-0 sample the copy still needs
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_oldest

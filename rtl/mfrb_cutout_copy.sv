@@ -49,6 +49,8 @@ module mfrb_cutout_copy
   localparam int unsigned CAP_W = SLOT_SIZE_W + CAP_SHIFT;
   localparam int unsigned PRODUCT_W = SLOT_W + SLOT_SIZE_W;
   localparam logic [BEATS_W-1:0] GROUP_BEATS = BEATS_W'(BURST_BEATS);
+  localparam int unsigned WAIT_W = $clog2(CUT_WAIT_CYCLES + 1);
+  localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(CUT_WAIT_CYCLES);
 
   typedef enum logic [2:0] {
     COPY_IDLE,
@@ -91,6 +93,9 @@ module mfrb_cutout_copy
   logic        [        BEATS_W-1:0] avail;
   logic        [        BEATS_W-1:0] group_next;
   logic                              behind;
+  logic                              waiting;
+  logic                              durable_moved;
+  logic                              stopped;
   logic                              err_unused;
   logic                              last_unused;
 
@@ -106,6 +111,9 @@ module mfrb_cutout_copy
   logic        [        BEATS_W-1:0] prefix_q;
   logic                              epoch_changed_q;
   logic                              incomplete_q;
+  logic        [          SEQ_W-1:0] durable_seen_q;
+  logic        [         WAIT_W-1:0] wait_q;
+  logic                              timed_out_q;
 
   // Read side
   logic        [          SEQ_W-1:0] rd_next_q;
@@ -256,6 +264,37 @@ module mfrb_cutout_copy
     end
   end
 
+  // Count the cycles spent waiting on a durable position that does not move.
+  // The count holds under halt, because the ring writer is halted as well.
+  assign durable_moved = (state_q == COPY_RUN) && (ring_q.durable != durable_seen_q);
+  assign waiting = (state_q == COPY_RUN) && prep_valid_q && !durable_ok && !stopped &&
+                   !ctrl_all_halt;
+
+  always_ff @(posedge clk) begin
+    if ((state_q == COPY_PLACE) || durable_moved) begin
+      durable_seen_q <= ring_q.durable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (ctrl_all_clear || start || durable_moved || waiting) begin
+      wait_q <= (ctrl_all_clear || start || durable_moved) ? '0 : wait_q + 1'b1;
+    end
+  end
+
+  // Give up the rest of the span once the wait reaches its limit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timed_out_q <= 1'b0;
+    end else if (ctrl_all_clear || start || (wait_q == WAIT_LIMIT)) begin
+      timed_out_q <= !ctrl_all_clear && !start;
+    end
+  end
+
+  assign stopped = epoch_changed_q || timed_out_q;
+
   // Cut the read span into chunks that end on a burst boundary
   if (CHUNK_SHIFT > 0) begin : g_chunk_align
     assign to_boundary = CHUNK_W'(CHUNK_SAMPLES) - CHUNK_W'(rd_next_q[CHUNK_SHIFT-1:0]);
@@ -265,12 +304,12 @@ module mfrb_cutout_copy
 
   assign chunk = (CUT_LEN_W'(to_boundary) < rd_left_q) ? to_boundary : CHUNK_W'(rd_left_q);
   assign prepare = (state_q == COPY_RUN) && !prep_valid_q && !req_valid_q && (rd_left_q != '0) &&
-                   !epoch_changed_q;
+                   !stopped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_valid_q <= 1'b0;
-    end else if (ctrl_all_clear || prepare || issue || (prep_valid_q && epoch_changed_q)) begin
+    end else if (ctrl_all_clear || prepare || issue || (prep_valid_q && stopped)) begin
       prep_valid_q <= prepare && !ctrl_all_clear;
     end
   end
@@ -287,8 +326,8 @@ module mfrb_cutout_copy
   assign durable_ok = $signed(ring_q.durable - prep_end_q) >= 0;
   assign room_ok = BEATS_W'(reserved_q) + (BEATS_W'(prep_chunk_q) << SPEC_SHIFT) <=
                    BEATS_W'(BUF_BEATS);
-  assign issue = prep_valid_q && !req_valid_q && !ctrl_all_halt && !epoch_changed_q &&
-                 durable_ok && room_ok;
+  assign issue = prep_valid_q && !req_valid_q && !ctrl_all_halt && !stopped && durable_ok &&
+                 room_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,10 +465,11 @@ module mfrb_cutout_copy
   end
 
   // Beats ready for the slot: the zero prefix, the returned beats and, once
-  // the epoch has moved and every read has returned, the rest as zeros
+  // the epoch has moved or the wait timed out and every read has returned,
+  // the rest as zeros
   always_comb begin
     avail = prefix_q + pushed_q;
-    if (epoch_changed_q && (outstanding_q == '0) && !ret_valid_q && !req_valid_q) begin
+    if (stopped && (outstanding_q == '0) && !ret_valid_q && !req_valid_q) begin
       avail = total_q;
     end
   end
@@ -506,7 +546,11 @@ module mfrb_cutout_copy
       out_record_q.head.kind <= REC_CUTOUT;
       out_record_q.head.beam <= 8'(cur_q.beam);
       out_record_q.head.seq <= peak_q;
-      out_record_q.status <= incomplete_q ? CUT_INCOMPLETE : CUT_COMPLETE;
+      if (timed_out_q) begin
+        out_record_q.status <= CUT_TIMED_OUT;
+      end else begin
+        out_record_q.status <= incomplete_q ? CUT_INCOMPLETE : CUT_COMPLETE;
+      end
       out_record_q.slot <= cur_q.slot;
       out_record_q.span_start <= cur_q.first;
       out_record_q.span_len <= cur_q.len;
@@ -522,7 +566,7 @@ module mfrb_cutout_copy
   assign copy_out_record = out_record_q;
 
   // Report the oldest sample still to be read
-  assign copy_oldest_valid = (state_q == COPY_RUN) && (ret_left_q != '0) && !epoch_changed_q;
+  assign copy_oldest_valid = (state_q == COPY_RUN) && (ret_left_q != '0) && !stopped;
   assign copy_oldest_beam = cur_q.beam;
   assign copy_oldest_seq = ret_sample_q;
   assign copy_buf_reserved = reserved_q;

@@ -12,6 +12,7 @@ module mfrb_mm
   output mm_rd_data_t [MM_CLIENTS-1:0]                  mm_cli_rd_data,
   input  logic        [MM_CLIENTS-1:0]                  cli_mm_wr_valid,
   input  mm_wr_beat_t [MM_CLIENTS-1:0]                  cli_mm_wr_beat,
+  input  logic                                          rw_mm_wr_fill,
   output logic        [MM_CLIENTS-1:0]                  mm_cli_wr_ready,
   output logic        [MM_CLIENTS-1:0]                  mm_cli_wr_done,
   output logic        [MM_CLIENTS-1:0]                  mm_cli_wr_done_err,
@@ -56,8 +57,8 @@ module mfrb_mm
   localparam int unsigned WR_BACKLOG_MAX = 32;
   localparam int unsigned WR_IDLE_CLOSE = 8;
   localparam int unsigned WR_TRACK_DEPTH = 32;
-  localparam int unsigned CREDIT_PERIOD = 96;
-  localparam int unsigned CREDIT_STEP = 5;
+  localparam int unsigned CREDIT_PERIOD = 128;
+  localparam int unsigned CREDIT_STEP = 7;
   localparam int unsigned CREDIT_MAX = 64;
   localparam int unsigned RD_COUNT_W = $clog2(MEM_MAX_READS + 1);
   localparam int unsigned WR_COUNT_W = $clog2(MM_CLIENTS * WR_TRACK_DEPTH + 1);
@@ -121,6 +122,7 @@ module mfrb_mm
     .weight            (ctrl_mm_weight),
     .cli_mm_wr_valid   (cli_mm_wr_valid),
     .cli_mm_wr_beat    (cli_mm_wr_beat),
+    .rw_mm_wr_fill     (rw_mm_wr_fill),
     .mm_cli_wr_ready   (mm_cli_wr_ready),
     .mm_cli_wr_done    (mm_cli_wr_done),
     .mm_cli_wr_done_err(mm_cli_wr_done_err),

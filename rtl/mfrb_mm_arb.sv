@@ -4,8 +4,8 @@ module mfrb_mm_arb
   import mfrb_pkg::*;
 #(
   parameter  int unsigned BURST_W       = 4,
-  parameter  int unsigned CREDIT_PERIOD = 96,
-  parameter  int unsigned CREDIT_STEP   = 5,
+  parameter  int unsigned CREDIT_PERIOD = 128,
+  parameter  int unsigned CREDIT_STEP   = 7,
   parameter  int unsigned CREDIT_MAX    = 64,
   localparam int unsigned RR_CLIENTS    = MM_CLIENTS - 1
 ) (
@@ -13,6 +13,7 @@ module mfrb_mm_arb
   input  logic                                    rst_n,
   input  logic [ MM_CLIENTS-1:0]                  request,
   input  logic [ MM_CLIENTS-1:0][    BURST_W-1:0] request_len,
+  input  logic                                    ring_fill,
   input  logic [ RR_CLIENTS-1:0][MM_WEIGHT_W-1:0] weight,
   input  logic                                    enable,
   output logic                                    grant_valid,
@@ -34,6 +35,7 @@ module mfrb_mm_arb
   logic [ RR_CLIENTS-1:0][USED_W-1:0] quantum;
   logic [    BEATS_W-1:0]             cutout_beats;
   logic                               boost;
+  logic                               ring_live;
   logic                               turn_open;
   logic                               next_found;
   logic [       RR_W-1:0]             next_turn;
@@ -83,14 +85,20 @@ module mfrb_mm_arb
     end
   end
 
-  // Choose the client, ring writer first
+  // Choose the client: live ring writes, the cut-out credit, gap fill, then
+  // the round robin. A gap fill can hold the port for many sample periods,
+  // so the credit goes ahead of it to keep the DMA guarantee.
+  assign ring_live = request[MM_RING_WRITER] && !ring_fill;
+
   always_comb begin
     take_turn = 1'b0;
     take_next = 1'b0;
-    if (request[MM_RING_WRITER]) begin
+    if (ring_live) begin
       chosen = MM_RING_WRITER;
     end else if (boost) begin
       chosen = MM_CUTOUT;
+    end else if (request[MM_RING_WRITER]) begin
+      chosen = MM_RING_WRITER;
     end else if (turn_open) begin
       chosen = MM_CLIENT_W'(turn_q) + 1'b1;
       take_turn = 1'b1;

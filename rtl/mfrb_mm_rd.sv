@@ -4,8 +4,8 @@ module mfrb_mm_rd
   import mfrb_pkg::*;
 #(
   parameter  int unsigned BURST_W       = 4,
-  parameter  int unsigned CREDIT_PERIOD = 96,
-  parameter  int unsigned CREDIT_STEP   = 5,
+  parameter  int unsigned CREDIT_PERIOD = 128,
+  parameter  int unsigned CREDIT_STEP   = 7,
   parameter  int unsigned CREDIT_MAX    = 64,
   localparam int unsigned COUNT_W       = $clog2(MEM_MAX_READS + 1)
 ) (
@@ -102,6 +102,7 @@ module mfrb_mm_rd
     .rst_n       (rst_n),
     .request     (request),
     .request_len (burst_len),
+    .ring_fill   (1'b0),
     .weight      (weight),
     .enable      (arb_enable),
     .grant_valid (grant_valid),

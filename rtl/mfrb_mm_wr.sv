@@ -8,8 +8,8 @@ module mfrb_mm_wr
   parameter  int unsigned BACKLOG_MAX   = 32,
   parameter  int unsigned IDLE_CLOSE    = 8,
   parameter  int unsigned TRACK_DEPTH   = 32,
-  parameter  int unsigned CREDIT_PERIOD = 96,
-  parameter  int unsigned CREDIT_STEP   = 5,
+  parameter  int unsigned CREDIT_PERIOD = 128,
+  parameter  int unsigned CREDIT_STEP   = 7,
   parameter  int unsigned CREDIT_MAX    = 64,
   localparam int unsigned COUNT_W       = $clog2(MM_CLIENTS * TRACK_DEPTH + 1)
 ) (
@@ -19,6 +19,7 @@ module mfrb_mm_wr
   input  logic        [MM_CLIENTS-2:0][MM_WEIGHT_W-1:0] weight,
   input  logic        [MM_CLIENTS-1:0]                  cli_mm_wr_valid,
   input  mm_wr_beat_t [MM_CLIENTS-1:0]                  cli_mm_wr_beat,
+  input  logic                                          rw_mm_wr_fill,
   output logic        [MM_CLIENTS-1:0]                  mm_cli_wr_ready,
   output logic        [MM_CLIENTS-1:0]                  mm_cli_wr_done,
   output logic        [MM_CLIENTS-1:0]                  mm_cli_wr_done_err,
@@ -73,6 +74,8 @@ module mfrb_mm_wr
   logic      [   MM_CLIENTS-1:0][MEM_ADDR_W-1:0] desc_addr;
   logic      [   MM_CLIENTS-1:0][   BURST_W-1:0] desc_len;
   logic      [   MM_CLIENTS-1:0]                 desc_mark;
+  logic      [   MM_CLIENTS-1:0]                 beat_fill;
+  logic      [   MM_CLIENTS-1:0]                 desc_fill;
   logic      [   MM_CLIENTS-1:0]                 data_valid;
   logic      [   MM_CLIENTS-1:0][    DATA_W-1:0] data;
   logic      [   MM_CLIENTS-1:0]                 data_take;
@@ -117,6 +120,12 @@ module mfrb_mm_wr
   logic      [      AHEAD_W-1:0]                 aw_ahead_q;
   logic      [    BACKLOG_W-1:0]                 backlog_q;
 
+  // Only the ring writer sends gap-fill beats
+  always_comb begin
+    beat_fill = '0;
+    beat_fill[MM_RING_WRITER] = rw_mm_wr_fill;
+  end
+
   // Combine each client's beats into bursts
   for (genvar c = 0; c < MM_CLIENTS; c++) begin : g_comb
     mfrb_mm_wr_comb #(
@@ -129,11 +138,13 @@ module mfrb_mm_wr
       .halt      (halt),
       .beat_valid(cli_mm_wr_valid[c]),
       .beat      (cli_mm_wr_beat[c]),
+      .beat_fill (beat_fill[c]),
       .beat_ready(mm_cli_wr_ready[c]),
       .desc_valid(desc_valid[c]),
       .desc_addr (desc_addr[c]),
       .desc_len  (desc_len[c]),
       .desc_mark (desc_mark[c]),
+      .desc_fill (desc_fill[c]),
       .desc_take (grant[c]),
       .data_valid(data_valid[c]),
       .data      (data[c]),
@@ -158,6 +169,7 @@ module mfrb_mm_wr
     .rst_n       (rst_n),
     .request     (request),
     .request_len (desc_len),
+    .ring_fill   (desc_fill[MM_RING_WRITER]),
     .weight      (weight),
     .enable      (arb_enable),
     .grant_valid (grant_valid),
@@ -319,6 +331,7 @@ module mfrb_mm_wr
   assign busy = (|comb_busy) || !aw_empty || !order_empty || send_q || !w_empty || done_busy;
 
   logic unused_status;
-  assign unused_status = aw_full ^ order_full ^ w_full ^ (^aw_level) ^ (^order_level) ^ (^w_level);
+  assign unused_status = aw_full ^ order_full ^ w_full ^ (^aw_level) ^ (^order_level) ^ (^w_level) ^
+                         (^desc_fill[MM_CLIENTS-1:1]);
 
 endmodule

@@ -13,11 +13,13 @@ module mfrb_mm_wr_comb
   input  logic                                    halt,
   input  logic                                    beat_valid,
   input  mm_wr_beat_t                             beat,
+  input  logic                                    beat_fill,
   output logic                                    beat_ready,
   output logic                                    desc_valid,
   output logic        [           MEM_ADDR_W-1:0] desc_addr,
   output logic        [              BURST_W-1:0] desc_len,
   output logic                                    desc_mark,
+  output logic                                    desc_fill,
   input  logic                                    desc_take,
   output logic                                    data_valid,
   output logic        [AXI_DATA_W+AXI_STRB_W-1:0] data,
@@ -39,6 +41,7 @@ module mfrb_mm_wr_comb
     logic [MEM_ADDR_W-1:0] addr;
     logic [BURST_W-1:0]    len;
     logic                  mark;
+    logic                  fill;
   } desc_t;
 
   logic                     data_in_ready;
@@ -64,6 +67,7 @@ module mfrb_mm_wr_comb
   logic  [     COUNT_W-1:0] count_q;
   logic                     full_q;
   logic                     mark_q;
+  logic                     fill_q;
   logic  [      IDLE_W-1:0] idle_q;
 
   // Take a beat when both queues have room, also under halt, because a client
@@ -72,9 +76,10 @@ module mfrb_mm_wr_comb
   assign accept = beat_valid && beat_ready;
 
   // Close the open burst when it is complete, has waited too long or a halt
-  // comes, or when the new beat does not follow it
+  // comes, or when the new beat does not follow it or changes between live
+  // and gap-fill data
   assign force_close = open_q && (full_q || (idle_q == IDLE_LIMIT) || halt);
-  assign joinable = open_q && !force_close && (beat.addr == expect_q);
+  assign joinable = open_q && !force_close && (beat.addr == expect_q) && (beat_fill == fill_q);
   assign close = open_q && desc_in_ready && (force_close || (accept && !joinable));
 
   // Mark the burst complete on a marked beat, 16 beats or the page end
@@ -96,6 +101,7 @@ module mfrb_mm_wr_comb
       count_q  <= count_next;
       full_q   <= beat_closes;
       mark_q   <= beat.mark;
+      fill_q   <= beat_fill;
     end
   end
 
@@ -136,6 +142,7 @@ module mfrb_mm_wr_comb
   assign desc_in.addr = start_q;
   assign desc_in.len  = BURST_W'(count_q - 1'b1);
   assign desc_in.mark = mark_q;
+  assign desc_in.fill = fill_q;
 
   mfrb_fifo #(
     .WIDTH($bits(desc_t)),
@@ -157,6 +164,7 @@ module mfrb_mm_wr_comb
   assign desc_addr = desc_out.addr;
   assign desc_len = desc_out.len;
   assign desc_mark = desc_out.mark;
+  assign desc_fill = desc_out.fill;
 
   assign busy = open_q || !data_empty || !desc_empty;
 

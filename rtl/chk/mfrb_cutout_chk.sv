@@ -25,7 +25,10 @@ module mfrb_cutout_chk
   input rec_cutout_t                        dma_out_cutout,
   input logic                               out_dma_cutout_ready,
   input logic         [                7:0] dma_ctrl_fill,
+  input logic                               dma_ctrl_cutout_done,
   input logic                               dma_ctrl_cutout_refused,
+  input logic                               dma_ctrl_cutout_incomplete,
+  input logic                               dma_ctrl_cutout_timeout,
   input logic                               dma_ctrl_idle,
   input logic                               queue_push,
   input cut_entry_t                         queue_entry,
@@ -65,6 +68,9 @@ module mfrb_cutout_chk
   logic               rd_take;
   logic               wr_take;
   logic               behind;
+  logic               record_sent;
+  logic               sent_q;
+  logic  [       7:0] sent_status_q;
   copy_t              admitted;
   copy_t              sent_copy;
 
@@ -190,6 +196,30 @@ module mfrb_cutout_chk
       (dma_out_cutout.span_start == reported[0].first) &&
       (dma_out_cutout.head.beam == 8'(reported[0].beam)));
 
+  // Known status, counted once under its own event a cycle after it leaves
+  assign record_sent = dma_out_cutout_valid && out_dma_cutout_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= 1'b0;
+      sent_status_q <= '0;
+    end else begin
+      sent_q <= record_sent;
+      sent_status_q <= dma_out_cutout.status;
+    end
+  end
+
+  a_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_sent |-> (dma_out_cutout.status == CUT_COMPLETE) ||
+      (dma_out_cutout.status == CUT_INCOMPLETE) || (dma_out_cutout.status == CUT_TIMED_OUT));
+
+  a_status_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dma_ctrl_cutout_done == (sent_q && (sent_status_q == CUT_COMPLETE))) &&
+    (dma_ctrl_cutout_incomplete == (sent_q && (sent_status_q == CUT_INCOMPLETE))) &&
+    (dma_ctrl_cutout_timeout == (sent_q && (sent_status_q == CUT_TIMED_OUT))));
+
   a_record_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     dma_out_cutout_valid && !out_dma_cutout_ready && !ctrl_all_clear |=>
@@ -214,6 +244,10 @@ module mfrb_cutout_chk
   c_incomplete :
   cover property (@(posedge clk) disable iff (!rst_n)
     dma_out_cutout_valid && (dma_out_cutout.status != CUT_COMPLETE));
+
+  c_timed_out :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dma_out_cutout_valid && (dma_out_cutout.status == CUT_TIMED_OUT));
 
   c_done :
   cover property (@(posedge clk) disable iff (!rst_n) mm_dma_wr_done);

@@ -12,6 +12,7 @@ module mfrb_mm_chk
   input mm_rd_data_t [MM_CLIENTS-1:0]                  mm_cli_rd_data,
   input logic        [MM_CLIENTS-1:0]                  cli_mm_wr_valid,
   input mm_wr_beat_t [MM_CLIENTS-1:0]                  cli_mm_wr_beat,
+  input logic                                          rw_mm_wr_fill,
   input logic        [MM_CLIENTS-1:0]                  mm_cli_wr_ready,
   input logic        [MM_CLIENTS-1:0]                  mm_cli_wr_done,
   input logic        [MM_CLIENTS-1:0]                  mm_cli_wr_done_err,
@@ -302,6 +303,12 @@ module mfrb_mm_chk
       end
     end
   end
+
+  // Cover a cut-out burst issued while a gap fill waits
+  c_cutout_over_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && m_axi_awready && (m_axi_awid == AXI_ID_W'(MM_CUTOUT)) &&
+    cli_mm_wr_valid[MM_RING_WRITER] && rw_mm_wr_fill);
 
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_mm_weight, mm_ctrl_rd_err, mm_ctrl_wr_err, m_axi_wdata,

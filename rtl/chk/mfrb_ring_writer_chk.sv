@@ -3,35 +3,36 @@
 module mfrb_ring_writer_chk
   import mfrb_pkg::*;
 #(
-    parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
+  parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
 ) (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     ctrl_all_halt,
-    input logic                                                     ctrl_all_clear,
-    input logic        [     PAGE_W-1:0]                            ctrl_rw_hist_base,
-    input logic        [     PAGE_W-1:0]                            ctrl_rw_p1_base,
-    input logic        [     PAGE_W-1:0]                            ctrl_rw_p2_base,
-    input logic        [ NUM_PASSES-1:0]                            dec_rw_valid,
-    input dec_beat_t   [ NUM_PASSES-1:0]                            dec_rw_beat,
-    input logic        [ NUM_PASSES-1:0]                            rw_dec_ready,
-    input logic                                                     rw_mm_wr_valid,
-    input mm_wr_beat_t                                              rw_mm_wr_beat,
-    input logic                                                     mm_rw_wr_ready,
-    input logic                                                     mm_rw_wr_done,
-    input ring_state_t [  NUM_BEAMS-1:0][NUM_PASSES-1:0]            rw_all_ring_state,
-    input logic        [  NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest,
-    input logic        [  NUM_BEAMS-1:0][NUM_PASSES-1:0]            rd_rw_oldest_valid,
-    input logic                                                     rw_ctrl_idle,
-    input logic        [     PASS_W-1:0]                            iss_out_pass,
-    input logic        [     BEAM_W-1:0]                            iss_out_beam,
-    input logic        [      SEQ_W-1:0]                            iss_out_seq,
-    input logic        [SPEC_BEAT_W-1:0]                            iss_out_index,
-    input logic                                                     iss_out_live,
-    input logic                                                     iss_skip,
-    input logic        [      SEQ_W-1:0]                            iss_skip_seq,
-    input logic        [     PASS_W-1:0]                            iss_trk_pass,
-    input logic        [     BEAM_W-1:0]                            iss_trk_beam
+  input logic                                                     clk,
+  input logic                                                     rst_n,
+  input logic                                                     ctrl_all_halt,
+  input logic                                                     ctrl_all_clear,
+  input logic        [     PAGE_W-1:0]                            ctrl_rw_hist_base,
+  input logic        [     PAGE_W-1:0]                            ctrl_rw_p1_base,
+  input logic        [     PAGE_W-1:0]                            ctrl_rw_p2_base,
+  input logic        [ NUM_PASSES-1:0]                            dec_rw_valid,
+  input dec_beat_t   [ NUM_PASSES-1:0]                            dec_rw_beat,
+  input logic        [ NUM_PASSES-1:0]                            rw_dec_ready,
+  input logic                                                     rw_mm_wr_valid,
+  input mm_wr_beat_t                                              rw_mm_wr_beat,
+  input logic                                                     rw_mm_wr_fill,
+  input logic                                                     mm_rw_wr_ready,
+  input logic                                                     mm_rw_wr_done,
+  input ring_state_t [  NUM_BEAMS-1:0][NUM_PASSES-1:0]            rw_all_ring_state,
+  input logic        [  NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest,
+  input logic        [  NUM_BEAMS-1:0][NUM_PASSES-1:0]            rd_rw_oldest_valid,
+  input logic                                                     rw_ctrl_idle,
+  input logic        [     PASS_W-1:0]                            iss_out_pass,
+  input logic        [     BEAM_W-1:0]                            iss_out_beam,
+  input logic        [      SEQ_W-1:0]                            iss_out_seq,
+  input logic        [SPEC_BEAT_W-1:0]                            iss_out_index,
+  input logic                                                     iss_out_live,
+  input logic                                                     iss_skip,
+  input logic        [      SEQ_W-1:0]                            iss_skip_seq,
+  input logic        [     PASS_W-1:0]                            iss_trk_pass,
+  input logic        [     BEAM_W-1:0]                            iss_trk_beam
 );
 
   localparam int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS;
@@ -83,6 +84,20 @@ module mfrb_ring_writer_chk
     rw_mm_wr_valid && !mm_rw_wr_ready |=> rw_mm_wr_valid && $stable(
       rw_mm_wr_beat
   ));
+
+  // Gap-fill beats are zeros and keep their kind while held
+  a_fill_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rw_mm_wr_valid && rw_mm_wr_fill |-> (rw_mm_wr_beat.data == '0));
+
+  a_fill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rw_mm_wr_valid && !mm_rw_wr_ready |=> $stable(
+      rw_mm_wr_fill
+  ));
+
+  a_fill_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !rw_mm_wr_valid |-> !rw_mm_wr_fill);
 
   a_mm_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

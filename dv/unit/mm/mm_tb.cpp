@@ -47,6 +47,13 @@ constexpr uint64_t kWatchdogCycles = 20000;
 constexpr double kCutoutCyclesPerBeat = 19.2;
 constexpr uint64_t kShareWindow = 4096;
 
+// Gap fill of the fill test: 1,024 pass-0 and 2 x 512 decimated samples of
+// the full configuration, 16 beats each, with a live sample every 256 cycles
+constexpr uint32_t kSampleBeats = 16;
+constexpr uint32_t kFillSamples = 2048;
+constexpr uint64_t kLivePeriod = 256;
+constexpr uint64_t kLiveWaitLimit = 512;
+
 constexpr uint64_t kNone = UINT64_MAX;
 
 using Beat = std::array<uint8_t, kBeatBytes>;
@@ -112,6 +119,7 @@ struct WriteBeat {
   Beat data;
   uint64_t strobes;
   bool mark;
+  bool fill;
 };
 
 struct Group {
@@ -189,6 +197,7 @@ class Bench {
   void client_next(Client& client);
   bool pick_read(Client& client);
   bool pick_write(Client& client);
+  bool pick_ring_sample(Client& client);
   bool write_free(const Client& client, uint64_t addr) const;
   void reset_clients();
 
@@ -204,6 +213,7 @@ class Bench {
   int test_outstanding();
   int test_bursts();
   int test_share();
+  int test_fill();
   int test_halt();
   int test_error();
   int test_reset();
@@ -260,6 +270,24 @@ class Bench {
   double share_min_writes_ = 1e9;
   double share_min_total_ = 1e9;
   uint64_t share_windows_ = 0;
+
+  // Gap fill on the ring writer port
+  bool fill_mode_ = false;
+  uint32_t fill_samples_left_ = 0;
+  uint32_t sample_beat_ = 0;
+  bool sample_fill_ = false;
+  uint64_t fill_next_ = 0;
+  uint64_t sample_addr_ = 0;
+  uint64_t live_next_ = 0;
+  uint64_t live_due_ = 0;
+  uint64_t live_offered_ = kNone;
+  uint64_t live_wait_max_ = 0;
+  uint64_t live_beats_ = 0;
+  uint64_t fill_beats_ = 0;
+  uint64_t fill_start_ = kNone;
+  uint64_t fill_end_ = kNone;
+  uint64_t fill_cutout_reads_ = 0;
+  uint64_t fill_cutout_writes_ = 0;
 };
 
 uint64_t aligned_bursts(uint64_t addr, uint64_t beats) {
@@ -373,6 +401,7 @@ void Bench::drive_inputs() {
       put_bits(top_->cli_mm_wr_beat, lsb + 1 + kStrbW + kDataW, kAddrW, client.wr_beat.addr);
     }
   }
+  top_->rw_mm_wr_fill = clients_[0].wr_valid && clients_[0].wr_beat.fill;
   top_->ctrl_all_halt = halt_;
 
   top_->m_axi_awready = rsp_.awready;
@@ -466,6 +495,48 @@ bool Bench::pick_write(Client& client) {
   return true;
 }
 
+bool Bench::pick_ring_sample(Client& client) {
+  const uint64_t half = kRegionBeats / 2;
+
+  // Choose the next sample, live ones first as the ring writer does
+  if (sample_beat_ == 0) {
+    if (!generate_) return false;
+    const bool live = cycle_ >= live_due_;
+    if (!live && fill_samples_left_ == 0) return false;
+    const uint64_t addr = live ? live_next_ : fill_next_;
+    for (uint64_t beat = addr; beat < addr + kSampleBeats; ++beat) {
+      if (!write_free(client, beat)) return false;
+    }
+    sample_addr_ = addr;
+    sample_fill_ = !live;
+    if (live) {
+      live_next_ = client.base + half + (live_next_ - client.base - half + kSampleBeats) % half;
+      live_due_ += kLivePeriod;
+    } else {
+      fill_next_ = client.base + (fill_next_ - client.base + kSampleBeats) % half;
+      --fill_samples_left_;
+      if (fill_start_ == kNone) fill_start_ = cycle_;
+    }
+  }
+
+  // Send the sample beat by beat, marking its last beat
+  WriteBeat beat{};
+  beat.addr = sample_addr_ + sample_beat_;
+  beat.fill = sample_fill_;
+  if (!beat.fill) {
+    for (auto& byte : beat.data) byte = static_cast<uint8_t>(rng_());
+    live_offered_ = cycle_;
+  }
+  beat.strobes = ~uint64_t{0};
+  beat.mark = sample_beat_ + 1 == kSampleBeats;
+  sample_beat_ = (sample_beat_ + 1) % kSampleBeats;
+
+  client.wr_valid = true;
+  client.wr_beat = beat;
+  client.wr_busy.insert(beat.addr);
+  return true;
+}
+
 void Bench::client_read_data(Client& client, const Beat& data, bool error, bool last) {
   note_progress();
   ++client.read_beats;
@@ -542,6 +613,10 @@ void Bench::client_next(Client& client) {
   if (!client.rd_valid && may_start && percent(rng_) < traffic_.read_percent[client.index]) {
     pick_read(client);
   }
+  if (fill_mode_ && client.index == 0) {
+    if (!client.wr_valid && !in_reset_) pick_ring_sample(client);
+    return;
+  }
   if (!client.wr_valid && !in_reset_) {
     const bool close_group = !client.open_group.empty() && (!generate_ || halt_);
     const bool start = may_start && percent(rng_) < traffic_.write_percent[client.index];
@@ -594,6 +669,10 @@ void Bench::sample_and_check() {
     if (!inside) fail("read burst outside every client region");
     ++axi_reads_open_;
   }
+  const bool fill_open = fill_start_ != kNone && fill_end_ == kNone;
+  if (fill_open && req_.awvalid && rsp_.awready && req_.awid == kCutout) {
+    fill_cutout_writes_ += req_.awlen + 1;
+  }
   if (req_.awvalid && rsp_.awready) {
     const uint64_t aw_beat = req_.awaddr / kBeatBytes;
     const bool owner_ok = req_.awid < kClients && aw_beat >= clients_[req_.awid].base &&
@@ -626,6 +705,7 @@ void Bench::sample_and_check() {
       const bool error = get_bits(top_->mm_cli_rd_data, lsb + 1, 1);
       client_read_data(client, get_beat(top_->mm_cli_rd_data, lsb + 2), error, last);
       if (measure_share_ && c == kCutout) ++window_cutout_reads_;
+      if (fill_open && c == kCutout) ++fill_cutout_reads_;
     }
     if ((top_->mm_cli_wr_done >> c) & 1) client_done(client, (top_->mm_cli_wr_done_err >> c) & 1);
     if (!((top_->mm_cli_wr_done >> c) & 1) && ((top_->mm_cli_wr_done_err >> c) & 1)) {
@@ -663,6 +743,15 @@ void Bench::sample_and_check() {
       ++client.write_beats;
       ++written_since_reset_;
       if (measure_share_ && c == kCutout) ++window_cutout_writes_;
+      if (fill_mode_ && c == 0) {
+        if (client.wr_beat.fill) {
+          if (++fill_beats_ == uint64_t(kFillSamples) * kSampleBeats) fill_end_ = cycle_;
+        } else {
+          ++live_beats_;
+          live_wait_max_ = std::max(live_wait_max_, cycle_ - live_offered_);
+          live_offered_ = kNone;
+        }
+      }
       client.wr_valid = false;
     }
   }
@@ -990,6 +1079,68 @@ int Bench::test_share() {
   return finish(figures);
 }
 
+int Bench::test_fill() {
+  // Load every other client on both channels, the ring writer quiet
+  for (int index = 0; index < kClients; ++index) {
+    traffic_.read_percent[index] = 100;
+    traffic_.write_percent[index] = 100;
+  }
+  traffic_.read_percent[0] = 0;
+  traffic_.write_percent[0] = 0;
+  traffic_.read_len_min = 32;
+  traffic_.read_len_max = 256;
+  traffic_.short_read_percent = 0;
+  traffic_.run_len_min = 32;
+  traffic_.run_len_max = 128;
+  traffic_.mark_percent = 0;
+  traffic_.read_beat_cap = 4096;
+  run_traffic(kShareWindow);
+
+  // Start the gap fill with live samples between its samples
+  std::printf("  gap fill of %u samples starts at cycle %llu\n", kFillSamples,
+              static_cast<unsigned long long>(cycle_));
+  fill_mode_ = true;
+  fill_samples_left_ = kFillSamples;
+  fill_next_ = clients_[0].base;
+  live_next_ = clients_[0].base + kRegionBeats / 2;
+  live_due_ = cycle_;
+  generate_ = true;
+  const uint64_t start = cycle_;
+  while (fill_end_ == kNone && failures_ == 0) {
+    clock();
+    if (cycle_ % 10000 == 0) report_progress();
+    if (cycle_ - start > 400000) {
+      fail("gap fill not finished 400000 cycles after its start");
+      dump_state();
+    }
+  }
+  generate_ = false;
+  if (fill_end_ == kNone) return finish("");
+
+  // Shares over the fill
+  const double window = double(fill_end_ - fill_start_);
+  const double reads = fill_cutout_reads_ / window;
+  const double writes = fill_cutout_writes_ / window;
+  const double fill_rate = fill_beats_ / window;
+  const double needed = 1.0 / kCutoutCyclesPerBeat;
+  std::printf("  gap fill took %.0f cycles: %.4f fill beats, %.4f cut-out read and %.4f cut-out "
+              "write beats a cycle, %llu live beats, longest live wait %llu cycles\n",
+              window, fill_rate, reads, writes, static_cast<unsigned long long>(live_beats_),
+              static_cast<unsigned long long>(live_wait_max_));
+  if (reads < needed) fail("cut-out read share below one beat per 19.2 cycles during the gap fill");
+  if (writes < needed) fail("cut-out write share below one beat per 19.2 cycles during the gap fill");
+  if (live_wait_max_ > kLiveWaitLimit) {
+    fail("a live ring-writer beat waited " + std::to_string(live_wait_max_) + " cycles");
+  }
+  char figures[224];
+  std::snprintf(figures, sizeof(figures),
+                "fill_cycles=%.0f fill_beats_per_cycle=%.4f cutout_read_beats_per_cycle=%.4f "
+                "cutout_write_beats_per_cycle=%.4f needed=%.4f live_wait_max=%llu",
+                window, fill_rate, reads, writes, needed,
+                static_cast<unsigned long long>(live_wait_max_));
+  return finish(figures);
+}
+
 int Bench::test_halt() {
   uint64_t idle_latency_max = 0;
   for (int episode = 0; episode < 4 && failures_ == 0; ++episode) {
@@ -1144,6 +1295,7 @@ int Bench::run() {
   if (test_ == "outstanding") return test_outstanding();
   if (test_ == "bursts") return test_bursts();
   if (test_ == "share") return test_share();
+  if (test_ == "fill") return test_fill();
   if (test_ == "halt") return test_halt();
   if (test_ == "error") return test_error();
   if (test_ == "reset") return test_reset();
