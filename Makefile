@@ -26,10 +26,10 @@ VERIBLE_FLAGS := --indentation_spaces=2 --port_declarations_indentation=indent \
 require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
 
-.PHONY: help all lint elab test tables mutants model synth pnr format clean
+.PHONY: help all lint elab test fdmt-full tables mutants model synth pnr format clean
 
 help:
-	@echo "targets: lint elab test tables mutants model synth pnr format clean"
+	@echo "targets: lint elab test fdmt-full tables mutants model synth pnr format clean"
 	@echo "  make test TESTS=name,name runs some test groups"
 	@echo "  make synth UNIT=module CONFIG=small|full PARAMS=\"NAME VALUE ...\" synthesizes one unit"
 
@@ -89,22 +89,35 @@ test:
 	@$(call require,verilator)
 	$(PYTHON) dv/tests/run_tests.py --jobs $(JOBS) $(if $(TESTS),--only $(TESTS))
 
+# Run the FDMT engines at full size: 32-beam load and full-table rows
+fdmt-full:
+	@$(call require,verilator)
+	bash dv/unit/fdmt/run_full.sh
+
 # Regenerate the FDMT constant tables
 tables:
 	@$(call require_file,rtl/gen/mfrb_fdmt_gen.py)
 	$(foreach config,$(CONFIGS),$(PYTHON) rtl/gen/mfrb_fdmt_gen.py --config $(config) \
 	  --out rtl/cfg/$(config)/mfrb_fdmt_tab_pkg.sv;)
 
-# Apply and run the mutants of the table
+# Apply and run the mutants of the table, each on its own copy of the tree
+MUTANT_JOBS ?= 2
+MUTANT_UNITS ?=
+MUTANT_TIMEOUT ?= 1200
+
 mutants:
 	@$(call require,shuf)
-	$(PYTHON) dv/mutants/mfrb_mutants.py run --jobs $(JOBS)
+	@$(call require,verilator)
+	$(PYTHON) dv/mutants/mfrb_mutants.py check $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+	$(PYTHON) dv/mutants/mfrb_mutants.py run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # Check the Murphi models
 MURPHI_MODELS := $(sort $(wildcard dv/model/murphi/*.m))
 RUMUR_TIMEOUT := 300
 
 model:
+	@command -v rumur >/dev/null || { echo "model: installing rumur"; apt-get install -y -q rumur; }
 	@$(call require,rumur)
 	@$(call require,cc)
 	@test -n "$(MURPHI_MODELS)" || { echo "make: no Murphi models in dv/model/murphi" >&2; exit 1; }
@@ -112,7 +125,7 @@ model:
 	@for model in $(MURPHI_MODELS); do \
 	  name=$$(basename $$model .m); \
 	  echo "model: $$name"; \
-	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  rumur --deadlock-detection stuck --output $(BUILD)/model/$$name.c $$model; \
 	  cc -std=c11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  timeout $(RUMUR_TIMEOUT) $(BUILD)/model/$$name; \
 	done

@@ -36,12 +36,19 @@ proc report {check lines} {
 }
 
 set failures 0
+set started [clock milliseconds]
+
+proc stage {name} {
+  global started
+  puts [format "elab: %s at %.1f s" $name [expr {([clock milliseconds] - $started) / 1000.0}]]
+}
 
 # Read and elaborate
 puts "elab: reading $file_list, top $top"
 yosys read_slang --no-proc --unroll-limit=1000000 -f $file_list --top $top
 yosys hierarchy -check -top $top
 yosys proc
+stage "read and processed"
 
 # Find latches
 yosys tee -q -o $work_dir/latch.txt select -list {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
@@ -52,12 +59,15 @@ incr failures [report latch $latches]
 
 # Find loops and conflicting or missing drivers
 yosys flatten
+stage "flattened"
 yosys bmuxmap
+stage "mapped selects"
 yosys tee -q -o $work_dir/check.txt check -noinit
 set check_file [open $work_dir/check.txt]
 set problems [lsearch -all -inline -glob [split [read $check_file] "\n"] "Warning:*"]
 close $check_file
 incr failures [report check $problems]
+stage "checked drivers and loops"
 
 # Find undriven nets that are kept
 # The frontend ties a variable without a driver to x. Tie the don't-care
@@ -71,6 +81,7 @@ set undriven_file [open $work_dir/undriven.txt]
 set undriven [lsearch -all -inline -not [split [read $undriven_file] "\n"] ""]
 close $undriven_file
 incr failures [report undriven $undriven]
+stage "checked undriven nets"
 
 if {$failures > 0} {
   puts "elab: FAIL, $failures problems in $top"

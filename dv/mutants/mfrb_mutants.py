@@ -4,9 +4,11 @@
 import argparse
 import concurrent.futures
 import csv
+import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -15,7 +17,11 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.csv"
 WORK = ROOT / "build/mutants"
-COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "status"]
+COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "status",
+           "reason"]
+TEST_LISTS = ["dv/tests/tests.list", "dv/unit/mutkill/tests.list"]
+MAX_WAIVED = 2
+CACHE_LIMIT = "4G"
 RANDOM_BYTES = 1 << 20
 BUILD_ERROR = 2
 
@@ -130,7 +136,11 @@ def read_table():
     if not TABLE.exists():
         return []
     with TABLE.open(newline="") as handle:
-        return list(csv.DictReader(handle))
+        rows = list(csv.DictReader(handle))
+    for row in rows:
+        for column in COLUMNS:
+            row[column] = row.get(column) or ""
+    return rows
 
 
 def random_source(seed):
@@ -189,7 +199,7 @@ def draw(args):
         new_rows.append({
             "id": f"M{next_id:03d}", "unit": args.unit, "class": line_class, "file": relative,
             "line": number, "operator": operator, "old": text, "new": mutate(text, operator),
-            "test": args.test, "status": "drawn",
+            "test": args.test, "status": "drawn", "reason": "",
         })
         next_id += 1
 
@@ -217,30 +227,83 @@ def copy_tree(destination):
             shutil.copy2(source, target)
 
 
+def squeeze(text):
+    return re.sub(r"\s+", " ", text.strip())
+
+
+def find_line(lines, row):
+    """Return the index of the row's line, or None where it is gone.
+
+    Spacing does not count, so that a reformatted line still matches.
+    """
+    old = squeeze(row["old"])
+    index = int(row["line"]) - 1
+    if index < len(lines) and squeeze(lines[index]) == old:
+        return index
+    matches = [i for i, line in enumerate(lines) if squeeze(line) == old]
+    return matches[0] if len(matches) == 1 else None
+
+
 def apply_row(copy, row):
     """Apply the row to the copy; return False where its line is gone."""
     path = copy / row["file"]
     if not path.exists():
         return False
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return False
-        index = matches[0]
+    index = find_line(lines, row)
+    if index is None:
+        return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = f"{indent}{row['new']}\n"
     path.write_text("".join(lines))
     return True
 
 
-def test_command(copy, name):
-    for raw in (copy / "dv/tests/tests.list").read_text().splitlines():
-        fields = [field.strip() for field in raw.split(" | ", 2)]
-        if len(fields) == 3 and fields[0] == name:
-            return fields[2]
+def test_command(tree, name):
+    for list_name in TEST_LISTS:
+        path = tree / list_name
+        if not path.exists():
+            continue
+        for raw in path.read_text().splitlines():
+            fields = [field.strip() for field in raw.split(" | ", 2)]
+            if len(fields) == 3 and fields[0] == name:
+                return fields[2]
     return None
+
+
+def test_environment():
+    """Keep every build inside its copy and share compiled objects through ccache."""
+    env = {name: value for name, value in os.environ.items() if not name.endswith("_VERIF_DIR")}
+    env["TMPDIR"] = "/tmp"
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+        env.setdefault("CCACHE_MAXSIZE", CACHE_LIMIT)
+        # Relative paths let the copies hit the objects of the unmutated build
+        env["CCACHE_BASEDIR"] = str(ROOT)
+        env["CCACHE_NOHASHDIR"] = "true"
+    return env
+
+
+def run_test(tree, command, timeout, log_path):
+    """Run a test command in a tree and turn its exit status into a verdict."""
+    with log_path.open("w") as log:
+        process = subprocess.Popen(["bash", "-c", command], cwd=tree, env=test_environment(),
+                                   stdin=subprocess.DEVNULL, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+    if status == 0:
+        return "survived"
+    if status == BUILD_ERROR:
+        return "build error"
+    if status < 0:
+        return f"signal {-status}"
+    return "killed"
 
 
 def run_one(row, timeout):
@@ -251,19 +314,152 @@ def run_one(row, timeout):
     command = test_command(copy, row["test"])
     if command is None:
         return "no such test"
-    log_path = copy / "mutant.log"
-    with log_path.open("w") as log:
+    return run_test(copy, command, timeout, copy / "mutant.log")
+
+
+def family(command):
+    """Name the script a test command runs, so that its rows can share one build."""
+    for word in command.split():
+        if word.endswith((".sh", ".py")):
+            return word
+    return command
+
+
+def guarded(row):
+    """Return the row's line with the mutant behind the run-time selector."""
+    selected = f"(mfrb_mutant == {int(row['id'][1:])})"
+    old = split_statement(row["old"])
+    new = split_statement(row["new"])
+    if old is None or new is None or old[1] != new[1]:
+        return None
+    kind, head, old_expression, tail = old
+    if kind == "cond" or head.startswith("assign"):
+        return f"{head}{selected} ? ({new[2]}) : ({old_expression}){tail}"
+    return f"if {selected} {row['new']} else {row['old']}"
+
+
+def add_selector(lines):
+    """Declare the selector after the port list; it is read from mfrb_mutant.sel at time 0."""
+    inside_header = False
+    for index, line in enumerate(lines):
+        if re.match(r"\s*module\b", line):
+            inside_header = True
+        elif inside_header and line.strip() == ");":
+            lines[index + 1:index + 1] = [
+                "  int unsigned mfrb_mutant;\n",
+                "  initial begin\n",
+                "    int file;\n",
+                "    mfrb_mutant = 0;\n",
+                "    file = $fopen(\"mfrb_mutant.sel\", \"r\");\n",
+                "    if (file != 0) begin\n",
+                "      void'($fscanf(file, \"%d\", mfrb_mutant));\n",
+                "      $fclose(file);\n",
+                "    end\n",
+                "  end\n",
+            ]
+            return True
+    return False
+
+
+def build_schema(tree, rows):
+    """Apply every row of a group to one copy, each behind the selector.
+
+    Returns the rows that could not be placed, with their verdict.
+    """
+    copy_tree(tree)
+    (tree / "build").mkdir(exist_ok=True)
+    misses = {}
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(row["file"], []).append(row)
+    for name, file_rows in by_file.items():
+        path = tree / name
+        if not path.exists():
+            misses.update({row["id"]: "line gone" for row in file_rows})
+            continue
+        lines = path.read_text().splitlines(keepends=True)
+        placed = 0
+        for row in file_rows:
+            index = find_line(lines, row)
+            text = guarded(row)
+            if index is None or text is None:
+                misses[row["id"]] = "line gone" if index is None else "no schema"
+                continue
+            indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+            lines[index] = f"{indent}{text}\n"
+            placed += 1
+        if placed and not add_selector(lines):
+            misses.update({row["id"]: "no schema" for row in file_rows})
+            continue
+        path.write_text("".join(lines))
+    return misses
+
+
+def light_copy(schema, destination, selection):
+    """Link a run folder to the schema copy and select one mutant in it."""
+    if destination.exists():
+        shutil.rmtree(destination)
+    destination.mkdir(parents=True)
+    for entry in schema.iterdir():
+        if entry.name not in ("mfrb_mutant.sel", "mutant.log"):
+            (destination / entry.name).symlink_to(entry)
+    (destination / "mfrb_mutant.sel").write_text(f"{selection}\n")
+
+
+def prove_one(row, timeout):
+    """Prove a waived row equivalent to the design with its eqy file."""
+    template = ROOT / "dv/mutants/equiv" / f"{row['id']}.eqy"
+    if not template.exists():
+        return "no proof"
+    work = WORK / f"equiv-{row['id']}"
+    if work.exists():
+        shutil.rmtree(work)
+    gate = work / "gate"
+    (gate / row["file"]).parent.mkdir(parents=True, exist_ok=True)
+    shutil.copy2(ROOT / row["file"], gate / row["file"])
+    if not apply_row(gate, row):
+        return "line gone"
+    script = work / f"{row['id']}.eqy"
+    script.write_text(template.read_text().format(root=ROOT, gate=gate))
+    with (work / "eqy.log").open("w") as log:
         try:
-            status = subprocess.run(["bash", "-c", command], cwd=copy, stdin=subprocess.DEVNULL,
-                                    stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout).returncode
+            status = subprocess.run(["eqy", "-f", "-j", "2", "-d", str(work / "eqy"), str(script)], cwd=work,
+                                    stdin=subprocess.DEVNULL, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             return "timeout"
-    if status == 0:
-        return "survived"
-    if status == BUILD_ERROR:
-        return "build error"
-    return "killed"
+    text = (work / "eqy.log").read_text(errors="replace")
+    if status == 0 and "Successfully proved designs equivalent" in text:
+        return "equivalent"
+    return "not proven"
+
+
+def check(args):
+    """Report rows whose line is gone or that name no test, without running them."""
+    rows = read_table()
+    problems = 0
+    waived = [row for row in rows if row["status"] == "waived"]
+    if args.units:
+        units = set(args.units.split(","))
+        rows = [row for row in rows if row["unit"] in units]
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        gone = find_line(lines, row) is None
+        missing = test_command(ROOT, row["test"]) is None
+        if gone or missing:
+            problems += 1
+            what = "line gone" if gone else f"no test {row['test']}"
+            print(f"check: {row['id']} {row['file']}:{row['line']}: {what}")
+    for row in waived:
+        if not row["reason"]:
+            problems += 1
+            print(f"check: {row['id']} is waived without a reason")
+    if len(waived) > MAX_WAIVED:
+        problems += 1
+        print(f"check: {len(waived)} waived rows, at most {MAX_WAIVED} are allowed")
+    print(f"check: {len(rows)} rows checked, {len(waived)} waived, {problems} problems")
+    return 1 if problems else 0
 
 
 def run(args):
@@ -271,18 +467,79 @@ def run(args):
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted]
+    if args.units:
+        units = set(args.units.split(","))
+        rows = [row for row in rows if row["unit"] in units]
     if not rows:
-        sys.exit("run: no mutants to run")
+        print("run: no mutants to run")
+        return BUILD_ERROR
+    waived = [row for row in rows if row["status"] == "waived"]
+    if len(waived) > MAX_WAIVED or any(not row["reason"] for row in waived):
+        print(f"run: at most {MAX_WAIVED} waived rows, each with a reason")
+        return BUILD_ERROR
+    for row in waived:
+        print(f"run: {row['id']} waived: {row['reason']}", flush=True)
     report_path = WORK / "report.csv"
     report_path.parent.mkdir(parents=True, exist_ok=True)
-    # Run the copies side by side; each has its own tree and build
+    start = time.monotonic()
+
+    # Rows of one test script share a build, with every mutant behind a
+    # selector. Proofs read the RTL themselves, so their rows get copies.
+    groups = {}
+    for row in rows:
+        command = test_command(ROOT, row["test"]) or ""
+        if row["status"] != "waived" and command and "run_sby.sh" not in command \
+                and not args.copies:
+            groups.setdefault(family(command), []).append(row)
+    schema_of = {}
+    early = {}
+
+    def prepare(item):
+        name, group_rows = item
+        tree = WORK / ("schema-" + re.sub(r"\W+", "_", name).strip("_"))
+        misses = build_schema(tree, group_rows)
+        placed = [row for row in group_rows if row["id"] not in misses]
+        if not placed:
+            return name, tree, misses, "nothing placed"
+        probe = WORK / f"{tree.name}-probe"
+        light_copy(tree, probe, 0)
+        command = test_command(ROOT, placed[0]["test"])
+        step = time.monotonic()
+        verdict = run_test(probe, command, args.build_timeout, tree / "mutant.log")
+        print(f"run: shared build for {name}, {len(placed)} rows, unmutated run "
+              f"{'passed' if verdict == 'survived' else verdict} in "
+              f"{time.monotonic() - step:.0f} s", flush=True)
+        return name, tree, misses, verdict
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, tree, misses, verdict in pool.map(prepare, groups.items()):
+            early.update(misses)
+            if verdict == "survived":
+                for row in groups[name]:
+                    schema_of[row["id"]] = tree
+            else:
+                print(f"run: {name} falls back to one copy a row", flush=True)
+
+    # Run the rows side by side
     def one(item):
         index, row = item
-        start = time.monotonic()
-        result = run_one(row, args.timeout)
-        seconds = time.monotonic() - start
+        step = time.monotonic()
+        if row["id"] in early:
+            result = early[row["id"]]
+        elif row["status"] == "waived":
+            result = prove_one(row, args.timeout)
+        elif row["id"] in schema_of:
+            run_dir = WORK / row["id"]
+            light_copy(schema_of[row["id"]], run_dir, int(row["id"][1:]))
+            result = run_test(run_dir, test_command(ROOT, row["test"]), args.timeout,
+                              run_dir / "mutant.log")
+        else:
+            result = run_one(row, args.timeout)
+        seconds = time.monotonic() - step
         print(f"[{index}/{len(rows)}] {row['id']} {row['file']}:{row['line']} "
               f"{row['operator']}, test {row['test']}: {result} in {seconds:.0f} s", flush=True)
+        if result == "killed" and not args.keep and row["id"] not in schema_of:
+            shutil.rmtree(WORK / row["id"], ignore_errors=True)
         return {"id": row["id"], "test": row["test"], "result": result,
                 "seconds": f"{seconds:.0f}"}
 
@@ -295,9 +552,21 @@ def run(args):
     counts = {}
     for result in results:
         counts[result["result"]] = counts.get(result["result"], 0) + 1
-    print("run: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
-    print(f"run: report in {report_path}")
-    return 1 if counts.get("survived") else 0
+    print("run: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())) +
+          f", in {time.monotonic() - start:.0f} s")
+    print(f"run: report in {os.path.relpath(report_path, ROOT)}")
+    settled = ("killed", "equivalent")
+    for result, row in zip(results, rows):
+        if result["result"] not in settled:
+            log = (f"equiv-{row['id']}/eqy.log" if row["status"] == "waived"
+                   else f"{row['id']}/mutant.log")
+            print(f"run: {result['id']} {result['result']}, "
+                  f"log {os.path.relpath(WORK / log, ROOT)}")
+
+    # Every row must be killed, or waived and proven equivalent
+    passed = sum(counts.get(name, 0) for name in settled)
+    print(f"{passed} passed, {len(results) - passed} failed", flush=True)
+    return 0 if passed == len(results) else 1
 
 
 def main():
@@ -313,8 +582,16 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     run_parser = commands.add_parser("run", help="run the table's mutants on copies")
     run_parser.add_argument("--ids", default="", help="comma-separated mutant ids")
+    run_parser.add_argument("--units", default="", help="comma-separated units")
     run_parser.add_argument("--timeout", type=int, default=1200, help="seconds per mutant")
+    run_parser.add_argument("--build-timeout", type=int, default=3600,
+                            help="seconds for a shared build and its unmutated run")
     run_parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
+    run_parser.add_argument("--keep", action="store_true", help="keep the copies of killed rows")
+    run_parser.add_argument("--copies", action="store_true",
+                            help="give every row its own copy and build")
+    check_parser = commands.add_parser("check", help="find rows whose line is gone or test is missing")
+    check_parser.add_argument("--units", default="", help="comma-separated units")
     args = parser.parse_args()
     TABLE = args.table.resolve()
     WORK = args.work.resolve()
@@ -322,6 +599,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import shutil
 import signal
 import subprocess
 import sys
@@ -12,6 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 SEPARATOR = " | "
 BUILD_ERROR = 2
+LISTS = [ROOT / "dv/tests/tests.list", ROOT / "dv/unit/mutkill/tests.list"]
 
 
 def read_list(path):
@@ -28,8 +30,19 @@ def read_list(path):
     return groups
 
 
-def start_group(command, log_path):
+def build_environment():
+    """Let the Verilator builds share objects through ccache where it is installed."""
     env = dict(os.environ, TMPDIR="/tmp")
+    if shutil.which("ccache") and "OBJCACHE" not in env:
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
+        env.setdefault("CCACHE_BASEDIR", str(ROOT))
+        env.setdefault("CCACHE_NOHASHDIR", "true")
+    return env
+
+
+def start_group(command, log_path):
+    env = build_environment()
     log = log_path.open("w")
     process = subprocess.Popen(["bash", "-c", command], cwd=ROOT, env=env,
                                stdin=subprocess.DEVNULL, stdout=log,
@@ -52,7 +65,8 @@ def tail(path, lines):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", type=Path, default=ROOT / "dv/tests/tests.list")
+    parser.add_argument("--list", type=Path, action="append",
+                        help="test list, repeatable; the default is every list of the tree")
     parser.add_argument("--only", default="", help="comma-separated group names")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per group")
     parser.add_argument("--log-dir", type=Path, default=ROOT / "build/tests")
@@ -60,7 +74,9 @@ def main():
                         help="groups run at once")
     args = parser.parse_args()
 
-    groups = read_list(args.list)
+    groups = []
+    for path in args.list or [path for path in LISTS if path.exists()]:
+        groups += read_list(path)
     if args.only:
         wanted = set(args.only.split(","))
         unknown = wanted - {name for name, _, _ in groups}
@@ -74,7 +90,8 @@ def main():
     passed = failed = 0
     blocking = []
     known_failures = []
-    pending = list(enumerate(groups, start=1))
+    # Start the proofs first, because they build nothing and run longest
+    pending = sorted(enumerate(groups, start=1), key=lambda item: "run_sby.sh" not in item[1][2])
     running = {}
     built = set()
     building = set()
