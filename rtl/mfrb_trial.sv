@@ -289,6 +289,7 @@ module mfrb_trial
     .iss_stat_row   (row_head),
     .iss_stat_beam  (ctx_head.beam),
     .iss_stat_first (ctx_head.first),
+    .iss_stat_age   (ctx_head.age),
     .stat_snr_valid (stat_snr_valid),
     .stat_snr_info  (stat_snr_info),
     .stat_snr_sample(stat_snr_sample),

@@ -29,10 +29,18 @@ module mfrb_trial_ctx
   logic [CTX_W-1:0] alloc_tag_s1;
   logic [BLOCK_LEN-1:0][BANK_W-1:0] sample_bank_s1;
   // verilator lint_off UNUSEDSIGNAL
-  // The sample banks of a context are kept apart, because they arrive a cycle later.
+  // The sample banks and the age of a context are kept apart, because they
+  // arrive a cycle later.
   trl_ctx_t [NUM_CTX-1:0] block_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_CTX-1:0][BLOCK_LEN-1:0][BANK_W-1:0] sample_bank_q;
+  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][EPOCH_W-1:0] epoch_q;
+  logic [EPOCH_W-1:0] block_index;
+  logic [EPOCH_W-1:0] block_s1;
+  logic [EPOCH_W-1:0] epoch_s1;
+  logic [EPOCH_W-1:0] age_full_s1;
+  logic [AGE_W-1:0] age_s1;
+  logic [NUM_CTX-1:0][AGE_W-1:0] age_q;
 
   // Store the fields of a committed set
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -76,7 +84,36 @@ module mfrb_trial_ctx
     );
   end
 
-  // Fill a context, the sample banks one cycle later
+  // Record the block index of every first block
+  assign block_index = in_ctx_blk.start[SEQ_W-1:BLOCK_LEN_W];
+
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_epoch_beam
+    for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_epoch_pass
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          epoch_q[beam][pass] <= '0;
+        end else if (ctrl_all_clear) begin
+          epoch_q[beam][pass] <= '0;
+        end else if (in_ctx_alloc && in_ctx_blk.first && (in_ctx_blk.beam == BEAM_W'(beam)) &&
+                     (in_ctx_blk.pass == PASS_W'(pass))) begin
+          epoch_q[beam][pass] <= block_index;
+        end
+      end
+    end
+  end
+
+  // Count blocks since the epoch, saturating
+  always_ff @(posedge clk) begin
+    if (in_ctx_alloc) begin
+      block_s1 <= block_index;
+      epoch_s1 <= in_ctx_blk.first ? block_index : epoch_q[in_ctx_blk.beam][in_ctx_blk.pass];
+    end
+  end
+
+  assign age_full_s1 = block_s1 - epoch_s1;
+  assign age_s1 = (age_full_s1 > EPOCH_W'({AGE_W{1'b1}})) ? '1 : AGE_W'(age_full_s1);
+
+  // Fill a context, the sample banks and the age one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_s1 <= 1'b0;
@@ -104,7 +141,8 @@ module mfrb_trial_ctx
             cfg: blk_cfg_q[in_ctx_blk.bank],
             trial_thresh: trial_thresh_q,
             trig_thresh: trig_thresh_q,
-            sample_bank: '0
+            sample_bank: '0,
+            age: '0
         };
       end
     end
@@ -112,12 +150,14 @@ module mfrb_trial_ctx
     always_ff @(posedge clk) begin
       if (alloc_s1 && (alloc_tag_s1 == CTX_W'(ctx))) begin
         sample_bank_q[ctx] <= sample_bank_s1;
+        age_q[ctx] <= age_s1;
       end
     end
 
     always_comb begin
       ctx_all[ctx] = block_q[ctx];
       ctx_all[ctx].sample_bank = sample_bank_q[ctx];
+      ctx_all[ctx].age = age_q[ctx];
     end
   end
 

@@ -140,7 +140,7 @@ module mfrb_trial_peak
     end
   end
 
-  // Keep the best of the row block
+  // Keep the best of the row block, which a quiet row does not report
   assign row_best = (info_q[3].beat == '0) ? best_s3 : key_max(row_best_q, best_s3);
 
   always_ff @(posedge clk) begin
@@ -163,7 +163,7 @@ module mfrb_trial_peak
     if (valid_q[3] && (info_q[3].beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
       peak_out_info <= info_q[3];
       peak_out_best <= '{
-          hit: row_best.hit,
+          hit: row_best.hit && !info_q[3].quiet,
           snr: row_best.snr,
           sample : ~row_best.sample_inv,
           width: ~row_best.width_inv

@@ -3,6 +3,7 @@
 package mfrb_trial_pkg;
 
   import mfrb_pkg::*;
+  import mfrb_box_tab_pkg::SEED_WAIT_MAX;
 
   // verilator lint_off UNUSEDPARAM
   // The checker and the submodules each use a part of these constants.
@@ -41,6 +42,10 @@ package mfrb_trial_pkg;
   localparam int unsigned LEAD_W = $clog2(STATS_W);
   localparam int unsigned RECIP_PRODUCT_W = 19;
 
+  // Blocks since the epoch, saturated above the longest seed wait
+  localparam int unsigned EPOCH_W = SEQ_W - BLOCK_LEN_W;
+  localparam int unsigned AGE_W = $clog2(SEED_WAIT_MAX + 1);
+
   // Companded code and boxcar words
   localparam int unsigned CODE_W = 8;
   localparam int unsigned CODE_MANT = 4;
@@ -57,6 +62,13 @@ package mfrb_trial_pkg;
   typedef logic signed [FDMT_WORD_W-1:0] row_word_t;
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef logic signed [BOX_SUM_W-1:0] box_sum_t;
+
+  // Row statistics state of a beam, pass and row group
+  typedef enum logic [1:0] {
+    GROUP_EMPTY = 2'd0,
+    GROUP_WARM  = 2'd1,
+    GROUP_VALID = 2'd2
+  } group_state_e;
 
   // Row held in the input FIFO
   typedef struct packed {
@@ -76,13 +88,15 @@ package mfrb_trial_pkg;
     logic [NUM_BANKS-1:0][SNR_W-1:0] trial_thresh;
     logic [NUM_BANKS-1:0][SNR_W-1:0] trig_thresh;
     logic [BLOCK_LEN-1:0][BANK_W-1:0] sample_bank;
+    logic [AGE_W-1:0] age;
   } trl_ctx_t;
 
-  // Row position carried with every beat
+  // Row position carried with every beat, quiet while the group warms up
   typedef struct packed {
     logic [CTX_W-1:0] tag;
     logic [ROW_W-1:0] row;
     logic last;
+    logic quiet;
     logic [TRL_BEAT_W-1:0] beat;
   } trl_info_t;
 

@@ -3,6 +3,7 @@
 module mfrb_trial_stats
   import mfrb_pkg::*;
   import mfrb_trial_pkg::*;
+  import mfrb_box_tab_pkg::SEED_WAIT;
 (
   input  logic                            clk,
   input  logic                            rst_n,
@@ -11,6 +12,7 @@ module mfrb_trial_stats
   input  trl_row_t                        iss_stat_row,
   input  logic      [         BEAM_W-1:0] iss_stat_beam,
   input  logic                            iss_stat_first,
+  input  logic      [          AGE_W-1:0] iss_stat_age,
   output logic                            stat_snr_valid,
   output trl_info_t                       stat_snr_info,
   output row_word_t [      TRL_LANES-1:0] stat_snr_sample,
@@ -43,22 +45,34 @@ module mfrb_trial_stats
   localparam int unsigned KEY_STAGE = 8;
   localparam int unsigned LAST_ROW_STAGE = KEY_STAGE + TRL_BEATS - 1;
   localparam int unsigned UPDATE_STAGES = 6;
-  localparam logic signed [STATS_W+1:0] MEAN_MAX = (STATS_W + 2)'(32767);
-  localparam logic signed [STATS_W+1:0] MEAN_MIN = -(STATS_W + 2)'(32768);
-  localparam logic signed [STATS_W+2:0] SCALE_MAX = (STATS_W + 3)'(65535);
-  localparam logic signed [STATS_W+2:0] SCALE_MIN = (STATS_W + 3)'(SCALE_FLOOR);
+  localparam int unsigned WARM_MEAN_SHIFT = SAMPLE_W;
+  localparam int unsigned WARM_SCALE_SHIFT = SAMPLE_W;
+  localparam int unsigned NEXT_W = STATS_W + 4;
+  localparam logic signed [NEXT_W-1:0] MEAN_MAX = NEXT_W'(32767);
+  localparam logic signed [NEXT_W-1:0] MEAN_MIN = -NEXT_W'(32768);
+  localparam logic signed [NEXT_W-1:0] SCALE_MAX = NEXT_W'(65535);
+  localparam logic signed [NEXT_W-1:0] SCALE_MIN = NEXT_W'(SCALE_FLOOR);
 
   typedef logic signed [DELTA_W-1:0] dev_t;
   typedef logic signed [CLIP_W-1:0] clip_t;
   typedef logic signed [BEAT_SUM_W-1:0] beat_sum_t;
   typedef logic signed [UPDATE_W-1:0] update_t;
+  typedef logic signed [NEXT_W-1:0] next_t;
+
+  // What a row block does with its statistics
+  typedef enum logic [1:0] {
+    ROW_WAIT  = 2'd0,
+    ROW_SEED  = 2'd1,
+    ROW_WARM  = 2'd2,
+    ROW_VALID = 2'd3
+  } row_mode_e;
 
   // Row carried down the key chain
   typedef struct packed {
     trl_info_t info;
     logic [BEAM_W-1:0] beam;
     logic [RING_W-1:0] slot;
-    logic seed;
+    row_mode_e mode;
     logic [STATS_W-1:0] mean;
     logic [STATS_W-1:0] scale;
     logic [LEAD_W-1:0] lead;
@@ -73,7 +87,7 @@ module mfrb_trial_stats
   typedef struct packed {
     trl_info_t info;
     logic [BEAM_W-1:0] beam;
-    logic seed;
+    row_mode_e mode;
     logic [STATS_W-1:0] mean;
     logic [STATS_W-1:0] scale;
   } upd_t;
@@ -82,7 +96,7 @@ module mfrb_trial_stats
   key_t [KEY_STAGE:1] key_q;
   logic [RING_W-1:0] ring_ptr_q;
   logic [RING_DEPTH-1:0][BLOCK_LEN-1:0][FDMT_WORD_W-1:0] ring_q;
-  logic [VALID_BITS-1:0] group_valid_q;
+  group_state_e [VALID_BITS-1:0] group_state_q;
 
   logic [STAT_ADDR_W-1:0] stat_raddr;
   logic [STAT_WORD_W-1:0] stat_rdata;
@@ -90,6 +104,9 @@ module mfrb_trial_stats
   logic [STAT_ADDR_W-1:0] stat_waddr;
   logic [STAT_WORD_W-1:0] stat_wdata;
   logic [VALID_ADDR_W-1:0] valid_raddr;
+  group_state_e group_state_s0;
+  logic waiting_s0;
+  row_mode_e mode_s0;
   logic seed_s1;
 
   logic [BLOCK_LEN/2-1:0][ABS_W:0] abs_pair_s1;
@@ -124,16 +141,21 @@ module mfrb_trial_stats
   logic signed [ROW_SUM_W-1:0] clip_acc_q;
   logic [ROW_SUM_W-1:0] mag_acc_q;
   // verilator lint_off UNUSEDSIGNAL
-  // The steps are at most 16 bits, so their upper bits only repeat the sign.
-  update_t mean_step_u5;
-  update_t scale_step_u5;
+  // A warm step reaches four scales, so it needs 20 bits and the upper bits
+  // only repeat the sign.
+  update_t mean_step_u4;
+  update_t scale_step_u4;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed [STATS_W+1:0] mean_next_u5;
-  logic signed [STATS_W+2:0] scale_next_u5;
-  logic signed [STATS_W+1:0] mean_next_q;
-  logic signed [STATS_W+2:0] scale_next_q;
+  next_t mean_step_q;
+  next_t scale_step_q;
+  next_t mean_next_u5;
+  next_t scale_next_u5;
+  next_t mean_next_q;
+  next_t scale_next_q;
   logic [STATS_W-1:0] mean_write;
   logic [STATS_W-1:0] scale_write;
+  logic last_beat_u6;
+  group_state_e group_state_next;
 
   // Check the gain that the shifts below implement
   if (SNR_GAIN != 817) begin : g_gain_check
@@ -184,8 +206,18 @@ module mfrb_trial_stats
     end
   end
 
-  // Look up the group valid bit
+  // Choose the row mode from the group state and the blocks since the epoch
   assign valid_raddr = VALID_ADDR_W'({iss_stat_beam, iss_stat_row.row[TRIAL_W-1:GROUP_ROW_W]});
+  assign group_state_s0 = iss_stat_first ? GROUP_EMPTY : group_state_q[valid_raddr];
+  assign waiting_s0 = 32'(iss_stat_age) < SEED_WAIT[iss_stat_row.row[TRIAL_W-1:GROUP_ROW_W]];
+
+  always_comb begin
+    case (group_state_s0)
+      GROUP_EMPTY: mode_s0 = waiting_s0 ? ROW_WAIT : ROW_SEED;
+      GROUP_WARM: mode_s0 = ROW_WARM;
+      default: mode_s0 = ROW_VALID;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (iss_stat_valid) begin
@@ -194,18 +226,20 @@ module mfrb_trial_stats
               tag: iss_stat_row.tag,
               row: iss_stat_row.row,
               last: iss_stat_row.last,
+              quiet: mode_s0 != ROW_VALID,
               beat: '0
           },
           beam: iss_stat_beam,
           slot: ring_ptr_q,
-          seed: iss_stat_first || !group_valid_q[valid_raddr],
+          mode: mode_s0,
           default: '0
       };
     end
   end
 
-  // Sum the magnitudes for a seed
-  assign seed_s1 = key_q[1].seed;
+  // Sum the magnitudes for a seed. A waiting row takes the seed too, so
+  // that its normalization sees known values.
+  assign seed_s1 = (key_q[1].mode == ROW_WAIT) || (key_q[1].mode == ROW_SEED);
 
   always_comb begin
     for (int pair = 0; pair < BLOCK_LEN / 2; pair++) begin
@@ -257,7 +291,7 @@ module mfrb_trial_stats
       seed_scale_s3 = STATS_W'(abs_total_s3 >> 1);
     end
     key_s3 = key_q[3];
-    if (key_q[3].seed) begin
+    if ((key_q[3].mode == ROW_WAIT) || (key_q[3].mode == ROW_SEED)) begin
       key_s3.scale = seed_scale_s3;
     end
   end
@@ -357,11 +391,13 @@ module mfrb_trial_stats
     end
   end
 
+  // Send zeros for a waiting row, which gives Z = 0 with the zero mean
   always_ff @(posedge clk) begin
     if (beat_go) begin
       stat_snr_info <= key_beat.info;
       for (int lane = 0; lane < TRL_LANES; lane++) begin
-        stat_snr_sample[lane] <= $signed(ring_q[key_beat.slot][TRL_LANES*beat_index+lane]);
+        stat_snr_sample[lane] <= (key_beat.mode == ROW_WAIT) ? '0 :
+            $signed(ring_q[key_beat.slot][TRL_LANES*beat_index+lane]);
       end
       stat_snr_mean  <= key_beat.mean;
       stat_snr_recip <= key_beat.recip_gain;
@@ -374,7 +410,7 @@ module mfrb_trial_stats
       upd_q[1] <= '{
           info: key_beat.info,
           beam: key_beat.beam,
-          seed: key_beat.seed,
+          mode: key_beat.mode,
           mean: key_beat.mean,
           scale: key_beat.scale
       };
@@ -456,30 +492,43 @@ module mfrb_trial_stats
     end
   end
 
-  // Update M and S with rounding to nearest
+  // Form the rounded steps, with the short weight while warm
   always_comb begin
-    update_t mean_half;
-    update_t scale_half;
     update_t clip_total;
     update_t mag_total;
     update_t scale_term;
-    mean_half = update_t'(1 << (MEAN_SHIFT - 1));
-    scale_half = update_t'(1 << (SCALE_SHIFT - 1));
     clip_total = update_t'(clip_acc_q);
-    mag_total = $signed({{(UPDATE_W - ROW_SUM_W) {1'b0}}, mag_acc_q});
+    mag_total  = $signed({{(UPDATE_W - ROW_SUM_W) {1'b0}}, mag_acc_q});
     scale_term = $signed({{(UPDATE_W - STATS_W - SAMPLE_W) {1'b0}}, upd_q[4].scale, SAMPLE_W'(0)});
-    mean_step_u5 = (clip_total + mean_half) >>> MEAN_SHIFT;
-    scale_step_u5 = (mag_total - scale_term + scale_half) >>> SCALE_SHIFT;
-    mean_next_u5 = (STATS_W + 2)'($signed(upd_q[4].mean)) + mean_step_u5[STATS_W+1:0];
-    scale_next_u5 = $signed({3'b000, upd_q[4].scale}) + scale_step_u5[STATS_W+2:0];
-    if (upd_q[4].seed) begin
-      mean_next_u5  = '0;
-      scale_next_u5 = $signed({3'b000, upd_q[4].scale});
+    if (upd_q[4].mode == ROW_WARM) begin
+      mean_step_u4 = (clip_total + update_t'(1 << (WARM_MEAN_SHIFT - 1))) >>> WARM_MEAN_SHIFT;
+      scale_step_u4 = (mag_total - scale_term + update_t'(1 << (WARM_SCALE_SHIFT - 1))) >>>
+          WARM_SCALE_SHIFT;
+    end else begin
+      mean_step_u4  = (clip_total + update_t'(1 << (MEAN_SHIFT - 1))) >>> MEAN_SHIFT;
+      scale_step_u4 = (mag_total - scale_term + update_t'(1 << (SCALE_SHIFT - 1))) >>> SCALE_SHIFT;
     end
   end
 
   always_ff @(posedge clk) begin
     if (upd_valid_q[4] && (upd_q[4].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
+      mean_step_q  <= mean_step_u4[NEXT_W-1:0];
+      scale_step_q <= scale_step_u4[NEXT_W-1:0];
+    end
+  end
+
+  // Add the steps, or keep the seed
+  always_comb begin
+    mean_next_u5  = NEXT_W'($signed(upd_q[5].mean)) + mean_step_q;
+    scale_next_u5 = $signed(NEXT_W'(upd_q[5].scale)) + scale_step_q;
+    if (upd_q[5].mode == ROW_SEED) begin
+      mean_next_u5  = '0;
+      scale_next_u5 = $signed(NEXT_W'(upd_q[5].scale));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid_q[5] && (upd_q[5].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
       mean_next_q  <= mean_next_u5;
       scale_next_q <= scale_next_u5;
     end
@@ -503,20 +552,29 @@ module mfrb_trial_stats
     end
   end
 
-  assign stat_we = upd_valid_q[5] && (upd_q[5].info.beat == TRL_BEAT_W'(TRL_BEATS - 1));
-  assign stat_waddr = STAT_ADDR_W'({upd_q[5].beam, upd_q[5].info.row[TRIAL_W-1:0]});
+  assign last_beat_u6 = upd_valid_q[6] && (upd_q[6].info.beat == TRL_BEAT_W'(TRL_BEATS - 1));
+  assign stat_we = last_beat_u6 && (upd_q[6].mode != ROW_WAIT);
+  assign stat_waddr = STAT_ADDR_W'({upd_q[6].beam, upd_q[6].info.row[TRIAL_W-1:0]});
   assign stat_wdata = {mean_write, scale_write};
 
-  // Mark a group valid once its last row is written
+  // Step the group state once its last row is done
+  always_comb begin
+    case (upd_q[6].mode)
+      ROW_WAIT: group_state_next = GROUP_EMPTY;
+      ROW_SEED: group_state_next = GROUP_WARM;
+      default:  group_state_next = GROUP_VALID;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_valid_q <= '0;
+      group_state_q <= {VALID_BITS{GROUP_EMPTY}};
     end else if (ctrl_all_clear) begin
-      group_valid_q <= '0;
-    end else if (stat_we && (upd_q[5].info.row[GROUP_ROW_W-1:0] == '1)) begin
-      group_valid_q[VALID_ADDR_W'({
-        upd_q[5].beam, upd_q[5].info.row[TRIAL_W-1:GROUP_ROW_W]
-      })] <= 1'b1;
+      group_state_q <= {VALID_BITS{GROUP_EMPTY}};
+    end else if (last_beat_u6 && (upd_q[6].info.row[GROUP_ROW_W-1:0] == '1)) begin
+      group_state_q[VALID_ADDR_W'({
+        upd_q[6].beam, upd_q[6].info.row[TRIAL_W-1:GROUP_ROW_W]
+      })] <= group_state_next;
     end
   end
 

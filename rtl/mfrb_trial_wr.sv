@@ -12,7 +12,10 @@ module mfrb_trial_wr
   input  logic                                    iss_wr_reserve,
   output logic                                    wr_iss_ready,
   input  logic                                    snr_box_valid,
+  // verilator lint_off UNUSEDSIGNAL
+  // The quiet bit only matters to peak finding.
   input  trl_info_t                               snr_box_info,
+  // verilator lint_on UNUSEDSIGNAL
   input  logic        [TRL_LANES-1:0][CODE_W-1:0] snr_box_code,
   output logic                                    trl_mm_wr_valid,
   output mm_wr_beat_t                             trl_mm_wr_beat,

@@ -3,6 +3,7 @@
 module mfrb_trial_chk
   import mfrb_pkg::*;
   import mfrb_trial_pkg::*;
+  import mfrb_box_tab_pkg::SEED_WAIT;
 (
   input logic        clk,
   input logic        rst_n,
@@ -82,6 +83,7 @@ module mfrb_trial_chk
   int unsigned wr_count_q;
   int unsigned rd_outstanding_q;
   logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][3:0] slot_ok_q;
+  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][EPOCH_W-1:0] out_epoch_q;
 
   logic [MEM_ADDR_W-1:0] plane_first;
   logic [MEM_ADDR_W-1:0] rd_offset;
@@ -93,6 +95,7 @@ module mfrb_trial_chk
   logic out_order_ok;
   logic wr_mark_ok;
   logic in_row_ok;
+  logic out_settled;
   block_t out_head;
   block_t wr_head;
 
@@ -142,6 +145,10 @@ module mfrb_trial_chk
                  ((out_head.start + SEQ_W'(BLOCK_LEN)) << out_head.pass) - SEQ_W'(1));
     out_order_ok = trl_clu_det.block_end ||
                    ((DM_W + 1)'(trl_clu_det.dm) > last_dm_q) || (last_dm_q == '1);
+    out_settled = !out_head.first &&
+                  (out_head.start[SEQ_W-1:BLOCK_LEN_W] -
+                   out_epoch_q[out_head.beam][out_head.pass] >=
+                   EPOCH_W'(SEED_WAIT[trl_clu_det.dm[TRIAL_W-1:GROUP_ROW_W]] + 2));
     wr_head = (wr_queue.size() != 0) ? wr_queue[0] : '0;
     wr_mark_ok = (wr_queue.size() != 0) &&
                  (trl_mm_wr_beat.mark ==
@@ -160,6 +167,7 @@ module mfrb_trial_chk
       wr_count_q <= 0;
       rd_outstanding_q <= 0;
       slot_ok_q <= '0;
+      out_epoch_q <= '0;
     end else if (ctrl_all_clear) begin
       expect_first_q <= 1'b1;
       next_row_q <= '0;
@@ -170,6 +178,7 @@ module mfrb_trial_chk
       wr_count_q <= 0;
       rd_outstanding_q <= 0;
       slot_ok_q <= '0;
+      out_epoch_q <= '0;
     end else begin
       if (in_take) begin
         expect_first_q <= fdmt_trl_row.last;
@@ -190,6 +199,9 @@ module mfrb_trial_chk
       if (out_take) begin
         if (trl_clu_det.block_end) begin
           last_dm_q <= '1;
+          if (out_head.first) begin
+            out_epoch_q[out_head.beam][out_head.pass] <= out_head.start[SEQ_W-1:BLOCK_LEN_W];
+          end
           if (out_queue.size() != 0) begin
             void'(out_queue.pop_front());
           end
@@ -270,6 +282,11 @@ module mfrb_trial_chk
   a_out_width :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     out_take && !trl_clu_det.block_end |-> trl_clu_det.width < 4'(NUM_WIDTHS));
+
+  // A row group reports only from the second block after its seed
+  a_out_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    out_take && !trl_clu_det.block_end |-> out_settled);
 
   // Plane reads and writes stay in the plane and read only finished slots
   a_rd_burst :
