@@ -112,36 +112,111 @@ in units of the row word, so ``16 * y`` is a row word ``y`` in the same format.
 ``S`` estimates the mean absolute deviation, which is ``sqrt(2 / pi)`` times
 sigma for Gaussian noise.
 
-Each beam has a valid bit for every row group of 32 trials (``g = u >> 5``).
-The pass boundaries fall on group boundaries, so the groups of one beam and
-pass hold the valid bits of that beam and pass. A hard reset and a search reset
-clear every bit, and a block with ``first = 1`` clears the bits of its beam and
-pass. A row of a group that is not valid is seeded from its own block, and the
-group becomes valid when its rows are written back.
+The trials are taken in row groups of 32 (``g = u >> 5``). The pass boundaries
+fall on group boundaries, so every group belongs to one pass. Each beam and
+group has one of three states:
+
+=========  ==============================================================
+State      Meaning
+=========  ==============================================================
+``EMPTY``  the statistics hold nothing of the current epoch
+``WARM``   the rows are seeded from one block and have not yet reported
+``VALID``  the rows are updated and report detections
+=========  ==============================================================
+
+A hard reset and a search reset set every group to ``EMPTY``, and a block with
+``first = 1`` does the same for the groups of its beam and pass. For each beam
+and pass the trial unit also records the block index ``E`` of the last block
+with ``first = 1``.
+
+Just after an epoch the rows are not yet representative. A row of delay ``d``
+sums the input along a track that starts ``d`` samples before the row sample,
+and the rings give zeros for every sample before the epoch. A group therefore
+waits until the tracks of all its rows start inside the epoch before it seeds.
+The wait of group ``g`` is::
+
+    SEED_WAIT[g] = ceil(Dg / 32) blocks
+
+where ``Dg`` is the largest delay, in samples of the pass, of any row of the
+group. The generator of the boxcar table package writes ``SEED_WAIT`` next to
+``BOX_SCALE`` in ``mfrb_box_tab_pkg``.
+
+.. table:: Seed wait per group
+
+   ======  ====  ==========  =================  ==========
+   Config  Pass  Groups      ``SEED_WAIT[g]``   Range
+   ======  ====  ==========  =================  ==========
+   small   0     0 to 3      ``g + 1``          1 to 4
+   small   1     4 and 5     ``g - 1``          3 and 4
+   small   2     6 and 7     ``g - 3``          3 and 4
+   full    0     0 to 63     ``g + 1``          1 to 64
+   full    1     64 to 95    ``g - 31``         33 to 64
+   full    2     96 to 127   ``g - 63``         33 to 64
+   ======  ====  ==========  =================  ==========
 
 Update on a row block
 ~~~~~~~~~~~~~~~~~~~~~
 
-A row block is the 32 words ``y_j`` (``j = 0 .. 31``) of one row ``u`` of one
-block. With the stored ``M`` and ``S``:
+A row block is the 32 words ``y_j`` (``j = 0 .. 31``) of one row ``u`` of block
+``n``. What it does depends on the state of its group when the block starts:
 
-#. Seed a row of a group that is not valid with ``M = 0`` and ``S =
-   clamp((sum of |16 * y_j|) >> 5, SCALE_FLOOR, 65535)``. The stored state
-   after the block is this seed.
-#. Otherwise form ``Dev_j = 16 * y_j - M`` and clip it to the limit ``Lim =
-   TRIAL_CLIP * S``, ``Dc_j = min(max(Dev_j, -Lim), Lim)``.
-#. Update ``M' = clamp(M + ((sum of Dc_j + 2^8) >>> 9), -32768, 32767)`` and
-   ``S' = clamp(S + ((sum of |Dc_j| - 32 * S + 2^8) >>> 9), SCALE_FLOOR,
-   65535)``. The shift of 9 is 5 for the 32 samples plus ``TRIAL_MEAN_SHIFT``
-   or ``TRIAL_SCALE_SHIFT``.
+.. list-table:: Row block by group state
+   :header-rows: 1
 
-``>>>`` is an arithmetic right shift, rounding toward minus infinity, so the
-added half makes each update round to nearest. Truncation would hold ``S``
-about one word below its true value. The block itself is normalized with ``M``
-and ``S`` as they were before the update (the seed, for a seeded row). The
-front end removes each channel's mean, so a row mean is close to zero and a
-seed of 0 is accurate. A pulse in the seeding block raises the seed scale,
-which then decays by 1/16 a block. The clipped deviation feeds the update, so
+   * - State and condition
+     - Statistics
+     - Plane slot
+     - Reports
+     - Next state
+   * - ``EMPTY``, ``n - E < SEED_WAIT[g]``
+     - unchanged
+     - ``Z = 0``
+     - nothing
+     - ``EMPTY``
+   * - ``EMPTY``, otherwise
+     - seed
+     - normalized with the seed
+     - nothing
+     - ``WARM``
+   * - ``WARM``
+     - update, ``h = 5``
+     - normalized with the stored ``M`` and ``S``
+     - nothing
+     - ``VALID``
+   * - ``VALID``
+     - update, ``h = 9``
+     - normalized with the stored ``M`` and ``S``
+     - peak finding
+     - ``VALID``
+
+The seed is ``M = 0`` and ``S = clamp((sum of |16 * y_j|) >> 5, SCALE_FLOOR,
+65535)``, and the stored state after the block is this seed. An update with the
+stored ``M`` and ``S`` works as follows:
+
+#. Form ``Dev_j = 16 * y_j - M`` and clip it to the limit ``Lim = TRIAL_CLIP *
+   S``, ``Dc_j = min(max(Dev_j, -Lim), Lim)``.
+#. Update ``M' = clamp(M + ((sum of Dc_j + 2^(h-1)) >>> h), -32768, 32767)``
+   and ``S' = clamp(S + ((sum of |Dc_j| - 32 * S + 2^(h-1)) >>> h),
+   SCALE_FLOOR, 65535)``.
+
+The shift ``h`` of 9 is 5 for the 32 samples plus ``TRIAL_MEAN_SHIFT`` or
+``TRIAL_SCALE_SHIFT``. The shift of 5 in ``WARM`` gives the block full weight,
+so ``S'`` becomes the clipped mean absolute deviation of that block. ``>>>`` is
+an arithmetic right shift, rounding toward minus infinity, so the added half
+makes each update round to nearest. Truncation would hold ``S`` about one word
+below its true value. A block is always normalized with ``M`` and ``S`` as they
+were before its own update.
+
+Group ``g`` can report from block ``E + SEED_WAIT[g] + 2`` on. In the full
+configuration the last groups of a pass report 66 blocks of that pass after the
+epoch, which is 2,112 full-rate samples in pass 0 and 8,448 in pass 2.
+
+The front end removes each channel's mean, so a row mean is close to zero and a
+seed of 0 is accurate. The seed is the mean absolute value of the first block
+whose tracks lie wholly inside the epoch. The next block replaces it with its
+clipped mean absolute deviation. A pulse in the seeding block raises the seed,
+which the warm block then discards, apart from the wider clip that it gives. A
+pulse in the warm block is clipped at 4 seed scales per sample. Once ``VALID``,
 one bright block raises ``S`` by no more than about ``3 * S / 16``. With
 clipping at 4 scales, ``S`` settles at about 0.80 sigma and ``Z`` below has a
 noise sigma of 4.
@@ -149,6 +224,10 @@ noise sigma of 4.
 The floor keeps ``S`` at 1.0 word or more. A beam whose channels are all masked
 delivers rows of zeros, which give ``S = SCALE_FLOOR``, ``M = 0`` and S/N 0, so
 it raises no detection and the reciprocal below is always defined.
+
+Note that a gap-filled sample cannot be kept out of the statistics, because no
+flag travels with the ring data. It is zero in the rings and counts as data in
+the seed and the updates.
 
 Normalization to S/N
 ~~~~~~~~~~~~~~~~~~~~
@@ -164,8 +243,9 @@ LSB), computed without a divide as the front end does:
 #. Form ``P = (16 * y_j - M) * Rc * SNR_GAIN`` in full (41 bits).
 #. ``Z = clamp((P + 2^(16+k)) >>> (17 + k), -32768, 32767)``.
 
-``Z`` is then stored as one byte of the companded code of *FDMT formulation*,
-section Companded ring code, with code scale ``G = 0``. The code is linear up
+A row block that waits for its seed skips these steps and takes ``Z = 0`` for
+every sample. ``Z`` is then stored as one byte of the companded code of *FDMT
+formulation*, section Companded ring code, with code scale ``G = 0``. The code is linear up
 to a magnitude of 31 (S/N 7.75) and saturates at 1,984 (S/N 496). Every later
 step uses the decoded value ``v = decode(encode(Z, 0), 0)``, for the samples of
 the current block as much as for the earlier samples read back from the plane,
@@ -568,6 +648,19 @@ admission, every sample not yet read is written as zeros and the cut-out is
 incomplete. A span longer than the slot is cut to the first
 ``floor(CUTOUT_SLOT_SIZE * 4096 / NUM_CHANNELS)`` samples.
 
+The wait for a durable sample is bounded, so a beam whose input stops cannot
+hold up the cut-outs behind it. The DMA keeps a wait count, which restarts at 0
+when a cut-out starts and whenever the durable position of the beam's pass-0
+ring changes. It grows by 1 in each cycle in which that position stays the same,
+the DMA waits for a sample of the span to become durable and ``ctrl_all_halt``
+is low. When it reaches ``CUT_WAIT_CYCLES``, the DMA reads nothing more of the
+span, every sample not yet read is written as zeros, and the cut-out has timed
+out. ``CUT_WAIT_CYCLES`` is 2^20 cycles (about 27 sample periods) in the full
+configuration and 2^14 in the small one. A timed-out cut-out has status 2 even
+when it was also overtaken or its epoch changed later, and it counts in
+``CNT_CUTOUT_TIMEOUT`` with ``CUTOUT_TIMEOUT`` instead of
+``CNT_CUTOUT_INCOMPLETE``.
+
 When the last write of the slot has its completion, the DMA sends the
 completion record and then starts the next cut-out.
 
@@ -578,7 +671,8 @@ completion record and then starts the next cut-out.
    ========================================  ==================================
    kind, beam                                4, the trigger's beam
    sequence number                           the trigger's peak time
-   status                                    0 complete, 1 incomplete
+   status                                    0 complete, 1 incomplete,
+                                             2 timed out
    slot index, span first sample and length  as in the trigger record
    bytes written                             samples written times
                                              ``NUM_CHANNELS``

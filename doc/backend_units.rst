@@ -40,10 +40,10 @@ Port                     Direction  Meaning
 ``ctrl_all_halt``        in         not used, the unit does no memory work
 =======================  =========  ===========================================================
 
-``clu_blk_t`` is defined in ``mfrb_cluster_pkg``. It carries the settings of the
-block being clustered when the record was released or raised, because the
-candidate queue applies the rate limits of that block and the cut-out DMA needs
-its end sample ``E``.
+``clu_blk_t`` is defined in ``mfrb_pkg``, because both units use it. It
+carries the settings of the block being clustered when the record was released
+or raised, because the candidate queue applies the rate limits of that block
+and the cut-out DMA needs its end sample ``E``.
 
 .. table:: Fields of ``clu_blk_t``, most significant first
 
@@ -215,7 +215,7 @@ Candidate queue and triggers and Cut-out DMA. This section describes how they
 are built and fixes the details that those sections leave open.
 
 Data flow
-^^^~~~~~~
+^^^^^^^^^
 
 A candidate passes the candidate rate limiter (``mfrb_cq_rate``) and is written
 to the candidate queue, 256 entries of 256 bits in a RAM. A trigger passes its
@@ -243,15 +243,14 @@ three-entry flop stage at its output. It has a clear input, so
 ``ctrl_all_clear`` empties it in one cycle.
 
 Ports toward the cluster unit
-^^^~~~~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Both readies are low in reset and in the first cycle after it, and high from
 then on. Each record carries the rate settings of the block being clustered in
-a ``cq_blk_t`` (``mfrb_cq_pkg``), which has the fields of ``clu_blk_t`` in the
-same order. The candidate limiter uses ``cand_rate`` and
-``rate_window``. The trigger limiter uses ``trig_rate`` and ``rate_window``, and
-admission takes ``block_end`` as the end ``E`` of the block during which the
-trigger was raised.
+a ``clu_blk_t``. The candidate limiter uses ``cand_rate`` and ``rate_window``.
+The trigger limiter uses ``trig_rate`` and ``rate_window``, and admission takes
+``block_end`` as the end ``E`` of the block during which the trigger was
+raised.
 
 .. list-table::
    :header-rows: 1
@@ -266,7 +265,7 @@ trigger was raised.
      - released candidate, kind and all fields filled in
    * - ``clu_cq_cand_blk``
      - in
-     - ``cq_blk_t``
+     - ``clu_blk_t``
      - rate settings for the candidate
    * - ``cq_clu_cand_ready``
      - out
@@ -278,7 +277,7 @@ trigger was raised.
      - raised trigger
    * - ``clu_cq_trig_blk``
      - in
-     - ``cq_blk_t``
+     - ``clu_blk_t``
      - rate settings and block end for the trigger
    * - ``cq_clu_trig_ready``
      - out
@@ -295,7 +294,7 @@ can raise it together with the last record of the flush. It travels down the
 trigger path behind those records and reaches admission in order.
 
 Rate limiter
-^^^~~~~~~~~~
+^^^^^^^^^^^^
 
 The window state of every beam (open bit, start ``Rs`` and count) is held in
 flops. The limiter has three stages. The first registers the record. The second
@@ -307,7 +306,7 @@ therefore always current. Both counts after the decision are formed ahead of the
 window compare, which keeps the 48-bit compare off the count adder.
 
 Trigger ahead of candidate
-^^^~~~~~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The trigger path through admission is seven cycles longer than the candidate
 path. To keep a trigger ahead of the candidate of its cluster, the head of the
@@ -317,7 +316,7 @@ already shown stays valid until it is taken. The output framing then takes
 triggers first.
 
 Admission
-^^^~~~~~~
+^^^^^^^^^
 
 Admission is a pipeline of six stages that takes one trigger a cycle. The first
 five stages compute the pass ``p``, the sweep ``F(u)``, the span, the cost
@@ -341,7 +340,7 @@ that software still holds. Change ``CUTOUT_SLOTS`` only when every slot has been
 released.
 
 Copy
-^^^~
+^^^^
 
 The copy engine reads whole samples in chunks that end on a 16-beat boundary of
 the ring (one sample a chunk in the full configuration, up to 16 in the small
@@ -356,16 +355,22 @@ of the beam has changed, is written as zeros and makes the cut-out incomplete.
 Requests already issued when the epoch changes are completed, but their data is
 replaced by zeros. No further chunk is requested after an epoch change.
 
+The wait for durable data is bounded by ``CUT_WAIT_CYCLES``, as *Back-end
+rules*, section Copy and completion, gives. The engine counts a cycle as
+waiting while the chunk it has prepared is not yet below ``durable``. After a
+timeout it requests no further chunk, the reads already issued return their
+data into the slot, and the rest of the slot is written as zeros.
+
 The slot is written in aligned groups of 16 beats, and a group starts only when
 all of its beats are at hand, so the memory manager forms full write bursts. The
 last beat of the slot is marked. When its completion arrives, the completion
 record is loaded into the output register, and the next cut-out starts. A
 completion whose write response was not OKAY still reports status 0, because
-the status describes the ring writer only and the memory error is counted by
+the status describes the ring data only and the memory error is counted by
 the memory manager.
 
 Overtaking
-^^^~~~~~~~
+^^^^^^^^^^
 
 The read position is the oldest sample of the span, at or after the epoch, whose
 data has not yet returned. While it is below ``valid_from`` of the beam, the
@@ -379,7 +384,7 @@ of the queue. Their spans are protected by the time rule of admission, and a
 copy that starts too late is marked incomplete.
 
 Events and idle
-^^^~~~~~~~~~~~~
+^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +399,8 @@ Events and idle
      - one cycle after the record found its queue full
    * - ``dma_ctrl_cutout_refused``
      - one cycle after the admission decision
-   * - ``dma_ctrl_cutout_done``, ``dma_ctrl_cutout_incomplete``
+   * - ``dma_ctrl_cutout_done``, ``dma_ctrl_cutout_incomplete``,
+       ``dma_ctrl_cutout_timeout``
      - one cycle after the completion record is taken by the output framing
 
 ``cq_ctrl_idle`` is high when no record is in a rate limiter or on its way into
@@ -405,7 +411,7 @@ waits for durable data, do not count as busy, because the output framing does
 not start records under ``ctrl_all_halt`` and the clear empties the queues.
 
 Halt and clear
-^^^~~~~~~~~~~~
+^^^^^^^^^^^^^^
 
 Under ``ctrl_all_halt`` the DMA requests no new chunk, starts no new write group
 and starts no new cut-out. Reads already requested return into the buffer, and a
@@ -415,7 +421,7 @@ record and clears every rate window and finish time. ``CUTOUT_FILL`` and the
 slot pointer keep their values.
 
 Memory
-^^^~~~
+^^^^^^
 
 .. table:: SRAM of the two units
 
@@ -433,7 +439,7 @@ the slot and the epoch at admission. The peak time of the completion record is
 computed again from these.
 
 Checkers
-^^^~~~~~
+^^^^^^^^
 
 ``mfrb_cq_chk`` checks that every candidate and trigger is either queued or
 dropped and counted, never both, that nothing is lost between the stages, and
@@ -443,14 +449,91 @@ every write lies in the slot of the cut-out being copied and that software has
 released that slot, that every read lies in the beam's part of the history ring
 and covers whole samples, that read data is requested only with room in the
 buffer, and, as a concurrent assertion, that a read position below
-``valid_from`` is followed by the incomplete flag.
+``valid_from`` is followed by the incomplete flag. It also checks that every
+completion has status 0, 1 or 2 and raises exactly the event of its status.
 
 Known limits
-^^^~~~~~~~~~
+^^^^^^^^^^^^
 
-A cut-out whose span never becomes durable, for example on a beam that stops,
-holds the DMA until ``ctrl_all_clear``, because the copy waits for durable data
-and cut-outs are copied one at a time.
+A beam whose input stops holds the DMA for up to ``CUT_WAIT_CYCLES`` for each
+of its cut-outs, and the cut-outs queued behind them wait as long.
+
+Output framing
+--------------
+
+The output framing (``mfrb_out``) sends the records of four sources on
+``m_axis``, one 64-bit word a handshake, word 0 first. It holds one record in
+a shift register and takes the next only at a record boundary, so records are
+never interleaved and a record that has started always completes. The grant
+follows the priority of *Interface specification*, section Output stream.
+
+.. table:: Sources of the output framing
+
+   ==========================  =====================  ======  =====
+   Record                      Source                 Words   Rank
+   ==========================  =====================  ======  =====
+   trigger                     trigger queue          3       1
+   cut-out completion          cut-out DMA            3       2
+   resync                      ingest resync queue    2       3
+   candidate                   candidate queue        4       4
+   ==========================  =====================  ======  =====
+
+A source is granted in the cycle after the last word of the previous record is
+taken, or at once when the framing is idle, and its ready is high for that one
+cycle. The framing writes the kind into word 0 and clears the reserved fields
+and the unused flag and pass bits, whatever the source presents.
+``m_axis_tlast`` is high on the last word. Under ``ctrl_all_halt`` no new
+record is granted, so a search reset never starts a record that the clear
+would cut. ``ctrl_all_clear`` leaves a record that is being sent alone.
+``out_ctrl_idle`` is high when no record is being sent.
+
+Back end at the top level
+-------------------------
+
+``mfrb_top`` connects the back-end units in the order of the search. The trial
+unit takes the reported rows of ``mfrb_fdmt`` and is memory-manager client 3,
+and the cut-out DMA is client 4. Every unit takes the broadcasts of
+``mfrb_ctrl`` directly (``ctrl_all_halt``, ``ctrl_all_clear``,
+``ctrl_all_commit``, ``ctrl_all_bank_info`` and ``ctrl_all_mem_cfg``). Only the
+trial unit holds configuration banks. It resolves the bank of every sample when
+a block opens and hands the settings on with each detection, so the cluster
+unit, the candidate queue and the DMA need no bank of their own.
+
+.. table:: Back-end signals toward control
+
+   =================================  ==============================================
+   Control input                      Source
+   =================================  ==============================================
+   ``be_ctrl_event.candidate``        ``cq_ctrl_candidate``
+   ``be_ctrl_event.trigger``          ``cq_ctrl_trigger``
+   ``be_ctrl_event`` drop bits        the four drop strobes of ``mfrb_cq``
+   ``be_ctrl_event.cluster_evict``    ``clu_ctrl_evict``
+   ``be_ctrl_event.late_drop``        ``clu_ctrl_late_drop``
+   ``be_ctrl_event`` cut-out bits     ``dma_ctrl_cutout_*`` of ``mfrb_cutout``
+   ``be_ctrl_event.block_done``       ``fdmt_ctrl_block_done``
+   ``be_ctrl_oldest_*``               ``fdmt_ctrl_oldest_*``
+   ``be_ctrl_idle``                   the idle outputs of ``mfrb_fdmt``, the trial
+                                      and cluster units, the candidate queue and
+                                      the DMA, all high
+   ``dma_ctrl_fill``                  ``CUTOUT_FILL`` of the DMA
+   =================================  ==============================================
+
+The oldest sample of the back end is that of the FDMT subsystem. A block stays
+in it until its last row has been taken, and the trial unit chooses the banks
+of a block when its first row is taken, so a bank is never retired while a
+block still has to read it.
+
+The ring writer counts overruns against one oldest position per beam and pass.
+For pass 0 the top level merges the position of the FDMT reader with that of
+the cut-out DMA. The DMA position is compared with the reader position in one
+cycle and selected in the next, when it is the older one, which keeps the
+48-bit compare out of the path into the ring writer. A DMA position therefore
+reaches the ring writer one cycle late, and the reader positions are passed on
+unchanged.
+
+The row-order checker of the FDMT subsystem (``mfrb_row_order_chk``) is bound
+to ``mfrb_top`` on the nets of the trial unit's row input, so it checks the
+block order that the back end relies on in every top-level test.
 
 Trial unit
 ----------
@@ -493,9 +576,10 @@ Submodules
 =====================  ===========================================================
 Module                 Job
 =====================  ===========================================================
-``mfrb_trial_ctx``     block contexts, bank choice per sample, stored bank fields
+``mfrb_trial_ctx``     block contexts, bank choice per sample, stored bank fields,
+                       blocks since the epoch
 ``mfrb_trial_fetch``   plane prefetch, read buffer, slot counts, write completions
-``mfrb_trial_stats``   row statistics SRAM and valid bits, seed, reciprocal, update
+``mfrb_trial_stats``   row statistics SRAM and group states, seed, reciprocal, update
 ``mfrb_trial_snr``     ``Z``, companded code and decoded value ``v``
 ``mfrb_trial_wr``      plane beats and write FIFO
 ``mfrb_trial_box``     prefix sums, boxcar sums and scaling
@@ -515,6 +599,14 @@ only the context, so a commit or a retirement after the first row cannot change
 a result. ``trl_fdmt_ready`` is low while the next row would open a block and no
 context is free. A context is freed when its block-end marker enters the record
 FIFO.
+
+The context also holds the age of its block, ``n - E`` in blocks, saturated at
+``2^AGE_W - 1``, which is at least ``SEED_WAIT_MAX``. The epoch index ``E`` of
+every beam and pass is a flop register, written with ``n`` when a block with
+``first = 1`` opens its context. The age is formed in the next cycle, with the
+sample banks, from registered copies of ``n`` and ``E``, so the 43-bit
+subtraction has a cycle of its own. The prefetcher sees a context only from the
+cycle after that, and no row of the block is issued earlier.
 
 Rows wait in a row FIFO of 64 entries (``mfrb_fifo_ram``) with the tag of their
 context. The FIFO lets the first row of the next block arrive, and its plane
@@ -552,12 +644,15 @@ All cycle numbers count from the issue of a row.
 =====  ==================================================================
 Cycle  Step
 =====  ==================================================================
-0      statistics SRAM read, group valid bit, samples kept in a ring of four
+0      statistics SRAM read, group state and row mode, samples kept in a
+       ring of four
 1-3    sum of ``|y|`` for the seed, then the seed scale and the row key
 4-7    leading one and mantissa of ``S``, reciprocal, ``Rc * SNR_GAIN``
 9-12   beats leave the statistics stage, one a cycle
 10-16  ``16y - M``, the 41-bit product in two halves, rounding, shift,
        clamp, code and decoded value
+10-17  clipped sums of each beat, then the update steps, new ``M`` and
+       ``S``, clamp and write-back of the word and the group state
 15     read-buffer read of the earlier 64 codes for the row
 16-19  codes go to the plane writer, values to the boxcar bank
 17-24  suffix sums of the earlier samples, prefix sums of the beat,
@@ -568,13 +663,24 @@ Cycle  Step
        later
 =====  ==================================================================
 
+The row mode is chosen at issue from the group state, read as ``EMPTY`` for a
+block with ``first = 1``, and from the block age against ``SEED_WAIT`` of the
+group. It is one of wait, seed, warm and valid, and it travels with the row.
+Seed and wait rows take ``M = 0`` and the seed scale. A wait row then sends
+zeros in place of its samples, which gives ``Z = 0`` without a separate path
+through the S/N steps. Every row but a valid one carries a quiet bit to peak
+finding.
+
 The statistics update runs beside the S/N steps. Each beat clips its
 deviations, sums ``Dc`` and ``|Dc|`` in two steps and adds them to the row
-totals. After the fourth beat ``M'`` and ``S'`` are formed, clamped and written
-back, and the group valid bit is set with the last row of the group. A row of a
-block with ``first = 1`` is always seeded, which is equivalent to clearing the
-valid bits of its beam and pass, because such a block seeds every group of the
-pass before any later block reads them.
+totals. After the fourth beat the rounded steps are formed with a shift of 5 or
+9, added to ``M`` and ``S`` in the next cycle, then clamped and written back. A
+wait row writes no word. With the last row of a group the group state steps to
+``WARM`` after a seed, to ``VALID`` after a warm or valid row and stays
+``EMPTY`` after a wait. The sums are 20 bits wide because a warm step can reach
+four scales. Rewriting the state of every group of the pass is equivalent to
+clearing the states at a block with ``first = 1``, because such a block
+processes every group of the pass before any later block reads them.
 
 The boxcar bank holds the prefix sums of the 96 samples as one array. Entries
 for the earlier samples are negated suffix sums, formed in three stages while
@@ -585,8 +691,8 @@ beat index. All sums are 18 bits.
 
 The best pair is found by comparing keys of ``{qualifies, T, ~s, ~w}``, so the
 largest key is the largest qualifying ``T`` with ties going to the smaller
-``s`` and then the smaller ``w``. The detection carries ``trig_thresh`` of the
-bank of its own sample.
+``s`` and then the smaller ``w``. A quiet row reports no detection, whatever
+its key. The detection carries ``trig_thresh`` of the bank of its own sample.
 
 Memory and SRAM
 ^^^^^^^^^^^^^^^
@@ -601,11 +707,12 @@ Memory and SRAM
    plane read buffer   ``mfrb_ram_1r1w``    2 x 64 x 512 bits     65,536
    ==================  ===================  ====================  =========
 
-The group valid bits (4,096 in the full configuration), the four contexts, the
-sample ring of four rows, the record FIFO of 8 entries and the write FIFO of 4
-beats are flops. ``BOX_SCALE`` is a constant table in ``mfrb_box_tab_pkg``,
-written by ``rtl/gen/mfrb_box_gen.py``, which takes the split ratios from the
-FDMT table generator::
+The group states (2 bits for each of the 4,096 beam and group pairs of the full
+configuration), the epoch indices (43 bits for each beam and pass), the four
+contexts, the sample ring of four rows, the record FIFO of 8 entries and the
+write FIFO of 4 beats are flops. ``BOX_SCALE`` and ``SEED_WAIT`` are constant tables in
+``mfrb_box_tab_pkg``, written by ``rtl/gen/mfrb_box_gen.py``, which takes the
+split ratios from the FDMT table generator::
 
     python3 rtl/gen/mfrb_box_gen.py --config full --out rtl/cfg/full/mfrb_box_tab_pkg.sv
 
@@ -629,10 +736,10 @@ is in the datapath or the write FIFO, no read is owed and no completion is
 outstanding, even if rows wait in the row FIFO. Outside a halt it means that
 nothing is held anywhere in the unit.
 
-``ctrl_all_clear`` resets the contexts, pointers, counters, valid bits and slot
-counts. Because the row FIFO and the record FIFO have no clear input, the unit
-then drops their contents, holding ``trl_fdmt_ready`` and ``trl_clu_valid`` low
-until both are empty.
+``ctrl_all_clear`` resets the contexts, pointers, counters, group states, epoch
+indices and slot counts. Because the row FIFO and the record FIFO have no clear
+input, the unit then drops their contents, holding ``trl_fdmt_ready`` and
+``trl_clu_valid`` low until both are empty.
 
 Assumptions and choices
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -644,9 +751,11 @@ The slot counts therefore count blocks and do not compare block numbers. The
 checker assumes the row order.
 
 ``trl_ctrl_block_done`` is raised when the cluster unit takes the block-end
-marker. A group valid bit is set when the last row of the group is written
-back. A read beat with an error is stored as it is, because the memory manager
-reports the error.
+marker. A group state changes when the last row of the group is written back,
+17 cycles after its issue. The first row of the same group in the next block
+of the beam and pass comes at least 32 rows, or 128 cycles, later, so it always
+reads the new state. A read beat with an error is stored as it is, because the
+memory manager reports the error.
 
 Checker
 ^^^^^^^
@@ -658,6 +767,8 @@ Checker
 * the records of each block follow the blocks in arrival order, with
   detections in increasing ``u`` (so at most one a row block) and exactly one
   block-end marker carrying the block key and ``first``,
+* a detection of group ``g`` comes from a block at least ``SEED_WAIT[g] + 2``
+  blocks after the last ``first = 1`` block of its beam and pass,
 * every read is a 16-beat burst aligned on a row group, inside the plane, of a
   slot whose writes have completed since the last ``first = 1`` block of the
   beam and pass and that no later block has started to overwrite,

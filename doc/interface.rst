@@ -453,7 +453,8 @@ every record is the same header.
    * - 1
      - 63:56
      - status: 0 complete, 1 incomplete because the ring writer overtook the
-       copy
+       copy or the beam started a new epoch, 2 timed out waiting for durable
+       samples
    * - 1
      - 55:48
      - slot index
@@ -521,8 +522,10 @@ Global registers
      - 0 search reset busy, 1 memory manager idle, 2 input FIFO empty, 3 some
        beam lost, 4 front end idle (no item in ingest, RFI, normalization, the
        decimators or the ring writer, no fill pending and every ring write
-       durable), 5 search idle (no block in the FDMT engines or the back end,
-       and no block whose samples are durable waiting to start)
+       durable), 5 search idle (no block in the FDMT engines, the trial unit
+       or clustering, no candidate or trigger on its way into a queue, no
+       cut-out memory access open, and no block whose samples are durable
+       waiting to start)
    * - 0x010
      - ``EVENT``
      - W1C
@@ -582,14 +585,89 @@ Global registers
      - 0
      - 15:0 bits 47:32 of ``E``, 16 started, 17 lost, 18 held packet valid
 
-Event bits, in ``EVENT`` and ``IRQ_ENABLE``: 0 ``HDR_ERR``, 1 ``BEAM_ERR``, 2
-``LEN_ERR``, 3 ``DUP``, 4 ``JUMP``, 5 ``RESYNC``, 6 ``GAP``, 7 ``LAG_FILL``, 8
-``BEAM_LOST``, 9 ``RING_OVERRUN``, 10 ``COMMIT_REFUSED``, 11 ``MEM_ERR``, 12
-``RESYNC_DROP``, 13 ``SEARCH_RESET_DONE``, 16 ``CANDIDATE``, 17 ``TRIGGER``, 18
-``CAND_DROP``, 19 ``TRIG_DROP``, 20 ``CLUSTER_EVICT``, 21 ``LATE_DROP``, 22
-``CUTOUT_DONE``, 23 ``CUTOUT_REFUSED``, 24 ``CUTOUT_INCOMPLETE``. ``irq`` is high
-while any bit set in ``EVENT`` is also set in ``IRQ_ENABLE``. It is driven from
-a flop, one cycle after the event.
+Every event bit of ``EVENT`` has an enable at the same position in
+``IRQ_ENABLE``. ``irq`` is high while any bit set in ``EVENT`` is also set in
+``IRQ_ENABLE``. It is driven from a flop, one cycle after the event. Bits 14,
+15 and 26 to 31 read 0 in both registers.
+
+.. list-table:: Event bits
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``HDR_ERR``
+     - a packet dropped for magic or version
+   * - 1
+     - ``BEAM_ERR``
+     - a packet dropped for its beam index
+   * - 2
+     - ``LEN_ERR``
+     - a packet dropped for length, ``tlast`` or channel count
+   * - 3
+     - ``DUP``
+     - a duplicate or older spectrum dropped
+   * - 4
+     - ``JUMP``
+     - a packet held for a jump
+   * - 5
+     - ``RESYNC``
+     - a beam resynchronized
+   * - 6
+     - ``GAP``
+     - missing samples inserted for a gap
+   * - 7
+     - ``LAG_FILL``
+     - missing samples inserted by lag fill
+   * - 8
+     - ``BEAM_LOST``
+     - a beam declared lost
+   * - 9
+     - ``RING_OVERRUN``
+     - an input-ring sample overwritten before a reader was done
+   * - 10
+     - ``COMMIT_REFUSED``
+     - a commit refused
+   * - 11
+     - ``MEM_ERR``
+     - a memory response other than OKAY
+   * - 12
+     - ``RESYNC_DROP``
+     - a resync record dropped
+   * - 13
+     - ``SEARCH_RESET_DONE``
+     - a search reset finished
+   * - 16
+     - ``CANDIDATE``
+     - a candidate record handed to the output
+   * - 17
+     - ``TRIGGER``
+     - a trigger record handed to the output
+   * - 18
+     - ``CAND_DROP``
+     - a candidate dropped by the rate limit or on a full queue
+   * - 19
+     - ``TRIG_DROP``
+     - a trigger dropped by the rate limit or on a full queue
+   * - 20
+     - ``CLUSTER_EVICT``
+     - a cluster evicted from a full table
+   * - 21
+     - ``LATE_DROP``
+     - a detection dropped below its beam's release floor
+   * - 22
+     - ``CUTOUT_DONE``
+     - a completion record with status 0 handed to the output
+   * - 23
+     - ``CUTOUT_REFUSED``
+     - a cut-out refused
+   * - 24
+     - ``CUTOUT_INCOMPLETE``
+     - a completion record with status 1 handed to the output
+   * - 25
+     - ``CUTOUT_TIMEOUT``
+     - a completion record with status 2 handed to the output
 
 Memory registers
 ~~~~~~~~~~~~~~~~
@@ -681,7 +759,10 @@ is, when no sample older than it is left anywhere in the search. Whether a bank
 is free at a given moment depends on processing progress, so a test that needs
 a certain outcome waits for the progress first (``COMMIT_STATUS`` shows the
 valid banks). A commit is decided a few cycles after the write of ``COMMIT``,
-because ingest first finishes the header decision it has in flight. Bit 3 of
+because ingest first finishes the header decision it has in flight. Every
+header taken on ``s_axis`` before the access cycle of the ``COMMIT`` write is
+decided first, so a packet it accepts counts in ``N``. A header shown in the
+access cycle or later is held until the commit is decided. Bit 3 of
 ``COMMIT_STATUS`` is set until then, and a write of ``COMMIT`` while it is set
 is ignored.
 
@@ -906,6 +987,9 @@ the clear, so no event is lost.
    * - 0x16C
      - ``CNT_BLOCKS``
      - FDMT blocks completed
+   * - 0x170
+     - ``CNT_CUTOUT_TIMEOUT``
+     - cut-outs that timed out waiting for durable samples (status 2)
 
 Memory
 ------
@@ -1040,15 +1124,25 @@ Search reset
 Writing 1 to ``CONTROL.SEARCH_RESET`` resets the search while the register file
 keeps its values and counters. Ingest stops taking packets at the next packet
 boundary and holds ``s_axis_tready`` low. Every unit finishes the memory bursts
-it has started and issues no new ones. When the memory manager reports that no
-read or write is outstanding, the search state is cleared in one cycle: beam
-tracking, the input FIFO, the RFI valid bits, decimators, ring positions, the
-FDMT and back-end state and the record queues. A record that is leaving on the
-output stream completes first. Cut-outs queued or being copied are dropped
-without a completion record, and ``CUTOUT_FILL`` keeps its value. Bank 0 is
-then loaded from the shadow set with
-effective sequence number 0. ``SEARCH_RESET`` reads 0 again, ``SEARCH_RESET_DONE``
-is set, and intake resumes in the next cycle if ``CONTROL.ENABLE`` is 1.
+it has started and issues no new ones. The FDMT engines and the trial unit
+start no new block or row group, and the cut-out DMA requests no new chunk and
+starts no new cut-out. Detections already computed still pass through
+clustering and the rate limiters into the queues, but the output stream starts
+no new record. A record that is leaving on the output stream completes first.
+
+The search state is cleared in one cycle once the memory manager reports that
+no read or write is outstanding, the ring writer, the FDMT engines and every
+back-end unit are idle, and no packet or record is half transferred. The clear
+covers beam tracking, the input FIFO, the RFI valid bits, the decimators, the
+ring positions, the FDMT state, the row statistics valid bits and plane slot
+counts, the cluster tables, floors and rate windows, the cut-out finish times,
+and the resync, candidate, trigger and cut-out queues. Records still in a queue
+are dropped. Cut-outs queued or being copied are dropped without a completion
+record, their slots stay taken until software releases them, and
+``CUTOUT_FILL`` keeps its value. Bank 0 is then loaded from the shadow set with
+effective sequence number 0. ``SEARCH_RESET`` reads 0 again,
+``SEARCH_RESET_DONE`` is set, and intake resumes in the next cycle if
+``CONTROL.ENABLE`` is 1.
 
 Concurrent requests
 -------------------
@@ -1075,7 +1169,7 @@ Concurrent requests
        order.
    * - commit and a packet header in the same cycle
      - The commit is taken first and compared with ``N`` before that packet.
-       Ingest holds the header for the cycle.
+       Ingest holds the header until the commit is decided.
    * - commit and a unit using a bank
      - A committed bank is never an older bank's replacement while it is in
        use, because only free banks are written.

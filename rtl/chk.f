@@ -1,4 +1,7 @@
+rtl/chk/mfrb_cluster_chk.sv
+rtl/chk/mfrb_cq_chk.sv
 rtl/chk/mfrb_ctrl_chk.sv
+rtl/chk/mfrb_cutout_chk.sv
 rtl/chk/mfrb_decim_chk.sv
 rtl/chk/mfrb_fdmt_off_chk.sv
 rtl/chk/mfrb_fdmt_on_chk.sv
@@ -12,5 +15,7 @@ rtl/chk/mfrb_out_chk.sv
 rtl/chk/mfrb_ram_chk.sv
 rtl/chk/mfrb_rfi_chk.sv
 rtl/chk/mfrb_ring_writer_chk.sv
+rtl/chk/mfrb_row_order_chk.sv
+rtl/chk/mfrb_trial_chk.sv
 rtl/chk/mfrb_prim_bind.sv
 rtl/chk/mfrb_bind.sv

@@ -88,15 +88,6 @@ package mfrb_cluster_pkg;
     OP_CLEAR
   } clu_op_e;
 
-  // Settings and end sample of the block being clustered, sent with every
-  // candidate and trigger
-  typedef struct packed {
-    logic [15:0] cand_rate;
-    logic [15:0] trig_rate;
-    logic [15:0] rate_window;
-    logic [SEQ_W-1:0] block_end;
-  } clu_blk_t;
-
   // Width code of width index w in pass p
   function automatic logic [XCODE_W-1:0] width_code(logic [PASS_W-1:0] pass,
                                                     logic [WIDTH_W-1:0] width);

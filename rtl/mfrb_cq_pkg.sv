@@ -24,6 +24,9 @@ package mfrb_cq_pkg;
   localparam int unsigned BOX_INDEX_W = 4;
   localparam int unsigned BOX_LEN_W = 9;
 
+  // Cycles without durable progress before a cut-out gives up the rest of its span
+  localparam int unsigned CUT_WAIT_CYCLES = (NUM_CHANNELS >= 1024) ? (1 << 20) : (1 << 14);
+
   // Copy buffer, two whole read chunks and at least 32 beats
   localparam int unsigned CUT_CHUNK_BEATS = (SPEC_BEATS > MEM_MAX_BURST) ? SPEC_BEATS : MEM_MAX_BURST;
   localparam int unsigned CUT_BUF_BEATS = (2 * CUT_CHUNK_BEATS > 32) ? 2 * CUT_CHUNK_BEATS : 32;
@@ -37,16 +40,9 @@ package mfrb_cq_pkg;
   // Completion status
   localparam logic [7:0] CUT_COMPLETE = 8'd0;
   localparam logic [7:0] CUT_INCOMPLETE = 8'd1;
+  localparam logic [7:0] CUT_TIMED_OUT = 8'd2;
 
   // verilator lint_on UNUSEDPARAM
-
-  // Rate settings of the block being clustered, sent with every record
-  typedef struct packed {
-    logic [RATE_W-1:0] cand_rate;
-    logic [RATE_W-1:0] trig_rate;
-    logic [RATE_W-1:0] rate_window;
-    logic [SEQ_W-1:0]  block_end;
-  } cq_blk_t;
 
   // Trigger offered to admission
   typedef struct packed {

@@ -6,78 +6,78 @@ module mfrb_ctrl
 #(
   parameter int unsigned FIFO_LEVEL_W = IN_FIFO_LEVEL_W
 ) (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // APB4
-  input  logic                                     psel,
-  input  logic                                     penable,
-  input  logic                                     pwrite,
-  input  logic [REG_ADDR_W-1:0]                    paddr,
-  input  logic [31:0]                              pwdata,
-  input  logic [3:0]                               pstrb,
-  output logic [31:0]                              prdata,
-  output logic                                     pready,
-  output logic                                     pslverr,
-  output logic                                     irq,
+  input  logic                  psel,
+  input  logic                  penable,
+  input  logic                  pwrite,
+  input  logic [REG_ADDR_W-1:0] paddr,
+  input  logic [          31:0] pwdata,
+  input  logic [           3:0] pstrb,
+  output logic [          31:0] prdata,
+  output logic                  pready,
+  output logic                  pslverr,
+  output logic                  irq,
 
   // Port activity for the search reset
-  input  logic                                     s_axis_tvalid,
-  input  logic                                     s_axis_tready,
-  input  logic                                     s_axis_tlast,
-  input  logic                                     m_axis_tvalid,
-  input  logic                                     m_axis_tready,
-  input  logic                                     m_axis_tlast,
+  input logic s_axis_tvalid,
+  input logic s_axis_tready,
+  input logic s_axis_tlast,
+  input logic m_axis_tvalid,
+  input logic m_axis_tready,
+  input logic m_axis_tlast,
 
   // Broadcasts
-  output logic                                     ctrl_all_halt,
-  output logic                                     ctrl_all_clear,
-  output cfg_commit_t                              ctrl_all_commit,
-  output bank_info_t [NUM_BANKS-1:0]               ctrl_all_bank_info,
-  output mem_cfg_t                                 ctrl_all_mem_cfg,
+  output logic                        ctrl_all_halt,
+  output logic                        ctrl_all_clear,
+  output cfg_commit_t                 ctrl_all_commit,
+  output bank_info_t  [NUM_BANKS-1:0] ctrl_all_bank_info,
+  output mem_cfg_t                    ctrl_all_mem_cfg,
 
   // Ingest
-  output logic                                     ctrl_ing_enable,
-  output logic [GAP_W-1:0]                         ctrl_ing_lag_limit,
-  output logic                                     ctrl_ing_commit_hold,
-  input  logic                                     ing_ctrl_commit_ack,
-  input  logic [SEQ_W-1:0]                         ing_ctrl_newest_seq,
-  input  logic                                     ing_ctrl_newest_valid,
-  input  logic [NUM_BEAMS-1:0]                     ing_ctrl_started,
-  input  logic [NUM_BEAMS-1:0]                     ing_ctrl_lost,
-  input  ing_event_t                               ing_ctrl_event,
-  input  logic [FIFO_LEVEL_W-1:0]                  ing_ctrl_fifo_level,
-  input  logic [FIFO_LEVEL_W-1:0]                  ing_ctrl_fifo_hwm,
-  output logic                                     ctrl_ing_hwm_clear,
-  output logic [7:0]                               ctrl_ing_beam_sel,
-  input  logic [SEQ_W-1:0]                         ing_ctrl_beam_exp,
-  input  logic                                     ing_ctrl_beam_started,
-  input  logic                                     ing_ctrl_beam_lost,
-  input  logic                                     ing_ctrl_beam_held,
-  input  logic                                     ing_ctrl_idle,
+  output logic                          ctrl_ing_enable,
+  output logic       [       GAP_W-1:0] ctrl_ing_lag_limit,
+  output logic                          ctrl_ing_commit_hold,
+  input  logic                          ing_ctrl_commit_ack,
+  input  logic       [       SEQ_W-1:0] ing_ctrl_newest_seq,
+  input  logic                          ing_ctrl_newest_valid,
+  input  logic       [   NUM_BEAMS-1:0] ing_ctrl_started,
+  input  logic       [   NUM_BEAMS-1:0] ing_ctrl_lost,
+  input  ing_event_t                    ing_ctrl_event,
+  input  logic       [FIFO_LEVEL_W-1:0] ing_ctrl_fifo_level,
+  input  logic       [FIFO_LEVEL_W-1:0] ing_ctrl_fifo_hwm,
+  output logic                          ctrl_ing_hwm_clear,
+  output logic       [             7:0] ctrl_ing_beam_sel,
+  input  logic       [       SEQ_W-1:0] ing_ctrl_beam_exp,
+  input  logic                          ing_ctrl_beam_started,
+  input  logic                          ing_ctrl_beam_lost,
+  input  logic                          ing_ctrl_beam_held,
+  input  logic                          ing_ctrl_idle,
 
   // Front end
-  output logic [31:0]                              ctrl_rfi_seed,
-  input  logic                                     rfi_ctrl_idle,
-  input  logic                                     nrm_ctrl_idle,
-  input  logic                                     dec_ctrl_idle,
-  input  logic                                     rw_ctrl_idle,
-  input  logic                                     rw_ctrl_overrun,
+  output logic        [         31:0]                 ctrl_rfi_seed,
+  input  logic                                        rfi_ctrl_idle,
+  input  logic                                        nrm_ctrl_idle,
+  input  logic                                        dec_ctrl_idle,
+  input  logic                                        rw_ctrl_idle,
+  input  logic                                        rw_ctrl_overrun,
   input  ring_state_t [NUM_BEAMS-1:0][NUM_PASSES-1:0] rw_all_ring_state,
 
   // Memory manager
-  output logic [MM_CLIENTS-2:0][MM_WEIGHT_W-1:0]   ctrl_mm_weight,
-  input  mm_status_t                               mm_ctrl_status,
-  input  logic                                     mm_ctrl_rd_err,
-  input  logic                                     mm_ctrl_wr_err,
+  output logic       [MM_CLIENTS-2:0][MM_WEIGHT_W-1:0] ctrl_mm_weight,
+  input  mm_status_t                                   mm_ctrl_status,
+  input  logic                                         mm_ctrl_rd_err,
+  input  logic                                         mm_ctrl_wr_err,
 
   // Back end
-  input  be_event_t                                be_ctrl_event,
-  input  logic                                     be_ctrl_oldest_valid,
-  input  logic [SEQ_W-1:0]                         be_ctrl_oldest_seq,
-  input  logic                                     be_ctrl_idle,
-  input  logic                                     out_ctrl_idle,
-  input  logic [7:0]                               dma_ctrl_fill
+  input be_event_t             be_ctrl_event,
+  input logic                  be_ctrl_oldest_valid,
+  input logic      [SEQ_W-1:0] be_ctrl_oldest_seq,
+  input logic                  be_ctrl_idle,
+  input logic                  out_ctrl_idle,
+  input logic      [      7:0] dma_ctrl_fill
 );
 
   localparam int unsigned MASK_WORDS = NUM_CHANNELS / 32;
@@ -232,17 +232,29 @@ module mfrb_ctrl
         REG_RFI_SEED: rfi_seed_q <= merge(rfi_seed_q, pwdata, strb_mask);
         REG_MM_WEIGHT: mm_weight_q <= 16'(merge(32'(mm_weight_q), pwdata, strb_mask));
         REG_BEAM_SEL: beam_sel_q <= 8'(merge(32'(beam_sel_q), pwdata, strb_mask));
-        REG_HIST_BASE: mem_cfg_q.hist_base <= PAGE_W'(merge(32'(mem_cfg_q.hist_base), pwdata, strb_mask));
+        REG_HIST_BASE:
+        mem_cfg_q.hist_base <= PAGE_W'(merge(32'(mem_cfg_q.hist_base), pwdata, strb_mask));
         REG_P1_BASE: mem_cfg_q.p1_base <= PAGE_W'(merge(32'(mem_cfg_q.p1_base), pwdata, strb_mask));
         REG_P2_BASE: mem_cfg_q.p2_base <= PAGE_W'(merge(32'(mem_cfg_q.p2_base), pwdata, strb_mask));
-        REG_FDMT_BASE: mem_cfg_q.fdmt_base <= PAGE_W'(merge(32'(mem_cfg_q.fdmt_base), pwdata, strb_mask));
-        REG_PLANE_BASE: mem_cfg_q.plane_base <= PAGE_W'(merge(32'(mem_cfg_q.plane_base), pwdata, strb_mask));
-        REG_CUTOUT_BASE: mem_cfg_q.cutout_base <= PAGE_W'(merge(32'(mem_cfg_q.cutout_base), pwdata, strb_mask));
-        REG_CUTOUT_SLOTS: mem_cfg_q.cutout_slots <= clamp_slots(merge(32'(mem_cfg_q.cutout_slots), pwdata, strb_mask));
-        REG_CUTOUT_SLOT_SIZE: mem_cfg_q.cutout_slot_size <= 20'(merge(32'(mem_cfg_q.cutout_slot_size), pwdata, strb_mask));
-        REG_CUTOUT_RELEASE: mem_cfg_q.cutout_release <= 8'(merge(32'(mem_cfg_q.cutout_release), pwdata, strb_mask));
+        REG_FDMT_BASE:
+        mem_cfg_q.fdmt_base <= PAGE_W'(merge(32'(mem_cfg_q.fdmt_base), pwdata, strb_mask));
+        REG_PLANE_BASE:
+        mem_cfg_q.plane_base <= PAGE_W'(merge(32'(mem_cfg_q.plane_base), pwdata, strb_mask));
+        REG_CUTOUT_BASE:
+        mem_cfg_q.cutout_base <= PAGE_W'(merge(32'(mem_cfg_q.cutout_base), pwdata, strb_mask));
+        REG_CUTOUT_SLOTS:
+        mem_cfg_q.cutout_slots <= clamp_slots(
+            merge(32'(mem_cfg_q.cutout_slots), pwdata, strb_mask)
+        );
+        REG_CUTOUT_SLOT_SIZE:
+        mem_cfg_q.cutout_slot_size <= 20'(merge(
+            32'(mem_cfg_q.cutout_slot_size), pwdata, strb_mask
+        ));
+        REG_CUTOUT_RELEASE:
+        mem_cfg_q.cutout_release <= 8'(merge(32'(mem_cfg_q.cutout_release), pwdata, strb_mask));
         REG_COMMIT_SEQ_LO: commit_seq_q[31:0] <= merge(commit_seq_q[31:0], pwdata, strb_mask);
-        REG_COMMIT_SEQ_HI: commit_seq_q[SEQ_W-1:32] <= 16'(merge(32'(commit_seq_q[SEQ_W-1:32]), pwdata, strb_mask));
+        REG_COMMIT_SEQ_HI:
+        commit_seq_q[SEQ_W-1:32] <= 16'(merge(32'(commit_seq_q[SEQ_W-1:32]), pwdata, strb_mask));
         default: ;
       endcase
     end
@@ -271,12 +283,16 @@ module mfrb_ctrl
         REG_SH_RFI_SCALE: sh_rfi_scale_q <= merge(sh_rfi_scale_q, pwdata, strb_mask);
         REG_SH_NORM_GAIN: sh_norm_gain_q <= 12'(merge(32'(sh_norm_gain_q), pwdata, strb_mask));
         REG_SH_PASS_EN: sh_pass_en_q <= NUM_PASSES'(merge(32'(sh_pass_en_q), pwdata, strb_mask));
-        REG_SH_TRIAL_THRESH: sh_trial_thresh_q <= 16'(merge(32'(sh_trial_thresh_q), pwdata, strb_mask));
-        REG_SH_TRIG_THRESH: sh_trig_thresh_q <= 16'(merge(32'(sh_trig_thresh_q), pwdata, strb_mask));
+        REG_SH_TRIAL_THRESH:
+        sh_trial_thresh_q <= 16'(merge(32'(sh_trial_thresh_q), pwdata, strb_mask));
+        REG_SH_TRIG_THRESH:
+        sh_trig_thresh_q <= 16'(merge(32'(sh_trig_thresh_q), pwdata, strb_mask));
         REG_SH_CLUS_LINK: sh_clus_link_q <= merge(sh_clus_link_q, pwdata, strb_mask);
-        REG_SH_CLUS_WINDOW: sh_clus_window_q <= 16'(merge(32'(sh_clus_window_q), pwdata, strb_mask));
+        REG_SH_CLUS_WINDOW:
+        sh_clus_window_q <= 16'(merge(32'(sh_clus_window_q), pwdata, strb_mask));
         REG_SH_RATE: sh_rate_q <= merge(sh_rate_q, pwdata, strb_mask);
-        REG_SH_RATE_WINDOW: sh_rate_window_q <= 16'(merge(32'(sh_rate_window_q), pwdata, strb_mask));
+        REG_SH_RATE_WINDOW:
+        sh_rate_window_q <= 16'(merge(32'(sh_rate_window_q), pwdata, strb_mask));
         default: begin
           for (int prog = 0; prog < NUM_INJ; prog++) begin
             if (word_addr == REG_SH_INJ_BASE + REG_ADDR_W'(16 * prog)) begin
@@ -290,7 +306,8 @@ module mfrb_ctrl
                   16'(merge(32'(sh_inj_start_q[prog][SEQ_W-1:32]), pwdata, strb_mask));
             end
             if (word_addr == REG_SH_INJ_BASE + REG_ADDR_W'(16 * prog + 12)) begin
-              sh_inj_shape_q[prog] <= merge(sh_inj_shape_q[prog], pwdata, strb_mask) & INJ_SHAPE_MASK;
+              sh_inj_shape_q[prog] <= merge(sh_inj_shape_q[prog], pwdata, strb_mask) &
+                  INJ_SHAPE_MASK;
             end
           end
           for (int word = 0; word < MASK_WORDS; word++) begin
@@ -355,25 +372,25 @@ module mfrb_ctrl
   assign ctrl_ing_commit_hold = commit_setup_q || bank_hold;
 
   mfrb_ctrl_bank u_bank (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .ctrl_bank_clear         (search_clear),
-    .ctrl_bank_shadow        (shadow_set),
-    .ctrl_bank_commit_req    (commit_req),
-    .ctrl_bank_commit_seq    (commit_seq_q),
-    .ing_ctrl_commit_ack     (ing_ctrl_commit_ack),
-    .ing_ctrl_newest_seq     (ing_ctrl_newest_seq),
-    .ing_ctrl_newest_valid   (ing_ctrl_newest_valid),
-    .ctrl_bank_oldest_valid  (oldest_valid_q),
-    .ctrl_bank_oldest_seq    (oldest_seq_q),
-    .ctrl_ing_commit_hold    (bank_hold),
-    .ctrl_all_commit         (ctrl_all_commit),
-    .ctrl_all_bank_info      (ctrl_all_bank_info),
-    .ctrl_bank_pending       (bank_pending),
-    .ctrl_bank_refused       (bank_refused),
-    .ctrl_bank_reason        (bank_reason),
-    .ctrl_bank_last          (bank_last),
-    .ctrl_bank_refused_pulse (bank_refused_pulse)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ctrl_bank_clear        (search_clear),
+    .ctrl_bank_shadow       (shadow_set),
+    .ctrl_bank_commit_req   (commit_req),
+    .ctrl_bank_commit_seq   (commit_seq_q),
+    .ing_ctrl_commit_ack    (ing_ctrl_commit_ack),
+    .ing_ctrl_newest_seq    (ing_ctrl_newest_seq),
+    .ing_ctrl_newest_valid  (ing_ctrl_newest_valid),
+    .ctrl_bank_oldest_valid (oldest_valid_q),
+    .ctrl_bank_oldest_seq   (oldest_seq_q),
+    .ctrl_ing_commit_hold   (bank_hold),
+    .ctrl_all_commit        (ctrl_all_commit),
+    .ctrl_all_bank_info     (ctrl_all_bank_info),
+    .ctrl_bank_pending      (bank_pending),
+    .ctrl_bank_refused      (bank_refused),
+    .ctrl_bank_reason       (bank_reason),
+    .ctrl_bank_last         (bank_last),
+    .ctrl_bank_refused_pulse(bank_refused_pulse)
   );
 
   // Hold off retirement after a beam starts or resynchronizes. Its new
@@ -395,7 +412,7 @@ module mfrb_ctrl
 
   // Scan the live beams for the oldest pass-0 position
   assign scan_live = ing_ctrl_started[scan_beam_q] && !ing_ctrl_lost[scan_beam_q];
-  assign scan_pos = rw_all_ring_state[scan_beam_q][0].durable;
+  assign scan_pos  = rw_all_ring_state[scan_beam_q][0].durable;
   assign scan_last = (scan_beam_q == BEAM_IDX_W'(NUM_BEAMS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -416,13 +433,14 @@ module mfrb_ctrl
         oldest_valid_q <= (fe_oldest_valid || be_ctrl_oldest_valid) && (start_settle_q == '0) &&
                           !beam_restart;
         if (fe_oldest_valid && be_ctrl_oldest_valid) begin
-          oldest_seq_q <= seq_before(fe_oldest_seq, be_ctrl_oldest_seq) ? fe_oldest_seq : be_ctrl_oldest_seq;
+          oldest_seq_q <= seq_before(fe_oldest_seq, be_ctrl_oldest_seq) ? fe_oldest_seq :
+              be_ctrl_oldest_seq;
         end else begin
           oldest_seq_q <= fe_oldest_valid ? fe_oldest_seq : be_ctrl_oldest_seq;
         end
       end else if (scan_live && (!scan_found_q || seq_before(scan_pos, scan_min_q))) begin
         scan_found_q <= 1'b1;
-        scan_min_q <= scan_pos;
+        scan_min_q   <= scan_pos;
       end
     end
   end
@@ -430,10 +448,10 @@ module mfrb_ctrl
   // Fold in the last beam of the sweep
   always_comb begin
     fe_oldest_valid = scan_found_q;
-    fe_oldest_seq = scan_min_q;
+    fe_oldest_seq   = scan_min_q;
     if (scan_live && (!scan_found_q || seq_before(scan_pos, scan_min_q))) begin
       fe_oldest_valid = 1'b1;
-      fe_oldest_seq = scan_pos;
+      fe_oldest_seq   = scan_pos;
     end
   end
 
@@ -461,7 +479,7 @@ module mfrb_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sr_state_q <= SR_IDLE;
+      sr_state_q  <= SR_IDLE;
       sr_settle_q <= '0;
     end else begin
       unique case (sr_state_q)
@@ -481,12 +499,12 @@ module mfrb_ctrl
           end
         end
         SR_CLEAR: sr_state_q <= SR_IDLE;
-        default: sr_state_q <= SR_IDLE;
+        default:  sr_state_q <= SR_IDLE;
       endcase
     end
   end
 
-  assign ctrl_all_halt = (sr_state_q != SR_IDLE);
+  assign ctrl_all_halt  = (sr_state_q != SR_IDLE);
   assign ctrl_all_clear = search_clear;
 
   // Map events to counters
@@ -520,20 +538,21 @@ module mfrb_ctrl
     counter_inc[CNT_CUTOUT_REFUSED] = INC_W'(be_ctrl_event.cutout_refused);
     counter_inc[CNT_CUTOUT_INCOMPLETE] = INC_W'(be_ctrl_event.cutout_incomplete);
     counter_inc[CNT_BLOCKS] = INC_W'(be_ctrl_event.block_done);
+    counter_inc[CNT_CUTOUT_TIMEOUT] = INC_W'(be_ctrl_event.cutout_timeout);
   end
 
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
     assign counter_clear[index] = apb_write && (word_addr == REG_CNT_BASE + REG_ADDR_W'(4 * index));
 
     mfrb_ctrl_counter #(
-      .COUNT_W (32),
-      .INC_W   (INC_W)
+      .COUNT_W(32),
+      .INC_W  (INC_W)
     ) u_counter (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cnt_clear     (counter_clear[index]),
-      .cnt_increment (counter_inc[index]),
-      .cnt_value     (counter_value[index])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cnt_clear    (counter_clear[index]),
+      .cnt_increment(counter_inc[index]),
+      .cnt_value    (counter_value[index])
     );
   end
 
@@ -563,6 +582,7 @@ module mfrb_ctrl
     event_set[EVT_CUTOUT_DONE] = be_ctrl_event.cutout_done;
     event_set[EVT_CUTOUT_REFUSED] = be_ctrl_event.cutout_refused;
     event_set[EVT_CUTOUT_INCOMPLETE] = be_ctrl_event.cutout_incomplete;
+    event_set[EVT_CUTOUT_TIMEOUT] = be_ctrl_event.cutout_timeout;
   end
 
   // Keep sticky events, a new event beats the clear
@@ -582,7 +602,7 @@ module mfrb_ctrl
 
   // Select read data in the setup phase
   always_comb begin
-    read_data_d = '0;
+    read_data_d  = '0;
     read_error_d = 1'b0;
     unique case (word_addr)
       REG_ID: read_data_d = ID_VALUE;
@@ -610,17 +630,17 @@ module mfrb_ctrl
       REG_RFI_SEED: read_data_d = rfi_seed_q;
       REG_MM_WEIGHT: read_data_d = 32'(mm_weight_q);
       REG_MM_STATUS: begin
-        read_data_d[6:0] = mm_ctrl_status.reads_outstanding;
+        read_data_d[6:0]  = mm_ctrl_status.reads_outstanding;
         read_data_d[15:8] = mm_ctrl_status.writes_outstanding;
-        read_data_d[16] = mm_ctrl_status.idle;
+        read_data_d[16]   = mm_ctrl_status.idle;
       end
       REG_BEAM_SEL: read_data_d = 32'(beam_sel_q);
       REG_BEAM_EXP_LO: read_data_d = ing_ctrl_beam_exp[31:0];
       REG_BEAM_EXP_HI: begin
         read_data_d[15:0] = ing_ctrl_beam_exp[SEQ_W-1:32];
-        read_data_d[16] = ing_ctrl_beam_started;
-        read_data_d[17] = ing_ctrl_beam_lost;
-        read_data_d[18] = ing_ctrl_beam_held;
+        read_data_d[16]   = ing_ctrl_beam_started;
+        read_data_d[17]   = ing_ctrl_beam_lost;
+        read_data_d[18]   = ing_ctrl_beam_held;
       end
       REG_HIST_BASE: read_data_d = 32'(mem_cfg_q.hist_base);
       REG_P1_BASE: read_data_d = 32'(mem_cfg_q.p1_base);
@@ -636,9 +656,9 @@ module mfrb_ctrl
       REG_COMMIT_SEQ_HI: read_data_d = 32'(commit_seq_q[SEQ_W-1:32]);
       REG_COMMIT: read_data_d = '0;
       REG_COMMIT_STATUS: begin
-        read_data_d[0] = bank_refused;
+        read_data_d[0]   = bank_refused;
         read_data_d[2:1] = bank_reason;
-        read_data_d[3] = bank_pending;
+        read_data_d[3]   = bank_pending;
         read_data_d[5:4] = bank_last;
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
           read_data_d[8+bank] = ctrl_all_bank_info[bank].valid;
@@ -658,41 +678,41 @@ module mfrb_ctrl
         read_error_d = 1'b1;
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
           if (word_addr == REG_BANK_EFF_BASE + REG_ADDR_W'(8 * bank)) begin
-            read_data_d = ctrl_all_bank_info[bank].eff[31:0];
+            read_data_d  = ctrl_all_bank_info[bank].eff[31:0];
             read_error_d = 1'b0;
           end
           if (word_addr == REG_BANK_EFF_BASE + REG_ADDR_W'(8 * bank + 4)) begin
-            read_data_d = 32'(ctrl_all_bank_info[bank].eff[SEQ_W-1:32]);
+            read_data_d  = 32'(ctrl_all_bank_info[bank].eff[SEQ_W-1:32]);
             read_error_d = 1'b0;
           end
         end
         for (int index = 0; index < NUM_COUNTERS; index++) begin
           if (word_addr == REG_CNT_BASE + REG_ADDR_W'(4 * index)) begin
-            read_data_d = counter_value[index];
+            read_data_d  = counter_value[index];
             read_error_d = 1'b0;
           end
         end
         for (int prog = 0; prog < NUM_INJ; prog++) begin
           if (word_addr == REG_SH_INJ_BASE + REG_ADDR_W'(16 * prog)) begin
-            read_data_d = sh_inj_ctrl_q[prog];
+            read_data_d  = sh_inj_ctrl_q[prog];
             read_error_d = 1'b0;
           end
           if (word_addr == REG_SH_INJ_BASE + REG_ADDR_W'(16 * prog + 4)) begin
-            read_data_d = sh_inj_start_q[prog][31:0];
+            read_data_d  = sh_inj_start_q[prog][31:0];
             read_error_d = 1'b0;
           end
           if (word_addr == REG_SH_INJ_BASE + REG_ADDR_W'(16 * prog + 8)) begin
-            read_data_d = 32'(sh_inj_start_q[prog][SEQ_W-1:32]);
+            read_data_d  = 32'(sh_inj_start_q[prog][SEQ_W-1:32]);
             read_error_d = 1'b0;
           end
           if (word_addr == REG_SH_INJ_BASE + REG_ADDR_W'(16 * prog + 12)) begin
-            read_data_d = sh_inj_shape_q[prog];
+            read_data_d  = sh_inj_shape_q[prog];
             read_error_d = 1'b0;
           end
         end
         for (int word = 0; word < MASK_WORDS; word++) begin
           if (word_addr == REG_SH_MASK_BASE + REG_ADDR_W'(4 * word)) begin
-            read_data_d = sh_mask_q[word];
+            read_data_d  = sh_mask_q[word];
             read_error_d = 1'b0;
           end
         end
@@ -718,8 +738,13 @@ module mfrb_ctrl
     if (psel && !pwrite && word_addr == REG_BEAM_EXP_LO) begin
       prdata = ing_ctrl_beam_exp[31:0];
     end else if (psel && !pwrite && word_addr == REG_BEAM_EXP_HI) begin
-      prdata = {13'b0, ing_ctrl_beam_held, ing_ctrl_beam_lost, ing_ctrl_beam_started,
-                ing_ctrl_beam_exp[SEQ_W-1:32]};
+      prdata = {
+        13'b0,
+        ing_ctrl_beam_held,
+        ing_ctrl_beam_lost,
+        ing_ctrl_beam_started,
+        ing_ctrl_beam_exp[SEQ_W-1:32]
+      };
     end
   end
 

@@ -82,7 +82,7 @@ package mfrb_pkg;
 
   // Read request, len is beats minus one
   typedef struct packed {
-    logic [MEM_ADDR_W-1:0] addr;
+    logic [MEM_ADDR_W-1:0]   addr;
     logic [MM_REQ_LEN_W-1:0] len;
   } mm_rd_req_t;
 
@@ -100,9 +100,7 @@ package mfrb_pkg;
     logic mark;
   } mm_wr_beat_t;
 
-  typedef struct packed {
-    logic err;
-  } mm_wr_done_t;
+  typedef struct packed {logic err;} mm_wr_done_t;
 
   // Memory manager weights and status
   localparam int unsigned MM_WEIGHT_W = 4;
@@ -347,7 +345,7 @@ package mfrb_pkg;
   typedef struct packed {
     logic [15:0] clus_time_link;
     logic [11:0] clus_dm_link;
-    logic [3:0] clus_width_link;
+    logic [3:0]  clus_width_link;
     logic [15:0] clus_max_window;
     logic [15:0] cand_rate;
     logic [15:0] trig_rate;
@@ -368,6 +366,15 @@ package mfrb_pkg;
     logic [15:0] snr;
     logic [15:0] trig_thresh;
   } det_t;
+
+  // Rate settings and end sample of the block being clustered, sent with
+  // every candidate and trigger
+  typedef struct packed {
+    logic [15:0] cand_rate;
+    logic [15:0] trig_rate;
+    logic [15:0] rate_window;
+    logic [SEQ_W-1:0] block_end;
+  } clu_blk_t;
 
   // Cut-out request of a trigger
   typedef struct packed {
@@ -391,6 +398,7 @@ package mfrb_pkg;
     logic cutout_done;
     logic cutout_refused;
     logic cutout_incomplete;
+    logic cutout_timeout;
     logic block_done;
   } be_event_t;
 

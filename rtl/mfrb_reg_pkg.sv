@@ -42,7 +42,7 @@ package mfrb_reg_pkg;
 
   // Counters
   localparam logic [REG_ADDR_W-1:0] REG_CNT_BASE = 16'h100;
-  localparam int unsigned NUM_COUNTERS = 28;
+  localparam int unsigned NUM_COUNTERS = 29;
 
   typedef enum int unsigned {
     CNT_HDR_ERR,
@@ -72,7 +72,8 @@ package mfrb_reg_pkg;
     CNT_CUTOUT_DONE,
     CNT_CUTOUT_REFUSED,
     CNT_CUTOUT_INCOMPLETE,
-    CNT_BLOCKS
+    CNT_BLOCKS,
+    CNT_CUTOUT_TIMEOUT
   } counter_e;
 
   // Shadow set
@@ -113,7 +114,8 @@ package mfrb_reg_pkg;
   localparam int unsigned EVT_CUTOUT_DONE = 22;
   localparam int unsigned EVT_CUTOUT_REFUSED = 23;
   localparam int unsigned EVT_CUTOUT_INCOMPLETE = 24;
-  localparam logic [31:0] EVT_IMPLEMENTED = 32'h01FF_3FFF;
+  localparam int unsigned EVT_CUTOUT_TIMEOUT = 25;
+  localparam logic [31:0] EVT_IMPLEMENTED = 32'h03FF_3FFF;
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h4D46_5242;

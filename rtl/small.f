@@ -1,13 +1,28 @@
 rtl/cfg/small/mfrb_cfg_pkg.sv
 rtl/cfg/small/mfrb_fdmt_tab_pkg.sv
+rtl/cfg/small/mfrb_box_tab_pkg.sv
 rtl/mfrb_pkg.sv
 rtl/mfrb_reg_pkg.sv
 rtl/mfrb_fdmt_off_pkg.sv
 rtl/mfrb_fdmt_on_pkg.sv
+rtl/mfrb_trial_pkg.sv
+rtl/mfrb_cluster_pkg.sv
+rtl/mfrb_cq_pkg.sv
 rtl/mfrb_bank_sel.sv
+rtl/mfrb_cluster.sv
+rtl/mfrb_cluster_beam.sv
+rtl/mfrb_cluster_cmp.sv
+rtl/mfrb_cluster_seq.sv
+rtl/mfrb_cluster_table.sv
+rtl/mfrb_cq.sv
+rtl/mfrb_cq_fifo.sv
+rtl/mfrb_cq_rate.sv
 rtl/mfrb_ctrl.sv
 rtl/mfrb_ctrl_bank.sv
 rtl/mfrb_ctrl_counter.sv
+rtl/mfrb_cutout.sv
+rtl/mfrb_cutout_adm.sv
+rtl/mfrb_cutout_copy.sv
 rtl/mfrb_decim.sv
 rtl/mfrb_decim_pass.sv
 rtl/mfrb_fdmt.sv
@@ -65,3 +80,11 @@ rtl/mfrb_ring_track.sv
 rtl/mfrb_ring_writer.sv
 rtl/mfrb_rst_sync.sv
 rtl/mfrb_top.sv
+rtl/mfrb_trial.sv
+rtl/mfrb_trial_box.sv
+rtl/mfrb_trial_ctx.sv
+rtl/mfrb_trial_fetch.sv
+rtl/mfrb_trial_peak.sv
+rtl/mfrb_trial_snr.sv
+rtl/mfrb_trial_stats.sv
+rtl/mfrb_trial_wr.sv

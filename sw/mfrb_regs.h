@@ -62,6 +62,7 @@
 #define MFRB_EVT_CUTOUT_DONE        (1u << 22)
 #define MFRB_EVT_CUTOUT_REFUSED     (1u << 23)
 #define MFRB_EVT_CUTOUT_INCOMPLETE  (1u << 24)
+#define MFRB_EVT_CUTOUT_TIMEOUT     (1u << 25)
 
 /* Memory registers, base registers hold address bits 33:12 */
 #define MFRB_HIST_BASE          0x040u
@@ -123,6 +124,7 @@
 #define MFRB_CNT_CUTOUT_REFUSED     0x164u
 #define MFRB_CNT_CUTOUT_INCOMPLETE  0x168u
 #define MFRB_CNT_BLOCKS             0x16Cu
+#define MFRB_CNT_CUTOUT_TIMEOUT     0x170u
 
 /* Shadow configuration set */
 #define MFRB_SH_RFI_CLIP        0x200u
@@ -153,6 +155,11 @@
 #define MFRB_REC_TRIGGER        0x02u
 #define MFRB_REC_RESYNC         0x03u
 #define MFRB_REC_CUTOUT         0x04u
+
+/* Cut-out completion status */
+#define MFRB_CUTOUT_COMPLETE    0u
+#define MFRB_CUTOUT_INCOMPLETE  1u
+#define MFRB_CUTOUT_TIMED_OUT   2u
 
 /* Input packet header */
 #define MFRB_HDR_MAGIC          0xFB5Cu

@@ -11,47 +11,73 @@ bind mfrb_out mfrb_out_chk u_out_chk (.*);
 bind mfrb_fdmt_sched mfrb_fdmt_sched_chk u_fdmt_sched_chk (.*);
 bind mfrb_fdmt_reader mfrb_fdmt_reader_chk u_fdmt_reader_chk (.*);
 bind mfrb_fdmt_on mfrb_fdmt_on_chk u_fdmt_on_chk (.*);
+bind mfrb_trial mfrb_trial_chk u_trial_chk (.*);
+bind mfrb_cluster mfrb_cluster_chk u_cluster_chk (.*);
+bind mfrb_cq mfrb_cq_chk u_cq_chk (.*);
+bind mfrb_cutout mfrb_cutout_chk u_cutout_chk (.*);
 
 // The off-chip engine checker also watches internal queues of its submodules
 bind mfrb_fdmt_off mfrb_fdmt_off_chk u_fdmt_off_chk (
-  .clk               (clk),
-  .rst_n             (rst_n),
-  .ctrl_all_halt     (ctrl_all_halt),
-  .ctrl_all_clear    (ctrl_all_clear),
+  .clk(clk),
+  .rst_n(rst_n),
+  .ctrl_all_halt(ctrl_all_halt),
+  .ctrl_all_clear(ctrl_all_clear),
   .ctrl_off_fdmt_base(ctrl_off_fdmt_base),
-  .on_off_valid      (on_off_valid),
-  .on_off_row        (on_off_row),
-  .off_on_ready      (off_on_ready),
-  .off_mm_rd_valid   (off_mm_rd_valid),
-  .off_mm_rd_req     (off_mm_rd_req),
-  .mm_off_rd_ready   (mm_off_rd_ready),
-  .mm_off_rd_valid   (mm_off_rd_valid),
-  .mm_off_rd_data    (mm_off_rd_data),
-  .off_mm_wr_valid   (off_mm_wr_valid),
-  .off_mm_wr_beat    (off_mm_wr_beat),
-  .mm_off_wr_ready   (mm_off_wr_ready),
-  .mm_off_wr_done    (mm_off_wr_done),
-  .fdmt_trl_valid    (fdmt_trl_valid),
-  .fdmt_trl_row      (fdmt_trl_row),
-  .trl_fdmt_ready    (trl_fdmt_ready),
+  .on_off_valid(on_off_valid),
+  .on_off_row(on_off_row),
+  .off_on_ready(off_on_ready),
+  .off_mm_rd_valid(off_mm_rd_valid),
+  .off_mm_rd_req(off_mm_rd_req),
+  .mm_off_rd_ready(mm_off_rd_ready),
+  .mm_off_rd_valid(mm_off_rd_valid),
+  .mm_off_rd_data(mm_off_rd_data),
+  .off_mm_wr_valid(off_mm_wr_valid),
+  .off_mm_wr_beat(off_mm_wr_beat),
+  .mm_off_wr_ready(mm_off_wr_ready),
+  .mm_off_wr_done(mm_off_wr_done),
+  .fdmt_trl_valid(fdmt_trl_valid),
+  .fdmt_trl_row(fdmt_trl_row),
+  .trl_fdmt_ready(trl_fdmt_ready),
   .off_sch_done_valid(off_sch_done_valid),
-  .off_sch_done_blk  (off_sch_done_blk),
-  .off_ctrl_idle     (off_ctrl_idle),
-  .fifo_push         ({u_write.beat_valid_q, u_write.beat_valid_q, res_valid && res.report,
-                       u_prefetch.rec_push, u_ring.walk_valid_q[2], u_ring.req_valid_q[4],
-                       u_ring.issue}),
-  .fifo_in_ready     ({u_write.u_wr_fifo.in_ready, u_write.u_code_fifo.in_ready,
-                       u_out_fifo.in_ready, u_prefetch.u_rec_fifo.in_ready,
-                       u_ring.u_walk_fifo.in_ready, u_ring.u_req_fifo.in_ready,
-                       u_ring.desc_ready}),
-  .store_write       (u_prefetch.data_valid_q && (u_prefetch.store_we != '0)),
-  .store_pair        (u_prefetch.data_pair_q),
-  .store_overwrite   ((u_prefetch.arrived_q[u_prefetch.data_pair_q] & u_prefetch.store_we) != '0),
-  .loaded_pairs      (u_prefetch.loaded_q),
-  .swept_pairs       (u_ring.swept_q),
-  .beat_collision    (u_write.pad_valid_q && u_write.tile_valid),
-  .window_accept     (u_lanes.accept),
-  .window_lane       ({op.lane[1].valid, op.lane[0].valid}),
-  .window_high       ({op.lane[1].high, op.lane[0].high}),
-  .window_base       (u_lanes.base_q)
+  .off_sch_done_blk(off_sch_done_blk),
+  .off_ctrl_idle(off_ctrl_idle),
+  .fifo_push({
+    u_write.beat_valid_q,
+    u_write.beat_valid_q,
+    res_valid && res.report,
+    u_prefetch.rec_push,
+    u_ring.walk_valid_q[2],
+    u_ring.req_valid_q[4],
+    u_ring.issue
+  }),
+  .fifo_in_ready({
+    u_write.u_wr_fifo.in_ready,
+    u_write.u_code_fifo.in_ready,
+    u_out_fifo.in_ready,
+    u_prefetch.u_rec_fifo.in_ready,
+    u_ring.u_walk_fifo.in_ready,
+    u_ring.u_req_fifo.in_ready,
+    u_ring.desc_ready
+  }),
+  .store_write(u_prefetch.data_valid_q && (u_prefetch.store_we != '0)),
+  .store_pair(u_prefetch.data_pair_q),
+  .store_overwrite((u_prefetch.arrived_q[u_prefetch.data_pair_q] & u_prefetch.store_we) != '0),
+  .loaded_pairs(u_prefetch.loaded_q),
+  .swept_pairs(u_ring.swept_q),
+  .beat_collision(u_write.pad_valid_q && u_write.tile_valid),
+  .window_accept(u_lanes.accept),
+  .window_lane({op.lane[1].valid, op.lane[0].valid}),
+  .window_high({op.lane[1].high, op.lane[0].high}),
+  .window_base(u_lanes.base_q)
+);
+
+// Rows must reach the trial unit in block order. The checker watches the
+// trial unit's row input from the top level, so unit testbenches that drive
+// the trial unit directly do not take it.
+bind mfrb_top mfrb_row_order_chk u_row_order_chk (
+  .clk  (clk),
+  .rst_n(rst_sync_n),
+  .valid(fdmt_trl_valid),
+  .ready(trl_fdmt_ready),
+  .row  (fdmt_trl_row)
 );

@@ -16,12 +16,20 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_ctrl.sv" -match "*'paddr'[1:0]*"
 // APB protection is ignored, as the interface specification states
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'pprot'*"
 
-// Client and record ports of the units that join later are tied off at the top for now
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'mm_cli_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'out_*_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'ctrl_all_mem_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'fdmt_trl_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'fdmt_ctrl_block*"
+// The ring writer only writes and the input reader only reads, so their other client ports stay open
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'mm_cli_rd_*'[0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'mm_cli_rd_data'[513:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'mm_cli_wr_*'[1]*"
+
+// Block starts and block records of the scheduler are for the testbench probe, and control counts completions
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'fdmt_ctrl_block_start'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'fdmt_ctrl_block'*"
+
+// CNT_BLOCKS counts FDMT blocks, so the trial unit's own block strobe serves only its testbench
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'trl_ctrl_block_done'*"
 
 // Checkers take whole records and ports and look at some fields only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
+
+// The cut-out copy sees a new epoch by its start sample only and does not look at the generation bit
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_cutout_copy.sv" -match "*'ring_q'[145]*"
