@@ -93,6 +93,16 @@ void check_tables(const Dims& dims, uint32_t first1, uint32_t last1, uint32_t fi
     variance = variance && v1 == dims.channels + d;
   }
   check(variance, "V(1) equals NUM_CHANNELS + d for every delay");
+
+  // Check that each group waits out the reach of its longest track
+  bool reach = true;
+  std::string waits;
+  for (uint32_t g = 0; g < groups; ++g) {
+    const uint32_t top = trial_of(dims, g * kGroupRows + kGroupRows - 1).delay;
+    reach = reach && tables.track_reach(top) == int64_t(top) && tables.seed_wait(g) == (top + kBlock - 1) / kBlock;
+    if (g < 8) waits += fmt(" %.0f", tables.seed_wait(g));
+  }
+  check(reach, "SEED_WAIT is ceil(Dg / 32) with Dg the deepest track of the group, first groups" + waits);
   check(deepest == 3, fmt("largest iteration-0 last row %.0f", deepest));
 
   // Reduce to 1/sqrt(W) where every channel sums one sample
@@ -175,12 +185,11 @@ void check_noise(const Dims& dims) {
     figures += fmt(" %.2f", sigma);
   }
   check(unit, "boxcar S/N noise sigma per width within 0.8 to 1.2:" + figures);
-  uint64_t early = 0;
-  uint64_t late = 0;
-  for (const Detection& det : model.detections()) (det.time < kWarmUp ? early : late) += 1;
-  std::printf("    detections at the default threshold: %lu in the first %lu samples after the epoch\n",
-              (unsigned long)early, (unsigned long)kWarmUp);
-  check(late == 0, fmt("no detection after the warm-up, %.0f found", double(late)));
+  const double expected = double(model.counts().evaluations) * 0.5 * std::erfc(8.0 / std::sqrt(2.0));
+  std::printf("    Gaussian false-alarm expectation at S/N 8 over %.3g boxcar values: %.2g\n",
+              double(model.counts().evaluations), expected);
+  check(double(model.detections().size()) <= expected,
+        fmt("detections from the epoch on, %.0f found", double(model.detections().size())));
 }
 
 void check_masked(const Dims& dims) {
@@ -288,9 +297,60 @@ void check_package(const Dims& dims, const std::vector<std::string>& paths) {
     for (size_t i = 0; same && i < box.size(); ++i) same = box[i] == tables.box_scale_table()[i];
     check(same, fmt("BOX_SCALE equals the model, %.0f entries", double(box.size())));
   }
+  std::vector<uint64_t> wait;
+  const bool have_wait = array_of("SEED_WAIT", wait, where);
+  check(have_wait, "SEED_WAIT present" + (have_wait ? " in " + where : std::string()));
+  if (have_wait) {
+    bool same = wait.size() == tables.seed_wait_table().size();
+    for (size_t i = 0; same && i < wait.size(); ++i) same = wait[i] == tables.seed_wait_table()[i];
+    check(same, fmt("SEED_WAIT equals the model, %.0f entries", double(wait.size())));
+  }
 }
 
 }  // namespace
+
+void check_warm(const Dims& dims) {
+  std::printf("seed and warm-up\n");
+  Model model(dims);
+  const uint32_t base = first_row(dims, 0);
+  const uint32_t count = row_count(dims, 0);
+  const int16_t quiet = 64;
+  const int16_t loud = 512;
+
+  // Feed pass-0 blocks of alternating +-level, the level chosen per row and block
+  auto feed = [&](uint32_t beam, uint64_t index, auto level_of) {
+    RowBlock block;
+    block.beam = beam;
+    block.pass = 0;
+    block.start = index * kBlock;
+    block.first = index == 0;
+    block.rows.resize(count);
+    for (uint32_t r = 0; r < count; ++r) {
+      const int16_t level = level_of(base + r);
+      for (uint32_t j = 0; j < kBlock; ++j) block.rows[r][j] = j % 2 ? -level : level;
+    }
+    model.process(block);
+  };
+  uint32_t settle = 0;
+  for (uint32_t g = base / kGroupRows; g < (base + count) / kGroupRows; ++g) {
+    settle = std::max(settle, model.tables().seed_wait(g) + 4);
+  }
+
+  // Make only the warm block of every row loud in a second beam
+  bool seeded = true;
+  bool warm = true;
+  for (uint64_t block = 0; block < settle; ++block) {
+    feed(1, block, [&](uint32_t u) { return block == model.tables().seed_wait(u / kGroupRows) + 1 ? loud : quiet; });
+    for (uint32_t r = 0; r < count; ++r) {
+      const uint64_t wait = model.tables().seed_wait((base + r) / kGroupRows);
+      const int64_t scale = model.stat_scale(1, base + r);
+      if (block == wait) seeded = seeded && scale == 16 * quiet;
+      if (block == wait + 1) warm = warm && scale == 4 * 16 * quiet;
+    }
+  }
+  check(seeded, "seed from the quiet block is 16 * level");
+  check(warm, "a loud warm block raises S to the clip of 4 seeds, unlimited");
+}
 
 int main(int argc, char** argv) {
   const std::string mode = argc > 1 ? argv[1] : "model";
@@ -305,6 +365,7 @@ int main(int argc, char** argv) {
     check_code();
     check_noise(small_dims());
     check_masked(small_dims());
+    check_warm(small_dims());
     check_straddle(small_dims());
     check_pulses(small_dims());
   }

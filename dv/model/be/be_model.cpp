@@ -44,7 +44,7 @@ Model::Model(const Dims& dims) : dims_(dims), tables_(dims), beams_(dims.beams) 
   for (BeamState& state : beams_) {
     state.mean.assign(dims.rows(), 0);
     state.scale.assign(dims.rows(), uint32_t(kScaleFloor));
-    state.group_valid.assign(dims.groups(), false);
+    state.group_state.assign(dims.groups(), GroupState::empty);
     state.plane.assign(size_t(kPlaneSlots) * dims.rows(), {});
     state.plane_block.assign(size_t(kPlaneSlots) * dims.rows(), -1);
   }
@@ -76,6 +76,31 @@ void Model::span_of(const Dims& dims, uint64_t peak, uint32_t dm, uint32_t width
   const int64_t boxcar = int64_t(kWidth[width]) << trial.pass;
   first = seq_add(peak, -trial.full_rate_delay - boxcar - kCutMargin);
   len = uint32_t(trial.full_rate_delay + boxcar + (int64_t(1) << trial.pass) + 2 * kCutMargin);
+}
+
+namespace {
+
+uint32_t span_offset(const Cutout& cutout, uint64_t seq) {
+  const int64_t offset = seq_diff(seq, cutout.span_start);
+  return uint32_t(std::min<int64_t>(std::max<int64_t>(offset, 0), cutout.samples));
+}
+
+}  // namespace
+
+void Model::cutout_timed_out(size_t index, uint64_t read_end) {
+  Cutout& cutout = cutouts_.at(index);
+  if (cutout.status != kCutComplete) return;
+  cutout.status = kCutTimedOut;
+  cutout.zero_from = span_offset(cutout, read_end);
+  ++counts_.cut_timeout;
+}
+
+void Model::cutout_epoch_changed(size_t index, uint64_t read_end) {
+  Cutout& cutout = cutouts_.at(index);
+  if (cutout.status != kCutComplete) return;
+  cutout.status = kCutIncomplete;
+  cutout.zero_from = span_offset(cutout, read_end);
+  ++counts_.cut_incomplete;
 }
 
 uint64_t Model::span_cost(uint32_t len) const {
@@ -137,11 +162,15 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
   const uint32_t count = row_count(dims_, block.pass);
   std::vector<int64_t>& processed = state.processed[block.pass];
 
-  // Clear the statistics and the plane history of a first block
+  // Restart the statistics and the plane history at a first block
   if (block.first) {
-    for (uint32_t g = base / kGroupRows; g < (base + count) / kGroupRows; ++g) state.group_valid[g] = false;
+    for (uint32_t g = base / kGroupRows; g < (base + count) / kGroupRows; ++g) {
+      state.group_state[g] = GroupState::empty;
+    }
     processed.clear();
+    state.epoch_block[block.pass] = n;
   }
+  const int64_t since_epoch = n - state.epoch_block[block.pass];
   const bool use_prev1 = std::find(processed.begin(), processed.end(), n - 1) != processed.end();
   const bool use_prev2 = std::find(processed.begin(), processed.end(), n - 2) != processed.end();
 
@@ -159,18 +188,21 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     const uint32_t u = base + r;
     const uint32_t g = u / kGroupRows;
     const RowWords& y = block.rows.at(r);
+    const GroupState group = state.group_state[g];
+    const bool waiting = group == GroupState::empty && since_epoch < int64_t(tables_.seed_wait(g));
+    const bool report = group == GroupState::valid;
     int64_t mean = state.mean[u];
     int64_t scale = state.scale[u];
 
-    // Seed or update the row statistics
-    if (!state.group_valid[g]) {
+    // Seed, or update with the short weight while warm and the long one once valid
+    if (group == GroupState::empty && !waiting) {
       int64_t total = 0;
       for (uint32_t j = 0; j < kBlock; ++j) total += std::abs(16 * int64_t(y[j]));
       mean = 0;
       scale = clamp(total >> 5, kScaleFloor, kScaleMax);
       state.mean[u] = int32_t(mean);
       state.scale[u] = uint32_t(scale);
-    } else {
+    } else if (group != GroupState::empty) {
       const int64_t limit = kTrialClip * scale;
       int64_t total = 0;
       int64_t total_abs = 0;
@@ -179,12 +211,11 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
         total += clipped;
         total_abs += std::abs(clipped);
       }
-      const int shift = 5 + kTrialMeanShift;
+      const int shift = 5 + (report ? kTrialMeanShift : 0);
       state.mean[u] = int32_t(clamp(mean + floor_shift(total + (1 << (shift - 1)), shift), -32768, 32767));
-      const int scale_shift = 5 + kTrialScaleShift;
-      state.scale[u] = uint32_t(clamp(
-          scale + floor_shift(total_abs - 32 * scale + (1 << (scale_shift - 1)), scale_shift), kScaleFloor,
-          kScaleMax));
+      const int scale_shift = 5 + (report ? kTrialScaleShift : 0);
+      const int64_t updated = scale + floor_shift(total_abs - 32 * scale + (1 << (scale_shift - 1)), scale_shift);
+      state.scale[u] = uint32_t(clamp(updated, kScaleFloor, kScaleMax));
     }
 
     // Normalize to quarter S/N and compand
@@ -195,7 +226,8 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     std::array<int32_t, 3 * kBlock> v{};
     for (uint32_t j = 0; j < kBlock; ++j) {
       const int64_t product = (16 * int64_t(y[j]) - mean) * reciprocal * kSnrGain;
-      const int64_t z = clamp(floor_shift(product + (int64_t(1) << (16 + k)), 17 + k), -32768, 32767);
+      const int64_t z =
+          waiting ? 0 : clamp(floor_shift(product + (int64_t(1) << (16 + k)), 17 + k), -32768, 32767);
       codes[j] = code_encode(z, 0);
       v[2 * kBlock + j] = code_decode(codes[j], 0);
     }
@@ -209,6 +241,7 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     }
     state.plane[size_t(slot) * dims_.rows() + u] = codes;
     state.plane_block[size_t(slot) * dims_.rows() + u] = n;
+    if (!report) continue;
 
     // Boxcar bank and peak
     std::array<int64_t, 3 * kBlock + 1> prefix{};
@@ -216,6 +249,7 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     bool have = false;
     Detection best{};
     const bool collect = collect_noise_ && use_prev1 && use_prev2 && (block.start << block.pass) >= noise_from_;
+    counts_.evaluations += uint64_t(kBlock) * kWidths;
     for (uint32_t j = 0; j < kBlock; ++j) {
       const uint32_t at = 2 * kBlock + j + 1;
       for (uint32_t w = 0; w < kWidths; ++w) {
@@ -246,8 +280,15 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     }
   }
 
-  // Mark the groups valid and the block processed
-  for (uint32_t g = base / kGroupRows; g < (base + count) / kGroupRows; ++g) state.group_valid[g] = true;
+  // Step the group states and mark the block processed
+  for (uint32_t g = base / kGroupRows; g < (base + count) / kGroupRows; ++g) {
+    GroupState& group = state.group_state[g];
+    if (group == GroupState::warm) {
+      group = GroupState::valid;
+    } else if (group == GroupState::empty && since_epoch >= int64_t(tables_.seed_wait(g))) {
+      group = GroupState::warm;
+    }
+  }
   processed.push_back(n);
   if (processed.size() > 3) processed.erase(processed.begin());
 }

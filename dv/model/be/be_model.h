@@ -97,6 +97,9 @@ struct Trigger {
   uint64_t raised_end;
 };
 
+// Completion status of a cut-out
+enum CutStatus : uint32_t { kCutComplete = 0, kCutIncomplete = 1, kCutTimedOut = 2 };
+
 struct Cutout {
   uint32_t beam;
   uint64_t peak;
@@ -106,6 +109,31 @@ struct Cutout {
   uint32_t samples;
   uint64_t epoch;
   uint32_t trigger;
+  uint32_t status = kCutComplete;
+  // Samples of the span from this one on are written as zeros
+  uint32_t zero_from = UINT32_MAX;
+};
+
+// Wait counter of the cut-out DMA while its span is not yet durable
+class CutWait {
+ public:
+  explicit CutWait(uint64_t limit) : limit_(limit) {}
+
+  void restart() { count_ = 0; }
+  uint64_t count() const { return count_; }
+
+  // Count one cycle, true when the count reaches the limit
+  bool step(bool waiting, bool durable_moved) {
+    if (durable_moved || !waiting) {
+      count_ = 0;
+      return false;
+    }
+    return ++count_ == limit_;
+  }
+
+ private:
+  uint64_t limit_;
+  uint64_t count_ = 0;
 };
 
 // Records and events of the model, queue-full drops excepted
@@ -122,7 +150,13 @@ struct Counts {
   uint64_t refused_slot = 0;
   uint64_t admitted = 0;
   uint64_t truncated = 0;
+  uint64_t evaluations = 0;
+  uint64_t cut_incomplete = 0;
+  uint64_t cut_timeout = 0;
 };
+
+// Row-statistics state of one beam, pass and row group
+enum class GroupState : uint8_t { empty, warm, valid };
 
 // Noise figures of the boxcar S/N before the clamp
 struct WidthStats {
@@ -164,11 +198,16 @@ class Model {
   // Trial state
   int32_t stat_mean(uint32_t beam, uint32_t u) const { return beams_[beam].mean[u]; }
   uint32_t stat_scale(uint32_t beam, uint32_t u) const { return beams_[beam].scale[u]; }
+  GroupState group_state(uint32_t beam, uint32_t group) const { return beams_[beam].group_state[group]; }
 
   // Plane image, slot of the block that last wrote it
   uint64_t plane_addr(uint32_t beam, uint32_t slot, uint32_t u) const;
   const std::array<uint8_t, kBlock>& plane_slot(uint32_t beam, uint32_t slot, uint32_t u) const;
   int64_t plane_block(uint32_t beam, uint32_t slot, uint32_t u) const;
+
+  // Cut-outs cut short: a span not durable for CUT_WAIT_CYCLES, or an epoch change after admission
+  void cutout_timed_out(size_t index, uint64_t read_end);
+  void cutout_epoch_changed(size_t index, uint64_t read_end);
 
   // Cut-out span and cost of a peak
   static void span_of(const Dims& dims, uint64_t peak, uint32_t dm, uint32_t width, uint64_t& first,
@@ -214,7 +253,8 @@ class Model {
   struct BeamState {
     std::vector<int32_t> mean;
     std::vector<uint32_t> scale;
-    std::vector<bool> group_valid;
+    std::vector<GroupState> group_state;
+    std::array<int64_t, kPasses> epoch_block{};
     std::vector<std::array<uint8_t, kBlock>> plane;
     std::vector<int64_t> plane_block;
     std::array<std::vector<int64_t>, kPasses> processed;

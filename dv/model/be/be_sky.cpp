@@ -47,6 +47,114 @@ double Sky::row_sigma(uint32_t u) const {
   return kSampleSigma * std::sqrt(double(dims_.channels + trial.delay));
 }
 
+namespace {
+
+// Largest window sum over the square root of its length, any start and length
+double best_window(const std::vector<double>& signal) {
+  std::vector<double> prefix(signal.size() + 1, 0.0);
+  for (size_t i = 0; i < signal.size(); ++i) prefix[i + 1] = prefix[i] + signal[i];
+  double best = 0;
+  for (size_t a = 0; a < signal.size(); ++a) {
+    for (size_t b = a + 1; b <= signal.size(); ++b) {
+      best = std::max(best, (prefix[b] - prefix[a]) / std::sqrt(double(b - a)));
+    }
+  }
+  return best;
+}
+
+// Rounding to integers adds a uniform error of variance 1/12
+double rounded_sigma(double sigma) { return std::sqrt(sigma * sigma + 1.0 / 12.0); }
+
+}  // namespace
+
+int64_t Sky::edge_offset(int64_t sweep, uint32_t edge) const {
+  const int64_t frac = edge < dims_.channels ? int64_t(tables_.chan_frac(edge)) : int64_t(1) << kFracBits;
+  return (sweep * frac + (int64_t(1) << (kFracBits - 1))) >> kFracBits;
+}
+
+double Sky::window_sigma(uint32_t u, uint64_t length) const {
+  const Trial trial = trial_of(dims_, u);
+  uint64_t units = 0;
+  for (const ChannelRun& run : tracks_[trial.delay]) units += Tables::run_variance(length, run.terms);
+  return std::sqrt(channel_variance(trial.pass) * double(units));
+}
+
+double Sky::dispersed_amplitude_for(double snr, uint32_t dm, uint32_t width) const {
+  const int64_t sweep = trial_of(dims_, dm).full_rate_delay;
+  const int64_t smear = largest_smear(sweep);
+
+  // Dedisperse a noise-free pulse of unit amplitude
+  std::vector<double> signal(size_t(smear + width), 0.0);
+  for (uint32_t c = 0; c < dims_.channels; ++c) {
+    const int64_t spread = edge_offset(sweep, c + 1) - edge_offset(sweep, c);
+    const double level = double(width) / double(spread + width);
+    for (int64_t i = smear - spread; i < smear + int64_t(width); ++i) signal[size_t(i)] += level;
+  }
+  return snr * rounded_sigma(kSampleSigma) * std::sqrt(double(dims_.channels)) / best_window(signal);
+}
+
+double Sky::row_amplitude_for(double snr, uint32_t u, uint32_t width) const {
+  return snr * window_sigma(u, width) / double(width);
+}
+
+int64_t Sky::largest_smear(int64_t sweep) const {
+  int64_t smear = 0;
+  for (uint32_t c = 0; c < dims_.channels; ++c) {
+    smear = std::max(smear, edge_offset(sweep, c + 1) - edge_offset(sweep, c));
+  }
+  return smear;
+}
+
+double Sky::channel_variance(uint32_t pass) const {
+  double variance = kSampleSigma * kSampleSigma + 1.0 / 12.0;
+  for (uint32_t p = 0; p < pass; ++p) variance = 2.0 * (181.0 / 256.0) * (181.0 / 256.0) * variance + 1.0 / 12.0;
+  return variance;
+}
+
+double Sky::ideal_snr(const Pulse& pulse) const {
+  const Pulse* self = nullptr;
+  for (const Pulse& p : pulses_) {
+    if (p.beam == pulse.beam && p.time == pulse.time && p.dm == pulse.dm && p.width == pulse.width) self = &p;
+  }
+  if (self == nullptr) return 0;
+
+  // Dedisperse the pulse's own share of the spectra along its exact sweep
+  const int64_t sweep = trial_of(dims_, pulse.dm).full_rate_delay;
+  const int64_t margin = 16;
+  const int64_t smear = largest_smear(sweep);
+  const int64_t first = int64_t(pulse.time) - margin - smear;
+  std::vector<double> signal(size_t(pulse.width + 2 * margin + smear), 0.0);
+  for (uint32_t c = 0; c < dims_.channels; ++c) {
+    const int64_t offset = edge_offset(sweep, c);
+    for (size_t i = 0; i < signal.size(); ++i) {
+      const int64_t seq = first + int64_t(i) - offset;
+      signal[i] += double(raw_sample(pulse.beam, seq, c)) - double(raw_sample(pulse.beam, seq, c, self));
+    }
+  }
+  return best_window(signal) / (rounded_sigma(kSampleSigma) * std::sqrt(double(dims_.channels)));
+}
+
+double Sky::ideal_snr(const RowPulse& pulse) const {
+  const int64_t margin = 16;
+  std::vector<double> signal(size_t(pulse.width + 2 * margin), 0.0);
+  for (uint32_t i = 0; i < pulse.width; ++i) signal[size_t(margin + i)] = std::round(pulse.amplitude);
+
+  // Window sigma of the row noise, which is the FDMT row of white channel noise
+  std::vector<double> sigma(signal.size() + 1, 0.0);
+  for (size_t length = 1; length <= signal.size(); ++length) sigma[length] = window_sigma(pulse.dm, length);
+
+  // Best boxcar window, any start and length
+  std::vector<double> prefix(signal.size() + 1, 0.0);
+  for (size_t i = 0; i < signal.size(); ++i) prefix[i + 1] = prefix[i] + signal[i];
+  double best = 0;
+  for (size_t a = 0; a < signal.size(); ++a) {
+    for (size_t b = a + 1; b <= signal.size(); ++b) {
+      best = std::max(best, (prefix[b] - prefix[a]) / sigma[b - a]);
+    }
+  }
+  return best;
+}
+
 void Sky::set_epoch(uint32_t beam, uint64_t epoch) {
   BeamSky& sky = beams_[beam];
   sky.epoch = epoch;
@@ -56,22 +164,31 @@ void Sky::set_epoch(uint32_t beam, uint64_t epoch) {
   }
 }
 
-int8_t Sky::raw_sample(uint32_t beam, int64_t seq, uint32_t channel) const {
+int8_t Sky::raw_sample(uint32_t beam, int64_t seq, uint32_t channel, const Pulse* left_out) const {
+  return epoch_sample(beam, seq, channel, int64_t(beams_[beam].epoch), left_out);
+}
+
+int8_t Sky::epoch_sample(uint32_t beam, int64_t seq, uint32_t channel, int64_t epoch, const Pulse* left_out) const {
   const BeamSky& sky = beams_[beam];
-  if (sky.mode == BeamMode::zero || seq < int64_t(sky.epoch)) return 0;
+  if (sky.mode == BeamMode::zero || seq < epoch) return 0;
   double value = gaussian(beam, uint64_t(seq), channel) * kSampleSigma;
   for (const Pulse& pulse : pulses_) {
-    if (pulse.beam != beam) continue;
+    if (pulse.beam != beam || &pulse == left_out) continue;
+    // Smear the pulse over the sweep across the channel, keeping the channel's fluence
     const int64_t sweep = trial_of(dims_, pulse.dm).full_rate_delay;
-    const int64_t offset = (sweep * int64_t(tables_.chan_frac(channel)) + (int64_t(1) << 19)) >> 20;
-    const int64_t begin = int64_t(pulse.time) - offset;
-    if (seq >= begin && seq < begin + int64_t(pulse.width)) value += pulse.amplitude;
+    const int64_t begin = int64_t(pulse.time) - edge_offset(sweep, channel + 1);
+    const int64_t end = int64_t(pulse.time) - edge_offset(sweep, channel) + int64_t(pulse.width);
+    if (seq >= begin && seq < end) value += pulse.amplitude * double(pulse.width) / double(end - begin);
   }
   return int8_t(std::min(std::max(std::lround(value), -128l), 127l));
 }
 
 void Sky::spectrum(uint32_t beam, uint64_t seq, int8_t* out) {
   for (uint32_t c = 0; c < dims_.channels; ++c) out[c] = raw_sample(beam, int64_t(seq), c);
+}
+
+void Sky::spectrum(uint32_t beam, uint64_t seq, int8_t* out, uint64_t epoch) const {
+  for (uint32_t c = 0; c < dims_.channels; ++c) out[c] = epoch_sample(beam, int64_t(seq), c, int64_t(epoch), nullptr);
 }
 
 int8_t Sky::pass_sample(uint32_t beam, uint32_t pass, int64_t sample, uint32_t channel) {
@@ -116,16 +233,15 @@ std::vector<RowWords> Sky::block_rows(uint32_t beam, uint32_t pass, uint64_t sta
     const Trial trial = trial_of(dims_, u);
     for (uint32_t j = 0; j < kBlock; ++j) {
       const int64_t t = int64_t(start) + j;
-      double value = 0;
-      if (sky.mode == BeamMode::filterbank) {
-        int64_t total = 0;
-        for (uint32_t c = 0; c < dims_.channels; ++c) {
-          const ChannelRun& run = tracks_[trial.delay][c];
-          total += cum_at(beam, pass, t - run.offset, c) - cum_at(beam, pass, t - run.offset - run.terms, c);
-        }
-        value = double(total);
-      } else {
-        value = std::round(gaussian(0x5157ull + beam, u, uint64_t(t)) * row_sigma(u));
+      int64_t total = 0;
+      for (uint32_t c = 0; c < dims_.channels; ++c) {
+        const ChannelRun& run = tracks_[trial.delay][c];
+        total += cum_at(beam, pass, t - run.offset, c) - cum_at(beam, pass, t - run.offset - run.terms, c);
+      }
+      double value = double(total);
+
+      // Add single-row pulses on top of the FDMT row of the beam's noise
+      if (sky.mode == BeamMode::rows) {
         const auto found = row_pulses_.find({beam, u});
         if (found != row_pulses_.end()) {
           for (const RowPulse& pulse : found->second) {

@@ -2,13 +2,14 @@
 
 #include "be_tables.h"
 
+#include <algorithm>
 #include <cmath>
 #include <stdexcept>
 
 namespace mfrb::be {
 
-Dims small_dims() { return Dims{"small", 4, 64, 128, 6}; }
-Dims full_dims() { return Dims{"full", 32, 1024, 2048, 10}; }
+Dims small_dims() { return Dims{"small", 4, 64, 128, 6, uint64_t(1) << 14}; }
+Dims full_dims() { return Dims{"full", 32, 1024, 2048, 10, uint64_t(1) << 20}; }
 
 Dims dims_by_name(const std::string& name) {
   if (name == "small") return small_dims();
@@ -124,6 +125,16 @@ Tables::Tables(const Dims& dims) : dims_(dims) {
     }
   }
 
+  // Count the blocks a group waits after an epoch, until its longest track reaches no sample before it
+  seed_wait_.resize(dims.groups());
+  for (uint32_t g = 0; g < dims.groups(); ++g) {
+    int64_t reach = 0;
+    for (uint32_t u = g * kGroupRows; u < (g + 1) * kGroupRows; ++u) {
+      reach = std::max(reach, track_reach(trial_of(dims, u).delay));
+    }
+    seed_wait_[g] = uint32_t((reach + kBlock - 1) / kBlock);
+  }
+
   // Channel share of the sweep, exact rational rounded with a tie up
   chan_frac_.resize(dims.channels);
   const __int128 low = __int128(kBandLowMhz) * dims.channels;
@@ -149,6 +160,12 @@ void Tables::walk(uint32_t iteration, uint32_t sub, uint32_t delay, int64_t offs
   const uint32_t low = uint32_t((uint64_t(delay) * ratio + (uint64_t(1) << (kFracBits - 1))) >> kFracBits);
   walk(iteration - 1, 2 * sub, low, offset, runs);
   walk(iteration - 1, 2 * sub + 1, delay - low, offset + low, runs);
+}
+
+int64_t Tables::track_reach(uint32_t delay) const {
+  int64_t reach = 0;
+  for (const ChannelRun& run : track(delay)) reach = std::max(reach, run.offset + int64_t(run.terms) - 1);
+  return reach;
 }
 
 std::vector<ChannelRun> Tables::track(uint32_t delay) const {

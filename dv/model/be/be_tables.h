@@ -50,6 +50,7 @@ struct Dims {
   uint32_t channels = 0;
   uint32_t delays = 0;
   uint32_t iterations = 0;
+  uint64_t cut_wait_cycles = 0;
 
   uint32_t rows() const { return 2 * delays; }
   uint32_t groups() const { return rows() / kGroupRows; }
@@ -106,6 +107,11 @@ class Tables {
   uint32_t box_scale(uint32_t group, uint32_t width) const { return box_scale_[group * kWidths + width]; }
   const std::vector<uint32_t>& box_scale_table() const { return box_scale_; }
   uint32_t chan_frac(uint32_t channel) const { return chan_frac_[channel]; }
+  uint32_t seed_wait(uint32_t group) const { return seed_wait_[group]; }
+  const std::vector<uint32_t>& seed_wait_table() const { return seed_wait_; }
+
+  // Oldest sample, in samples before the newest, that a track of this delay adds
+  int64_t track_reach(uint32_t delay) const;
 
   // Noise variance of a boxcar over a row, in single-sample units
   static uint64_t run_variance(uint64_t width, uint64_t terms);
@@ -118,6 +124,7 @@ class Tables {
   std::vector<std::vector<uint32_t>> ratio_;
   std::vector<uint32_t> box_scale_;
   std::vector<uint32_t> chan_frac_;
+  std::vector<uint32_t> seed_wait_;
 };
 
 }  // namespace mfrb::be

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cinttypes>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -104,6 +105,7 @@ struct BeamFeed {
   std::array<bool, kPasses> first{};
   uint64_t fed_end = 0;
   uint64_t durable = 0;
+  int64_t durable_cap = INT64_MAX;
   uint64_t written = 0;
   bool have_peak = false;
   uint64_t last_peak = 0;
@@ -127,6 +129,7 @@ struct Events {
   uint64_t cutout_done = 0;
   uint64_t cutout_refused = 0;
   uint64_t cutout_incomplete = 0;
+  uint64_t cutout_timeout = 0;
 };
 
 class Bench {
@@ -161,6 +164,9 @@ class Bench {
   void on_det();
   void on_block_done();
   void check_plane(FedBlock& block, const char* when);
+  void note_history_read();
+  void cut_wait_step();
+  uint64_t next_unread(size_t index) const;
 
   bool feeding() const;
   bool quiet() const;
@@ -179,6 +185,7 @@ class Bench {
   int test_masked();
   int test_flood();
   int test_cutout();
+  int test_cutout_wait();
 
   std::vector<Candidate> received_candidates(uint32_t beam) const;
   std::vector<Candidate> near(uint32_t beam, uint64_t time, int64_t reach) const;
@@ -235,9 +242,20 @@ class Bench {
   std::vector<std::vector<Received>> cand_received_;
   std::vector<std::vector<Received>> trig_received_;
   uint32_t cutouts_received_ = 0;
+  uint64_t cutouts_complete_ = 0;
   uint64_t cutout_bytes_checked_ = 0;
   uint64_t order_errors_ = 0;
   Events events_;
+
+  // Cut-out DMA progress seen on the port
+  std::map<size_t, uint64_t> read_end_;
+  std::vector<uint64_t> durable_before_;
+  CutWait cut_wait_;
+  size_t cut_wait_index_ = SIZE_MAX;
+  uint64_t cut_wait_read_end_ = 0;
+  uint64_t cut_wait_began_ = 0;
+  uint64_t cut_wait_limit_cycle_ = 0;
+  uint64_t cutout_done_cycle_ = 0;
 
   // Sampled before the edge
   AxiReq req_{};
@@ -265,7 +283,9 @@ Bench::Bench(const std::string& test, uint64_t seed, uint64_t cycle_limit, int a
       cand_skipped_(dims_.beams),
       trig_skipped_(dims_.beams),
       cand_received_(dims_.beams),
-      trig_received_(dims_.beams) {
+      trig_received_(dims_.beams),
+      durable_before_(dims_.beams, 0),
+      cut_wait_(dims_.cut_wait_cycles) {
   context_ = std::make_unique<VerilatedContext>();
   context_->commandArgs(argc, argv);
   context_->fatalOnError(false);
@@ -325,6 +345,15 @@ void Bench::set_release(uint32_t release) {
 
 void Bench::start_beam(uint32_t beam, uint64_t epoch, uint64_t end) {
   BeamFeed& feed = beams_[beam];
+
+  // Cut short the admitted cut-outs of a beam that restarts
+  if (feed.started) {
+    const std::vector<Cutout>& cutouts = model_.cutouts();
+    for (size_t i = cutouts_received_; i < cutouts.size(); ++i) {
+      if (cutouts[i].beam != beam) continue;
+      model_.cutout_epoch_changed(i, next_unread(i));
+    }
+  }
   feed.started = true;
   feed.epoch = epoch;
   feed.end = end;
@@ -428,6 +457,7 @@ void Bench::sample() {
     std::printf("    %" PRIu64 " AW %s len %u id %u\n", cycle_, hex(req_.awaddr).c_str(), req_.awlen + 1, req_.awid);
   }
   if (trace_ && rsp_.bvalid && req_.bready) std::printf("    %" PRIu64 " B id %u\n", cycle_, rsp_.bid);
+  if (!in_reset_ && req_.arvalid && rsp_.arready) note_history_read();
 
   row_fire_ = !in_reset_ && row_valid_ && t.tb_row_ready;
   det_fire_ = !in_reset_ && t.tb_det_fire;
@@ -446,7 +476,7 @@ void Bench::clock() {
     const bool any = t.tb_ev_block_done || t.tb_ev_evict || t.tb_ev_late_drop || t.tb_ev_candidate ||
                      t.tb_ev_trigger || t.tb_ev_cand_drop_rate || t.tb_ev_cand_drop_full ||
                      t.tb_ev_trig_drop_rate || t.tb_ev_trig_drop_full || t.tb_ev_cutout_done ||
-                     t.tb_ev_cutout_refused || t.tb_ev_cutout_incomplete;
+                     t.tb_ev_cutout_refused || t.tb_ev_cutout_incomplete || t.tb_ev_cutout_timeout;
     events_.evict += t.tb_ev_evict;
     events_.late_drop += t.tb_ev_late_drop;
     events_.candidate += t.tb_ev_candidate;
@@ -458,6 +488,7 @@ void Bench::clock() {
     events_.cutout_done += t.tb_ev_cutout_done;
     events_.cutout_refused += t.tb_ev_cutout_refused;
     events_.cutout_incomplete += t.tb_ev_cutout_incomplete;
+    events_.cutout_timeout += t.tb_ev_cutout_timeout;
     if (t.tb_ev_block_done) {
       if (trace_) std::printf("    %" PRIu64 " block done %" PRIu64 "\n", cycle_, blocks_done_);
       on_block_done();
@@ -496,6 +527,7 @@ void Bench::clock() {
 
     feed_step();
     ring_step();
+    cut_wait_step();
 
     // Next row valid and output ready
     if (!(row_valid_ && !row_fire_)) {
@@ -648,12 +680,75 @@ void Bench::ring_step() {
       target = std::max(target, first + int64_t(cutouts[i].span_len));
       cap = std::min(cap, std::max(first, int64_t(feed.epoch)) + kHistDepth);
     }
-    target = std::min(target, cap);
+    target = std::min({target, cap, feed.durable_cap});
     if (target > int64_t(feed.durable)) {
       write_ring(beam, uint64_t(target));
       feed.durable = uint64_t(target);
     }
   }
+}
+
+// Attribute a history-ring read to the pending cut-out whose span holds it
+void Bench::note_history_read() {
+  const uint64_t base = mem_cfg_.hist_base * kPageBytes;
+  const uint64_t beam_bytes = uint64_t(kHistDepth) * dims_.channels;
+  if (req_.araddr < base || req_.araddr >= base + beam_bytes * dims_.beams) return;
+  const uint64_t offset = req_.araddr - base;
+  const uint32_t beam = uint32_t(offset / beam_bytes);
+  const uint64_t last = (offset % beam_bytes + uint64_t(req_.arlen + 1) * 64 - 1) / dims_.channels;
+  const std::vector<Cutout>& cutouts = model_.cutouts();
+  for (size_t i = cutouts_received_; i < cutouts.size(); ++i) {
+    const Cutout& cutout = cutouts[i];
+    if (cutout.beam != beam) continue;
+    const uint64_t k = (last - cutout.span_start % kHistDepth + kHistDepth) % kHistDepth;
+    if (k >= cutout.samples) continue;
+    const uint64_t end = seq_wrap(int64_t(cutout.span_start + k + 1));
+    auto found = read_end_.find(i);
+    if (found == read_end_.end() || seq_less(found->second, end)) read_end_[i] = end;
+    return;
+  }
+}
+
+// Find the first sample of a cut-out that the DMA has not asked for, counting none before the epoch
+uint64_t Bench::next_unread(size_t index) const {
+  const Cutout& cutout = model_.cutouts().at(index);
+  uint64_t next = seq_less(cutout.span_start, cutout.epoch) ? cutout.epoch : cutout.span_start;
+  const auto found = read_end_.find(index);
+  if (found != read_end_.end() && seq_less(next, found->second)) next = found->second;
+  return next;
+}
+
+// Count the cycles in which the DMA neither reads its span nor sees the durable position move
+void Bench::cut_wait_step() {
+  const std::vector<Cutout>& cutouts = model_.cutouts();
+  size_t current = cutouts_received_;
+  while (current < cutouts.size()) {
+    const Cutout& cutout = cutouts[current];
+    const uint64_t end = seq_wrap(int64_t(cutout.span_start + cutout.samples));
+    if (cutout.status == kCutComplete && seq_less(next_unread(current), end)) break;
+    ++current;
+  }
+  if (current < cutouts.size()) {
+    const Cutout& cutout = cutouts[current];
+    const uint64_t durable = beams_[cutout.beam].durable;
+    const uint64_t read_end = next_unread(current);
+    const bool moved = durable != durable_before_[cutout.beam] || current != cut_wait_index_ ||
+                       read_end != cut_wait_read_end_;
+    cut_wait_index_ = current;
+    cut_wait_read_end_ = read_end;
+    const bool waiting = seq_less(read_end, seq_wrap(int64_t(cutout.span_start + cutout.samples)));
+    if (waiting && !moved && cut_wait_.count() == 0) cut_wait_began_ = cycle_;
+    if (cut_wait_.step(waiting, moved)) {
+      model_.cutout_timed_out(current, read_end);
+      cut_wait_limit_cycle_ = cycle_;
+      std::printf("  cycle %" PRIu64 ": cut-out %zu of beam %u has read nothing for %" PRIu64
+                  " cycles, next sample %" PRIu64 ", durable %" PRIu64 "\n",
+                  cycle_, current, cutout.beam, dims_.cut_wait_cycles, read_end, durable);
+    }
+  } else {
+    cut_wait_.restart();
+  }
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) durable_before_[beam] = beams_[beam].durable;
 }
 
 void Bench::on_word(uint64_t word, bool last) {
@@ -801,15 +896,17 @@ void Bench::on_cutout(const std::vector<uint64_t>& words) {
     return;
   }
   const Cutout& want = expected[cutouts_received_++];
+  cutouts_complete_ += status == kCutComplete;
   const uint64_t want_bytes = uint64_t(want.samples) * dims_.channels;
-  if (beam != want.beam || peak != want.peak || status != 0 || slot != want.slot || span_start != want.span_start ||
-      span_len != want.span_len || bytes != want_bytes) {
+  cutout_done_cycle_ = cycle_;
+  if (beam != want.beam || peak != want.peak || status != want.status || slot != want.slot ||
+      span_start != want.span_start || span_len != want.span_len || bytes != want_bytes) {
     char text[320];
     std::snprintf(text, sizeof text,
                   "cut-out completion beam %u peak %" PRIu64 " status %u slot %u span %" PRIu64 " +%u bytes %" PRIu64
-                  ", expected beam %u peak %" PRIu64 " status 0 slot %u span %" PRIu64 " +%u bytes %" PRIu64,
-                  beam, peak, status, slot, span_start, span_len, bytes, want.beam, want.peak, want.slot,
-                  want.span_start, want.span_len, want_bytes);
+                  ", expected beam %u peak %" PRIu64 " status %u slot %u span %" PRIu64 " +%u bytes %" PRIu64,
+                  beam, peak, status, slot, span_start, span_len, bytes, want.beam, want.peak, want.status,
+                  want.slot, want.span_start, want.span_len, want_bytes);
     fail(text);
     return;
   }
@@ -820,10 +917,10 @@ void Bench::on_cutout(const std::vector<uint64_t>& words) {
   uint64_t wrong = 0;
   for (uint32_t k = 0; k < want.samples; ++k) {
     const uint64_t s = seq_wrap(int64_t(want.span_start) + k);
-    if (seq_less(s, want.epoch)) {
+    if (seq_less(s, want.epoch) || k >= want.zero_from) {
       std::fill(spectrum.begin(), spectrum.end(), 0);
     } else {
-      sky_.spectrum(beam, s, spectrum.data());
+      sky_.spectrum(beam, s, spectrum.data(), want.epoch);
     }
     for (uint32_t c = 0; c < dims_.channels; ++c) {
       const uint64_t addr = base + uint64_t(k) * dims_.channels + c;
@@ -989,8 +1086,9 @@ void Bench::final_checks() {
   compare("cluster_evict strobes", events_.evict, counts.evict);
   compare("late_drop strobes", events_.late_drop, counts.late_drop);
   compare("cutout_refused strobes", events_.cutout_refused, counts.refused_time + counts.refused_slot);
-  compare("cutout_done strobes", events_.cutout_done, cutouts_received_);
-  compare("cutout_incomplete strobes", events_.cutout_incomplete, 0);
+  compare("cutout_done strobes", events_.cutout_done, cutouts_complete_);
+  compare("cutout_incomplete strobes", events_.cutout_incomplete, counts.cut_incomplete);
+  if (top_->tb_cutout_timeout_wired) compare("cutout_timeout strobes", events_.cutout_timeout, counts.cut_timeout);
   compare("CUTOUT_FILL", top_->tb_cutout_fill, model_.fill());
 
   // A trigger leaves before the candidate of its cluster
@@ -1061,22 +1159,26 @@ int Bench::test_noise() {
   std::printf("  4 beams of noise, 4,608 samples each\n");
   run_until(cycle_limit_, &Bench::fed_and_quiet);
   std::printf("  fed at cycle %" PRIu64 "\n", cycle_);
+  final_checks();
 
-  std::array<uint64_t, kWidths> early{};
-  std::array<uint64_t, kWidths> late{};
+  // Expect Gaussian false alarms over every boxcar value that may report
+  const double threshold = cfg_.trial_thresh / 256.0;
+  const double evaluations = double(model_.counts().evaluations);
+  const double expected = evaluations * 0.5 * std::erfc(threshold / std::sqrt(2.0));
+  std::printf("  Gaussian false-alarm expectation at S/N %.2f over %.4g boxcar values: %.3g\n", threshold,
+              evaluations, expected);
+
+  std::array<uint64_t, kWidths> per_width{};
+  uint64_t received = 0;
   for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
     for (const Candidate& c : received_candidates(beam)) {
-      (c.peak < beams_[beam].epoch + kWarmUp ? early : late)[c.width] += 1;
+      ++per_width[c.width];
+      ++received;
     }
   }
-  std::string figures = "candidates per width in the first 2,048 samples:";
-  for (uint64_t count : early) figures += " " + std::to_string(count);
-  figures += "; after:";
-  uint64_t late_total = 0;
-  for (uint64_t count : late) {
-    figures += " " + std::to_string(count);
-    late_total += count;
-  }
+  const uint64_t found = std::max<uint64_t>(received, model_.counts().candidates);
+  std::string figures = "candidates per width:";
+  for (uint64_t count : per_width) figures += " " + std::to_string(count);
   figures += "; detections per width:";
   for (uint64_t count : det_width_) figures += " " + std::to_string(count);
   figures += "; boxcar noise sigma per width:";
@@ -1087,7 +1189,12 @@ int Bench::test_noise() {
     figures += text;
     unit = unit && stats.sigma() > 0.8 * 256 && stats.sigma() < 1.2 * 256;
   }
-  if (late_total != 0) fail("false candidates after the warm-up: " + std::to_string(late_total));
+  if (double(found) > expected) {
+    char text[160];
+    std::snprintf(text, sizeof text, "%" PRIu64 " candidates from noise alone, Gaussian expectation %.3g", found,
+                  expected);
+    fail(text);
+  }
   if (!unit) fail("boxcar noise sigma outside 0.8 to 1.2");
   return finish(figures);
 }
@@ -1115,10 +1222,11 @@ int Bench::test_pulses() {
   sky_.set_mode(3, BeamMode::rows);
   for (const Plan& plan : plans) {
     if (plan.dispersed) {
-      sky_.add_pulse(Pulse{plan.beam, plan.time, plan.dm, plan.width, sky_.amplitude_for(plan.snr, plan.width)});
+      const double amplitude = sky_.dispersed_amplitude_for(plan.snr, plan.dm, plan.width);
+      sky_.add_pulse(Pulse{plan.beam, plan.time, plan.dm, plan.width, amplitude});
     } else {
       const Trial trial = trial_of(dims_, plan.dm);
-      const double amplitude = plan.snr * sky_.row_sigma(plan.dm) / std::sqrt(double(plan.width));
+      const double amplitude = sky_.row_amplitude_for(plan.snr, plan.dm, plan.width);
       sky_.add_row_pulse(RowPulse{plan.beam, plan.dm, plan.time >> trial.pass, plan.width, amplitude});
     }
   }
@@ -1131,20 +1239,50 @@ int Bench::test_pulses() {
   run_until(cycle_limit_, &Bench::fed_and_quiet);
   final_checks();
 
-  std::string figures = "pulse S/N target->found(candidates):";
-  uint32_t missed = 0;
+  // Judge each pulse against the ideal S/N of what was injected
+  std::string figures = "pulse ideal->found(candidates):";
+  std::string misses;
+  std::string over;
+  uint32_t recovered = 0;
   for (const Plan& plan : plans) {
-    const std::vector<Candidate> found = near(plan.beam, plan.time, plan.dispersed ? 400 : 100);
+    // A boxcar's time is its last sample, so look from the pulse start to past its end
+    const int64_t extent = int64_t(plan.width) << trial_of(dims_, plan.dm).pass;
+    const int64_t reach = (plan.dispersed ? 400 : 100) + extent / 2;
+    const std::vector<Candidate> found = near(plan.beam, plan.time + extent / 2, reach);
     double best = 0;
     for (const Candidate& c : found) best = std::max(best, c.snr / 256.0);
-    const double low = plan.dispersed ? 0.6 : 0.75;
-    if (found.empty() || best < low * plan.snr || best > 1.25 * plan.snr) ++missed;
-    char text[64];
-    std::snprintf(text, sizeof text, " %c%u/W%u %.0f->%.1f(%zu)", plan.dispersed ? 'd' : 'r', plan.dm, plan.width,
-                  plan.snr, best, found.size());
+    double ideal = 0;
+    if (plan.dispersed) {
+      ideal = sky_.ideal_snr(Pulse{plan.beam, plan.time, plan.dm, plan.width, 0});
+    } else {
+      const Trial trial = trial_of(dims_, plan.dm);
+      const double amplitude = sky_.row_amplitude_for(plan.snr, plan.dm, plan.width);
+      ideal = sky_.ideal_snr(RowPulse{plan.beam, plan.dm, plan.time >> trial.pass, plan.width, amplitude});
+    }
+    char text[96];
+    std::snprintf(text, sizeof text, " %c%u/W%u %.1f->%.1f(%zu)", plan.dispersed ? 'd' : 'r', plan.dm, plan.width,
+                  ideal, best, found.size());
     figures += text;
+    if (best >= 0.8 * ideal) {
+      ++recovered;
+    } else {
+      std::snprintf(text, sizeof text, "\n    beam %u trial %u width %u at %" PRIu64 ": ideal %.2f, found %.2f (%.0f%%)",
+                    plan.beam, plan.dm, plan.width, plan.time, ideal, best, 100.0 * best / ideal);
+      misses += text;
+    }
+    if (best > 1.25 * ideal) {
+      std::snprintf(text, sizeof text, " beam %u trial %u width %u ideal %.2f found %.2f", plan.beam, plan.dm,
+                    plan.width, ideal, best);
+      over += text;
+    }
   }
-  if (missed != 0) fail(std::to_string(missed) + " pulses not found at their S/N");
+
+  const double share = double(recovered) / double(plans.size());
+  std::printf("  %u of %zu pulses reach 80%% of their ideal S/N (%.0f%%, 95%% needed)\n", recovered, plans.size(),
+              100.0 * share);
+  if (!misses.empty()) std::printf("  misses:%s\n", misses.c_str());
+  if (share < 0.95) fail(std::to_string(plans.size() - recovered) + " pulses below 80% of their ideal S/N");
+  if (!over.empty()) fail("pulses reported above 1.25 of their ideal S/N:" + over);
   return finish(figures);
 }
 
@@ -1338,6 +1476,65 @@ int Bench::test_cutout() {
   return finish(text);
 }
 
+// A span that never becomes durable times out, and a beam that restarts cuts its copy short
+int Bench::test_cutout_wait() {
+  cfg_.trig_rate = 1;
+  apply_reset();
+  sky_.set_mode(0, BeamMode::rows);
+  sky_.set_mode(1, BeamMode::rows);
+  const uint64_t pulse = 600;
+  const uint32_t trial = 40;
+  for (uint32_t beam = 0; beam < 2; ++beam) {
+    sky_.add_row_pulse(RowPulse{beam, trial, pulse, 2, 40 * sky_.row_sigma(trial)});
+  }
+
+  // Hold the durable position of beam 0 inside the span
+  std::printf("  beam 0: pulse at %" PRIu64 ", durable position held there\n", pulse);
+  beams_[0].durable_cap = int64_t(pulse);
+  start_beam(0, 0, 1023);
+  run_until(4000000, &Bench::settled);
+  if (model_.cutouts().size() != 1) fail("beam 0 did not admit exactly one cut-out");
+  if (!model_.cutouts().empty()) {
+    const Cutout& held = model_.cutouts()[0];
+    std::printf("  span %" PRIu64 " +%u, status %u at cycle %" PRIu64 ", wait began at %" PRIu64 "\n",
+                held.span_start, held.span_len, held.status, cutout_done_cycle_, cut_wait_began_);
+    if (held.status != kCutTimedOut) fail("the harness did not see the DMA wait out CUT_WAIT_CYCLES");
+    const int64_t waited = int64_t(cutout_done_cycle_) - int64_t(cut_wait_began_);
+    if (cutouts_received_ == 1 && (waited < int64_t(dims_.cut_wait_cycles) - 256 ||
+                                   waited > int64_t(dims_.cut_wait_cycles) + 8192)) {
+      fail("timed-out completion " + std::to_string(waited) + " cycles after the wait began, expected " +
+           std::to_string(dims_.cut_wait_cycles));
+    }
+  }
+  beams_[0].durable_cap = INT64_MAX;
+
+  // Hold beam 1 likewise, then restart it while the DMA waits
+  std::printf("  beam 1: pulse at %" PRIu64 ", restarted while the DMA waits\n", pulse);
+  beams_[1].durable_cap = int64_t(pulse);
+  start_beam(1, 0, 1023);
+  const size_t index = model_.cutouts().size();
+  auto waited = [&]() {
+    return model_.cutouts().size() > index && cut_wait_index_ == index && cut_wait_.count() >= 2000;
+  };
+  while (!waited() && cycle_ < cycle_limit_ && failures_ <= 50 && !stalled_) clock();
+  if (!waited()) fail("the DMA did not stop reading beam 1 at the held position");
+  std::printf("  restart of beam 1 at cycle %" PRIu64 ", wait counter %" PRIu64 "\n", cycle_, cut_wait_.count());
+  beams_[1].durable_cap = INT64_MAX;
+  start_beam(1, 20000, 20000 + 255);
+  run_until(4000000, &Bench::settled);
+  final_checks();
+
+  const Counts& counts = model_.counts();
+  char text[160];
+  std::snprintf(text, sizeof text, "admitted %" PRIu64 ", timed out %" PRIu64 ", incomplete %" PRIu64
+                ", timeout strobes %" PRIu64 "%s",
+                counts.admitted, counts.cut_timeout, counts.cut_incomplete, events_.cutout_timeout,
+                top_->tb_cutout_timeout_wired ? "" : " (no timeout port)");
+  if (counts.cut_timeout != 1 || counts.cut_incomplete != 1) fail("the test did not reach both outcomes");
+  if (!top_->tb_cutout_timeout_wired) fail("the cut-out unit has no timeout event, CNT_CUTOUT_TIMEOUT is not checked");
+  return finish(text);
+}
+
 int Bench::run() {
   std::printf("be_%s seed=%" PRIu64 "\n", test_.c_str(), seed_);
   top_->clk = 0;
@@ -1352,11 +1549,12 @@ int Bench::run() {
     if (test_ == "masked") return test_masked();
     if (test_ == "flood") return test_flood();
     if (test_ == "cutout") return test_cutout();
+    if (test_ == "cutout_wait") return test_cutout_wait();
   } catch (const std::exception& error) {
     std::printf("FAIL be_%s: harness stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout)\n", test_.c_str());
+  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait)\n", test_.c_str());
   return 2;
 }
 

@@ -87,10 +87,19 @@ fi
   done
   checkers+=("$build/mfrb_be_binds.sv")
 
+  # Wire the cut-out timeout event once the unit has the port
+  defines=()
+  if grep -q "dma_ctrl_cutout_timeout" rtl/mfrb_cutout.sv; then
+    defines+=(+define+MFRB_BE_TB_CUTOUT_TIMEOUT)
+  else
+    echo "note: rtl/mfrb_cutout.sv has no dma_ctrl_cutout_timeout port, the timeout event reads 0"
+  fi
+
   # Verilate and compile
   verilator --cc --exe --build -j 2 \
     --assert --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_be_tb \
+    "${defines[@]}" \
     -Mdir "$obj" -o Vmfrb_be_tb \
     -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/model/be" \
     "${sources[@]}" \
