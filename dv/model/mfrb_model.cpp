@@ -115,14 +115,20 @@ CommitDecision MfrbModel::decide_commit() const {
   d.eff = commit_seq_;
   int newest = banks_.newest();
   if (ingest_.newest_valid() && seq_diff(commit_seq_, seq_add(ingest_.newest(), -1)) <= 0) {
-    d.refused = true;
-    d.reason = 1;
-  } else if (newest >= 0 && seq_diff(commit_seq_, banks_.bank(uint32_t(newest)).eff) <= 0) {
-    d.refused = true;
-    d.reason = 2;
-  } else if (!banks_.any_free()) {
-    d.refused = true;
-    d.reason = 3;
+    d.reasons |= 1u << 1;
+  }
+  if (newest >= 0 && seq_diff(commit_seq_, banks_.bank(uint32_t(newest)).eff) <= 0) {
+    d.reasons |= 1u << 2;
+  }
+  if (!banks_.any_free()) d.reasons |= 1u << 3;
+
+  // Report the lowest-numbered reason that applies
+  for (uint32_t reason = 1; reason <= 3; reason++) {
+    if (d.reasons >> reason & 1) {
+      d.refused = true;
+      d.reason = reason;
+      break;
+    }
   }
   return d;
 }

@@ -23,6 +23,8 @@ enum class BankUse { kFree, kInUse, kUnknown };
 struct CommitDecision {
   bool refused = false;
   uint32_t reason = 0;
+  // Bit r set for every refusal reason r that applies
+  uint32_t reasons = 0;
   uint64_t eff = 0;
 };
 

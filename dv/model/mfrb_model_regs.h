@@ -34,7 +34,7 @@ constexpr uint32_t kCommit = 0x088;
 constexpr uint32_t kCommitStatus = 0x08C;
 constexpr uint32_t kBankEffLo = 0x090;
 constexpr uint32_t kCounterFirst = 0x100;
-constexpr uint32_t kCounterLast = 0x16C;
+constexpr uint32_t kCounterLast = 0x170;
 constexpr uint32_t kShadowFirst = 0x200;
 constexpr uint32_t kShadowEnd = 0x480;
 constexpr uint32_t kShRfiClip = 0x200;
@@ -64,6 +64,7 @@ constexpr uint32_t kInStall = 0x138;
 constexpr uint32_t kSpectra = 0x13C;
 constexpr uint32_t kCandidates = 0x140;
 constexpr uint32_t kBlocks = 0x16C;
+constexpr uint32_t kCutoutTimeout = 0x170;
 constexpr uint32_t kCount = (reg::kCounterLast - reg::kCounterFirst) / 4 + 1;
 }  // namespace cnt
 

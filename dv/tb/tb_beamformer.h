@@ -82,6 +82,10 @@ class StreamDriver {
   bool idle() const { return queue_.empty() && !in_packet_; }
   bool in_packet() const { return in_packet_; }
   size_t queued() const { return queue_.size(); }
+  // The beat shown for the coming edge is the first beat of a packet
+  bool showing_header() const { return in_packet_ && valid_ && beat_index_ == 0; }
+  // The header of the open packet has been taken and its last beat has not
+  bool mid_packet() const { return in_packet_ && beat_index_ > 0; }
 
   // Traffic shape
   uint32_t valid_gap_percent = 10;

@@ -41,7 +41,14 @@ TopHarness::TopHarness(const std::string& test, int argc, char** argv)
       beamformer(mfrb::small_sizes().num_beams, mfrb::small_sizes().num_channels,
                  plusarg_u64(argc, argv, "+seed=", 1) * 3 + 1),
       stream(plusarg_u64(argc, argv, "+seed=", 1) * 5 + 2,
-             [this](const StreamBeat& beat) { model.stream_beat(beat.bytes, beat.last); }),
+             [this](const StreamBeat& beat) {
+               if (hold_model_ && !pass_open_packet_) {
+                 held_beats_.push_back(beat);
+               } else {
+                 model.stream_beat(beat.bytes, beat.last);
+                 if (beat.last) pass_open_packet_ = false;
+               }
+             }),
       sink(plusarg_u64(argc, argv, "+seed=", 1) * 7 + 3),
       mem(memory_config(plusarg_u64(argc, argv, "+seed=", 1) * 11 + 4)),
       test_(test) {
@@ -82,6 +89,7 @@ void TopHarness::tick() {
   bool tlast = false;
   uint32_t tdata[4];
   stream.drive(tvalid, tdata, tlast);
+  bool header = stream.showing_header();
   top_->s_axis_tvalid = tvalid;
   for (int w = 0; w < 4; w++) top_->s_axis_tdata[w] = tdata[w];
   top_->s_axis_tlast = tlast;
@@ -111,6 +119,8 @@ void TopHarness::tick() {
   if (reset_guard_ > 0 && !rst_low_) reset_guard_--;
 
   // Account for the transfers of this edge
+  if (header) header_shown_edge_ = cycle_;
+  if (header && tready_) header_taken_edge_ = cycle_;
   stream.edge(tvalid, tready_);
   if (tvalid && !tready_) stall_cycles_++;
   std::string stream_error = sink.edge(mvalid, sink_ready_, mdata, mlast);
@@ -218,6 +228,9 @@ void TopHarness::assert_reset() {
   aw_taken_ = wlast_taken_ = b_taken_ = 0;
   stream.abort_packet();
   sink.abort_record();
+  hold_model_ = false;
+  pass_open_packet_ = false;
+  held_beats_.clear();
   model.hard_reset();
   stall_cycles_ = 0;
 }
@@ -413,6 +426,99 @@ mfrb::CommitDecision TopHarness::commit(uint64_t eff, const Packet* race) {
   return decision;
 }
 
+uint32_t TopHarness::sync_banks() {
+  uint32_t status = read(MFRB_COMMIT_STATUS);
+  uint32_t valid = MFRB_COMMIT_STATUS_VALID_BANKS(status);
+  for (uint32_t k = 0; k < mfrb::kNumBanks; k++) {
+    bool model_valid = model.banks().bank(k).valid;
+    bool block_valid = valid >> k & 1;
+    if (model_valid && !block_valid) {
+      check(model.bank_use(k) != mfrb::BankUse::kInUse, "bank %u freed while a beam still needs it", k);
+      model.free_bank(k);
+    }
+    check(model_valid || !block_valid, "bank %u valid in the block but never committed", k);
+  }
+  return valid;
+}
+
+mfrb::CommitDecision TopHarness::commit_live(uint64_t eff, uint32_t delay, LiveCommit* seen) {
+  LiveCommit local;
+  LiveCommit& live = seen ? *seen : local;
+  live = LiveCommit{};
+  write(MFRB_COMMIT_SEQ_LO, uint32_t(eff));
+  write(MFRB_COMMIT_SEQ_HI, uint32_t(eff >> 32) & 0xFFFF);
+  live.valid_before = sync_banks();
+
+  // Place the access phase some edges after a header is shown
+  wait_for([&] { return header_shown_edge_ == cycle_; }, 200000, "a packet header on the stream");
+  run(delay);
+  drive_apb(true, false, true, MFRB_COMMIT, 1, 0xF);
+  tick();
+  drive_apb(true, true, true, MFRB_COMMIT, 1, 0xF);
+  tick();
+  drive_apb(false, false, false, 0, 0, 0);
+  live.access_edge = cycle_;
+  model.apb_write(MFRB_COMMIT, 1, 0xF);
+
+  // Check that a header shown in the access cycle is held
+  check(header_taken_edge_ != live.access_edge, "packet header taken in the access cycle of COMMIT");
+  if (header_shown_edge_ == live.access_edge) {
+    live.header_position = 0;
+  } else if (header_taken_edge_ != UINT64_MAX) {
+    live.header_position = int64_t(live.access_edge - header_taken_edge_);
+  }
+
+  // Let the packet whose header came before the access edge finish ahead of the commit
+  pass_open_packet_ = stream.mid_packet();
+  hold_model_ = true;
+
+  uint32_t status = 0;
+  uint64_t start = cycle_;
+  do {
+    status = read(MFRB_COMMIT_STATUS);
+  } while ((status & MFRB_COMMIT_STATUS_PENDING) && cycle_ - start < 2000);
+  check(!(status & MFRB_COMMIT_STATUS_PENDING), "commit still being decided");
+  live.refused = status & MFRB_COMMIT_STATUS_REFUSED;
+  live.reason = live.refused ? MFRB_COMMIT_STATUS_REASON(status) : 0;
+  live.bank = MFRB_COMMIT_STATUS_LAST_BANK(status);
+  check(!pass_open_packet_, "commit decided before the open packet ended");
+
+  // Decide from every packet whose header was taken before the access edge
+  mfrb::CommitDecision decision = model.decide_commit();
+  live.predicted_refused = decision.refused;
+  live.predicted_reason = decision.reason;
+  live.predicted_reasons = decision.reasons;
+  for (uint32_t k = 0; k < mfrb::kNumBanks; k++) {
+    if (model.bank_use(k) == mfrb::BankUse::kUnknown) live.retire_window = true;
+  }
+  live.retire_window = live.retire_window && decision.refused && decision.reason == 3;
+
+  // A bank retired after the last look may take the commit, but only one the model can spare
+  if (!live.refused && model.banks().bank(live.bank).valid) {
+    check(model.bank_use(live.bank) != mfrb::BankUse::kInUse,
+          "commit at %llu took bank %u, which a beam still needs", (unsigned long long)eff, live.bank);
+    model.free_bank(live.bank);
+    if (live.retire_window) {
+      decision.refused = false;
+      decision.reason = 0;
+    }
+  }
+  check(live.refused == decision.refused && live.reason == decision.reason,
+        "commit at %llu with the access edge %lld after a header: block %s reason %u, model %s reason %u",
+        (unsigned long long)eff, (long long)live.header_position, live.refused ? "refused" : "accepted",
+        live.reason, decision.refused ? "refuses" : "accepts", decision.reason);
+  decision.refused = live.refused;
+  decision.reason = live.reason;
+  model.apply_commit(decision, live.bank);
+
+  // Hand the beats taken since the access edge to the model, after the commit
+  hold_model_ = false;
+  pass_open_packet_ = false;
+  for (const StreamBeat& beat : held_beats_) model.stream_beat(beat.bytes, beat.last);
+  held_beats_.clear();
+  return decision;
+}
+
 // Checking
 
 void TopHarness::check(bool ok, const char* format, ...) {
@@ -522,7 +628,7 @@ void TopHarness::final_check() {
   run(3000);
 
   // Counters
-  for (uint32_t offset = MFRB_CNT_HDR_ERR; offset <= MFRB_CNT_BLOCKS; offset += 4) {
+  for (uint32_t offset = MFRB_CNT_HDR_ERR; offset <= MFRB_CNT_CUTOUT_TIMEOUT; offset += 4) {
     uint32_t value = read(offset);
     if (offset == MFRB_CNT_IN_STALL) {
       check(value <= stall_cycles_, "CNT_IN_STALL %u above the %llu held cycles", value,

@@ -17,6 +17,23 @@
 class Vmfrb_top;
 class VerilatedContext;
 
+// What a commit under traffic met at the ports
+struct LiveCommit {
+  uint64_t access_edge = 0;
+  // Edges from the last header taken to the access edge, 0 when a header was shown at the access edge
+  int64_t header_position = -1;
+  bool predicted_refused = false;
+  uint32_t predicted_reason = 0;
+  // Bit r set for every refusal reason r that the model finds
+  uint32_t predicted_reasons = 0;
+  // A bank that the model could not yet free may have been freed in the meantime
+  bool retire_window = false;
+  bool refused = false;
+  uint32_t reason = 0;
+  uint32_t bank = 0;
+  uint32_t valid_before = 0;
+};
+
 class TopHarness {
  public:
   TopHarness(const std::string& test, int argc, char** argv);
@@ -57,6 +74,10 @@ class TopHarness {
 
   // Configuration
   mfrb::CommitDecision commit(uint64_t eff, const Packet* race = nullptr);
+  // Commit while the stream runs, with the COMMIT access phase some cycles after a shown header
+  mfrb::CommitDecision commit_live(uint64_t eff, uint32_t delay, LiveCommit* seen = nullptr);
+  // Take over banks the block has freed, after checking that the model lets them go
+  uint32_t sync_banks();
   std::vector<uint64_t> ring_bases() const { return bases_; }
 
   // Checking
@@ -105,6 +126,13 @@ class TopHarness {
   uint64_t aw_taken_ = 0;
   uint64_t wlast_taken_ = 0;
   uint64_t b_taken_ = 0;
+
+  // Beats held back from the model while a commit is being decided
+  bool hold_model_ = false;
+  bool pass_open_packet_ = false;
+  std::vector<StreamBeat> held_beats_;
+  uint64_t header_shown_edge_ = UINT64_MAX;
+  uint64_t header_taken_edge_ = UINT64_MAX;
 
   // Search reset window
   bool watch_halt_ = false;

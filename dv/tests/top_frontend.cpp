@@ -2,6 +2,8 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
+#include <string>
 #include <numeric>
 #include <vector>
 
@@ -24,11 +26,18 @@ class Traffic {
   Rfi rfi = Rfi::kNone;
   uint32_t flag_percent = 0;
   uint32_t mask = 0xFFFFFFFF;
+  // Cycles a period, 0 to queue every period at once
+  uint32_t pace = 0;
 
   void run(uint64_t periods) {
     std::vector<uint32_t> order(beams_);
     std::iota(order.begin(), order.end(), 0);
     for (uint64_t p = 0; p < periods; p++) {
+      uint64_t begin = h_.cycle();
+      if (pace > 0) {
+        h_.wait_for([&] { return h_.stream.queued() <= beams_; }, 400000, "the input queue to drain");
+      }
+
       std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
       for (uint32_t beam : order) {
         if (silent_[beam] > 0) {
@@ -39,6 +48,10 @@ class Traffic {
         }
         next_[beam] = seq_add(next_[beam], 1);
       }
+
+      // Hold the period to its pace
+      uint64_t spent = h_.cycle() - begin;
+      if (pace > spent) h_.run(pace - spent);
     }
   }
 
@@ -55,6 +68,11 @@ class Traffic {
   std::vector<uint64_t> next_;
   std::vector<uint64_t> silent_;
 };
+
+// The small build searches a beam in about 700 cycles per 32 samples, so a
+// period of 300 cycles keeps the search ahead of the input with margin. Input
+// sent back to back (about 64 cycles a period) outruns it and overruns the rings.
+constexpr uint32_t kSearchPace = 300;
 
 void varied_noise(TopHarness& h) {
   for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
@@ -129,6 +147,8 @@ void test_gaps(TopHarness& h) {
   varied_noise(h);
   h.write(MFRB_LAG_LIMIT, 1024);
   Traffic traffic(h, 200);
+  traffic.pace = kSearchPace;
+  h.progress("periods paced at %u cycles", traffic.pace);
   traffic.run(40);
 
   h.progress("gaps of 1 and 60 samples");
@@ -318,6 +338,105 @@ void test_commit_race(TopHarness& h) {
   traffic.run(40);
 }
 
+void test_commit_live(TopHarness& h) {
+  varied_noise(h);
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+  Traffic traffic(h, 5000);
+  traffic.run(24);
+  h.run(3000);
+
+  // Commit at every position around a header while spectra stream back to back
+  const uint32_t attempts = 480;
+  std::map<int64_t, uint32_t> positions;
+  uint32_t accepted = 0;
+  uint32_t refused[4] = {0, 0, 0, 0};
+  uint32_t windows = 0;
+  uint32_t brackets = 0;
+
+  // Count refusals by the set of reasons that applied and the reason given
+  std::map<uint32_t, std::map<uint32_t, uint32_t>> overlaps;
+  auto tally_reasons = [&](const LiveCommit& seen) {
+    uint32_t set = seen.predicted_reasons;
+    if (seen.refused && (set & (set - 1)) != 0) overlaps[set][seen.reason]++;
+  };
+  bool last_full = false;
+  uint64_t last_edge = 0;
+  h.progress("%u commits under back-to-back traffic", attempts);
+  for (uint32_t i = 0; i < attempts; i++) {
+    if (h.stream.queued() < 64) traffic.run(16);
+    h.write(MFRB_SH_NORM_GAIN, 0x200 + (i * 37) % 0x400);
+    uint64_t eff = h.model.ingest().newest() + i % 2;
+    LiveCommit seen;
+    h.commit_live(eff, h.beamformer.uniform(0, 24), &seen);
+    positions[std::min<int64_t>(seen.header_position, 9)]++;
+    windows += seen.retire_window;
+    tally_reasons(seen);
+    if (seen.refused) {
+      refused[seen.reason & 3]++;
+    } else {
+      accepted++;
+    }
+
+    // A refusal while every bank was valid, then an acceptance, brackets a retirement
+    if (last_full && !seen.refused) {
+      brackets++;
+      h.progress("bank freed between the commits at edges %llu and %llu, taken as bank %u",
+                 (unsigned long long)last_edge, (unsigned long long)seen.access_edge, seen.bank);
+    }
+    last_full = seen.refused && (seen.reason == 3 || seen.valid_before == 0xF);
+    last_edge = seen.access_edge;
+    if (i % 80 == 79) {
+      h.progress("%u commits: %u accepted, refused %u/%u/%u by reason 1/2/3, %u in a retirement window", i + 1,
+                 accepted, refused[1], refused[2], refused[3], windows);
+    }
+  }
+
+  // Show where the access phases fell
+  std::string histogram;
+  for (const auto& [position, count] : positions) {
+    histogram += " " + std::to_string(position) + ":" + std::to_string(count);
+  }
+  h.progress("edges from the last header taken to COMMIT (0 = header shown in the access cycle, 9 = 9 or more):%s",
+             histogram.c_str());
+  for (int64_t position = 0; position <= 5; position++) {
+    h.check(positions.count(position) != 0, "no commit at position %lld after a header", (long long)position);
+  }
+  h.check(accepted > 0 && refused[1] > 0 && refused[3] > 0,
+          "commits did not meet every outcome: %u accepted, %u and %u refused by reasons 1 and 3", accepted,
+          refused[1], refused[3]);
+  h.check(brackets > 0, "no bank was seen to retire between two commits");
+
+  // Commit at the newest set's sample, so reasons 1 and 2 apply together
+  h.progress("commits at the effective sample of the newest set");
+  for (uint32_t i = 0; i < 8; i++) {
+    if (h.stream.queued() < 64) traffic.run(16);
+    int newest = h.model.banks().newest();
+    uint64_t eff = h.model.banks().bank(uint32_t(newest)).eff - i % 2;
+    LiveCommit seen;
+    h.commit_live(eff, h.beamformer.uniform(0, 24), &seen);
+    tally_reasons(seen);
+  }
+
+  // Show which reason the block gave when more than one applied
+  for (const auto& [set, given] : overlaps) {
+    std::string text;
+    for (const auto& [reason, count] : given) {
+      text += " reason " + std::to_string(reason) + " x" + std::to_string(count);
+    }
+    h.progress("reasons%s%s%s applied together:%s", (set & 2) ? " 1" : "", (set & 4) ? " 2" : "",
+               (set & 8) ? " 3" : "", text.c_str());
+  }
+  bool one_two = false;
+  bool one_three = false;
+  for (const auto& [set, given] : overlaps) {
+    one_two = one_two || (set & 6) == 6;
+    one_three = one_three || (set & 10) == 10;
+  }
+  h.check(one_two && one_three, "no refusal met reasons 1 and 2 together, or 1 and 3 together");
+  h.drain_stream();
+}
+
 void test_seq_corrupt(TopHarness& h) {
   varied_noise(h);
   Traffic traffic(h, 12345);
@@ -497,6 +616,7 @@ const std::vector<TestEntry>& test_list() {
       {"fe_masked_beam", "every channel masked", test_masked_beam},
       {"fe_reconfig", "commits mid-stream with banks chosen per sample", test_reconfig},
       {"fe_commit_race", "commit in the cycle of a packet header", test_commit_race},
+      {"fe_commit_live", "commits at every cycle around a header under back-to-back traffic", test_commit_live},
       {"fe_seq_corrupt", "one corrupted sequence number", test_seq_corrupt},
       {"fe_restart", "beamformer restart from sequence 0", test_restart},
       {"fe_common_gap", "gap of 1,000 samples common to every beam", test_common_gap},
