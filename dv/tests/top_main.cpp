@@ -6,8 +6,9 @@
 
 #include "tb_top.h"
 
-// FDMT tests, listed in their own file
+// Tests listed in their own files
 const std::vector<TestEntry>& fdmt_test_list();
+const std::vector<TestEntry>& search_test_list();
 
 int main(int argc, char** argv) {
   std::string name;
@@ -17,6 +18,7 @@ int main(int argc, char** argv) {
 
   std::vector<TestEntry> tests = test_list();
   tests.insert(tests.end(), fdmt_test_list().begin(), fdmt_test_list().end());
+  tests.insert(tests.end(), search_test_list().begin(), search_test_list().end());
 
   for (const TestEntry& entry : tests) {
     if (name != entry.name) continue;

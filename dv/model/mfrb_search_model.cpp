@@ -1,0 +1,248 @@
+// Search chain model
+
+#include "mfrb_search_model.h"
+
+#include <algorithm>
+#include <exception>
+
+#include "mfrb_model_regs.h"
+
+namespace mfrb {
+
+namespace {
+
+constexpr uint32_t kBlock = fdmt::kBlock;
+
+bool is_small(const Sizes& sizes) { return sizes.num_channels == small_sizes().num_channels; }
+
+// The full channel and delay counts also run with four beams
+be::Dims dims_for(const Sizes& sizes) {
+  if (is_small(sizes)) return be::small_dims();
+  be::Dims dims = be::full_dims();
+  dims.beams = sizes.num_beams;
+  return dims;
+}
+
+const char* config_name(const Sizes& sizes) {
+  if (is_small(sizes)) return "small";
+  return sizes.num_beams == full_sizes().num_beams ? "full" : "full4";
+}
+
+be::CfgSet backend_set(const ConfigSet& set) {
+  be::CfgSet out;
+  out.pass_en = set.get(reg::kShPassEn) & 0x7;
+  out.trial_thresh = set.get(0x210) & 0xFFFF;
+  out.trig_thresh = set.get(0x214) & 0xFFFF;
+  uint32_t link = set.get(0x218);
+  out.time_link = link & 0xFFFF;
+  out.dm_link = (link >> 16) & 0xFFF;
+  out.width_link = link >> 28;
+  out.max_window = set.get(0x21C) & 0xFFFF;
+  uint32_t rate = set.get(0x220);
+  out.cand_rate = rate & 0xFFFF;
+  out.trig_rate = rate >> 16;
+  out.rate_window = set.get(0x224) & 0xFFFF;
+  return out;
+}
+
+uint64_t block_end(uint64_t start, uint32_t pass) { return ((start + kBlock) << pass) - 1; }
+
+}  // namespace
+
+SearchModel::SearchModel(const Sizes& sizes)
+    : sizes_(sizes),
+      tables_(fdmt::Tables::named(config_name(sizes))),
+      fdmt_(tables_, sizes.num_beams),
+      backend_(dims_for(sizes)),
+      lanes_(size_t(sizes.num_beams) * kNumPasses) {}
+
+void SearchModel::set_cutout(const CutoutSetup& setup) {
+  be::MemCfg mem;
+  mem.hist_base = setup.hist_base;
+  mem.plane_base = setup.plane_base;
+  mem.cutout_base = setup.cutout_base;
+  mem.cutout_slots = setup.slots;
+  mem.cutout_slot_size = setup.slot_pages;
+  backend_.set_mem(mem);
+}
+
+void SearchModel::error(const std::string& text) {
+  if (errors_++ == 0) first_error_ = text;
+}
+
+void SearchModel::copy_lane(const RingImage& rings, uint32_t beam, uint32_t pass) {
+  const RingTrack& track = rings.track(beam, pass);
+  if (!track.started) return;
+  Lane& l = lane(beam, pass);
+
+  // Start again at a new epoch
+  if (!l.started || track.epoch != l.epoch || track.next < l.next) {
+    if (l.started && l.next >= l.block + kBlock) {
+      error("beam " + std::to_string(beam) + " pass " + std::to_string(pass) +
+            " restarted with a complete block not yet run");
+    }
+    l.started = true;
+    l.epoch = track.epoch;
+    l.next = track.epoch;
+    l.block = track.epoch & ~uint64_t(kBlock - 1);
+    l.first = true;
+    l.bytes.clear();
+    if (pass == 0) backend_.set_epoch(beam, track.epoch);
+  }
+
+  // Copy what the ring writer added since the last poll
+  uint64_t depth = sizes_.ring_depth(pass);
+  if (track.next - l.next > depth) {
+    error("ring of beam " + std::to_string(beam) + " pass " + std::to_string(pass) +
+          " moved more than its depth between polls");
+  }
+  for (uint64_t index = l.next; index < track.next; index++) {
+    for (uint32_t c = 0; c < sizes_.num_channels; c++) {
+      l.bytes.push_back(rings.sample(beam, pass, index, c));
+    }
+  }
+  l.next = track.next;
+}
+
+void SearchModel::load_banks(const BankTable& banks) {
+  be::BankTable& target = backend_.banks();
+  for (uint32_t k = 0; k < kNumBanks; k++) {
+    target.valid[k] = banks.bank(k).valid;
+    target.eff[k] = banks.bank(k).eff;
+    target.set[k] = backend_set(banks.bank(k).set);
+  }
+}
+
+void SearchModel::poll(const RingImage& rings, const BankTable& banks) {
+  load_banks(banks);
+  for (uint32_t beam = 0; beam < sizes_.num_beams; beam++) {
+    for (uint32_t pass = 0; pass < kNumPasses; pass++) copy_lane(rings, beam, pass);
+
+    // Run complete blocks of the beam in key order, end sample first and then pass
+    for (;;) {
+      int pick = -1;
+      for (uint32_t pass = 0; pass < kNumPasses; pass++) {
+        const Lane& l = lane(beam, pass);
+        if (!l.started || l.next < l.block + kBlock) continue;
+        if (pick < 0 || block_end(l.block, pass) < block_end(lane(beam, pick).block, pick)) {
+          pick = int(pass);
+        }
+      }
+      if (pick < 0) break;
+      run_block(beam, uint32_t(pick), banks);
+    }
+  }
+}
+
+void SearchModel::run_block(uint32_t beam, uint32_t pass, const BankTable& banks) {
+  Lane& l = lane(beam, pass);
+  uint64_t start = l.block;
+  l.block += kBlock;
+
+  // Skip a disabled pass, and start its history again when it returns
+  uint32_t bank = banks.select(start << pass);
+  if (!(banks.bank(bank).set.get(reg::kShPassEn) >> pass & 1)) {
+    l.first = true;
+    return;
+  }
+  bool first = l.first;
+  l.first = false;
+
+  // Gather the block and its overlap, zero before the epoch
+  uint32_t overlap = tables_.input_overlap();
+  uint32_t channels = sizes_.num_channels;
+  std::vector<int8_t> input(size_t(overlap + kBlock) * channels, 0);
+  for (uint32_t k = 0; k < overlap + kBlock; k++) {
+    int64_t index = int64_t(start) + k - overlap;
+    if (index < int64_t(l.epoch)) continue;
+    size_t offset = size_t(uint64_t(index) - l.epoch) * channels;
+    std::copy(l.bytes.begin() + offset, l.bytes.begin() + offset + channels,
+              input.begin() + size_t(k) * channels);
+  }
+
+  fdmt::BlockResult result;
+  try {
+    result = fdmt_.run(beam, pass, start / kBlock, first, input);
+  } catch (const std::exception& failure) {
+    error("FDMT model on beam " + std::to_string(beam) + " pass " + std::to_string(pass) +
+          " block " + std::to_string(start) + ": " + failure.what());
+    return;
+  }
+
+  // Hand the reported rows to the back end in trial order
+  be::RowBlock block;
+  block.beam = beam;
+  block.pass = pass;
+  block.start = start;
+  block.first = first;
+  block.bank = bank;
+  uint32_t first_trial = be::first_row(backend_.dims(), pass);
+  for (size_t k = 0; k < result.rows.size(); k++) {
+    if (result.trial[k] != first_trial + k) {
+      error("FDMT model row " + std::to_string(k) + " of pass " + std::to_string(pass) +
+            " has trial " + std::to_string(result.trial[k]));
+    }
+    block.rows.push_back(result.rows[k]);
+  }
+  if (block.rows.size() != be::row_count(backend_.dims(), pass)) {
+    error("FDMT model gave " + std::to_string(block.rows.size()) + " rows for pass " +
+          std::to_string(pass));
+    return;
+  }
+  backend_.process(block);
+  blocks_.push_back({beam, pass, start, first, bank});
+}
+
+int8_t SearchModel::history(uint32_t beam, uint64_t index, uint32_t channel) const {
+  const Lane& l = lane(beam, 0);
+  if (!l.started || index < l.epoch || index >= l.next) return 0;
+  return l.bytes[size_t(index - l.epoch) * sizes_.num_channels + channel];
+}
+
+Record SearchModel::candidate(uint32_t beam, size_t index) const {
+  return candidate_record(backend_.candidates(beam)[index]);
+}
+
+Record SearchModel::trigger(uint32_t beam, size_t index) const {
+  return trigger_record(backend_.triggers(beam)[index]);
+}
+
+Record SearchModel::completion(size_t index) const {
+  return completion_record(backend_.cutouts()[index], 0, sizes_.num_channels);
+}
+
+// Record words
+
+Record candidate_record(const be::Candidate& c) {
+  Record r;
+  uint64_t members = std::min<uint32_t>(c.members, 0xFFFF);
+  r.words.push_back(Record::head(Record::kCandidate, c.beam, c.peak));
+  r.words.push_back(uint64_t(c.dm & 0xFFF) << 52 | uint64_t(c.width & 0xF) << 48 |
+                    uint64_t(c.snr & 0xFFFF) << 32 | members << 16 | uint64_t(c.flags & 0xFF) << 8 |
+                    uint64_t(c.passes & 0xFF));
+  r.words.push_back(uint64_t(c.dm_min & 0xFFF) << 48 | (c.first & kSeqMask));
+  r.words.push_back(uint64_t(c.dm_max & 0xFFF) << 48 | (c.last & kSeqMask));
+  return r;
+}
+
+Record trigger_record(const be::Trigger& t) {
+  Record r;
+  r.words.push_back(Record::head(Record::kTrigger, t.beam, t.peak));
+  r.words.push_back(uint64_t(t.dm & 0xFFF) << 52 | uint64_t(t.width & 0xF) << 48 |
+                    uint64_t(t.snr & 0xFFFF) << 32 | uint64_t(t.flags & 0xFF) << 24 |
+                    uint64_t(t.slot & 0xFF) << 16);
+  r.words.push_back(uint64_t(t.span_len & 0xFFFF) << 48 | (t.span_start & kSeqMask));
+  return r;
+}
+
+Record completion_record(const be::Cutout& c, uint32_t status, uint32_t channels) {
+  Record r;
+  uint64_t bytes = uint64_t(c.samples) * channels;
+  r.words.push_back(Record::head(Record::kCutout, c.beam, c.peak));
+  r.words.push_back(uint64_t(status & 0xFF) << 56 | uint64_t(c.slot & 0xFF) << 48 |
+                    (c.span_start & kSeqMask));
+  r.words.push_back(uint64_t(c.span_len & 0xFFFF) << 48 | (bytes & 0xFFFFFFFF));
+  return r;
+}
+
+}  // namespace mfrb

@@ -1,0 +1,999 @@
+// Search tests at the top level
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <filesystem>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <numeric>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../../sw/mfrb_regs.h"
+#include "Vmfrb_top.h"
+#include "mfrb_search_model.h"
+#include "tb_top.h"
+#include "verilated.h"
+
+namespace {
+
+using mfrb::Record;
+using mfrb::seq_diff;
+
+constexpr double kBandLow = 1200.0;
+constexpr double kBandHigh = 1600.0;
+constexpr uint32_t kSlots = 256;
+constexpr uint32_t kSlotPages = 16;
+constexpr uint32_t kLatencyLimit = 512;
+
+// Front-end settings of the search tests
+constexpr uint32_t kSeedWord = 0x04004000;    // mean 64.0, scale 4.0
+constexpr uint32_t kClipFidelity = 0x00028850;  // no clip, no zero-DM, slower statistics
+
+constexpr uint32_t kSubbands = 16;
+
+// Dispersed boxcar pulse, timed at the bottom of the band
+struct Pulse {
+  uint32_t id = 0;
+  uint32_t beam = 0;
+  uint64_t arrival = 0;
+  uint32_t width = 1;
+  double sweep = 0;
+  double snr = 0;
+  double amplitude = 0;
+  uint32_t longest = 0;
+  // Delay of every sub-band, channel after channel
+  std::vector<uint32_t> offsets;
+  std::vector<uint8_t> window_injected;
+  std::vector<uint8_t> window_free;
+
+  uint64_t first_sample() const { return arrival - longest; }
+  uint64_t tail() const { return arrival + width - 1; }
+  uint64_t window_start() const { return first_sample() - 16; }
+  uint64_t window_end() const { return tail() + 17; }
+};
+
+// Gaussian spectra with dispersed pulses
+class Sky {
+ public:
+  Sky(uint32_t beams, uint32_t channels, uint64_t seed)
+      : flat(beams, false), beams_(beams), channels_(channels), rng_(seed) {}
+
+  double mean = 64.0;
+  double sigma = 5.0;
+  bool keep_windows = false;
+  std::vector<bool> flat;
+
+  // Sub-band delays spread a pulse across each channel as the sky does
+  std::vector<uint32_t> offsets(double sweep) const {
+    std::vector<uint32_t> out(size_t(channels_) * kSubbands);
+    double low = std::pow(kBandLow, -2.0);
+    double span = low - std::pow(kBandHigh, -2.0);
+    double step = (kBandHigh - kBandLow) / (double(channels_) * kSubbands);
+    for (size_t k = 0; k < out.size(); k++) {
+      double f = kBandLow + step * (double(k) + 0.5);
+      out[k] = uint32_t(std::llround(sweep * (low - std::pow(f, -2.0)) / span));
+    }
+    return out;
+  }
+
+  Pulse& add(uint32_t beam, uint64_t arrival, uint32_t width, double sweep, double snr) {
+    Pulse p;
+    p.id = uint32_t(pulses_.size());
+    p.beam = beam;
+    p.arrival = arrival;
+    p.width = width;
+    p.sweep = sweep;
+    p.snr = snr;
+    p.offsets = offsets(sweep);
+    p.longest = *std::max_element(p.offsets.begin(), p.offsets.end());
+    p.amplitude = snr * sigma * std::sqrt(double(channels_) * width) / unit_peak(p);
+    pulses_.push_back(p);
+    return pulses_.back();
+  }
+
+  std::vector<Pulse>& pulses() { return pulses_; }
+
+  // Matched-filter peak of a unit pulse, dedispersed at channel centres
+  double unit_peak(const Pulse& p) const {
+    std::vector<uint32_t> centre = offsets(p.sweep);
+    int64_t span = int64_t(p.longest) + p.width + 2;
+    std::vector<double> series(size_t(2 * span), 0.0);
+    for (uint32_t c = 0; c < channels_; c++) {
+      int64_t shift = (int64_t(centre[c * kSubbands + kSubbands / 2 - 1]) +
+                       int64_t(centre[c * kSubbands + kSubbands / 2]) + 1) / 2;
+      for (uint32_t k = 0; k < kSubbands; k++) {
+        int64_t start = -int64_t(p.offsets[c * kSubbands + k]) + shift;
+        for (uint32_t j = 0; j < p.width; j++) {
+          int64_t index = start + j + span / 2;
+          if (index >= 0 && index < int64_t(series.size())) {
+            series[size_t(index)] += 1.0 / kSubbands;
+          }
+        }
+      }
+    }
+    double best = 0;
+    for (size_t end = p.width; end <= series.size(); end++) {
+      double box = 0;
+      for (size_t j = end - p.width; j < end; j++) box += series[j];
+      best = std::max(best, box);
+    }
+    return best;
+  }
+
+  std::vector<double> noise(uint32_t beam) {
+    std::vector<double> level(channels_, mean);
+    if (flat[beam]) return level;
+    std::normal_distribution<double> gauss(mean, sigma);
+    for (double& v : level) v = gauss(rng_);
+    return level;
+  }
+
+  // Add every pulse of the beam that covers this sample
+  void add_pulses(uint32_t beam, uint64_t seq, std::vector<double>& level,
+                  const std::vector<double>* free) {
+    for (Pulse& p : pulses_) {
+      if (p.beam != beam || seq < p.window_start() || seq >= p.window_end()) continue;
+      std::vector<double> own = free ? *free : level;
+      for (uint32_t c = 0; c < channels_; c++) {
+        uint32_t hits = 0;
+        for (uint32_t k = 0; k < kSubbands; k++) {
+          uint64_t start = p.arrival - p.offsets[c * kSubbands + k];
+          hits += seq >= start && seq < start + p.width;
+        }
+        level[c] += p.amplitude * hits / kSubbands;
+        own[c] += p.amplitude * hits / kSubbands;
+      }
+      if (keep_windows && free) {
+        std::vector<uint8_t> with = quantize(own);
+        std::vector<uint8_t> without = quantize(*free);
+        p.window_injected.insert(p.window_injected.end(), with.begin(), with.end());
+        p.window_free.insert(p.window_free.end(), without.begin(), without.end());
+      }
+    }
+  }
+
+  std::vector<uint8_t> spectrum(uint32_t beam, uint64_t seq) {
+    std::vector<double> free = noise(beam);
+    std::vector<double> level = free;
+    add_pulses(beam, seq, level, &free);
+    return quantize(level);
+  }
+
+  static std::vector<uint8_t> quantize(const std::vector<double>& level) {
+    std::vector<uint8_t> out(level.size());
+    for (size_t c = 0; c < level.size(); c++) {
+      out[c] = uint8_t(std::clamp<long>(std::lround(level[c]), 0, 255));
+    }
+    return out;
+  }
+
+ private:
+  uint32_t beams_;
+  uint32_t channels_;
+  std::mt19937_64 rng_;
+  std::vector<Pulse> pulses_;
+};
+
+// Record taken from m_axis, with the cycle and the newest sample accepted then
+struct Arrival {
+  Record record;
+  uint64_t cycle = 0;
+  uint64_t newest = 0;
+  size_t order = 0;
+  int match = -1;
+};
+
+uint64_t plusarg(const char* name, uint64_t fallback) {
+  std::string match = Verilated::commandArgsPlusMatch(name);
+  if (match.empty()) return fallback;
+  return std::strtoull(match.c_str() + 1 + std::strlen(name), nullptr, 0);
+}
+
+bool plusflag(const char* name) {
+  return !std::string(Verilated::commandArgsPlusMatch(name)).empty();
+}
+
+std::string binary_dir() {
+  return std::filesystem::read_symlink("/proc/self/exe").parent_path().string();
+}
+
+uint64_t field(uint64_t word, unsigned low, unsigned bits) {
+  return (word >> low) & ((uint64_t(1) << bits) - 1);
+}
+
+std::string words_text(const Record& r) {
+  std::string text;
+  char buf[24];
+  for (uint64_t w : r.words) {
+    std::snprintf(buf, sizeof buf, "%s%016llx", text.empty() ? "" : " ", (unsigned long long)w);
+    text += buf;
+  }
+  return text;
+}
+
+class SearchBench {
+ public:
+  explicit SearchBench(TopHarness& h)
+      : chain(h.model.sizes()),
+        sky(h.model.sizes().num_beams, h.model.sizes().num_channels, h.seed() * 13 + 5),
+        h_(h),
+        beams_(h.model.sizes().num_beams),
+        channels_(h.model.sizes().num_channels) {}
+
+  mfrb::SearchModel chain;
+  Sky sky;
+  uint64_t next_seq = 1000;
+  uint32_t pace = 300;
+  std::function<bool(uint32_t, uint64_t)> skip;
+  std::function<Rfi(uint64_t)> storm;
+  std::vector<Arrival> arrivals;
+
+  // Slot ring, shadow set and seed, loaded into bank 0 by a search reset
+  void configure(const std::map<uint32_t, uint32_t>& shadow) {
+    h_.write(MFRB_CONTROL, 0);
+    h_.write(MFRB_CUTOUT_SLOTS, kSlots);
+    h_.write(MFRB_CUTOUT_SLOT_SIZE, kSlotPages);
+    h_.write(MFRB_RFI_SEED, kSeedWord);
+    for (const auto& entry : shadow) h_.write(entry.first, entry.second);
+    h_.search_reset();
+    mfrb::CutoutSetup setup;
+    setup.slots = kSlots;
+    setup.slot_pages = kSlotPages;
+    chain.set_cutout(setup);
+    cutout_base_ = uint64_t(h_.read(MFRB_CUTOUT_BASE)) << MFRB_PAGE_SHIFT;
+    uint32_t pace_arg = uint32_t(plusarg("pace=", 0));
+    if (pace_arg) pace = pace_arg;
+  }
+
+  uint64_t newest() const {
+    return h_.model.ingest().newest_valid() ? h_.model.ingest().newest() - 1 : 0;
+  }
+
+  // Clock with every record taken as it completes
+  void step(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) {
+      h_.tick();
+      pump();
+      if ((h_.cycle() & 127) == 0) poll();
+    }
+  }
+
+  void poll() {
+    chain.poll(h_.model.frontend().rings(), h_.model.banks());
+    h_.check(chain.errors() == 0 || reported_chain_error_, "search model: %s",
+             chain.first_error().c_str());
+    if (chain.errors()) reported_chain_error_ = true;
+  }
+
+  void pump() {
+    for (uint8_t kind : {Record::kCandidate, Record::kTrigger, Record::kCutout}) {
+      auto& queue = h_.sink.received(kind);
+      while (!queue.empty()) {
+        Arrival a;
+        a.record = queue.front();
+        a.cycle = h_.cycle();
+        a.newest = newest();
+        a.order = arrivals.size();
+        queue.pop_front();
+        if (kind == Record::kCutout) check_slot_bytes(a);
+        arrivals.push_back(a);
+      }
+    }
+  }
+
+  uint32_t read(uint32_t addr) {
+    uint32_t value = h_.read(addr);
+    pump();
+    return value;
+  }
+
+  // Send periods at the pace, without letting the input queue build up
+  void feed(uint64_t periods) {
+    std::vector<uint32_t> order(beams_);
+    std::iota(order.begin(), order.end(), 0);
+    for (uint64_t p = 0; p < periods; p++) {
+      uint64_t begin = h_.cycle();
+      while (h_.stream.queued() > beams_) step(16);
+      std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
+      Rfi rfi = storm ? storm(next_seq) : Rfi::kNone;
+      for (uint32_t beam : order) {
+        if (skip && skip(beam, next_seq)) continue;
+        std::vector<uint8_t> data;
+        if (rfi == Rfi::kNone) {
+          data = sky.spectrum(beam, next_seq);
+        } else {
+          std::vector<uint8_t> noisy = h_.beamformer.spectrum(beam, rfi);
+          std::vector<double> level(noisy.begin(), noisy.end());
+          sky.add_pulses(beam, next_seq, level, nullptr);
+          data = Sky::quantize(level);
+        }
+        h_.send(h_.beamformer.packet(beam, next_seq, data));
+      }
+      next_seq++;
+      uint64_t spent = h_.cycle() - begin;
+      if (spent < pace) step(pace - spent);
+      if (next_seq % 500 == 0) {
+        h_.progress("sample %llu sent, %zu model blocks, %zu records taken",
+                    (unsigned long long)next_seq, chain.blocks().size(), arrivals.size());
+      }
+    }
+  }
+
+  // Wait for the search and the cut-out DMA to finish everything that is due
+  void settle() {
+    h_.progress("waiting for the search to go idle");
+    uint64_t start = h_.cycle();
+    while (!h_.stream.idle() && h_.cycle() - start < 4000000) step(64);
+    const uint32_t idle = MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE |
+                          MFRB_STATUS_MM_IDLE;
+    while ((read(MFRB_STATUS) & idle) != idle) {
+      if (h_.cycle() - start > 6000000) {
+        h_.check(false, "search not idle after %llu cycles, STATUS 0x%02x",
+                 (unsigned long long)(h_.cycle() - start), read(MFRB_STATUS));
+        break;
+      }
+      step(256);
+    }
+    poll();
+
+    // Let the output run free until the cut-outs the model admitted are done
+    h_.sink.ready_percent = 100;
+    uint64_t quiet_from = h_.cycle();
+    size_t seen = arrivals.size();
+    while (h_.cycle() - quiet_from < 20000) {
+      step(500);
+      if (arrivals.size() != seen) {
+        seen = arrivals.size();
+        quiet_from = h_.cycle();
+      }
+      if (completions() == chain.completions() && h_.cycle() - quiet_from > 4000) break;
+    }
+    poll();
+    h_.progress("search idle after %llu cycles, %zu records taken",
+                (unsigned long long)(h_.cycle() - start), arrivals.size());
+  }
+
+  size_t completions() const {
+    size_t count = 0;
+    for (const Arrival& a : arrivals) count += a.record.kind() == Record::kCutout;
+    return count;
+  }
+
+  std::vector<Arrival*> taken(uint8_t kind, uint32_t beam) {
+    std::vector<Arrival*> out;
+    for (Arrival& a : arrivals) {
+      if (a.record.kind() == kind && a.record.beam() == beam) out.push_back(&a);
+    }
+    return out;
+  }
+
+  // Compare every record with the model, per beam and kind in order
+  void compare() {
+    std::vector<uint64_t> skipped(5, 0);
+    uint64_t first_cycle = 0;
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      std::vector<Record> cands;
+      for (size_t i = 0; i < chain.candidates(beam); i++) cands.push_back(chain.candidate(beam, i));
+      if (plusflag("dump_model")) {
+        for (const Record& r : cands) {
+          h_.progress("model candidate beam %u peak %llu trial %llu width %llu S/N %.2f members "
+                      "%llu passes 0x%llx trials %llu to %llu samples %llu to %llu",
+                      beam, (unsigned long long)r.seq(),
+                      (unsigned long long)field(r.words[1], 52, 12),
+                      (unsigned long long)field(r.words[1], 48, 4), snr_of(r),
+                      (unsigned long long)field(r.words[1], 16, 16),
+                      (unsigned long long)field(r.words[1], 0, 8),
+                      (unsigned long long)field(r.words[2], 48, 12),
+                      (unsigned long long)field(r.words[3], 48, 12),
+                      (unsigned long long)field(r.words[2], 0, 48),
+                      (unsigned long long)field(r.words[3], 0, 48));
+        }
+      }
+      std::vector<Record> trigs;
+      for (size_t i = 0; i < chain.triggers(beam); i++) trigs.push_back(chain.trigger(beam, i));
+      std::vector<Record> dones;
+      for (const auto& cut : chain.backend().cutouts()) {
+        if (cut.beam == beam) dones.push_back(mfrb::completion_record(cut, 0, channels_));
+      }
+      skipped[1] += match(Record::kCandidate, beam, cands, first_cycle);
+      skipped[2] += match(Record::kTrigger, beam, trigs, first_cycle);
+      uint64_t lost = match(Record::kCutout, beam, dones, first_cycle);
+      h_.check(lost == 0, "beam %u: %llu cut-out completions missing", beam,
+               (unsigned long long)lost);
+      check_order(beam);
+    }
+    check_slots();
+
+    // Counters of the back end
+    const mfrb::be::Counts& counts = chain.backend().counts();
+    uint64_t cands = 0;
+    uint64_t trigs = 0;
+    for (const Arrival& a : arrivals) {
+      cands += a.record.kind() == Record::kCandidate;
+      trigs += a.record.kind() == Record::kTrigger;
+    }
+    struct Expected {
+      uint32_t addr;
+      const char* name;
+      uint64_t value;
+    };
+    const Expected expected[] = {
+        {MFRB_CNT_CANDIDATES, "CNT_CANDIDATES", cands},
+        {MFRB_CNT_TRIGGERS, "CNT_TRIGGERS", trigs},
+        {MFRB_CNT_CAND_DROP_RATE, "CNT_CAND_DROP_RATE", counts.cand_drop_rate},
+        {MFRB_CNT_CAND_DROP_FULL, "CNT_CAND_DROP_FULL", skipped[1]},
+        {MFRB_CNT_TRIG_DROP_RATE, "CNT_TRIG_DROP_RATE", counts.trig_drop_rate},
+        {MFRB_CNT_TRIG_DROP_FULL, "CNT_TRIG_DROP_FULL", skipped[2]},
+        {MFRB_CNT_CLUSTER_EVICT, "CNT_CLUSTER_EVICT", counts.evict},
+        {MFRB_CNT_LATE_DROP, "CNT_LATE_DROP", counts.late_drop},
+        {MFRB_CNT_CUTOUT_DONE, "CNT_CUTOUT_DONE", counts.admitted},
+        {MFRB_CNT_CUTOUT_REFUSED, "CNT_CUTOUT_REFUSED", counts.refused_time + counts.refused_slot},
+        {MFRB_CNT_CUTOUT_INCOMPLETE, "CNT_CUTOUT_INCOMPLETE", 0},
+        {MFRB_CNT_BLOCKS, "CNT_BLOCKS", chain.blocks().size()},
+    };
+    for (const Expected& e : expected) {
+      uint32_t value = read(e.addr);
+      h_.check(value == e.value, "%s reads %u, model %llu", e.name, value,
+               (unsigned long long)e.value);
+    }
+    uint32_t fill = read(MFRB_CUTOUT_FILL) & 0xFF;
+    h_.check(fill == chain.backend().fill(), "CUTOUT_FILL %u, model %u", fill,
+             chain.backend().fill());
+
+    h_.progress("compared %llu candidates, %llu triggers, %zu completions; full drops %llu and "
+                "%llu; model: %llu blocks, %llu detections, %llu evictions, %llu late drops, "
+                "%llu rate drops",
+                (unsigned long long)cands, (unsigned long long)trigs, completions(),
+                (unsigned long long)skipped[1], (unsigned long long)skipped[2],
+                (unsigned long long)counts.blocks, (unsigned long long)counts.detections,
+                (unsigned long long)counts.evict, (unsigned long long)counts.late_drop,
+                (unsigned long long)(counts.cand_drop_rate + counts.trig_drop_rate));
+    h_.progress("compared %llu cut-out bytes with the history ring",
+                (unsigned long long)slot_bytes_);
+    if (first_cycle) h_.progress("first record that differs left at cycle %llu",
+                                 (unsigned long long)first_cycle);
+  }
+
+  // Best candidate near a pulse, null when there is none
+  const Arrival* best_candidate(const Pulse& p) const {
+    const Arrival* best = nullptr;
+    for (const Arrival& a : arrivals) {
+      if (a.record.kind() == Record::kCandidate && near(p, a.record) &&
+          (!best || snr_of(a.record) > snr_of(best->record))) {
+        best = &a;
+      }
+    }
+    return best;
+  }
+
+  // Best S/N of the model's candidates near a pulse, 0 when there is none
+  double model_snr(const Pulse& p) const {
+    double best = 0;
+    for (size_t i = 0; i < chain.candidates(p.beam); i++) {
+      Record r = chain.candidate(p.beam, i);
+      if (near(p, r)) best = std::max(best, snr_of(r));
+    }
+    return best;
+  }
+
+  static bool near(const Pulse& p, const Record& r) {
+    int64_t from_arrival = seq_diff(r.seq(), p.arrival);
+    return r.beam() == p.beam && from_arrival >= -32 && from_arrival <= int64_t(p.width) + 96;
+  }
+
+  static double snr_of(const Record& r) { return double(field(r.words[1], 32, 16)) / 256.0; }
+
+  const Arrival* first_trigger(const Pulse& p) const {
+    for (const Arrival& a : arrivals) {
+      if (a.record.kind() != Record::kTrigger || a.record.beam() != p.beam) continue;
+      int64_t from_arrival = seq_diff(a.record.seq(), p.arrival);
+      if (from_arrival >= -32 && from_arrival <= int64_t(p.width) + 96) return &a;
+    }
+    return nullptr;
+  }
+
+  // Model candidates of a beam, for checks that need no RTL
+  size_t model_candidates(uint32_t beam) const { return chain.candidates(beam); }
+
+ private:
+  bool same(uint8_t kind, Record want, const Record& got) const {
+    if (want.words.size() != got.words.size() || want.words.size() < 2) return false;
+    const uint64_t trigger_slot = uint64_t(0xFF) << 16;
+    const uint64_t done_slot = uint64_t(0xFF) << 48;
+    if (kind == Record::kTrigger && (want.words[1] >> 24 & 1) && (got.words[1] >> 24 & 1)) {
+      want.words[1] = (want.words[1] & ~trigger_slot) | (got.words[1] & trigger_slot);
+    }
+    if (kind == Record::kCutout) {
+      want.words[1] = (want.words[1] & ~done_slot) | (got.words[1] & done_slot);
+    }
+    return want.words == got.words;
+  }
+
+  // Match in order, a skipped model record counting as a drop
+  uint64_t match(uint8_t kind, uint32_t beam, const std::vector<Record>& want,
+                 uint64_t& first_cycle) {
+    std::vector<Arrival*> got = taken(kind, beam);
+    size_t next = 0;
+    uint64_t skipped = 0;
+    for (Arrival* a : got) {
+      size_t k = next;
+      while (k < want.size() && !same(kind, want[k], a->record)) k++;
+      if (k == want.size()) {
+        if (!first_cycle) first_cycle = a->cycle;
+        h_.check(false, "beam %u kind %u record %zu at cycle %llu: got %s, model next %s", beam,
+                 kind, size_t(a - &arrivals[0]), (unsigned long long)a->cycle,
+                 words_text(a->record).c_str(),
+                 next < want.size() ? words_text(want[next]).c_str() : "none");
+        continue;
+      }
+      skipped += k - next;
+      a->match = int(k);
+      next = k + 1;
+    }
+    skipped += want.size() - next;
+    for (size_t k = next; k < want.size() && k < next + 2; k++) {
+      h_.progress("beam %u kind %u: model record not seen %s", beam, kind,
+                  words_text(want[k]).c_str());
+    }
+    return skipped;
+  }
+
+  // Peaks of one beam never go back, and a trigger leaves ahead of its candidate
+  void check_order(uint32_t beam) {
+    const Arrival* last = nullptr;
+    for (const Arrival& a : arrivals) {
+      if (a.record.beam() != beam || a.record.kind() != Record::kCandidate) continue;
+      if (last) {
+        h_.check(seq_diff(a.record.seq(), last->record.seq()) >= 0,
+                 "beam %u: candidate peak %llu at cycle %llu after peak %llu", beam,
+                 (unsigned long long)a.record.seq(), (unsigned long long)a.cycle,
+                 (unsigned long long)last->record.seq());
+      }
+      last = &a;
+      if (a.match < 0) continue;
+      for (uint32_t t : chain.backend().candidates(beam)[a.match].triggers) {
+        for (const Arrival& b : arrivals) {
+          if (b.record.kind() != Record::kTrigger || b.record.beam() != beam ||
+              b.match != int(t)) {
+            continue;
+          }
+          h_.check(b.order < a.order, "beam %u: trigger of the candidate at %llu left after it",
+                   beam, (unsigned long long)a.record.seq());
+        }
+      }
+    }
+  }
+
+  // Completions leave in admission order, so their slots count up
+  void check_slots() {
+    uint32_t expect = 0;
+    std::map<uint32_t, std::vector<uint32_t>> trigger_slots;
+    std::map<uint32_t, std::vector<uint32_t>> done_slots;
+    for (const Arrival& a : arrivals) {
+      const Record& r = a.record;
+      if (r.kind() == Record::kTrigger && (r.words[1] >> 24 & 1)) {
+        trigger_slots[r.beam()].push_back(uint32_t(field(r.words[1], 16, 8)));
+      }
+      if (r.kind() != Record::kCutout) continue;
+      uint32_t slot = uint32_t(field(r.words[1], 48, 8));
+      h_.check(slot == expect % kSlots, "completion at cycle %llu in slot %u, admission order "
+               "gives %u", (unsigned long long)a.cycle, slot, expect % kSlots);
+      expect++;
+      done_slots[r.beam()].push_back(slot);
+    }
+    for (const auto& entry : done_slots) {
+      const std::vector<uint32_t>& triggers = trigger_slots[entry.first];
+      if (triggers.size() != entry.second.size()) continue;
+      h_.check(triggers == entry.second, "beam %u: completion slots differ from trigger slots",
+               entry.first);
+    }
+  }
+
+  // Every byte of a completed cut-out equals the history ring
+  void check_slot_bytes(const Arrival& a) {
+    const Record& r = a.record;
+    if (r.words.size() != 3 || field(r.words[1], 56, 8) != 0) return;
+    poll();
+    uint32_t slot = uint32_t(field(r.words[1], 48, 8));
+    uint64_t first = field(r.words[1], 0, 48);
+    uint64_t bytes = field(r.words[2], 0, 32);
+    uint64_t base = cutout_base_ + uint64_t(slot) * kSlotPages * 4096;
+    uint64_t wrong = 0;
+    for (uint64_t k = 0; k < bytes; k++) {
+      uint64_t sample = first + k / channels_;
+      uint8_t want = uint8_t(chain.history(r.beam(), sample, uint32_t(k % channels_)));
+      uint8_t have = h_.mem.peek(base + k);
+      if (want != have && wrong++ < 3) {
+        h_.check(false, "cut-out of beam %u slot %u byte %llu (sample %llu): 0x%02x, model 0x%02x",
+                 r.beam(), slot, (unsigned long long)k,
+                 (unsigned long long)(first + k / channels_), have, want);
+      }
+    }
+    slot_bytes_ += bytes;
+  }
+
+  TopHarness& h_;
+  uint32_t beams_;
+  uint32_t channels_;
+  uint64_t cutout_base_ = 0;
+  uint64_t slot_bytes_ = 0;
+  bool reported_chain_error_ = false;
+};
+
+// Random pulse parameters
+struct PulseDraw {
+  std::mt19937_64 rng;
+  explicit PulseDraw(uint64_t seed) : rng(seed) {}
+
+  double log_uniform(double low, double high) {
+    return std::exp(std::uniform_real_distribution<double>(std::log(low), std::log(high))(rng));
+  }
+  double uniform(double low, double high) {
+    return std::uniform_real_distribution<double>(low, high)(rng);
+  }
+  uint32_t width(uint32_t low, uint32_t high) {
+    return uint32_t(std::lround(log_uniform(low, high + 0.49)));
+  }
+};
+
+// Pulses in every beam, one after another. A bright pulse leaves detections at
+// distant trials for several hundred samples, so the quiet time after each
+// pulse grows with its S/N to keep the next one out of its cluster.
+void place_pulses(SearchBench& bench, PulseDraw& draw, uint64_t from, uint32_t per_beam,
+                  uint64_t quiet, double snr_low, double snr_high, uint32_t width_high,
+                  double sweep_high) {
+  for (uint32_t beam = 0; beam < bench.chain.sizes().num_beams; beam++) {
+    uint64_t start = from + uint64_t(draw.uniform(0, 100));
+    for (uint32_t k = 0; k < per_beam; k++) {
+      double sweep = draw.uniform(0, sweep_high);
+      uint32_t width = draw.width(1, width_high);
+      double snr = draw.log_uniform(snr_low, snr_high);
+      const Pulse& p = bench.sky.add(beam, start + uint64_t(std::ceil(sweep)), width, sweep, snr);
+      start = p.tail() + quiet + uint64_t(5.0 * snr);
+    }
+  }
+}
+
+uint64_t traffic_end(SearchBench& bench) {
+  uint64_t end = bench.next_seq;
+  for (const Pulse& p : bench.sky.pulses()) end = std::max(end, p.tail() + 400);
+  return end;
+}
+
+// Report every pulse, and return how many have a candidate near them
+uint32_t report_pulses(TopHarness& h, SearchBench& bench) {
+  uint32_t found = 0;
+  for (const Pulse& p : bench.sky.pulses()) {
+    const Arrival* best = bench.best_candidate(p);
+    if (best) found++;
+    h.progress("pulse %u beam %u arrival %llu width %u sweep %.1f S/N %.1f: candidate S/N %.2f "
+               "trial %d, model S/N %.2f",
+               p.id, p.beam, (unsigned long long)p.arrival, p.width, p.sweep, p.snr,
+               best ? SearchBench::snr_of(best->record) : 0.0,
+               best ? int(field(best->record.words[1], 52, 12)) : -1, bench.model_snr(p));
+  }
+  return found;
+}
+
+std::map<uint32_t, uint32_t> fidelity_shadow() { return {{MFRB_SH_RFI_CLIP, kClipFidelity}}; }
+
+// Warm-up covers the row-statistics seeding of pass 2, whose longest rows wait
+// for their tracks to fill before they seed
+uint64_t warm_up(const TopHarness& h) {
+  return std::max<uint64_t>(1200, (h.model.sizes().num_delays / 32 + 6) * 128);
+}
+
+// Sweeps scale with the delay count, 3.9 times it reaching the top of pass 2
+double sweep_scale(const TopHarness& h) { return h.model.sizes().num_delays / 128.0; }
+
+// Tests
+
+void test_normal(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure({});
+  PulseDraw draw(h.seed() * 17 + 1);
+  place_pulses(bench, draw, bench.next_seq + warm_up(h), 2, 200, 20, 50, 16, 480 * sweep_scale(h));
+  h.progress("noise and %zu dispersed pulses in four beams", bench.sky.pulses().size());
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+  uint32_t found = report_pulses(h, bench);
+  h.check(found == bench.sky.pulses().size(), "%u of %zu pulses found", found,
+          bench.sky.pulses().size());
+}
+
+void test_fidelity(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure(fidelity_shadow());
+  bench.sky.keep_windows = true;
+  PulseDraw draw(h.seed() * 19 + 2);
+  uint32_t per_beam = uint32_t(plusarg("pulses=", 24)) / h.model.sizes().num_beams;
+  place_pulses(bench, draw, bench.next_seq + warm_up(h), per_beam, 200, 12, 200, 64,
+               500 * sweep_scale(h));
+  h.progress("%zu pulses with S/N 12 to 200, widths 1 to 64", bench.sky.pulses().size());
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+
+  // Ideal S/N from the stimulus, by brute-force dedispersion in NumPy
+  std::string stem = binary_dir() + "/fidelity_" + std::to_string(h.seed());
+  {
+    std::ofstream meta(stem + "_meta.csv");
+    std::ofstream data(stem + "_data.bin", std::ios::binary);
+    meta << "pulse,beam,sweep,width,window\n";
+    for (const Pulse& p : bench.sky.pulses()) {
+      size_t window = p.window_injected.size() / h.model.sizes().num_channels;
+      meta << p.id << "," << p.beam << "," << p.sweep << "," << p.width << "," << window << "\n";
+      data.write(reinterpret_cast<const char*>(p.window_injected.data()), p.window_injected.size());
+      data.write(reinterpret_cast<const char*>(p.window_free.data()), p.window_free.size());
+    }
+  }
+  std::string command = "python3 dv/ref/snr_ideal.py --channels " +
+                        std::to_string(h.model.sizes().num_channels) + " " + stem +
+                        "_meta.csv " + stem + "_data.bin";
+  h.progress("running %s", command.c_str());
+  std::map<uint32_t, double> ideal;
+  FILE* pipe = popen(command.c_str(), "r");
+  if (pipe) {
+    unsigned id = 0;
+    double value = 0;
+    while (std::fscanf(pipe, "%u %lf", &id, &value) == 2) ideal[id] = value;
+    int status = pclose(pipe);
+    h.check(status == 0, "snr_ideal.py failed with status %d", status);
+  }
+  h.check(ideal.size() == bench.sky.pulses().size(), "ideal S/N of %zu of %zu pulses", ideal.size(),
+          bench.sky.pulses().size());
+
+  // Reported against ideal, pulse by pulse
+  uint32_t good = 0;
+  uint32_t model_good = 0;
+  std::vector<std::string> misses;
+  for (const Pulse& p : bench.sky.pulses()) {
+    const Arrival* best = bench.best_candidate(p);
+    double reported = best ? SearchBench::snr_of(best->record) : 0.0;
+    double target = ideal.count(p.id) ? ideal[p.id] : 0.0;
+    double ratio = target > 0 ? reported / target : 0.0;
+    if (target > 0 && bench.model_snr(p) >= 0.8 * target) model_good++;
+    char line[200];
+    std::snprintf(line, sizeof line,
+                  "pulse %u beam %u arrival %llu width %u sweep %.1f: ideal %.1f reported %.2f "
+                  "(%.2f), model %.2f",
+                  p.id, p.beam, (unsigned long long)p.arrival, p.width, p.sweep, target, reported,
+                  ratio, bench.model_snr(p));
+    h.progress("%s", line);
+    if (ratio >= 0.8) {
+      good++;
+    } else {
+      misses.push_back(line);
+    }
+  }
+  double fraction = double(good) / double(std::max<size_t>(1, bench.sky.pulses().size()));
+  h.progress("misses (%zu):", misses.size());
+  for (const std::string& miss : misses) std::printf("  %s\n", miss.c_str());
+  h.progress("fidelity: %u of %zu pulses at 80%% of the ideal S/N or above (%.1f%%, target 95%%)",
+             good, bench.sky.pulses().size(), 100.0 * fraction);
+  h.progress("model alone: %u pulses at 80%% of the ideal S/N or above", model_good);
+  h.check(fraction >= 0.95, "fidelity %.1f%% below 95%%", 100.0 * fraction);
+}
+
+// Trials D - 1 and D have full-rate delays D - 1 and D
+void test_straddle(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure(fidelity_shadow());
+  double boundary = double(h.model.sizes().num_delays) - 0.5;
+  uint64_t at = bench.next_seq + warm_up(h) + uint64_t(200 * sweep_scale(h));
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    bench.sky.add(beam, at + 300 * beam, 2 + 2 * beam, boundary, 40);
+  }
+  h.progress("one pulse a beam at a sweep of %.1f samples", boundary);
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+  report_pulses(h, bench);
+
+  // Exactly one candidate near each pulse, with passes 0 and 1
+  uint32_t low = h.model.sizes().num_delays - 16;
+  uint32_t high = h.model.sizes().num_delays + 15;
+  for (const Pulse& p : bench.sky.pulses()) {
+    uint32_t near = 0;
+    uint32_t passes = 0;
+    for (const Arrival& a : bench.arrivals) {
+      if (a.record.kind() != Record::kCandidate || a.record.beam() != p.beam) continue;
+      int64_t from_arrival = seq_diff(a.record.seq(), p.arrival);
+      uint32_t dm_min = uint32_t(field(a.record.words[2], 48, 12));
+      uint32_t dm_max = uint32_t(field(a.record.words[3], 48, 12));
+      if (from_arrival < -64 || from_arrival > 96 || dm_max < low || dm_min > high) continue;
+      near++;
+      passes = uint32_t(field(a.record.words[1], 0, 8));
+    }
+    h.check(near == 1, "beam %u: %u candidates near the straddling pulse", p.beam, near);
+    h.check(near != 1 || (passes & 3) == 3, "beam %u: straddling candidate has passes 0x%x",
+            p.beam, passes);
+  }
+}
+
+void test_wide(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure(fidelity_shadow());
+  uint64_t at = bench.next_seq + warm_up(h) + uint64_t(500 * sweep_scale(h));
+  const uint32_t widths[] = {80, 120, 160, 200};
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    bench.sky.add(beam, at + 200 * beam, widths[beam], (300.0 + 40.0 * beam) * sweep_scale(h), 50);
+  }
+  h.progress("pulses of 80 to 200 samples, one a beam");
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+  report_pulses(h, bench);
+
+  // The best candidate has a boxcar of 64 samples or more, within a factor of two of
+  // the pulse, and a pass-2 member
+  for (const Pulse& p : bench.sky.pulses()) {
+    const Arrival* best = nullptr;
+    for (const Arrival& a : bench.arrivals) {
+      if (a.record.kind() != Record::kCandidate || a.record.beam() != p.beam) continue;
+      int64_t from_arrival = seq_diff(a.record.seq(), p.arrival);
+      if (from_arrival < -64 || from_arrival > int64_t(p.width) + 96) continue;
+      if (!best || SearchBench::snr_of(a.record) > SearchBench::snr_of(best->record)) best = &a;
+    }
+    h.check(best != nullptr, "beam %u: no candidate near the pulse of %u samples", p.beam, p.width);
+    if (!best) continue;
+    uint32_t dm = uint32_t(field(best->record.words[1], 52, 12));
+    uint32_t width = uint32_t(field(best->record.words[1], 48, 4));
+    uint32_t delays = h.model.sizes().num_delays;
+    uint32_t pass = dm < delays ? 0 : (dm < delays * 3 / 2 ? 1 : 2);
+    uint32_t full_width = mfrb::be::kWidth[width] << pass;
+    uint32_t passes = uint32_t(field(best->record.words[1], 0, 8));
+    h.progress("beam %u: width %u found as %u samples in pass %u, passes 0x%x", p.beam, p.width,
+               full_width, pass, passes);
+    bool close = full_width >= 64 && 2 * full_width >= p.width && full_width <= 2 * p.width;
+    h.check(close && (passes & 4), "beam %u: pulse of %u samples reported %u wide, passes 0x%x",
+            p.beam, p.width, full_width, passes);
+  }
+}
+
+void test_gap_sweep(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure(fidelity_shadow());
+  h.write(MFRB_LAG_LIMIT, 1024);
+  uint64_t at = bench.next_seq + warm_up(h) + uint64_t(500 * sweep_scale(h));
+  const double sweeps[] = {400, 300, 100, 450};
+  const uint64_t gaps[] = {30, 60, 1, 200};
+  std::vector<std::pair<uint64_t, uint64_t>> holes(h.model.sizes().num_beams);
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    double sweep = sweeps[beam] * sweep_scale(h);
+    const Pulse& p = bench.sky.add(beam, at + 100 * beam, 8, sweep, 60);
+    uint64_t middle = p.arrival - uint64_t(sweep / 2);
+    holes[beam] = {middle, middle + gaps[beam]};
+    h.progress("beam %u: gap of %llu samples from %llu inside a sweep of %.0f", beam,
+               (unsigned long long)gaps[beam], (unsigned long long)middle, sweep);
+  }
+  bench.skip = [&](uint32_t beam, uint64_t seq) {
+    return seq >= holes[beam].first && seq < holes[beam].second;
+  };
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+  uint32_t found = report_pulses(h, bench);
+  h.check(found == bench.sky.pulses().size(), "%u of %zu pulses found across their gaps", found,
+          bench.sky.pulses().size());
+}
+
+void test_masked_beam(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure({});
+  bench.sky.flat[1] = true;
+  PulseDraw draw(h.seed() * 23 + 3);
+  place_pulses(bench, draw, bench.next_seq + warm_up(h), 2, 200, 30, 60, 8, 400 * sweep_scale(h));
+  h.progress("beam 1 flat and masked by the automatic mask, pulses in every beam");
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+  report_pulses(h, bench);
+
+  uint64_t model_detections = 0;
+  for (const auto& d : bench.chain.backend().detections()) model_detections += d.beam == 1;
+  uint64_t records = 0;
+  for (const Arrival& a : bench.arrivals) records += a.record.beam() == 1;
+  h.check(model_detections == 0, "model raised %llu detections in the masked beam",
+          (unsigned long long)model_detections);
+  h.check(records == 0, "%llu records from the masked beam", (unsigned long long)records);
+  for (const Pulse& p : bench.sky.pulses()) {
+    if (p.beam != 1) h.check(bench.best_candidate(p) != nullptr, "pulse %u in beam %u missed",
+                             p.id, p.beam);
+  }
+}
+
+void test_storm_flood(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure({{MFRB_SH_CLUS_LINK, 0}, {MFRB_SH_RATE, 0x0040FFFF}});
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    h.beamformer.noise(beam).mean = bench.sky.mean;
+    h.beamformer.noise(beam).sigma = bench.sky.sigma;
+  }
+  PulseDraw draw(h.seed() * 29 + 4);
+  uint64_t flood_from = bench.next_seq + warm_up(h);
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    for (uint32_t k = 0; k < 80; k++) {
+      double sweep = draw.uniform(0, 400 * sweep_scale(h));
+      uint64_t arrival = flood_from + 8 * k + uint64_t(draw.uniform(0, 10)) + uint64_t(sweep) + 1;
+      bench.sky.add(beam, arrival, draw.width(1, 4), sweep, draw.log_uniform(15, 40));
+    }
+  }
+
+  // Narrowband, broadband and zero-DM storms in turn, every beam at once
+  uint64_t storm_from = flood_from + 200;
+  bench.storm = [storm_from](uint64_t seq) {
+    if (seq < storm_from || seq >= storm_from + 300) return Rfi::kNone;
+    const Rfi kinds[] = {Rfi::kNarrowband, Rfi::kBroadband, Rfi::kZeroDm};
+    return kinds[(seq - storm_from) / 100];
+  };
+  h.progress("RFI storm and a candidate flood in every beam");
+  bench.feed(warm_up(h) + 500);
+
+  // Hold the output stream for 200 periods
+  h.progress("output stream held for 200 periods");
+  h.sink.ready_percent = 0;
+  bench.feed(200);
+  h.sink.ready_percent = 70;
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+}
+
+// Periods from a pulse's tail at the bottom of the band to its trigger on m_axis
+void test_trigger_latency(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure(fidelity_shadow());
+  PulseDraw draw(h.seed() * 31 + 5);
+  place_pulses(bench, draw, bench.next_seq + warm_up(h), 3, 200, 30, 60, 64, 500 * sweep_scale(h));
+  h.progress("%zu pulses at %u cycles a period", bench.sky.pulses().size(), bench.pace);
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+
+  uint64_t worst = 0;
+  double total = 0;
+  uint32_t measured = 0;
+  for (const Pulse& p : bench.sky.pulses()) {
+    const Arrival* trigger = bench.first_trigger(p);
+    h.check(trigger != nullptr, "pulse %u in beam %u raised no trigger", p.id, p.beam);
+    if (!trigger) continue;
+    int64_t latency = seq_diff(trigger->newest, p.tail());
+    h.progress("pulse %u beam %u width %u sweep %.0f: trigger at trial %llu, %lld periods after "
+               "the tail",
+               p.id, p.beam, p.width, p.sweep,
+               (unsigned long long)field(trigger->record.words[1], 52, 12), (long long)latency);
+    worst = std::max<uint64_t>(worst, uint64_t(std::max<int64_t>(latency, 0)));
+    total += double(latency);
+    measured++;
+    h.check(latency <= int64_t(kLatencyLimit), "pulse %u: trigger %lld periods after the tail",
+            p.id, (long long)latency);
+  }
+  h.progress("trigger latency: mean %.1f, worst %llu periods over %u pulses (limit %u)",
+             measured ? total / measured : 0.0, (unsigned long long)worst, measured,
+             kLatencyLimit);
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& search_test_list() {
+  static const std::vector<TestEntry> tests = {
+      {"search_normal", "noise and dispersed pulses, every record compared", test_normal},
+      {"search_fidelity", "reported S/N against the ideal matched filter", test_fidelity},
+      {"search_straddle", "a pulse across the pass-0 and pass-1 boundary", test_straddle},
+      {"search_wide", "pulses wider than 64 samples", test_wide},
+      {"search_gap_sweep", "sequence gaps inside the sweeps of pulses", test_gap_sweep},
+      {"search_masked_beam", "a beam with every channel masked", test_masked_beam},
+      {"search_storm_flood", "RFI storm and candidate flood with the output held",
+       test_storm_flood},
+      {"search_trigger_latency", "trigger latency of paced pulses", test_trigger_latency},
+  };
+  return tests;
+}
