@@ -749,8 +749,9 @@ Halt and clear
 
 While ``ctrl_all_halt`` is high, the trial unit and the DMA finish the bursts
 they have started and start no new memory work. ``ctrl_all_clear`` empties the
-back end. The statistics valid bits, the plane slot counts, the cluster tables,
-floors, rate windows, finish times and both queues are cleared. Cut-outs that
+back end. The row-group states and epoch block indices of the trial unit, the
+plane slot counts, the cluster tables, floors, rate windows, finish times and
+both queues are cleared. Cut-outs that
 are queued or being copied are dropped without a completion record, and their
 slots stay taken until software releases them. ``CUTOUT_FILL`` keeps its value.
 
@@ -797,18 +798,17 @@ row-samples, one byte written and two read, about 4.2 GB/s for 32 beams.
    Memory                 Organization          Bits
    =====================  ====================  ====================
    row statistics         32 x 4,096 x 32 bits  4,194,304
-   cluster tables         32 x 16 x 231 bits    118,272
+   cluster tables         32 x 3,952 bits       126,464
    candidate queue        256 x 256 bits        65,536
-   cut-out request queue  256 x 128 bits        32,768
+   cut-out request queue  256 x 127 bits        32,512
    =====================  ====================  ====================
 
-The row statistics and the candidate queue are the sizes planned in *FDMT
-formulation*, section SRAM budget. The cluster tables and the cut-out queue add
-151,040 bits, so the instance needs 30,635,008 bits (3.65 MiB) in all, within
-the 4 MiB limit. The statistics valid bits (4,096), the cluster valid bits
+*FDMT formulation*, section SRAM budget, lists every RAM of the block, which
+come to 31,514,776 bits (3.76 MiB). The row-group states (8,192 bits), the
+epoch block indices (4,128 bits), the cluster valid bits
 (512), the trigger queue (3,072 bits) and the per-beam floors, windows and
-finish times are flops. ``BOX_SCALE`` and ``INJ_CHAN_FRAC`` are constant
-tables.
+finish times are flops. ``BOX_SCALE``, ``SEED_WAIT`` and ``INJ_CHAN_FRAC``
+are constant tables.
 
 Counters and events
 -------------------
@@ -823,4 +823,5 @@ Counter                    Event                  Record
 ``CNT_TRIGGERS``           ``TRIGGER``            trigger
 ``CNT_CUTOUT_DONE``        ``CUTOUT_DONE``        completion with status 0
 ``CNT_CUTOUT_INCOMPLETE``  ``CUTOUT_INCOMPLETE``  completion with status 1
+``CNT_CUTOUT_TIMEOUT``     ``CUTOUT_TIMEOUT``     completion with status 2
 =========================  =====================  ===========================

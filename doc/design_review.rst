@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
-of the plan against the requirements added the rows numbered R1 to R6. A
+of the plan against the requirements added the rows numbered R1 to R6, and a
+reading of the first landed RTL added R7 to R10. A
 covering test that has not been written yet is said to be missing.
 
 .. list-table::
@@ -25,8 +26,9 @@ covering test that has not been written yet is said to be missing.
        with readers using zero below it, overruns counted.
      - ``fe_gaps`` (gaps of 1, 60, 1,024 and 1,025 samples),
        ``fdmt_top_gaps``, ``fdmt_overrun`` and the ring pointer proof
-       ``formal_ring_ptr``. The 200-period output stall runs in ``be_flood``
-       on the back end alone.
+       ``formal_ring_ptr``, ``search_gap_sweep`` (gaps inside a pulse's sweep,
+       end to end). The 200-period output stall runs in ``be_flood`` and in
+       ``search_storm_flood``.
    * - 2
      - One channel a cycle needs 32,768 cycles a period at 32 beams, above the
        30,720 budget, and a second statistics pass doubles it.
@@ -39,24 +41,27 @@ covering test that has not been written yet is said to be missing.
      - serious
      - Companded byte code for the FDMT rings and the plane.
      - ``fdmt_model`` (codes beyond the linear range and saturation, full
-       configuration), ``fdmt_basic`` with the pass-0 NumPy track-sum check.
-       The fidelity test is not written yet.
+       configuration), ``fdmt_basic`` with the pass-0 NumPy track-sum check,
+       ``fdmt_full_rows`` (saturated codes at full size) and
+       ``search_fidelity`` (pulses up to S/N 200), which fails for other
+       reasons (see the known issues).
    * - 4
      - 32 maximum cut-outs at 0.5 GB/s are overwritten by the ring before they
        are copied.
      - serious
      - 2 GB/s guarantee for the cut-out DMA, admission counted in periods,
        refusals flagged and counted, DMA position checked.
-     - ``mm_share`` and ``be_cutout`` (admission by both rules). The
-       broadband pulse in every beam is not run yet.
+     - ``mm_share``, ``mm_fill``, ``be_cutout`` (admission by both rules) and
+       ``search_storm_flood`` (cut-outs compared byte for byte at the top).
+       The broadband pulse in every beam is not run yet.
    * - 5
      - One pending configuration set is applied to a lagging pass-2 block
        with the wrong values, and a second commit is lost.
      - serious
      - Four banks with effective sequence numbers, bank chosen per sample,
        refused commits reported.
-     - ``fe_reconfig``, ``fe_commit_race``, ``fdmt_passes`` and
-       ``fdmt_top_pass_enable``.
+     - ``fe_reconfig``, ``fe_commit_race``, ``fe_commit_live`` (commits under
+       full traffic), ``fdmt_passes`` and ``fdmt_top_pass_enable``.
    * - 6
      - After a hard reset under traffic stale read beats and a half-sent write
        burst corrupt the memory port, and statistics start from random SRAM.
@@ -71,8 +76,9 @@ covering test that has not been written yet is said to be missing.
      - serious
      - Evict the cluster with the smallest peak, floor per beam, release never
        waits on the output, triggers dropped and counted too.
-     - ``be_flood`` (flood in every beam, output held, time-order checker,
-       drop counters against the model) on the back end alone.
+     - ``be_flood`` on the back end alone and ``search_storm_flood`` at the
+       top (flood in every beam, output held, time-order checker, drop
+       counters against the model).
    * - 8
      - A ring row with lags 63 to 65 needs three tile slots.
      - moderate
@@ -110,8 +116,8 @@ covering test that has not been written yet is said to be missing.
      - serious
      - Boxcar scaling by a generated constant per row group and width
        (*Back-end rules*, section Boxcar scaling).
-     - ``be_tables`` checks the constants. ``be_noise`` fails (see the known
-       issues).
+     - ``be_tables`` checks the constants, and ``be_noise`` finds no
+       candidate in noise alone.
    * - R4
      - Which of two blocks completing together enters clustering first
        depends on write-response timing, so eviction and merging differ from
@@ -119,8 +125,11 @@ covering test that has not been written yet is said to be missing.
      - serious
      - Blocks of a beam enter clustering by end sample, then pass
        (*Back-end rules*, section Block order into clustering).
-     - The rule is in the back-end model. The FDMT scheduler does not issue in
-       this order yet (see the known issues).
+     - The scheduler issues each beam's blocks in key order, and
+       ``mfrb_row_order_chk`` asserts the order at the trial unit's input.
+       ``fdmt_order`` runs all three passes, restarts and a pass enabled
+       mid-run under random latency, and every ``fdmt_top`` test checks the
+       order.
    * - R5
      - A repeating interferer links every detection and keeps a cluster open
        without limit, so release either breaks time order or waits for
@@ -136,3 +145,38 @@ covering test that has not been written yet is said to be missing.
      - Software release count, admission only with a free slot, refusal
        flagged and counted.
      - ``be_cutout`` (slots released late by the test).
+   * - R7
+     - After an epoch the first block seeds each row's scale from FDMT rows
+       that still hold the zeros from before the epoch, so noise alone gives
+       about ten candidates while the scale rises.
+     - serious
+     - A row group waits until its longest track lies after the epoch, seeds
+       from that block and takes one full-weight clipped update before it
+       reports (*Back-end rules*, section Row statistics).
+     - ``be_noise`` (no candidate in noise alone, against a printed Gaussian
+       expectation), ``be_tables`` (the generated wait per group).
+   * - R8
+     - The ring writer's strict priority lets a background gap fill hold the
+       memory port for many periods, so the cut-out DMA's 2 GB/s guarantee
+       fails.
+     - serious
+     - Gap-fill writes are marked and rank below the DMA credit, and live
+       ring writes keep their priority.
+     - ``mm_fill`` (DMA share over a 2,048-sample fill with every other
+       client busy).
+   * - R9
+     - A cut-out whose span never becomes durable holds the DMA until a
+       search reset.
+     - serious
+     - The wait is bounded by ``CUT_WAIT_CYCLES`` without progress, after
+       which the cut-out completes with status 2 and is counted.
+     - ``be_cutout_wait`` (a span that stops becoming durable, and a beam
+       that restarts after admission).
+   * - R10
+     - Commits had been tested only with the front end idle, but software
+       commits while spectra stream in.
+     - moderate
+     - The rule for which headers count when a commit is decided is written
+       in *Interface specification*, section Configuration sets.
+     - ``fe_commit_live`` (commits in every cycle position relative to a
+       header under full traffic).

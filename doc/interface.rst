@@ -751,8 +751,9 @@ uses the old set before it and the new set after it.
 
 A commit is refused when its effective sequence number is not above the newest
 ingested sequence number (``N - 1``), when it is not above the effective
-sequence number of the newest committed set, or when no bank is free. A refused
-commit changes no bank. It sets ``COMMIT_STATUS.REFUSED`` with the reason,
+sequence number of the newest committed set, or when no bank is free. When
+more than one applies, ``COMMIT_STATUS`` reports the lowest-numbered reason. A
+refused commit changes no bank. It sets ``COMMIT_STATUS.REFUSED`` with the reason,
 ``COMMIT_REFUSED`` and ``CNT_COMMIT_REFUSED``. A bank is freed when every beam
 and pass has passed the effective sequence number of the next newer set, that
 is, when no sample older than it is left anywhere in the search. Whether a bank
@@ -1110,8 +1111,8 @@ drop every transaction in flight with it. RAM and external memory contents are
 never assumed after a hard reset. Every ring, the FDMT history and the plane
 track how many blocks of each beam and pass are valid and read zero before
 that. The RFI statistics carry a valid bit per beam, which starts them from
-``RFI_SEED``, and the trial statistics carry a valid bit per beam and row
-group. While reset is asserted and until the synchronized reset is
+``RFI_SEED``, and the trial statistics carry a two-bit state per beam and row
+group and seed after the wait of *Back-end rules*, section Row statistics. While reset is asserted and until the synchronized reset is
 released, ``s_axis_tready``, ``m_axis_tvalid``, every AXI valid and ready
 output and ``irq`` are low, and no port accepts a transfer. ``pready`` stays 1
 so that an APB access during reset completes, but it reads zero and writes

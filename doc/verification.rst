@@ -194,7 +194,9 @@ the rings, counters and records of each test are compared with the model.
      - *Interface specification*: Registers
    * - ``fe_gaps``
      - gaps of 1, 60, 1,024 and 1,025 samples in single beams with
-       ``LAG_LIMIT`` at 1,024, and jumps of 1,024 and 1,025 samples
+       ``LAG_LIMIT`` at 1,024, and jumps of 1,024 and 1,025 samples, with
+       periods paced at 300 cycles so that the input stays within the search
+       rate
      - *Interface specification*: Sequence rules, Lag fill, Missing samples
    * - ``fe_duplicates``
      - duplicates and spectra 1 to 3,000 samples old, inside and outside the
@@ -277,8 +279,50 @@ the rings, counters and records of each test are compared with the model.
        restarting inside the first block over stale ring and FDMT memory
      - *Interface specification*: Hard reset; *FDMT formulation*
 
-Tests that are planned but not written yet follow. They need the back end in
-the top level.
+   * - ``fe_commit_live``
+     - 480 commits while spectra stream back to back, at every cycle position
+       from the header on, including around bank retirements, with each
+       decision and reason predicted from the ports, and commits at
+       which two or three refusal reasons apply, which must report the
+       lowest-numbered reason
+     - *Interface specification*: Configuration sets
+   * - ``search_normal``
+     - noise and a few dispersed pulses in every beam, every candidate,
+       trigger and completion record, every cut-out byte and the back-end
+       counters compared with the model under random back-pressure and memory
+       latency
+     - *Back-end rules*; *Interface specification*: Output stream
+   * - ``search_fidelity``
+     - Gaussian noise and dispersed boxcar pulses smeared within each channel,
+       random DM, width and arrival, ideal S/N 12 to 200 from
+       ``dv/ref/snr_ideal.py``, misses listed, passes when 95 % of the pulses
+       reach 80 % of the ideal
+     - *Back-end rules*; use case 2 of the requirements
+   * - ``search_straddle``
+     - a pulse on the pass-0/pass-1 boundary, reported once
+     - *Back-end rules*: Clustering
+   * - ``search_wide``
+     - pulses of 80 to 200 samples, found by the widest boxcars and pass 2
+     - *Back-end rules*: Boxcar bank
+   * - ``search_gap_sweep``
+     - gaps of 1, 30, 60 and 200 samples inside pulse sweeps
+     - *Interface specification*: Missing samples
+   * - ``search_masked_beam``
+     - a beam masked automatically, no record from it and no hang
+     - *Back-end rules*: Row statistics
+   * - ``search_storm_flood``
+     - an RFI storm and a candidate flood in every beam with the output held
+       for 200 periods, a time-order checker per beam and every drop and
+       eviction counter compared with the model
+     - *Back-end rules*: Cluster closing and release, Candidate queue
+   * - ``search_trigger_latency``
+     - the periods from each pulse's tail at the bottom of the band to its
+       trigger on ``m_axis``, failing above 512
+     - *Back-end rules*: Latency
+
+The search tests pace the input at 300 cycles a period, which the search keeps
+up with in the small configuration. Tests that are planned but not written yet
+follow.
 
 .. list-table::
    :header-rows: 1
@@ -290,10 +334,6 @@ the top level.
      - noise only at the top level, false candidates counted per boxcar width
        and compared with the Gaussian expectation after the scaling constants
      - *Back-end rules*: Boxcar scaling
-   * - ``top_block_order``
-     - a full cluster table with pass-0 and pass-1 blocks finishing together
-       under random memory latency, records compared with the model
-     - *Back-end rules*: Block order into clustering
    * - ``top_periodic_rfi``
      - an interferer every 50 samples that links every detection, a real pulse
        at another DM, the window limit and the time-order checker
@@ -302,10 +342,6 @@ the top level.
      - more triggers than cut-out slots with software holding a slot,
        refusals flagged and counted, no slot overwritten
      - *Interface specification*: DM-time plane and cut-out slots
-   * - ``top_fidelity``
-     - Gaussian noise and dispersed pulses of S/N 12 to 200, misses listed,
-       fraction at 80% of the NumPy matched-filter S/N
-     - *Back-end rules*; requirement of 95%
 
 Memory manager testbench
 ------------------------
@@ -457,9 +493,11 @@ Tests
        after the release
      - traffic after each reset passes every check
 
-The ring writer has strict priority, so in ``share`` it is limited to a tenth
-of the port. With the ring writer also keeping the port full, the other
-clients get no bandwidth at all.
+Live ring writes have strict priority, so in ``share`` the ring writer is
+limited to a tenth of the port. Gap-fill writes rank below the cut-out DMA's
+credit, and ``fill`` checks the DMA's share over a 2,048-sample fill with
+every other client busy: it fails below 0.052 beats a cycle in either
+direction or when a live beat waits more than 512 cycles.
 
 Running a test
 ~~~~~~~~~~~~~~
@@ -543,7 +581,7 @@ paired into beats, an odd row count padded with zeros). History and ring slots
 not written since the last block with ``first`` set read as zero.
 
 ``dv/model/fdmt/check_model.py`` cross-checks the model before any RTL is
-involved. It compares all 59 constants of each generated table package with
+involved. It compares all 61 constants of each generated table package with
 the model's own tables, and it runs the model over streams of noise,
 full-scale random input and bright stretches, and over full-configuration pass
 0 with noise and with a long full-scale stretch. The rows must equal
@@ -686,7 +724,7 @@ The model check needs no RTL and takes about 15 seconds::
 Results
 ~~~~~~~
 
-``check_model.py --full-rows`` found the 59 constants of both table packages
+``check_model.py --full-rows`` found the 61 constants of both table packages
 equal to the model's tables. The model's rows equalled the rounded NumPy
 recursion word for word on all nine small-configuration streams and on two
 streams of 66 blocks of full-configuration pass 0, one of noise and one at full
@@ -897,13 +935,21 @@ Tests
      - Pass condition beyond the checks above
    * - ``noise``
      - four beams of filterbank noise from unaligned epochs, 4,608 samples
-     - no candidate after the first 2,048 samples, boxcar noise sigma 0.8 to
-       1.2 in every width
+     - no more candidates from the epoch on than the Gaussian false-alarm
+       expectation that the test prints, boxcar noise sigma 0.8 to 1.2 in
+       every width
    * - ``pulses``
-     - ten dispersed pulses in beams 0 and 1 and ten single-row pulses in
-       beams 2 and 3, widths 1 to 64, S/N 12 to 200
-     - a candidate near each pulse at 0.6 (dispersed) or 0.75 (single row) to
-       1.25 of the target S/N
+     - ten dispersed pulses, smeared across each channel, in beams 0 and 1,
+       and ten single-row pulses in beams 2 and 3 in FDMT-correlated noise,
+       widths 1 to 64, ideal S/N 12 to 200 computed from the stimulus
+     - at least 95 % of the pulses reach 0.8 of their ideal S/N, none above
+       1.25
+   * - ``cutout_wait``
+     - a span whose samples stop becoming durable, and a beam that restarts
+       after admission
+     - completion status 2 after ``CUT_WAIT_CYCLES`` without progress, with
+       zeros after the last sample read, and status 1 with zeros after the
+       restart
    * - ``straddle``
      - pulses at trials ``D - 1`` and ``D``
      - exactly one candidate spans trials ``D - 1`` and ``D``, with passes 0
@@ -946,8 +992,8 @@ Results
 ~~~~~~~
 
 Every test was run with seed 1. In every test the design equalled the model in
-every detection, record, plane byte, slot byte and event count. Two tests fail
-on their own pass condition.
+every detection, record, plane byte, slot byte and event count. One test fails
+on its own pass condition.
 
 .. list-table::
    :header-rows: 1
@@ -963,14 +1009,13 @@ on their own pass condition.
      - pass
      - ``BOX_SCALE`` of both configurations equals the model
    * - ``noise``
-     - fail
-     - 1,000 blocks, 6,656 detections, 37 candidates, 10 cut-outs; 27
-       candidates in the first 2,048 samples and 10 after them; boxcar noise
-       sigma 1.03 to 1.07
+     - pass
+     - 1,000 blocks, no detection, Gaussian expectation 2.3e-8 over 3.7e7
+       boxcar values, boxcar noise sigma 0.97 to 1.00
    * - ``pulses``
      - fail
-     - 6,014 detections, 44 candidates, 21 cut-outs; 9 of 20 pulses below
-       their S/N bound
+     - 15 of 20 pulses at 80 % of their ideal S/N, misses at 62 to 78 %, one
+       single-row pulse at 1.26 of its ideal
    * - ``straddle``
      - pass
      - one candidate with passes 0 and 1 in each beam
@@ -988,13 +1033,231 @@ on their own pass condition.
      - pass
      - 6 admitted (1 truncated), 1 refused by the slot rule, 1 by the time
        rule, 3 rate drops
+   * - ``cutout_wait``
+     - pass
+     - status 2 after the wait without progress and status 1 after a restart,
+       slot bytes and the timeout event as the model gives
 
-Note that the first blocks after an epoch seed ``S`` from rows whose tracks
-reach back before the epoch, where the samples are zero. The seed is then
-low, ``S`` rises by at most ``3 * S / 16`` a block, and noise alone raises
-detections above S/N 8 for many blocks. The statistics settle per block, so
-pass 2 takes four times as many samples as pass 0. The ``pulses`` bound does
-not allow for single-row pulses in independent noise, where the scaling
-constants, which assume correlated rows, lower the S/N of wide boxcars. A
+Note that a row group reports only after its longest track lies after the
+epoch and one warm-up block has followed its seed, so noise alone raises no
+detection. The misses of ``pulses`` are listed in the known issues. A
 bright pulse also leaves candidates at distant trials, because its smeared
 response there arrives after the time link of the main cluster has closed.
+
+Corner-case testbenches
+-----------------------
+
+Four small test groups cover behaviour that the unit testbenches do not reach.
+They are listed in ``dv/unit/mutkill/tests.list``, which ``make test`` reads
+after ``dv/tests/tests.list``. The simulations are SystemVerilog testbenches
+built with ``verilator --binary`` by ``dv/unit/mutkill/run.sh``, which you call
+with a test name and a seed, like the other runners. The build goes to
+``build/mutkill`` unless ``MUTKILL_VERIF_DIR`` names another folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Unit
+     - Pass condition
+   * - ``mm_corner_arb_turn``
+     - ``mfrb_mm_arb``
+     - with clients 1 to 3 requesting in every cycle, each client's share of
+       the granted beats equals its weight over the sum of the weights, within
+       two turns of 64 beats, for equal weights and for weights 1:2:4, with
+       1-beat and 16-beat bursts
+   * - ``mm_corner_wr_done_reset``
+     - ``mfrb_mm_wr_done``
+     - a failed write reaches its client and ``wr_err``, and after a hard reset
+       with a failed response still in the response register no completion,
+       ``wr_err`` or ``busy`` appears for 32 cycles
+   * - ``ctrl_corner_bank_retire``
+     - ``mfrb_ctrl``
+     - bank 0 stays valid while one live beam is still before the effective
+       sequence number of the newer set, and is freed once every live beam has
+       passed it, with the laggard as the first, a middle or the last beam
+   * - ``formal_ring_overrun``
+     - ``mfrb_ring_track``
+     - proof below
+
+Formal proofs
+-------------
+
+Each proof has a folder in ``dv/formal`` with its harness and ``.sby`` file,
+and you run it with::
+
+   bash dv/formal/run_sby.sh ring_overrun
+
+The script writes to ``build/formal`` unless ``FORMAL_VERIF_DIR`` names another
+folder, runs up to ``SBY_JOBS`` tasks at once (2 by default), prints every
+task's result and its time, and ends with ``PASS name`` or ``FAIL name``. The
+exit status is 1 when a property fails and 2 when the proof does not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Engine
+     - Properties
+   * - ``mm_rd_tracker``
+     - ``mfrb_mm_rd_tracker``
+     - ``abc pdr``
+     - read ID bookkeeping of the memory manager
+   * - ``ring_ptr``
+     - ``mfrb_ring_track``
+     - ``abc bmc3``, 12 cycles
+     - ``durable`` stays below every incomplete sample, ``durable`` and
+       ``valid_from`` never pass the written position or move back within an
+       epoch, and a slot being written holds a sample below ``valid_from``
+   * - ``ring_overrun``
+     - ``mfrb_ring_track``
+     - ``abc pdr``, cover with ``smtbmc``
+     - ``trk_overrun`` pulses exactly once for every raise of ``valid_from``
+       that passes the oldest sample a reader still needs
+   * - ``fdmt_ring``
+     - ``mfrb_fdmt_off_slot``
+     - ``abc pdr``, passes 0 and 1
+     - see *FDMT engines*, section Checks
+
+The ``ring_overrun`` harness drives every input of the tracker freely. It
+assumes only that a resynchronization and an issued write never fall in one
+cycle, which the packer guarantees by resynchronizing only when nothing is in
+flight.
+
+Mutants
+-------
+
+A mutant is a copy of the RTL with one line changed. The table
+``dv/mutants/mutants.csv`` holds one row per mutant with its unit, its class
+(control or data), the file and line, the fault operator, the old and the new
+line, the test group that must fail on it, a status and, for a waived row, the
+reason. You add rows with the draw command of ``dv/mutants/mfrb_mutants.py``,
+which picks lines with ``shuf`` from a fixed random stream, half of them in
+control logic::
+
+   python3 dv/mutants/mfrb_mutants.py draw --unit trial --test be_straddle --count 4 --seed 1
+
+Rows are only ever added. A row leaves the table only when its mutant does not
+build or its line is gone. A line still counts as present when only its
+spacing has changed.
+
+Running the mutants
+~~~~~~~~~~~~~~~~~~~
+
+``make mutants`` first checks that every row still finds its line and its
+test, and then runs the rows. ``MUTANT_UNITS`` (comma-separated) limits the
+run to some units, ``MUTANT_JOBS`` sets how many run at once (2 by default)
+and ``MUTANT_TIMEOUT`` is the limit in seconds for one row (1,200 by default).
+
+Rows whose tests use the same script share one build. The script copies the
+tree once for the group, places every mutant of the group behind a selector
+(``if (mfrb_mutant == 7) <new> else <old>``, or the same choice as a
+conditional expression) and declares the selector in each changed module,
+where an initial block reads it from the file ``mfrb_mutant.sel`` in the
+working folder. It then runs the group's first test once with no mutant
+selected, with a limit of one hour because it includes the build. When that
+run passes, every row runs in its own folder of links to the shared copy, with
+its number in ``mfrb_mutant.sel``, so the testbench is built only once for the
+group. When it fails, the group falls back to one copy and one build a row. Proof rows always get their own copy, because the proof
+reads the RTL itself. Every build goes through ccache where it is installed,
+and the copies share the cache of the unmutated build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - the test exited with a failure, including a cycle-watchdog failure
+   * - survived
+     - the test passed
+   * - build error
+     - the test exited with status 2, which is never a kill
+   * - timeout
+     - the row ran past ``MUTANT_TIMEOUT``, which is never a kill
+   * - line gone
+     - the row's line is no longer in its file
+   * - equivalent
+     - a waived row whose equivalence proof passed
+
+``make mutants`` fails unless every row run is killed or is a waived row
+proven equivalent. At most two rows may be waived. A waived row must carry its
+reason in the table and an eqy script ``dv/mutants/equiv/<id>.eqy``, which the
+run fills in with the paths of the tree and of a copy of the mutated file.
+
+Results
+~~~~~~~
+
+The table holds 35 rows. M005 and M025 left it because they do not build, and
+M021 because its line is gone. M031 to M038 are drawn for the trial,
+clustering, candidate-queue and cut-out units and have not been run yet. The
+five rows that the first run left alive are settled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Settled by
+   * - M002
+     - reset value of ``b_valid_q`` in ``mfrb_mm_wr_done`` set to 1
+     - killed by ``mm_corner_wr_done_reset``
+   * - M004
+     - round-robin turn of ``mfrb_mm_arb`` held at 0
+     - killed by ``mm_corner_arb_turn``
+   * - M006
+     - oldest position of the last beam in the sweep of ``mfrb_ctrl`` set to 0
+     - killed by ``ctrl_corner_bank_retire``
+   * - M013
+     - ``overrun_q`` of ``mfrb_ring_track`` held at 0
+     - killed by ``formal_ring_overrun``
+   * - M022
+     - reset value of ``s2_first_q`` in ``mfrb_fdmt_sched`` set to 1
+     - waived as equivalent
+
+Run with shared builds, every row of the memory manager (M001 to M004),
+control (M006), the front end (M007 to M016) and the FDMT engines (M017 to
+M020) was killed, and the eqy proof of M022 passed. M012 and M014 were killed
+by the cycle watchdog.
+
+M022 cannot be seen from outside. ``s2_first_q`` is read only into
+``s3_first_q``, which loads it only when ``s2_valid_q`` is set, and
+``s2_valid_q`` is set only in the cycle after ``s1_valid_q`` has loaded
+``s2_first_q``. Its eqy script keeps these three flops inside one partition,
+so that the sequential proof sees that rule.
+
+Continuous integration
+----------------------
+
+CI runs ``bash .ci/run`` from the repository root. The script installs what is
+missing (make, coreutils, g++, Python 3 with NumPy and pytest, util-linux and
+ccache), requires Verilator, slang, Yosys and Verible on the machine, and then
+runs the stages below. Every Verilator build of the run shares one ccache in
+``build/ccache``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Command
+     - Runs
+   * - lint
+     - ``make -j 2 lint``
+     - the five lint targets, two at a time
+   * - elaboration
+     - ``make -j 2 elab``
+     - both builds side by side, in the background from the start, with its
+       log in ``build/ci/elab.log``
+   * - tests
+     - ``make test``
+     - every test group, half as many at once as the machine has cores, proofs
+       first
+   * - mutants
+     - ``make mutants``
+     - the rows of the memory manager, control, front-end and FDMT units, two
+       at a time, after lint, elaboration and tests have passed
+
+The script prints the time of every stage and the ccache hit count. Yosys
+spends most of the elaboration in the ``check`` pass on the flattened design,
+which is why elaboration runs beside the tests rather than before them.

@@ -4,7 +4,8 @@ Margaretville-FRB is a single-pulse transient search engine for the beam-search
 ASIC of a radio survey. One instance takes 32 beams of 1,024-channel 8-bit
 spectra every 64 us, cleans and normalizes them, writes them to rings in HBM,
 dedisperses them with a three-pass streaming FDMT and reports candidates and
-triggers. It is written in SystemVerilog for one 600 MHz clock in ASAP7.
+triggers with filterbank cut-outs. It is written in SystemVerilog for one
+600 MHz clock in ASAP7.
 
 ```
  s_axis 128b --> ingest --> rfi --> norm --> decimators --> ring writer --+
@@ -16,8 +17,10 @@ triggers. It is written in SystemVerilog for one 600 MHz clock in ASAP7.
                                                             |
                                                             v
                                 trial + boxcar --> cluster --> candidate queue
+                                                                  |     |
+                                                        cut-out DMA <-- triggers
                                                                   |
- m_axis 64b <-- output framing <-- resync records, triggers, candidates
+ m_axis 64b <-- output framing <-- triggers, cut-out completions, resyncs, candidates
 ```
 
 ## What works
@@ -33,28 +36,31 @@ its tests.
 | memory manager: five clients, 64 outstanding reads, reorder buffer, write combining | in the top level, own testbench, read-tracker proof |
 | control: registers, four configuration banks, commits, counters, interrupt, search reset | in the top level |
 | FDMT: block scheduler, input reader, on-chip and off-chip engines | in the top level, own testbench, ring proof |
-| output framing of resync records | in the top level |
-| trial, clustering, candidate queue, triggers, cut-out DMA | own testbench against the back-end model, not in the top level |
+| trial normalization and boxcar bank, clustering, candidate queue, triggers, cut-out DMA | in the top level, own testbench against the back-end model |
+| output framing of candidate, trigger, resync and cut-out completion records | in the top level |
 | pulse injector | specified, not built |
 
-The top level takes the FDMT rows and drops them until the back end joins, so
-today the output stream carries resync records only. The known issues are in
-`doc/known_issues.rst`.
+The four-beam search runs end to end in the small configuration: the top-level
+tests compare every output record, every cut-out byte and the back-end
+counters with the model. The detection fidelity target is missed (see below).
+The known issues are in `doc/known_issues.rst`.
 
 The specification is in `doc/`: `interface.rst` (ports, packets, records,
 registers, memory map, resets, concurrent requests), `frontend.rst`
 (front-end arithmetic), `fdmt.rst` (FDMT formulation, tables, rounding bound,
 SRAM budget), `backend.rst` (back-end rules), `memory_manager.rst`,
 `fdmt_engines.rst` and `backend_units.rst` (microarchitecture),
-`verification.rst` (testbenches and test plan), `design_review.rst` and
-`known_issues.rst`. Software sees the registers through `sw/mfrb_regs.h`.
+`verification.rst` (testbenches, test plan, proofs and mutants),
+`ring_protocol.rst` (the Murphi model of the ring protocol),
+`design_review.rst` and `known_issues.rst`. Software sees the registers through `sw/mfrb_regs.h`.
 
 ## Configurations
 
 The file list selects the configuration: `rtl/full.f` is the product (32
 beams, 1,024 channels, 2,048 delays a pass) and `rtl/small.f` the one the
-tests run (4 beams, 64 channels, 128 delays a pass). `rtl/chk.f` adds the
-bound checkers.
+tests run (4 beams, 64 channels, 128 delays a pass). `rtl/full4.f` is a test
+configuration with the full channel and delay counts and 4 beams. `rtl/chk.f`
+adds the bound checkers.
 
 ## Running the checks
 
@@ -65,13 +71,18 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with and without the ASAP7 macro views, and with the checkers bound |
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | every test group of `dv/tests/tests.list`, a few at a time, ending with `N passed, N failed` |
+| `make test` | every test group of `dv/tests/tests.list` and `dv/unit/mutkill/tests.list`, a few at a time, ending with `N passed, N failed` |
+| `make mutants` | runs the mutant table `dv/mutants/mutants.csv` on copies of the tree (`MUTANT_UNITS=mm,ctrl` limits it) |
+| `make fdmt-full` | runs the FDMT engines at full size: full-table rows with every ring wrapped, and the 32-beam load (about 20 minutes) |
+| `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
-| `make mutants` | runs the mutant table `dv/mutants/mutants.csv` on copies of the tree |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes one unit with the OpenROAD flow in `$FLOW_HOME` |
 
-Continuous integration runs `bash .ci/run`, which installs what is missing and
-then runs `make lint elab test`.
+Continuous integration runs `bash .ci/run`, which installs what is missing
+(ccache among it), starts `make elab` in the background, runs `make lint`,
+`make test`, waits for the elaboration and then runs `make mutants` for the
+memory manager, control, front end and FDMT. `make fdmt-full`, `make model`
+and `make synth` run outside CI.
 
 ## Measured results
 
@@ -83,10 +94,15 @@ Figures from the small configuration unless the row says otherwise.
 | mean read burst, memory manager under random traffic | at least 8 beats | 14.4 beats | `make test` (`mm_bursts`) |
 | mean read burst of the FDMT region at the top level | at least 8 beats | 9.73 beats | `make test` (`fdmt_top_normal`) |
 | cut-out DMA share while it has work | 0.052 beats a cycle (2 GB/s) | at least 0.061 read and 0.070 write | `make test` (`mm_share`) |
+| cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0714 read, 0.0545 write | `make test` (`mm_fill`) |
 | off-chip FDMT ring beats per pass-0 block | 77 read, 56 written (*FDMT formulation*) | equal on every block | `make test` (`fdmt_stream`) |
 | input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
-| FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB | `make test` (`fdmt_ref`) |
+| FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB (all RAMs of the block 3.76 MiB) | `make test` (`fdmt_ref`) |
+| FDMT busy cycles per period at 32 beams, busiest stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,432, on-chip 13,362, reader 7,512 | `make fdmt-full` (`load`) |
+| trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 208, mean 144 over 12 pulses | `make test` (`search_trigger_latency`) |
+| pulses reaching 80 % of the ideal S/N | at least 95 % | 29 % (7 of 24), missed | `make test` (`search_fidelity`) |
 | cell area, full configuration, after synthesis | none set | `mfrb_rfi` 46,542 um2, `mfrb_mm` 45,128 um2, `mfrb_ingest` 36,678 um2, `mfrb_ctrl` 3,822 um2, `mfrb_norm` 3,624 um2 | `make synth UNIT=... CONFIG=full` |
 
-The 32-beam acceptance figures (per-period work, memory traffic, detection
-fidelity, trigger latency) are not measured yet.
+The 32-beam acceptance figures of the whole block (per-period work, memory
+traffic, detection fidelity and trigger latency at full size) are not measured
+yet.
