@@ -57,8 +57,14 @@ Features not built or not measured
    * - coverage
      - ``make coverage`` does not exist.
    * - back-end mutants
-     - Rows M031 to M038 of the trial, cluster, candidate-queue and cut-out
-       units are drawn but not run, and CI does not run them.
+     - The 14 rows of the trial, cluster, candidate-queue and cut-out units
+       were run once outside CI: 13 killed, and M034 (the default of the
+       cluster table's write enable stuck at 1) survived ``be_flood``. Reading
+       the unit, the mutant writes the resident beam's table back to its own
+       address every cycle, and that entry is read only after the beam is
+       swapped out, so it looks equivalent, but no proof or killing test
+       exists yet. M037 did not build and left the table. CI does not run the
+       back-end rows.
    * - proofs
      - The ring writer proof is bounded to 12 cycles. The FDMT ring proof was
        not made smaller and takes several minutes of CI.
