@@ -68,6 +68,13 @@ Features not built or not measured
    * - proofs
      - The ring writer proof is bounded to 12 cycles. The FDMT ring proof was
        not made smaller and takes several minutes of CI.
+   * - CI time
+     - ``bash .ci/run`` took 2,833 s (47 minutes) on 8 cores, against an aim
+       of 30 minutes once the mutants run: lint 219 s, ``make test`` 1,241 s
+       with the elaboration beside it, and ``make mutants`` 1,373 s. The
+       longest items are the FDMT ring proof (about 8 minutes) and three
+       front-end mutants that are killed by the cycle watchdog after about 6
+       minutes each.
    * - layout
      - ``make pnr`` is not set up, and no gate-level simulation has been run.
 
