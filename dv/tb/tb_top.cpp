@@ -36,9 +36,32 @@ AxiMemConfig memory_config(uint64_t seed) {
 
 }  // namespace
 
+// Sizes of the build the harness is compiled against
+mfrb::Sizes harness_sizes() {
+#if defined(MFRB_TB_FULL)
+  return mfrb::full_sizes();
+#elif defined(MFRB_TB_FULL4)
+  mfrb::Sizes sizes = mfrb::full_sizes();
+  sizes.num_beams = 4;
+  return sizes;
+#else
+  return mfrb::small_sizes();
+#endif
+}
+
+const char* harness_config() {
+#if defined(MFRB_TB_FULL)
+  return "full";
+#elif defined(MFRB_TB_FULL4)
+  return "full4";
+#else
+  return "small";
+#endif
+}
+
 TopHarness::TopHarness(const std::string& test, int argc, char** argv)
-    : model(mfrb::small_sizes()),
-      beamformer(mfrb::small_sizes().num_beams, mfrb::small_sizes().num_channels,
+    : model(harness_sizes()),
+      beamformer(harness_sizes().num_beams, harness_sizes().num_channels,
                  plusarg_u64(argc, argv, "+seed=", 1) * 3 + 1),
       stream(plusarg_u64(argc, argv, "+seed=", 1) * 5 + 2,
              [this](const StreamBeat& beat) {

@@ -17,6 +17,10 @@
 class Vmfrb_top;
 class VerilatedContext;
 
+// Sizes and table name of the build the harness is compiled against
+mfrb::Sizes harness_sizes();
+const char* harness_config();
+
 // What a commit under traffic met at the ports
 struct LiveCommit {
   uint64_t access_edge = 0;

@@ -73,7 +73,7 @@ FdmtMonitor* monitor = nullptr;
 class FdmtMonitor {
  public:
   explicit FdmtMonitor(TopHarness& h)
-      : h_(h), tables_(fdmt::Tables::named("small")), model_(tables_, tables_.beams()) {
+      : h_(h), tables_(fdmt::Tables::named(harness_config())), model_(tables_, tables_.beams()) {
     beams_ = h.model.sizes().num_beams;
     channels_ = h.model.sizes().num_channels;
     order_.assign(beams_, Order{});
