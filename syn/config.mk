@@ -26,6 +26,8 @@ export SDC_FILE = $(MFRB_ROOT)/syn/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Generate loops over the full tables unroll past the default limit
+export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 export ADDER_MAP_FILE :=
 
 # Macro views
