@@ -28,6 +28,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # Generate loops over the full tables unroll past the default limit
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000
+export SYNTH_CANONICALIZE_TCL = $(MFRB_ROOT)/syn/canonicalize.tcl
 export ADDER_MAP_FILE :=
 
 # Macro views
