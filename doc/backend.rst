@@ -85,6 +85,9 @@ Name                   Value   Meaning
 =====================  ======  ================================================
 ``TRIAL_MEAN_SHIFT``   4       mean update weight, 1/16 a block
 ``TRIAL_SCALE_SHIFT``  4       scale update weight, 1/16 a block
+``TRIAL_MEAN_LIMIT``   4       largest mean step of a valid block, ``S / 16``
+``TRIAL_SCALE_RISE``   6       largest scale rise of a valid block, ``S / 64``
+``TRIAL_WARM_BLOCKS``  4       warm blocks of a group before it reports
 ``TRIAL_CLIP``         4       clip limit in units of the scale
 ``SCALE_FLOOR``        16      smallest scale, 1.0 word
 ``SNR_GAIN``           817     ``4 / sqrt(pi / 2)`` in u2.8
@@ -114,13 +117,15 @@ sigma for Gaussian noise.
 
 The trials are taken in row groups of 32 (``g = u >> 5``). The pass boundaries
 fall on group boundaries, so every group belongs to one pass. Each beam and
-group has one of three states:
+group has one of three states, and a warm group also has a warm count ``k`` (0
+to 3):
 
 =========  ==============================================================
 State      Meaning
 =========  ==============================================================
 ``EMPTY``  the statistics hold nothing of the current epoch
-``WARM``   the rows are seeded from one block and have not yet reported
+``WARM``   the rows are seeded and settle over ``TRIAL_WARM_BLOCKS``
+           blocks without reporting
 ``VALID``  the rows are updated and report detections
 =========  ==============================================================
 
@@ -177,49 +182,66 @@ A row block is the 32 words ``y_j`` (``j = 0 .. 31``) of one row ``u`` of block
      - seed
      - normalized with the seed
      - nothing
-     - ``WARM``
-   * - ``WARM``
-     - update, ``h = 5``
+     - ``WARM``, ``k = 0``
+   * - ``WARM``, ``k < 3``
+     - update, ``h = 5 + k``
+     - normalized with the stored ``M`` and ``S``
+     - nothing
+     - ``WARM``, ``k + 1``
+   * - ``WARM``, ``k = 3``
+     - update, ``h = 8``
      - normalized with the stored ``M`` and ``S``
      - nothing
      - ``VALID``
    * - ``VALID``
-     - update, ``h = 9``
+     - limited update, ``h = 9``
      - normalized with the stored ``M`` and ``S``
      - peak finding
      - ``VALID``
 
-The seed is ``M = 0`` and ``S = clamp((sum of |16 * y_j|) >> 5, SCALE_FLOOR,
-65535)``, and the stored state after the block is this seed. An update with the
-stored ``M`` and ``S`` works as follows:
+The seed is ``M = clamp((sum of 16 * y_j + 16) >>> 5, -32768, 32767)`` and ``S
+= clamp((sum of |16 * y_j|) >> 5, SCALE_FLOOR, 65535)``, and the stored state
+after the block is this seed. An update with the stored ``M`` and ``S`` works
+as follows:
 
 #. Form ``Dev_j = 16 * y_j - M`` and clip it to the limit ``Lim = TRIAL_CLIP *
    S``, ``Dc_j = min(max(Dev_j, -Lim), Lim)``.
-#. Update ``M' = clamp(M + ((sum of Dc_j + 2^(h-1)) >>> h), -32768, 32767)``
-   and ``S' = clamp(S + ((sum of |Dc_j| - 32 * S + 2^(h-1)) >>> h),
+#. Form the steps ``dM = (sum of Dc_j + 2^(h-1)) >>> h`` and ``dS = (sum of
+   |Dc_j| - 32 * S + 2^(h-1)) >>> h``.
+#. In ``VALID`` only, limit the steps. ``dM`` is clamped to ``-(S >>
+   TRIAL_MEAN_LIMIT)`` to ``S >> TRIAL_MEAN_LIMIT``. When ``|sum of Dc_j| > 32 *
+   S``, ``dS`` is 0. Otherwise ``dS`` becomes ``min(dS, max(S >>
+   TRIAL_SCALE_RISE, SCALE_FLOOR))``.
+#. Store ``M' = clamp(M + dM, -32768, 32767)`` and ``S' = clamp(S + dS,
    SCALE_FLOOR, 65535)``.
 
 The shift ``h`` of 9 is 5 for the 32 samples plus ``TRIAL_MEAN_SHIFT`` or
-``TRIAL_SCALE_SHIFT``. The shift of 5 in ``WARM`` gives the block full weight,
-so ``S'`` becomes the clipped mean absolute deviation of that block. ``>>>`` is
-an arithmetic right shift, rounding toward minus infinity, so the added half
-makes each update round to nearest. Truncation would hold ``S`` about one word
-below its true value. A block is always normalized with ``M`` and ``S`` as they
-were before its own update.
+``TRIAL_SCALE_SHIFT``. The warm blocks weigh 1, 1/2, 1/4 and 1/8, so the
+first one replaces the seed scale with the clipped mean absolute deviation
+around the seed mean, and the next three average in three more blocks.
+``>>>`` is an arithmetic right shift, rounding toward minus infinity, so the
+added half makes each step round to nearest. Truncation would hold ``S`` about
+one word below its true value. A block is always normalized with ``M`` and
+``S`` as they were before its own update.
 
-Group ``g`` can report from block ``E + SEED_WAIT[g] + 2`` on. In the full
-configuration the last groups of a pass report 66 blocks of that pass after the
-epoch, which is 2,112 full-rate samples in pass 0 and 8,448 in pass 2.
+Group ``g`` can report from block ``E + SEED_WAIT[g] + TRIAL_WARM_BLOCKS + 1``
+on. In the full configuration the last groups of a pass report 69 blocks of that
+pass after the epoch, which is 2,208 full-rate samples in pass 0 and 8,832 in
+pass 2.
 
-The front end removes each channel's mean, so a row mean is close to zero and a
-seed of 0 is accurate. The seed is the mean absolute value of the first block
-whose tracks lie wholly inside the epoch. The next block replaces it with its
-clipped mean absolute deviation. A pulse in the seeding block raises the seed,
-which the warm block then discards, apart from the wider clip that it gives. A
-pulse in the warm block is clipped at 4 seed scales per sample. Once ``VALID``,
-one bright block raises ``S`` by no more than about ``3 * S / 16``. With
-clipping at 4 scales, ``S`` settles at about 0.80 sigma and ``Z`` below has a
-noise sigma of 4.
+The limits keep pulses out of the statistics. A bright pulse reaches every row
+of its pass along a streak of the rows' own tracks, a few sigma high over tens
+of samples, and with the longer blocks of passes 1 and 2 such streaks cover a
+large share of the blocks. A block whose clipped mean lies more than one scale
+from ``M`` (``|sum of Dc_j| > 32 * S``) is such a streak or a step of the
+mean, so it leaves ``S`` unchanged and moves ``M`` by at most ``S / 16``. Any
+other block raises ``S`` by at most ``S / 64``, or by ``SCALE_FLOOR`` when that
+is larger. A genuine rise of the noise is still followed at that rate, and a
+fall at the full weight of 1/16. A row at ``SCALE_FLOOR``, such as a masked
+beam whose mask is lifted, reaches 90 % of a scale of 587 in about 50 valid
+blocks, as it did before the limits. In noise, the limit on the rise costs
+about 1 % of ``S``. With clipping at 4 scales, ``S`` settles at about 0.80
+sigma and ``Z`` below has a noise sigma of 4.
 
 The floor keeps ``S`` at 1.0 word or more. A beam whose channels are all masked
 delivers rows of zeros, which give ``S = SCALE_FLOOR``, ``M = 0`` and S/N 0, so
@@ -302,33 +324,40 @@ and ``b = max(W, n)``::
 
 The row and the boxcar then have the variances ``V(1) = sum over c of n_c`` and
 ``V(W) = sum over c of Q(W, n_c)``. ``V(1)`` equals ``NUM_CHANNELS + d`` in
-both configurations. The S/N of the boxcar is the sum scaled by ``C[g][w] =
+both configurations. The S/N of the boxcar is the sum scaled by ``C[q][w] =
 sqrt(V(1) / V(W(w)))`` in place of ``1 / sqrt(W)``. For a row whose channels
-all have ``n_c = 1``, ``C[g][w]`` is ``1 / sqrt(W)``.
+all have ``n_c = 1``, ``C[q][w]`` is ``1 / sqrt(W)``.
 
-There is one constant per row group ``g`` and width, computed for the middle
-trial ``u = 32g + 16`` of the group. The generator finds that trial's pass and
-delay ``d`` from the table above, applies the delay split of *FDMT formulation*
+There is one constant per scale group ``q = u / BOX_ROWS`` and width, computed
+for the middle trial ``u = BOX_ROWS * q + BOX_ROWS / 2`` of the scale group.
+``BOX_ROWS`` is 4 in the small configuration and 32 in the full one. With 64
+channels, ``V(1)`` grows by half across a 32-row group, and one constant per
+row group would be up to 15 % off at the group edges. With 4 rows, every trial
+is within 3 % of its own constant, and within 1.5 % in the full configuration
+with 32 rows. The generator finds the middle trial's pass and delay ``d`` from
+the table above, applies the delay split of *FDMT formulation*
 recursively down to the channels to get each ``n_c`` (the last row of the
 channel in iteration 0, plus one), and stores ``C`` as u1.15. ``C`` is the
 largest integer ``x`` with ``(2x - 1)^2 * V(W) <= 2^32 * V(1)``, which is
 ``sqrt(V(1) / V(W)) * 2^15`` rounded to the nearest integer, a tie up, without
 floating point. Width 0 always gives 32,768. The table is ``BOX_SCALE`` in
-``mfrb_fdmt_tab_pkg``, ``R / 32 * 12`` entries ordered by group and then width.
+``mfrb_box_tab_pkg``, ``R / BOX_ROWS * 12`` entries ordered by scale group and
+then width, with ``BOX_ROWS`` and the scale group count ``BOX_GROUPS`` beside
+it.
 
 .. table:: Range of the scaling constants
 
-   ======  ======  ===========  ==========  ===========  ==========
-   Config  Groups  Index 1      Index 1     Index 11     Index 11
-                   first group  last group  first group  last group
-   ======  ======  ===========  ==========  ===========  ==========
-   small   8       21,152       18,113      3,470        2,428
-   full    128     22,994       17,957      4,035        2,334
-   ======  ======  ===========  ==========  ===========  ==========
+   ======  ============  ===========  ==========  ===========  ==========
+   Config  Scale groups  Index 1      Index 1     Index 11     Index 11
+                         first group  last group  first group  last group
+   ======  ============  ===========  ==========  ===========  ==========
+   small   64            22,827       17,967      3,979        2,342
+   full    128           22,994       17,957      4,035        2,334
+   ======  ============  ===========  ==========  ===========  ==========
 
 The S/N of a boxcar, unsigned 8.8, is::
 
-    T(s, w) = clamp((B(s, w) * C[g][w] + 2^8) >>> 9, 0, 65535)
+    T(s, w) = clamp((B(s, w) * C[q][w] + 2^8) >>> 9, 0, 65535)
 
 ``B`` is in quarter units, so the shift of 9 is the 15 fraction bits of ``C``
 and the factor 1/4, less the 8 fraction bits of the result.
@@ -704,9 +733,18 @@ f_hi^-2)``, rounded to 20 fraction bits with a tie up. The generator computes
 it exactly from the band edges as a rational number and stores it as
 ``INJ_CHAN_FRAC`` in ``mfrb_fdmt_tab_pkg``. Channel 0 has ``K = 0``.
 
-For a spectrum with time ``s`` and each channel ``c``, the injector adds the
-amplitudes ``A`` of every enabled program of the spectrum's beam with ``T -
-off(c) <= s < T - off(c) + Wi``. The total is added to the normalized sample
+A real pulse sweeps across each channel from its upper edge to its lower edge,
+so it is smeared over the channel's own share of the sweep. The injector does
+the same. In channel ``c`` a program covers the samples from its arrival at the
+upper edge, the lower edge of channel ``c + 1``, to its arrival at the lower
+edge plus the width. For a spectrum with time ``s`` and each channel ``c``, the
+injector adds the amplitudes ``A`` of every enabled program of the spectrum's
+beam with::
+
+    T - off(c + 1) <= s < T - off(c) + Wi
+
+where ``off(C) = F(u)`` for the top channel ``C - 1``, which is ``K = 2^20``
+at the upper edge of the band. The total is added to the normalized sample
 once, ``q' = clamp(q + total, -128, 127)``. A width of 0, or a trial ``u`` at
 or above ``R``, adds nothing. A missing sample stays zero, because a gap
 travels as one item and carries no data.
@@ -804,8 +842,8 @@ row-samples, one byte written and two read, about 4.2 GB/s for 32 beams.
    =====================  ====================  ====================
 
 *FDMT formulation*, section SRAM budget, lists every RAM of the block, which
-come to 31,514,776 bits (3.76 MiB). The row-group states (8,192 bits), the
-epoch block indices (4,128 bits), the cluster valid bits
+come to 31,514,776 bits (3.76 MiB). The row-group states with their warm counts
+(12,288 bits), the epoch block indices (4,128 bits), the cluster valid bits
 (512), the trigger queue (3,072 bits) and the per-beam floors, windows and
 finish times are flops. ``BOX_SCALE``, ``SEED_WAIT`` and ``INJ_CHAN_FRAC``
 are constant tables.

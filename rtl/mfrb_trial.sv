@@ -270,6 +270,7 @@ module mfrb_trial
     .mm_trl_rd_valid    (mm_trl_rd_valid),
     .mm_trl_rd_data     (mm_trl_rd_data),
     .mm_trl_wr_done     (mm_trl_wr_done),
+    .wr_fetch_mark_sent (trl_mm_wr_valid && mm_trl_wr_ready && trl_mm_wr_beat.mark),
     .buf_iss_ready      (buf_iss_ready),
     .iss_buf_next       (issue && (row_head.row[GROUP_ROW_W-1:0] == '1)),
     .iss_buf_read       (iss_buf_read),

@@ -24,6 +24,7 @@ module mfrb_trial_box
   localparam int unsigned PART_W = BOX_SUM_W + SCALE_SPLIT + 1;
   localparam int unsigned PRODUCT_W = BOX_SUM_W + BOX_SCALE_W;
   localparam int unsigned ROUND_SHIFT = 9;
+  localparam int unsigned BOX_ROW_W = $clog2(BOX_ROWS);
   localparam logic signed [PRODUCT_W-1:0] SNR_MAX = PRODUCT_W'(65535);
 
   typedef logic signed [PART_W-1:0] part_t;
@@ -31,7 +32,7 @@ module mfrb_trial_box
   typedef box_sum_t [SCAN_LEN-1:0] scan_t;
   typedef logic [NUM_WIDTHS-1:0][BOX_SCALE_W-1:0] scale_row_t;
 
-  // Scaling constants of every row group
+  // Scaling constants of every scale group
   function automatic scale_row_t scale_row(int unsigned group);
     scale_row_t entry;
     for (int w = 0; w < NUM_WIDTHS; w++) begin
@@ -220,7 +221,7 @@ module mfrb_trial_box
 
   always_ff @(posedge clk) begin
     if (valid_q[4] && (info_q[4].beat == '0)) begin
-      scale_s5 <= scale_row(int'(info_q[4].row[TRIAL_W-1:GROUP_ROW_W]));
+      scale_s5 <= scale_row(int'(info_q[4].row[TRIAL_W-1:BOX_ROW_W]));
     end
   end
 

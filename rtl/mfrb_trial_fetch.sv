@@ -20,6 +20,7 @@ module mfrb_trial_fetch
   input  mm_rd_data_t                               mm_trl_rd_data,
   // verilator lint_on UNUSEDSIGNAL
   input  logic                                      mm_trl_wr_done,
+  input  logic                                      wr_fetch_mark_sent,
   output logic                                      buf_iss_ready,
   input  logic                                      iss_buf_next,
   input  logic                                      iss_buf_read,
@@ -95,6 +96,9 @@ module mfrb_trial_fetch
   logic beat_take;
   logic burst_end;
   logic done_pop;
+  logic done_take;
+  logic done_flush_q;
+  logic [DONE_LEVEL_W-1:0] owed_q;
 
   logic tag_in_ready;
   logic tag_out_valid;
@@ -132,7 +136,7 @@ module mfrb_trial_fetch
   // The slot of block n - 1 is read only after its marked write has
   // completed, and a block with an earlier block of its beam and pass still
   // waiting for that completion reads nothing before it.
-  assign block_start = block_waiting && !ctrl_all_halt && done_in_ready &&
+  assign block_start = block_waiting && !ctrl_all_halt && done_in_ready && !done_flush_q &&
                        ((use_next == '0) || (pending_q[owner_next.beam][owner_next.pass] == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,7 +218,20 @@ module mfrb_trial_fetch
     end
   end
 
-  // Owners of the marked writes, in write order
+  // Owners of the marked writes, in write order. A halt can leave owners of
+  // blocks whose marked write was never sent, so the clear empties the FIFO.
+  assign done_take = mm_trl_wr_done || done_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_flush_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      done_flush_q <= 1'b1;
+    end else if (done_empty) begin
+      done_flush_q <= 1'b0;
+    end
+  end
+
   mfrb_fifo #(
     .WIDTH($bits(owner_t)),
     .DEPTH(DONE_DEPTH)
@@ -225,7 +242,7 @@ module mfrb_trial_fetch
     .in_ready (done_in_ready),
     .in_data  (owner_next),
     .out_valid(done_out_valid),
-    .out_ready(mm_trl_wr_done),
+    .out_ready(done_take),
     .out_data (done_head),
     .level    (done_level),
     .full     (done_full),
@@ -421,6 +438,19 @@ module mfrb_trial_fetch
 
   assign fetch_ctrl_busy = active_q || (issue_q != '0) || !tag_empty || !done_empty ||
                            (entry_count_q != '0);
-  assign fetch_ctrl_mem_busy = !tag_empty || !done_empty || rd_offer_q;
+  // Count the marked writes sent and not yet completed. Only these owe a
+  // completion under halt, because the rest of a started block waits behind
+  // the halted engines.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else if (ctrl_all_clear) begin
+      owed_q <= '0;
+    end else if (wr_fetch_mark_sent != mm_trl_wr_done) begin
+      owed_q <= wr_fetch_mark_sent ? owed_q + 1'b1 : owed_q - 1'b1;
+    end
+  end
+
+  assign fetch_ctrl_mem_busy = !tag_empty || (owed_q != '0) || rd_offer_q;
 
 endmodule

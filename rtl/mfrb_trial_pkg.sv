@@ -35,6 +35,10 @@ package mfrb_trial_pkg;
   localparam int unsigned TRIAL_MEAN_SHIFT = 4;
   localparam int unsigned TRIAL_SCALE_SHIFT = 4;
   localparam int unsigned TRIAL_CLIP = 4;
+  localparam int unsigned TRIAL_WARM_BLOCKS = 4;
+  localparam int unsigned TRIAL_MEAN_LIMIT = 4;
+  localparam int unsigned TRIAL_SCALE_RISE = 6;
+  localparam int unsigned WARM_W = $clog2(TRIAL_WARM_BLOCKS);
   localparam int unsigned SCALE_FLOOR = 16;
   localparam int unsigned SNR_GAIN = 817;
   localparam int unsigned STATS_W = 16;
@@ -63,11 +67,15 @@ package mfrb_trial_pkg;
   typedef logic signed [VALUE_W-1:0] value_t;
   typedef logic signed [BOX_SUM_W-1:0] box_sum_t;
 
-  // Row statistics state of a beam, pass and row group
-  typedef enum logic [1:0] {
-    GROUP_EMPTY = 2'd0,
-    GROUP_WARM  = 2'd1,
-    GROUP_VALID = 2'd2
+  // Row statistics state of a beam, pass and row group. The low bits of a
+  // warm state count the warm blocks done.
+  typedef enum logic [2:0] {
+    GROUP_EMPTY = 3'd0,
+    GROUP_VALID = 3'd1,
+    GROUP_WARM0 = 3'd4,
+    GROUP_WARM1 = 3'd5,
+    GROUP_WARM2 = 3'd6,
+    GROUP_WARM3 = 3'd7
   } group_state_e;
 
   // Row held in the input FIFO

@@ -25,12 +25,17 @@ module mfrb_trial_stats
   localparam int unsigned STAT_WORD_W = 2 * STATS_W;
   localparam int unsigned STAT_DEPTH = NUM_BEAMS * NUM_TRIALS;
   localparam int unsigned STAT_ADDR_W = $clog2(STAT_DEPTH);
+  localparam int unsigned STAT_PARTS = 32;
+  localparam int unsigned PART_W = $clog2(STAT_PARTS);
+  localparam int unsigned PART_DEPTH = STAT_DEPTH / STAT_PARTS;
+  localparam int unsigned PART_ADDR_W = STAT_ADDR_W - PART_W;
   localparam int unsigned VALID_BITS = NUM_BEAMS * NUM_GROUPS;
   localparam int unsigned VALID_ADDR_W = $clog2(VALID_BITS);
   localparam int unsigned RING_DEPTH = 4;
   localparam int unsigned RING_W = $clog2(RING_DEPTH);
   localparam int unsigned ABS_W = FDMT_WORD_W + 1;
   localparam int unsigned TOTAL_W = ABS_W + $clog2(BLOCK_LEN);
+  localparam int unsigned SUM_TOTAL_W = FDMT_WORD_W + $clog2(BLOCK_LEN);
   localparam int unsigned RECIP_W = 10;
   localparam int unsigned MANTISSA_W = 8;
   localparam int unsigned INDEX_W = MANTISSA_W - 1;
@@ -40,24 +45,23 @@ module mfrb_trial_stats
   localparam int unsigned BEAT_SUM_W = CLIP_W + LANE_W;
   localparam int unsigned ROW_SUM_W = CLIP_W + SAMPLE_W + 1;
   localparam int unsigned UPDATE_W = ROW_SUM_W + 2;
-  localparam int unsigned MEAN_SHIFT = SAMPLE_W + TRIAL_MEAN_SHIFT;
-  localparam int unsigned SCALE_SHIFT = SAMPLE_W + TRIAL_SCALE_SHIFT;
   localparam int unsigned KEY_STAGE = 8;
   localparam int unsigned LAST_ROW_STAGE = KEY_STAGE + TRL_BEATS - 1;
-  localparam int unsigned UPDATE_STAGES = 6;
-  localparam int unsigned WARM_MEAN_SHIFT = SAMPLE_W;
-  localparam int unsigned WARM_SCALE_SHIFT = SAMPLE_W;
+  localparam int unsigned UPDATE_STAGES = 7;
   localparam int unsigned NEXT_W = STATS_W + 4;
   localparam logic signed [NEXT_W-1:0] MEAN_MAX = NEXT_W'(32767);
   localparam logic signed [NEXT_W-1:0] MEAN_MIN = -NEXT_W'(32768);
   localparam logic signed [NEXT_W-1:0] SCALE_MAX = NEXT_W'(65535);
   localparam logic signed [NEXT_W-1:0] SCALE_MIN = NEXT_W'(SCALE_FLOOR);
+  localparam logic signed [SUM_TOTAL_W-1:0] SEED_MEAN_MAX = SUM_TOTAL_W'(32767);
+  localparam logic signed [SUM_TOTAL_W-1:0] SEED_MEAN_MIN = -SUM_TOTAL_W'(32768);
 
   typedef logic signed [DELTA_W-1:0] dev_t;
   typedef logic signed [CLIP_W-1:0] clip_t;
   typedef logic signed [BEAT_SUM_W-1:0] beat_sum_t;
   typedef logic signed [UPDATE_W-1:0] update_t;
   typedef logic signed [NEXT_W-1:0] next_t;
+  typedef logic signed [SUM_TOTAL_W-1:0] seed_sum_t;
 
   // What a row block does with its statistics
   typedef enum logic [1:0] {
@@ -73,6 +77,7 @@ module mfrb_trial_stats
     logic [BEAM_W-1:0] beam;
     logic [RING_W-1:0] slot;
     row_mode_e mode;
+    logic [WARM_W-1:0] warm;
     logic [STATS_W-1:0] mean;
     logic [STATS_W-1:0] scale;
     logic [LEAD_W-1:0] lead;
@@ -88,6 +93,7 @@ module mfrb_trial_stats
     trl_info_t info;
     logic [BEAM_W-1:0] beam;
     row_mode_e mode;
+    logic [WARM_W-1:0] warm;
     logic [STATS_W-1:0] mean;
     logic [STATS_W-1:0] scale;
   } upd_t;
@@ -99,7 +105,11 @@ module mfrb_trial_stats
   group_state_e [VALID_BITS-1:0] group_state_q;
 
   logic [STAT_ADDR_W-1:0] stat_raddr;
-  logic [STAT_WORD_W-1:0] stat_rdata;
+  logic [STAT_PARTS-1:0][STAT_WORD_W-1:0] stat_rdata;
+  logic [STAT_PARTS-1:0][STAT_WORD_W-1:0] stat_word_s2;
+  logic [PART_W-1:0] part_s2;
+  logic [STAT_WORD_W-1:0] stat_pick_s2;
+  logic seed_s2;
   logic stat_we;
   logic [STAT_ADDR_W-1:0] stat_waddr;
   logic [STAT_WORD_W-1:0] stat_wdata;
@@ -107,7 +117,6 @@ module mfrb_trial_stats
   group_state_e group_state_s0;
   logic waiting_s0;
   row_mode_e mode_s0;
-  logic seed_s1;
 
   logic [BLOCK_LEN/2-1:0][ABS_W:0] abs_pair_s1;
   logic [BLOCK_LEN/2-1:0][ABS_W:0] abs_pair_s2;
@@ -115,6 +124,13 @@ module mfrb_trial_stats
   logic [BLOCK_LEN/8-1:0][ABS_W+2:0] abs_quad_s3;
   logic [TOTAL_W-1:0] abs_total_s3;
   logic [STATS_W-1:0] seed_scale_s3;
+  seed_sum_t [BLOCK_LEN/2-1:0] sum_pair_s1;
+  seed_sum_t [BLOCK_LEN/2-1:0] sum_pair_s2;
+  seed_sum_t [BLOCK_LEN/8-1:0] sum_quad_s2;
+  seed_sum_t [BLOCK_LEN/8-1:0] sum_quad_s3;
+  seed_sum_t sum_total_s3;
+  seed_sum_t seed_half_s3;
+  logic [STATS_W-1:0] seed_mean_s3;
   key_t key_s3;
   key_t key_s4;
 
@@ -140,21 +156,29 @@ module mfrb_trial_stats
   logic [1:0][BEAT_SUM_W-1:0] mag_sum_u3;
   logic signed [ROW_SUM_W-1:0] clip_acc_q;
   logic [ROW_SUM_W-1:0] mag_acc_q;
+  logic [LEAD_W-1:0] mean_shift_u4;
+  logic [LEAD_W-1:0] scale_shift_u4;
   // verilator lint_off UNUSEDSIGNAL
   // A warm step reaches four scales, so it needs 20 bits and the upper bits
   // only repeat the sign.
   update_t mean_step_u4;
   update_t scale_step_u4;
   // verilator lint_on UNUSEDSIGNAL
+  logic wide_mean_u4;
   next_t mean_step_q;
   next_t scale_step_q;
-  next_t mean_next_u5;
-  next_t scale_next_u5;
+  logic wide_mean_q;
+  next_t mean_limited_u5;
+  next_t scale_limited_u5;
+  next_t mean_limited_q;
+  next_t scale_limited_q;
+  next_t mean_next_u6;
+  next_t scale_next_u6;
   next_t mean_next_q;
   next_t scale_next_q;
   logic [STATS_W-1:0] mean_write;
   logic [STATS_W-1:0] scale_write;
-  logic last_beat_u6;
+  logic last_beat_u7;
   group_state_e group_state_next;
 
   // Check the gain that the shifts below implement
@@ -162,21 +186,37 @@ module mfrb_trial_stats
     $error("mfrb_trial_stats multiplies by a fixed SNR_GAIN");
   end
 
-  // Row statistics SRAM, M in the high half and S in the low half
+  // Check the warm states against the warm length
+  if (TRIAL_WARM_BLOCKS != 4) begin : g_warm_check
+    $error("group_state_e holds exactly four warm states");
+  end
+
+  // Row statistics SRAM, M in the high half and S in the low half. It is cut
+  // into parts by the top address bits, and each part's word is registered
+  // before the part is chosen. One array of the full configuration would need
+  // a 1,024-way row select of its macros within the read cycle.
   assign stat_raddr = STAT_ADDR_W'({iss_stat_beam, iss_stat_row.row[TRIAL_W-1:0]});
 
-  mfrb_ram_1r1w #(
-    .DEPTH(STAT_DEPTH),
-    .WIDTH(STAT_WORD_W)
-  ) u_stat_ram (
-    .clk  (clk),
-    .re   (iss_stat_valid),
-    .raddr(stat_raddr),
-    .rdata(stat_rdata),
-    .we   (stat_we),
-    .waddr(stat_waddr),
-    .wdata(stat_wdata)
-  );
+  for (genvar part = 0; part < STAT_PARTS; part++) begin : g_stat_part
+    logic part_re;
+    logic part_we;
+
+    assign part_re = iss_stat_valid && (stat_raddr[STAT_ADDR_W-1-:PART_W] == PART_W'(part));
+    assign part_we = stat_we && (stat_waddr[STAT_ADDR_W-1-:PART_W] == PART_W'(part));
+
+    mfrb_ram_1r1w #(
+      .DEPTH(PART_DEPTH),
+      .WIDTH(STAT_WORD_W)
+    ) u_stat_ram (
+      .clk  (clk),
+      .re   (part_re),
+      .raddr(stat_raddr[PART_ADDR_W-1:0]),
+      .rdata(stat_rdata[part]),
+      .we   (part_we),
+      .waddr(stat_waddr[PART_ADDR_W-1:0]),
+      .wdata(stat_wdata)
+    );
+  end
 
   // Advance the row chain
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,8 +254,8 @@ module mfrb_trial_stats
   always_comb begin
     case (group_state_s0)
       GROUP_EMPTY: mode_s0 = waiting_s0 ? ROW_WAIT : ROW_SEED;
-      GROUP_WARM: mode_s0 = ROW_WARM;
-      default: mode_s0 = ROW_VALID;
+      GROUP_VALID: mode_s0 = ROW_VALID;
+      default: mode_s0 = ROW_WARM;
     endcase
   end
 
@@ -232,14 +272,13 @@ module mfrb_trial_stats
           beam: iss_stat_beam,
           slot: ring_ptr_q,
           mode: mode_s0,
+          warm: group_state_s0[WARM_W-1:0],
           default: '0
       };
     end
   end
 
-  // Sum the magnitudes for a seed. A waiting row takes the seed too, so
-  // that its normalization sees known values.
-  assign seed_s1 = (key_q[1].mode == ROW_WAIT) || (key_q[1].mode == ROW_SEED);
+  // Sum the words and their magnitudes for a seed
 
   always_comb begin
     for (int pair = 0; pair < BLOCK_LEN / 2; pair++) begin
@@ -251,15 +290,16 @@ module mfrb_trial_stats
                                                                     ABS_W'(first_word)) +
                           (ABS_W + 1)'(second_word[FDMT_WORD_W-1] ? -(ABS_W'(second_word)) :
                                                                       ABS_W'(second_word));
+      sum_pair_s1[pair] = SUM_TOTAL_W'(first_word) + SUM_TOTAL_W'(second_word);
     end
   end
 
   always_ff @(posedge clk) begin
     if (row_valid_q[1]) begin
       key_q[2] <= key_q[1];
-      key_q[2].mean <= seed_s1 ? '0 : stat_rdata[STAT_WORD_W-1:STATS_W];
-      key_q[2].scale <= stat_rdata[STATS_W-1:0];
+      stat_word_s2 <= stat_rdata;
       abs_pair_s2 <= abs_pair_s1;
+      sum_pair_s2 <= sum_pair_s1;
     end
   end
 
@@ -267,21 +307,44 @@ module mfrb_trial_stats
     for (int quad = 0; quad < BLOCK_LEN / 8; quad++) begin
       abs_quad_s2[quad] = (ABS_W + 3)'(abs_pair_s2[4*quad]) + (ABS_W + 3)'(abs_pair_s2[4*quad+1]) +
                           (ABS_W + 3)'(abs_pair_s2[4*quad+2]) + (ABS_W + 3)'(abs_pair_s2[4*quad+3]);
+      sum_quad_s2[quad] = sum_pair_s2[4*quad] + sum_pair_s2[4*quad+1] + sum_pair_s2[4*quad+2] +
+                          sum_pair_s2[4*quad+3] + seed_sum_t'(quad == 0);
     end
   end
+
+  // Pick the stored word of the row. A seed or waiting row takes M = 0 here
+  // and the seed scale later, so that its normalization sees known values.
+  assign part_s2 = PART_W'({key_q[2].beam, key_q[2].info.row[TRIAL_W-1:0]} >> PART_ADDR_W);
+  assign stat_pick_s2 = stat_word_s2[part_s2];
+  assign seed_s2 = (key_q[2].mode == ROW_WAIT) || (key_q[2].mode == ROW_SEED);
 
   always_ff @(posedge clk) begin
     if (row_valid_q[2]) begin
       key_q[3] <= key_q[2];
+      key_q[3].mean <= seed_s2 ? '0 : stat_pick_s2[STAT_WORD_W-1:STATS_W];
+      key_q[3].scale <= stat_pick_s2[STATS_W-1:0];
       abs_quad_s3 <= abs_quad_s2;
+      sum_quad_s3 <= sum_quad_s2;
     end
   end
 
-  // Form the seed scale and choose the row key
+  // Form the seed mean and scale and choose the row key. The seed mean
+  // (16 * total + 16) >>> 5 is taken as (total + 1) >>> 1, with the 1 added
+  // in the first quad.
   always_comb begin
     abs_total_s3 = '0;
+    sum_total_s3 = '0;
     for (int quad = 0; quad < BLOCK_LEN / 8; quad++) begin
       abs_total_s3 = abs_total_s3 + TOTAL_W'(abs_quad_s3[quad]);
+      sum_total_s3 = sum_total_s3 + sum_quad_s3[quad];
+    end
+    seed_half_s3 = sum_total_s3 >>> 1;
+    if (seed_half_s3 > SEED_MEAN_MAX) begin
+      seed_mean_s3 = STATS_W'(SEED_MEAN_MAX);
+    end else if (seed_half_s3 < SEED_MEAN_MIN) begin
+      seed_mean_s3 = STATS_W'(SEED_MEAN_MIN);
+    end else begin
+      seed_mean_s3 = STATS_W'(seed_half_s3);
     end
     if ((abs_total_s3 >> 1) > TOTAL_W'(65535)) begin
       seed_scale_s3 = '1;
@@ -293,6 +356,9 @@ module mfrb_trial_stats
     key_s3 = key_q[3];
     if ((key_q[3].mode == ROW_WAIT) || (key_q[3].mode == ROW_SEED)) begin
       key_s3.scale = seed_scale_s3;
+    end
+    if (key_q[3].mode == ROW_SEED) begin
+      key_s3.mean = seed_mean_s3;
     end
   end
 
@@ -411,6 +477,7 @@ module mfrb_trial_stats
           info: key_beat.info,
           beam: key_beat.beam,
           mode: key_beat.mode,
+          warm: key_beat.warm,
           mean: key_beat.mean,
           scale: key_beat.scale
       };
@@ -492,45 +559,87 @@ module mfrb_trial_stats
     end
   end
 
-  // Form the rounded steps, with the short weight while warm
+  // Form the rounded steps, shifted by 5 plus the warm block count while
+  // warm
+  always_comb begin
+    if (upd_q[4].mode == ROW_VALID) begin
+      mean_shift_u4  = LEAD_W'(SAMPLE_W + TRIAL_MEAN_SHIFT);
+      scale_shift_u4 = LEAD_W'(SAMPLE_W + TRIAL_SCALE_SHIFT);
+    end else begin
+      mean_shift_u4  = LEAD_W'(SAMPLE_W) + LEAD_W'(upd_q[4].warm);
+      scale_shift_u4 = LEAD_W'(SAMPLE_W) + LEAD_W'(upd_q[4].warm);
+    end
+  end
+
   always_comb begin
     update_t clip_total;
     update_t mag_total;
     update_t scale_term;
     clip_total = update_t'(clip_acc_q);
-    mag_total  = $signed({{(UPDATE_W - ROW_SUM_W) {1'b0}}, mag_acc_q});
+    mag_total = $signed({{(UPDATE_W - ROW_SUM_W) {1'b0}}, mag_acc_q});
     scale_term = $signed({{(UPDATE_W - STATS_W - SAMPLE_W) {1'b0}}, upd_q[4].scale, SAMPLE_W'(0)});
-    if (upd_q[4].mode == ROW_WARM) begin
-      mean_step_u4 = (clip_total + update_t'(1 << (WARM_MEAN_SHIFT - 1))) >>> WARM_MEAN_SHIFT;
-      scale_step_u4 = (mag_total - scale_term + update_t'(1 << (WARM_SCALE_SHIFT - 1))) >>>
-          WARM_SCALE_SHIFT;
-    end else begin
-      mean_step_u4  = (clip_total + update_t'(1 << (MEAN_SHIFT - 1))) >>> MEAN_SHIFT;
-      scale_step_u4 = (mag_total - scale_term + update_t'(1 << (SCALE_SHIFT - 1))) >>> SCALE_SHIFT;
-    end
+    mean_step_u4 = (clip_total + (update_t'(1) <<< (mean_shift_u4 - LEAD_W'(1)))) >>> mean_shift_u4;
+    scale_step_u4 = (mag_total - scale_term + (update_t'(1) <<< (scale_shift_u4 - LEAD_W'(1)))) >>>
+        scale_shift_u4;
+    wide_mean_u4 = (clip_total > scale_term) || (clip_total < -scale_term);
   end
 
   always_ff @(posedge clk) begin
     if (upd_valid_q[4] && (upd_q[4].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
       mean_step_q  <= mean_step_u4[NEXT_W-1:0];
       scale_step_q <= scale_step_u4[NEXT_W-1:0];
+      wide_mean_q  <= wide_mean_u4;
     end
   end
 
-  // Add the steps, or keep the seed
+  // Limit the steps of a valid row. A block whose mean lies beyond one scale
+  // leaves S as it is, and S rises by at least SCALE_FLOOR so that a row at
+  // the floor can recover.
   always_comb begin
-    mean_next_u5  = NEXT_W'($signed(upd_q[5].mean)) + mean_step_q;
-    scale_next_u5 = $signed(NEXT_W'(upd_q[5].scale)) + scale_step_q;
-    if (upd_q[5].mode == ROW_SEED) begin
-      mean_next_u5  = '0;
-      scale_next_u5 = $signed(NEXT_W'(upd_q[5].scale));
+    next_t mean_limit;
+    next_t scale_rise;
+    mean_limit = NEXT_W'(upd_q[5].scale >> TRIAL_MEAN_LIMIT);
+    scale_rise = NEXT_W'(upd_q[5].scale >> TRIAL_SCALE_RISE);
+    if (scale_rise < SCALE_MIN) begin
+      scale_rise = SCALE_MIN;
+    end
+    mean_limited_u5  = mean_step_q;
+    scale_limited_u5 = scale_step_q;
+    if (upd_q[5].mode == ROW_VALID) begin
+      if (mean_step_q > mean_limit) begin
+        mean_limited_u5 = mean_limit;
+      end else if (mean_step_q < -mean_limit) begin
+        mean_limited_u5 = -mean_limit;
+      end
+      if (wide_mean_q) begin
+        scale_limited_u5 = '0;
+      end else if (scale_step_q > scale_rise) begin
+        scale_limited_u5 = scale_rise;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (upd_valid_q[5] && (upd_q[5].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
-      mean_next_q  <= mean_next_u5;
-      scale_next_q <= scale_next_u5;
+      mean_limited_q  <= mean_limited_u5;
+      scale_limited_q <= scale_limited_u5;
+    end
+  end
+
+  // Add the steps, or keep the seed
+  always_comb begin
+    mean_next_u6  = NEXT_W'($signed(upd_q[6].mean)) + mean_limited_q;
+    scale_next_u6 = $signed(NEXT_W'(upd_q[6].scale)) + scale_limited_q;
+    if (upd_q[6].mode == ROW_SEED) begin
+      mean_next_u6  = NEXT_W'($signed(upd_q[6].mean));
+      scale_next_u6 = $signed(NEXT_W'(upd_q[6].scale));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid_q[6] && (upd_q[6].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
+      mean_next_q  <= mean_next_u6;
+      scale_next_q <= scale_next_u6;
     end
   end
 
@@ -552,16 +661,24 @@ module mfrb_trial_stats
     end
   end
 
-  assign last_beat_u6 = upd_valid_q[6] && (upd_q[6].info.beat == TRL_BEAT_W'(TRL_BEATS - 1));
-  assign stat_we = last_beat_u6 && (upd_q[6].mode != ROW_WAIT);
-  assign stat_waddr = STAT_ADDR_W'({upd_q[6].beam, upd_q[6].info.row[TRIAL_W-1:0]});
+  assign last_beat_u7 = upd_valid_q[7] && (upd_q[7].info.beat == TRL_BEAT_W'(TRL_BEATS - 1));
+  assign stat_we = last_beat_u7 && (upd_q[7].mode != ROW_WAIT);
+  assign stat_waddr = STAT_ADDR_W'({upd_q[7].beam, upd_q[7].info.row[TRIAL_W-1:0]});
   assign stat_wdata = {mean_write, scale_write};
 
   // Step the group state once its last row is done
   always_comb begin
-    case (upd_q[6].mode)
+    case (upd_q[7].mode)
       ROW_WAIT: group_state_next = GROUP_EMPTY;
-      ROW_SEED: group_state_next = GROUP_WARM;
+      ROW_SEED: group_state_next = GROUP_WARM0;
+      ROW_WARM: begin
+        case (upd_q[7].warm)
+          2'd0: group_state_next = GROUP_WARM1;
+          2'd1: group_state_next = GROUP_WARM2;
+          2'd2: group_state_next = GROUP_WARM3;
+          default: group_state_next = GROUP_VALID;
+        endcase
+      end
       default:  group_state_next = GROUP_VALID;
     endcase
   end
@@ -571,9 +688,9 @@ module mfrb_trial_stats
       group_state_q <= {VALID_BITS{GROUP_EMPTY}};
     end else if (ctrl_all_clear) begin
       group_state_q <= {VALID_BITS{GROUP_EMPTY}};
-    end else if (last_beat_u6 && (upd_q[6].info.row[GROUP_ROW_W-1:0] == '1)) begin
+    end else if (last_beat_u7 && (upd_q[7].info.row[GROUP_ROW_W-1:0] == '1)) begin
       group_state_q[VALID_ADDR_W'({
-        upd_q[6].beam, upd_q[6].info.row[TRIAL_W-1:GROUP_ROW_W]
+        upd_q[7].beam, upd_q[7].info.row[TRIAL_W-1:GROUP_ROW_W]
       })] <= group_state_next;
     end
   end

@@ -32,8 +32,13 @@ constexpr uint32_t kSlotPages = 16;
 constexpr uint32_t kLatencyLimit = 512;
 
 // Front-end settings of the search tests
-constexpr uint32_t kSeedWord = 0x04004000;    // mean 64.0, scale 4.0
-constexpr uint32_t kClipFidelity = 0x00028850;  // no clip, no zero-DM, slower statistics
+constexpr uint32_t kSeedWord = 0x04004000;  // mean 64.0, scale 4.0
+
+// Run the search tests without clip or zero-DM and with channel statistics of
+// weight 1/1024. At a weight of 1/256 a pulse of 60 samples pulls the mean and
+// scale of its own channels, and loses up to a fifth of its S/N before
+// dedispersion.
+constexpr uint32_t kClipFidelity = 0x0002AA50;
 
 constexpr uint32_t kSubbands = 16;
 

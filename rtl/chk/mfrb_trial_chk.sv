@@ -94,6 +94,7 @@ module mfrb_trial_chk
   logic out_match;
   logic out_order_ok;
   logic wr_mark_ok;
+  logic marks_owed;
   logic in_row_ok;
   logic out_settled;
   block_t out_head;
@@ -148,7 +149,9 @@ module mfrb_trial_chk
     out_settled = !out_head.first &&
                   (out_head.start[SEQ_W-1:BLOCK_LEN_W] -
                    out_epoch_q[out_head.beam][out_head.pass] >=
-                   EPOCH_W'(SEED_WAIT[trl_clu_det.dm[TRIAL_W-1:GROUP_ROW_W]] + 2));
+                   EPOCH_W'(SEED_WAIT[trl_clu_det.dm[TRIAL_W-1:GROUP_ROW_W]]) +
+                       EPOCH_W'(TRIAL_WARM_BLOCKS + 1));
+    marks_owed = mark_queue.size() != 0;
     wr_head = (wr_queue.size() != 0) ? wr_queue[0] : '0;
     wr_mark_ok = (wr_queue.size() != 0) &&
                  (trl_mm_wr_beat.mark ==
@@ -321,5 +324,11 @@ module mfrb_trial_chk
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     trl_ctrl_idle && !ctrl_all_halt |-> !trl_mm_rd_valid && !trl_mm_wr_valid && !trl_clu_valid);
+
+  // A halted unit is idle only when no write is offered and no completion or
+  // read data is owed
+  a_halt_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    trl_ctrl_idle && ctrl_all_halt |-> !trl_mm_wr_valid && !marks_owed && (rd_outstanding_q == 0));
 
 endmodule

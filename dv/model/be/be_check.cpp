@@ -71,15 +71,33 @@ void check_tables(const Dims& dims, uint32_t first1, uint32_t last1, uint32_t fi
   std::printf("tables, %s configuration\n", dims.name.c_str());
   const Tables tables(dims);
   const uint32_t groups = dims.groups();
+  const uint32_t scale_groups = dims.box_groups();
   bool width0 = true;
-  for (uint32_t g = 0; g < groups; ++g) width0 = width0 && tables.box_scale(g, 0) == 32768;
-  check(width0, "BOX_SCALE width 0 is 32,768 in every group");
-  check(tables.box_scale(0, 1) == first1 && tables.box_scale(groups - 1, 1) == last1,
-        fmt("BOX_SCALE index 1 first and last group %.0f, %.0f", tables.box_scale(0, 1),
-            tables.box_scale(groups - 1, 1)));
-  check(tables.box_scale(0, 11) == first11 && tables.box_scale(groups - 1, 11) == last11,
-        fmt("BOX_SCALE index 11 first and last group %.0f, %.0f", tables.box_scale(0, 11),
-            tables.box_scale(groups - 1, 11)));
+  for (uint32_t g = 0; g < scale_groups; ++g) width0 = width0 && tables.box_scale(g, 0) == 32768;
+  check(width0, fmt("BOX_SCALE width 0 is 32,768 in each of %.0f scale groups", scale_groups));
+  check(tables.box_scale(0, 1) == first1 && tables.box_scale(scale_groups - 1, 1) == last1,
+        fmt("BOX_SCALE index 1 first and last scale group %.0f, %.0f", tables.box_scale(0, 1),
+            tables.box_scale(scale_groups - 1, 1)));
+  check(tables.box_scale(0, 11) == first11 && tables.box_scale(scale_groups - 1, 11) == last11,
+        fmt("BOX_SCALE index 11 first and last scale group %.0f, %.0f", tables.box_scale(0, 11),
+            tables.box_scale(scale_groups - 1, 11)));
+
+  // Check that one constant per scale group stays within 4 % of every trial's own
+  double low = 1;
+  double high = 1;
+  for (uint32_t u = 0; u < dims.rows(); ++u) {
+    const std::vector<ChannelRun> runs = tables.track(trial_of(dims, u).delay);
+    double v1 = 0;
+    for (const ChannelRun& run : runs) v1 += run.terms;
+    for (uint32_t w = 0; w < kWidths; ++w) {
+      double vw = 0;
+      for (const ChannelRun& run : runs) vw += double(Tables::run_variance(kWidth[w], run.terms));
+      const double ratio = tables.box_scale(tables.box_group(u), w) / 32768.0 / std::sqrt(v1 / vw);
+      low = std::min(low, ratio);
+      high = std::max(high, ratio);
+    }
+  }
+  check(low > 0.96 && high < 1.04, fmt("BOX_SCALE within %.3f to %.3f of each trial's own constant", low, high));
 
   // Check the row variance and the overlap over every delay
   bool variance = true;
@@ -350,6 +368,34 @@ void check_warm(const Dims& dims) {
   }
   check(seeded, "seed from the quiet block is 16 * level");
   check(warm, "a loud warm block raises S to the clip of 4 seeds, unlimited");
+
+  // Once valid, a loud block raises S by S / 64 and a block offset by a loud level holds S
+  Model valid_model(dims);
+  auto feed_valid = [&](uint64_t index, int16_t level, bool offset) {
+    RowBlock block;
+    block.beam = 0;
+    block.pass = 0;
+    block.start = index * kBlock;
+    block.first = index == 0;
+    block.rows.resize(count);
+    for (uint32_t r = 0; r < count; ++r) {
+      for (uint32_t j = 0; j < kBlock; ++j) block.rows[r][j] = offset || j % 2 ? level : -level;
+    }
+    valid_model.process(block);
+  };
+  uint64_t index = 0;
+  for (; index < settle + kTrialWarmBlocks; ++index) feed_valid(index, quiet, false);
+  const int64_t before = valid_model.stat_scale(0, base);
+  feed_valid(index++, loud, false);
+  const int64_t risen = valid_model.stat_scale(0, base);
+  check(risen == before + (before >> kTrialScaleRise),
+        fmt("a loud valid block raises S from %.0f to %.0f, by S / 64", double(before), double(risen)));
+  const int64_t mean_before = valid_model.stat_mean(0, base);
+  feed_valid(index++, loud, true);
+  check(valid_model.stat_scale(0, base) == risen &&
+            valid_model.stat_mean(0, base) == mean_before + (risen >> kTrialMeanLimit),
+        fmt("a valid block offset by a loud level holds S and moves M by S / 16 to %.0f",
+            double(valid_model.stat_mean(0, base))));
 }
 
 int main(int argc, char** argv) {
@@ -360,7 +406,7 @@ int main(int argc, char** argv) {
       check_package(dims_by_name(name), {dir + "mfrb_fdmt_tab_pkg.sv", dir + "mfrb_box_tab_pkg.sv"});
     }
   } else {
-    check_tables(small_dims(), 21152, 18113, 3470, 2428, 896);
+    check_tables(small_dims(), 22827, 17967, 3979, 2342, 896);
     check_tables(full_dims(), 22994, 17957, 4035, 2334, 8576);
     check_code();
     check_noise(small_dims());

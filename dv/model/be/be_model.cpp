@@ -45,6 +45,7 @@ Model::Model(const Dims& dims) : dims_(dims), tables_(dims), beams_(dims.beams) 
     state.mean.assign(dims.rows(), 0);
     state.scale.assign(dims.rows(), uint32_t(kScaleFloor));
     state.group_state.assign(dims.groups(), GroupState::empty);
+    state.warm_count.assign(dims.groups(), 0);
     state.plane.assign(size_t(kPlaneSlots) * dims.rows(), {});
     state.plane_block.assign(size_t(kPlaneSlots) * dims.rows(), -1);
   }
@@ -194,12 +195,16 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     int64_t mean = state.mean[u];
     int64_t scale = state.scale[u];
 
-    // Seed, or update with the short weight while warm and the long one once valid
+    // Seed from the block mean and mean magnitude
     if (group == GroupState::empty && !waiting) {
       int64_t total = 0;
-      for (uint32_t j = 0; j < kBlock; ++j) total += std::abs(16 * int64_t(y[j]));
-      mean = 0;
-      scale = clamp(total >> 5, kScaleFloor, kScaleMax);
+      int64_t total_abs = 0;
+      for (uint32_t j = 0; j < kBlock; ++j) {
+        total += 16 * int64_t(y[j]);
+        total_abs += std::abs(16 * int64_t(y[j]));
+      }
+      mean = clamp(floor_shift(total + 16, 5), -32768, 32767);
+      scale = clamp(total_abs >> 5, kScaleFloor, kScaleMax);
       state.mean[u] = int32_t(mean);
       state.scale[u] = uint32_t(scale);
     } else if (group != GroupState::empty) {
@@ -211,11 +216,22 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
         total += clipped;
         total_abs += std::abs(clipped);
       }
-      const int shift = 5 + (report ? kTrialMeanShift : 0);
-      state.mean[u] = int32_t(clamp(mean + floor_shift(total + (1 << (shift - 1)), shift), -32768, 32767));
-      const int scale_shift = 5 + (report ? kTrialScaleShift : 0);
-      const int64_t updated = scale + floor_shift(total_abs - 32 * scale + (1 << (scale_shift - 1)), scale_shift);
-      state.scale[u] = uint32_t(clamp(updated, kScaleFloor, kScaleMax));
+
+      // Warm blocks weigh 1, 1/2, 1/4 and 1/8, valid blocks 1/16
+      const int warm_shift = 5 + int(state.warm_count[g]);
+      const int shift = report ? 5 + kTrialMeanShift : warm_shift;
+      const int scale_shift = report ? 5 + kTrialScaleShift : warm_shift;
+      int64_t mean_step = floor_shift(total + (1 << (shift - 1)), shift);
+      int64_t scale_step = floor_shift(total_abs - 32 * scale + (1 << (scale_shift - 1)), scale_shift);
+
+      // Limit what one valid block can do, so that pulses at other trials barely move the statistics
+      if (report) {
+        mean_step = clamp(mean_step, -(scale >> kTrialMeanLimit), scale >> kTrialMeanLimit);
+        const int64_t rise = std::max(scale >> kTrialScaleRise, kScaleFloor);
+        scale_step = std::abs(total) > 32 * scale ? 0 : std::min(scale_step, rise);
+      }
+      state.mean[u] = int32_t(clamp(mean + mean_step, -32768, 32767));
+      state.scale[u] = uint32_t(clamp(scale + scale_step, kScaleFloor, kScaleMax));
     }
 
     // Normalize to quarter S/N and compand
@@ -254,7 +270,7 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
       const uint32_t at = 2 * kBlock + j + 1;
       for (uint32_t w = 0; w < kWidths; ++w) {
         const int64_t sum = prefix[at] - prefix[at - kWidth[w]];
-        const int64_t raw = floor_shift(sum * int64_t(tables_.box_scale(g, w)) + 256, 9);
+        const int64_t raw = floor_shift(sum * int64_t(tables_.box_scale(tables_.box_group(u), w)) + 256, 9);
         const uint32_t snr = uint32_t(clamp(raw, 0, 65535));
         if (collect) {
           noise_[w].count += 1;
@@ -283,10 +299,14 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
   // Step the group states and mark the block processed
   for (uint32_t g = base / kGroupRows; g < (base + count) / kGroupRows; ++g) {
     GroupState& group = state.group_state[g];
-    if (group == GroupState::warm) {
+    uint8_t& warm_count = state.warm_count[g];
+    if (group == GroupState::warm && warm_count + 1u < kTrialWarmBlocks) {
+      ++warm_count;
+    } else if (group == GroupState::warm) {
       group = GroupState::valid;
     } else if (group == GroupState::empty && since_epoch >= int64_t(tables_.seed_wait(g))) {
       group = GroupState::warm;
+      warm_count = 0;
     }
   }
   processed.push_back(n);

@@ -254,6 +254,7 @@ class Model {
     std::vector<int32_t> mean;
     std::vector<uint32_t> scale;
     std::vector<GroupState> group_state;
+    std::vector<uint8_t> warm_count;
     std::array<int64_t, kPasses> epoch_block{};
     std::vector<std::array<uint8_t, kBlock>> plane;
     std::vector<int64_t> plane_block;

@@ -8,8 +8,8 @@
 
 namespace mfrb::be {
 
-Dims small_dims() { return Dims{"small", 4, 64, 128, 6, uint64_t(1) << 14}; }
-Dims full_dims() { return Dims{"full", 32, 1024, 2048, 10, uint64_t(1) << 20}; }
+Dims small_dims() { return Dims{"small", 4, 64, 128, 6, uint64_t(1) << 14, 4}; }
+Dims full_dims() { return Dims{"full", 32, 1024, 2048, 10, uint64_t(1) << 20, 32}; }
 
 Dims dims_by_name(const std::string& name) {
   if (name == "small") return small_dims();
@@ -103,10 +103,10 @@ Tables::Tables(const Dims& dims) : dims_(dims) {
     }
   }
 
-  // Boxcar scale of the middle trial of every row group
-  box_scale_.resize(dims.groups() * kWidths);
-  for (uint32_t g = 0; g < dims.groups(); ++g) {
-    const Trial trial = trial_of(dims, g * kGroupRows + kGroupRows / 2);
+  // Boxcar scale of the middle trial of every scale group
+  box_scale_.resize(dims.box_groups() * kWidths);
+  for (uint32_t g = 0; g < dims.box_groups(); ++g) {
+    const Trial trial = trial_of(dims, g * dims.box_rows + dims.box_rows / 2);
     const std::vector<ChannelRun> runs = track(trial.delay);
     unsigned __int128 v1 = 0;
     for (const ChannelRun& run : runs) v1 += run.terms;

@@ -21,6 +21,9 @@ constexpr uint64_t kSeqMask = (uint64_t(1) << kSeqBits) - 1;
 
 constexpr int kTrialMeanShift = 4;
 constexpr int kTrialScaleShift = 4;
+constexpr int kTrialMeanLimit = 4;
+constexpr int kTrialScaleRise = 6;
+constexpr uint32_t kTrialWarmBlocks = 4;
 constexpr int64_t kTrialClip = 4;
 constexpr int64_t kScaleFloor = 16;
 constexpr int64_t kScaleMax = 65535;
@@ -51,9 +54,12 @@ struct Dims {
   uint32_t delays = 0;
   uint32_t iterations = 0;
   uint64_t cut_wait_cycles = 0;
+  // Trials that share one boxcar scaling constant
+  uint32_t box_rows = kGroupRows;
 
   uint32_t rows() const { return 2 * delays; }
   uint32_t groups() const { return rows() / kGroupRows; }
+  uint32_t box_groups() const { return rows() / box_rows; }
 };
 
 Dims small_dims();
@@ -104,7 +110,8 @@ class Tables {
   const Dims& dims() const { return dims_; }
   uint32_t split_ratio(uint32_t iteration, uint32_t sub) const;
   std::vector<ChannelRun> track(uint32_t delay) const;
-  uint32_t box_scale(uint32_t group, uint32_t width) const { return box_scale_[group * kWidths + width]; }
+  uint32_t box_scale(uint32_t scale_group, uint32_t width) const { return box_scale_[scale_group * kWidths + width]; }
+  uint32_t box_group(uint32_t u) const { return u / dims_.box_rows; }
   const std::vector<uint32_t>& box_scale_table() const { return box_scale_; }
   uint32_t chan_frac(uint32_t channel) const { return chan_frac_[channel]; }
   uint32_t seed_wait(uint32_t group) const { return seed_wait_[group]; }

@@ -135,6 +135,8 @@ struct Events {
 class Bench {
  public:
   Bench(const std::string& test, uint64_t seed, uint64_t cycle_limit, int argc, char** argv);
+  // Run the final blocks, so checkers report and coverage is written
+  ~Bench() { top_->final(); }
   int run();
   void trace() { trace_ = true; }
 
@@ -1417,7 +1419,7 @@ int Bench::test_flood() {
 
 // Cut-outs admitted, refused by the slot rule and the time rule, slots released late
 int Bench::test_cutout() {
-  cfg_.trig_rate = 7;
+  cfg_.trig_rate = 9;
   cfg_.rate_window = 0x8000;
   mem_cfg_.cutout_slots = 4;
   mem_cfg_.cutout_slot_size = 4;
@@ -1426,11 +1428,11 @@ int Bench::test_cutout() {
   sky_.set_mode(1, BeamMode::rows);
   const uint64_t epoch = 500;
 
-  // Bright single-row pulses in beam 0, one every 300 samples
+  // Bright single-row pulses in beam 0, one every 300 samples once every group of pass 2 reports
   const uint32_t dms[] = {100, 10, 200, 60, 150, 30, 250, 90, 5};
   std::vector<uint64_t> times;
   for (uint32_t i = 0; i < 9; ++i) {
-    const uint64_t time = epoch + 40 + 300 * i;
+    const uint64_t time = epoch + 1140 + 300 * i;
     const Trial trial = trial_of(dims_, dms[i]);
     sky_.add_row_pulse(RowPulse{0, dms[i], time >> trial.pass, 2, 40 * sky_.row_sigma(dms[i])});
     times.push_back(time);

@@ -7,6 +7,7 @@ package mfrb_box_tab_pkg;
   // verilator lint_off UNUSEDPARAM
 
   localparam int unsigned BOX_WIDTHS = 12;
+  localparam int unsigned BOX_ROWS = 32;
   localparam int unsigned BOX_GROUPS = 128;
   localparam int unsigned BOX_WIDTH[12] = '{
       1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64
