@@ -646,13 +646,14 @@ Cycle  Step
 =====  ==================================================================
 0      statistics SRAM read, group state and row mode, samples kept in a
        ring of four
-1-3    sum of ``|y|`` for the seed, then the seed scale and the row key
+1-3    sums of ``y`` and ``|y|`` for the seed, then the seed mean and scale
+       and the row key
 4-7    leading one and mantissa of ``S``, reciprocal, ``Rc * SNR_GAIN``
 9-12   beats leave the statistics stage, one a cycle
 10-16  ``16y - M``, the 41-bit product in two halves, rounding, shift,
        clamp, code and decoded value
-10-17  clipped sums of each beat, then the update steps, new ``M`` and
-       ``S``, clamp and write-back of the word and the group state
+10-18  clipped sums of each beat, then the update steps, their limits, new
+       ``M`` and ``S``, clamp and write-back of the word and the group state
 15     read-buffer read of the earlier 64 codes for the row
 16-19  codes go to the plane writer, values to the boxcar bank
 17-24  suffix sums of the earlier samples, prefix sums of the beat,
@@ -665,20 +666,38 @@ Cycle  Step
 
 The row mode is chosen at issue from the group state, read as ``EMPTY`` for a
 block with ``first = 1``, and from the block age against ``SEED_WAIT`` of the
-group. It is one of wait, seed, warm and valid, and it travels with the row.
-Seed and wait rows take ``M = 0`` and the seed scale. A wait row then sends
-zeros in place of its samples, which gives ``Z = 0`` without a separate path
-through the S/N steps. Every row but a valid one carries a quiet bit to peak
-finding.
+group. It is one of wait, seed, warm and valid, and it travels with the row
+together with the count of warm blocks already done. Seed rows take the seed
+mean and scale. Wait rows take ``M = 0`` and the seed scale, and send zeros in
+place of their samples, which gives ``Z = 0`` without a separate path through
+the S/N steps. Every row but a valid one carries a quiet bit to peak finding.
+The seed mean ``(16 * sum + 16) >>> 5`` is formed as ``(sum + 1) >>> 1`` on
+the 21-bit sum of the row words.
 
 The statistics update runs beside the S/N steps. Each beat clips its
 deviations, sums ``Dc`` and ``|Dc|`` in two steps and adds them to the row
-totals. After the fourth beat the rounded steps are formed with a shift of 5 or
-9, added to ``M`` and ``S`` in the next cycle, then clamped and written back. A
-wait row writes no word. With the last row of a group the group state steps to
-``WARM`` after a seed, to ``VALID`` after a warm or valid row and stays
-``EMPTY`` after a wait. The sums are 20 bits wide because a warm step can reach
-four scales. Rewriting the state of every group of the pass is equivalent to
+totals. After the fourth beat the rounded steps are formed with a shift of 5
+to 8 in the warm blocks and 9 once valid, and the test for a block mean beyond
+one scale is made beside them. The next cycle applies the limits of a valid
+row, the one after adds the steps to ``M`` and ``S``, and the last clamps and
+writes back. A wait row writes no word. The steps are 20 bits wide because a
+warm step can reach four scales.
+
+With the last row of a group the group state steps as below.
+
+============  ==========  ==========
+State         Row mode    Next state
+============  ==========  ==========
+``EMPTY``     wait        ``EMPTY``
+``EMPTY``     seed        ``WARM0``
+``WARM0``     warm        ``WARM1``
+``WARM1``     warm        ``WARM2``
+``WARM2``     warm        ``WARM3``
+``WARM3``     warm        ``VALID``
+``VALID``     valid       ``VALID``
+============  ==========  ==========
+
+Rewriting the state of every group of the pass is equivalent to
 clearing the states at a block with ``first = 1``, because such a block
 processes every group of the pass before any later block reads them.
 
@@ -687,7 +706,9 @@ for the earlier samples are negated suffix sums, formed in three stages while
 the beat prefix sums are being formed, and entries for the current samples are
 written beat by beat. Each of the 96 boxcar sums of a beat is one subtraction,
 and every width reaches its lower prefix through a four-way multiplexer on the
-beat index. All sums are 18 bits.
+beat index. All sums are 18 bits. The 12 constants of a row are read from
+``BOX_SCALE`` for its scale group ``u / BOX_ROWS`` when its first beat reaches
+the product stage.
 
 The best pair is found by comparing keys of ``{qualifies, T, ~s, ~w}``, so the
 largest key is the largest qualifying ``T`` with ties going to the smaller
@@ -702,12 +723,18 @@ Memory and SRAM
    ==================  ===================  ====================  =========
    Memory              Primitive            Organization          Bits
    ==================  ===================  ====================  =========
-   row statistics      ``mfrb_ram_1r1w``    131,072 x 32 bits     4,194,304
+   row statistics      ``mfrb_ram_1r1w``    32 x 4,096 x 32 bits  4,194,304
    row FIFO            ``mfrb_fifo_ram``    64 x 527 bits         33,728
    plane read buffer   ``mfrb_ram_1r1w``    2 x 64 x 512 bits     65,536
    ==================  ===================  ====================  =========
 
-The group states (2 bits for each of the 4,096 beam and group pairs of the full
+The row statistics are cut into 32 parts by the top address bits, one beam a
+part in the full configuration. Every part registers its read word in cycle 1,
+and the part of the row is chosen in cycle 2. A single array of the full
+configuration tiles onto 1,024 macro rows, whose read select does not fit in the
+cycle after the read.
+
+The group states (3 bits for each of the 4,096 beam and group pairs of the full
 configuration), the epoch indices (43 bits for each beam and pass), the four
 contexts, the sample ring of four rows, the record FIFO of 8 entries and the
 write FIFO of 4 beats are flops. ``BOX_SCALE`` and ``SEED_WAIT`` are constant tables in
@@ -733,13 +760,18 @@ offers no new read. A read already offered stays until it is taken. A row that
 starts a row group is not issued, but the rows of a group already started are,
 so its write burst finishes. ``trl_ctrl_idle`` is then high as soon as no beat
 is in the datapath or the write FIFO, no read is owed and no completion is
-outstanding, even if rows wait in the row FIFO. Outside a halt it means that
+outstanding, even if rows wait in the row FIFO. A completion is outstanding
+from the handover of a block's marked beat until it returns. A block whose
+marked beat has not been sent owes none, because its remaining rows can wait
+behind the halted FDMT engines. Outside a halt ``trl_ctrl_idle`` means that
 nothing is held anywhere in the unit.
 
 ``ctrl_all_clear`` resets the contexts, pointers, counters, group states, epoch
-indices and slot counts. Because the row FIFO and the record FIFO have no clear
-input, the unit then drops their contents, holding ``trl_fdmt_ready`` and
-``trl_clu_valid`` low until both are empty.
+indices and slot counts, and empties the FIFO of blocks waiting for their
+completion, which a halt can leave holding blocks that were never finished.
+Because the row FIFO and the record FIFO have no clear input, the unit then
+drops their contents, holding ``trl_fdmt_ready`` and ``trl_clu_valid`` low
+until both are empty.
 
 Assumptions and choices
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -752,7 +784,7 @@ checker assumes the row order.
 
 ``trl_ctrl_block_done`` is raised when the cluster unit takes the block-end
 marker. A group state changes when the last row of the group is written back,
-17 cycles after its issue. The first row of the same group in the next block
+18 cycles after its issue. The first row of the same group in the next block
 of the beam and pass comes at least 32 rows, or 128 cycles, later, so it always
 reads the new state. A read beat with an error is stored as it is, because the
 memory manager reports the error.
@@ -767,7 +799,7 @@ Checker
 * the records of each block follow the blocks in arrival order, with
   detections in increasing ``u`` (so at most one a row block) and exactly one
   block-end marker carrying the block key and ``first``,
-* a detection of group ``g`` comes from a block at least ``SEED_WAIT[g] + 2``
+* a detection of group ``g`` comes from a block at least ``SEED_WAIT[g] + 5``
   blocks after the last ``first = 1`` block of its beam and pass,
 * every read is a 16-beat burst aligned on a row group, inside the plane, of a
   slot whose writes have completed since the last ``first = 1`` block of the
@@ -776,4 +808,112 @@ Checker
   last beat of each block is marked,
 * read beats owed never exceed the 128 beats of the read buffer, and read data
   arrives only when owed,
-* an idle unit outside a halt offers nothing.
+* an idle unit outside a halt offers nothing, and a halted unit reports idle
+  only when it offers no write and owes no completion or read data.
+
+Pulse injector
+--------------
+
+The pulse injector (``mfrb_inj``) sits between normalization and the
+decimators and applies *Back-end rules*, section Pulse injector. It takes and
+gives one beat of four channels a cycle, so it runs at the front-end rate. The
+pipeline never stalls. A beat is taken only when the output FIFO will have
+room for it, which the unit tracks with a credit count, as normalization does.
+The front end is held off only while the injector's own output waits for the
+decimators.
+
+Ports
+^^^^^
+
+==========================  =========  =================================================
+Port                        Direction  Meaning
+==========================  =========  =================================================
+``nrm_inj_valid``           in         beat valid
+``nrm_inj_beat``            in         ``nrm_beat_t``, a descriptor and its data beats
+``inj_nrm_ready``           out        beat taken, low while 12 beats are in flight
+``inj_dec_valid``           out        beat valid
+``inj_dec_beat``            out        ``nrm_beat_t``, the same framing as the input
+``dec_inj_ready``           in         beat taken
+``inj_ctrl_idle``           out        no beat in the pipeline or the output FIFO
+``ctrl_all_commit``         in         the four programs of a committed set
+``ctrl_all_bank_info``      in         bank choice for every spectrum
+``ctrl_all_clear``          in         clears the pipeline, the credits and the beat count
+==========================  =========  =================================================
+
+Banks and sweeps
+^^^^^^^^^^^^^^^^
+
+Each bank holds the four programs of its set in flops. A program is stored as
+live only if it is enabled, its width is not 0 and its trial is below ``R``.
+The full-rate sweep ``F(u)`` is formed once, when the set is committed, and
+stored with the program. The beam is kept at its full five register bits, so a
+program for a beam that the build does not have matches no spectrum.
+
+The bank of a spectrum is chosen from the sequence number of its descriptor by
+``mfrb_bank_sel``, so a commit lands at the sample boundary of its effective
+sequence number. The chosen bank cannot be retired while the spectrum is in the
+injector, because the spectrum is not yet durable in the pass-0 ring, and
+retirement waits for the durable position of every live beam.
+
+Pipeline
+^^^^^^^^
+
+A descriptor computes the window of every program for its spectrum. The data
+beats behind it compute the offsets of the channel edges and add the
+amplitudes. A channel needs the offsets of both its edges, ``off(c)`` and
+``off(c + 1)``. A beat of four channels has five edges, and the fifth is the
+lower edge of the first channel of the next beat. The unit computes all five
+in the same cycle instead of waiting for the next beat, so every program has
+five products a beat. Above the top channel the fifth edge is the upper edge
+of the band, and its fraction is ``2^20``.
+
+The window registers of a stage are written only when a descriptor leaves the
+stage before, so the data beats of a spectrum read the window of their own
+descriptor even while the next descriptor follows close behind.
+
+The table gives what the registers of each stage hold.
+
+=====  ==================================================================
+Stage  Contents
+=====  ==================================================================
+1      beat, chosen bank, number of the data beat in its spectrum
+2      programs of the chosen bank
+3      low 24 bits of ``s - T`` with the borrow, beam match
+4      high 24 bits of ``s - T``, window bounds ``-(s - T)`` and
+       ``Wi - (s - T)``
+5      window, with a program dropped unless ``s - T`` lies in
+       ``[-2^13, 2^13)`` (full configuration), and the fractions ``K`` of
+       the five edges
+6      ``F(u) * K`` of every edge as two products, one with the low 10 bits
+       of ``K`` and one with the upper 11 bits
+7      edge offsets ``off(c)``, the halves summed with the rounding half
+8      sum of the amplitudes of the programs that meet the channel, with
+       ``-(s - T) <= off(c + 1)`` and ``off(c) < Wi - (s - T)``, added to
+       the sample and clamped at 127 on the way into the output FIFO
+=====  ==================================================================
+
+The window test is the rule of *Back-end rules* rearranged, so it needs no
+adder per channel. The bounds are exact whenever the program can touch the
+spectrum, because ``off(c)`` never exceeds ``F(u)``. The multiplier inputs are
+``F(u)`` (13 bits in the full configuration) and one part of ``K`` (10 or 11
+bits), and every other step is an adder or a comparator of at most 15 bits,
+apart from the 24-bit halves of the time difference.
+
+A spectrum that no program touches passes with its samples unchanged, and gap
+and resync descriptors pass as they are. The unit adds 9 cycles of latency to
+the front end.
+
+Checker
+^^^^^^^
+
+``rtl/chk/mfrb_inj_chk.sv`` is bound to ``mfrb_inj``. It checks that:
+
+* both streams hold their payload until taken, and the output is quiet in
+  reset,
+* ``inj_nrm_ready`` is low only while ``inj_dec_valid`` is high,
+* every beat leaves once and in order, with its descriptor, framing and
+  descriptor samples unchanged,
+* no data sample falls, and every sample passes unchanged until a set with an
+  enabled program has been committed,
+* the output FIFO always has room for the beat leaving stage 8, and the unit
+  is idle when ``ctrl_all_clear`` is asserted.

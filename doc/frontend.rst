@@ -49,20 +49,26 @@ input byte ``x`` and the stored ``M`` and ``S``:
 
 #. Form the deviation ``D = 256 x - M``.
 #. The channel is masked when its static mask bit is set, or when automatic
-   masking is enabled and ``S`` is below the lowest scale or above the highest
-   scale.
+   masking is enabled and ``S`` is below the lowest scale, at or below
+   ``r(A_S)`` (defined in step 4), or above the highest scale.
 #. With clipping enabled, the limit is ``L = (K * S) >> 4`` and the clipped
    deviation is ``Dc = min(max(D, -L), L)``. With clipping disabled,
    ``Dc = D``. A masked channel has ``Dc = 0``, which replaces it by the
    channel mean.
 #. An unmasked channel updates its statistics:
-   ``M' = clamp(M + (Dc >>> A_M), 0, 65535)`` and
-   ``S' = clamp(S + ((|Dc| - S) >>> A_S), 1, 65535)``. A masked channel keeps
-   ``M`` and ``S``.
+   ``M' = clamp(M + ((Dc + r(A_M)) >>> A_M), 0, 65535)`` and
+   ``S' = clamp(S + ((|Dc| - S + r(A_S)) >>> A_S), 1, 65535)``, with the
+   rounding term ``r(A) = 2^(A-1)`` for a shift ``A`` of 1 or more and
+   ``r(0) = 0``. A masked channel keeps ``M`` and ``S``.
 
-Here ``>>>`` is an arithmetic right shift, which rounds toward minus infinity.
-The clipped deviation feeds the update, so a single outlier moves the mean by at
-most ``L >> A_M``.
+Here ``>>>`` is an arithmetic right shift, which rounds toward minus infinity,
+so the rounding term makes each step round to nearest. Without it, ``M`` and
+``S`` would settle ``2^(A-1) / 256`` counts low, half a count at a shift of 8,
+and ``S`` would fall to its floor at a shift of 12 or more. A constant channel
+now stops its decay at ``S = r(A_S)`` instead of 1, so the automatic mask
+compares ``S`` with ``r(A_S)`` as well as with the lowest scale. The clipped
+deviation feeds the update, so a single outlier moves the mean by at most
+about ``L >> A_M``.
 
 Zero-DM subtraction
 -------------------

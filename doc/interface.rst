@@ -480,7 +480,9 @@ Registers
 ---------
 
 The registers sit on APB4 at byte offsets in a 64 KiB window. Every access
-completes in two cycles (``pready`` is always 1). An access outside the
+completes in two cycles (``pready`` is always 1). A read returns the value that
+the register held in the setup cycle of the access, the cycle in which ``psel``
+rises, so a change in the access cycle shows in the next read. An access outside the
 registers below returns ``pslverr`` and reads zero. A write to a read-only
 register is ignored without error. ``pstrb`` selects the bytes written.
 
@@ -521,11 +523,11 @@ Global registers
      - 0x36
      - 0 search reset busy, 1 memory manager idle, 2 input FIFO empty, 3 some
        beam lost, 4 front end idle (no item in ingest, RFI, normalization, the
-       decimators or the ring writer, no fill pending and every ring write
-       durable), 5 search idle (no block in the FDMT engines, the trial unit
-       or clustering, no candidate or trigger on its way into a queue, no
-       cut-out memory access open, and no block whose samples are durable
-       waiting to start)
+       pulse injector, the decimators or the ring writer, no fill pending and
+       every ring write durable), 5 search idle (no block in the FDMT
+       engines, the trial unit or clustering, no candidate or trigger on its
+       way into a queue, no cut-out memory access open, and no block whose
+       samples are durable waiting to start)
    * - 0x010
      - ``EVENT``
      - W1C
@@ -587,8 +589,12 @@ Global registers
 
 Every event bit of ``EVENT`` has an enable at the same position in
 ``IRQ_ENABLE``. ``irq`` is high while any bit set in ``EVENT`` is also set in
-``IRQ_ENABLE``. It is driven from a flop, one cycle after the event. Bits 14,
-15 and 26 to 31 read 0 in both registers.
+``IRQ_ENABLE``. It is driven from a flop, so it follows those two registers one
+cycle later. An event sets its bit at the end of the cycle in which it happens,
+and ``irq`` rises one cycle after that. A write to ``EVENT`` or ``IRQ_ENABLE``
+that removes the last enabled bit lowers ``irq`` one cycle after the write takes
+effect. The bits are level flags, so an event that repeats while its bit is set
+changes nothing. Bits 14, 15 and 26 to 31 read 0 in both registers.
 
 .. list-table:: Event bits
    :header-rows: 1
@@ -719,7 +725,8 @@ take effect at once. Change the bases and the cut-out slot setup only while
      - ``CUTOUT_SLOTS``
      - RW
      - 16
-     - 8:0 number of slots, 1 to 256
+     - 8:0 number of slots, 1 to 256; 0 reads back as 1 and values above
+       256 as 256
    * - 0x05C
      - ``CUTOUT_SLOT_SIZE``
      - RW
@@ -871,7 +878,8 @@ integer and four fraction bits).
    * - 0x240 + 16p
      - ``SH_INJ_CTRL[p]``
      - 0
-     - injector program ``p`` (0 to 3): 0 enable, 12:8 beam
+     - injector program ``p`` (0 to 3): 0 enable, 12:8 beam; a beam at or
+       above ``NUM_BEAMS`` matches no spectrum
    * - 0x244 + 16p
      - ``SH_INJ_START_LO[p]``
      - 0
@@ -1111,13 +1119,14 @@ drop every transaction in flight with it. RAM and external memory contents are
 never assumed after a hard reset. Every ring, the FDMT history and the plane
 track how many blocks of each beam and pass are valid and read zero before
 that. The RFI statistics carry a valid bit per beam, which starts them from
-``RFI_SEED``, and the trial statistics carry a two-bit state per beam and row
-group and seed after the wait of *Back-end rules*, section Row statistics. While reset is asserted and until the synchronized reset is
-released, ``s_axis_tready``, ``m_axis_tvalid``, every AXI valid and ready
+``RFI_SEED``, and the trial statistics carry a three-bit state per beam and row
+group and seed after the wait of *Back-end rules*, section Row statistics.
+While reset is asserted and until the synchronized reset is released, ``s_axis_tready``, ``m_axis_tvalid``, every AXI valid and ready
 output and ``irq`` are low, and no port accepts a transfer. ``pready`` stays 1
 so that an APB access during reset completes, but it reads zero and writes
 nothing. The first cycle after the synchronized release accepts transfers on
-every port.
+every port that is enabled. ``s_axis`` takes its first beat in the cycle after
+a write sets ``CONTROL.ENABLE``, because the register resets to 0.
 
 Search reset
 ~~~~~~~~~~~~
@@ -1131,19 +1140,21 @@ starts no new cut-out. Detections already computed still pass through
 clustering and the rate limiters into the queues, but the output stream starts
 no new record. A record that is leaving on the output stream completes first.
 
-The search state is cleared in one cycle once the memory manager reports that
-no read or write is outstanding, the ring writer, the FDMT engines and every
-back-end unit are idle, and no packet or record is half transferred. The clear
-covers beam tracking, the input FIFO, the RFI valid bits, the decimators, the
-ring positions, the FDMT state, the row statistics valid bits and plane slot
-counts, the cluster tables, floors and rate windows, the cut-out finish times,
-and the resync, candidate, trigger and cut-out queues. Records still in a queue
-are dropped. Cut-outs queued or being copied are dropped without a completion
-record, their slots stay taken until software releases them, and
-``CUTOUT_FILL`` keeps its value. Bank 0 is then loaded from the shadow set with
-effective sequence number 0. ``SEARCH_RESET`` reads 0 again,
-``SEARCH_RESET_DONE`` is set, and intake resumes in the next cycle if
-``CONTROL.ENABLE`` is 1.
+The search state is cleared in one cycle once the input FIFO is empty and the
+front end has passed on every item it held, the memory manager reports that no
+read or write is outstanding, the ring writer, the FDMT engines and every
+back-end unit are idle, and no packet or record is half transferred. Spectra
+that leave the input FIFO after ingest has stopped are dropped by the ring
+writer and never written. The clear covers beam tracking, the input FIFO, the
+RFI valid bits, the decimators, the ring positions, the FDMT state, the row
+statistics valid bits and plane slot counts, the cluster tables, floors and rate
+windows, the cut-out finish times, and the resync, candidate, trigger and
+cut-out queues. Records still in a queue are dropped. Cut-outs queued or being
+copied are dropped without a completion record, their slots stay taken until
+software releases them, and ``CUTOUT_FILL`` keeps its value. Bank 0 is then
+loaded from the shadow set with effective sequence number 0. ``SEARCH_RESET``
+reads 0 again, ``SEARCH_RESET_DONE`` is set, and intake resumes in the next
+cycle if ``CONTROL.ENABLE`` is 1.
 
 Concurrent requests
 -------------------
@@ -1174,6 +1185,10 @@ Concurrent requests
    * - commit and a unit using a bank
      - A committed bank is never an older bank's replacement while it is in
        use, because only free banks are written.
+   * - commit of injector programs and a pulse in progress
+     - Spectra before the effective sequence number take the old programs and
+       spectra from it on the new ones, so a pulse can change at that sample
+       boundary.
    * - counter clear and a counted event in one cycle
      - The counter reads 1 afterwards.
    * - ``EVENT`` clear and a new event of that bit in one cycle

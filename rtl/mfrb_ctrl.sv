@@ -60,6 +60,7 @@ module mfrb_ctrl
   output logic        [         31:0]                 ctrl_rfi_seed,
   input  logic                                        rfi_ctrl_idle,
   input  logic                                        nrm_ctrl_idle,
+  input  logic                                        inj_ctrl_idle,
   input  logic                                        dec_ctrl_idle,
   input  logic                                        rw_ctrl_idle,
   input  logic                                        rw_ctrl_overrun,
@@ -140,6 +141,8 @@ module mfrb_ctrl
   logic s_in_packet_q;
   logic m_in_record_q;
   logic sr_quiet;
+  logic fe_drained;
+  logic fe_idle;
   logic sr_start;
   logic search_clear;
   logic commit_req;
@@ -154,18 +157,25 @@ module mfrb_ctrl
 
   // Oldest position scan
   logic [BEAM_IDX_W-1:0] scan_beam_q;
+  logic pick_valid_q;
+  logic pick_live_q;
+  logic pick_last_q;
+  logic [SEQ_W-1:0] pick_pos_q;
   logic scan_found_q;
   logic [SEQ_W-1:0] scan_min_q;
+  logic sweep_done_q;
+  logic sweep_found_q;
+  logic [SEQ_W-1:0] sweep_min_q;
   logic oldest_valid_q;
   logic [SEQ_W-1:0] oldest_seq_q;
-  logic scan_live;
-  logic [SEQ_W-1:0] scan_pos;
+  logic scan_stop;
   logic scan_last;
-  logic fe_oldest_valid;
+  logic fold_take;
+  logic fold_found;
+  logic [SEQ_W-1:0] fold_min;
   logic [NUM_BEAMS-1:0] started_seen_q;
   logic [START_SETTLE_W-1:0] start_settle_q;
   logic beam_restart;
-  logic [SEQ_W-1:0] fe_oldest_seq;
 
   assign apb_setup = psel && !penable;
   assign apb_write = psel && penable && pwrite;
@@ -183,22 +193,22 @@ module mfrb_ctrl
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  function automatic logic [GAP_W-1:0] clamp_lag(input logic [31:0] value);
-    if (value == 32'd0) begin
+  function automatic logic [GAP_W-1:0] clamp_lag(input logic [GAP_W-1:0] value);
+    if (value == '0) begin
       return GAP_W'(1);
-    end else if (value > 32'(GAP_MAX)) begin
+    end else if (value > GAP_W'(GAP_MAX)) begin
       return GAP_W'(GAP_MAX);
     end
-    return value[GAP_W-1:0];
+    return value;
   endfunction
 
-  function automatic logic [8:0] clamp_slots(input logic [31:0] value);
-    if (value == 32'd0) begin
+  function automatic logic [8:0] clamp_slots(input logic [8:0] value);
+    if (value == '0) begin
       return 9'd1;
-    end else if (value > 32'd256) begin
+    end else if (value > 9'd256) begin
       return 9'd256;
     end
-    return value[8:0];
+    return value;
   endfunction
 
   // Global and memory registers
@@ -228,7 +238,7 @@ module mfrb_ctrl
           end
         end
         REG_IRQ_ENABLE: irq_enable_q <= merge(irq_enable_q, pwdata, strb_mask) & EVT_IMPLEMENTED;
-        REG_LAG_LIMIT: lag_limit_q <= clamp_lag(merge(32'(lag_limit_q), pwdata, strb_mask));
+        REG_LAG_LIMIT: lag_limit_q <= clamp_lag(GAP_W'(merge(32'(lag_limit_q), pwdata, strb_mask)));
         REG_RFI_SEED: rfi_seed_q <= merge(rfi_seed_q, pwdata, strb_mask);
         REG_MM_WEIGHT: mm_weight_q <= 16'(merge(32'(mm_weight_q), pwdata, strb_mask));
         REG_BEAM_SEL: beam_sel_q <= 8'(merge(32'(beam_sel_q), pwdata, strb_mask));
@@ -244,7 +254,7 @@ module mfrb_ctrl
         mem_cfg_q.cutout_base <= PAGE_W'(merge(32'(mem_cfg_q.cutout_base), pwdata, strb_mask));
         REG_CUTOUT_SLOTS:
         mem_cfg_q.cutout_slots <= clamp_slots(
-            merge(32'(mem_cfg_q.cutout_slots), pwdata, strb_mask)
+            9'(merge(32'(mem_cfg_q.cutout_slots), pwdata, strb_mask))
         );
         REG_CUTOUT_SLOT_SIZE:
         mem_cfg_q.cutout_slot_size <= 20'(merge(
@@ -346,7 +356,7 @@ module mfrb_ctrl
     for (int prog = 0; prog < NUM_INJ; prog++) begin
       inj_prog_t inj_program;
       inj_program.enable = sh_inj_ctrl_q[prog][0];
-      inj_program.beam = BEAM_W'(sh_inj_ctrl_q[prog][12:8]);
+      inj_program.beam = sh_inj_ctrl_q[prog][12:8];
       inj_program.start = sh_inj_start_q[prog];
       inj_program.dm = sh_inj_shape_q[prog][11:0];
       inj_program.width = sh_inj_shape_q[prog][18:12];
@@ -410,48 +420,80 @@ module mfrb_ctrl
     end
   end
 
-  // Scan the live beams for the oldest pass-0 position
-  assign scan_live = ing_ctrl_started[scan_beam_q] && !ing_ctrl_lost[scan_beam_q];
-  assign scan_pos  = rw_all_ring_state[scan_beam_q][0].durable;
+  // Scan the live beams for the oldest pass-0 position. The scan takes three
+  // stages (pick a beam, fold it into the sweep, merge with the back end),
+  // because a 32-way select and two 48-bit compares do not fit in one cycle.
+  // A later result only delays retirement, which is always safe.
+  assign scan_stop = search_clear || (sr_state_q != SR_IDLE);
   assign scan_last = (scan_beam_q == BEAM_IDX_W'(NUM_BEAMS - 1));
+
+  // Pick a beam
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_beam_q  <= '0;
+      pick_valid_q <= 1'b0;
+      pick_live_q  <= 1'b0;
+      pick_last_q  <= 1'b0;
+      pick_pos_q   <= '0;
+    end else if (scan_stop) begin
+      scan_beam_q  <= '0;
+      pick_valid_q <= 1'b0;
+    end else begin
+      scan_beam_q  <= scan_last ? '0 : scan_beam_q + BEAM_IDX_W'(1);
+      pick_valid_q <= 1'b1;
+      pick_live_q  <= ing_ctrl_started[scan_beam_q] && !ing_ctrl_lost[scan_beam_q];
+      pick_last_q  <= scan_last;
+      pick_pos_q   <= rw_all_ring_state[scan_beam_q][0].durable;
+    end
+  end
+
+  // Fold it into the sweep
+  assign fold_take = pick_valid_q && pick_live_q && (!scan_found_q || seq_before(
+      pick_pos_q, scan_min_q
+  ));
+  assign fold_found = scan_found_q || fold_take;
+  assign fold_min = fold_take ? pick_pos_q : scan_min_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_beam_q <= '0;
       scan_found_q <= 1'b0;
       scan_min_q <= '0;
-      oldest_valid_q <= 1'b0;
-      oldest_seq_q <= '0;
-    end else if (search_clear || sr_state_q != SR_IDLE) begin
-      scan_beam_q <= '0;
+      sweep_done_q <= 1'b0;
+      sweep_found_q <= 1'b0;
+      sweep_min_q <= '0;
+    end else if (scan_stop) begin
       scan_found_q <= 1'b0;
-      oldest_valid_q <= 1'b0;
+      sweep_done_q <= 1'b0;
+    end else if (pick_valid_q && pick_last_q) begin
+      scan_found_q  <= 1'b0;
+      sweep_done_q  <= 1'b1;
+      sweep_found_q <= fold_found;
+      sweep_min_q   <= fold_min;
     end else begin
-      scan_beam_q <= scan_last ? '0 : scan_beam_q + BEAM_IDX_W'(1);
-      if (scan_last) begin
-        scan_found_q <= 1'b0;
-        oldest_valid_q <= (fe_oldest_valid || be_ctrl_oldest_valid) && (start_settle_q == '0) &&
-                          !beam_restart;
-        if (fe_oldest_valid && be_ctrl_oldest_valid) begin
-          oldest_seq_q <= seq_before(fe_oldest_seq, be_ctrl_oldest_seq) ? fe_oldest_seq :
-              be_ctrl_oldest_seq;
-        end else begin
-          oldest_seq_q <= fe_oldest_valid ? fe_oldest_seq : be_ctrl_oldest_seq;
-        end
-      end else if (scan_live && (!scan_found_q || seq_before(scan_pos, scan_min_q))) begin
+      sweep_done_q <= 1'b0;
+      if (fold_take) begin
         scan_found_q <= 1'b1;
-        scan_min_q   <= scan_pos;
+        scan_min_q   <= pick_pos_q;
       end
     end
   end
 
-  // Fold in the last beam of the sweep
-  always_comb begin
-    fe_oldest_valid = scan_found_q;
-    fe_oldest_seq   = scan_min_q;
-    if (scan_live && (!scan_found_q || seq_before(scan_pos, scan_min_q))) begin
-      fe_oldest_valid = 1'b1;
-      fe_oldest_seq   = scan_pos;
+  // Merge the sweep with the back end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_valid_q <= 1'b0;
+      oldest_seq_q   <= '0;
+    end else if (scan_stop) begin
+      oldest_valid_q <= 1'b0;
+    end else if (sweep_done_q) begin
+      oldest_valid_q <= (sweep_found_q || be_ctrl_oldest_valid) && (start_settle_q == '0) &&
+                        !beam_restart;
+      if (sweep_found_q && be_ctrl_oldest_valid) begin
+        oldest_seq_q <= seq_before(sweep_min_q, be_ctrl_oldest_seq) ? sweep_min_q :
+            be_ctrl_oldest_seq;
+      end else begin
+        oldest_seq_q <= sweep_found_q ? sweep_min_q : be_ctrl_oldest_seq;
+      end
     end
   end
 
@@ -473,7 +515,13 @@ module mfrb_ctrl
   // Run the software search reset
   assign sr_start = apb_write && (word_addr == REG_CONTROL) && pstrb[0] && pwdata[1] &&
                     (sr_state_q == SR_IDLE);
-  assign sr_quiet = mm_ctrl_status.idle && rw_ctrl_idle && be_ctrl_idle && out_ctrl_idle &&
+  // Wait for the front end to drain as well, because its FIFOs have no clear.
+  // The ring writer drops what reaches it under halt, so nothing is written.
+  assign fe_drained = (ing_ctrl_fifo_level == '0) && ing_ctrl_idle && rfi_ctrl_idle &&
+                      nrm_ctrl_idle && inj_ctrl_idle && dec_ctrl_idle;
+  assign fe_idle = ing_ctrl_idle && rfi_ctrl_idle && nrm_ctrl_idle && inj_ctrl_idle &&
+                   dec_ctrl_idle && rw_ctrl_idle;
+  assign sr_quiet = fe_drained && mm_ctrl_status.idle && rw_ctrl_idle && be_ctrl_idle && out_ctrl_idle &&
                     !s_in_packet_q && !m_in_record_q;
   assign search_clear = (sr_state_q == SR_CLEAR);
 
@@ -618,8 +666,7 @@ module mfrb_ctrl
         read_data_d[1] = mm_ctrl_status.idle;
         read_data_d[2] = (ing_ctrl_fifo_level == '0);
         read_data_d[3] = |ing_ctrl_lost;
-        read_data_d[4] = ing_ctrl_idle && rfi_ctrl_idle && nrm_ctrl_idle && dec_ctrl_idle &&
-                         rw_ctrl_idle;
+        read_data_d[4] = fe_idle;
         read_data_d[5] = be_ctrl_idle;
       end
       REG_EVENT: read_data_d = event_q;

@@ -183,10 +183,13 @@ package mfrb_pkg;
 
   // Configuration set, one per bank
   localparam int unsigned NUM_INJ = 4;
+  localparam int unsigned INJ_BEAM_W = 5;
 
+  // The beam keeps all five register bits, so a program for a beam that this
+  // build does not have matches no spectrum
   typedef struct packed {
     logic enable;
-    logic [BEAM_W-1:0] beam;
+    logic [INJ_BEAM_W-1:0] beam;
     logic [SEQ_W-1:0] start;
     logic [11:0] dm;
     logic [6:0] width;

@@ -29,6 +29,9 @@ module mfrb_rfi
   localparam int unsigned STAT_DEPTH = NUM_BEAMS * FE_BEATS;
   localparam int unsigned STAT_ADDR_W = BEAM_W + FE_BEAT_W;
   localparam int unsigned STAT_WORD_W = FE_LANES * 2 * STAT_W;
+  localparam int unsigned STAT_HALVES = 2;
+  localparam int unsigned HALF_DEPTH = STAT_DEPTH / STAT_HALVES;
+  localparam int unsigned HALF_ADDR_W = STAT_ADDR_W - 1;
   localparam int unsigned BUFFER_DEPTH = 2 * FE_BEATS;
   localparam int unsigned BUFFER_ADDR_W = 1 + FE_BEAT_W;
   localparam int unsigned BUFFER_WORD_W = FE_LANES * (DC_W + STAT_W + 1);
@@ -109,7 +112,7 @@ module mfrb_rfi
   // RAM ports
   logic stat_ram_re;
   logic [STAT_ADDR_W-1:0] stat_ram_raddr;
-  logic [STAT_WORD_W-1:0] stat_ram_rdata;
+  logic [STAT_HALVES-1:0][STAT_WORD_W-1:0] stat_ram_rdata;
   logic stat_ram_we;
   logic [STAT_ADDR_W-1:0] stat_ram_waddr;
   logic [STAT_WORD_W-1:0] stat_ram_wdata;
@@ -209,7 +212,9 @@ module mfrb_rfi
     .cfg_zdm_en     (cfg_zdm_en)
   );
 
-  mfrb_rfi_stats u_stats (
+  mfrb_rfi_stats #(
+    .STAT_HALVES(STAT_HALVES)
+  ) u_stats (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .ctrl_all_clear          (ctrl_all_clear),
@@ -247,18 +252,28 @@ module mfrb_rfi
     .stat_ctrl_idle          (stat_ctrl_idle)
   );
 
-  mfrb_ram_1r1w #(
-    .DEPTH(STAT_DEPTH),
-    .WIDTH(STAT_WORD_W)
-  ) u_stat_ram (
-    .clk  (clk),
-    .re   (stat_ram_re),
-    .raddr(stat_ram_raddr),
-    .rdata(stat_ram_rdata),
-    .we   (stat_ram_we),
-    .waddr(stat_ram_waddr),
-    .wdata(stat_ram_wdata)
-  );
+  // Split the statistics RAM by the top address bit. Each half has half the
+  // macro rows, which shortens the read select ahead of the first register.
+  for (genvar half = 0; half < STAT_HALVES; half++) begin : g_stat_half
+    logic half_re;
+    logic half_we;
+
+    assign half_re = stat_ram_re && (stat_ram_raddr[STAT_ADDR_W-1] == 1'(half));
+    assign half_we = stat_ram_we && (stat_ram_waddr[STAT_ADDR_W-1] == 1'(half));
+
+    mfrb_ram_1r1w #(
+      .DEPTH(HALF_DEPTH),
+      .WIDTH(STAT_WORD_W)
+    ) u_stat_ram (
+      .clk  (clk),
+      .re   (half_re),
+      .raddr(stat_ram_raddr[HALF_ADDR_W-1:0]),
+      .rdata(stat_ram_rdata[half]),
+      .we   (half_we),
+      .waddr(stat_ram_waddr[HALF_ADDR_W-1:0]),
+      .wdata(stat_ram_wdata)
+    );
+  end
 
   mfrb_rfi_zdm #(
     .QUEUE_DEPTH(QUEUE_DEPTH),

@@ -3,7 +3,8 @@
 module mfrb_rfi_stats
   import mfrb_pkg::*;
 #(
-  localparam int unsigned DC_W = STAT_W + 2,
+  parameter  int unsigned STAT_HALVES = 2,
+  localparam int unsigned DC_W        = STAT_W + 2,
   localparam int unsigned STAT_ADDR_W = BEAM_W + FE_BEAT_W,
   localparam int unsigned STAT_WORD_W = FE_LANES * 2 * STAT_W
 ) (
@@ -34,12 +35,12 @@ module mfrb_rfi_stats
   input logic [NUM_BANKS-1:0]             cfg_automask_en,
 
   // Statistics RAM
-  output logic                   stat_ram_re,
-  output logic [STAT_ADDR_W-1:0] stat_ram_raddr,
-  input  logic [STAT_WORD_W-1:0] stat_ram_rdata,
-  output logic                   stat_ram_we,
-  output logic [STAT_ADDR_W-1:0] stat_ram_waddr,
-  output logic [STAT_WORD_W-1:0] stat_ram_wdata,
+  output logic                                    stat_ram_re,
+  output logic [STAT_ADDR_W-1:0]                  stat_ram_raddr,
+  input  logic [STAT_HALVES-1:0][STAT_WORD_W-1:0] stat_ram_rdata,
+  output logic                                    stat_ram_we,
+  output logic [STAT_ADDR_W-1:0]                  stat_ram_waddr,
+  output logic [STAT_WORD_W-1:0]                  stat_ram_wdata,
 
   // Clipped deviations to the zero-DM buffers
   output logic                             stat_zdm_valid_s5,
@@ -61,6 +62,7 @@ module mfrb_rfi_stats
   localparam int unsigned LIMIT_W = 8 + STAT_W - NIBBLE;
   localparam int unsigned CMP_W = LIMIT_W + 1;
   localparam int unsigned SUM_W = DC_W + 1;
+  localparam int unsigned HALF_W = $clog2(STAT_HALVES);
   localparam logic [STAT_W-1:0] STAT_MAX = '1;
   localparam logic [STAT_W-1:0] SCALE_MIN = STAT_W'(1);
 
@@ -74,6 +76,20 @@ module mfrb_rfi_stats
   typedef logic signed [DC_W-1:0] dev_t;
   typedef dev_t [FE_LANES-1:0] lane_dev_t;
 
+  // Half of the last bit that a shift drops, so that the update rounds to nearest
+  function automatic logic signed [DC_W-1:0] half_step(logic [3:0] shift);
+    return (shift == '0) ? '0 : DC_W'(1) <<< (shift - 4'd1);
+  endfunction
+
+  // Lowest unmasked scale of a bank. A constant channel stops decaying at the
+  // rounding step, so a scale at or below it counts as too low.
+  function automatic logic [STAT_W-1:0] lowest_scale(logic [STAT_W-1:0] scale_min,
+                                                     logic [3:0] shift);
+    logic [STAT_W-1:0] above_step;
+    above_step = (shift == '0) ? STAT_W'(1) : (STAT_W'(1) << (shift - 4'd1)) + STAT_W'(1);
+    return (above_step > scale_min) ? above_step : scale_min;
+  endfunction
+
   // Per-stage bookkeeping
   logic [LAST_STAGE:1] valid_q;
   logic [LAST_STAGE:1][STAT_ADDR_W-1:0] addr_q;
@@ -85,13 +101,17 @@ module mfrb_rfi_stats
   logic seed_s1;
   logic [STAT_W-1:0] seed_mean_s1;
   logic [STAT_W-1:0] seed_scale_s1;
-  stat_word_t ram_word_s1;
-  lane_stat_t mean_s1;
-  lane_stat_t scale_s1;
 
   // Stage 2
+  stat_word_t [STAT_HALVES-1:0] ram_word_s2;
+  logic [HALF_W-1:0] half_s2;
+  stat_word_t word_s2;
+  logic seed_s2;
+  logic [STAT_W-1:0] seed_mean_s2;
+  logic [STAT_W-1:0] seed_scale_s2;
   logic [FE_LANES-1:0][7:0] byte_s2;
   logic [FE_LANES-1:0] mask_s2;
+  logic [STAT_W-1:0] scale_low_s2;
   lane_stat_t mean_s2;
   lane_stat_t scale_s2;
   lane_dev_t dev_s2;
@@ -121,6 +141,7 @@ module mfrb_rfi_stats
   lane_stat_t scale_s5;
   lane_dev_t clip_s5;
   logic [FE_LANES-1:0] masked_s5;
+  dev_t mean_half_s5;
   lane_dev_t mean_step_s5;
   lane_dev_t magnitude_s5;
 
@@ -131,6 +152,7 @@ module mfrb_rfi_stats
   lane_dev_t mean_step_s6;
   lane_dev_t magnitude_s6;
   lane_stat_t mean_new_s6;
+  dev_t scale_half_s6;
   lane_dev_t scale_diff_s6;
 
   // Stage 7
@@ -211,24 +233,28 @@ module mfrb_rfi_stats
     end
   end
 
-  // Pick seed or stored values
-  assign ram_word_s1 = stat_word_t'(stat_ram_rdata);
-
-  always_comb begin
-    for (int lane = 0; lane < FE_LANES; lane++) begin
-      mean_s1[lane] = seed_s1 ? seed_mean_s1 : ram_word_s1[lane].mean;
-      scale_s1[lane] = seed_s1 ? seed_scale_s1 : ram_word_s1[lane].scale;
+  // Register both RAM halves before the half and seed selects. The macro row
+  // select and the RAM clock-to-out fill the cycle on their own.
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      ram_word_s2 <= stat_ram_rdata;
+      seed_s2 <= seed_s1;
+      seed_mean_s2 <= seed_mean_s1;
+      seed_scale_s2 <= seed_scale_s1;
+      byte_s2 <= byte_s1;
+      mask_s2 <= cfg_mask_s1;
+      scale_low_s2 <= lowest_scale(cfg_scale_min[bank_q[1]], cfg_scale_shift[bank_q[1]]);
     end
   end
 
-  // Register the RAM word before any arithmetic. The RAM clock-to-out and the
-  // seed select leave no room for the products in the same cycle.
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      byte_s2 <= byte_s1;
-      mask_s2 <= cfg_mask_s1;
-      mean_s2 <= mean_s1;
-      scale_s2 <= scale_s1;
+  // Pick the half, then seed or stored values
+  assign half_s2 = addr_q[2][STAT_ADDR_W-1-:HALF_W];
+  assign word_s2 = ram_word_s2[half_s2];
+
+  always_comb begin
+    for (int lane = 0; lane < FE_LANES; lane++) begin
+      mean_s2[lane]  = seed_s2 ? seed_mean_s2 : word_s2[lane].mean;
+      scale_s2[lane] = seed_s2 ? seed_scale_s2 : word_s2[lane].scale;
     end
   end
 
@@ -238,7 +264,7 @@ module mfrb_rfi_stats
       dev_s2[lane] = dev_t'({byte_s2[lane], 8'd0}) - dev_t'(mean_s2[lane]);
       masked_s2[lane] = mask_s2[lane] ||
                         (cfg_automask_en[bank_q[2]] &&
-                         ((scale_s2[lane] < cfg_scale_min[bank_q[2]]) ||
+                         ((scale_s2[lane] < scale_low_s2) ||
                           (scale_s2[lane] > cfg_scale_max[bank_q[2]])));
       product_lo_s2[lane] = PRODUCT_W'(cfg_clip_k[bank_q[2]][NIBBLE-1:0]) * PRODUCT_W'(scale_s2[lane]);
       product_hi_s2[lane] = PRODUCT_W'(cfg_clip_k[bank_q[2]][7:NIBBLE]) * PRODUCT_W'(scale_s2[lane]);
@@ -303,10 +329,14 @@ module mfrb_rfi_stats
     end
   end
 
-  // Form the mean step and the magnitude
+  // Form the rounded mean step and the magnitude
+  assign mean_half_s5 = half_step(cfg_mean_shift[bank_q[5]]);
+
   always_comb begin
+    logic signed [SUM_W-1:0] mean_round;
     for (int lane = 0; lane < FE_LANES; lane++) begin
-      mean_step_s5[lane] = $signed(clip_s5[lane]) >>> cfg_mean_shift[bank_q[5]];
+      mean_round = SUM_W'($signed(clip_s5[lane])) + SUM_W'(mean_half_s5);
+      mean_step_s5[lane] = DC_W'(mean_round >>> cfg_mean_shift[bank_q[5]]);
       magnitude_s5[lane] = clip_s5[lane][DC_W-1] ? -$signed(clip_s5[lane]) : clip_s5[lane];
     end
   end
@@ -330,6 +360,8 @@ module mfrb_rfi_stats
   end
 
   // Update the mean
+  assign scale_half_s6 = half_step(cfg_scale_shift[bank_q[6]]);
+
   always_comb begin
     logic signed [SUM_W-1:0] mean_sum;
     for (int lane = 0; lane < FE_LANES; lane++) begin
@@ -341,7 +373,7 @@ module mfrb_rfi_stats
       end else begin
         mean_new_s6[lane] = mean_sum[STAT_W-1:0];
       end
-      scale_diff_s6[lane] = magnitude_s6[lane] - dev_t'(scale_s6[lane]);
+      scale_diff_s6[lane] = magnitude_s6[lane] - dev_t'(scale_s6[lane]) + scale_half_s6;
     end
   end
 

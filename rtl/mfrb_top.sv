@@ -105,10 +105,14 @@ module mfrb_top
   rfi_beat_t rfi_nrm_beat;
   logic nrm_rfi_ready;
   logic rfi_ctrl_idle;
-  logic nrm_dec_valid;
-  nrm_beat_t nrm_dec_beat;
-  logic dec_nrm_ready;
+  logic nrm_inj_valid;
+  nrm_beat_t nrm_inj_beat;
+  logic inj_nrm_ready;
   logic nrm_ctrl_idle;
+  logic inj_dec_valid;
+  nrm_beat_t inj_dec_beat;
+  logic dec_inj_ready;
+  logic inj_ctrl_idle;
   logic [NUM_PASSES-1:0] dec_rw_valid;
   dec_beat_t [NUM_PASSES-1:0] dec_rw_beat;
   logic [NUM_PASSES-1:0] rw_dec_ready;
@@ -268,6 +272,7 @@ module mfrb_top
     .ctrl_rfi_seed        (ctrl_rfi_seed),
     .rfi_ctrl_idle        (rfi_ctrl_idle),
     .nrm_ctrl_idle        (nrm_ctrl_idle),
+    .inj_ctrl_idle        (inj_ctrl_idle),
     .dec_ctrl_idle        (dec_ctrl_idle),
     .rw_ctrl_idle         (rw_ctrl_idle),
     .rw_ctrl_overrun      (rw_ctrl_overrun),
@@ -348,10 +353,26 @@ module mfrb_top
     .rfi_nrm_valid  (rfi_nrm_valid),
     .rfi_nrm_beat   (rfi_nrm_beat),
     .nrm_rfi_ready  (nrm_rfi_ready),
-    .nrm_dec_valid  (nrm_dec_valid),
-    .nrm_dec_beat   (nrm_dec_beat),
-    .dec_nrm_ready  (dec_nrm_ready),
+    .nrm_dec_valid  (nrm_inj_valid),
+    .nrm_dec_beat   (nrm_inj_beat),
+    .dec_nrm_ready  (inj_nrm_ready),
     .nrm_ctrl_idle  (nrm_ctrl_idle)
+  );
+
+  // Pulse injector
+  mfrb_inj u_inj (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .ctrl_all_clear    (ctrl_all_clear),
+    .ctrl_all_commit   (ctrl_all_commit),
+    .ctrl_all_bank_info(ctrl_all_bank_info),
+    .nrm_inj_valid     (nrm_inj_valid),
+    .nrm_inj_beat      (nrm_inj_beat),
+    .inj_nrm_ready     (inj_nrm_ready),
+    .inj_dec_valid     (inj_dec_valid),
+    .inj_dec_beat      (inj_dec_beat),
+    .dec_inj_ready     (dec_inj_ready),
+    .inj_ctrl_idle     (inj_ctrl_idle)
   );
 
   // Decimators
@@ -359,9 +380,9 @@ module mfrb_top
     .clk           (clk),
     .rst_n         (rst_sync_n),
     .ctrl_all_clear(ctrl_all_clear),
-    .nrm_dec_valid (nrm_dec_valid),
-    .nrm_dec_beat  (nrm_dec_beat),
-    .dec_nrm_ready (dec_nrm_ready),
+    .nrm_dec_valid (inj_dec_valid),
+    .nrm_dec_beat  (inj_dec_beat),
+    .dec_nrm_ready (dec_inj_ready),
     .dec_rw_valid  (dec_rw_valid),
     .dec_rw_beat   (dec_rw_beat),
     .rw_dec_ready  (rw_dec_ready),

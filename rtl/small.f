@@ -54,6 +54,7 @@ rtl/mfrb_ingest_fifo.sv
 rtl/mfrb_ingest_hdr.sv
 rtl/mfrb_ingest_lag.sv
 rtl/mfrb_ingest_seq.sv
+rtl/mfrb_inj.sv
 rtl/mfrb_mm.sv
 rtl/mfrb_mm_arb.sv
 rtl/mfrb_mm_rd.sv

@@ -150,6 +150,12 @@
 #define MFRB_RFI_AUTOMASK_EN        (1u << 17)
 #define MFRB_RFI_ZDM_EN             (1u << 18)
 
+#define MFRB_INJ_ENABLE             (1u << 0)
+#define MFRB_INJ_BEAM(b)            (((uint32_t)(b) & 0x1Fu) << 8)
+#define MFRB_INJ_TRIAL(u)           ((uint32_t)(u) & 0xFFFu)
+#define MFRB_INJ_WIDTH(w)           (((uint32_t)(w) & 0x7Fu) << 12)
+#define MFRB_INJ_AMPLITUDE(a)       (((uint32_t)(a) & 0xFFu) << 24)
+
 /* Output record kinds */
 #define MFRB_REC_CANDIDATE      0x01u
 #define MFRB_REC_TRIGGER        0x02u

@@ -62,6 +62,7 @@ class MfrbModel {
 
   const IngestModel& ingest() const { return ingest_; }
   const FrontEndModel& frontend() const { return frontend_; }
+  void set_frontend_tap(FrontEndModel::Tap tap) { frontend_.set_tap(std::move(tap)); }
   const BankTable& banks() const { return banks_; }
   const ConfigSet& shadow() const { return shadow_; }
 

@@ -15,6 +15,12 @@ int8_t normalize(int64_t deviation, uint32_t scale, uint32_t gain) {
   return sat8(asr(product + (int64_t(1) << (16 + lead)), 17 + lead));
 }
 
+// Arithmetic shift with half added first, so a statistic settles without bias
+int64_t rounded_shift(int64_t value, unsigned shift) {
+  if (shift == 0) return value;
+  return asr(value + (int64_t(1) << (shift - 1)), shift);
+}
+
 int8_t decimate(int8_t a, int8_t b) {
   return sat8(asr(181 * (int64_t(a) + int64_t(b)) + 128, 8));
 }
@@ -44,6 +50,11 @@ std::vector<int8_t> RfiModel::spectrum(uint32_t beam, const uint8_t* data, const
     stats.valid = true;
   }
 
+  // Mask at or below the rounding term of the scale update, because a constant channel
+  // stops decaying there instead of at 1
+  const unsigned scale_shift = set.scale_shift();
+  const int64_t scale_floor = scale_shift == 0 ? 0 : int64_t(1) << (scale_shift - 1);
+
   std::vector<int64_t> clipped(channels);
   std::vector<uint32_t> used_scale(channels);
   std::vector<bool> masked(channels);
@@ -57,7 +68,7 @@ std::vector<int8_t> RfiModel::spectrum(uint32_t beam, const uint8_t* data, const
 
     int64_t dev = 256 * int64_t(data[c]) - mean;
     bool mask = set.masked(c) ||
-                (set.automask_en() && (scale < int64_t(set.scale_min()) ||
+                (set.automask_en() && (scale < int64_t(set.scale_min()) || scale <= scale_floor ||
                                        scale > int64_t(set.scale_max())));
     int64_t dc = dev;
     if (set.clip_en()) {
@@ -68,9 +79,10 @@ std::vector<int8_t> RfiModel::spectrum(uint32_t beam, const uint8_t* data, const
       dc = 0;
     } else {
       int64_t magnitude = dc < 0 ? -dc : dc;
-      stats.mean[c] = uint32_t(clamp64(mean + asr(dc, set.mean_shift()), 0, 65535));
-      stats.scale[c] =
-          uint32_t(clamp64(scale + asr(magnitude - scale, set.scale_shift()), 1, 65535));
+      int64_t mean_step = rounded_shift(dc, set.mean_shift());
+      int64_t scale_step = rounded_shift(magnitude - scale, set.scale_shift());
+      stats.mean[c] = uint32_t(clamp64(mean + mean_step, 0, 65535));
+      stats.scale[c] = uint32_t(clamp64(scale + scale_step, 1, 65535));
     }
     clipped[c] = dc;
     masked[c] = mask;
@@ -173,7 +185,7 @@ void DecimModel::feed(uint32_t beam, unsigned pass, uint64_t index, const int8_t
 // Front-end chain
 
 FrontEndModel::FrontEndModel(const Sizes& sizes)
-    : sizes_(sizes), rfi_(sizes), rings_(sizes), decim_(sizes, rings_),
+    : sizes_(sizes), rfi_(sizes), rings_(sizes), decim_(sizes, rings_), inj_(sizes),
       zeros_(sizes.num_channels, 0) {}
 
 void FrontEndModel::reset() {
@@ -204,8 +216,13 @@ void FrontEndModel::item(const FeItem& item, const BankTable& banks, uint32_t rf
       if (item.flags & 1) {
         missing_sample(item.beam, item.seq);
       } else {
-        std::vector<int8_t> q =
-            rfi_.spectrum(item.beam, item.data.data(), banks.set_for(item.seq), rfi_seed);
+        const ConfigSet& set = banks.set_for(item.seq);
+        std::vector<int8_t> q = rfi_.spectrum(item.beam, item.data.data(), set, rfi_seed);
+
+        // Injected pulses join after normalization, ahead of every ring
+        std::vector<int8_t> before = tap_ ? q : std::vector<int8_t>();
+        inj_.apply(item.beam, item.seq, set, q);
+        if (tap_) tap_(item.beam, item.seq, before, q);
         rings_.write(item.beam, 0, item.seq, q.data());
         decim_.sample(item.beam, item.seq, q.data());
         spectra_++;

@@ -4,9 +4,12 @@
 #define MFRB_MODEL_FRONTEND_H
 
 #include <cstdint>
+#include <functional>
+#include <utility>
 #include <vector>
 
 #include "mfrb_model_banks.h"
+#include "mfrb_model_inj.h"
 #include "mfrb_model_types.h"
 
 namespace mfrb {
@@ -39,6 +42,7 @@ class RfiModel {
 int8_t normalize(int64_t deviation, uint32_t scale, uint32_t gain);
 uint32_t reciprocal(uint32_t mantissa);
 int8_t decimate(int8_t a, int8_t b);
+int64_t rounded_shift(int64_t value, unsigned shift);
 
 // One ring of one beam and pass
 struct RingTrack {
@@ -93,9 +97,14 @@ class DecimModel {
 // The chain from ingest items to ring bytes
 class FrontEndModel {
  public:
+  // Sees every normalized spectrum before and after the injector
+  using Tap = std::function<void(uint32_t beam, uint64_t seq, const std::vector<int8_t>& before,
+                                 const std::vector<int8_t>& after)>;
+
   explicit FrontEndModel(const Sizes& sizes);
   void reset();
   void item(const FeItem& item, const BankTable& banks, uint32_t rfi_seed);
+  void set_tap(Tap tap) { tap_ = std::move(tap); }
 
   const RingImage& rings() const { return rings_; }
   const RfiModel& rfi() const { return rfi_; }
@@ -109,6 +118,8 @@ class FrontEndModel {
   RfiModel rfi_;
   RingImage rings_;
   DecimModel decim_;
+  InjectorModel inj_;
+  Tap tap_;
   std::vector<int8_t> zeros_;
   uint64_t spectra_ = 0;
   uint64_t missing_ = 0;

@@ -41,6 +41,11 @@ constexpr uint32_t kShRfiClip = 0x200;
 constexpr uint32_t kShRfiScale = 0x204;
 constexpr uint32_t kShNormGain = 0x208;
 constexpr uint32_t kShPassEn = 0x20C;
+constexpr uint32_t kShInjCtrl = 0x240;
+constexpr uint32_t kShInjStartLo = 0x244;
+constexpr uint32_t kShInjStartHi = 0x248;
+constexpr uint32_t kShInjShape = 0x24C;
+constexpr uint32_t kShInjStride = 16;
 constexpr uint32_t kShMask = 0x400;
 }  // namespace reg
 
@@ -150,6 +155,26 @@ class ConfigSet {
 
   // Normalization fields
   uint32_t gain() const { return get(reg::kShNormGain) & 0xFFF; }
+
+  // Injector fields of program p
+  bool inj_enable(unsigned p) const { return get(reg::kShInjCtrl + reg::kShInjStride * p) & 1; }
+  uint32_t inj_beam(unsigned p) const {
+    return (get(reg::kShInjCtrl + reg::kShInjStride * p) >> 8) & 0x1F;
+  }
+  uint64_t inj_start(unsigned p) const {
+    uint64_t low = get(reg::kShInjStartLo + reg::kShInjStride * p);
+    uint64_t high = get(reg::kShInjStartHi + reg::kShInjStride * p) & 0xFFFF;
+    return (high << 32) | low;
+  }
+  uint32_t inj_trial(unsigned p) const {
+    return get(reg::kShInjShape + reg::kShInjStride * p) & 0xFFF;
+  }
+  uint32_t inj_width(unsigned p) const {
+    return (get(reg::kShInjShape + reg::kShInjStride * p) >> 12) & 0x7F;
+  }
+  uint32_t inj_amplitude(unsigned p) const {
+    return get(reg::kShInjShape + reg::kShInjStride * p) >> 24;
+  }
 
  private:
   std::array<uint32_t, kWords> words_;

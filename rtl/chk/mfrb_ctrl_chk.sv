@@ -4,18 +4,23 @@ module mfrb_ctrl_chk
   import mfrb_pkg::*;
   import mfrb_reg_pkg::*;
 (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic                       psel,
-  input logic                       penable,
-  input logic                       pready,
-  input logic                       ctrl_all_halt,
-  input logic                       ctrl_all_clear,
-  input cfg_commit_t                ctrl_all_commit,
-  input bank_info_t [NUM_BANKS-1:0] ctrl_all_bank_info,
-  input logic                       ctrl_ing_commit_hold,
-  input logic                       ing_ctrl_newest_valid,
-  input logic [SEQ_W-1:0]           ing_ctrl_newest_seq
+  input logic                                 clk,
+  input logic                                 rst_n,
+  input logic                                 psel,
+  input logic                                 penable,
+  input logic                                 pready,
+  input logic                                 ctrl_all_halt,
+  input logic                                 ctrl_all_clear,
+  input cfg_commit_t                          ctrl_all_commit,
+  input bank_info_t  [   NUM_BANKS-1:0]       ctrl_all_bank_info,
+  input logic                                 ctrl_ing_commit_hold,
+  input logic                                 ing_ctrl_newest_valid,
+  input logic        [       SEQ_W-1:0]       ing_ctrl_newest_seq,
+  input logic                                 irq,
+  input logic        [            31:0]       event_q,
+  input logic        [            31:0]       irq_enable_q,
+  input logic        [NUM_COUNTERS-1:0][31:0] counter_value,
+  input logic        [NUM_COUNTERS-1:0]       counter_clear
 );
 
   logic [NUM_BANKS-1:0] bank_valid;
@@ -23,11 +28,15 @@ module mfrb_ctrl_chk
   logic ranks_unique;
   logic ranks_ordered;
   logic booted_q;
+  logic history_q;
+  logic irq_expected_q;
+  logic [NUM_COUNTERS-1:0][31:0] counter_prev_q;
+  logic [NUM_COUNTERS-1:0] clear_prev_q;
 
   // Summarize the bank table
   always_comb begin
-    valid_count = '0;
-    ranks_unique = 1'b1;
+    valid_count   = '0;
+    ranks_unique  = 1'b1;
     ranks_ordered = 1'b1;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_valid[bank] = ctrl_all_bank_info[bank].valid;
@@ -39,8 +48,9 @@ module mfrb_ctrl_chk
           if (ctrl_all_bank_info[bank].rank == ctrl_all_bank_info[other].rank) begin
             ranks_unique = 1'b0;
           end
-          if (ctrl_all_bank_info[bank].rank < ctrl_all_bank_info[other].rank &&
-              !seq_before(ctrl_all_bank_info[bank].eff, ctrl_all_bank_info[other].eff)) begin
+          if (ctrl_all_bank_info[bank].rank < ctrl_all_bank_info[other].rank && !seq_before(
+                  ctrl_all_bank_info[bank].eff, ctrl_all_bank_info[other].eff
+              )) begin
             ranks_ordered = 1'b0;
           end
         end
@@ -49,13 +59,16 @@ module mfrb_ctrl_chk
   end
 
   // APB completes without wait states
-  apb_ready: assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
+  apb_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
 
   // Valid banks have distinct ranks ordered by effective sample
-  banks_unique: assert property (@(posedge clk) disable iff (!rst_n) ranks_unique);
-  banks_ordered: assert property (@(posedge clk) disable iff (!rst_n) ranks_ordered);
-  banks_rank_range: assert property (@(posedge clk) disable iff (!rst_n)
-    valid_count <= (NUM_BANKS + 1)'(NUM_BANKS));
+  banks_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) ranks_unique);
+  banks_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n) ranks_ordered);
+  banks_rank_range :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_count <= (NUM_BANKS + 1)'(NUM_BANKS));
 
   // Some bank is valid from the first broadcast on
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,16 +79,56 @@ module mfrb_ctrl_chk
     end
   end
 
-  banks_present: assert property (@(posedge clk) disable iff (!rst_n)
-    booted_q |-> valid_count != '0);
+  banks_present :
+  assert property (@(posedge clk) disable iff (!rst_n) booted_q |-> valid_count != '0);
 
   // An accepted commit lies beyond the newest ingested sample
-  commit_beyond_ingest: assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_all_commit.valid && $past(ctrl_ing_commit_hold) && ing_ctrl_newest_valid |->
-      seq_before(ing_ctrl_newest_seq, ctrl_all_bank_info[ctrl_all_commit.bank].eff));
+  commit_beyond_ingest :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_commit.valid && $past(
+      ctrl_ing_commit_hold
+  ) && ing_ctrl_newest_valid |-> seq_before(
+      ing_ctrl_newest_seq, ctrl_all_bank_info[ctrl_all_commit.bank].eff
+  ));
 
   // The clear happens only under halt
-  clear_under_halt: assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_all_clear |-> ctrl_all_halt);
+  clear_under_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> ctrl_all_halt);
+
+  // Keep the previous cycle for the register checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= 1'b0;
+      irq_expected_q <= 1'b0;
+      counter_prev_q <= '0;
+      clear_prev_q <= '0;
+    end else begin
+      history_q <= 1'b1;
+      irq_expected_q <= |(event_q & irq_enable_q);
+      counter_prev_q <= counter_value;
+      clear_prev_q <= counter_clear;
+    end
+  end
+
+  // The interrupt follows the enabled events one cycle later
+  irq_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) history_q |-> irq == irq_expected_q);
+
+  // Unused event positions stay clear
+  events_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((event_q | irq_enable_q) & ~EVT_IMPLEMENTED) == '0);
+
+  // Counters only grow until cleared, and stop at the top
+  for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
+    counter_grows :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      history_q && !clear_prev_q[index] |->
+        counter_value[index] >= counter_prev_q[index]);
+
+    counter_saturates :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      history_q && !clear_prev_q[index] && (counter_prev_q[index] == '1) |->
+        counter_value[index] == '1);
+  end
 
 endmodule

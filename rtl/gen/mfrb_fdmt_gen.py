@@ -5,6 +5,7 @@ import argparse
 import math
 import sys
 from decimal import Decimal
+from fractions import Fraction
 
 CONFIGS = {
     "small": {"beams": 4, "channels": 64, "delays": 128},
@@ -609,6 +610,18 @@ def summary(t):
     }
 
 
+def chan_frac(channels):
+    """Share of the sweep at each channel's lower edge, rounded with a tie up."""
+    low = Fraction(FREQ_LO_MHZ)
+    high = Fraction(FREQ_HI_MHZ)
+    values = []
+    for c in range(channels):
+        edge = low + (high - low) * c / channels
+        share = (low ** -2 - edge ** -2) / (low ** -2 - high ** -2)
+        values.append(math.floor(share * (1 << SPLIT_FRAC_BITS) + Fraction(1, 2)))
+    return values
+
+
 # SystemVerilog emission
 def sv_scalar(name, value):
     return [f"  localparam int unsigned {name} = {value};"]
@@ -729,6 +742,9 @@ def package(t):
                       ("slot_last", "RING_SLOT_LAST"),
                       ("offset", "RING_OFFSET")):
         lines += sv_array(name, [r[key] for r in t.ring_rows])
+    lines += ["", "  // Per channel, for the pulse injector"]
+    lines += sv_scalar("INJ_FRAC_W", SPLIT_FRAC_BITS)
+    lines += sv_array("INJ_CHAN_FRAC", chan_frac(t.channels))
     lines += ["", "  // verilator lint_on UNUSEDPARAM", "  // verilog_format: on", "",
               "endpackage", ""]
     return "\n".join(lines)

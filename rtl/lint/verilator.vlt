@@ -21,7 +21,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'mm_cli_rd_*'[0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'mm_cli_rd_data'[513:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'mm_cli_wr_*'[1]*"
 
-// Block starts and block records of the scheduler are for the testbench probe, and control counts completions
+// The scheduler's block-start strobe and block record serve the FDMT unit testbench, and control counts only completions
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'fdmt_ctrl_block_start'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'fdmt_ctrl_block'*"
 

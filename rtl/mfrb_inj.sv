@@ -1,0 +1,465 @@
+// Dispersed-pulse injector
+
+module mfrb_inj
+  import mfrb_pkg::*;
+  import mfrb_fdmt_tab_pkg::INJ_FRAC_W;
+  import mfrb_fdmt_tab_pkg::INJ_CHAN_FRAC;
+(
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        ctrl_all_clear,
+  input  cfg_commit_t                 ctrl_all_commit,
+  input  bank_info_t  [NUM_BANKS-1:0] ctrl_all_bank_info,
+  input  logic                        nrm_inj_valid,
+  input  nrm_beat_t                   nrm_inj_beat,
+  output logic                        inj_nrm_ready,
+  output logic                        inj_dec_valid,
+  output nrm_beat_t                   inj_dec_beat,
+  input  logic                        dec_inj_ready,
+  output logic                        inj_ctrl_idle
+);
+
+  localparam int unsigned TRIALS = 2 * NUM_DELAYS;
+  localparam int unsigned SWEEP_W = $clog2(4 * NUM_DELAYS);
+  localparam int unsigned TRIAL_CALC_W = DM_W + 3;
+  localparam int unsigned FRAC_HALF_W = INJ_FRAC_W / 2;
+  localparam int unsigned EDGE_FRAC_W = INJ_FRAC_W + 1;
+  localparam int unsigned EDGES = FE_LANES + 1;
+  localparam int unsigned PART_W = SWEEP_W + FRAC_HALF_W;
+  localparam int unsigned PART_HIGH_W = SWEEP_W + EDGE_FRAC_W - FRAC_HALF_W;
+  localparam int unsigned SUM_W = SWEEP_W + INJ_FRAC_W + 1;
+  localparam int unsigned BOUND_W = SWEEP_W + 2;
+  localparam int unsigned HALF_SEQ_W = SEQ_W / 2;
+  localparam int unsigned WIDTH_W = 7;
+  localparam int unsigned AMP_W = 8;
+  localparam int unsigned TOTAL_W = AMP_W + $clog2(NUM_INJ);
+  localparam int unsigned SAMPLE_W = 8;
+  localparam int unsigned LAST_STAGE = 8;
+  localparam int unsigned OUT_DEPTH = 12;
+  localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam logic [EDGE_FRAC_W-1:0] FRAC_TOP = EDGE_FRAC_W'(1) << INJ_FRAC_W;
+  localparam logic [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (INJ_FRAC_W - 1);
+  localparam logic signed [TOTAL_W+1:0] SAMPLE_MAX = (TOTAL_W + 2)'(127);
+
+  // Program as stored in a bank, with its sweep in full-rate samples
+  typedef struct packed {
+    logic live;
+    logic [INJ_BEAM_W-1:0] beam;
+    logic [SEQ_W-1:0] start;
+    logic [SWEEP_W-1:0] sweep;
+    logic [WIDTH_W-1:0] width;
+    logic [AMP_W-1:0] amplitude;
+  } program_t;
+
+  // Spectrum time against the start, low half
+  typedef struct packed {
+    logic live;
+    logic borrow;
+    logic [HALF_SEQ_W-1:0] diff_low;
+    logic [HALF_SEQ_W-1:0] start_high;
+    logic [SWEEP_W-1:0] sweep;
+    logic [WIDTH_W-1:0] width;
+    logic [AMP_W-1:0] amplitude;
+  } early_t;
+
+  // High half and window bounds
+  typedef struct packed {
+    logic live;
+    logic low_uniform;
+    logic low_sign;
+    logic [HALF_SEQ_W-1:0] diff_high;
+    logic [BOUND_W-1:0] lower;
+    logic [BOUND_W-1:0] upper;
+    logic [SWEEP_W-1:0] sweep;
+    logic [AMP_W-1:0] amplitude;
+  } middle_t;
+
+  // Channel window of one program for the whole spectrum
+  typedef struct packed {
+    logic live;
+    logic [BOUND_W-1:0] lower;
+    logic [BOUND_W-1:0] upper;
+    logic [AMP_W-1:0] amplitude;
+  } window_t;
+
+  typedef struct packed {
+    logic is_desc;
+    logic last;
+    fe_desc_t desc;
+    logic [FE_BEAT_W-1:0] index;
+    logic [FE_LANES-1:0][SAMPLE_W-1:0] sample;
+  } stage_t;
+
+  program_t [NUM_INJ-1:0] commit_program;
+  program_t [NUM_BANKS-1:0][NUM_INJ-1:0] bank_q;
+  logic [LAST_STAGE:1] valid_q;
+  stage_t [LAST_STAGE:1] stage_q;
+  logic [6:1] desc_at;
+  logic [7:4] data_at;
+  logic [FE_BEAT_W-1:0] beat_count_q;
+  logic [OUT_LEVEL_W-1:0] credit_used_q;
+  logic take;
+  logic give;
+  logic out_push;
+
+  // Descriptor stages
+  logic [BANK_W-1:0] sel_bank_s1;
+  program_t [NUM_INJ-1:0] program_s2;
+  early_t [NUM_INJ-1:0] early_s2;
+  early_t [NUM_INJ-1:0] early_s3;
+  middle_t [NUM_INJ-1:0] middle_s3;
+  middle_t [NUM_INJ-1:0] middle_s4;
+  window_t [NUM_INJ-1:0] window_s4;
+  window_t [NUM_INJ-1:0] window_s5;
+  window_t [NUM_INJ-1:0] window_s6;
+  window_t [NUM_INJ-1:0] window_s7;
+  logic [NUM_INJ-1:0][SWEEP_W-1:0] sweep_s5;
+
+  // Data stages
+  logic [EDGES-1:0][EDGE_FRAC_W-1:0] frac_s4;
+  logic [EDGES-1:0][EDGE_FRAC_W-1:0] frac_s5;
+  logic [NUM_INJ-1:0][EDGES-1:0][PART_W-1:0] part_low_s5;
+  logic [NUM_INJ-1:0][EDGES-1:0][PART_HIGH_W-1:0] part_high_s5;
+  logic [NUM_INJ-1:0][EDGES-1:0][PART_W-1:0] part_low_s6;
+  logic [NUM_INJ-1:0][EDGES-1:0][PART_HIGH_W-1:0] part_high_s6;
+  logic [NUM_INJ-1:0][EDGES-1:0][SWEEP_W-1:0] offset_s6;
+  logic [NUM_INJ-1:0][EDGES-1:0][SWEEP_W-1:0] offset_s7;
+  logic [FE_LANES-1:0][TOTAL_W-1:0] total_s7;
+  logic [FE_LANES-1:0][TOTAL_W-1:0] total_s8;
+  nrm_beat_t out_beat_s8;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Credits bound the output FIFO, so its status outputs are only checked.
+  logic out_in_ready;
+  logic [OUT_LEVEL_W-1:0] out_level;
+  logic out_full;
+  logic out_empty;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Full-rate sweep of a trial, zero past the last trial
+  function automatic logic [SWEEP_W-1:0] sweep_of(input logic [DM_W-1:0] trial);
+    logic [TRIAL_CALC_W-1:0] wide;
+    wide = TRIAL_CALC_W'(trial);
+    if (wide < TRIAL_CALC_W'(NUM_DELAYS)) begin
+      return SWEEP_W'(wide);
+    end else if (wide < TRIAL_CALC_W'(3 * NUM_DELAYS / 2)) begin
+      return SWEEP_W'((wide << 1) - TRIAL_CALC_W'(NUM_DELAYS));
+    end else if (wide < TRIAL_CALC_W'(TRIALS)) begin
+      return SWEEP_W'((wide << 2) - TRIAL_CALC_W'(4 * NUM_DELAYS));
+    end
+    return '0;
+  endfunction
+
+  // Prepare the programs of a committed set
+  always_comb begin
+    inj_prog_t committed;
+    for (int prog = 0; prog < NUM_INJ; prog++) begin
+      committed = inj_prog_t'(ctrl_all_commit.set.inj[prog]);
+      commit_program[prog].live = committed.enable && (committed.width != '0) &&
+          (TRIAL_CALC_W'(committed.dm) < TRIAL_CALC_W'(TRIALS));
+      commit_program[prog].beam = committed.beam;
+      commit_program[prog].start = committed.start;
+      commit_program[prog].sweep = sweep_of(committed.dm);
+      commit_program[prog].width = committed.width;
+      commit_program[prog].amplitude = committed.amplitude;
+    end
+  end
+
+  // Store them in their bank
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_q[bank] <= '0;
+      end else if (ctrl_all_commit.valid && (ctrl_all_commit.bank == BANK_W'(bank))) begin
+        bank_q[bank] <= commit_program;
+      end
+    end
+  end
+
+  // Take a beat only when the output FIFO will have room for it
+  assign take = nrm_inj_valid && inj_nrm_ready;
+  assign give = inj_dec_valid && dec_inj_ready;
+  assign inj_nrm_ready = credit_used_q < OUT_LEVEL_W'(OUT_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_used_q <= '0;
+    end else if (ctrl_all_clear) begin
+      credit_used_q <= '0;
+    end else if (take != give) begin
+      credit_used_q <= take ? credit_used_q + 1'b1 : credit_used_q - 1'b1;
+    end
+  end
+
+  // Number the data beats of a spectrum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count_q <= '0;
+    end else if (ctrl_all_clear) begin
+      beat_count_q <= '0;
+    end else if (take) begin
+      beat_count_q <= nrm_inj_beat.is_desc ? '0 : beat_count_q + 1'b1;
+    end
+  end
+
+  // Advance the stage bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (ctrl_all_clear) begin
+      valid_q <= '0;
+    end else if (take || (valid_q != '0)) begin
+      valid_q <= {valid_q[LAST_STAGE-1:1], take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      stage_q[1].is_desc <= nrm_inj_beat.is_desc;
+      stage_q[1].last <= nrm_inj_beat.last;
+      stage_q[1].desc <= nrm_inj_beat.desc;
+      stage_q[1].index <= nrm_inj_beat.is_desc ? '0 : beat_count_q;
+      stage_q[1].sample <= nrm_inj_beat.sample;
+    end
+  end
+
+  for (genvar stage = 2; stage <= LAST_STAGE; stage++) begin : g_stage
+    always_ff @(posedge clk) begin
+      if (valid_q[stage-1]) begin
+        stage_q[stage] <= stage_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int stage = 1; stage <= 6; stage++) begin
+      desc_at[stage] = valid_q[stage] && stage_q[stage].is_desc;
+    end
+    for (int stage = 4; stage <= 7; stage++) begin
+      data_at[stage] = valid_q[stage] && !stage_q[stage].is_desc;
+    end
+  end
+
+  // Choose the bank of the spectrum
+  mfrb_bank_sel u_bank_sel (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sel_enable_s0 (take && nrm_inj_beat.is_desc),
+    .sel_seq_s0    (nrm_inj_beat.desc.seq),
+    .ctrl_bank_info(ctrl_all_bank_info),
+    .sel_bank_s1   (sel_bank_s1)
+  );
+
+  // The descriptor registers below change only when a descriptor moves on,
+  // so the data beats behind it read the values of their own spectrum.
+
+  // Read the programs of the bank
+  always_ff @(posedge clk) begin
+    if (desc_at[1]) begin
+      program_s2 <= bank_q[sel_bank_s1];
+    end
+  end
+
+  // Subtract the low halves of time and start
+  always_comb begin
+    for (int prog = 0; prog < NUM_INJ; prog++) begin
+      early_s2[prog].live = program_s2[prog].live &&
+          (program_s2[prog].beam == INJ_BEAM_W'(stage_q[2].desc.beam));
+      {early_s2[prog].borrow, early_s2[prog].diff_low} =
+          {1'b0, stage_q[2].desc.seq[HALF_SEQ_W-1:0]} -
+          {1'b0, program_s2[prog].start[HALF_SEQ_W-1:0]};
+      early_s2[prog].start_high = program_s2[prog].start[SEQ_W-1:HALF_SEQ_W];
+      early_s2[prog].sweep = program_s2[prog].sweep;
+      early_s2[prog].width = program_s2[prog].width;
+      early_s2[prog].amplitude = program_s2[prog].amplitude;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_at[2]) begin
+      early_s3 <= early_s2;
+    end
+  end
+
+  // Finish the difference and bound the channel offsets
+  always_comb begin
+    for (int prog = 0; prog < NUM_INJ; prog++) begin
+      middle_s3[prog].live = early_s3[prog].live;
+      middle_s3[prog].low_uniform = (early_s3[prog].diff_low[HALF_SEQ_W-1:SWEEP_W] == '0) ||
+          (early_s3[prog].diff_low[HALF_SEQ_W-1:SWEEP_W] == '1);
+      middle_s3[prog].low_sign = early_s3[prog].diff_low[HALF_SEQ_W-1];
+      middle_s3[prog].diff_high = stage_q[3].desc.seq[SEQ_W-1:HALF_SEQ_W] -
+          early_s3[prog].start_high - HALF_SEQ_W'(early_s3[prog].borrow);
+      middle_s3[prog].lower = BOUND_W'(0) - early_s3[prog].diff_low[BOUND_W-1:0];
+      middle_s3[prog].upper = BOUND_W'(early_s3[prog].width) - early_s3[prog].diff_low[BOUND_W-1:0];
+      middle_s3[prog].sweep = early_s3[prog].sweep;
+      middle_s3[prog].amplitude = early_s3[prog].amplitude;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_at[3]) begin
+      middle_s4 <= middle_s3;
+    end
+  end
+
+  // Drop a program whose pulse is too far from this spectrum. The bounds
+  // are exact only while the difference fits in BOUND_W - 1 signed bits.
+  always_comb begin
+    for (int prog = 0; prog < NUM_INJ; prog++) begin
+      window_s4[prog].live = middle_s4[prog].live && middle_s4[prog].low_uniform &&
+          (middle_s4[prog].diff_high == {HALF_SEQ_W{middle_s4[prog].low_sign}});
+      window_s4[prog].lower = middle_s4[prog].lower;
+      window_s4[prog].upper = middle_s4[prog].upper;
+      window_s4[prog].amplitude = middle_s4[prog].amplitude;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_at[4]) begin
+      window_s5 <= window_s4;
+      for (int prog = 0; prog < NUM_INJ; prog++) begin
+        sweep_s5[prog] <= middle_s4[prog].sweep;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_at[5]) begin
+      window_s6 <= window_s5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_at[6]) begin
+      window_s7 <= window_s6;
+    end
+  end
+
+  // Look up the fractions at the lower edge of every channel and of the next
+  // beat. The edge above the top channel is the upper edge of the band, which
+  // needs the extra bit for K = 2^20.
+  always_comb begin
+    int unsigned channel;
+    channel = 0;
+    for (int edge_index = 0; edge_index < EDGES; edge_index++) begin
+      channel = int'(stage_q[4].index) * FE_LANES + edge_index;
+      if (channel < NUM_CHANNELS) begin
+        frac_s4[edge_index] = EDGE_FRAC_W'(INJ_CHAN_FRAC[channel]);
+      end else begin
+        frac_s4[edge_index] = FRAC_TOP;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_at[4]) begin
+      frac_s5 <= frac_s4;
+    end
+  end
+
+  // Multiply sweep and fraction in two halves
+  always_comb begin
+    for (int prog = 0; prog < NUM_INJ; prog++) begin
+      for (int edge_index = 0; edge_index < EDGES; edge_index++) begin
+        part_low_s5[prog][edge_index] = PART_W'(sweep_s5[prog]) *
+            PART_W'(frac_s5[edge_index][FRAC_HALF_W-1:0]);
+        part_high_s5[prog][edge_index] = PART_HIGH_W'(sweep_s5[prog]) *
+            PART_HIGH_W'(frac_s5[edge_index][EDGE_FRAC_W-1:FRAC_HALF_W]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_at[5]) begin
+      part_low_s6  <= part_low_s5;
+      part_high_s6 <= part_high_s5;
+    end
+  end
+
+  // Round the edge offsets
+  always_comb begin
+    logic [SUM_W-1:0] product;
+    product = '0;
+    for (int prog = 0; prog < NUM_INJ; prog++) begin
+      for (int edge_index = 0; edge_index < EDGES; edge_index++) begin
+        product = (SUM_W'(part_high_s6[prog][edge_index]) << FRAC_HALF_W) +
+            SUM_W'(part_low_s6[prog][edge_index]) + ROUND_HALF;
+        offset_s6[prog][edge_index] = SWEEP_W'(product >> INJ_FRAC_W);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_at[6]) begin
+      offset_s7 <= offset_s6;
+    end
+  end
+
+  // Sum the amplitudes of the programs whose window meets the channel
+  always_comb begin
+    logic signed [BOUND_W-1:0] offset_lower_edge;
+    logic signed [BOUND_W-1:0] offset_upper_edge;
+    logic hit;
+    offset_lower_edge = '0;
+    offset_upper_edge = '0;
+    hit = 1'b0;
+    for (int lane = 0; lane < FE_LANES; lane++) begin
+      total_s7[lane] = '0;
+      for (int prog = 0; prog < NUM_INJ; prog++) begin
+        offset_lower_edge = $signed(BOUND_W'(offset_s7[prog][lane]));
+        offset_upper_edge = $signed(BOUND_W'(offset_s7[prog][lane+1]));
+        hit = window_s7[prog].live && (offset_upper_edge >= $signed(window_s7[prog].lower)) &&
+            (offset_lower_edge < $signed(window_s7[prog].upper));
+        if (hit) begin
+          total_s7[lane] = total_s7[lane] + TOTAL_W'(window_s7[prog].amplitude);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_at[7]) begin
+      total_s8 <= total_s7;
+    end
+  end
+
+  // Add the total once and saturate
+  always_comb begin
+    logic signed [TOTAL_W+1:0] sum;
+    sum = '0;
+    out_beat_s8.is_desc = stage_q[LAST_STAGE].is_desc;
+    out_beat_s8.last = stage_q[LAST_STAGE].last;
+    out_beat_s8.desc = stage_q[LAST_STAGE].desc;
+    out_beat_s8.sample = stage_q[LAST_STAGE].sample;
+    if (!stage_q[LAST_STAGE].is_desc) begin
+      for (int lane = 0; lane < FE_LANES; lane++) begin
+        sum = (TOTAL_W + 2)'($signed(stage_q[LAST_STAGE].sample[lane])) +
+            $signed({2'b0, total_s8[lane]});
+        out_beat_s8.sample[lane] = (sum > SAMPLE_MAX) ? SAMPLE_W'(SAMPLE_MAX) : SAMPLE_W'(sum);
+      end
+    end
+  end
+
+  assign out_push = valid_q[LAST_STAGE];
+
+  mfrb_fifo #(
+    .WIDTH($bits(nrm_beat_t)),
+    .DEPTH(OUT_DEPTH)
+  ) u_out (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (out_push),
+    .in_ready (out_in_ready),
+    .in_data  (out_beat_s8),
+    .out_valid(inj_dec_valid),
+    .out_ready(dec_inj_ready),
+    .out_data (inj_dec_beat),
+    .level    (out_level),
+    .full     (out_full),
+    .empty    (out_empty)
+  );
+
+  assign inj_ctrl_idle = (credit_used_q == '0);
+
+endmodule
