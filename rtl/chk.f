@@ -9,7 +9,9 @@ rtl/chk/mfrb_fdmt_reader_chk.sv
 rtl/chk/mfrb_fdmt_sched_chk.sv
 rtl/chk/mfrb_fifo_chk.sv
 rtl/chk/mfrb_ingest_chk.sv
+rtl/chk/mfrb_inj_chk.sv
 rtl/chk/mfrb_mm_chk.sv
+rtl/chk/mfrb_mm_rd_tracker_chk.sv
 rtl/chk/mfrb_norm_chk.sv
 rtl/chk/mfrb_out_chk.sv
 rtl/chk/mfrb_ram_chk.sv
@@ -17,5 +19,7 @@ rtl/chk/mfrb_rfi_chk.sv
 rtl/chk/mfrb_ring_writer_chk.sv
 rtl/chk/mfrb_row_order_chk.sv
 rtl/chk/mfrb_trial_chk.sv
+rtl/chk/mfrb_ring_track_chk.sv
+rtl/chk/mfrb_cover.sv
 rtl/chk/mfrb_prim_bind.sv
 rtl/chk/mfrb_bind.sv

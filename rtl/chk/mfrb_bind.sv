@@ -4,6 +4,7 @@ bind mfrb_ctrl mfrb_ctrl_chk u_ctrl_chk (.*);
 bind mfrb_ingest mfrb_ingest_chk u_ingest_chk (.*);
 bind mfrb_rfi mfrb_rfi_chk u_rfi_chk (.*);
 bind mfrb_norm mfrb_norm_chk u_norm_chk (.*);
+bind mfrb_inj mfrb_inj_chk u_inj_chk (.*);
 bind mfrb_decim mfrb_decim_chk u_decim_chk (.*);
 bind mfrb_ring_writer mfrb_ring_writer_chk u_ring_writer_chk (.*);
 bind mfrb_mm mfrb_mm_chk u_mm_chk (.*);
@@ -15,6 +16,13 @@ bind mfrb_trial mfrb_trial_chk u_trial_chk (.*);
 bind mfrb_cluster mfrb_cluster_chk u_cluster_chk (.*);
 bind mfrb_cq mfrb_cq_chk u_cq_chk (.*);
 bind mfrb_cutout mfrb_cutout_chk u_cutout_chk (.*);
+bind mfrb_ring_track mfrb_ring_track_chk #(
+  .POS_W (POS_W),
+  .FILL_W(FILL_W)
+) u_ring_track_chk (.*);
+bind mfrb_mm_rd_tracker mfrb_mm_rd_tracker_chk #(
+  .NUM_IDS(NUM_IDS)
+) u_rd_tracker_chk (.*);
 
 // The off-chip engine checker also watches internal queues of its submodules
 bind mfrb_fdmt_off mfrb_fdmt_off_chk u_fdmt_off_chk (
@@ -81,3 +89,6 @@ bind mfrb_top mfrb_row_order_chk u_row_order_chk (
   .ready(trl_fdmt_ready),
   .row  (fdmt_trl_row)
 );
+
+// Test plan cover points on the nets of the top level
+bind mfrb_top mfrb_cover u_cover (.*);

@@ -232,9 +232,9 @@ module mfrb_fdmt_off_chk
   assert property (@(posedge clk) !rst_n |-> !off_on_ready && !off_mm_rd_valid && !off_mm_wr_valid &&
                    !fdmt_trl_valid && !off_sch_done_valid);
 
-  // Streams held under back-pressure
+  // Streams held under back-pressure, except when a search reset clears the engines
   a_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     on_off_valid && !off_on_ready |=> on_off_valid && $stable(
       on_off_row
   ));
@@ -252,7 +252,7 @@ module mfrb_fdmt_off_chk
   ));
 
   a_trl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     fdmt_trl_valid && !trl_fdmt_ready |=> fdmt_trl_valid && $stable(
       fdmt_trl_row
   ));

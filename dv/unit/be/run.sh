@@ -61,7 +61,7 @@ fi
   checkers=()
   while read -r entry; do
     case "$(basename "$entry")" in
-      mfrb_fifo_chk.sv | mfrb_ram_chk.sv | mfrb_mm_chk.sv | mfrb_out_chk.sv | mfrb_trial*_chk.sv | \
+      mfrb_fifo_chk.sv | mfrb_ram_chk.sv | mfrb_mm*_chk.sv | mfrb_out_chk.sv | mfrb_trial*_chk.sv | \
         mfrb_cluster*_chk.sv | mfrb_cq*_chk.sv | mfrb_cutout*_chk.sv | mfrb_prim_bind.sv)
         checkers+=("$entry") ;;
     esac

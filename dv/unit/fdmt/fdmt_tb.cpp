@@ -198,6 +198,8 @@ struct BlockTiming {
 class Bench {
  public:
   Bench(const std::string& test, uint64_t seed, int argc, char** argv);
+  // Run the final blocks, so checkers report and coverage is written
+  ~Bench() { top_->final(); }
   int run();
   void take_stage(uint32_t stage, bool leave, uint32_t beam, uint32_t pass, uint64_t start);
 

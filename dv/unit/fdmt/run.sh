@@ -63,7 +63,7 @@ mkdir -p "$build"
   checkers=()
   while read -r entry; do
     case "$(basename "$entry")" in
-      mfrb_fifo_chk.sv | mfrb_ram_chk.sv | mfrb_mm_chk.sv | mfrb_fdmt*_chk.sv | mfrb_prim_bind.sv)
+      mfrb_fifo_chk.sv | mfrb_ram_chk.sv | mfrb_mm*_chk.sv | mfrb_fdmt*_chk.sv | mfrb_prim_bind.sv)
         checkers+=("$entry") ;;
     esac
   done < <(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*#' -e '^[[:space:]]*//' rtl/chk.f)

@@ -1,0 +1,75 @@
+// Ring tracker checker
+
+module mfrb_ring_track_chk #(
+  parameter int unsigned POS_W  = 48,
+  parameter int unsigned FILL_W = 11
+) (
+  input logic              clk,
+  input logic              rst_n,
+  input logic              ctrl_all_clear,
+  input logic              pack_trk_resync,
+  input logic              pack_trk_live,
+  input logic              pack_trk_gap,
+  input logic [ POS_W-1:0] pack_trk_seq,
+  input logic [ POS_W-1:0] pack_trk_next,
+  input logic [FILL_W-1:0] pack_trk_count,
+  input logic              pack_trk_cancel,
+  input logic              fill_trk_take,
+  input logic              iss_trk_first,
+  input logic [ POS_W-1:0] iss_trk_cand,
+  input logic              cmp_trk_done,
+  input logic              cmp_trk_live,
+  input logic [ POS_W-1:0] cmp_trk_next,
+  input logic              rd_trk_oldest_valid,
+  input logic [ POS_W-1:0] rd_trk_oldest,
+  input logic              trk_started,
+  input logic              trk_generation,
+  input logic [ POS_W-1:0] trk_epoch,
+  input logic [ POS_W-1:0] trk_durable,
+  input logic [ POS_W-1:0] trk_valid_from,
+  input logic              trk_fill_active,
+  input logic              trk_fill_cancel,
+  input logic [FILL_W-1:0] trk_fill_left,
+  input logic [ POS_W-1:0] trk_fill_hi,
+  input logic              trk_quiet,
+  input logic              trk_overrun
+);
+
+  localparam logic [POS_W-1:0] HALF = POS_W'(1) << (POS_W - 1);
+
+  logic             raised_now;
+  logic [POS_W-1:0] ahead;
+  logic             checked_q;
+  logic             moved_guard_q;
+  logic [POS_W-1:0] valid_from_q;
+  logic             expect_q;
+
+  // Keep explicit previous values, because the tracker sits in a generate
+  // loop and $past there reads the first instance
+  assign raised_now = moved_guard_q && (trk_valid_from != valid_from_q);
+  assign ahead = trk_valid_from - rd_trk_oldest;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checked_q <= 1'b0;
+      moved_guard_q <= 1'b0;
+      valid_from_q <= '0;
+      expect_q <= 1'b0;
+    end else begin
+      checked_q <= 1'b1;
+      moved_guard_q <= !pack_trk_resync && !ctrl_all_clear;
+      valid_from_q <= trk_valid_from;
+      expect_q <= raised_now && !ctrl_all_clear && rd_trk_oldest_valid && (ahead != '0) &&
+          (ahead < HALF);
+    end
+  end
+
+  // The packer never resynchronizes a ring while it issues its first write
+  a_resync_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pack_trk_resync && iss_trk_first));
+
+  // The flag pulses once for every raise past the oldest sample a reader needs
+  a_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) checked_q |-> trk_overrun == expect_q);
+
+endmodule
