@@ -250,6 +250,8 @@ void AxiMem::present_read(AxiRsp& rsp) {
   std::memset(rsp.rdata, 0, sizeof(rsp.rdata));
 
   if (!read_active_) {
+    if (hold_reads) return;
+
     // Pick a burst among the ID queue heads whose latency has passed
     std::vector<uint32_t> ready_ids;
     uint32_t oldest_id = 0;
@@ -351,8 +353,8 @@ AxiRsp AxiMem::step(const AxiReq& req) {
   AxiRsp next = rsp_;
   if (!(rsp_.rvalid && !r_handshake)) present_read(next);
   if (!(rsp_.bvalid && !b_handshake)) present_write_response(next);
-  next.awready = !chance(kReadyDropPercent);
-  next.wready = !chance(kReadyDropPercent);
+  next.awready = !chance(kReadyDropPercent) && !hold_writes;
+  next.wready = !chance(kReadyDropPercent) && !hold_writes;
   next.arready = !chance(kReadyDropPercent);
 
   rsp_ = next;

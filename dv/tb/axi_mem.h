@@ -85,6 +85,13 @@ class AxiMem {
   uint64_t protocol_errors() const { return protocol_errors_; }
   const std::string& first_error() const { return first_error_; }
 
+  uint32_t reads_outstanding() const { return reads_outstanding_; }
+  size_t writes_waiting() const { return write_data_queue_.size() + write_resp_queue_.size(); }
+
+  // Hold awready and wready low, or start no read data, while set
+  bool hold_writes = false;
+  bool hold_reads = false;
+
   void inject_read_error(uint64_t addr);
   void inject_write_error(uint64_t addr);
 

@@ -65,6 +65,8 @@ TopHarness::TopHarness(const std::string& test, int argc, char** argv)
                  plusarg_u64(argc, argv, "+seed=", 1) * 3 + 1),
       stream(plusarg_u64(argc, argv, "+seed=", 1) * 5 + 2,
              [this](const StreamBeat& beat) {
+               if (model_reset_armed_ && !model_mid_packet_) finish_search_reset();
+               model_mid_packet_ = !beat.last;
                if (hold_model_ && !pass_open_packet_) {
                  held_beats_.push_back(beat);
                } else {
@@ -77,6 +79,7 @@ TopHarness::TopHarness(const std::string& test, int argc, char** argv)
       test_(test) {
   seed_ = plusarg_u64(argc, argv, "+seed=", 1);
   watchdog_cycles = plusarg_u64(argc, argv, "+cycles=", watchdog_cycles);
+  transfer_timeout = plusarg_u64(argc, argv, "+stall_cycles=", transfer_timeout);
   beam_sel_delay = uint32_t(plusarg_u64(argc, argv, "+beam_sel_delay=", beam_sel_delay));
 
   // Random initial state unless the command line says otherwise
@@ -130,6 +133,9 @@ void TopHarness::tick() {
   prdata_ = top_->prdata;
   pslverr_ = top_->pslverr;
   pready_ = top_->pready;
+  bool irq = top_->irq;
+  bool guarded = reset_guard_ > 0;
+  bool apb_access = top_->psel && top_->penable;
   AxiReq req = collect_req();
   if (reset_guard_ > 0) sample_reset_outputs();
   if (watch_halt_ && tready_) halt_ready_cycles_.push_back(cycle_);
@@ -151,8 +157,29 @@ void TopHarness::tick() {
   if (req.awvalid && last_rsp_.awready) aw_taken_++;
   if (req.wvalid && last_rsp_.wready && req.wlast) wlast_taken_++;
   if (last_rsp_.bvalid && req.bready) b_taken_++;
+  if (req.arvalid && last_rsp_.arready) ar_taken_++;
+  if (last_rsp_.rvalid && req.rready && last_rsp_.rlast) rlast_taken_++;
+  bool transfer = (tvalid && tready_) || (mvalid && sink_ready_) || apb_access ||
+                  (req.awvalid && last_rsp_.awready) || (req.wvalid && last_rsp_.wready) ||
+                  (req.arvalid && last_rsp_.arready) || (last_rsp_.rvalid && req.rready) ||
+                  (last_rsp_.bvalid && req.bready);
+  if (transfer || rst_low_) last_progress_ = cycle_;
+  last_edge_.edge = cycle_;
+  last_edge_.irq = irq;
+  last_edge_.s_tvalid = tvalid;
+  last_edge_.s_tready = tready_;
+  last_edge_.s_tlast = tlast;
+  last_edge_.m_tvalid = mvalid;
+  last_edge_.m_tready = sink_ready_;
+  last_edge_.pready = pready_;
+  last_edge_.pslverr = pslverr_;
+  last_edge_.in_reset = guarded;
+  last_edge_.req = req;
+  last_edge_.rsp = last_rsp_;
   last_rsp_ = mem.step(req);
   apply_rsp(last_rsp_);
+
+  if (on_edge) on_edge(last_edge_);
 
   // Stop on a design assertion or a hang
   if (context_->gotError()) {
@@ -163,6 +190,13 @@ void TopHarness::tick() {
   }
   if (cycle_ >= watchdog_cycles) {
     std::printf("ERROR [%llu]: watchdog expired\n", (unsigned long long)cycle_);
+    std::printf("FAIL %s\n", test_.c_str());
+    std::fflush(stdout);
+    std::exit(1);
+  }
+  if (cycle_ - last_progress_ > transfer_timeout) {
+    std::printf("ERROR [%llu]: no transfer on any port for %llu cycles\n", (unsigned long long)cycle_,
+                (unsigned long long)transfer_timeout);
     std::printf("FAIL %s\n", test_.c_str());
     std::fflush(stdout);
     std::exit(1);
@@ -180,8 +214,12 @@ bool TopHarness::wait_for(const std::function<bool()>& done, uint64_t limit,
     tick();
   }
   if (done()) return true;
+
+  // The verdict is already a failure, and a stalled block would only run on to the watchdog
   check(false, "timed out after %llu cycles waiting for %s", (unsigned long long)limit, what.c_str());
-  return false;
+  std::printf("FAIL %s\n", test_.c_str());
+  std::fflush(stdout);
+  std::exit(1);
 }
 
 AxiReq TopHarness::collect_req() const {
@@ -249,11 +287,14 @@ void TopHarness::assert_reset() {
   last_rsp_ = AxiRsp{};
   apply_rsp(last_rsp_);
   aw_taken_ = wlast_taken_ = b_taken_ = 0;
+  ar_taken_ = rlast_taken_ = 0;
   stream.abort_packet();
   sink.abort_record();
   hold_model_ = false;
   pass_open_packet_ = false;
   held_beats_.clear();
+  model_reset_armed_ = false;
+  model_mid_packet_ = false;
   model.hard_reset();
   stall_cycles_ = 0;
 }
@@ -265,6 +306,23 @@ void TopHarness::release_reset() {
 }
 
 void TopHarness::power_on() {
+  // Verilator applies an asynchronous reset only on an edge of the reset net. A
+  // synchronized reset that starts low from the random initial state never falls,
+  // so its flops keep random values until a clock edge. Hold rst_n through two
+  // edges with assertions off before any output or checker is looked at.
+  context_->assertOn(false);
+  top_->rst_n = 0;
+  top_->eval();
+  for (int edge = 0; edge < 2; edge++) {
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+  }
+  context_->assertOn(true);
+
   assert_reset();
   run(8);
   release_reset();
@@ -287,6 +345,10 @@ void TopHarness::search_reset() {
     uint32_t control = read(MFRB_CONTROL);
     if (!(control & MFRB_CONTROL_SEARCH_RESET)) break;
     last_busy = cycle_;
+    if (polls % 2000 == 1999) {
+      progress("search reset still busy, STATUS 0x%02x MM_STATUS 0x%05x", read(MFRB_STATUS),
+               read(MFRB_MM_STATUS));
+    }
     if (polls > 20000) {
       check(false, "search reset did not finish");
       break;
@@ -305,6 +367,19 @@ void TopHarness::search_reset() {
   check_records(false);
   model.search_reset();
   stream.paused = false;
+}
+
+void TopHarness::start_search_reset() {
+  progress("search reset left running");
+  write(MFRB_CONTROL, MFRB_CONTROL_ENABLE | MFRB_CONTROL_SEARCH_RESET);
+  model_reset_armed_ = true;
+}
+
+void TopHarness::finish_search_reset() {
+  if (!model_reset_armed_) return;
+  model_reset_armed_ = false;
+  check_records(false);
+  model.search_reset();
 }
 
 // APB
@@ -331,7 +406,7 @@ uint32_t TopHarness::read(uint32_t addr, bool* slverr) {
   return prdata_;
 }
 
-void TopHarness::write(uint32_t addr, uint32_t data, uint32_t strb) {
+void TopHarness::write(uint32_t addr, uint32_t data, uint32_t strb, bool* slverr) {
   drive_apb(true, false, true, addr, data, strb);
   tick();
   drive_apb(true, true, true, addr, data, strb);
@@ -339,6 +414,7 @@ void TopHarness::write(uint32_t addr, uint32_t data, uint32_t strb) {
   tick();
   check(pready_, "pready low on a write of 0x%03x", addr);
   drive_apb(false, false, false, 0, 0, 0);
+  if (slverr) *slverr = pslverr_;
   if (!taken) return;
   model.apb_write(addr, data, strb);
   if (addr == MFRB_CNT_IN_STALL) stall_cycles_ = 0;
@@ -653,7 +729,10 @@ void TopHarness::final_check() {
   // Counters
   for (uint32_t offset = MFRB_CNT_HDR_ERR; offset <= MFRB_CNT_CUTOUT_TIMEOUT; offset += 4) {
     uint32_t value = read(offset);
-    if (offset == MFRB_CNT_IN_STALL) {
+    if (offset == MFRB_CNT_RESYNC_DROP) {
+      // Compared below with the resync records that did not arrive
+      continue;
+    } else if (offset == MFRB_CNT_IN_STALL) {
       check(value <= stall_cycles_, "CNT_IN_STALL %u above the %llu held cycles", value,
             (unsigned long long)stall_cycles_);
     } else if (model.counter_modeled(offset)) {

@@ -38,6 +38,22 @@ struct LiveCommit {
   uint32_t valid_before = 0;
 };
 
+// Ports as sampled ahead of one rising edge
+struct EdgeSample {
+  uint64_t edge = 0;
+  bool irq = false;
+  bool s_tvalid = false;
+  bool s_tready = false;
+  bool s_tlast = false;
+  bool m_tvalid = false;
+  bool m_tready = false;
+  bool pready = false;
+  bool pslverr = false;
+  bool in_reset = false;
+  AxiReq req{};
+  AxiRsp rsp{};
+};
+
 class TopHarness {
  public:
   TopHarness(const std::string& test, int argc, char** argv);
@@ -64,11 +80,16 @@ class TopHarness {
   void assert_reset();
   void release_reset();
   void search_reset();
+  // Search reset written now and left running: the model takes it ahead of the
+  // first header that the block accepts afterwards, or at finish_search_reset()
+  void start_search_reset();
+  void finish_search_reset();
+  bool search_reset_armed() const { return model_reset_armed_; }
   bool in_reset() const { return reset_guard_ > 0; }
 
   // APB
   uint32_t read(uint32_t addr, bool* slverr = nullptr);
-  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
+  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, bool* slverr = nullptr);
 
   // Traffic
   void send(const Packet& packet) { stream.push(packet); }
@@ -95,12 +116,22 @@ class TopHarness {
   uint64_t errors() const { return errors_; }
 
   uint64_t watchdog_cycles = 4000000;
+  // Cycles without a transfer on any port before the test fails as hung
+  uint64_t transfer_timeout = 200000;
   // Cycles between a BEAM_SEL write and the BEAM_EXP reads of the final check
   uint32_t beam_sel_delay = 4;
 
   // Write bursts whose data is incomplete, and writes without a response
   int64_t open_write_bursts() const { return int64_t(aw_taken_) - int64_t(wlast_taken_); }
   uint64_t writes_outstanding() const { return aw_taken_ - b_taken_; }
+  // Read bursts whose last beat has not returned
+  uint64_t reads_outstanding() const { return ar_taken_ - rlast_taken_; }
+  // Edge at which the last packet header was taken
+  uint64_t header_taken_edge() const { return header_taken_edge_; }
+
+  // Called after every rising edge with what the ports showed ahead of it
+  std::function<void(const EdgeSample&)> on_edge;
+  const EdgeSample& last_edge() const { return last_edge_; }
 
  private:
   void drive_apb(bool sel, bool enable, bool write, uint32_t addr, uint32_t data, uint32_t strb);
@@ -113,6 +144,7 @@ class TopHarness {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmfrb_top> top_;
   uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
   uint64_t errors_ = 0;
   uint32_t reset_guard_ = 0;
   bool rst_low_ = false;
@@ -130,6 +162,9 @@ class TopHarness {
   uint64_t aw_taken_ = 0;
   uint64_t wlast_taken_ = 0;
   uint64_t b_taken_ = 0;
+  uint64_t ar_taken_ = 0;
+  uint64_t rlast_taken_ = 0;
+  EdgeSample last_edge_{};
 
   // Beats held back from the model while a commit is being decided
   bool hold_model_ = false;
@@ -137,6 +172,10 @@ class TopHarness {
   std::vector<StreamBeat> held_beats_;
   uint64_t header_shown_edge_ = UINT64_MAX;
   uint64_t header_taken_edge_ = UINT64_MAX;
+
+  // Search reset the model has not yet taken
+  bool model_reset_armed_ = false;
+  bool model_mid_packet_ = false;
 
   // Search reset window
   bool watch_halt_ = false;

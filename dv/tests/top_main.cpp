@@ -9,6 +9,9 @@
 // Tests listed in their own files
 const std::vector<TestEntry>& fdmt_test_list();
 const std::vector<TestEntry>& search_test_list();
+const std::vector<TestEntry>& usecase_test_list();
+const std::vector<TestEntry>& regs_test_list();
+const std::vector<TestEntry>& accept_test_list();
 
 int main(int argc, char** argv) {
   std::string name;
@@ -19,6 +22,9 @@ int main(int argc, char** argv) {
   std::vector<TestEntry> tests = test_list();
   tests.insert(tests.end(), fdmt_test_list().begin(), fdmt_test_list().end());
   tests.insert(tests.end(), search_test_list().begin(), search_test_list().end());
+  tests.insert(tests.end(), usecase_test_list().begin(), usecase_test_list().end());
+  tests.insert(tests.end(), regs_test_list().begin(), regs_test_list().end());
+  tests.insert(tests.end(), accept_test_list().begin(), accept_test_list().end());
 
   for (const TestEntry& entry : tests) {
     if (name != entry.name) continue;

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# Full-size harness build and run
+
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+config=${1:?configuration: full4 or full}
+test_name=${2:?test name}
+seed=${3:-1}
+shift $(( $# < 3 ? $# : 3 ))
+
+case $config in
+  full4)
+    list=rtl/full4.f
+    defs=-DMFRB_TB_FULL4
+    ;;
+  full)
+    list=rtl/full.f
+    defs=-DMFRB_TB_FULL
+    ;;
+  *)
+    echo "run_full_top: unknown configuration '$config'"
+    echo "FAIL $test_name (set-up)"
+    exit 2
+    ;;
+esac
+build=${TOP_VERIF_DIR:-build/top_$config}
+jobs=${TOP_VERIF_JOBS:-2}
+limit=${FULL_TIMEOUT:-86400}
+
+# Build the harness for this configuration
+echo "run_full_top: building the $config harness in $build"
+if ! make -s -f dv/tb/tb.mk TOP_VERIF_DIR="$build" TOP_VERIF_LIST="$list" \
+  TOP_VERIF_DEFS="$defs" TOP_VERIF_JOBS="$jobs" top_verif; then
+  echo "FAIL $test_name (harness did not build)"
+  exit 2
+fi
+
+# Run one test, stopping it at the time limit
+echo "run_full_top: $test_name on $config, seed $seed, limit $limit s, options: ${*:-none}"
+timeout "$limit" "$build/mfrb_top_test" +test="$test_name" +seed="$seed" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"
+status=$?
+if [ "$status" -eq 124 ]; then
+  echo "FAIL $test_name (stopped at the limit of $limit s)"
+  exit 1
+fi
+exit "$status"

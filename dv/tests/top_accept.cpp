@@ -1,0 +1,832 @@
+// Full-size acceptance runs
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <filesystem>
+#include <fstream>
+#include <numeric>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../../sw/mfrb_regs.h"
+#include "Vmfrb_top.h"
+#include "mfrb_search_model.h"
+#include "tb_top.h"
+#include "verilated.h"
+
+namespace {
+
+using mfrb::Record;
+using mfrb::seq_diff;
+
+constexpr uint32_t kPeriodCycles = 38400;
+constexpr uint32_t kWorkLimit = 30720;
+constexpr uint32_t kWindow = 1024;
+constexpr uint32_t kLatencyLimit = 512;
+constexpr double kPeriodSeconds = 64e-6;
+constexpr double kClockHz = 600e6;
+constexpr double kTrafficLimit = 24.0;
+constexpr double kBurstFloor = 8.0;
+constexpr uint32_t kBeatBytes = 64;
+constexpr uint32_t kBlock = 32;
+
+constexpr uint32_t kSlots = 256;
+constexpr uint32_t kSlotPages = 16;
+constexpr uint32_t kSeedWord = 0x04004000;  // mean 64.0, scale 4.0
+constexpr double kNoiseMean = 64.0;
+constexpr double kNoiseSigma = 5.0;
+constexpr double kBandLow = 1200.0;
+constexpr double kBandHigh = 1600.0;
+
+// Cycles between register polls
+constexpr uint32_t kBlockPoll = 256;
+constexpr uint32_t kStatusPoll = 64;
+
+uint64_t option(const char* name, uint64_t fallback) {
+  std::string match = Verilated::commandArgsPlusMatch(name);
+  if (match.empty()) return fallback;
+  return std::strtoull(match.c_str() + 1 + std::strlen(name), nullptr, 0);
+}
+
+uint64_t field(uint64_t word, unsigned low, unsigned bits) {
+  return (word >> low) & ((uint64_t(1) << bits) - 1);
+}
+
+double snr_of(const Record& r) { return double(field(r.words[1], 32, 16)) / 256.0; }
+
+std::string words_text(const Record& r) {
+  std::string text;
+  char buf[24];
+  for (uint64_t w : r.words) {
+    std::snprintf(buf, sizeof buf, "%s%016llx", text.empty() ? "" : " ", (unsigned long long)w);
+    text += buf;
+  }
+  return text;
+}
+
+// Boxcar pulse with a cold-plasma sweep, timed at the bottom of the band
+struct Pulse {
+  uint32_t beam = 0;
+  uint64_t arrival = 0;
+  uint32_t width = 1;
+  uint32_t sweep = 0;
+  double snr = 0;
+  double amplitude = 0;
+  // Samples by which each channel leads the bottom of the band
+  std::vector<uint32_t> lead;
+  // Spectra around the pulse with and without it, for the ideal S/N
+  std::vector<uint8_t> window_injected;
+  std::vector<uint8_t> window_free;
+
+  uint64_t first() const { return arrival - sweep; }
+  uint64_t tail() const { return arrival + width - 1; }
+  uint64_t window_start() const { return first() - 16; }
+  uint64_t window_end() const { return tail() + 17; }
+};
+
+Pulse make_pulse(uint32_t beam, uint64_t arrival, uint32_t width, uint32_t sweep, double snr,
+                 uint32_t channels) {
+  Pulse p;
+  p.beam = beam;
+  p.arrival = arrival;
+  p.width = width;
+  p.sweep = sweep;
+  p.snr = snr;
+  p.amplitude = snr * kNoiseSigma / std::sqrt(double(channels) * width);
+  p.lead.resize(channels);
+  double top = 1.0 - std::pow(kBandLow / kBandHigh, 2.0);
+  for (uint32_t c = 0; c < channels; c++) {
+    double f = kBandLow + (kBandHigh - kBandLow) * (c + 0.5) / channels;
+    double part = (1.0 - std::pow(kBandLow / f, 2.0)) / top;
+    p.lead[c] = uint32_t(std::lround(sweep * part));
+  }
+  return p;
+}
+
+// Record taken from m_axis, with the cycle and the newest sample taken in by then
+struct Arrival {
+  Record record;
+  uint64_t cycle = 0;
+  uint64_t newest = 0;
+};
+
+// Completed FDMT blocks and memory beats at one register poll
+struct BlockSample {
+  uint64_t cycle;
+  uint64_t blocks;
+  uint64_t read_beats;
+  uint64_t read_bursts;
+  uint64_t write_beats;
+};
+
+// Work and traffic of one stretch of periods
+struct Stretch {
+  uint64_t first_period = 0;
+  uint64_t periods = 0;
+  uint64_t cycles = 0;
+  uint64_t read_beats = 0;
+  uint64_t read_bursts = 0;
+  uint64_t write_beats = 0;
+};
+
+class AcceptBench {
+ public:
+  explicit AcceptBench(TopHarness& h)
+      : chain(h.model.sizes()),
+        h_(h),
+        beams_(h.model.sizes().num_beams),
+        channels_(h.model.sizes().num_channels),
+        rng_(h.seed() * 37 + 11) {}
+
+  mfrb::SearchModel chain;
+  std::vector<Pulse> pulses;
+  std::vector<Arrival> arrivals;
+  std::vector<BlockSample> samples;
+  uint64_t epoch = 4096;
+  uint64_t next_seq = 4096;
+
+  // Stage activity from STATUS, one sample every kStatusPoll cycles
+  uint64_t status_samples = 0;
+  uint64_t front_end_busy = 0;
+  uint64_t search_busy = 0;
+  uint64_t memory_busy = 0;
+
+  void configure() {
+    h_.write(MFRB_CONTROL, 0);
+    h_.write(MFRB_CUTOUT_SLOTS, kSlots);
+    h_.write(MFRB_CUTOUT_SLOT_SIZE, kSlotPages);
+    h_.write(MFRB_RFI_SEED, kSeedWord);
+    h_.search_reset();
+    mfrb::CutoutSetup setup;
+    setup.slots = kSlots;
+    setup.slot_pages = kSlotPages;
+    chain.set_cutout(setup);
+    uint32_t base = h_.read(MFRB_CUTOUT_BASE);
+    h_.check(base == setup.cutout_base, "CUTOUT_BASE 0x%x, model 0x%llx", base,
+             (unsigned long long)setup.cutout_base);
+  }
+
+  // One pulse a beam for each listed pass, each once its rows can report: the
+  // whole track after the epoch and the seed wait of its group over
+  void place_by_pass(const std::vector<uint32_t>& passes, double snr_low, double snr_high) {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    uint64_t delays = h_.model.sizes().num_delays;
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      uint64_t at = epoch + 200 + 40 * beam;
+      for (uint32_t pass : passes) {
+        uint64_t low = pass == 0 ? 32 : (delays << (pass - 1)) + 32;
+        uint64_t high = pass == 0 ? delays - 32 : std::min((delays << (pass - 1)) * 2 - 64, low + 400);
+        uint32_t sweep = uint32_t(low + unit(rng_) * double(high - low));
+        uint32_t width = uint32_t(std::lround(std::exp(unit(rng_) * std::log(64.0))));
+        double snr = std::exp(std::log(snr_low) + unit(rng_) * std::log(snr_high / snr_low));
+        uint64_t span = uint64_t(kBlock) << pass;
+        uint64_t seeded = pass == 0 ? 0 : (delays / 64 + 3) * span;
+        uint64_t ready = epoch + std::max<uint64_t>(sweep, seeded) + 4 * span;
+        uint64_t arrival = std::max(at, ready) + uint64_t(unit(rng_) * 100);
+        pulses.push_back(make_pulse(beam, arrival, width, sweep, snr, channels_));
+        at = arrival + width + 400;
+      }
+    }
+  }
+
+  // Place pulses of modest sweep in every beam, one after another
+  void place_pulses(uint64_t from, uint64_t until, uint32_t sweep_max) {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      uint64_t at = from + uint64_t(unit(rng_) * 64);
+      for (;;) {
+        uint32_t sweep = 16 + uint32_t(unit(rng_) * (sweep_max - 16));
+        uint32_t width = uint32_t(std::lround(std::exp(unit(rng_) * std::log(16.0))));
+        double snr = 25.0 + 25.0 * unit(rng_);
+        uint64_t arrival = at + sweep;
+        if (arrival + width + 64 > until) break;
+        pulses.push_back(make_pulse(beam, arrival, width, sweep, snr, channels_));
+        at = arrival + width + 300 + uint64_t(unit(rng_) * 200);
+      }
+    }
+  }
+
+  std::vector<uint8_t> spectrum(uint32_t beam, uint64_t seq) {
+    std::vector<double> free(channels_);
+    for (double& v : free) v = noise_(rng_) * kNoiseSigma + kNoiseMean;
+    std::vector<double> level = free;
+    for (Pulse& p : pulses) {
+      if (p.beam != beam || seq < p.window_start() || seq >= p.window_end()) continue;
+      std::vector<double> own = free;
+      for (uint32_t c = 0; c < channels_; c++) {
+        uint64_t start = p.arrival - p.lead[c];
+        if (seq < start || seq >= start + p.width) continue;
+        level[c] += p.amplitude;
+        own[c] += p.amplitude;
+      }
+      if (keep_windows) {
+        std::vector<uint8_t> with = quantize(own);
+        std::vector<uint8_t> without = quantize(free);
+        p.window_injected.insert(p.window_injected.end(), with.begin(), with.end());
+        p.window_free.insert(p.window_free.end(), without.begin(), without.end());
+      }
+    }
+    return quantize(level);
+  }
+
+  static std::vector<uint8_t> quantize(const std::vector<double>& level) {
+    std::vector<uint8_t> out(level.size());
+    for (size_t c = 0; c < level.size(); c++) {
+      out[c] = uint8_t(std::clamp<long>(std::lround(level[c]), 0, 255));
+    }
+    return out;
+  }
+
+  bool keep_windows = false;
+
+  void send_period() {
+    std::vector<uint32_t> order(beams_);
+    std::iota(order.begin(), order.end(), 0);
+    std::shuffle(order.begin(), order.end(), rng_);
+    for (uint32_t beam : order) h_.send(h_.beamformer.packet(beam, next_seq, spectrum(beam, next_seq)));
+    next_seq++;
+  }
+
+  uint64_t newest() const {
+    return h_.model.ingest().newest_valid() ? h_.model.ingest().newest() - 1 : 0;
+  }
+
+  // Clock, taking records as they complete and polling the model and registers
+  void step(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) {
+      h_.tick();
+      pump();
+
+      // Decide every poll before the first register read moves the clock on
+      uint64_t cycle = h_.cycle();
+      if (cycle % 128 == 0) poll_model();
+      if (cycle % kBlockPoll == 0) sample_blocks();
+      if (watch_status && cycle % kStatusPoll == 0) sample_status();
+    }
+  }
+
+  void poll_model() {
+    chain.poll(h_.model.frontend().rings(), h_.model.banks());
+    if (chain.errors() && !chain_error_reported_) {
+      h_.check(false, "search model: %s", chain.first_error().c_str());
+      chain_error_reported_ = true;
+    }
+  }
+
+  void sample_blocks() {
+    uint32_t blocks = h_.read(MFRB_CNT_BLOCKS);
+    samples.push_back({h_.cycle(), blocks, h_.mem.read_beats(), h_.mem.read_bursts(),
+                       h_.mem.write_beats()});
+  }
+
+  void sample_status() {
+    uint32_t status = h_.read(MFRB_STATUS);
+    status_samples++;
+    front_end_busy += !(status & MFRB_STATUS_FRONT_END_IDLE);
+    search_busy += !(status & MFRB_STATUS_SEARCH_IDLE);
+    memory_busy += !(status & MFRB_STATUS_MM_IDLE);
+  }
+
+  void pump() {
+    for (uint8_t kind : {Record::kCandidate, Record::kTrigger, Record::kCutout}) {
+      auto& queue = h_.sink.received(kind);
+      while (!queue.empty()) {
+        arrivals.push_back({queue.front(), h_.cycle(), newest()});
+        queue.pop_front();
+      }
+    }
+  }
+
+  uint64_t completed_blocks() const { return samples.empty() ? 0 : samples.back().blocks; }
+
+  // Feed as fast as the block takes spectra, with the input at most `lead`
+  // periods of blocks ahead of the blocks completed
+  void feed_fast(uint64_t periods, uint64_t lead) {
+    uint64_t lead_blocks = std::max<uint64_t>(1, lead * beams_ * 7 / 128);
+    for (uint64_t p = 0; p < periods; p++) {
+      while (h_.stream.queued() > beams_ ||
+             chain.blocks().size() > completed_blocks() + lead_blocks) {
+        step(16);
+      }
+      send_period();
+      report_progress();
+      report_windows();
+    }
+  }
+
+  // Feed one period every `pace` cycles, all beams back to back at its start,
+  // and hold the input when a `lead` other than 0 is reached
+  void feed_paced(uint64_t periods, uint64_t pace, uint64_t lead = 0) {
+    uint64_t lead_blocks = std::max<uint64_t>(1, lead * beams_ * 7 / 128);
+    for (uint64_t p = 0; p < periods; p++) {
+      while (lead && chain.blocks().size() > completed_blocks() + lead_blocks) {
+        step(16);
+        held_periods++;
+      }
+      uint64_t begin = h_.cycle();
+      send_period();
+      uint64_t due = due_blocks(next_seq);
+      if (due > completed_blocks()) lag_blocks = std::max(lag_blocks, due - completed_blocks());
+      // Step one cycle at a time, because register polls inside a step add cycles
+      while (h_.cycle() - begin < pace) step(1);
+      report_progress();
+    }
+  }
+
+  // Blocks over every beam and pass that end at or before full-rate sample n
+  uint64_t due_blocks(uint64_t n) const {
+    uint64_t due = 0;
+    for (uint32_t pass = 0; pass < 3; pass++) {
+      uint64_t span = uint64_t(kBlock) << pass;
+      uint64_t first = epoch / span;
+      if (n / span > first) due += (n / span - first) * beams_;
+    }
+    return due;
+  }
+
+  // First sample at which the completed blocks reach `blocks`, null before then
+  const BlockSample* completion(uint64_t blocks) const {
+    auto it = std::lower_bound(samples.begin(), samples.end(), blocks,
+                               [](const BlockSample& s, uint64_t b) { return s.blocks < b; });
+    return it == samples.end() ? nullptr : &*it;
+  }
+
+  int64_t completion_cycle(uint64_t blocks) const {
+    const BlockSample* at = completion(blocks);
+    return at ? int64_t(at->cycle) : -1;
+  }
+
+  // Print each side-by-side window as soon as its last period completes, so
+  // that a run stopped early still leaves its figures
+  void report_windows() {
+    while (window_periods && window_next + window_periods <= next_seq) {
+      const BlockSample* begin = completion(due_blocks(window_next));
+      const BlockSample* end = completion(due_blocks(window_next + window_periods));
+      if (!begin || !end) return;
+      double work = double(end->cycle - begin->cycle) / double(window_periods);
+      double beats = double(end->read_beats - begin->read_beats + end->write_beats -
+                            begin->write_beats);
+      double rate = beats * kBeatBytes / double(window_periods) / kPeriodSeconds / 1e9;
+      uint64_t bursts = end->read_bursts - begin->read_bursts;
+      double burst = bursts ? double(end->read_beats - begin->read_beats) / double(bursts) : 0.0;
+      h_.progress("window of %llu periods from sample %llu: %.0f cycles a period, %.2f GB/s at "
+                  "the real rate, mean read burst %.2f beats",
+                  (unsigned long long)window_periods, (unsigned long long)window_next, work, rate,
+                  burst);
+      window_next += window_periods;
+    }
+  }
+
+  uint64_t window_next = 0;
+  uint64_t window_periods = 0;
+
+  Stretch mark() const {
+    Stretch s;
+    s.first_period = next_seq;
+    s.cycles = h_.cycle();
+    s.read_beats = h_.mem.read_beats();
+    s.read_bursts = h_.mem.read_bursts();
+    s.write_beats = h_.mem.write_beats();
+    return s;
+  }
+
+  Stretch since(const Stretch& start) const {
+    Stretch s = mark();
+    s.periods = s.first_period - start.first_period;
+    s.first_period = start.first_period;
+    s.cycles -= start.cycles;
+    s.read_beats -= start.read_beats;
+    s.read_bursts -= start.read_bursts;
+    s.write_beats -= start.write_beats;
+    return s;
+  }
+
+  // Traffic per sample period, as it would flow at the real rate
+  void report_traffic(const Stretch& s) {
+    double periods = double(std::max<uint64_t>(1, s.periods));
+    double bytes = double(s.read_beats + s.write_beats) * kBeatBytes;
+    double rate = bytes / periods / kPeriodSeconds / 1e9;
+    double burst = s.read_bursts ? double(s.read_beats) / double(s.read_bursts) : 0.0;
+    h_.progress("memory traffic over %llu periods: %.1f read and %.1f written beats a period, "
+                "%.2f GB/s at the real rate (limit %.0f), mean read burst %.2f beats (floor %.0f)",
+                (unsigned long long)s.periods, double(s.read_beats) / periods,
+                double(s.write_beats) / periods, rate, kTrafficLimit, burst, kBurstFloor);
+    h_.check(s.read_bursts > 0, "no read burst in the measured periods");
+    h_.check(rate < kTrafficLimit, "memory traffic %.2f GB/s at or above %.0f", rate,
+             kTrafficLimit);
+    h_.check(burst >= kBurstFloor, "mean read burst %.2f beats below %.0f", burst, kBurstFloor);
+  }
+
+  // Wait for every due block, record and cut-out
+  void settle() {
+    h_.progress("waiting for the search to go idle");
+    uint64_t start = h_.cycle();
+    while (!h_.stream.idle() && h_.cycle() - start < 8000000) step(64);
+    const uint32_t idle = MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE |
+                          MFRB_STATUS_MM_IDLE;
+    uint64_t shown = start;
+    while ((h_.read(MFRB_STATUS) & idle) != idle) {
+      if (h_.cycle() - start > 16000000) {
+        h_.check(false, "search not idle after %llu cycles", (unsigned long long)(h_.cycle() - start));
+        break;
+      }
+      step(256);
+      if (h_.cycle() - shown >= 500000) {
+        shown = h_.cycle();
+        h_.progress("%llu of %zu model blocks done", (unsigned long long)completed_blocks(),
+                    chain.blocks().size());
+      }
+    }
+    poll_model();
+    h_.sink.ready_percent = 100;
+    uint64_t quiet_from = h_.cycle();
+    size_t seen = arrivals.size();
+    while (h_.cycle() - quiet_from < 20000) {
+      step(500);
+      if (arrivals.size() != seen) {
+        seen = arrivals.size();
+        quiet_from = h_.cycle();
+      }
+      if (count(Record::kCutout) == chain.completions() && h_.cycle() - quiet_from > 4000) break;
+    }
+    poll_model();
+    h_.progress("search idle after %llu cycles, %zu records taken",
+                (unsigned long long)(h_.cycle() - start), arrivals.size());
+  }
+
+  size_t count(uint8_t kind) const {
+    size_t n = 0;
+    for (const Arrival& a : arrivals) n += a.record.kind() == kind;
+    return n;
+  }
+
+  // Compare every record with the model, per beam and kind in order
+  void compare() {
+    size_t compared = 0;
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      std::vector<Record> cands;
+      for (size_t i = 0; i < chain.candidates(beam); i++) cands.push_back(chain.candidate(beam, i));
+      std::vector<Record> trigs;
+      for (size_t i = 0; i < chain.triggers(beam); i++) trigs.push_back(chain.trigger(beam, i));
+      std::vector<Record> dones;
+      for (const auto& cut : chain.backend().cutouts()) {
+        if (cut.beam == beam) dones.push_back(mfrb::completion_record(cut, 0, channels_));
+      }
+      compared += match(Record::kCandidate, beam, cands);
+      compared += match(Record::kTrigger, beam, trigs);
+      compared += match(Record::kCutout, beam, dones);
+    }
+    uint32_t blocks = h_.read(MFRB_CNT_BLOCKS);
+    h_.check(blocks == chain.blocks().size(), "CNT_BLOCKS %u, model %zu", blocks,
+             chain.blocks().size());
+    h_.progress("compared %zu records (%zu candidates, %zu triggers, %zu completions) and %u "
+                "blocks with the model",
+                compared, count(Record::kCandidate), count(Record::kTrigger),
+                count(Record::kCutout), blocks);
+  }
+
+  static bool near(const Pulse& p, const Record& r) {
+    int64_t offset = seq_diff(r.seq(), p.arrival);
+    return r.beam() == p.beam && offset >= -32 && offset <= int64_t(p.width) + 96;
+  }
+
+  const Arrival* first_trigger(const Pulse& p) const {
+    for (const Arrival& a : arrivals) {
+      if (a.record.kind() == Record::kTrigger && near(p, a.record)) return &a;
+    }
+    return nullptr;
+  }
+
+  const Arrival* best_candidate(const Pulse& p) const {
+    const Arrival* best = nullptr;
+    for (const Arrival& a : arrivals) {
+      if (a.record.kind() != Record::kCandidate || !near(p, a.record)) continue;
+      if (!best || snr_of(a.record) > snr_of(best->record)) best = &a;
+    }
+    return best;
+  }
+
+  // Periods from each pulse's tail at the bottom of the band to its first trigger
+  void report_latency(bool enforce, uint64_t pace) {
+    uint64_t worst = 0;
+    double total = 0;
+    uint32_t measured = 0;
+    uint32_t silent = 0;
+    for (const Pulse& p : pulses) {
+      const Arrival* trigger = first_trigger(p);
+      if (!trigger) {
+        silent++;
+        continue;
+      }
+      int64_t latency = seq_diff(trigger->newest, p.tail());
+      h_.progress("pulse beam %u arrival %llu width %u sweep %u S/N %.0f: trigger at S/N %.2f, "
+                  "%lld periods after the tail (%lld cycles)",
+                  p.beam, (unsigned long long)p.arrival, p.width, p.sweep, p.snr,
+                  snr_of(trigger->record), (long long)latency, (long long)latency * int64_t(pace));
+      worst = std::max<uint64_t>(worst, uint64_t(std::max<int64_t>(latency, 0)));
+      total += double(latency);
+      measured++;
+      if (enforce) {
+        h_.check(latency <= int64_t(kLatencyLimit), "trigger %lld periods after the tail",
+                 (long long)latency);
+      }
+    }
+    h_.progress("trigger latency: mean %.1f, worst %llu periods over %u pulses, %u pulses without "
+                "a trigger (limit %u)",
+                measured ? total / measured : 0.0, (unsigned long long)worst, measured, silent,
+                kLatencyLimit);
+  }
+
+  void report_progress() {
+    if (next_seq % progress_every != 0) return;
+    h_.progress("sample %llu sent, %zu model blocks, %llu blocks done, %zu records taken",
+                (unsigned long long)next_seq, chain.blocks().size(),
+                (unsigned long long)completed_blocks(), arrivals.size());
+  }
+
+  uint64_t progress_every = 64;
+  bool watch_status = false;
+  uint64_t lag_blocks = 0;
+  uint64_t held_periods = 0;
+
+ private:
+  bool same(uint8_t kind, Record want, const Record& got) const {
+    if (want.words.size() != got.words.size() || want.words.size() < 2) return false;
+    const uint64_t trigger_slot = uint64_t(0xFF) << 16;
+    const uint64_t done_slot = uint64_t(0xFF) << 48;
+    if (kind == Record::kTrigger && (want.words[1] >> 24 & 1) && (got.words[1] >> 24 & 1)) {
+      want.words[1] = (want.words[1] & ~trigger_slot) | (got.words[1] & trigger_slot);
+    }
+    if (kind == Record::kCutout) {
+      want.words[1] = (want.words[1] & ~done_slot) | (got.words[1] & done_slot);
+    }
+    return want.words == got.words;
+  }
+
+  // Records of one beam and kind must equal the model's, one for one
+  size_t match(uint8_t kind, uint32_t beam, const std::vector<Record>& want) {
+    std::vector<const Arrival*> got;
+    for (const Arrival& a : arrivals) {
+      if (a.record.kind() == kind && a.record.beam() == beam) got.push_back(&a);
+    }
+    size_t n = std::min(got.size(), want.size());
+    for (size_t k = 0; k < n; k++) {
+      if (same(kind, want[k], got[k]->record)) continue;
+      h_.check(false, "beam %u kind %u record %zu at cycle %llu: got %s, model %s", beam, kind, k,
+               (unsigned long long)got[k]->cycle, words_text(got[k]->record).c_str(),
+               words_text(want[k]).c_str());
+      return k;
+    }
+    h_.check(got.size() == want.size(), "beam %u kind %u: %zu records, model %zu", beam, kind,
+             got.size(), want.size());
+    return n;
+  }
+
+  TopHarness& h_;
+  uint32_t beams_;
+  uint32_t channels_;
+  std::mt19937_64 rng_;
+  std::normal_distribution<double> noise_;
+  bool chain_error_reported_ = false;
+};
+
+void start(TopHarness& h, AcceptBench& bench, uint64_t total_periods, uint64_t cycles_each) {
+  h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles,
+                                         option("cycles=", total_periods * cycles_each + 40000000));
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+  bench.configure();
+  bench.next_seq = bench.epoch;
+}
+
+// Spectra offered as fast as the block takes them. Period n is complete when
+// CNT_BLOCKS reaches the blocks of every beam and pass that end by sample n.
+void test_throughput(TopHarness& h) {
+  AcceptBench bench(h);
+  const mfrb::Sizes& sizes = h.model.sizes();
+  uint64_t warm = option("warmup=", uint64_t(sizes.num_delays) * 4);
+  uint64_t window = option("window=", kWindow);
+  uint64_t windows = option("windows=", 4);
+  uint64_t lead = option("lead=", 512);
+  uint64_t periods = warm + window * windows;
+  start(h, bench, periods, 20000);
+  bench.place_pulses(bench.epoch + std::min<uint64_t>(warm, 600), bench.epoch + periods, 400);
+  h.progress("%u beams, warm-up %llu periods, %llu windows of %llu periods, lead %llu periods, "
+             "%zu pulses",
+             sizes.num_beams, (unsigned long long)warm, (unsigned long long)windows,
+             (unsigned long long)window, (unsigned long long)lead, bench.pulses.size());
+
+  uint64_t aligned = bench.epoch + warm;
+  bench.window_next = aligned;
+  bench.window_periods = window;
+  bench.feed_fast(warm, lead);
+  bench.feed_fast(window * windows, lead);
+  bench.settle();
+  bench.sample_blocks();
+  bench.report_windows();
+
+  // Cycles of work per period over every window of `window` periods
+  uint64_t last = bench.epoch + periods;
+  double worst = 0;
+  double best = 1e30;
+  double sum = 0;
+  uint64_t count = 0;
+  for (uint64_t n = aligned; n + window <= last; n += 128) {
+    int64_t begin = bench.completion_cycle(bench.due_blocks(n));
+    int64_t end = bench.completion_cycle(bench.due_blocks(n + window));
+    if (begin < 0 || end < 0) continue;
+    double work = double(end - begin) / double(window);
+    worst = std::max(worst, work);
+    best = std::min(best, work);
+    sum += work;
+    count++;
+  }
+  h.check(count > 0, "no window of %llu periods completed after the warm-up",
+          (unsigned long long)window);
+  if (count) {
+    h.progress("work per period over %llu windows of %llu periods: worst %.0f, mean %.0f, best "
+               "%.0f cycles (limit %u)",
+               (unsigned long long)count, (unsigned long long)window, worst, sum / count, best,
+               kWorkLimit);
+    h.check(worst <= kWorkLimit, "work per period %.0f cycles above %u", worst, kWorkLimit);
+  }
+  h.check(window == kWindow, "window of %llu periods, not %u", (unsigned long long)window,
+          kWindow);
+
+  // Traffic between the completions of the first and the last measured period,
+  // because the input runs ahead of the work here
+  const BlockSample* begin = bench.completion(bench.due_blocks(aligned));
+  const BlockSample* end = bench.completion(bench.due_blocks(last));
+  h.check(begin && end, "measured periods did not complete");
+  if (begin && end) {
+    Stretch measured;
+    measured.periods = last - aligned;
+    measured.cycles = end->cycle - begin->cycle;
+    measured.read_beats = end->read_beats - begin->read_beats;
+    measured.read_bursts = end->read_bursts - begin->read_bursts;
+    measured.write_beats = end->write_beats - begin->write_beats;
+    bench.report_traffic(measured);
+  }
+  h.progress("input held for %u cycles", h.read(MFRB_CNT_IN_STALL));
+  bench.compare();
+}
+
+// Spectra at the real rate, with the stages sampled through STATUS
+void test_realtime(TopHarness& h) {
+  AcceptBench bench(h);
+  const mfrb::Sizes& sizes = h.model.sizes();
+  uint64_t pace = option("pace=", kPeriodCycles);
+  uint64_t warm = option("warmup=", 64);
+  uint64_t periods = option("periods=", 4096);
+  start(h, bench, warm + periods, pace);
+  bench.progress_every = pace >= kPeriodCycles ? 8 : 64;
+  bench.place_pulses(bench.epoch + warm, bench.epoch + warm + periods, 400);
+  h.progress("%u beams, %llu periods at %llu cycles after a warm-up of %llu, %zu pulses",
+             sizes.num_beams, (unsigned long long)periods, (unsigned long long)pace,
+             (unsigned long long)warm, bench.pulses.size());
+
+  bench.feed_paced(warm, pace);
+  h.write(MFRB_IN_FIFO_HWM, 0);
+  h.write(MFRB_CNT_IN_STALL, 0);
+  bench.watch_status = true;
+  bench.lag_blocks = 0;
+  Stretch from = bench.mark();
+  bench.feed_paced(periods, pace);
+  Stretch measured = bench.since(from);
+  bench.watch_status = false;
+  uint32_t hwm = h.read(MFRB_IN_FIFO_HWM);
+  uint32_t stalls = h.read(MFRB_CNT_IN_STALL);
+
+  double per_period = double(pace) / double(std::max<uint64_t>(1, bench.status_samples));
+  h.progress("busy cycles a period from %llu STATUS samples: front end %.0f, search %.0f, memory "
+             "manager %.0f",
+             (unsigned long long)bench.status_samples, bench.front_end_busy * per_period,
+             bench.search_busy * per_period, bench.memory_busy * per_period);
+  h.progress("input FIFO high-water mark %u of %u entries, %u held cycles, largest backlog %llu "
+             "blocks",
+             hwm, sizes.in_fifo_depth, stalls, (unsigned long long)bench.lag_blocks);
+  h.check(stalls == 0, "input held for %u cycles at the real rate", stalls);
+  h.check(hwm < sizes.in_fifo_depth, "input FIFO reached %u of %u", hwm, sizes.in_fifo_depth);
+  double cycles_rate = double(measured.read_beats + measured.write_beats) * kBeatBytes /
+                       double(std::max<uint64_t>(1, measured.cycles)) * kClockHz / 1e9;
+  h.progress("%.2f GB/s over %llu cycles at 600 MHz", cycles_rate,
+             (unsigned long long)measured.cycles);
+  bench.report_traffic(measured);
+
+  bench.settle();
+  bench.compare();
+  bench.report_latency(pace >= kPeriodCycles, pace);
+}
+
+// Four beams at full size: pulses in every pass, the reported S/N against the
+// ideal matched filter, and trigger latencies
+void test_full_search(TopHarness& h) {
+  AcceptBench bench(h);
+  const mfrb::Sizes& sizes = h.model.sizes();
+  uint64_t pace = option("pace=", 2400);
+  uint64_t lead = option("lead=", 256);
+  start(h, bench, 6000, pace);
+  bench.keep_windows = true;
+  bench.place_by_pass({0, 0, 1, 2}, 12, 100);
+  uint64_t end = bench.epoch;
+  for (const Pulse& p : bench.pulses) end = std::max(end, p.tail() + 300);
+  h.progress("%u beams, %zu pulses with S/N 12 to 100 in passes 0, 0, 1 and 2, %llu periods at "
+             "%llu cycles",
+             sizes.num_beams, bench.pulses.size(), (unsigned long long)(end - bench.epoch),
+             (unsigned long long)pace);
+  for (const Pulse& p : bench.pulses) {
+    h.progress("pulse beam %u arrival %llu width %u sweep %u S/N %.1f", p.beam,
+               (unsigned long long)p.arrival, p.width, p.sweep, p.snr);
+  }
+
+  bench.feed_paced(end - bench.epoch, pace, lead);
+  h.progress("input held for %llu steps by the lead of %llu periods",
+             (unsigned long long)bench.held_periods, (unsigned long long)lead);
+  bench.settle();
+  bench.compare();
+
+  // Ideal S/N by brute-force dedispersion in NumPy
+  std::string stem = std::filesystem::read_symlink("/proc/self/exe").parent_path().string() +
+                     "/full_search_" + std::to_string(h.seed());
+  {
+    std::ofstream meta(stem + "_meta.csv");
+    std::ofstream data(stem + "_data.bin", std::ios::binary);
+    meta << "pulse,beam,sweep,width,window\n";
+    for (size_t k = 0; k < bench.pulses.size(); k++) {
+      const Pulse& p = bench.pulses[k];
+      meta << k << "," << p.beam << "," << p.sweep << "," << p.width << ","
+           << p.window_injected.size() / sizes.num_channels << "\n";
+      data.write(reinterpret_cast<const char*>(p.window_injected.data()),
+                 std::streamsize(p.window_injected.size()));
+      data.write(reinterpret_cast<const char*>(p.window_free.data()),
+                 std::streamsize(p.window_free.size()));
+    }
+  }
+  std::string command = "python3 dv/ref/snr_ideal.py --channels " +
+                        std::to_string(sizes.num_channels) + " " + stem + "_meta.csv " + stem +
+                        "_data.bin";
+  h.progress("running %s", command.c_str());
+  std::vector<double> ideal(bench.pulses.size(), 0.0);
+  size_t answered = 0;
+  FILE* pipe = popen(command.c_str(), "r");
+  if (pipe) {
+    unsigned id = 0;
+    double value = 0;
+    while (std::fscanf(pipe, "%u %lf", &id, &value) == 2) {
+      if (id < ideal.size()) {
+        ideal[id] = value;
+        answered++;
+      }
+    }
+    h.check(pclose(pipe) == 0, "snr_ideal.py failed");
+  }
+  h.check(answered == bench.pulses.size(), "ideal S/N of %zu of %zu pulses", answered,
+          bench.pulses.size());
+
+  // Reported S/N against the ideal
+  uint32_t good = 0;
+  std::vector<std::string> misses;
+  for (size_t k = 0; k < bench.pulses.size(); k++) {
+    const Pulse& p = bench.pulses[k];
+    const Arrival* best = bench.best_candidate(p);
+    double reported = best ? snr_of(best->record) : 0.0;
+    double ratio = ideal[k] > 0 ? reported / ideal[k] : 0.0;
+    char line[200];
+    std::snprintf(line, sizeof line,
+                  "pulse %zu beam %u arrival %llu width %u sweep %u: ideal %.1f, reported %.2f "
+                  "(%.2f) at trial %d",
+                  k, p.beam, (unsigned long long)p.arrival, p.width, p.sweep, ideal[k], reported,
+                  ratio, best ? int(field(best->record.words[1], 52, 12)) : -1);
+    h.progress("%s", line);
+    if (ratio >= 0.8) {
+      good++;
+    } else {
+      misses.push_back(line);
+    }
+  }
+  h.progress("misses (%zu):", misses.size());
+  for (const std::string& miss : misses) std::printf("  %s\n", miss.c_str());
+  double fraction = double(good) / double(std::max<size_t>(1, bench.pulses.size()));
+  h.progress("fidelity: %u of %zu pulses at 80%% of the ideal S/N or above (%.1f%%, target 95%%)",
+             good, bench.pulses.size(), 100.0 * fraction);
+  h.check(fraction >= 0.95, "fidelity %.1f%% below 95%%", 100.0 * fraction);
+  bench.report_latency(true, pace);
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& accept_test_list() {
+  static const std::vector<TestEntry> tests = {
+      {"accept_throughput", "work per period with spectra offered as fast as taken",
+       test_throughput},
+      {"accept_realtime", "stage load, input FIFO and memory traffic at the real rate",
+       test_realtime},
+      {"full_search", "pulses in every pass at full size, fidelity and trigger latency",
+       test_full_search},
+  };
+  return tests;
+}

@@ -1,0 +1,1195 @@
+// Use-case tests at the top level
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <filesystem>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <numeric>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../../sw/mfrb_regs.h"
+#include "Vmfrb_top.h"
+#include "mfrb_model_inj.h"
+#include "mfrb_search_model.h"
+#include "tb_top.h"
+#include "verilated.h"
+
+namespace {
+
+using mfrb::Record;
+using mfrb::seq_diff;
+
+constexpr uint32_t kPace = 300;
+// RFI seed of mean 64.0 and scale 4.0, near the statistics of the noise
+constexpr uint32_t kSeedWord = 0x04004000;
+constexpr double kNoiseMean = 64.0;
+constexpr double kNoiseSigma = 5.0;
+// Software never releases a slot in these tests, so the ring is as long as it
+// can be and the trigger rates keep admissions below it. Which beam took the
+// last free slot would otherwise depend on timing.
+constexpr uint32_t kSlots = 256;
+constexpr uint32_t kSlotPages = 12;
+constexpr uint32_t kLatencyLimit = 512;
+constexpr double kRecallTarget = 0.95;
+constexpr double kSnrFraction = 0.8;
+
+// Normalized noise sigma at the reset gain, for sizing injected amplitudes
+constexpr double kNormSigma = 3.75;
+// Reset value of SH_RFI_CLIP with the zero-DM enable cleared
+constexpr uint32_t kClipNoZeroDm = 0x00036650;
+
+uint64_t bits(uint64_t word, unsigned low, unsigned count) {
+  return (word >> low) & ((uint64_t(1) << count) - 1);
+}
+
+double snr_of(const Record& r) { return double(bits(r.words[1], 32, 16)) / 256.0; }
+
+std::string binary_dir() {
+  return std::filesystem::read_symlink("/proc/self/exe").parent_path().string();
+}
+
+// Dispersed boxcar on the track of one DM trial, timed at the bottom of the band
+struct Pulse {
+  uint32_t id = 0;
+  uint32_t beam = 0;
+  uint64_t arrival = 0;
+  uint32_t trial = 0;
+  uint32_t width = 1;
+  uint32_t sweep = 0;
+  // ADC counts for a pulse in the stimulus, normalized LSB for an injected one
+  double amplitude = 0;
+  bool injected = false;
+  bool counted = true;
+
+  uint64_t first() const { return arrival - sweep; }
+  uint64_t tail() const { return arrival + width - 1; }
+  uint64_t window_start() const { return first() - 24; }
+  uint64_t window_end() const { return tail() + 25; }
+};
+
+struct Taken {
+  Record record;
+  uint64_t cycle = 0;
+  uint64_t newest = 0;
+  int match = -1;
+};
+
+enum class Act { kSend, kSkip, kFlag, kSaturate };
+
+class Bench {
+ public:
+  explicit Bench(TopHarness& h)
+      : h_(h),
+        beams_(h.model.sizes().num_beams),
+        channels_(h.model.sizes().num_channels),
+        tracks_(h.model.sizes()) {
+    setup_.slots = kSlots;
+    setup_.slot_pages = kSlotPages;
+    sent_.assign(beams_, 0);
+    skipped_.assign(beams_, 0);
+    first_seq_.assign(beams_, UINT64_MAX);
+    restart_chain();
+  }
+
+  std::vector<Pulse> pulses;
+  uint64_t next_seq = 1000;
+  uint32_t pace = kPace;
+  std::function<Rfi(uint64_t)> storm;
+  std::function<Act(uint32_t, uint64_t)> plan;
+  // Called once a period's packets are queued, before the period runs
+  std::function<void(uint64_t)> during_period;
+  // Polled through the pace of each period; feeding stops when it holds
+  std::function<bool()> stop_when;
+  std::vector<Taken> taken;
+
+  const mfrb::InjectorModel& tracks() const { return tracks_; }
+
+  void noise(double mean, double sigma) {
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      h_.beamformer.noise(beam).mean = mean;
+      h_.beamformer.noise(beam).sigma = sigma;
+    }
+  }
+
+  // Load the slot ring, the seed and a shadow set into bank 0 through a search reset
+  void configure(const std::map<uint32_t, uint32_t>& shadow, uint32_t seed = kSeedWord) {
+    h_.write(MFRB_CONTROL, 0);
+    h_.write(MFRB_CUTOUT_SLOTS, setup_.slots);
+    h_.write(MFRB_CUTOUT_SLOT_SIZE, setup_.slot_pages);
+    h_.write(MFRB_RFI_SEED, seed);
+    for (const auto& entry : shadow) h_.write(entry.first, entry.second);
+    h_.search_reset();
+    restart_chain();
+    cutout_base_ = uint64_t(h_.read(MFRB_CUTOUT_BASE)) << MFRB_PAGE_SHIFT;
+  }
+
+  // Fresh search model, as after a reset, with the slot setup of the registers
+  void restart_chain() {
+    chain_ = std::make_unique<mfrb::SearchModel>(h_.model.sizes());
+    chain_->set_cutout(setup_);
+  }
+
+  // Slot ring only, while the block is still idle after power-on
+  void set_slots() {
+    h_.write(MFRB_CONTROL, 0);
+    h_.write(MFRB_CUTOUT_SLOTS, setup_.slots);
+    h_.write(MFRB_CUTOUT_SLOT_SIZE, setup_.slot_pages);
+    h_.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+  }
+
+  uint32_t slots() const { return setup_.slots; }
+  uint32_t slot_pages() const { return setup_.slot_pages; }
+
+  Pulse& add(uint32_t beam, uint64_t arrival, uint32_t trial, uint32_t width, double amplitude,
+             bool injected) {
+    Pulse p;
+    p.id = uint32_t(pulses.size());
+    p.beam = beam;
+    p.arrival = arrival;
+    p.trial = trial;
+    p.width = width;
+    p.amplitude = amplitude;
+    p.injected = injected;
+    p.sweep = tracks_.offset(trial, channels_);
+    pulses.push_back(p);
+    return pulses.back();
+  }
+
+  uint64_t newest() const {
+    return h_.model.ingest().newest_valid() ? h_.model.ingest().newest() - 1 : 0;
+  }
+
+  void step(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) {
+      h_.tick();
+      pump();
+      if ((h_.cycle() & 127) == 0) poll();
+    }
+  }
+
+  void poll() {
+    chain_->poll(h_.model.frontend().rings(), h_.model.banks());
+    if (chain_->errors() && !chain_error_shown_) {
+      h_.check(false, "search model: %s", chain_->first_error().c_str());
+      chain_error_shown_ = true;
+    }
+  }
+
+  void pump() {
+    for (uint8_t kind : {Record::kCandidate, Record::kTrigger, Record::kCutout}) {
+      auto& queue = h_.sink.received(kind);
+      while (!queue.empty()) {
+        Taken t;
+        t.record = queue.front();
+        t.cycle = h_.cycle();
+        t.newest = newest();
+        queue.pop_front();
+        if (kind == Record::kCutout) check_cutout(t.record);
+        taken.push_back(t);
+      }
+    }
+  }
+
+  uint32_t read(uint32_t addr) {
+    uint32_t value = h_.read(addr);
+    pump();
+    return value;
+  }
+
+  // Spectrum of the stimulus with every pulse in it that is not injected
+  std::vector<uint8_t> spectrum(uint32_t beam, uint64_t seq, Rfi rfi) {
+    std::vector<uint8_t> data = h_.beamformer.spectrum(beam, rfi);
+    for (const Pulse& p : pulses) {
+      if (p.injected || p.beam != beam || seq < p.first() || seq > p.tail()) continue;
+      for (uint32_t c = 0; c < channels_; c++) {
+        int64_t since = seq_diff(seq, p.arrival - tracks_.offset(p.trial, c));
+        if (since < 0 || since >= int64_t(p.width)) continue;
+        data[c] = uint8_t(std::clamp<long>(std::lround(data[c] + p.amplitude), 0, 255));
+      }
+    }
+    return data;
+  }
+
+  // A spectrum already sent, again
+  void resend(uint32_t beam, uint64_t seq) {
+    h_.send(h_.beamformer.packet(beam, seq, spectrum(beam, seq, Rfi::kNone)));
+    duplicates_++;
+  }
+
+  // Send periods at the pace, without letting the input queue build up
+  bool feed(uint64_t periods) {
+    std::vector<uint32_t> order(beams_);
+    std::iota(order.begin(), order.end(), 0);
+    for (uint64_t period = 0; period < periods; period++) {
+      uint64_t begin = h_.cycle();
+      while (h_.stream.queued() > beams_) step(16);
+
+      std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
+      Rfi rfi = storm ? storm(next_seq) : Rfi::kNone;
+      for (uint32_t beam : order) {
+        Act act = plan ? plan(beam, next_seq) : Act::kSend;
+        if (act == Act::kSkip) {
+          skipped_[beam]++;
+          continue;
+        }
+        Rfi kind = act == Act::kSaturate ? Rfi::kSaturate : rfi;
+        std::vector<uint8_t> data = spectrum(beam, next_seq, kind);
+        uint16_t flags = act == Act::kFlag ? MFRB_UFLAG_BAD : 0;
+        h_.send(h_.beamformer.packet(beam, next_seq, data, flags));
+        if (first_seq_[beam] == UINT64_MAX) first_seq_[beam] = next_seq;
+        sent_[beam]++;
+      }
+      if (during_period) during_period(next_seq);
+      next_seq++;
+
+      // Hold the period to its pace
+      bool stop = false;
+      while (h_.cycle() - begin < pace && !stop) {
+        stop = stop_when && stop_when();
+        if (!stop) step(stop_when ? 1 : pace - (h_.cycle() - begin));
+      }
+      if (stop) {
+        stop_when = nullptr;
+        return true;
+      }
+      if (next_seq % 500 == 0) {
+        h_.progress("sample %llu sent, %zu model blocks, %zu records taken",
+                    (unsigned long long)next_seq, chain_->blocks().size(), taken.size());
+      }
+    }
+    return false;
+  }
+
+  // Send until the last pulse has passed and the search has seen it
+  void feed_to_end(uint64_t tail_margin = 400) {
+    uint64_t end = next_seq;
+    for (const Pulse& p : pulses) end = std::max(end, p.tail() + tail_margin);
+    feed(end - next_seq);
+  }
+
+  // Wait for the search and the cut-out DMA to finish what is due
+  void settle() {
+    h_.progress("waiting for the search to go idle");
+    uint64_t start = h_.cycle();
+    while (!h_.stream.idle() && h_.cycle() - start < 4000000) step(64);
+    const uint32_t idle = MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE |
+                          MFRB_STATUS_MM_IDLE;
+    while ((read(MFRB_STATUS) & idle) != idle) {
+      if (h_.cycle() - start > 6000000) {
+        h_.check(false, "search not idle after %llu cycles, STATUS 0x%02x",
+                 (unsigned long long)(h_.cycle() - start), read(MFRB_STATUS));
+        break;
+      }
+      step(256);
+    }
+    poll();
+
+    // Let the output run free until the model's completions are in
+    h_.sink.ready_percent = 100;
+    uint64_t quiet_from = h_.cycle();
+    size_t seen = taken.size();
+    while (h_.cycle() - quiet_from < 20000) {
+      step(500);
+      if (taken.size() != seen) {
+        seen = taken.size();
+        quiet_from = h_.cycle();
+      }
+      if (count(Record::kCutout) >= chain_->completions() && h_.cycle() - quiet_from > 4000) break;
+    }
+    poll();
+    h_.progress("search idle after %llu cycles, %zu records taken",
+                (unsigned long long)(h_.cycle() - start), taken.size());
+  }
+
+  size_t count(uint8_t kind) const {
+    size_t n = 0;
+    for (const Taken& t : taken) n += t.record.kind() == kind;
+    return n;
+  }
+
+  // Compare the records taken with the model; a cut short segment may miss its tail
+  void compare(bool whole) {
+    uint64_t full_drops[5] = {0, 0, 0, 0, 0};
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      std::vector<Record> cands;
+      std::vector<Record> trigs;
+      std::vector<Record> dones;
+      for (size_t i = 0; i < chain_->candidates(beam); i++) {
+        cands.push_back(chain_->candidate(beam, i));
+      }
+      for (size_t i = 0; i < chain_->triggers(beam); i++) trigs.push_back(chain_->trigger(beam, i));
+      for (const auto& cut : chain_->backend().cutouts()) {
+        if (cut.beam == beam) dones.push_back(mfrb::completion_record(cut, cut.status, channels_));
+      }
+      full_drops[Record::kCandidate] += match(Record::kCandidate, beam, cands, whole);
+      full_drops[Record::kTrigger] += match(Record::kTrigger, beam, trigs, whole);
+      uint64_t lost = match(Record::kCutout, beam, dones, whole);
+      h_.check(!whole || lost == 0, "beam %u: %llu cut-out completions missing", beam,
+               (unsigned long long)lost);
+      check_time_order(beam);
+    }
+    check_slots();
+    if (!whole) {
+      h_.progress("segment compared: %zu records taken, every one as the model has it",
+                  taken.size());
+      return;
+    }
+
+    // Back-end counters
+    const mfrb::be::Counts& counts = chain_->backend().counts();
+    struct Expected {
+      uint32_t addr;
+      const char* name;
+      uint64_t value;
+    };
+    const Expected expected[] = {
+        {MFRB_CNT_CANDIDATES, "CNT_CANDIDATES", count(Record::kCandidate)},
+        {MFRB_CNT_TRIGGERS, "CNT_TRIGGERS", count(Record::kTrigger)},
+        {MFRB_CNT_CAND_DROP_RATE, "CNT_CAND_DROP_RATE", counts.cand_drop_rate},
+        {MFRB_CNT_CAND_DROP_FULL, "CNT_CAND_DROP_FULL", full_drops[Record::kCandidate]},
+        {MFRB_CNT_TRIG_DROP_RATE, "CNT_TRIG_DROP_RATE", counts.trig_drop_rate},
+        {MFRB_CNT_TRIG_DROP_FULL, "CNT_TRIG_DROP_FULL", full_drops[Record::kTrigger]},
+        {MFRB_CNT_CLUSTER_EVICT, "CNT_CLUSTER_EVICT", counts.evict},
+        {MFRB_CNT_LATE_DROP, "CNT_LATE_DROP", counts.late_drop},
+        {MFRB_CNT_CUTOUT_DONE, "CNT_CUTOUT_DONE", counts.admitted - counts.cut_incomplete -
+                                                      counts.cut_timeout},
+        {MFRB_CNT_CUTOUT_REFUSED, "CNT_CUTOUT_REFUSED", counts.refused_time + counts.refused_slot},
+        {MFRB_CNT_CUTOUT_INCOMPLETE, "CNT_CUTOUT_INCOMPLETE", counts.cut_incomplete},
+        {MFRB_CNT_CUTOUT_TIMEOUT, "CNT_CUTOUT_TIMEOUT", counts.cut_timeout},
+        {MFRB_CNT_BLOCKS, "CNT_BLOCKS", chain_->blocks().size()},
+    };
+    for (const Expected& e : expected) {
+      uint32_t value = read(e.addr);
+      h_.check(value == e.value, "%s reads %u, model %llu", e.name, value,
+               (unsigned long long)e.value);
+    }
+    uint32_t fill = (read(MFRB_CUTOUT_FILL) - fill_base_) & 0xFF;
+    h_.check(fill == chain_->backend().fill(), "CUTOUT_FILL grew by %u, model %u", fill,
+             chain_->backend().fill());
+    h_.progress("compared %zu candidates, %zu triggers, %zu completions, %llu cut-out bytes; "
+                "full-queue drops %llu candidates and %llu triggers, rate drops %llu and %llu, "
+                "evictions %llu, late drops %llu",
+                count(Record::kCandidate), count(Record::kTrigger), count(Record::kCutout),
+                (unsigned long long)cutout_bytes_,
+                (unsigned long long)full_drops[Record::kCandidate],
+                (unsigned long long)full_drops[Record::kTrigger],
+                (unsigned long long)counts.cand_drop_rate,
+                (unsigned long long)counts.trig_drop_rate,
+                (unsigned long long)counts.evict, (unsigned long long)counts.late_drop);
+    last_full_drops_ = full_drops[Record::kCandidate] + full_drops[Record::kTrigger];
+  }
+
+  uint64_t last_full_drops() const { return last_full_drops_; }
+
+  // Every spectrum sent is counted once, as data, flagged, or dropped as a duplicate
+  void check_consumed() {
+    uint64_t sent = 0;
+    uint64_t span = 0;
+    uint64_t holes = 0;
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      const mfrb::BeamTrack& t = h_.model.ingest().track(beam);
+      sent += sent_[beam];
+      holes += skipped_[beam];
+      if (t.started && first_seq_[beam] != UINT64_MAX) span += t.expected - first_seq_[beam];
+    }
+    uint64_t spectra = read(MFRB_CNT_SPECTRA);
+    uint64_t flagged = read(MFRB_CNT_FLAGGED);
+    uint64_t gaps = read(MFRB_CNT_GAP_SAMPLES);
+    uint64_t lag = read(MFRB_CNT_LAG_SAMPLES);
+    uint64_t dups = read(MFRB_CNT_DUP);
+    h_.progress("sent %llu spectra, %llu missing and %llu duplicates; block took %llu with data, "
+                "%llu flagged, %llu gap and %llu lag samples, %llu duplicates",
+                (unsigned long long)sent, (unsigned long long)holes,
+                (unsigned long long)duplicates_, (unsigned long long)spectra,
+                (unsigned long long)flagged, (unsigned long long)gaps, (unsigned long long)lag,
+                (unsigned long long)dups);
+    h_.check(spectra + flagged == sent, "%llu spectra sent, %llu taken with data or flagged",
+             (unsigned long long)sent, (unsigned long long)(spectra + flagged));
+    h_.check(dups == duplicates_, "%llu duplicates sent, CNT_DUP %llu",
+             (unsigned long long)duplicates_, (unsigned long long)dups);
+    h_.check(spectra + flagged + gaps + lag == span,
+             "sequence numbers covered %llu, spectra and missing samples %llu",
+             (unsigned long long)span, (unsigned long long)(spectra + flagged + gaps + lag));
+  }
+
+  // Best candidate near a pulse, null when there is none
+  const Taken* best_candidate(const Pulse& p) const {
+    const Taken* best = nullptr;
+    for (const Taken& t : taken) {
+      if (t.record.kind() == Record::kCandidate && near(p, t.record) &&
+          (!best || snr_of(t.record) > snr_of(best->record))) {
+        best = &t;
+      }
+    }
+    return best;
+  }
+
+  const Taken* first_trigger(const Pulse& p) const {
+    for (const Taken& t : taken) {
+      if (t.record.kind() == Record::kTrigger && near(p, t.record)) return &t;
+    }
+    return nullptr;
+  }
+
+  double model_snr(const Pulse& p) const {
+    double best = 0;
+    for (size_t i = 0; i < chain_->candidates(p.beam); i++) {
+      Record r = chain_->candidate(p.beam, i);
+      if (near(p, r)) best = std::max(best, snr_of(r));
+    }
+    return best;
+  }
+
+  // Model candidate of the pulse's beam nearest to its arrival, for the list of misses
+  std::string nearest_model_candidate(const Pulse& p) const {
+    std::string best = "none";
+    uint64_t best_distance = UINT64_MAX;
+    for (size_t i = 0; i < chain_->candidates(p.beam); i++) {
+      Record r = chain_->candidate(p.beam, i);
+      int64_t distance = seq_diff(r.seq(), p.arrival);
+      uint64_t magnitude = uint64_t(distance < 0 ? -distance : distance);
+      if (magnitude < best_distance) {
+        best_distance = magnitude;
+        best = r.text();
+      }
+    }
+    return best;
+  }
+
+  static bool near(const Pulse& p, const Record& r) {
+    int64_t from_arrival = seq_diff(r.seq(), p.arrival);
+    return r.beam() == p.beam && from_arrival >= -32 && from_arrival <= int64_t(p.width) + 96;
+  }
+
+  // Start a new segment after a reset; the records so far are checked.
+  // A search reset keeps CUTOUT_FILL, so the segment counts from its value.
+  void new_segment(uint32_t fill_base) {
+    taken.clear();
+    restart_chain();
+    chain_error_shown_ = false;
+    fill_base_ = fill_base;
+  }
+
+  void set_fill_base(uint32_t fill_base) { fill_base_ = fill_base; }
+
+ private:
+  // Slot indices are given by admission order across beams, so they are checked apart
+  bool same(uint8_t kind, Record want, const Record& got) const {
+    if (want.words.size() != got.words.size() || want.words.size() < 2) return false;
+    const uint64_t trigger_slot = uint64_t(0xFF) << 16;
+    const uint64_t done_slot = uint64_t(0xFF) << 48;
+    if (kind == Record::kTrigger && (want.words[1] >> 24 & 1) && (got.words[1] >> 24 & 1)) {
+      want.words[1] = (want.words[1] & ~trigger_slot) | (got.words[1] & trigger_slot);
+    }
+    if (kind == Record::kCutout) {
+      want.words[1] = (want.words[1] & ~done_slot) | (got.words[1] & done_slot);
+    }
+    return want.words == got.words;
+  }
+
+  // Match in order; a model record passed over counts as dropped on a full queue
+  uint64_t match(uint8_t kind, uint32_t beam, const std::vector<Record>& want, bool whole) {
+    size_t next = 0;
+    uint64_t passed = 0;
+    for (Taken& t : taken) {
+      if (t.record.kind() != kind || t.record.beam() != beam) continue;
+      size_t k = next;
+      while (k < want.size() && !same(kind, want[k], t.record)) k++;
+      if (k == want.size()) {
+        h_.check(false, "beam %u kind %u record at cycle %llu: got %s, model next %s", beam, kind,
+                 (unsigned long long)t.cycle, t.record.text().c_str(),
+                 next < want.size() ? want[next].text().c_str() : "none");
+        continue;
+      }
+      passed += k - next;
+      t.match = int(k);
+      next = k + 1;
+    }
+    if (whole) {
+      passed += want.size() - next;
+      for (size_t k = next; k < want.size() && k < next + 2; k++) {
+        h_.progress("beam %u kind %u: model record not seen %s", beam, kind,
+                    want[k].text().c_str());
+      }
+    }
+    return passed;
+  }
+
+  void check_time_order(uint32_t beam) {
+    const Taken* last = nullptr;
+    for (const Taken& t : taken) {
+      if (t.record.beam() != beam || t.record.kind() != Record::kCandidate) continue;
+      if (last) {
+        h_.check(seq_diff(t.record.seq(), last->record.seq()) >= 0,
+                 "beam %u: candidate peak %llu at cycle %llu after peak %llu", beam,
+                 (unsigned long long)t.record.seq(), (unsigned long long)t.cycle,
+                 (unsigned long long)last->record.seq());
+      }
+      last = &t;
+    }
+  }
+
+  // Completions leave in admission order, so their slots count up from the first
+  void check_slots() {
+    int64_t expect = -1;
+    for (const Taken& t : taken) {
+      if (t.record.kind() != Record::kCutout) continue;
+      uint32_t slot = uint32_t(bits(t.record.words[1], 48, 8));
+      if (expect >= 0) {
+        h_.check(slot == uint32_t(expect), "completion at cycle %llu in slot %u, admission order "
+                 "gives %lld", (unsigned long long)t.cycle, slot, (long long)expect);
+      }
+      expect = (slot + 1) % setup_.slots;
+    }
+  }
+
+  // Every byte of a completed cut-out equals the model's normalized filterbank
+  void check_cutout(const Record& r) {
+    if (r.words.size() != 3 || bits(r.words[1], 56, 8) != 0) return;
+    uint32_t slot = uint32_t(bits(r.words[1], 48, 8));
+    uint64_t first = bits(r.words[1], 0, 48);
+    uint64_t bytes = bits(r.words[2], 0, 32);
+    uint64_t base = cutout_base_ + uint64_t(slot) * setup_.slot_pages * 4096;
+    const mfrb::RingImage& rings = h_.model.frontend().rings();
+    const mfrb::RingTrack& track = rings.track(r.beam(), 0);
+    uint64_t valid_from = rings.valid_from(r.beam(), 0);
+    uint64_t wrong = 0;
+    uint64_t unchecked = 0;
+    for (uint64_t k = 0; k < bytes; k++) {
+      uint64_t sample = first + k / channels_;
+      uint32_t channel = uint32_t(k % channels_);
+      if (sample >= track.next || (sample >= track.epoch && sample < valid_from)) {
+        unchecked++;
+        continue;
+      }
+      uint8_t want = 0;
+      if (sample >= track.epoch) want = uint8_t(rings.sample(r.beam(), 0, sample, channel));
+      uint8_t have = h_.mem.peek(base + k);
+      if (want != have && wrong++ < 3) {
+        h_.check(false, "cut-out of beam %u slot %u byte %llu (sample %llu): 0x%02x, model 0x%02x",
+                 r.beam(), slot, (unsigned long long)k, (unsigned long long)sample, have, want);
+      }
+    }
+    h_.check(unchecked == 0, "cut-out of beam %u from %llu: %llu bytes outside the model ring",
+             r.beam(), (unsigned long long)first, (unsigned long long)unchecked);
+    cutout_bytes_ += bytes - unchecked;
+  }
+
+  TopHarness& h_;
+  uint32_t beams_;
+  uint32_t channels_;
+  mfrb::InjectorModel tracks_;
+  mfrb::CutoutSetup setup_;
+  std::unique_ptr<mfrb::SearchModel> chain_;
+  uint64_t cutout_base_ = uint64_t(0x31000) << MFRB_PAGE_SHIFT;
+  uint64_t cutout_bytes_ = 0;
+  uint64_t last_full_drops_ = 0;
+  uint64_t duplicates_ = 0;
+  uint32_t fill_base_ = 0;
+  bool chain_error_shown_ = false;
+  std::vector<uint64_t> sent_;
+  std::vector<uint64_t> skipped_;
+  std::vector<uint64_t> first_seq_;
+};
+
+// Warm-up covers the row-statistics seeding of pass 2
+uint64_t warm_up(const TopHarness& h) {
+  return std::max<uint64_t>(1200, (h.model.sizes().num_delays / 32 + 6) * 128);
+}
+
+// Trials of a pass: pass 0 from D/4, pass 1 across its range and pass 2 in the
+// lower half of its range, which keeps the sweeps and the run time short
+uint32_t draw_trial(std::mt19937_64& rng, uint32_t pass, uint32_t delays) {
+  const uint32_t low[] = {delays / 4, delays, delays * 3 / 2};
+  const uint32_t high[] = {delays - 1, delays * 3 / 2 - 1, delays * 7 / 4 - 1};
+  return std::uniform_int_distribution<uint32_t>(low[pass], high[pass])(rng);
+}
+
+// Samples after the start of traffic at which a pass reports detections
+uint64_t pass_ready(const TopHarness& h, uint32_t pass) {
+  return (h.model.sizes().num_delays / 32 + 6) * (uint64_t(32) << pass);
+}
+
+// Raw amplitude in ADC counts for an S/N over the whole band
+double raw_amplitude(const TopHarness& h, double snr, uint32_t width) {
+  return snr * kNoiseSigma / std::sqrt(double(h.model.sizes().num_channels) * width);
+}
+
+void report_latency(TopHarness& h, Bench& bench, const std::vector<uint32_t>& ids) {
+  uint64_t worst = 0;
+  double total = 0;
+  uint32_t measured = 0;
+  for (uint32_t id : ids) {
+    const Pulse& p = bench.pulses[id];
+    const Taken* trigger = bench.first_trigger(p);
+    h.check(trigger != nullptr, "pulse %u in beam %u raised no trigger", p.id, p.beam);
+    if (!trigger) continue;
+    int64_t latency = seq_diff(trigger->newest, p.tail());
+    h.progress("pulse %u beam %u trial %u width %u sweep %u: trigger at trial %llu, %lld periods "
+               "after the tail",
+               p.id, p.beam, p.trial, p.width, p.sweep,
+               (unsigned long long)bits(trigger->record.words[1], 52, 12), (long long)latency);
+    h.check(latency <= int64_t(kLatencyLimit), "pulse %u: trigger %lld periods after the tail",
+            p.id, (long long)latency);
+    worst = std::max<uint64_t>(worst, uint64_t(std::max<int64_t>(latency, 0)));
+    total += double(latency);
+    measured++;
+  }
+  h.progress("trigger latency: mean %.1f, worst %llu periods over %u pulses (limit %u)",
+             measured ? total / measured : 0.0, (unsigned long long)worst, measured,
+             kLatencyLimit);
+}
+
+// Tests
+
+void test_bad_input(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({{MFRB_SH_CLUS_LINK, 0}, {MFRB_SH_RATE, 0x0010FFFF}});
+  std::mt19937_64 rng(h.seed() * 37 + 11);
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t delays = h.model.sizes().num_delays;
+
+  // Candidate flood: short pulses in passes 0 and 1 every few samples in every beam
+  uint64_t flood_from = bench.next_seq + pass_ready(h, 1);
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    for (uint32_t k = 0; k < 120; k++) {
+      uint32_t trial = draw_trial(rng, k % 2, delays);
+      uint32_t width = 1u << (k % 3);
+      double snr = std::uniform_real_distribution<double>(15, 40)(rng);
+      uint64_t arrival = flood_from + 6 * k + rng() % 5 + 260;
+      bench.add(beam, arrival, trial, width, raw_amplitude(h, snr, width), false);
+    }
+  }
+
+  // Storms in every beam at once, saturation, missing, flagged and duplicated spectra
+  uint64_t storm_from = flood_from + 100;
+  bench.storm = [storm_from](uint64_t seq) {
+    if (seq < storm_from || seq >= storm_from + 300) return Rfi::kNone;
+    const Rfi kinds[] = {Rfi::kNarrowband, Rfi::kBroadband, Rfi::kZeroDm};
+    return kinds[(seq - storm_from) / 100];
+  };
+  uint64_t faults_from = storm_from + 300;
+  bench.plan = [faults_from](uint32_t beam, uint64_t seq) {
+    if (seq < faults_from || seq >= faults_from + 400) return Act::kSend;
+    uint64_t at = seq - faults_from;
+    if (at % 37 == beam * 3) return Act::kSkip;
+    if (at % 53 == beam * 5 + 1) return Act::kFlag;
+    if (at >= 200 + 20 * beam && at < 210 + 20 * beam) return Act::kSaturate;
+    return Act::kSend;
+  };
+  bench.during_period = [&](uint64_t seq) {
+    if (seq < faults_from + 10 || seq >= faults_from + 400 || seq % 29 != 0) return;
+    uint32_t beam = uint32_t(seq / 29) % beams;
+    bench.resend(beam, seq - 2 - seq % 7);
+  };
+  h.progress("RFI storms, faults and a flood of %zu pulses in every beam", bench.pulses.size());
+  bench.feed(flood_from + 260 - bench.next_seq);
+
+  // Hold the output stream while the flood runs
+  h.progress("output stream held for 500 periods");
+  h.sink.ready_percent = 0;
+  bench.feed(500);
+  h.sink.ready_percent = 70;
+  bench.feed_to_end();
+  bench.settle();
+  bench.compare(true);
+  bench.check_consumed();
+  h.check(bench.last_full_drops() > 0, "the flood never filled a queue");
+}
+
+// Injected pulses, one program a beam, committed round by round while the stream runs
+struct Round {
+  uint64_t eff = 0;
+  std::vector<uint32_t> pulse_ids;
+};
+
+void program_pulse(TopHarness& h, uint32_t program, const Pulse& p, uint32_t amplitude) {
+  h.write(MFRB_SH_INJ_CTRL(program), 1 | (p.beam << 8));
+  h.write(MFRB_SH_INJ_START_LO(program), uint32_t(p.arrival));
+  h.write(MFRB_SH_INJ_START_HI(program), uint32_t(p.arrival >> 32) & 0xFFFF);
+  h.write(MFRB_SH_INJ_SHAPE(program), p.trial | (p.width << 12) | (amplitude << 24));
+}
+
+// Normalized spectra of one beam and sample, without and with the injected pulses
+using Tap = std::pair<std::vector<int8_t>, std::vector<int8_t>>;
+using TapMap = std::map<std::pair<uint32_t, uint64_t>, Tap>;
+
+// Ideal S/N of each injected pulse from the normalized spectra without and with it
+std::map<uint32_t, double> ideal_snr(TopHarness& h, Bench& bench, const TapMap& taps) {
+  const uint32_t channels = h.model.sizes().num_channels;
+  std::string stem = binary_dir() + "/usecase_" + std::to_string(h.seed());
+  {
+    std::ofstream meta(stem + "_meta.csv");
+    std::ofstream data(stem + "_data.bin", std::ios::binary);
+    meta << "pulse,trial,width,start,window\n";
+    for (const Pulse& p : bench.pulses) {
+      if (!p.injected || !p.counted) continue;
+      uint64_t window = p.window_end() - p.window_start();
+      meta << p.id << "," << p.trial << "," << p.width << "," << (p.arrival - p.window_start())
+           << "," << window << "\n";
+      std::vector<int8_t> zeros(channels, 0);
+      for (int side = 0; side < 2; side++) {
+        for (uint64_t seq = p.window_start(); seq < p.window_end(); seq++) {
+          auto it = taps.find({p.beam, seq});
+          const std::vector<int8_t>& row =
+              it == taps.end() ? zeros : (side == 0 ? it->second.first : it->second.second);
+          data.write(reinterpret_cast<const char*>(row.data()), channels);
+        }
+      }
+    }
+  }
+  std::string command = "python3 dv/tests/usecase_snr.py --channels " + std::to_string(channels) +
+                        " --delays " + std::to_string(h.model.sizes().num_delays) + " " + stem +
+                        "_meta.csv " + stem + "_data.bin";
+  h.progress("running %s", command.c_str());
+  std::map<uint32_t, double> ideal;
+  FILE* pipe = popen(command.c_str(), "r");
+  h.check(pipe != nullptr, "could not start usecase_snr.py");
+  if (pipe) {
+    unsigned id = 0;
+    double value = 0;
+    while (std::fscanf(pipe, "%u %lf", &id, &value) == 2) ideal[id] = value;
+    int status = pclose(pipe);
+    h.check(status == 0, "usecase_snr.py failed with status %d", status);
+  }
+  return ideal;
+}
+
+void run_reconfig(TopHarness& h, bool zero_dm) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+
+  // Turn zero-DM off, keeping clipping and the automatic mask. The injector adds
+  // after the subtraction, so with zero-DM on the low trials see injected pulses
+  // against rows that carry almost no noise.
+  std::map<uint32_t, uint32_t> shadow = {{MFRB_SH_RATE, 0x00400040}};
+  if (!zero_dm) shadow[MFRB_SH_RFI_CLIP] = kClipNoZeroDm;
+  bench.configure(shadow);
+  std::mt19937_64 rng(h.seed() * 41 + 13);
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t delays = h.model.sizes().num_delays;
+
+  // Keep the normalized spectra around every injected pulse for the ideal S/N
+  TapMap taps;
+  h.model.set_frontend_tap([&](uint32_t beam, uint64_t seq, const std::vector<int8_t>& before,
+                               const std::vector<int8_t>& after) {
+    for (const Pulse& p : bench.pulses) {
+      if (p.injected && p.beam == beam && seq >= p.window_start() && seq < p.window_end()) {
+        taps[{beam, seq}] = {before, after};
+        return;
+      }
+    }
+  });
+
+  // Rounds of one pulse a beam. Rounds 3 and 4 leave pass 2 out, because it is
+  // disabled in round 3 and starts again without row statistics in round 4.
+  const uint32_t rounds = 5;
+  std::vector<Round> plan(rounds);
+  uint64_t at = bench.next_seq + warm_up(h);
+  for (uint32_t r = 0; r < rounds; r++) {
+    plan[r].eff = at;
+    uint64_t end = at;
+    for (uint32_t beam = 0; beam < beams; beam++) {
+      uint32_t pass = r >= 3 ? (beam + r) % 2 : (beam + r) % 3;
+      uint32_t trial = draw_trial(rng, pass, delays);
+      uint32_t width = std::min<uint32_t>(32, (1u << (rng() % 4)) << pass);
+      double snr = std::uniform_real_distribution<double>(18, 45)(rng);
+      double band = std::sqrt(double(h.model.sizes().num_channels) * width);
+      double amplitude = std::max(1.0, std::round(snr * kNormSigma / band));
+      uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels);
+      uint64_t arrival = at + 30 + 20 * beam + sweep;
+      const Pulse& p = bench.add(beam, arrival, trial, width, amplitude, true);
+      plan[r].pulse_ids.push_back(p.id);
+      end = std::max(end, p.window_end());
+    }
+    at = end + 60;
+  }
+  uint64_t last_sample = at + 250;
+
+  // Changes that land inside a pulse: mask, thresholds, amplitude, pass enable
+  struct Change {
+    uint64_t eff;
+    std::map<uint32_t, uint32_t> writes;
+    const char* what;
+  };
+  auto middle = [&](uint32_t round, uint32_t beam) {
+    const Pulse& p = bench.pulses[plan[round].pulse_ids[beam]];
+    return p.first() + (p.tail() - p.first()) / 2;
+  };
+  const Pulse& grown = bench.pulses[plan[2].pulse_ids[1]];
+  std::vector<Change> changes = {
+      {middle(0, 0), {{MFRB_SH_MASK(0), 0x0000F000}}, "mask channels 12 to 15"},
+      {middle(1, 2), {{MFRB_SH_TRIAL_THRESH, 0x0700}, {MFRB_SH_TRIG_THRESH, 0x0A00}},
+       "thresholds to 7 and 10"},
+      {middle(2, 1),
+       {{MFRB_SH_INJ_SHAPE(1), grown.trial | (grown.width << 12) |
+                                   (uint32_t(grown.amplitude + 2) << 24)}},
+       "amplitude of program 1 up by 2"},
+      {middle(3, 0), {{MFRB_SH_PASS_EN, 0x3}}, "pass 2 disabled"},
+      {plan[4].eff, {{MFRB_SH_PASS_EN, 0x7}}, "pass 2 enabled again"},
+  };
+
+  // Shadow writes of every commit, in order of the effective sample
+  std::vector<std::pair<uint64_t, std::function<void()>>> actions;
+  for (uint32_t r = 0; r < rounds; r++) {
+    actions.push_back({plan[r].eff, [&, r] {
+                         for (uint32_t beam = 0; beam < beams; beam++) {
+                           const Pulse& p = bench.pulses[plan[r].pulse_ids[beam]];
+                           program_pulse(h, beam, p, uint32_t(p.amplitude));
+                         }
+                         for (const Change& c : changes) {
+                           if (c.eff == plan[r].eff) {
+                             for (const auto& w : c.writes) h.write(w.first, w.second);
+                           }
+                         }
+                       }});
+  }
+  for (const Change& c : changes) {
+    if (c.eff == plan[4].eff) continue;
+    actions.push_back({c.eff, [&h, &c] {
+                         for (const auto& w : c.writes) h.write(w.first, w.second);
+                       }});
+  }
+  std::sort(actions.begin(), actions.end(),
+            [](const auto& a, const auto& b) { return a.first < b.first; });
+
+  bool refused_done = false;
+  size_t next_action = 0;
+  uint32_t commits = 0;
+  // A commit needs a header shown after it starts, so one commit a period at most
+  bench.during_period = [&](uint64_t seq) {
+    if (next_action < actions.size() && seq + 24 >= actions[next_action].first) {
+      uint64_t eff = actions[next_action].first;
+      actions[next_action].second();
+      mfrb::CommitDecision d = h.commit_live(eff, uint32_t(rng() % 40));
+      commits++;
+      h.progress("commit for %llu %s", (unsigned long long)eff, d.refused ? "refused" : "accepted");
+
+      // A refused program injects nothing, so its pulses leave the count
+      if (d.refused) {
+        for (Pulse& p : bench.pulses) {
+          if (p.injected && p.window_end() > eff && p.first() < eff + 600) p.counted = false;
+        }
+      }
+      next_action++;
+    } else if (!refused_done && next_action == 2) {
+      // Refuse one commit, at a sample already taken
+      uint64_t eff = bench.newest() - 5;
+      mfrb::CommitDecision late = h.commit_live(eff, 3);
+      h.progress("commit for %llu %s", (unsigned long long)eff,
+                 late.refused ? "refused" : "accepted");
+      h.check(late.refused, "commit for a sample already taken was accepted");
+      refused_done = true;
+    }
+  };
+  for (const Change& c : changes) {
+    h.progress("change at %llu: %s", (unsigned long long)c.eff, c.what);
+  }
+  h.progress("%zu injected pulses in %u rounds, %zu commits planned", bench.pulses.size(), rounds,
+             actions.size());
+  bench.feed(last_sample - bench.next_seq);
+  bench.settle();
+  h.model.set_frontend_tap(nullptr);
+  bench.compare(true);
+
+  // Recovered pulses against the ideal S/N
+  std::map<uint32_t, double> ideal = ideal_snr(h, bench, taps);
+  uint32_t counted = 0;
+  uint32_t good = 0;
+  uint32_t model_good = 0;
+  std::vector<std::string> misses;
+  for (const Pulse& p : bench.pulses) {
+    if (!p.counted) continue;
+    counted++;
+    if (ideal.count(p.id) && bench.model_snr(p) >= kSnrFraction * ideal[p.id]) model_good++;
+    const Taken* best = bench.best_candidate(p);
+    double reported = best ? snr_of(best->record) : 0.0;
+    double target = ideal.count(p.id) ? ideal[p.id] : 0.0;
+    double ratio = target > 0 ? reported / target : 0.0;
+    char line[200];
+    std::snprintf(line, sizeof line,
+                  "pulse %u beam %u trial %u width %u arrival %llu: ideal %.1f reported %.2f "
+                  "(%.2f), model %.2f",
+                  p.id, p.beam, p.trial, p.width, (unsigned long long)p.arrival, target, reported,
+                  ratio, bench.model_snr(p));
+    h.progress("%s", line);
+    if (ratio >= kSnrFraction) {
+      good++;
+    } else {
+      misses.push_back(line);
+    }
+  }
+  h.progress("misses (%zu):", misses.size());
+  for (const std::string& miss : misses) std::printf("  %s\n", miss.c_str());
+  for (const Pulse& p : bench.pulses) {
+    const Taken* best = bench.best_candidate(p);
+    if (p.counted && !best) {
+      h.progress("pulse %u: nearest model candidate of beam %u is %s", p.id, p.beam,
+                 bench.nearest_model_candidate(p).c_str());
+    }
+  }
+  double recall = counted ? double(good) / counted : 0.0;
+  h.progress("recall: %u of %u injected pulses at 80%% of the ideal S/N or above (%.1f%%), "
+             "%u commits; the model alone has %u",
+             good, counted, 100.0 * recall, commits, model_good);
+  h.check(ideal.size() == counted, "ideal S/N of %zu of %u pulses", ideal.size(), counted);
+  h.check(recall >= kRecallTarget, "recall %.1f%% below 95%%", 100.0 * recall);
+}
+
+void test_cutouts(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({{MFRB_SH_RATE, 0x00400040}});
+  std::mt19937_64 rng(h.seed() * 43 + 17);
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t delays = h.model.sizes().num_delays;
+
+  // One pulse a pass in each beam, each placed once its pass reports
+  std::vector<uint32_t> ids;
+  uint64_t origin = bench.next_seq;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    uint64_t start = origin + 30 * beam;
+    for (uint32_t pass = 0; pass < 3; pass++) {
+      start = std::max(start, origin + pass_ready(h, pass) + 80 + 30 * beam);
+      uint32_t trial = draw_trial(rng, pass, delays);
+      uint32_t width = (1u << (rng() % 4)) << pass;
+      double snr = std::uniform_real_distribution<double>(30, 60)(rng);
+      uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels - 1);
+      double amplitude = raw_amplitude(h, snr, width);
+      const Pulse& p = bench.add(beam, start + sweep, trial, width, amplitude, false);
+      ids.push_back(p.id);
+      start = p.tail() + 200;
+    }
+  }
+
+  // A broadband pulse at the top trial in every beam at once
+  uint64_t last = 0;
+  for (const Pulse& p : bench.pulses) last = std::max(last, p.tail());
+  uint32_t top = 2 * delays - 1;
+  uint32_t sweep = bench.tracks().offset(top, h.model.sizes().num_channels - 1);
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    const Pulse& p = bench.add(beam, last + 150 + sweep, top, 8, raw_amplitude(h, 50, 8), false);
+    ids.push_back(p.id);
+  }
+  h.progress("%zu pulses, the last %u together at trial %u with a sweep of %u samples",
+             bench.pulses.size(), beams, top, sweep);
+  bench.feed_to_end(400);
+  bench.settle();
+  bench.compare(true);
+  report_latency(h, bench, ids);
+
+  // Every beam asked for its largest cut-out at once
+  uint32_t admitted = 0;
+  uint32_t refused = 0;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    const Pulse& p = bench.pulses[ids[ids.size() - beams + beam]];
+    const Taken* trigger = bench.first_trigger(p);
+    if (!trigger) continue;
+    uint32_t flags = uint32_t(bits(trigger->record.words[1], 24, 8));
+    admitted += flags & 1;
+    refused += (flags >> 1) & 3 ? 1 : 0;
+    h.progress("beam %u: cut-out of %llu samples from %llu, flags 0x%x", beam,
+               (unsigned long long)bits(trigger->record.words[2], 48, 16),
+               (unsigned long long)bits(trigger->record.words[2], 0, 48), flags);
+  }
+  h.progress("largest cut-outs: %u admitted, %u refused", admitted, refused);
+  h.check(admitted + refused == beams, "%u of %u beams asked for the largest cut-out",
+          admitted + refused, beams);
+  h.check(bench.count(Record::kCutout) > 0, "no cut-out completed");
+}
+
+// Hard reset with reads outstanding and a write burst open
+void hard_reset_in_traffic(TopHarness& h, Bench& bench) {
+  h.progress("traffic until reads are outstanding and a write burst is open");
+  uint32_t reads = 0;
+  bench.stop_when = [&] {
+    reads = bench.read(MFRB_MM_STATUS) & 0x7F;
+    return reads >= 2 && h.open_write_bursts() > 0;
+  };
+  h.check(bench.feed(2000), "no moment with reads and a write burst open");
+  int64_t open_bursts = h.open_write_bursts();
+  bench.poll();
+  bench.compare(false);
+  h.assert_reset();
+  h.progress("hard reset with %u reads outstanding and %lld write bursts with data open", reads,
+             (long long)open_bursts);
+  h.run(4);
+  h.stream.clear();
+
+  // Write the slot setup in the first cycle after release, with a packet waiting
+  uint32_t valid_gap = h.stream.valid_gap_percent;
+  h.stream.valid_gap_percent = 0;
+  h.send(h.beamformer.packet(0, bench.next_seq, bench.spectrum(0, bench.next_seq, Rfi::kNone)));
+  uint64_t beats = h.stream.beats_sent();
+  h.release_reset();
+  h.tick();
+  h.write(MFRB_CUTOUT_SLOTS, bench.slots());
+  h.write(MFRB_CUTOUT_SLOT_SIZE, bench.slot_pages());
+  h.expect_reg(MFRB_CUTOUT_SLOTS, bench.slots(), 0x1FF, "CUTOUT_SLOTS written in the first cycle");
+  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+  uint64_t enabled = h.cycle();
+  h.wait_for([&] { return h.stream.beats_sent() != beats; }, 100, "the first beat after reset");
+  h.progress("first beat taken %llu cycles after the ENABLE write",
+             (unsigned long long)(h.cycle() - enabled));
+  h.stream.valid_gap_percent = valid_gap;
+  bench.next_seq++;
+  bench.new_segment(0);
+}
+
+// Search reset with bursts open; intake must resume in the first cycle after it.
+// Returns false when the reset never finished.
+bool search_reset_in_traffic(TopHarness& h, Bench& bench) {
+  h.progress("traffic until reads and writes are outstanding");
+  uint32_t mm = 0;
+  bench.stop_when = [&] {
+    mm = bench.read(MFRB_MM_STATUS);
+    return (mm & 0x7F) >= 2 && (mm >> 8 & 0xFF) >= 1;
+  };
+  h.check(bench.feed(2000), "no moment with reads and writes outstanding");
+  h.stream.paused = true;
+  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE | MFRB_CONTROL_SEARCH_RESET);
+  uint64_t written = h.cycle();
+  h.progress("search reset written with %u reads and %u write bursts outstanding", mm & 0x7F,
+             mm >> 8 & 0xFF);
+  h.wait_for([&] { return !h.stream.in_packet(); }, 20000, "the open packet to finish");
+  h.stream.clear();
+  bench.step(64);
+  bench.poll();
+  bench.compare(false);
+
+  // No more input reaches the model until intake resumes, so clear it now
+  h.check_records(false);
+  h.model.search_reset();
+  bench.new_segment(0);
+
+  // Keep a header shown so that it is taken in the first cycle intake resumes
+  uint32_t valid_gap = h.stream.valid_gap_percent;
+  uint32_t packet_gap = h.stream.packet_gap_max;
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+  h.send(h.beamformer.packet(1, bench.next_seq, bench.spectrum(1, bench.next_seq, Rfi::kNone)));
+  h.stream.paused = false;
+  uint64_t last_busy = 0;
+  uint64_t first_done = 0;
+  uint64_t first_beat = 0;
+  uint64_t beats = h.stream.beats_sent();
+  for (uint32_t polls = 0; polls < 40000 && !first_done; polls++) {
+    uint32_t control = h.read(MFRB_CONTROL);
+    if (h.stream.beats_sent() != beats && !first_beat) first_beat = h.cycle();
+    if (control & MFRB_CONTROL_SEARCH_RESET) {
+      last_busy = h.cycle();
+    } else {
+      first_done = h.cycle();
+    }
+  }
+
+  // The clear lies between the last busy read and the first done read
+  for (uint32_t edge = 0; edge < 100 && !first_beat; edge++) {
+    h.tick();
+    if (h.stream.beats_sent() != beats) first_beat = h.cycle();
+  }
+  h.progress("search reset busy until edge %llu, done at edge %llu, first beat at edge %llu",
+             (unsigned long long)last_busy, (unsigned long long)first_done,
+             (unsigned long long)first_beat);
+  h.check(first_done != 0, "search reset written at edge %llu still busy at edge %llu",
+          (unsigned long long)written, (unsigned long long)last_busy);
+  if (!first_done) return false;
+  // A read shows the register of its setup cycle, so the clear can fall inside the last busy
+  // read and intake can resume at the edge that completes it
+  h.check(first_beat >= last_busy, "a beat was taken while the search reset ran");
+  h.check(first_beat != 0 && first_beat <= first_done + 1,
+          "intake resumed at edge %llu, CONTROL read done at edge %llu",
+          (unsigned long long)first_beat, (unsigned long long)first_done);
+  h.expect_reg(MFRB_EVENT, MFRB_EVT_SEARCH_RESET_DONE, MFRB_EVT_SEARCH_RESET_DONE,
+               "EVENT after the search reset");
+  bench.set_fill_base(h.read(MFRB_CUTOUT_FILL) & 0xFF);
+  h.stream.valid_gap_percent = valid_gap;
+  h.stream.packet_gap_max = packet_gap;
+  bench.next_seq++;
+
+  // Counters keep their values, so the back end's are cleared for the next segment
+  for (uint32_t addr = MFRB_CNT_CANDIDATES; addr <= MFRB_CNT_CUTOUT_TIMEOUT; addr += 4) {
+    h.write(addr, 0);
+  }
+  return true;
+}
+
+void test_reset_traffic(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(128.0, 12.0);
+  bench.set_slots();
+  std::mt19937_64 rng(h.seed() * 47 + 19);
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t delays = h.model.sizes().num_delays;
+  auto pulses_from = [&](uint64_t from, uint32_t per_beam) {
+    for (uint32_t beam = 0; beam < beams; beam++) {
+      uint64_t start = from + 40 * beam;
+      for (uint32_t k = 0; k < per_beam; k++) {
+        uint32_t trial = draw_trial(rng, (beam + k) % 2, delays);
+        uint32_t width = 2u << (rng() % 3);
+        uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels - 1);
+        double amplitude = 40.0 * 12.0 / std::sqrt(double(h.model.sizes().num_channels) * width);
+        const Pulse& p = bench.add(beam, start + sweep, trial, width, amplitude, false);
+        start = p.tail() + 300;
+      }
+    }
+  };
+
+  // Traffic with the search running, then a hard reset inside it
+  h.progress("search under traffic with the reset shadow set");
+  bench.feed(200);
+  hard_reset_in_traffic(h, bench);
+
+  // Traffic after the hard reset, then a search reset inside it
+  bench.feed(200);
+  if (!search_reset_in_traffic(h, bench)) {
+    // End with a hard reset, so that the end-of-test checks can still run
+    h.progress("hard reset to leave the unfinished search reset");
+    h.stream.clear();
+    h.assert_reset();
+    h.run(4);
+    h.release_reset();
+    h.run(4);
+    h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+    return;
+  }
+
+  // Traffic after the search reset, with pulses, compared in full
+  pulses_from(bench.next_seq + pass_ready(h, 1) + 60, 1);
+  h.progress("%zu pulses after the search reset", bench.pulses.size());
+  bench.feed_to_end();
+  bench.settle();
+  bench.compare(true);
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) found += bench.best_candidate(p) != nullptr;
+  h.progress("%u of %zu pulses found after both resets", found, bench.pulses.size());
+  h.check(found == bench.pulses.size(), "%u of %zu pulses found after both resets", found,
+          bench.pulses.size());
+}
+
+void test_reconfig(TopHarness& h) { run_reconfig(h, true); }
+
+void test_reconfig_no_zero_dm(TopHarness& h) { run_reconfig(h, false); }
+
+}  // namespace
+
+const std::vector<TestEntry>& usecase_test_list() {
+  static const std::vector<TestEntry> tests = {
+      {"uc_bad_input", "RFI storms, faults and a candidate flood with the output held",
+       test_bad_input},
+      {"uc_reconfig", "masks, thresholds, pass enables and injector programs changed mid-pulse",
+       test_reconfig},
+      {"uc_reconfig_no_zdm", "uc_reconfig with zero-DM subtraction off", test_reconfig_no_zero_dm},
+      {"uc_cutouts", "trigger latency and cut-outs, the largest in every beam at once",
+       test_cutouts},
+      {"uc_reset_traffic", "hard reset and search reset under full traffic", test_reset_traffic},
+  };
+  return tests;
+}
