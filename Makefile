@@ -26,14 +26,16 @@ VERIBLE_FLAGS := --indentation_spaces=2 --port_declarations_indentation=indent \
 require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
 
-.PHONY: help all lint elab test fdmt-full tables mutants model synth pnr format clean
+.PHONY: help all lint elab test formal coverage fdmt-full top-full4 accept tables mutants model \
+  synth pnr format clean
 
 help:
-	@echo "targets: lint elab test fdmt-full tables mutants model synth pnr format clean"
+	@echo "targets: lint elab test formal coverage fdmt-full top-full4 accept tables mutants model"
+	@echo "  synth pnr format clean"
 	@echo "  make test TESTS=name,name runs some test groups"
 	@echo "  make synth UNIT=module CONFIG=small|full PARAMS=\"NAME VALUE ...\" synthesizes one unit"
 
-all: lint elab test
+all: lint elab test formal
 
 # Lint each shipped build, its macro view and the checkers
 lint: $(foreach config,$(CONFIGS),lint-$(config) lint-macro-$(config)) lint-chk
@@ -83,16 +85,42 @@ $(BUILD)/elab:
 
 elab-small elab-full: | $(BUILD)/elab
 
-# Run every test group
+# Run every simulation group, or the named groups
 test:
 	@$(call require,$(PYTHON))
 	@$(call require,verilator)
-	$(PYTHON) dv/tests/run_tests.py --jobs $(JOBS) $(if $(TESTS),--only $(TESTS))
+	$(PYTHON) dv/tests/run_tests.py --jobs $(JOBS) --select simulation $(if $(TESTS),--only $(TESTS))
+
+# Run every proof of dv/formal, each through its test group
+FORMAL_JOBS ?= 2
+
+formal:
+	@$(call require,$(PYTHON))
+	@$(call require,sby)
+	$(PYTHON) dv/tests/run_tests.py --jobs $(FORMAL_JOBS) --select formal
+
+# Measure line, branch and cover-point coverage on the tests of dv/cov/tests.txt
+coverage:
+	@$(call require,$(PYTHON))
+	@$(call require,verilator)
+	@$(call require,verilator_coverage)
+	$(PYTHON) dv/cov/run_cov.py --build $(BUILD)/cov --jobs 2
 
 # Run the FDMT engines at full size: 32-beam load and full-table rows
 fdmt-full:
 	@$(call require,verilator)
 	bash dv/unit/fdmt/run_full.sh
+
+# Four beams at full size, pulses in every pass
+top-full4:
+	@$(call require,verilator)
+	bash dv/tests/run_full_top.sh full4 full_search 1
+
+# 32-beam acceptance: work per period, then the real-rate load
+accept:
+	@$(call require,verilator)
+	bash dv/tests/run_full_top.sh full accept_throughput 1
+	bash dv/tests/run_full_top.sh full accept_realtime 1
 
 # Regenerate the FDMT constant tables
 tables:

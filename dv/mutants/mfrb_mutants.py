@@ -20,6 +20,8 @@ WORK = ROOT / "build/mutants"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "status",
            "reason"]
 TEST_LISTS = ["dv/tests/tests.list", "dv/unit/mutkill/tests.list"]
+DURATIONS = ROOT / "dv/tests/durations.list"
+UNLISTED_SECONDS = 120.0
 MAX_WAIVED = 2
 CACHE_LIMIT = "4G"
 RANDOM_BYTES = 1 << 20
@@ -205,7 +207,7 @@ def draw(args):
 
     write_header = not TABLE.exists() or TABLE.stat().st_size == 0
     with TABLE.open("a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS)
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
         if write_header:
             writer.writeheader()
         writer.writerows(new_rows)
@@ -269,6 +271,17 @@ def test_command(tree, name):
             if len(fields) == 3 and fields[0] == name:
                 return fields[2]
     return None
+
+
+def expected_seconds():
+    """Return the expected run time of each test group, as make test orders them."""
+    seconds = {}
+    if DURATIONS.exists():
+        for raw in DURATIONS.read_text().splitlines():
+            fields = raw.split("#", 1)[0].split()
+            if len(fields) == 2:
+                seconds[fields[0]] = float(fields[1])
+    return seconds
 
 
 def test_environment():
@@ -485,6 +498,11 @@ def run(args):
 
     # Rows of one test script share a build, with every mutant behind a
     # selector. Proofs read the RTL themselves, so their rows get copies.
+    expected = expected_seconds()
+
+    def test_seconds(row):
+        return expected.get(row["test"], UNLISTED_SECONDS)
+
     groups = {}
     for row in rows:
         command = test_command(ROOT, row["test"]) or ""
@@ -501,24 +519,16 @@ def run(args):
         placed = [row for row in group_rows if row["id"] not in misses]
         if not placed:
             return name, tree, misses, "nothing placed"
+        # Check the shared build with the group's shortest test
         probe = WORK / f"{tree.name}-probe"
         light_copy(tree, probe, 0)
-        command = test_command(ROOT, placed[0]["test"])
+        command = test_command(ROOT, min(placed, key=test_seconds)["test"])
         step = time.monotonic()
         verdict = run_test(probe, command, args.build_timeout, tree / "mutant.log")
         print(f"run: shared build for {name}, {len(placed)} rows, unmutated run "
               f"{'passed' if verdict == 'survived' else verdict} in "
               f"{time.monotonic() - step:.0f} s", flush=True)
         return name, tree, misses, verdict
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, tree, misses, verdict in pool.map(prepare, groups.items()):
-            early.update(misses)
-            if verdict == "survived":
-                for row in groups[name]:
-                    schema_of[row["id"]] = tree
-            else:
-                print(f"run: {name} falls back to one copy a row", flush=True)
 
     # Run the rows side by side
     def one(item):
@@ -543,8 +553,36 @@ def run(args):
         return {"id": row["id"], "test": row["test"], "result": result,
                 "seconds": f"{seconds:.0f}"}
 
+    # Queue a group's rows as soon as its shared build is ready, longest tests
+    # first, so that rows run while the other groups still build
+    numbered = list(enumerate(rows, start=1))
+    grouped = {row["id"] for group_rows in groups.values() for row in group_rows}
+    futures = {}
+
+    def queue(items):
+        for item in sorted(items, key=lambda item: -test_seconds(item[1])):
+            futures[item[0]] = pool.submit(one, item)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(one, enumerate(rows, start=1)))
+        ranked = sorted(groups.items(), key=lambda item: -sum(map(test_seconds, item[1])))
+        builds = [pool.submit(prepare, item) for item in ranked]
+        queue([item for item in numbered if item[1]["id"] not in grouped])
+        for future in concurrent.futures.as_completed(builds):
+            name, tree, misses, verdict = future.result()
+            early.update(misses)
+            if verdict == "survived":
+                for row in groups[name]:
+                    schema_of[row["id"]] = tree
+            elif verdict == "killed":
+                # A test that fails without a mutant kills nothing
+                print(f"run: {name} fails with no mutant selected, its rows are not run",
+                      flush=True)
+                early.update({row["id"]: "fails unmutated" for row in groups[name]})
+            else:
+                print(f"run: {name} falls back to one copy a row", flush=True)
+            members = {row["id"] for row in groups[name]}
+            queue([item for item in numbered if item[1]["id"] in members])
+        results = [futures[index].result() for index in range(1, len(rows) + 1)]
     with report_path.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=["id", "test", "result", "seconds"])
         writer.writeheader()

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Test runner of make test."""
+"""Test runner of make test and make formal."""
 
 import argparse
 import os
@@ -14,6 +14,10 @@ ROOT = Path(__file__).resolve().parents[2]
 SEPARATOR = " | "
 BUILD_ERROR = 2
 LISTS = [ROOT / "dv/tests/tests.list", ROOT / "dv/unit/mutkill/tests.list"]
+DURATIONS = ROOT / "dv/tests/durations.list"
+PROOF_SCRIPT = "dv/formal/run_sby.sh"
+UNLISTED_SECONDS = 120.0
+UNLISTED_BUILD = 60.0
 
 
 def read_list(path):
@@ -28,6 +32,72 @@ def read_list(path):
         name, known, command = (field.strip() for field in fields)
         groups.append((name, "" if known == "-" else known, command))
     return groups
+
+
+def is_proof(command):
+    return PROOF_SCRIPT in command
+
+
+def unlisted_proofs(groups):
+    """Return the proofs of dv/formal that no group runs."""
+    named = set()
+    for _, _, command in groups:
+        words = command.split()
+        for position, word in enumerate(words[:-1]):
+            if word.endswith(PROOF_SCRIPT):
+                named.add(words[position + 1])
+    folders = {path.parent.name for path in (ROOT / "dv/formal").glob("*/*.sby")}
+    return sorted(folders - named)
+
+
+def read_durations(path):
+    """Return the expected run time of each group and the build time of each script."""
+    runs, builds = {}, {}
+    if not path.exists():
+        return runs, builds
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        fields = raw.split("#", 1)[0].split()
+        if not fields:
+            continue
+        try:
+            if fields[0] == "build" and len(fields) == 3:
+                builds[fields[1]] = float(fields[2])
+            elif len(fields) == 2:
+                runs[fields[0]] = float(fields[1])
+            else:
+                raise ValueError
+        except ValueError:
+            sys.exit(f"{path}:{number}: expected name seconds or build script seconds")
+    return runs, builds
+
+
+def schedule(groups, runs, builds):
+    """Order the groups longest first and pick the group that builds each script's testbench.
+
+    The builder of a script is its shortest group, so that the others can start
+    soon, and it ranks by the whole chain it starts: the build, its own run
+    and the longest group waiting on it.
+    """
+    members = {}
+    for item in groups:
+        members.setdefault(family(item[1][2]), []).append(item)
+    rank = {}
+    builders = set()
+    work = 0.0
+    for key, items in members.items():
+        build = builds.get(key, UNLISTED_BUILD if key.endswith((".sh", ".py")) else 0.0)
+        for index, (name, _, _) in items:
+            rank[index] = runs.get(name, UNLISTED_SECONDS)
+            work += rank[index]
+        if build <= 0 or len(items) < 2:
+            continue
+        work += build
+        first = min(items, key=lambda item: (rank[item[0]], item[0]))
+        rest = [rank[index] for index, _ in items if index != first[0]]
+        rank[first[0]] = build + rank[first[0]] + max(rest)
+        builders.add(key)
+    ordered = sorted(groups, key=lambda item: (-rank[item[0]], item[0]))
+    return ordered, builders, work
 
 
 def build_environment():
@@ -70,6 +140,10 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated group names")
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per group")
     parser.add_argument("--log-dir", type=Path, default=ROOT / "build/tests")
+    parser.add_argument("--select", choices=["all", "simulation", "formal"], default="all",
+                        help="run the proofs of dv/formal, the other groups, or both")
+    parser.add_argument("--durations", type=Path, default=DURATIONS,
+                        help="expected run times that set the order")
     parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
                         help="groups run at once")
     args = parser.parse_args()
@@ -83,6 +157,14 @@ def main():
         if unknown:
             sys.exit(f"unknown test groups: {', '.join(sorted(unknown))}")
         groups = [group for group in groups if group[0] in wanted]
+    if args.select == "formal" and not args.only:
+        missing = unlisted_proofs(groups)
+        if missing:
+            print(f"run_tests: no test group runs the proofs {', '.join(missing)}")
+            print(f"0 passed, {len(missing)} failed", flush=True)
+            return 1
+    if args.select != "all" and not args.only:
+        groups = [group for group in groups if is_proof(group[2]) == (args.select == "formal")]
     if not groups:
         sys.exit("no test groups to run")
     args.log_dir.mkdir(parents=True, exist_ok=True)
@@ -90,8 +172,11 @@ def main():
     passed = failed = 0
     blocking = []
     known_failures = []
-    # Start the proofs first, because they build nothing and run longest
-    pending = sorted(enumerate(groups, start=1), key=lambda item: "run_sby.sh" not in item[1][2])
+    measured = {}
+    runs, builds = read_durations(args.durations)
+    pending, shared, work = schedule(list(enumerate(groups, start=1)), runs, builds)
+    print(f"run_tests: {len(groups)} groups, {args.jobs} at once, longest first, "
+          f"about {work:.0f} s of work", flush=True)
     running = {}
     built = set()
     building = set()
@@ -128,7 +213,7 @@ def main():
             key = family(command)
             if key in building:
                 continue
-            if key not in built:
+            if key in shared and key not in built:
                 building.add(key)
             pending.remove(item)
             log_path = args.log_dir / f"{name}.log"
@@ -155,7 +240,13 @@ def main():
             if key in building:
                 building.discard(key)
                 built.add(key)
+            measured[name] = seconds
             report(index, name, known, status, timed_out, seconds, log_path)
+
+    # Keep the measured times, for updating the durations list
+    with (args.log_dir / f"durations-{args.select}.txt").open("w") as handle:
+        for name, seconds in sorted(measured.items(), key=lambda item: -item[1]):
+            handle.write(f"{name} {seconds:.0f}\n")
 
     for name, reason in known_failures:
         print(f"known issue: {name}: {reason}")

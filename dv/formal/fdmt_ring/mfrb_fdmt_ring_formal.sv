@@ -6,7 +6,9 @@ module mfrb_fdmt_ring_formal
   import mfrb_fdmt_off_pkg::*;
 #(
   parameter int unsigned PASS = 0,
-  parameter int unsigned INDEX_W = 5
+  // Eight block indices are the fewest that wrap the deepest ring (five
+  // slots), so the proof sees every slot written over
+  parameter int unsigned INDEX_W = 3
 ) (
   input logic               clk,
   input logic               rst_n,
@@ -158,6 +160,15 @@ module mfrb_fdmt_ring_formal
   always_comb begin
     if (rst_n) begin
       c_full : cover (ctx_valid && ctx.valid_lags == LAG_W'(MAX_LAG) && lag == LAG_W'(MAX_LAG));
+    end
+  end
+
+  // Reach a block that writes over an older tile of the deepest ring
+  always_comb begin
+    if (rst_n) begin
+      c_reuse :
+      cover (ctx_valid && filled_q[NUM_ITERATIONS][ctx.slot[NUM_ITERATIONS]] &&
+                       prev_valid_q && index_q != owner_q[NUM_ITERATIONS][ctx.slot[NUM_ITERATIONS]]);
     end
   end
 

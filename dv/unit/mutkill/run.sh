@@ -21,6 +21,14 @@ case "$test_name" in
     bench=ctrl_corner
     sources=("${common[@]}" rtl/mfrb_reg_pkg.sv rtl/mfrb_ctrl*.sv rtl/chk/mfrb_ctrl_chk.sv
       "$build/ctrl_bind.sv") ;;
+  table_swap)
+    bench=cluster_corner
+    sources=("${common[@]}" rtl/mfrb_cluster_pkg.sv rtl/mfrb_ram_*.sv rtl/mfrb_fifo*.sv)
+    for file in rtl/mfrb_cluster*.sv; do
+      [[ "$file" == *_pkg.sv ]] || sources+=("$file")
+    done
+    sources+=(rtl/chk/mfrb_fifo_chk.sv rtl/chk/mfrb_ram_chk.sv rtl/chk/mfrb_prim_bind.sv
+      rtl/chk/mfrb_cluster_chk.sv "$build/cluster_bind.sv") ;;
   *)
     echo "FAIL $test_name: no such corner-case test"
     exit 2 ;;
@@ -33,6 +41,7 @@ mkdir -p "$obj"
   flock 9
   echo "mutkill: building mfrb_${bench}_tb in ${obj#"$root"/}"
   grep "^bind mfrb_ctrl " rtl/chk/mfrb_bind.sv > "$build/ctrl_bind.sv"
+  grep "^bind mfrb_cluster " rtl/chk/mfrb_bind.sv > "$build/cluster_bind.sv"
   verilator --binary --timing --assert --build-jobs 2 \
     --x-initial unique --x-assign unique -Wno-fatal \
     --top-module "mfrb_${bench}_tb" \
