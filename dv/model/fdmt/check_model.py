@@ -13,7 +13,7 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[3]
 BUILD = ROOT / os.environ.get("FDMT_VERIF_DIR", "build/fdmt_verif")
 TOOL = BUILD / "fdmt_dump"
-SOURCES = sorted((ROOT / "dv" / "model" / "fdmt").glob("*.cpp"))
+SOURCES = sorted((ROOT / "dv" / "model" / "fdmt").glob("*.cpp")) + [ROOT / "dv" / "model" / "mfrb_model_inj.cpp"]
 
 sys.path.insert(0, str(ROOT / "dv" / "ref"))
 import fdmt_ref as ref  # noqa: E402
@@ -25,7 +25,8 @@ def build_tool():
     if TOOL.exists() and TOOL.stat().st_mtime > newest:
         return
     print("building the model tool", flush=True)
-    subprocess.run(["g++", "-std=c++17", "-O2", "-Wall", "-o", str(TOOL)] + [str(s) for s in SOURCES],
+    subprocess.run(["g++", "-std=c++17", "-O2", "-Wall", "-I", str(ROOT / "dv" / "model"), "-o", str(TOOL)] +
+                   [str(s) for s in SOURCES],
                    check=True)
 
 

@@ -10,6 +10,7 @@
 
 #include "fdmt_model.h"
 #include "fdmt_tables.h"
+#include "mfrb_model_inj.h"
 
 using namespace mfrb::fdmt;
 
@@ -90,6 +91,12 @@ int main(int argc, char** argv) {
     const Tables tables = Tables::named(argv[2]);
     if (command == "tables") {
       std::cout << tables.dump();
+
+      // Add the injector's channel fractions, which the table package carries
+      std::cout << "INJ_FRAC_W " << mfrb::kInjFracBits << "\n";
+      std::cout << "INJ_CHAN_FRAC";
+      for (uint32_t fraction : mfrb::injector_fractions(tables.channels())) std::cout << " " << fraction;
+      std::cout << "\n";
       return 0;
     }
     if (command == "figures") {
