@@ -163,7 +163,8 @@ covering test that has not been written yet is said to be missing.
      - Gap-fill writes are marked and rank below the DMA credit, and live
        ring writes keep their priority.
      - ``mm_fill`` (DMA share over a 2,048-sample fill with every other
-       client busy).
+       client busy), ``regs_cutout_bandwidth`` (a 1,024-sample gap in every
+       beam with cut-outs pending, at the top level).
    * - R9
      - A cut-out whose span never becomes durable holds the DMA until a
        search reset.
@@ -180,3 +181,55 @@ covering test that has not been written yet is said to be missing.
        in *Interface specification*, section Configuration sets.
      - ``fe_commit_live`` (commits in every cycle position relative to a
        header under full traffic).
+   * - R11
+     - Every bright pulse lifts the scale of all rows of its pass by up to 3/16
+       a block, and the scale falls back by 1/16 a block, which is 2 and 4
+       times slower in real time in passes 1 and 2. With pulses about 900
+       samples apart the row scale stayed 1.2 to 1.45 times too high, and the
+       reported S/N fell to 0.6 of the ideal. A one-block warm-up with a mean
+       of 0 gave a poor first estimate.
+     - serious
+     - The seed takes the block mean, the warm-up lasts four blocks with
+       falling weight, and a valid update limits the mean step to ``S / 16``,
+       holds the scale when the block mean is beyond one scale and limits its
+       rise to ``max(S / 64, SCALE_FLOOR)``. One boxcar scale per 4 rows in
+       the small configuration (*Back-end rules*, sections Row statistics and
+       Boxcar scaling).
+     - ``be_pulses``, ``search_fidelity`` (each pulse against the NumPy ideal),
+       ``be_noise``.
+   * - R12
+     - The front-end statistics updates rounded toward minus infinity, so the
+       scale settled half a count low at a shift of 8 and fell to its floor at
+       a shift of 12, and slow statistics could not be used to keep a wide
+       pulse out of its own channel statistics.
+     - moderate
+     - Each update adds half of its last step, and the automatic mask also
+       treats a scale at or below that step as too low, because a constant
+       channel now stops decaying there (*Front-end processing*, section
+       Channel statistics).
+     - ``search_fidelity`` (slow statistics), ``search_masked_beam``,
+       ``fe_masked_beam``.
+   * - R13
+     - A search reset while the trial unit waited for write completions of a
+       block never finished, because the block waiting in the completion FIFO
+       counted as memory work under halt.
+     - serious
+     - Only marked writes sent and not yet completed count as memory work
+       under halt, and the clear empties that FIFO.
+     - ``regs_search_reset``, ``uc_reset_traffic``.
+   * - R14
+     - The injector placed a pulse at the lower edge of each channel without
+       the smear of a real pulse, so width-1 injected pulses missed the FDMT
+       tracks by a sample in some channels and were recovered at 0.68.
+     - moderate
+     - An injected pulse covers each channel's own share of the sweep
+       (*Back-end rules*, section Pulse injector).
+     - ``uc_reconfig`` (recall of injected pulses against the NumPy ideal).
+   * - R15
+     - ``LAG_LIMIT`` and ``CUTOUT_SLOTS`` clamped the whole written word
+       instead of their fields, and a search reset could clear while the RFI
+       and normalization units still held an item.
+     - moderate
+     - The fields are taken before the clamp, and the search reset also waits
+       for the front end to drain.
+     - ``regs_map``, ``regs_search_reset_fe``.

@@ -516,14 +516,14 @@ as well.
    fdmt reader      read buffer                1 x 256 x 512     131,072     16.0     RTL
    ingest           input FIFO                 1 x 4,096 x 130   532,480     65.0     RTL
    ingest           resync queue               1 x 16 x 128      2,048       0.2      RTL
-   rfi              channel statistics         1 x 8,192 x 128   1,048,576   128.0    RTL
+   rfi              channel statistics         2 x 4,096 x 128   1,048,576   128.0    RTL
    rfi              spectrum buffer            1 x 512 x 140     71,680      8.8      RTL
    norm             decimator partials         2 x 8,192 x 32    524,288     64.0     RTL
    ring writer      packer FIFOs               3 x 32 x 570      54,720      6.7      RTL
    ring writer      completion queue           1 x 64 x 57       3,648       0.4      RTL
    memory manager   reorder buffer             1 x 1,024 x 513   525,312     64.1     RTL
    memory manager   write combining buffers    5 x 64 x 576      184,320     22.5     RTL
-   trial            row statistics             1 x 131,072 x 32  4,194,304   512.0    RTL
+   trial            row statistics             32 x 4,096 x 32   4,194,304   512.0    RTL
    trial            row FIFO                   1 x 64 x 527      33,728      4.1      RTL
    trial            plane read buffers         2 x 64 x 512      65,536      8.0      RTL
    cluster          tables and order matrices  1 x 32 x 3,952    126,464     15.4     RTL

@@ -587,7 +587,8 @@ in flight. Some inputs of the checker are internal signals of the engine,
 which you connect by hierarchical name in the bind.
 
 The proof ``dv/formal/fdmt_ring`` takes the slot unit of the engine in the
-small configuration with 5-bit block indices, for pass 0 and for pass 1, and
+small configuration with 3-bit block indices (eight blocks, the fewest that
+wrap the deepest ring of 5 slots), for pass 0 and for pass 1, and
 shows with ``abc pdr`` (an unbounded proof) that a block writes slot
 ``b mod RING_DEPTH``, that it never writes a slot that it or the block before
 it reads, that every slot it reads still holds the tile of block ``b - lag``,

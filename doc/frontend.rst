@@ -22,6 +22,8 @@ Units
      - channel statistics, masks, clipping, replacement, zero-DM subtraction
    * - normalization (``mfrb_norm``)
      - scaling and requantization to signed 8 bits
+   * - pulse injector (``mfrb_inj``)
+     - programmed dispersed pulses added to the normalized spectra
    * - decimators (``mfrb_decim``)
      - pass-1 and pass-2 samples
    * - ring writer (``mfrb_ring_writer``)

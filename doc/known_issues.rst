@@ -14,23 +14,20 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``be_pulses``
-     - 15 of 20 pulses reach 80 % of the ideal S/N computed from the stimulus,
-       against a target of 95 %. The RTL equals the model on every detection
-       and record, so the shortfall lies in the rules. The five misses are
-       dispersed pulses at high trials (62 to 78 %), where the row scale has
-       been raised by earlier bright pulses seen at wrong trials (see the
-       weakness on scale pumping) and passes 1 and 2 lose S/N as in
-       ``search_fidelity``. A single-row pulse placed in the first blocks
-       after its group turns valid is also reported at 1.26 of its ideal,
-       because the warm scale is a one-block estimate.
-   * - ``search_fidelity``
-     - 7 of 24 pulses reach 80 % of the ideal S/N from NumPy, against a target
-       of 95 %. The RTL equals the model on every record. The reported S/N is
-       about 0.75 to 0.8 of the ideal in pass 0, 0.6 to 0.7 in pass 1 and 0.5
-       to 0.6 in pass 2. The test runs the front end with clipping and zero-DM
-       off, because the default clip of 5 cuts a bright pulse to about 4 sigma
-       a channel.
+   * - ``uc_reconfig``
+     - With zero-DM subtraction on (the reset value of ``SH_RFI_CLIP``), 14 of
+       20 injected pulses reach 80 % of the ideal S/N, against a target of
+       95 %. The RTL equals the model on every record and ring byte. The
+       injector adds its pulses after the subtraction, so the lowest trials,
+       whose rows carry almost no noise once the spectrum mean is removed,
+       report four of them far above their ideal and ahead of the arrival,
+       and two pass-2 pulses get no candidate. ``uc_reconfig_no_zdm`` runs the
+       same commits with zero-DM off and reaches the target.
+   * - ``full_search`` (``make top-full4``, outside CI)
+     - Four beams at the full channel and delay counts, on the tree before
+       the new row-statistics rules and the injector: every record equal to
+       the model, but 7 of 16 pulses at 80 % of the ideal S/N. It has not been
+       rerun on the current rules.
 
 Features not built or not measured
 ----------------------------------
@@ -41,40 +38,29 @@ Features not built or not measured
 
    * - Item
      - State
-   * - pulse injector
-     - ``mfrb_inj`` is specified in *Back-end rules* but not built, so use
-       case 4's injected pulses are not run.
-   * - four beams at full size end to end
-     - Not run. The top-level harness fixes the small sizes, and pass 2 at
-       2,048 delays needs about 8,700 periods before its first report, which
-       is well over an hour of simulation. ``make fdmt-full`` runs the FDMT
-       engines alone at full size.
    * - 32-beam acceptance run
-     - The per-period work of the whole block (target 30,720 cycles),
-       sustained memory traffic (target under 24 GB/s) and the fidelity and
-       trigger-latency figures at full size are not measured. The FDMT
-       engines alone are measured at 32 beams by ``make fdmt-full``.
-   * - coverage
-     - ``make coverage`` does not exist.
-   * - back-end mutants
-     - The 14 rows of the trial, cluster, candidate-queue and cut-out units
-       were run once outside CI: 13 killed, and M034 (the default of the
-       cluster table's write enable stuck at 1) survived ``be_flood``. Reading
-       the unit, the mutant writes the resident beam's table back to its own
-       address every cycle, and that entry is read only after the beam is
-       swapped out, so it looks equivalent, but no proof or killing test
-       exists yet. M037 did not build and left the table. CI does not run the
-       back-end rows.
+     - Not run as specified (4,096 periods after a warm-up of one sweep), which
+       needs an estimated 14 to 50 hours of simulation here. Shortened runs of
+       ``make accept`` on the tree before the injector and the new statistics
+       rules gave 20,736 cycles a period over a window of 128 periods after 64
+       periods of warm-up (target 30,720 over 1,024), and at the real rate
+       over 72 periods an input FIFO high-water mark of 1,500 of 4,096, 6.78
+       GB/s and a mean read burst of 14.96 beats. Those windows cover the
+       start-up after the epoch, before pass 2 reports, so they are not
+       steady-state figures, and no trigger latency exists at 32 beams.
+   * - coverage in CI
+     - ``make coverage`` runs outside CI. The back-end testbench takes about
+       27 minutes to build with coverage, which does not fit the CI time.
+       Its last run reached 97.9 % of lines and 97.0 % of branches over the
+       RTL, with four files below 90 % (``mfrb_ctrl`` 84.8 % and 78.1 %,
+       ``mfrb_ctrl_counter`` 83.3 % and 85.7 %, ``mfrb_bank_sel`` 88.9 % of
+       branches, ``mfrb_ring_issue`` 85.5 % of branches), and 31 of 40
+       cover points. Counter saturation, the oldest-bank fallback and the
+       writes of some shadow registers are not reached.
    * - proofs
-     - The ring writer proof is bounded to 12 cycles. The FDMT ring proof was
-       not made smaller and takes several minutes of CI.
-   * - CI time
-     - ``bash .ci/run`` took 2,833 s (47 minutes) on 8 cores, against an aim
-       of 30 minutes once the mutants run: lint 219 s, ``make test`` 1,241 s
-       with the elaboration beside it, and ``make mutants`` 1,373 s. The
-       longest items are the FDMT ring proof (about 8 minutes) and three
-       front-end mutants that are killed by the cycle watchdog after about 6
-       minutes each.
+     - The ring writer proof is bounded to 12 cycles. No proof covers
+       progress within a bound, and candidate order and the single use of
+       each input spectrum are checked in simulation only.
    * - layout
      - ``make pnr`` is not set up, and no gate-level simulation has been run.
 
@@ -87,19 +73,28 @@ Timing and area
 
    * - Item
      - State
+   * - synthesis and timing of the units
+     - Synthesis of every unit of the full configuration was started on a
+       copy of the tree from before the timing changes below. Only
+       ``mfrb_cluster`` finished synthesis (88,983 cells, 18,585 um2 of which
+       7,090 um2 in 86 macros), which is past 40,000 cells and needs placing
+       at reduced size or split into its table and comparators and its
+       sequencer. The FDMT engines, the trial unit and the memory manager have
+       no timing report yet.
    * - RFI excision
-     - With a register after the statistics RAM, the worst setup slack of
-       ``mfrb_rfi`` (full configuration, slow corner, ideal clock) after
-       placement and resizing is -9.4 ps at 40 % utilization (-421 ps before
-       the register). The path runs from the read address through the row
-       select of the statistics RAM macros into the first stage. Detailed
-       placement failed to legalize cells beside the RAM macros at 40 % and
-       at 30 % utilization (-77 ps there), so the unit has no legal placement
-       yet.
-   * - other units
-     - Only ``mfrb_norm`` has been placed (93.7 ps of setup slack at the slow
-       corner). The FDMT engines, the back end and the memory manager have
-       been synthesized for area at most and not timed.
+     - The statistics RAM is now split into two halves, with the half and
+       seed selects after the first register, which removes two logic levels
+       from the path that failed by 9.4 ps. This has not been timed, and the
+       unit has no legal placement yet (detailed placement failed beside the
+       RAM macros at 40 % and 30 % utilization).
+   * - trial statistics
+     - The row statistics RAM is cut into 32 parts, each registered before
+       the part is chosen, to keep a 1,024-row macro select out of the read
+       cycle. The group state of 4,096 by 3 flops is read through a 4,096-way
+       select at issue, which may be the next critical path. Not timed.
+   * - pulse injector
+     - Five edge offsets a beat make 40 partial products and a 13 by 11
+       product in one stage. Not timed.
    * - full elaboration memory
      - Yosys takes about 9 GB to elaborate the full build, and was stopped by
        the out-of-memory killer once while other builds ran beside it.
@@ -113,30 +108,9 @@ Weaknesses
 
    * - Item
      - State
-   * - scale pumping in the trial unit
-     - A bright pulse seen at a wrong trial covers several blocks of a row and
-       raises its scale by up to 3/16 a block, which then falls by 1/16 a
-       block (2,048 samples in pass 2), so a later pulse in that row is
-       reported low. Limiting each rise to ``S >> 6`` improved the dispersed
-       pulses of ``be_pulses`` in a run with that rule, but a scale below 64
-       could then never rise again, so a row that saw a long run of zeros (a
-       masked beam that is unmasked) would report noise as detections. The
-       rule is not changed.
-   * - power-on in the top-level harness
-     - With some seeds of the random initial state (5 to 7 were seen) every
-       top-level test fails in its first cycles: outputs are high while
-       ``rst_n`` is low and the reset-quiet assertions fire. The harness holds
-       ``rst_n`` low from time 0, so the simulator sees no falling edge and
-       the asynchronously reset flops keep their random value until the first
-       clock edge. The tests in the list run seed 1. The harness should give
-       the reset a falling edge, and the RTL side has not been examined.
    * - flagged samples in the row statistics
      - Gap-filled samples enter the trial statistics, because no flag travels
        with the ring data.
-   * - front-end statistics rounding
-     - The front-end statistics update floors its shift, so the mean and
-       scale sit about ``2^(A-1)/256`` counts low. At an update shift of 10
-       the normalized sigma came out at 7 instead of 3.75 in a probe.
    * - bank retirement
      - Retirement waits a settling time of ``4 * IN_FIFO_DEPTH + 1,024``
        cycles after a beam starts or resynchronizes. When a bank is freed
@@ -173,3 +147,29 @@ Weaknesses
      - Verilator 5.052 reads ``$past`` of a signal declared inside a generate
        loop from the first loop instance. Checkers keep explicit previous-value
        flops instead.
+   * - injection with zero-DM on
+     - The injector adds after the zero-DM subtraction, so an injected pulse
+       is not reduced by its own spectrum mean as a real pulse is, and the
+       lowest trials report it against rows with almost no noise.
+   * - pass-2 row scale
+     - With pulses about 900 samples apart, the pass-2 row scale still sits
+       about 9 % above its noise value in ``search_fidelity``.
+   * - ideal S/N of smeared pulses
+     - The ideal uses a boxcar of the true width on a pulse smeared within
+       each channel, so narrow pass-2 pulses are reported at up to 1.57 of it.
+   * - cut-out bandwidth at the top
+     - ``regs_cutout_bandwidth`` sees the DMA at 0.100 beats a cycle during a
+       gap fill, but the memory model never saturates the port, so the
+       guarantee itself is tested only in ``mm_fill``.
+   * - counters not raised at the top
+     - ``CNT_RING_OVERRUN``, ``CNT_CLUSTER_EVICT``, ``CNT_LATE_DROP`` and
+       ``CNT_CUTOUT_TIMEOUT`` are never raised by a top-level test, and no
+       counter is driven to saturation.
+   * - search reset and commit status
+     - *Interface specification* does not say whether a search reset clears
+       ``COMMIT_STATUS``.
+   * - flagged spectra event
+     - ``CNT_FLAGGED`` has no event bit.
+   * - mutant runner
+     - The mutant runner does not stop its test processes if it is itself
+       killed.

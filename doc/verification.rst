@@ -87,12 +87,20 @@ Every test ends the same way. The harness drains the input stream, polls
   sample, within the ring depth;
 - the protocol error count of the memory model, which must be 0.
 
+At power-on the harness holds ``rst_n`` low through two clock edges with
+assertions off before it looks at any output. Verilator applies an
+asynchronous reset only on an edge of the reset net, and a synchronized reset
+that starts low from the random initial state never falls, so its flops would
+keep random values until the first clock edge.
+
 While the test runs, the harness also checks that no output of the reset list
 is high during a hard reset and the two synchronizer cycles after it, that
 ``pready`` is always 1, that a word on ``m_axis`` is held until it is taken,
 and that ``s_axis_tready`` stays low while a search reset runs. A design
-assertion or a watchdog expiry (4,000,000 cycles unless ``+cycles=`` says
-otherwise) ends the test as a failure at once.
+assertion, a watchdog expiry (4,000,000 cycles unless ``+cycles=`` says
+otherwise), a wait of the test that runs out, or 200,000 cycles without a
+transfer on any port (unless ``+stall_cycles=`` says otherwise) ends the test
+as a failure at once.
 
 Running a test
 ~~~~~~~~~~~~~~
@@ -295,8 +303,9 @@ the rings, counters and records of each test are compared with the model.
    * - ``search_fidelity``
      - Gaussian noise and dispersed boxcar pulses smeared within each channel,
        random DM, width and arrival, ideal S/N 12 to 200 from
-       ``dv/ref/snr_ideal.py``, misses listed, passes when 95 % of the pulses
-       reach 80 % of the ideal
+       ``dv/ref/snr_ideal.py``, front end without clip or zero-DM and with
+       channel statistics of weight 1/1024, misses listed, passes when 95 %
+       of the pulses reach 80 % of the ideal
      - *Back-end rules*; use case 2 of the requirements
    * - ``search_straddle``
      - a pulse on the pass-0/pass-1 boundary, reported once
@@ -319,9 +328,217 @@ the rings, counters and records of each test are compared with the model.
      - the periods from each pulse's tail at the bottom of the band to its
        trigger on ``m_axis``, failing above 512
      - *Back-end rules*: Latency
+   * - ``uc_bad_input``
+     - narrowband, broadband and zero-DM storms in every beam at once, missing,
+       flagged, duplicated and saturated spectra, and a flood of 480 pulses in
+       passes 0 and 1 while the output is held for 500 periods. Every record,
+       the time order of each beam's candidates and every drop and eviction
+       counter are compared with the model. Every spectrum sent must count
+       once, as data, as flagged or as a duplicate, and gap samples fill the
+       rest of each beam's sequence.
+     - use case 3 of the requirements, *Back-end rules*: Cluster closing and
+       release, Candidate queue and triggers
+   * - ``uc_reconfig``
+     - 20 injected pulses in five rounds of programs committed while spectra
+       stream, changes that land inside a pulse (a static mask, both
+       thresholds, a program's amplitude, pass 2 off and on again) and one
+       refused commit. Ring bytes and records must equal the model, and 95 %
+       of the pulses must reach 80 % of the ideal S/N. Misses are listed.
+     - use case 4, *Back-end rules*: Pulse injector, *Interface
+       specification*: Configuration sets
+   * - ``uc_reconfig_no_zdm``
+     - ``uc_reconfig`` with zero-DM subtraction off and clipping and the
+       automatic mask on, the setting of ``search_fidelity``
+     - use case 4, *Back-end rules*: Pulse injector
+   * - ``uc_cutouts``
+     - a pulse in each pass of every beam, then a pulse at the top trial in
+       every beam at once, so that every beam asks for its longest span
+       together. The latency from each pulse's tail to its trigger is printed
+       and must not exceed 512 periods. Every completed cut-out is compared
+       byte for byte with the model's pass-0 ring.
+     - use case 5, *Back-end rules*: Cut-out DMA, Trigger latency
+   * - ``uc_reset_traffic``
+     - a hard reset with reads outstanding and a write burst open, then a
+       search reset with reads and writes outstanding, each under full
+       traffic. A register is written in the first cycle after the hard
+       reset, and a waiting packet header must be taken in the first cycle
+       that intake resumes after the search reset. Records are compared
+       before each reset and in full after both.
+     - *Interface specification*: Hard reset, Search reset
+   * - ``regs_map``
+     - every register read after a hard reset that follows writes of other
+       values, every read-write register written with all ones, all zeros,
+       two patterns and one byte at a time, writes of all ones to every
+       read-only, W1C and counter register, and reads and writes at 15
+       addresses outside the map
+     - *Interface specification*: Registers
+   * - ``regs_counters``
+     - every front-end counter driven by its own event and compared with the
+       model, ``CNT_MEM_ERR`` by an injected read error, ``CNT_IN_STALL``
+       counting every cycle of a full FIFO, every counter cleared by a write,
+       ``CNT_HDR_ERR`` and ``HDR_ERR`` cleared one cycle before, in and one
+       cycle after the cycle of their event, and 24 resyncs behind a held
+       output for ``CNT_RESYNC_DROP``
+     - *Interface specification*: Counters, Concurrent requests
+   * - ``regs_irq``
+     - each front-end event bit but ``RING_OVERRUN`` raised by its event with
+       only its own enable set, with ``irq`` checked at every edge, and
+       ``IRQ_ENABLE`` switched off and on while the bit is set
+     - *Interface specification*: Global registers
+   * - ``regs_hard_reset``
+     - hard reset with a write burst open and reads outstanding, a packet
+       waiting on ``s_axis`` and the ``CONTROL`` write in the first cycle
+       after the synchronized release
+     - *Interface specification*: Hard reset
+   * - ``regs_search_reset``
+     - search reset with a write burst open and reads outstanding while
+       spectra keep arriving, ``CONTROL`` read back to back until done
+     - *Interface specification*: Search reset
+   * - ``regs_search_reset_fe``
+     - the same search reset with the search idle and only the front end busy
+     - *Interface specification*: Search reset
+   * - ``regs_search_events``
+     - two triggers at once for one cut-out slot, a release that frees it for
+       a third trigger, whose copy is cut short by a resync of its beam, and a
+       rate limit of zero, with every back-end event bit that these raise
+       checked at ``irq``
+     - *Interface specification*: DM-time plane and cut-out slots, Global
+       registers; *Back-end rules*: Admission
+   * - ``regs_cutout_bandwidth``
+     - a gap of 1,024 samples in every beam while long cut-outs are queued,
+       with the cut-out DMA's read and write beats counted over 11,008 cycles
+       of the fill
+     - *Memory manager*: Cut-out guarantee; *Back-end rules*: Admission
+
+The use-case tests check the injector against the front-end model, which adds
+the programs of each spectrum's own bank after normalization and smears each
+pulse over every channel's share of the sweep. The ideal S/N of an injected
+pulse comes from ``dv/tests/usecase_snr.py``, which works like the ideal of use
+case 2. It takes the difference of the model's normalized spectra with and
+without the pulse, shifts every channel back by the floating-point delay of
+its centre at the pulse's true sweep, and applies a boxcar of the true width
+near the arrival. The noise is the per-channel variance of the spectra without
+the pulse. The smear adds signal that a boxcar of the true width does not
+collect, so a search that collects it can report more than the ideal.
+
+The use-case tests gave these figures with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figures
+     - Result
+   * - ``uc_bad_input``
+     - 1,116 candidates, 27 triggers and 64 completions equal the model. 210
+       candidates and 37 triggers were dropped on a full queue, 261 triggers
+       by the rate limit, 994 clusters were evicted and 165 detections fell
+       below the floor, each count equal to the model. Of 8,036 spectra sent,
+       with 44 missing and 14 duplicated, every one was counted once.
+     - pass
+   * - ``uc_reconfig``
+     - 9 commits were accepted and 1 refused. 39 candidates, 37 triggers, 37
+       completions, 577,280 cut-out bytes and 1,462,784 ring bytes equal the
+       model. 14 of 20 injected pulses reach 80 % of the ideal S/N, the same
+       14 in the model alone, with reported over ideal from 0.88 to 2.31.
+       Four misses (pulses 0, 4, 5 and 9) have their cluster peak at trial 0
+       with the widest boxcar, 50 to 210 samples before the arrival, outside
+       the match window. Two pass-2 misses (pulses 2 and 8) have no candidate
+       within 200 samples. The injector adds after the zero-DM subtraction,
+       which is enabled at reset. The subtraction removes the broadband noise
+       of the low-DM rows but not the injected pulse, so these rows report
+       the smeared pulse above its ideal.
+     - fail
+   * - ``uc_reconfig_no_zdm``
+     - 19 of 20 injected pulses reach 80 % of the ideal S/N (95.0 %), the
+       same 19 in the model alone, with every record and ring byte equal to
+       the model.
+     - pass
+   * - ``uc_cutouts``
+     - The trigger latency is 140 periods on average and 200 at worst over 16
+       pulses, with the input paced at 300 cycles a period. The four longest
+       spans were admitted together, and 417,024 cut-out bytes equal the
+       model's pass-0 ring.
+     - pass
+   * - ``uc_reset_traffic``
+     - The hard reset met 6 reads and a write burst open, and the first
+       header was taken one cycle after the ``ENABLE`` write. The search
+       reset, written with 2 reads and 4 write bursts outstanding, finished
+       190 cycles later, and the waiting header was taken at the edge of the
+       last ``CONTROL`` read that still showed it busy, which the register
+       timing allows. 4 candidates, 4 triggers and 4 completions equal the
+       model after both resets, and all 4 pulses were found.
+     - pass
+
+The register and reset tests gave these figures with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figures
+     - Result
+   * - ``regs_map``
+     - 94 registers at their reset values, 45 read-write registers with
+       their masks and byte strobes, ``pslverr`` at 15 addresses outside the
+       map
+     - pass
+   * - ``regs_counters``
+     - ``HDR_ERR`` and its counter are set 2 cycles after the header is
+       taken, and both read 1 after a clear one cycle before or in the cycle
+       of the event and 0 after a clear one cycle later; ``CNT_IN_STALL``
+       grows by one a cycle under a full FIFO; 7 of 24 resync records dropped
+       behind the queue of 16
+     - pass
+   * - ``regs_irq``
+     - 13 event bits raised and cleared; ``irq`` low from the second edge
+       after each clear or after ``IRQ_ENABLE`` drops the bit, and high from
+       the second edge after ``IRQ_ENABLE`` adds a bit that is set
+     - pass
+   * - ``regs_hard_reset``
+     - reset with a write burst open, 5 writes and 3 reads outstanding; the
+       first beat taken one cycle after the ``ENABLE`` write
+     - pass
+   * - ``regs_search_reset``
+     - reset written with a write burst open, 5 writes and 3 reads
+       outstanding; 806 cycles later ``a_trl_hold`` and ``a_in_hold`` of the
+       off-chip FDMT checker fire
+     - fail
+   * - ``regs_search_reset_fe``
+     - clear 116 cycles after the write, first header taken in the cycle
+       after the clear; 13 bursts issued between the write and the clear
+     - pass
+   * - ``regs_search_events``
+     - two triggers for one slot flagged 0x01 (slot 0) and 0x04, the
+       released slot taken by the third trigger, whose completion has status
+       1 after the resync; 7 back-end event bits at ``irq``
+     - pass
+   * - ``regs_cutout_bandwidth``
+     - 1,104 beats read and 1,100 written by the DMA in 11,008 cycles of the
+       fill (0.100 a cycle, 1.9 times 2 GB/s) with cut-outs queued
+       throughout, 5,437 beats written by the ring writer; no input stall
+       and a FIFO high-water mark of 67 with a period every 1,600 cycles
+     - pass
+
+The cut-out guarantee of *Memory manager* holds while the DMA has a burst
+waiting, which cannot be seen at the ports. ``regs_cutout_bandwidth``
+therefore fails only below the 0.0267 beat a cycle (65,536 bytes a sample
+period) that the admission rule of *Back-end rules* counts on, and prints the
+share against 2 GB/s. The memory model keeps the port below saturation, so the
+DMA gets more than its guarantee there. No register test raises
+``RING_OVERRUN``, ``CLUSTER_EVICT``, ``LATE_DROP`` or ``CUTOUT_TIMEOUT``. No counter is driven
+to 0xFFFF_FFFF, because the specification gives no way to preset one and the
+fastest counter needs 4.3 x 10^9 cycles, so saturation is not tested. A slot
+release in the cycle of an admission is not tested either, because the
+admission cycle cannot be placed from the ports.
 
 The search tests pace the input at 300 cycles a period, which the search keeps
-up with in the small configuration. Tests that are planned but not written yet
+up with in the small configuration. With seed 1, ``search_fidelity`` finds 24
+of 24 pulses at 80 % of the ideal S/N or above, reported over ideal from 0.81
+to 1.57, and every record equals the model's. The ratios above 1 belong to
+narrow pulses in pass 2. Their ideal uses a boxcar of the true width, although
+the pulse is smeared within each channel, while pass 2 collects the smeared
+pulse in one or two samples. Tests that are planned but not written yet
 follow.
 
 .. list-table::
@@ -342,6 +559,189 @@ follow.
      - more triggers than cut-out slots with software holding a slot,
        refusals flagged and counted, no slot overwritten
      - *Interface specification*: DM-time plane and cut-out slots
+
+Full-size runs
+--------------
+
+Three tests in ``dv/tests/top_accept.cpp`` run the top-level harness at full
+size. The ``full4`` build (``rtl/full4.f``) has four beams with the full
+channel and delay counts, and the ``full`` build (``rtl/full.f``) is the
+32-beam instance. A simulated period of 32 beams takes seconds, so these tests
+are not part of ``make test``.
+
+Every test sends Gaussian noise (mean 64, sigma 5) into every beam from
+sample 4,096 on and adds dispersed boxcar pulses where the run is long enough
+for their rows to report. A pulse has no smearing within a channel, and its amplitude in each channel is its true S/N times sigma divided
+by the square root of the channel count times its width. The harness serves
+memory as in the small tests, with reads returned 80 to 160 cycles after the
+request and 20 % of the write responses stalled by up to 64 cycles. At the end
+every candidate, trigger and completion record of each beam and kind must
+equal the search model chain's in order, and ``CNT_BLOCKS`` must equal the
+model's block count. The end-of-test checks of the harness follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - What it runs
+     - Pass rule
+   * - ``full_search``
+     - ``full4``
+     - per beam two pass-0 pulses, one pass-1 and one pass-2 pulse, S/N 12
+       to 100 and widths 1 to 64, each arriving once its row group reports,
+       at 2,400 cycles a period with a lead limit of 256 periods
+     - 95 % of the pulses reach 80 % of the ideal S/N, every trigger within
+       512 periods of the tail
+   * - ``accept_throughput``
+     - ``full``
+     - spectra offered as fast as the block takes them, after a warm-up of
+       one sweep (8,192 periods), four windows of 1,024 periods
+     - work per period at most 30,720 cycles in every window, traffic and
+       bursts as below
+   * - ``accept_realtime``
+     - ``full``
+     - a spectrum of every beam every 38,400 cycles for 4,096 periods after
+       64 periods of warm-up
+     - no input stall, input FIFO below its depth, traffic under 24 GB/s,
+       mean read burst of 8 beats or more, every trigger within 512 periods
+       of the tail
+
+Work measures
+~~~~~~~~~~~~~
+
+The work per period of ``accept_throughput`` is the target figure. The input
+stream has no valid gaps, so the block takes spectra as fast as its input FIFO
+drains. A period is held back only while the model has run more than 512
+periods of blocks (896 blocks at 32 beams) beyond ``CNT_BLOCKS``,
+because the ring writer never waits for readers and would otherwise overrun
+the pass-1 ring. The limit does not bind while the search keeps up with the
+front end. ``CNT_BLOCKS`` is read every 256 cycles. Period ``n`` is complete
+at the first read at which ``CNT_BLOCKS`` reaches the number of blocks, over
+every beam and pass, that end at or before sample ``n``. The work per period
+of a window is the cycles from the completion of period ``n`` to that of
+period ``n + 1,024``, divided by 1,024. It is taken at every 128th period
+from the end of the warm-up, and the side-by-side windows are also printed as
+they complete. Because the block always has input waiting, a cycle
+in which it idles adds to the figure.
+
+``accept_realtime`` measures the load of each stage at the real rate.
+``STATUS`` is read every 64 cycles, and a stage is busy in a sample when its
+idle bit is 0: bit 4 for the front end, bit 5 for the search (FDMT, trial and
+clustering) and bit 1 for the memory manager. The busy cycles a period are the
+busy samples times 64, divided by the periods. The search idle bit stays 0
+while a block whose samples are durable waits to start, so a stage cannot
+lower its figure by waiting. The test also prints the largest backlog, the
+blocks due minus ``CNT_BLOCKS`` at the start of a period.
+
+Memory traffic is the beats taken on both data channels, times 64 bytes,
+per period of 64 us, so it is the rate at the real input rate in either test.
+In ``accept_throughput`` the beats are counted between the completions of the
+first and the last measured period, because the input runs ahead of the work
+there. The mean read burst is the read beats divided by the read bursts of the memory
+model. The trigger latency of a pulse is the newest sample taken in when the
+first trigger near the pulse leaves ``m_axis``, minus the pulse's last sample
+at the bottom of the band. At a pace other than 38,400 cycles it is in periods
+of that pace and is also printed in cycles.
+
+Running the full-size tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+You run one test with its build, name and seed, and any options::
+
+   dv/tests/run_full_top.sh full accept_throughput 1 +warmup=64 +window=128
+
+The script builds the harness into ``build/top_full4`` or ``build/top_full``
+(``TOP_VERIF_DIR`` overrides it), runs the test with random initial state and
+stops it after ``FULL_TIMEOUT`` seconds (a day by default). ``make top-full4``
+runs ``full_search`` and ``make accept`` runs both acceptance tests with their
+defaults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Test
+     - Meaning
+   * - ``+warmup=N``
+     - ``accept_throughput``, ``accept_realtime``
+     - periods before the measurement
+   * - ``+window=N``, ``+windows=N``
+     - ``accept_throughput``
+     - window length and count; a window other than 1,024 periods fails the
+       test after its figures are printed
+   * - ``+lead=N``
+     - ``accept_throughput``, ``full_search``
+     - periods of blocks that the input may run ahead (512 and 256)
+   * - ``+pace=N``
+     - ``accept_realtime``, ``full_search``
+     - cycles a period (38,400 and 2,400)
+   * - ``+periods=N``
+     - ``accept_realtime``
+     - periods measured
+   * - ``+cycles=N``
+     - all
+     - watchdog limit in cycles
+
+Results
+~~~~~~~
+
+The runs below used seed 1 on a shared machine, where the ``full4`` harness
+simulated 2,600 to 7,600 cycles a second and the ``full`` harness 1,400 to
+5,200. The full acceptance run, a sweep of warm-up and 4,096 periods of 32
+beams, has not been run. At these speeds it needs an estimated 14 to 50 hours,
+so the 32-beam runs were shortened as the table gives. In every run the
+records and ``CNT_BLOCKS`` equalled the search model chain and the end-of-test
+checks passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and build
+     - Options
+     - Result
+     - Figures
+   * - ``full_search``, ``full4``
+     - defaults, 5,376 periods, 14.3 million cycles
+     - fail (fidelity)
+     - 20 candidates, 14 triggers and 14 completions; 7 of 16 pulses at 80 %
+       of the ideal S/N (pass 0: 4 of 8, pass 1: 1 of 4, pass 2: 2 of 4),
+       ratios 0.56 to 1.08; trigger latency mean 323.5 and worst 421 periods
+       over 14 pulses
+   * - ``accept_throughput``, ``full4``
+     - ``+warmup=128 +window=1024 +windows=1``
+     - pass
+     - 2,624 cycles a period over periods 128 to 1,152, 1.99 GB/s, mean read
+       burst 12.08 beats, 7 candidates, 6 triggers, 6 completions
+   * - ``accept_throughput``, ``full``
+     - ``+warmup=64 +window=128 +windows=1``
+     - fail (window of 128 periods)
+     - 20,736 cycles a period over periods 64 to 192, 12.29 GB/s, mean read
+       burst 13.03 beats, 320 blocks and no pulse
+   * - ``accept_realtime``, ``full``
+     - ``+warmup=8 +periods=72``
+     - pass
+     - busy cycles a period: front end 8,617, search 15,552, memory manager
+       15,685; input FIFO high-water mark 1,500 of 4,096, no held cycle,
+       largest backlog 64 blocks; 6.78 GB/s, mean read burst 14.96 beats;
+       96 blocks and no pulse
+
+The 32-beam figures come from the first 192 and 80 periods after the epoch.
+Every beam starts at the same sample, so the blocks of all beams fall due in
+the same period, and no pass-2 block is due before period 128. The traffic and
+the stage loads of ``accept_realtime`` therefore cover a lumpy start and not
+the steady state, and the work per period of the ``full`` build is measured
+over 128 periods instead of 1,024.
+
+The latencies of ``full_search`` are in periods of at least 2,400 cycles. The search
+of four beams needs about 2,600 cycles a period, so the lead limit held the
+input for about 590,000 cycles and the latencies include that backlog. They
+are not the latencies at the real rate. The two pulses without a trigger
+were reported at S/N 9.3 and 11.8, below the trigger threshold. The pulses
+are not smeared within a channel here, so their ideal S/N equals the injected
+S/N within 1 %, and the ratios measure the loss of the search alone. The
+shortfall agrees with the known issue of ``search_fidelity``, because the
+model and the RTL gave the same records.
 
 Memory manager testbench
 ------------------------
@@ -969,9 +1369,9 @@ Tests
    * - ``cutout``
      - bright pulses in beam 0 with 4 slots of 4 pages, released once the
        slots are full; a beam-1 pulse whose trigger is owed when the beam
-       restarts 15,000 samples later; trigger limit 7
-     - admissions, truncated spans, zeros before the epoch, slot refusals,
-       time refusals and rate drops all occur
+       restarts 15,000 samples later; trigger limit 9
+     - admissions, truncated spans, slot refusals, time refusals and rate
+       drops all occur
 
 Running a test
 ~~~~~~~~~~~~~~
@@ -1003,19 +1403,20 @@ on its own pass condition.
      - Figures
    * - ``model``
      - pass
-     - ``S`` at 0.78 sigma, boxcar noise sigma 1.05 (width 1) to 0.85
-       (width 64)
+     - ``S`` at 0.81 sigma, boxcar noise sigma 1.01 (width 1) to 0.84
+       (width 64), the valid-block limits on ``S`` and ``M`` as specified
    * - ``tables``
      - pass
      - ``BOX_SCALE`` of both configurations equals the model
    * - ``noise``
      - pass
-     - 1,000 blocks, no detection, Gaussian expectation 2.3e-8 over 3.7e7
+     - 1,000 blocks, no detection, Gaussian expectation 2.2e-8 over 3.5e7
        boxcar values, boxcar noise sigma 0.97 to 1.00
    * - ``pulses``
-     - fail
-     - 15 of 20 pulses at 80 % of their ideal S/N, misses at 62 to 78 %, one
-       single-row pulse at 1.26 of its ideal
+     - pass
+     - 20 of 20 pulses at 80 % of their ideal S/N, dispersed pulses of passes 1
+       and 2 at 0.84 to 0.97, lowest 0.84, highest 1.18 (a single-row pulse in
+       the first valid blocks)
    * - ``straddle``
      - pass
      - one candidate with passes 0 and 1 in each beam
@@ -1031,7 +1432,7 @@ on its own pass condition.
        drops, 1,485 evictions, 1,890 late drops, 1,319 slot refusals
    * - ``cutout``
      - pass
-     - 6 admitted (1 truncated), 1 refused by the slot rule, 1 by the time
+     - 6 admitted (2 truncated), 3 refused by the slot rule, 1 by the time
        rule, 3 rate drops
    * - ``cutout_wait``
      - pass
@@ -1039,16 +1440,16 @@ on its own pass condition.
        slot bytes and the timeout event as the model gives
 
 Note that a row group reports only after its longest track lies after the
-epoch and one warm-up block has followed its seed, so noise alone raises no
-detection. The misses of ``pulses`` are listed in the known issues. A
-bright pulse also leaves candidates at distant trials, because its smeared
-response there arrives after the time link of the main cluster has closed.
+epoch and four warm blocks have followed its seed, so noise alone raises no
+detection. A bright pulse also leaves candidates at distant trials, because its
+smeared response there arrives after the time link of the main cluster has
+closed.
 
 Corner-case testbenches
 -----------------------
 
-Four small test groups cover behaviour that the unit testbenches do not reach.
-They are listed in ``dv/unit/mutkill/tests.list``, which ``make test`` reads
+Five small test groups cover behaviour that the unit testbenches do not reach.
+They are listed in ``dv/unit/mutkill/tests.list``, which the test runner reads
 after ``dv/tests/tests.list``. The simulations are SystemVerilog testbenches
 built with ``verilator --binary`` by ``dv/unit/mutkill/run.sh``, which you call
 with a test name and a seed, like the other runners. The build goes to
@@ -1076,15 +1477,28 @@ with a test name and a seed, like the other runners. The build goes to
      - bank 0 stays valid while one live beam is still before the effective
        sequence number of the newer set, and is freed once every live beam has
        passed it, with the laggard as the first, a middle or the last beam
+   * - ``cluster_corner_table_swap``
+     - ``mfrb_cluster``
+     - over 28 blocks of the four beams in a mixed order, the table RAM is read
+       once at each change of beam, written once at each change after the
+       first with the old beam as address, and in no other cycle; every
+       detection comes back once as a one-member candidate of its beam, in
+       time order per beam
    * - ``formal_ring_overrun``
      - ``mfrb_ring_track``
-     - proof below
+     - proof below, run by ``make formal``
+
+The table RAM of ``mfrb_cluster`` is internal, so ``cluster_corner_table_swap``
+reads its ports by hierarchical name. The rule it checks is the swap rule of
+*Back-end units*, section Cluster table.
 
 Formal proofs
 -------------
 
 Each proof has a folder in ``dv/formal`` with its harness and ``.sby`` file,
-and you run it with::
+and a test group whose command calls ``dv/formal/run_sby.sh``. ``make formal``
+runs these groups, two at a time, and fails when a folder of ``dv/formal`` has
+no group. ``make test`` runs every other group. You run one proof with::
 
    bash dv/formal/run_sby.sh ring_overrun
 
@@ -1098,32 +1512,70 @@ exit status is 1 when a property fails and 2 when the proof does not run.
 
    * - Proof
      - Unit
-     - Engine
+     - Engine and size
      - Properties
    * - ``mm_rd_tracker``
      - ``mfrb_mm_rd_tracker``
-     - ``abc pdr``
-     - read ID bookkeeping of the memory manager
+     - ``abc pdr``, 4 IDs
+     - an offered ID is free, an ID is offered whenever one is free, the IDs
+       in use and their count equal the IDs handed out and not freed, and a
+       response for an ID in use is known
    * - ``ring_ptr``
      - ``mfrb_ring_track``
-     - ``abc bmc3``, 12 cycles
+     - ``abc bmc3``, 12 cycles, 5-bit positions, ring of 8
      - ``durable`` stays below every incomplete sample, ``durable`` and
        ``valid_from`` never pass the written position or move back within an
        epoch, and a slot being written holds a sample below ``valid_from``
    * - ``ring_overrun``
      - ``mfrb_ring_track``
-     - ``abc pdr``, cover with ``smtbmc``
-     - ``trk_overrun`` pulses exactly once for every raise of ``valid_from``
-       that passes the oldest sample a reader still needs
+     - ``abc pdr``, 6-bit positions, cover with ``smtbmc``
+     - ``trk_overrun`` pulses once for every raise of ``valid_from`` that
+       passes the oldest sample a reader still needs, and at no other time
    * - ``fdmt_ring``
      - ``mfrb_fdmt_off_slot``
-     - ``abc pdr``, passes 0 and 1
+     - ``abc pdr``, passes 0 and 1, 3-bit block indices, cover with
+       ``smtbmc`` to 48 cycles
      - see *FDMT engines*, section Checks
 
 The ``ring_overrun`` harness drives every input of the tracker freely. It
 assumes only that a resynchronization and an issued write never fall in one
 cycle, which the packer guarantees by resynchronizing only when nothing is in
 flight.
+
+The proofs cover exclusive ownership (a read ID or a ring slot has one user at a
+time), order (the ring pointers never move back) and nothing lost or
+duplicated (one overrun pulse for every overrun, the IDs in use equal the IDs
+handed out). No proof covers progress within a bound. The time order of each
+beam's candidates and the single use of every input spectrum are checked in
+simulation only.
+
+The ``fdmt_ring`` proof runs with 3-bit block indices. Eight blocks are the
+fewest that wrap the deepest ring of the small configuration (5 slots), and
+its cover ``c_reuse`` reaches a block that writes over an older tile of that
+ring at cycle 42.
+
+The same properties run as concurrent assertions in the Verilator tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assertions in simulation
+   * - ``mm_rd_tracker``
+     - ``mfrb_mm_rd_tracker_chk`` (every property of the proof, and the
+       proof's assumption that only IDs in use are freed), ``a_arid_free`` and
+       ``a_r_known`` of ``mfrb_mm_chk`` at the AXI port
+   * - ``ring_ptr``
+     - ``a_durable_complete``, ``a_durable_forward``, ``a_valid_from_forward``
+       and ``a_valid_from_cover`` of ``mfrb_ring_writer_chk``
+   * - ``ring_overrun``
+     - ``mfrb_ring_track_chk`` (the overrun property and the proof's
+       assumption on resynchronization)
+   * - ``fdmt_ring``
+     - ``mfrb_fdmt_off_chk``
+
+Note that the rule of ``ring_ptr`` that ``durable`` and ``valid_from`` never
+pass the written position has no assertion in simulation.
 
 Mutants
 -------
@@ -1155,13 +1607,22 @@ tree once for the group, places every mutant of the group behind a selector
 (``if (mfrb_mutant == 7) <new> else <old>``, or the same choice as a
 conditional expression) and declares the selector in each changed module,
 where an initial block reads it from the file ``mfrb_mutant.sel`` in the
-working folder. It then runs the group's first test once with no mutant
+working folder. It then runs the group's shortest test once with no mutant
 selected, with a limit of one hour because it includes the build. When that
 run passes, every row runs in its own folder of links to the shared copy, with
 its number in ``mfrb_mutant.sel``, so the testbench is built only once for the
-group. When it fails, the group falls back to one copy and one build a row. Proof rows always get their own copy, because the proof
-reads the RTL itself. Every build goes through ccache where it is installed,
-and the copies share the cache of the unmutated build.
+group. When that build or run breaks (exit status 2, a signal or the time
+limit), the group falls back to one copy and one build a row. When the test
+fails with no mutant selected, the rows of the group are not run. Proof rows
+always get their own copy, because the proof reads the RTL itself.
+Every build goes through ccache where it is installed, and the copies share
+the cache of the unmutated build.
+
+The groups with the most test time build first. The rows of a group are
+queued as soon as its build has passed, so that rows run while other groups
+still build, and within a group the rows with the longest tests start first.
+The test times come from ``dv/tests/durations.list``, which also orders
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1174,6 +1635,8 @@ and the copies share the cache of the unmutated build.
      - the test passed
    * - build error
      - the test exited with status 2, which is never a kill
+   * - fails unmutated
+     - the group's test failed with no mutant selected, so the row did not run
    * - timeout
      - the row ran past ``MUTANT_TIMEOUT``, which is never a kill
    * - line gone
@@ -1189,10 +1652,10 @@ run fills in with the paths of the tree and of a copy of the mutated file.
 Results
 ~~~~~~~
 
-The table holds 35 rows. M005 and M025 left it because they do not build, and
-M021 because its line is gone. M031 to M038 are drawn for the trial,
-clustering, candidate-queue and cut-out units and have not been run yet. The
-five rows that the first run left alive are settled as follows.
+The table holds 36 rows. M005, M025 and M037 left it because they do not
+build, and M006 and M021 because their lines are gone (M006 with the rewrite of
+the oldest-position scan of ``mfrb_ctrl``). The rows that a first run left
+alive are settled as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1206,20 +1669,45 @@ five rows that the first run left alive are settled as follows.
    * - M004
      - round-robin turn of ``mfrb_mm_arb`` held at 0
      - killed by ``mm_corner_arb_turn``
-   * - M006
-     - oldest position of the last beam in the sweep of ``mfrb_ctrl`` set to 0
-     - killed by ``ctrl_corner_bank_retire``
    * - M013
      - ``overrun_q`` of ``mfrb_ring_track`` held at 0
      - killed by ``formal_ring_overrun``
    * - M022
      - reset value of ``s2_first_q`` in ``mfrb_fdmt_sched`` set to 1
      - waived as equivalent
+   * - M034
+     - default of ``ram_we`` in ``mfrb_cluster_seq`` set to 1, so that the
+       working table is written to the RAM in almost every cycle
+     - killed by ``cluster_corner_table_swap``
+   * - M041
+     - automatic mask enable of every committed set held at 0 in ``mfrb_ctrl``
+     - killed by ``fe_reconfig``
 
-Run with shared builds, every row of the memory manager (M001 to M004),
-control (M006), the front end (M007 to M016) and the FDMT engines (M017 to
-M020) was killed, and the eqy proof of M022 passed. M012 and M014 were killed
-by the cycle watchdog.
+Run with shared builds, every row of the memory manager (M001 to M004), the
+front end (M007 to M016) and the FDMT engines (M017 to M020) was killed, and
+the eqy proof of M022 passed. M007, M012 and M014 stall the front end. The
+top-level harness fails a test when no port has moved a transfer for 200,000
+cycles, and it kills them in 19 s, 20 s and 22 s, where they ran 350 to 411 s
+into the 4,000,000-cycle watchdog before.
+
+The rows of the trial, clustering, candidate-queue and cut-out units (M023,
+M024, M026 to M036 and M038) ran with one shared build of the back-end
+testbench: every row but M034 was killed by its back-end test, in 492 s with
+two rows at a time, the build included. M034 is killed in 8 s by
+``cluster_corner_table_swap``. Its mutant changes no record, because the RAM
+word of the beam in the flops is never read before the swap writes it again,
+but it writes 3,952 bits in almost every cycle where the design writes them
+once a swap.
+
+M041 replaces M006 as the row of the control unit. It survives
+``fe_commit_live``, ``fe_masked_beam`` and ``fe_rfi_storm``, and is killed by
+``fe_reconfig``, where the automatic mask changes ring samples after a commit.
+
+M039 and M040 are the rows of the pulse injector, drawn after it joined the
+top level. Both were killed by ``uc_reconfig`` on the first run, through
+assertions of ``mfrb_inj_chk`` within 160 cycles. ``uc_reconfig`` fails
+unmutated with zero-DM on, so the rows name ``uc_reconfig_no_zdm``, which
+passes, and they run in CI.
 
 M022 cannot be seen from outside. ``s2_first_q`` is read only into
 ``s3_first_q``, which loads it only when ``s2_valid_q`` is set, and
@@ -1232,32 +1720,264 @@ Continuous integration
 
 CI runs ``bash .ci/run`` from the repository root. The script installs what is
 missing (make, coreutils, g++, Python 3 with NumPy and pytest, util-linux and
-ccache), requires Verilator, slang, Yosys and Verible on the machine, and then
-runs the stages below. Every Verilator build of the run shares one ccache in
-``build/ccache``.
+ccache), requires Verilator, slang, Yosys, SymbiYosys, eqy and Verible on the
+machine, and then runs the stages below side by side. Every Verilator build of
+the run shares one ccache in ``build/ccache``.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Command
+     - Starts
      - Runs
+   * - elab
+     - ``make -j 2 elab``
+     - at once
+     - both builds side by side
    * - lint
      - ``make -j 2 lint``
+     - at once
      - the five lint targets, two at a time
-   * - elaboration
-     - ``make -j 2 elab``
-     - both builds side by side, in the background from the start, with its
-       log in ``build/ci/elab.log``
-   * - tests
+   * - formal
+     - ``make formal``
+     - at once
+     - every proof, two at a time
+   * - test
      - ``make test``
-     - every test group, half as many at once as the machine has cores, proofs
-       first
+     - at once
+     - every simulation group, half as many at once as the machine has cores,
+       longest first
    * - mutants
      - ``make mutants``
-     - the rows of the memory manager, control, front-end and FDMT units, two
-       at a time, after lint, elaboration and tests have passed
+     - when lint ends
+     - every row of the memory manager, control, front-end, FDMT and back-end
+       units, two at a time
 
-The script prints the time of every stage and the ccache hit count. Yosys
-spends most of the elaboration in the ``check`` pass on the flattened design,
-which is why elaboration runs beside the tests rather than before them.
+Each stage writes its log to ``build/ci/<stage>.log``, and the progress of the
+tests is printed as it comes. The script then prints the time and the verdict
+lines of every stage, the ccache hit count and one closing line that adds up
+the passed and failed counts of the tests, the proofs and the mutant rows. It
+fails when any stage fails. Elaboration starts first because Yosys runs each
+build on one core and spends most of it in the ``check`` pass. The mutants
+wait for lint because they build copies of the testbenches of their own.
+``make coverage`` is not a stage of the run yet.
+
+``make test`` orders the groups by ``dv/tests/durations.list``, which gives
+each group's run time and the build time of each runner script. The groups of
+one script share its build, so the script's shortest group starts first and
+builds alone, ranked by the chain that waits on it (the build, its own run and
+the longest group of the script). Every other group ranks by its run time. A
+group that is not in the list counts as 120 s. The runner writes the times it
+measured to ``build/tests/durations-<selection>.txt``, from which you update
+the list.
+
+The last CI run with the stages one after the other took 2,833 s on 8 cores
+(lint 219 s, tests 1,241 s with elaboration beside them, mutants 1,373 s). The
+stages have not yet run together in one CI run. The changes were timed one by
+one on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Before
+     - After
+   * - ``fdmt_ring`` proof with 3-bit block indices
+     - 580 s
+     - 101 s
+   * - back-end mutant rows (14), two at a time
+     - 923 s, one build a row
+     - 492 s, one shared build
+   * - M034
+     - survived ``be_flood``
+     - killed by ``cluster_corner_table_swap`` in 8 s
+   * - M007, M012, M014, stalled front end
+     - 350 s, 365 s and 411 s to the 4,000,000-cycle watchdog
+     - 19 s, 20 s and 22 s to the stall watchdog (200,000 cycles without a
+       transfer)
+   * - lint (219 s)
+     - before the tests
+     - beside the tests
+   * - proofs (``ring_ptr`` 370 s, the longest)
+     - among the tests
+     - ``make formal``, beside the tests
+   * - mutants (1,373 s)
+     - after the tests
+     - beside the tests, from the end of lint
+
+The ``ring_ptr`` proof was also tried with ``abc pdr`` and with ``smtbmc`` to
+the same depth. Neither was ahead of ``abc bmc3`` after four minutes, so the
+proof keeps ``abc bmc3``.
+
+Coverage
+--------
+
+The coverage run builds the top-level testbench and the unit testbenches with
+Verilator line and user coverage, runs a subset of the test groups, merges
+their data with ``verilator_coverage`` and reports every RTL file of the small
+configuration against 90 % of its lines and 90 % of its branches. It also
+reports the cover properties of ``rtl/chk/mfrb_cover.sv``, which are the events
+of the test plan. You start it with::
+
+   python3 dv/cov/run_cov.py
+
+The run passes when every file reaches both figures and every test plan cover
+point is hit. It fails when a test fails or leaves no data, and it exits with 2
+when a tool or a test name is missing.
+
+Builds
+~~~~~~
+
+The run puts ``dv/cov/bin`` first on the path. Its ``verilator`` passes lint
+runs through unchanged and adds the following to every build:
+
+- ``--coverage-line`` and ``--coverage-user``;
+- ``mfrb_cov_dump``, bound into the top of the testbench, whose final block
+  writes the counts to the file named by ``MFRB_COV_FILE``;
+- ``mfrb_cover``, bound into ``mfrb_top``, until ``rtl/chk.f`` lists it.
+
+Each testbench builds into its own folder under ``build/cov`` through the
+``*_VERIF_DIR`` variables of its runner, so the normal builds are not touched.
+A harness must call ``final()`` on the model at the end of a test. Without it
+the final block never runs and the test leaves no data.
+
+Counting
+~~~~~~~~
+
+Counts are summed over every instance of a module before a file is judged, so
+a line is hit when any instance ran it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Counted
+   * - lines
+     - every source line that carries a Verilator line or branch point, through
+       the point's own line or the span of its body; a line is hit when every
+       point on it was hit at least once, the rule by which
+       ``verilator_coverage --annotate`` marks a line
+   * - branches
+     - every branch point (each arm of an ``if``, the implicit ``else``
+       included, and each arm of a conditional operator) and every line point
+       that Verilator labels ``if``, ``else``, ``elsif`` or ``case``
+   * - cover points
+     - every ``cover property`` of the checkers; a point is hit when it matched
+       at least once
+
+Packages, checkers and testbench files are not counted. Code that only the
+full configuration elaborates has no points in these builds, so it does not
+count either.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclude.txt`` lists the lines that cannot be reached by design, one
+a row as ``file | text | reason``. The text must be found on exactly one line
+of the file, and every point of that line is left out. A stale row stops the
+report with exit status 2. A line that the tests do not reach is a miss and is
+never excluded.
+
+Test subset
+~~~~~~~~~~~
+
+The run takes 39 test groups from ``dv/cov/tests.txt``. The first group of
+each testbench runs alone because it builds the testbench, and the rest run
+two at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Groups
+   * - memory manager
+     - every ``mm_*`` group, ``mm_corner_arb_turn`` and
+       ``mm_corner_wr_done_reset``
+   * - control
+     - ``ctrl_corner_bank_retire``
+   * - back end
+     - ``be_cutout``, ``be_cutout_wait``, ``be_flood`` and ``be_masked``
+   * - top level
+     - every ``fe_*`` group except ``fe_gaps`` and ``fe_random_long``, every
+       ``fdmt_top_*`` group, ``search_normal`` and ``search_storm_flood``
+
+The FDMT unit groups are left out, because the top-level groups already take
+every FDMT file past both figures and the FDMT testbench is the slowest to
+build with coverage. The long random groups and the other search groups are
+left out to keep the run short. Groups with a known issue are never part of
+the run.
+
+Results
+~~~~~~~
+
+The run of the list above, on the committed RTL with seed 1 throughout, hit
+6,208 of 6,341 lines (97.9 %) and 2,707 of 2,792 branches (97.0 %) over all
+files. 70 files reach both figures, 4 miss, and 6 have no points
+(``mfrb_fdmt``, ``mfrb_fdmt_on``, ``mfrb_mm_rd``, ``mfrb_norm_recip`` after its
+exclusion, ``mfrb_ram_sp`` and ``mfrb_ring_writer``, which hold only instances
+and continuous assignments in the small configuration). For this run the
+back-end harness called ``final()`` at the end of each test. With the builds
+already done, the tests took 665 s, one at a time on a shared machine. The
+coverage builds took 7 minutes for the top-level harness, 4 for the memory
+manager and 28 for the back end, with two compile jobs each on the same
+machine under load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - Not reached
+   * - ``mfrb_bank_sel``
+     - 20 of 21 (95.2 %)
+     - 8 of 9 (88.9 %)
+     - the fallback to the oldest bank when no valid bank has started
+   * - ``mfrb_ctrl``
+     - 339 of 400 (84.8 %)
+     - 125 of 160 (78.1 %)
+     - writes and reads of the memory layout, back-end and injector shadow
+       registers, the zero clamps of two register fields and the ``default``
+       arm of the search-reset state
+   * - ``mfrb_ctrl_counter``
+     - 5 of 6 (83.3 %)
+     - 6 of 7 (85.7 %)
+     - a counter saturating at its maximum
+   * - ``mfrb_ring_issue``
+     - 135 of 141 (95.7 %)
+     - 47 of 55 (85.5 %)
+     - a pack pop from the fill source and a completion in the cycle of a new
+       pending write
+
+The excluded lines are the constant functions of ``mfrb_ram_1r1w`` and
+``mfrb_norm_recip``, which run only at elaboration, and the implicit ``else``
+of the constant shift enable in ``mfrb_rst_sync``. Their reasons are in the
+exclusion file.
+
+31 of the 40 test plan cover points were hit. The points below were not, and
+each is a gap of the top-level tests in the list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+   * - ``c_irq``
+     - ``irq`` rises
+   * - ``c_resync_drop``
+     - a resync record dropped on a full queue
+   * - ``c_ring_overrun``
+     - the ring writer reports an overrun
+   * - ``c_cand_drop_rate``
+     - a candidate dropped by the rate limit
+   * - ``c_trig_drop_full``
+     - a trigger dropped on a full queue
+   * - ``c_cutout_refused``, ``c_cutout_incomplete``, ``c_cutout_timeout``
+     - a cut-out refused, truncated or timed out at the top level
+   * - ``c_search_reset_during_fill``
+     - a search reset running while the ring writer fills a gap
+
+The cut-out outcomes are reached in the back-end testbench (``be_cutout`` and
+``be_cutout_wait``), whose checker cover points were hit, but the test plan
+points are bound only in ``mfrb_top``.

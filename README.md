@@ -38,12 +38,12 @@ its tests.
 | FDMT: block scheduler, input reader, on-chip and off-chip engines | in the top level, own testbench, ring proof |
 | trial normalization and boxcar bank, clustering, candidate queue, triggers, cut-out DMA | in the top level, own testbench against the back-end model |
 | output framing of candidate, trigger, resync and cut-out completion records | in the top level |
-| pulse injector | specified, not built |
+| pulse injector: four programs a bank, smeared over each channel's share of the sweep | in the top level |
 
 The four-beam search runs end to end in the small configuration: the top-level
 tests compare every output record, every cut-out byte and the back-end
-counters with the model. The detection fidelity target is missed (see below).
-The known issues are in `doc/known_issues.rst`.
+counters with the model. The 32-beam acceptance run has not been run at its
+specified length (see below). The known issues are in `doc/known_issues.rst`.
 
 The specification is in `doc/`: `interface.rst` (ports, packets, records,
 registers, memory map, resets, concurrent requests), `frontend.rst`
@@ -71,20 +71,23 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with and without the ASAP7 macro views, and with the checkers bound |
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | every test group of `dv/tests/tests.list` and `dv/unit/mutkill/tests.list`, a few at a time, ending with `N passed, N failed` |
+| `make test` | every simulation group of `dv/tests/tests.list` and `dv/unit/mutkill/tests.list`, a few at a time and longest first, ending with `N passed, N failed` |
+| `make formal` | every SymbiYosys proof of `dv/formal`, through its test group |
+| `make coverage` | line, branch and cover-point coverage of the tests named in `dv/cov/tests.txt` |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.csv` on copies of the tree (`MUTANT_UNITS=mm,ctrl` limits it) |
 | `make fdmt-full` | runs the FDMT engines at full size: full-table rows with every ring wrapped, and the 32-beam load (about 20 minutes) |
+| `make top-full4` | runs the search end to end with four beams at the full channel and delay counts (over an hour) |
+| `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes one unit with the OpenROAD flow in `$FLOW_HOME` |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
-(ccache among it), starts `make elab` in the background, runs `make lint`,
-`make test`, waits for the elaboration and then runs `make mutants` for the
-memory manager, control, front end and FDMT. `make fdmt-full`, `make model`
-and `make synth` run outside CI. A full run of `.ci/run` took 47 minutes on 8 cores (lint
-4 minutes, tests 21 minutes with the elaboration beside them, mutants 23
-minutes).
+(ccache among it) and runs `make elab`, `make lint`, `make formal`, `make test`
+and `make mutants` side by side, the mutants once lint has finished. The run
+has every mutant row of the table. `make coverage` is not in the run (see the
+known issues). `make fdmt-full`, `make top-full4`, `make accept`, `make model`
+and `make synth` run outside CI.
 
 ## Measured results
 
@@ -102,9 +105,22 @@ Figures from the small configuration unless the row says otherwise.
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB (all RAMs of the block 3.76 MiB) | `make test` (`fdmt_ref`) |
 | FDMT busy cycles per period at 32 beams, busiest stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,432, on-chip 13,362, reader 7,512 | `make fdmt-full` (`load`) |
 | trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 208, mean 144 over 12 pulses | `make test` (`search_trigger_latency`) |
-| pulses reaching 80 % of the ideal S/N | at least 95 % | 29 % (7 of 24), missed | `make test` (`search_fidelity`) |
-| cell area, full configuration, after synthesis | none set | `mfrb_rfi` 46,542 um2, `mfrb_mm` 45,128 um2, `mfrb_ingest` 36,678 um2, `mfrb_ctrl` 3,822 um2, `mfrb_norm` 3,624 um2 | `make synth UNIT=... CONFIG=full` |
+| trigger latency, a broadband pulse in every beam at once | at most 512 periods | worst 200, mean 140 | `make test` (`uc_cutouts`) |
+| pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
+| dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
+| injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 95 % (19 of 20) with zero-DM off, 70 % (14 of 20) with zero-DM on, missed | `make test` (`uc_reconfig_no_zdm`, `uc_reconfig`) |
+| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.100 read and written | `make test` (`regs_cutout_bandwidth`) |
+| lines and branches covered | 90 % each | 97.9 % and 97.0 % overall, four files below 90 % | `make coverage` |
+| cell area, full configuration, after synthesis | none set | `mfrb_rfi` 46,542 um2, `mfrb_mm` 45,128 um2, `mfrb_ingest` 36,678 um2, `mfrb_cluster` 18,585 um2 (88,983 cells), `mfrb_ctrl` 3,822 um2, `mfrb_norm` 3,624 um2 | `make synth UNIT=... CONFIG=full` |
 
-The 32-beam acceptance figures of the whole block (per-period work, memory
-traffic, detection fidelity and trigger latency at full size) are not measured
-yet.
+Full-size figures come from shortened runs on the tree before the injector and
+the current row-statistics rules, and none of them is the specified
+acceptance run.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 20,736 cycles over 128 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=128`) |
+| input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
+| memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
+| pulses reaching 80 % of the ideal, four beams at full size | at least 95 % | 44 % (7 of 16), before the current rules | `make top-full4` (`full_search`) |
+| trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 421, mean 324 | `make top-full4` (`full_search`) |
