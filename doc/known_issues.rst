@@ -24,10 +24,14 @@ Failing tests
        and two pass-2 pulses get no candidate. ``uc_reconfig_no_zdm`` runs the
        same commits with zero-DM off and reaches the target.
    * - ``full_search`` (``make top-full4``, outside CI)
-     - Four beams at the full channel and delay counts, on the tree before
-       the new row-statistics rules and the injector: every record equal to
-       the model, but 7 of 16 pulses at 80 % of the ideal S/N. It has not been
-       rerun on the current rules.
+     - Four beams at the full channel and delay counts with the reset
+       front-end setting (zero-DM on, channel statistics of weight 1/64):
+       every record and 30,408,704 ring bytes equal the model, but only 1 of
+       16 pulses reaches 80 % of the ideal S/N with the current rules (7 of 16
+       with the earlier ones). Reported over ideal is 0.46 to 0.85, and one
+       pass-2 pulse is reported at 0.15. The small fidelity test runs with
+       slow channel statistics and zero-DM off, and the full-size loss has
+       not been broken down by stage yet.
 
 Features not built or not measured
 ----------------------------------

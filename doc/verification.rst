@@ -688,8 +688,10 @@ Results
 
 The runs below used seed 1 on a shared machine, where the ``full4`` harness
 simulated 2,600 to 7,600 cycles a second and the ``full`` harness 1,400 to
-5,200. The full acceptance run, a sweep of warm-up and 4,096 periods of 32
-beams, has not been run. At these speeds it needs an estimated 14 to 50 hours,
+5,200. The runs of the table used the tree before the injector and the current
+row-statistics rules, apart from the second ``full_search`` row. The full
+acceptance run, a sweep of warm-up and 4,096 periods of 32 beams, has not been
+run. At these speeds it needs an estimated 14 to 50 hours,
 so the 32-beam runs were shortened as the table gives. In every run the
 records and ``CNT_BLOCKS`` equalled the search model chain and the end-of-test
 checks passed.
@@ -708,6 +710,13 @@ checks passed.
        of the ideal S/N (pass 0: 4 of 8, pass 1: 1 of 4, pass 2: 2 of 4),
        ratios 0.56 to 1.08; trigger latency mean 323.5 and worst 421 periods
        over 14 pulses
+   * - ``full_search``, ``full4``, current rules
+     - defaults, 14.3 million cycles
+     - fail (fidelity)
+     - 19 candidates, 16 triggers and 16 completions and 30,408,704 ring bytes
+       equal the model; 1 of 16 pulses at 80 % of the ideal S/N, ratios 0.15
+       to 0.85; trigger latency mean 323.3 and worst 421 periods over 15
+       pulses
    * - ``accept_throughput``, ``full4``
      - ``+warmup=128 +window=1024 +windows=1``
      - pass
@@ -740,8 +749,10 @@ are not the latencies at the real rate. The two pulses without a trigger
 were reported at S/N 9.3 and 11.8, below the trigger threshold. The pulses
 are not smeared within a channel here, so their ideal S/N equals the injected
 S/N within 1 %, and the ratios measure the loss of the search alone. The
-shortfall agrees with the known issue of ``search_fidelity``, because the
-model and the RTL gave the same records.
+model and the RTL gave the same records, so the shortfall lies in the rules or
+in the setting. The test runs the reset front-end setting (zero-DM on, channel
+statistics of weight 1/64), whereas ``search_fidelity`` runs slow channel
+statistics with zero-DM off.
 
 Memory manager testbench
 ------------------------
@@ -1750,9 +1761,9 @@ the run shares one ccache in ``build/ccache``.
        longest first
    * - mutants
      - ``make mutants``
-     - when lint ends
-     - every row of the memory manager, control, front-end, FDMT and back-end
-       units, two at a time
+     - when lint and elaboration end
+     - every row of the memory manager, control, front-end, FDMT, back-end
+       and injector units, two at a time
 
 Each stage writes its log to ``build/ci/<stage>.log``, and the progress of the
 tests is printed as it comes. The script then prints the time and the verdict
@@ -1760,7 +1771,8 @@ lines of every stage, the ccache hit count and one closing line that adds up
 the passed and failed counts of the tests, the proofs and the mutant rows. It
 fails when any stage fails. Elaboration starts first because Yosys runs each
 build on one core and spends most of it in the ``check`` pass. The mutants
-wait for lint because they build copies of the testbenches of their own.
+wait for lint and elaboration because they build copies of the testbenches of
+their own, and the full elaboration needs about 9 GB of memory.
 ``make coverage`` is not a stage of the run yet.
 
 ``make test`` orders the groups by ``dv/tests/durations.list``, which gives

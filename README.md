@@ -84,7 +84,8 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
 (ccache among it) and runs `make elab`, `make lint`, `make formal`, `make test`
-and `make mutants` side by side, the mutants once lint has finished. The run
+and `make mutants` side by side, the mutants once lint and elaboration have
+finished. The run
 has every mutant row of the table. `make coverage` is not in the run (see the
 known issues). `make fdmt-full`, `make top-full4`, `make accept`, `make model`
 and `make synth` run outside CI.
@@ -113,14 +114,14 @@ Figures from the small configuration unless the row says otherwise.
 | lines and branches covered | 90 % each | 97.9 % and 97.0 % overall, four files below 90 % | `make coverage` |
 | cell area, full configuration, after synthesis | none set | `mfrb_rfi` 46,542 um2, `mfrb_mm` 45,128 um2, `mfrb_ingest` 36,678 um2, `mfrb_cluster` 18,585 um2 (88,983 cells), `mfrb_ctrl` 3,822 um2, `mfrb_norm` 3,624 um2 | `make synth UNIT=... CONFIG=full` |
 
-Full-size figures come from shortened runs on the tree before the injector and
-the current row-statistics rules, and none of them is the specified
-acceptance run.
+The 32-beam figures come from shortened runs on the tree before the injector
+and the current row-statistics rules, and none of them is the specified
+acceptance run. The four-beam full-size search ran on both trees.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 20,736 cycles over 128 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=128`) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
-| pulses reaching 80 % of the ideal, four beams at full size | at least 95 % | 44 % (7 of 16), before the current rules | `make top-full4` (`full_search`) |
-| trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 421, mean 324 | `make top-full4` (`full_search`) |
+| pulses reaching 80 % of the ideal, four beams at full size, reset front-end setting | at least 95 % | 6 % (1 of 16) with the current rules, 44 % (7 of 16) before them, missed | `make top-full4` (`full_search`) |
+| trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 421, mean 323 over 15 pulses, one pulse without a trigger | `make top-full4` (`full_search`) |
