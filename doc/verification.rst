@@ -1784,9 +1784,11 @@ group that is not in the list counts as 120 s. The runner writes the times it
 measured to ``build/tests/durations-<selection>.txt``, from which you update
 the list.
 
-The last CI run with the stages one after the other took 2,833 s on 8 cores
-(lint 219 s, tests 1,241 s with elaboration beside them, mutants 1,373 s). The
-stages have not yet run together in one CI run. The changes were timed one by
+A CI run with the stages one after the other took 2,833 s on 8 cores (lint
+219 s, tests 1,241 s with elaboration beside them, mutants 1,373 s). With the
+stages overlapped, a run of ``.ci/run`` on a fresh clone took 1,330 s on 8
+cores: lint 209 s, proofs 398 s, elaboration 579 s, tests 908 s, and the 36
+mutant rows 748 s after the elaboration. The changes below were timed one by
 one on a shared machine.
 
 .. list-table::
