@@ -55,6 +55,7 @@ rtl/mfrb_ingest_hdr.sv
 rtl/mfrb_ingest_lag.sv
 rtl/mfrb_ingest_seq.sv
 rtl/mfrb_inj.sv
+rtl/mfrb_inj_zdm.sv
 rtl/mfrb_mm.sv
 rtl/mfrb_mm_arb.sv
 rtl/mfrb_mm_rd.sv

@@ -34,12 +34,12 @@ module mfrb_inj
   localparam int unsigned AMP_W = 8;
   localparam int unsigned TOTAL_W = AMP_W + $clog2(NUM_INJ);
   localparam int unsigned SAMPLE_W = 8;
+  localparam int unsigned VALUE_W = TOTAL_W + 2;
   localparam int unsigned LAST_STAGE = 8;
-  localparam int unsigned OUT_DEPTH = 12;
+  localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam logic [EDGE_FRAC_W-1:0] FRAC_TOP = EDGE_FRAC_W'(1) << INJ_FRAC_W;
   localparam logic [SUM_W-1:0] ROUND_HALF = SUM_W'(1) << (INJ_FRAC_W - 1);
-  localparam logic signed [TOTAL_W+1:0] SAMPLE_MAX = (TOTAL_W + 2)'(127);
 
   // Program as stored in a bank, with its sweep in full-rate samples
   typedef struct packed {
@@ -85,6 +85,7 @@ module mfrb_inj
   typedef struct packed {
     logic is_desc;
     logic last;
+    logic buffer;
     fe_desc_t desc;
     logic [FE_BEAT_W-1:0] index;
     logic [FE_LANES-1:0][SAMPLE_W-1:0] sample;
@@ -92,15 +93,18 @@ module mfrb_inj
 
   program_t [NUM_INJ-1:0] commit_program;
   program_t [NUM_BANKS-1:0][NUM_INJ-1:0] bank_q;
+  logic [NUM_BANKS-1:0] bank_zero_dm_q;
   logic [LAST_STAGE:1] valid_q;
   stage_t [LAST_STAGE:1] stage_q;
   logic [6:1] desc_at;
   logic [7:4] data_at;
   logic [FE_BEAT_W-1:0] beat_count_q;
-  logic [OUT_LEVEL_W-1:0] credit_used_q;
   logic take;
-  logic give;
-  logic out_push;
+  logic zdm_admit_desc_ok;
+  logic zdm_admit_beat_ok;
+  logic zdm_admit_buffer;
+  logic zdm_ctrl_idle;
+  logic zero_dm_s1;
 
   // Descriptor stages
   logic [BANK_W-1:0] sel_bank_s1;
@@ -126,14 +130,19 @@ module mfrb_inj
   logic [NUM_INJ-1:0][EDGES-1:0][SWEEP_W-1:0] offset_s7;
   logic [FE_LANES-1:0][TOTAL_W-1:0] total_s7;
   logic [FE_LANES-1:0][TOTAL_W-1:0] total_s8;
-  nrm_beat_t out_beat_s8;
+  logic fill_valid_s8;
+  logic [FE_LANES-1:0][VALUE_W-1:0] fill_value_s8;
+
+  // Output FIFO
+  logic out_push;
+  nrm_beat_t out_beat;
+  logic [OUT_LEVEL_W-1:0] out_level;
+  logic out_empty;
 
   // verilator lint_off UNUSEDSIGNAL
-  // Credits bound the output FIFO, so its status outputs are only checked.
+  // Credits bound the output FIFO, so these status outputs are only checked.
   logic out_in_ready;
-  logic [OUT_LEVEL_W-1:0] out_level;
   logic out_full;
-  logic out_empty;
   // verilator lint_on UNUSEDSIGNAL
 
   // Full-rate sweep of a trial, zero past the last trial
@@ -165,31 +174,22 @@ module mfrb_inj
     end
   end
 
-  // Store them in their bank
+  // Store them in their bank with the zero-DM enable of the set
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         bank_q[bank] <= '0;
+        bank_zero_dm_q[bank] <= 1'b0;
       end else if (ctrl_all_commit.valid && (ctrl_all_commit.bank == BANK_W'(bank))) begin
         bank_q[bank] <= commit_program;
+        bank_zero_dm_q[bank] <= ctrl_all_commit.set.rfi_zdm_en;
       end
     end
   end
 
-  // Take a beat only when the output FIFO will have room for it
+  // Take a beat only when its spectrum buffer or the item queue has room
+  assign inj_nrm_ready = nrm_inj_beat.is_desc ? zdm_admit_desc_ok : zdm_admit_beat_ok;
   assign take = nrm_inj_valid && inj_nrm_ready;
-  assign give = inj_dec_valid && dec_inj_ready;
-  assign inj_nrm_ready = credit_used_q < OUT_LEVEL_W'(OUT_DEPTH);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_used_q <= '0;
-    end else if (ctrl_all_clear) begin
-      credit_used_q <= '0;
-    end else if (take != give) begin
-      credit_used_q <= take ? credit_used_q + 1'b1 : credit_used_q - 1'b1;
-    end
-  end
 
   // Number the data beats of a spectrum
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,6 +217,7 @@ module mfrb_inj
     if (take) begin
       stage_q[1].is_desc <= nrm_inj_beat.is_desc;
       stage_q[1].last <= nrm_inj_beat.last;
+      stage_q[1].buffer <= zdm_admit_buffer;
       stage_q[1].desc <= nrm_inj_beat.desc;
       stage_q[1].index <= nrm_inj_beat.is_desc ? '0 : beat_count_q;
       stage_q[1].sample <= nrm_inj_beat.sample;
@@ -424,24 +425,50 @@ module mfrb_inj
     end
   end
 
-  // Add the total once and saturate
+  // Add the total to the sample, keeping the range above 127 for the share
   always_comb begin
-    logic signed [TOTAL_W+1:0] sum;
-    sum = '0;
-    out_beat_s8.is_desc = stage_q[LAST_STAGE].is_desc;
-    out_beat_s8.last = stage_q[LAST_STAGE].last;
-    out_beat_s8.desc = stage_q[LAST_STAGE].desc;
-    out_beat_s8.sample = stage_q[LAST_STAGE].sample;
+    fill_value_s8 = '0;
     if (!stage_q[LAST_STAGE].is_desc) begin
       for (int lane = 0; lane < FE_LANES; lane++) begin
-        sum = (TOTAL_W + 2)'($signed(stage_q[LAST_STAGE].sample[lane])) +
-            $signed({2'b0, total_s8[lane]});
-        out_beat_s8.sample[lane] = (sum > SAMPLE_MAX) ? SAMPLE_W'(SAMPLE_MAX) : SAMPLE_W'(sum);
+        fill_value_s8[lane] = VALUE_W'($signed(stage_q[LAST_STAGE].sample[lane])) +
+            VALUE_W'(total_s8[lane]);
       end
     end
   end
 
-  assign out_push = valid_q[LAST_STAGE];
+  assign fill_valid_s8 = valid_q[LAST_STAGE] && !stage_q[LAST_STAGE].is_desc;
+  assign zero_dm_s1 = bank_zero_dm_q[sel_bank_s1];
+
+  // Hold the spectrum until its sum is known
+  mfrb_inj_zdm #(
+    .TOTAL_W  (TOTAL_W),
+    .VALUE_W  (VALUE_W),
+    .OUT_DEPTH(OUT_DEPTH)
+  ) u_zdm (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctrl_all_clear    (ctrl_all_clear),
+    .admit_zdm_desc_s0 (take && nrm_inj_beat.is_desc),
+    .admit_zdm_kind_s0 (nrm_inj_beat.desc.kind),
+    .admit_zdm_index_s0(beat_count_q),
+    .zdm_admit_desc_ok (zdm_admit_desc_ok),
+    .zdm_admit_beat_ok (zdm_admit_beat_ok),
+    .zdm_admit_buffer  (zdm_admit_buffer),
+    .queue_push_s1     (desc_at[1]),
+    .queue_desc_s1     (stage_q[1].desc),
+    .queue_zero_dm_s1  (zero_dm_s1),
+    .fill_valid_s8     (fill_valid_s8),
+    .fill_buffer_s8    (stage_q[LAST_STAGE].buffer),
+    .fill_index_s8     (stage_q[LAST_STAGE].index),
+    .fill_last_s8      (stage_q[LAST_STAGE].last),
+    .fill_value_s8     (fill_value_s8),
+    .fill_total_s8     (total_s8),
+    .zdm_out_valid     (out_push),
+    .zdm_out_beat      (out_beat),
+    .out_zdm_level     (out_level),
+    .out_zdm_empty     (out_empty),
+    .zdm_ctrl_idle     (zdm_ctrl_idle)
+  );
 
   mfrb_fifo #(
     .WIDTH($bits(nrm_beat_t)),
@@ -451,7 +478,7 @@ module mfrb_inj
     .rst_n    (rst_n),
     .in_valid (out_push),
     .in_ready (out_in_ready),
-    .in_data  (out_beat_s8),
+    .in_data  (out_beat),
     .out_valid(inj_dec_valid),
     .out_ready(dec_inj_ready),
     .out_data (inj_dec_beat),
@@ -460,6 +487,6 @@ module mfrb_inj
     .empty    (out_empty)
   );
 
-  assign inj_ctrl_idle = (credit_used_q == '0);
+  assign inj_ctrl_idle = (valid_q == '0) && zdm_ctrl_idle;
 
 endmodule

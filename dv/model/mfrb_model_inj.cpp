@@ -68,10 +68,20 @@ void InjectorModel::apply(uint32_t beam, uint64_t seq, const ConfigSet& set,
     }
   }
 
-  // Add the total once and clamp
   if (!any) return;
+
+  // Spread the spectrum's total over the channels when zero-DM is on, so the
+  // pulse loses its channel mean as a real one does
+  int64_t power = 0;
+  if (set.zdm_en()) {
+    for (int32_t t : total_) power += t;
+  }
+  const unsigned shift = sizes_.channel_shift();
+
+  // Add once and clamp
   for (uint32_t c = 0; c < sizes_.num_channels; c++) {
-    samples[c] = sat8(int64_t(samples[c]) + total_[c]);
+    int64_t share = ((power * (c + 1)) >> shift) - ((power * c) >> shift);
+    samples[c] = sat8(int64_t(samples[c]) + total_[c] - share);
   }
 }
 

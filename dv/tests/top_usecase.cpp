@@ -722,7 +722,8 @@ using Tap = std::pair<std::vector<int8_t>, std::vector<int8_t>>;
 using TapMap = std::map<std::pair<uint32_t, uint64_t>, Tap>;
 
 // Ideal S/N of each injected pulse from the normalized spectra without and with it
-std::map<uint32_t, double> ideal_snr(TopHarness& h, Bench& bench, const TapMap& taps) {
+std::map<uint32_t, double> ideal_snr(TopHarness& h, Bench& bench, const TapMap& taps,
+                                     bool zero_dm) {
   const uint32_t channels = h.model.sizes().num_channels;
   std::string stem = binary_dir() + "/usecase_" + std::to_string(h.seed());
   {
@@ -746,8 +747,8 @@ std::map<uint32_t, double> ideal_snr(TopHarness& h, Bench& bench, const TapMap& 
     }
   }
   std::string command = "python3 dv/tests/usecase_snr.py --channels " + std::to_string(channels) +
-                        " --delays " + std::to_string(h.model.sizes().num_delays) + " " + stem +
-                        "_meta.csv " + stem + "_data.bin";
+                        " --delays " + std::to_string(h.model.sizes().num_delays) +
+                        (zero_dm ? " --zero-dm " : " ") + stem + "_meta.csv " + stem + "_data.bin";
   h.progress("running %s", command.c_str());
   std::map<uint32_t, double> ideal;
   FILE* pipe = popen(command.c_str(), "r");
@@ -766,9 +767,7 @@ void run_reconfig(TopHarness& h, bool zero_dm) {
   Bench bench(h);
   bench.noise(kNoiseMean, kNoiseSigma);
 
-  // Turn zero-DM off, keeping clipping and the automatic mask. The injector adds
-  // after the subtraction, so with zero-DM on the low trials see injected pulses
-  // against rows that carry almost no noise.
+  // Turn zero-DM off, keeping clipping and the automatic mask
   std::map<uint32_t, uint32_t> shadow = {{MFRB_SH_RATE, 0x00400040}};
   if (!zero_dm) shadow[MFRB_SH_RFI_CLIP] = kClipNoZeroDm;
   bench.configure(shadow);
@@ -900,7 +899,7 @@ void run_reconfig(TopHarness& h, bool zero_dm) {
   bench.compare(true);
 
   // Recovered pulses against the ideal S/N
-  std::map<uint32_t, double> ideal = ideal_snr(h, bench, taps);
+  std::map<uint32_t, double> ideal = ideal_snr(h, bench, taps, zero_dm);
   uint32_t counted = 0;
   uint32_t good = 0;
   uint32_t model_good = 0;

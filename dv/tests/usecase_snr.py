@@ -23,10 +23,15 @@ def full_rate_delay(trial, delays):
     return 4 * trial - 4 * delays
 
 
-def ideal_snr(before, after, shifts, width, start):
+def ideal_snr(before, after, shifts, width, start, zero_dm):
     samples, channels = before.shape
     signal = after.astype(np.float64) - before.astype(np.float64)
-    variance = before.astype(np.float64).var(axis=0).sum()
+    sigma2 = before.astype(np.float64).var(axis=0).mean()
+
+    # Zero-DM leaves the noise of a spectrum summing to zero over the channels,
+    # so the raw level is 1 / (1 - 1/C) above what each channel shows
+    if zero_dm:
+        sigma2 /= 1.0 - 1.0 / channels
 
     # Shift every channel back to the bottom of the band
     series = np.zeros(samples)
@@ -34,10 +39,23 @@ def ideal_snr(before, after, shifts, width, start):
         shift = shifts[c]
         series[shift:] += signal[: samples - shift, c]
 
-    # Boxcar of the true width, peak near the arrival
-    box = np.convolve(series, np.ones(width), mode="valid")
-    peak = box[max(0, start - width) : start + width + 1].max()
-    return peak / np.sqrt(width * variance)
+    # Boxcar of the true width, ending near the arrival
+    best = 0.0
+    for end in range(max(width, start), min(samples, start + 2 * width) + 1):
+        first = end - width
+        peak = series[first:end].sum()
+
+        # Channel-samples the boxcar takes from each spectrum, and the noise they carry
+        taken = np.zeros(samples + 1)
+        low = np.clip(first - shifts, 0, samples)
+        high = np.clip(end - shifts, 0, samples)
+        np.add.at(taken, low, 1.0)
+        np.add.at(taken, high, -1.0)
+        k = np.cumsum(taken)[:samples]
+        variance = sigma2 * (k - k * k / channels).sum() if zero_dm else sigma2 * k.sum()
+        if variance > 0:
+            best = max(best, peak / np.sqrt(variance))
+    return best
 
 
 def main():
@@ -48,6 +66,7 @@ def main():
     parser.add_argument("--delays", type=int, required=True)
     parser.add_argument("--band-low", type=float, default=1200.0)
     parser.add_argument("--band-high", type=float, default=1600.0)
+    parser.add_argument("--zero-dm", action="store_true", help="spectra had zero-DM subtraction")
     args = parser.parse_args()
 
     with open(args.meta, newline="") as handle:
@@ -72,7 +91,7 @@ def main():
 
         # The sample of the window where the pulse reaches the bottom of the band
         start = int(pulse["start"])
-        snr = ideal_snr(before, after, shifts, int(pulse["width"]), start)
+        snr = ideal_snr(before, after, shifts, int(pulse["width"]), start, args.zero_dm)
         print(f"{pulse['pulse']} {snr:.4f}")
     return 0
 

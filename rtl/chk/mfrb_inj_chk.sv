@@ -3,23 +3,27 @@
 module mfrb_inj_chk
   import mfrb_pkg::*;
 #(
-  parameter int unsigned SWEEP_W = $clog2(4 * NUM_DELAYS)
+  parameter int unsigned SWEEP_W = $clog2(4 * NUM_DELAYS),
+  parameter int unsigned TOTAL_W = 8 + $clog2(NUM_INJ)
 ) (
-  input logic                                               clk,
-  input logic                                               rst_n,
-  input logic                                               ctrl_all_clear,
-  input cfg_commit_t                                        ctrl_all_commit,
-  input logic                                               nrm_inj_valid,
-  input nrm_beat_t                                          nrm_inj_beat,
-  input logic                                               inj_nrm_ready,
-  input logic                                               inj_dec_valid,
-  input nrm_beat_t                                          inj_dec_beat,
-  input logic                                               dec_inj_ready,
-  input logic                                               inj_ctrl_idle,
-  input logic                                               out_push,
-  input logic                                               out_in_ready,
-  input logic        [        7:4]                          data_at,
-  input logic        [NUM_INJ-1:0][FE_LANES:0][SWEEP_W-1:0] offset_s7
+  input logic                                                 clk,
+  input logic                                                 rst_n,
+  input logic                                                 ctrl_all_clear,
+  input cfg_commit_t                                          ctrl_all_commit,
+  input logic                                                 nrm_inj_valid,
+  input nrm_beat_t                                            nrm_inj_beat,
+  input logic                                                 inj_nrm_ready,
+  input logic                                                 inj_dec_valid,
+  input nrm_beat_t                                            inj_dec_beat,
+  input logic                                                 dec_inj_ready,
+  input logic                                                 inj_ctrl_idle,
+  input logic                                                 out_push,
+  input logic                                                 out_in_ready,
+  input logic        [         7:4]                           data_at,
+  input logic        [ NUM_INJ-1:0][ FE_LANES:0][SWEEP_W-1:0] offset_s7,
+  input logic                                                 zero_dm_s1,
+  input logic                                                 fill_valid_s8,
+  input logic        [FE_LANES-1:0][TOTAL_W-1:0]              total_s8
 );
 
   localparam int unsigned OUT_COUNT_W = $clog2(FE_BEATS + 1);
@@ -34,6 +38,20 @@ module mfrb_inj_chk
   nrm_beat_t expected;
   logic [FE_BEAT_W-1:0] offset_beat_q;
   logic [NUM_INJ-1:0][SWEEP_W-1:0] offset_top_q;
+
+  // Mean removal shadow
+  typedef logic [FE_LANES-1:0][TOTAL_W-1:0] totals_t;
+  totals_t total_queue[$];
+  longint unsigned power_queue[$];
+  logic zero_dm_queue[$];
+  logic desc_spectrum_q;
+  logic [FE_BEAT_W-1:0] fill_beat_q;
+  longint unsigned fill_power_q;
+  longint unsigned out_power_q;
+  logic out_zero_dm_q;
+  logic out_spectrum;
+  logic out_data;
+  logic [FE_LANES-1:0][7:0] expected_sample;
 
   assign in_take  = nrm_inj_valid && inj_nrm_ready;
   assign out_take = inj_dec_valid && dec_inj_ready;
@@ -111,6 +129,94 @@ module mfrb_inj_chk
     end
   end
 
+  // Shadow the totals and the spectrum sums as the beats are stored
+  assign out_spectrum = out_take && inj_dec_beat.is_desc && (inj_dec_beat.desc.kind == FE_SPECTRUM);
+  assign out_data = out_take && !inj_dec_beat.is_desc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    longint unsigned beat_power;
+    beat_power = 0;
+    if (!rst_n) begin
+      total_queue.delete();
+      power_queue.delete();
+      zero_dm_queue.delete();
+      desc_spectrum_q <= 1'b0;
+      fill_beat_q <= '0;
+      fill_power_q <= 0;
+      out_power_q <= 0;
+      out_zero_dm_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      total_queue.delete();
+      power_queue.delete();
+      zero_dm_queue.delete();
+      desc_spectrum_q <= 1'b0;
+      fill_beat_q <= '0;
+      fill_power_q <= 0;
+    end else begin
+      if (fill_valid_s8) begin
+        total_queue.push_back(total_s8);
+        beat_power = fill_power_q;
+        for (int lane = 0; lane < FE_LANES; lane++) begin
+          beat_power += longint'(total_s8[lane]);
+        end
+        if (fill_beat_q == FE_BEAT_W'(FE_BEATS - 1)) begin
+          power_queue.push_back(beat_power);
+          fill_power_q <= 0;
+          fill_beat_q  <= '0;
+        end else begin
+          fill_power_q <= beat_power;
+          fill_beat_q  <= fill_beat_q + 1'b1;
+        end
+      end
+
+      // The bank of a descriptor is chosen in the cycle after it is taken
+      desc_spectrum_q <= in_take && nrm_inj_beat.is_desc && (nrm_inj_beat.desc.kind == FE_SPECTRUM);
+      if (desc_spectrum_q) begin
+        zero_dm_queue.push_back(zero_dm_s1);
+      end
+
+      if (out_spectrum && (power_queue.size() != 0) && (zero_dm_queue.size() != 0)) begin
+        out_power_q   <= power_queue.pop_front();
+        out_zero_dm_q <= zero_dm_queue.pop_front();
+      end
+      if (out_data && (total_queue.size() != 0)) begin
+        void'(total_queue.pop_front());
+      end
+    end
+  end
+
+  // Work out the expected sample with products
+  always_comb begin
+    longint unsigned channel;
+    longint unsigned share;
+    longint signed   value;
+    channel = 0;
+    share = 0;
+    value = 0;
+    expected_sample = '0;
+    if (expected_valid && (total_queue.size() != 0)) begin
+      for (int lane = 0; lane < FE_LANES; lane++) begin
+        channel = (longint'(FE_BEATS) - longint'(out_left_q)) * FE_LANES + longint'(lane);
+        share = out_zero_dm_q ?
+            ((out_power_q * (channel + 1)) >> CHAN_W) - ((out_power_q * channel) >> CHAN_W) : 0;
+        value = longint'($signed(expected.sample[lane])) + longint'(total_queue[0][lane]) -
+            longint'(share);
+        value = (value > 127) ? 127 : ((value < -128) ? -128 : value);
+        expected_sample[lane] = 8'(value);
+      end
+    end
+  end
+
+  // A spectrum leaves only after its sum is known
+  a_sum_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_spectrum |-> (power_queue.size() != 0) && (zero_dm_queue.size() != 0));
+
+  // Every data beat leaves with its total added and its share removed
+  a_out_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_data |-> (total_queue.size() != 0) && (inj_dec_beat.sample == expected_sample));
+
   // Edge offsets rise across a beat and carry over to the next beat. The
   // fifth edge comes from its own table read, so a wrong index shows here.
   for (genvar prog = 0; prog < NUM_INJ; prog++) begin : g_prog
@@ -148,7 +254,8 @@ module mfrb_inj_chk
 
   // The front end is held off only while the injector's own output waits
   a_no_stall :
-  assert property (@(posedge clk) disable iff (!rst_n) !inj_nrm_ready |-> inj_dec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nrm_inj_valid && !inj_nrm_ready |-> inj_dec_valid);
 
   // Output framing
   a_out_desc_first :
@@ -180,18 +287,6 @@ module mfrb_inj_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     out_take && expected_valid && !programmed_q |-> inj_dec_beat.sample == expected.sample);
 
-  // Amplitudes are unsigned, so a sample never falls
-  for (genvar lane = 0; lane < FE_LANES; lane++) begin : g_lane
-    a_never_lower :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      out_take && expected_valid && !expected.is_desc |->
-        $signed(
-        inj_dec_beat.sample[lane]
-    ) >= $signed(
-        expected.sample[lane]
-    ));
-  end
-
   // Credits keep the output FIFO from overflowing
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
@@ -205,6 +300,15 @@ module mfrb_inj_chk
 
   c_full_rate :
   cover property (@(posedge clk) disable iff (!rst_n) in_take && out_take);
+
+  c_removed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    out_data && expected_valid && out_zero_dm_q && (out_power_q != 0) &&
+      ($signed(
+      inj_dec_beat.sample[0]
+  ) < $signed(
+      expected.sample[0]
+  )));
 
   c_added :
   cover property (@(posedge clk) disable iff (!rst_n)
