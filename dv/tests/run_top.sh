@@ -7,7 +7,7 @@ cd "$root"
 
 test_name=${1:?test name}
 seed=${2:-1}
-build=${TOP_VERIF_DIR:-build/top_verif}
+build=${TOP_VERIF_DIR:-${BUILD:-build}/top_verif}
 
 echo "run_top: building the harness"
 if ! make -s -f dv/tb/tb.mk TOP_VERIF_DIR="$build" top_verif; then

@@ -6,10 +6,12 @@
 #include <cstdio>
 #include <cstdlib>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "../../sw/mfrb_regs.h"
 #include "Vmfrb_top.h"
+#include "mfrb_search_model.h"
 #include "tb_top.h"
 
 namespace {
@@ -1175,6 +1177,454 @@ void test_cutout_bandwidth(TopHarness& h) {
   feed.pace = 300;
   feed.periods(20);
 }
+
+// Records of the back end taken from the output, with the cycle of their arrival
+struct Taken {
+  mfrb::Record record;
+  uint64_t cycle;
+};
+
+constexpr uint32_t kChainSlots = 256;
+constexpr uint32_t kChainSlotPages = 16;
+
+// Paced periods with the search model chain kept in step, every back-end record kept
+class ChainFeed {
+ public:
+  ChainFeed(TopHarness& h, uint64_t first)
+      : chain(h.model.sizes()), sky(h), h_(h), beams_(h.model.sizes().num_beams), next_(first) {
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      h.beamformer.noise(beam).mean = 128.0;
+      h.beamformer.noise(beam).sigma = 10.0;
+    }
+  }
+
+  mfrb::SearchModel chain;
+  PulseSky sky;
+  uint32_t pace = 300;
+  // Spectra in this range are sent with upstream flag bit 0, so they reach the rings as zeros
+  uint64_t flag_from = 0;
+  uint64_t flag_to = 0;
+  std::vector<Taken> taken;
+
+  // Slot ring and shadow set, loaded into bank 0 by a search reset with intake off
+  void configure(const std::vector<std::pair<uint32_t, uint32_t>>& shadow) {
+    h_.write(MFRB_CONTROL, 0);
+    h_.write(MFRB_CUTOUT_SLOTS, kChainSlots);
+    h_.write(MFRB_CUTOUT_SLOT_SIZE, kChainSlotPages);
+    for (const auto& [addr, value] : shadow) h_.write(addr, value);
+    h_.search_reset();
+    h_.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+    mfrb::CutoutSetup setup;
+    setup.slots = kChainSlots;
+    setup.slot_pages = kChainSlotPages;
+    chain.set_cutout(setup);
+  }
+
+  void step(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) {
+      h_.tick();
+      take();
+      if ((h_.cycle() & 127) == 0) poll();
+    }
+  }
+
+  void poll() {
+    chain.poll(h_.model.frontend().rings(), h_.model.banks());
+    if (chain.errors() && !model_error_reported_) {
+      h_.check(false, "search model: %s", chain.first_error().c_str());
+      model_error_reported_ = true;
+    }
+  }
+
+  void take() {
+    for (uint8_t kind : {mfrb::Record::kCandidate, mfrb::Record::kTrigger, mfrb::Record::kCutout}) {
+      auto& queue = h_.sink.received(kind);
+      while (!queue.empty()) {
+        taken.push_back({queue.front(), h_.cycle()});
+        queue.pop_front();
+      }
+    }
+  }
+
+  void periods(uint64_t count) {
+    for (uint64_t p = 0; p < count; p++) {
+      uint64_t begin = h_.cycle();
+      for (uint32_t beam = 0; beam < beams_; beam++) {
+        if (next_ >= flag_from && next_ < flag_to) {
+          h_.send(h_.beamformer.packet(beam, next_, h_.beamformer.spectrum(beam), MFRB_UFLAG_BAD));
+        } else {
+          h_.send(sky.packet(beam, next_));
+        }
+      }
+      next_++;
+      while (h_.cycle() - begin < pace || h_.stream.queued() > 0) step(1);
+      if (next_ % 500 == 0) {
+        h_.progress("sample %llu sent, %zu model blocks, %zu records taken",
+                    (unsigned long long)next_, chain.blocks().size(), taken.size());
+      }
+    }
+  }
+
+  // Wait for every given STATUS bit
+  bool wait_status(uint32_t bits, uint64_t limit, const char* what) {
+    uint64_t start = h_.cycle();
+    while (!h_.stream.idle()) step(16);
+    for (;;) {
+      uint32_t status = h_.read(MFRB_STATUS);
+      take();
+      if ((status & bits) == bits) return true;
+      if (h_.cycle() - start > limit) {
+        h_.check(false, "%s not reached after %llu cycles, STATUS 0x%02x", what,
+                 (unsigned long long)limit, status);
+        return false;
+      }
+      step(256);
+    }
+  }
+
+  // Wait for an idle block and drain the output
+  void settle() {
+    wait_status(MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE | MFRB_STATUS_MM_IDLE, 4000000,
+                "an idle search");
+    poll();
+    h_.sink.ready_percent = 100;
+    step(3000);
+    h_.sink.ready_percent = 70;
+  }
+
+  std::vector<const mfrb::Record*> records(uint8_t kind, uint32_t beam) const {
+    std::vector<const mfrb::Record*> out;
+    for (const Taken& t : taken) {
+      if (t.record.kind() == kind && t.record.beam() == beam) out.push_back(&t.record);
+    }
+    return out;
+  }
+
+  // Compare records per beam and kind in order, then the back-end counters
+  void compare(const std::function<uint32_t(const mfrb::be::Cutout&)>& status = nullptr) {
+    poll();
+    const uint32_t channels = h_.model.sizes().num_channels;
+    size_t counted[5] = {0, 0, 0, 0, 0};
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      std::vector<mfrb::Record> want[5];
+      for (size_t i = 0; i < chain.candidates(beam); i++) {
+        want[mfrb::Record::kCandidate].push_back(chain.candidate(beam, i));
+      }
+      for (size_t i = 0; i < chain.triggers(beam); i++) {
+        want[mfrb::Record::kTrigger].push_back(chain.trigger(beam, i));
+      }
+      for (const mfrb::be::Cutout& cut : chain.backend().cutouts()) {
+        if (cut.beam != beam) continue;
+        want[mfrb::Record::kCutout].push_back(
+            mfrb::completion_record(cut, status ? status(cut) : 0, channels));
+      }
+      for (uint8_t kind :
+           {mfrb::Record::kCandidate, mfrb::Record::kTrigger, mfrb::Record::kCutout}) {
+        std::vector<const mfrb::Record*> got = records(kind, beam);
+        counted[kind] += got.size();
+        h_.check(got.size() == want[kind].size(), "beam %u: %zu records of kind %u, model %zu",
+                 beam, got.size(), kind, want[kind].size());
+        size_t shared = std::min(got.size(), want[kind].size());
+        for (size_t i = 0; i < shared; i++) {
+          if (got[i]->words == want[kind][i].words) continue;
+          h_.check(false, "beam %u kind %u record %zu: %s, model %s", beam, kind, i,
+                   got[i]->text().c_str(), want[kind][i].text().c_str());
+          break;
+        }
+      }
+    }
+
+    // Compare back-end counters
+    const mfrb::be::Counts& counts = chain.backend().counts();
+    struct Expected {
+      uint32_t addr;
+      const char* name;
+      uint64_t value;
+    };
+    const Expected expected[] = {
+        {MFRB_CNT_CANDIDATES, "CNT_CANDIDATES", counted[mfrb::Record::kCandidate]},
+        {MFRB_CNT_TRIGGERS, "CNT_TRIGGERS", counted[mfrb::Record::kTrigger]},
+        {MFRB_CNT_CAND_DROP_RATE, "CNT_CAND_DROP_RATE", counts.cand_drop_rate},
+        {MFRB_CNT_CAND_DROP_FULL, "CNT_CAND_DROP_FULL", 0},
+        {MFRB_CNT_TRIG_DROP_RATE, "CNT_TRIG_DROP_RATE", counts.trig_drop_rate},
+        {MFRB_CNT_TRIG_DROP_FULL, "CNT_TRIG_DROP_FULL", 0},
+        {MFRB_CNT_CLUSTER_EVICT, "CNT_CLUSTER_EVICT", counts.evict},
+        {MFRB_CNT_LATE_DROP, "CNT_LATE_DROP", counts.late_drop},
+        {MFRB_CNT_CUTOUT_REFUSED, "CNT_CUTOUT_REFUSED", counts.refused_time + counts.refused_slot},
+        {MFRB_CNT_BLOCKS, "CNT_BLOCKS", chain.blocks().size()},
+    };
+    for (const Expected& e : expected) {
+      uint32_t value = h_.read(e.addr);
+      h_.check(value == e.value, "%s reads %u, model %llu", e.name, value,
+               (unsigned long long)e.value);
+    }
+    h_.progress("compared %zu candidates, %zu triggers and %zu completions with the model; "
+                "%zu blocks, %llu detections, %llu evictions, %llu late drops",
+                counted[mfrb::Record::kCandidate], counted[mfrb::Record::kTrigger],
+                counted[mfrb::Record::kCutout], chain.blocks().size(),
+                (unsigned long long)counts.detections, (unsigned long long)counts.evict,
+                (unsigned long long)counts.late_drop);
+  }
+
+  uint64_t next() const { return next_; }
+
+ private:
+  TopHarness& h_;
+  uint32_t beams_;
+  uint64_t next_;
+  bool model_error_reported_ = false;
+};
+
+// Event bit set and nothing left to raise it again: other bits cleared, enable off and on, W1C
+void check_event_clear(TopHarness& h, IrqWatch& watch, uint32_t bit, const char* name) {
+  if (!watch.high()) {
+    h.check(false, "%s did not raise irq", name);
+    h.write(MFRB_IRQ_ENABLE, 0);
+    watch.expect_low();
+    return;
+  }
+  uint32_t events = h.read(MFRB_EVENT);
+  h.check(events & bit, "EVENT 0x%08x lacks %s", events, name);
+
+  // Clear every other bit and write 0 to this one, with irq held high
+  h.write(MFRB_EVENT, kEventBits & ~bit);
+  h.run(4);
+  events = h.read(MFRB_EVENT);
+  h.check(events == bit, "EVENT 0x%08x after clearing every bit but %s", events, name);
+
+  // Take the enable away and give it back while the bit stays set
+  h.write(MFRB_IRQ_ENABLE, 0);
+  watch.expect_fall(h.cycle());
+  h.run(4);
+  h.write(MFRB_IRQ_ENABLE, bit);
+  watch.expect_rise(h.cycle());
+  h.run(4);
+
+  // Write one to clear
+  h.write(MFRB_EVENT, bit);
+  watch.expect_fall(h.cycle());
+  h.run(4);
+  events = h.read(MFRB_EVENT);
+  h.check(events == 0, "EVENT 0x%08x after the write of %s", events, name);
+  h.write(MFRB_IRQ_ENABLE, 0);
+  watch.expect_low();
+  h.progress("%s raised irq at edge %llu, held it through the enable and cleared on its W1C write",
+             name, (unsigned long long)watch.rose());
+}
+
+// Reads held while the rings run on, until pass 1 overwrites samples its reader still needs
+void test_ring_overrun(TopHarness& h) {
+  IrqWatch watch(h);
+  h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles, 8000000);
+  ChainFeed feed(h, 1024);
+  feed.configure({});
+  const mfrb::Sizes& sizes = h.model.sizes();
+  const uint32_t overlap = feed.chain.fdmt_tables().input_overlap();
+
+  // Hold at a sample where a block of every pass starts. The reader zeros what was
+  // overwritten, so the spectra around it are flagged and the rings hold zeros there anyway.
+  const uint64_t hold_at = 1536;
+  const uint64_t overwritten = 12;
+  feed.flag_from = hold_at - 16;
+  feed.flag_to = hold_at + 2 * (overlap + overwritten) + 32;
+  feed.sky.add(1, 1300, 4, 30.0, 40.0);
+  h.progress("warm-up to sample %llu with a pulse in beam 1", (unsigned long long)hold_at);
+  feed.periods(hold_at - feed.next());
+  feed.settle();
+
+  // Hold reads with every reader waiting at the block of the hold sample
+  h.write(MFRB_IRQ_ENABLE, MFRB_EVT_RING_OVERRUN);
+  watch.allow_rise();
+  h.check(h.read(MFRB_CNT_RING_OVERRUN) == 0, "CNT_RING_OVERRUN set before the reads were held");
+  h.mem.hold_reads = true;
+  feed.pace = 100;
+  uint64_t stop_at = hold_at + 2 * (sizes.ring_depth(1) - overlap + overwritten);
+  h.progress("reads held, spectra sent up to sample %llu", (unsigned long long)stop_at);
+  feed.periods(stop_at - feed.next());
+  feed.wait_status(MFRB_STATUS_FRONT_END_IDLE, 400000, "an idle front end");
+
+  // Count each write that moves valid_from past the oldest sample a reader needs
+  uint64_t expected = 0;
+  for (uint32_t beam = 0; beam < sizes.num_beams; beam++) {
+    for (unsigned pass = 0; pass < mfrb::kNumPasses; pass++) {
+      uint64_t next = h.model.frontend().rings().track(beam, pass).next;
+      uint64_t oldest = (hold_at >> pass) - overlap;
+      uint64_t depth = sizes.ring_depth(pass);
+      if (next > oldest + depth) expected += next - oldest - depth;
+    }
+  }
+  uint32_t overruns = h.read(MFRB_CNT_RING_OVERRUN);
+  h.progress("CNT_RING_OVERRUN %u with reads held, expected %llu", overruns,
+             (unsigned long long)expected);
+  h.check(expected == overwritten * sizes.num_beams,
+          "set-up: the ring positions give %llu overruns, the case aims at %llu",
+          (unsigned long long)expected, (unsigned long long)(overwritten * sizes.num_beams));
+  h.check(overruns == expected, "CNT_RING_OVERRUN %u, expected %llu", overruns,
+          (unsigned long long)expected);
+  h.check(watch.high(), "RING_OVERRUN did not raise irq while the reads were held");
+
+  // Release reads and let the search catch up, with the count unchanged
+  h.mem.hold_reads = false;
+  h.progress("reads released");
+  feed.settle();
+  overruns = h.read(MFRB_CNT_RING_OVERRUN);
+  h.check(overruns == expected, "CNT_RING_OVERRUN %u after the search caught up, expected %llu",
+          overruns, (unsigned long long)expected);
+  check_event_clear(h, watch, MFRB_EVT_RING_OVERRUN, "RING_OVERRUN");
+
+  // Clear the counter, because the front-end model has no overruns for the end checks
+  h.write(MFRB_CNT_RING_OVERRUN, 0);
+  h.expect_reg(MFRB_CNT_RING_OVERRUN, 0, 0xFFFFFFFF, "CNT_RING_OVERRUN after its clear");
+
+  // Search on with a pulse and compare every record
+  feed.pace = 300;
+  feed.sky.add(2, feed.next() + 120, 4, 30.0, 40.0);
+  feed.periods(300);
+  feed.settle();
+  feed.compare();
+}
+
+// Bright pulses at several sweeps with no DM or width link, so one block opens more
+// clusters in a beam than its table holds. Each eviction sets the floor, and detections
+// below it, later in the block or from a lagging pass, are dropped.
+void evict_case(TopHarness& h, uint32_t pass_enable, uint32_t bit, const char* name) {
+  IrqWatch watch(h);
+  ChainFeed feed(h, 1024);
+  // Candidates up to 1,024 a window, so that every evicted cluster passes the rate limit
+  feed.configure({{MFRB_SH_CLUS_LINK, 0x00000010},
+                  {MFRB_SH_PASS_EN, pass_enable},
+                  {MFRB_SH_RATE, 0x00080400}});
+  h.write(MFRB_IRQ_ENABLE, bit);
+  watch.allow_rise();
+  h.progress("warm-up of 200 periods, passes 0x%x", pass_enable);
+  feed.periods(200);
+
+  uint64_t arrival = feed.next() + 150;
+  for (double sweep : {6.0, 20.0, 45.0, 80.0, 115.0}) feed.sky.add(1, arrival, 4, sweep, 45.0);
+  h.progress("five pulses in beam 1 at sample %llu", (unsigned long long)arrival);
+  feed.periods(600);
+  feed.settle();
+
+  const mfrb::be::Counts& counts = feed.chain.backend().counts();
+  h.progress("model: %llu evictions, %llu late drops", (unsigned long long)counts.evict,
+             (unsigned long long)counts.late_drop);
+  h.check(counts.evict > 0 && counts.late_drop > 0,
+          "set-up: the model has %llu evictions and %llu late drops in this case",
+          (unsigned long long)counts.evict, (unsigned long long)counts.late_drop);
+  check_event_clear(h, watch, bit, name);
+  feed.compare();
+
+  // Count candidates flagged as evicted
+  size_t evicted = 0;
+  for (const Taken& t : feed.taken) {
+    if (t.record.kind() == mfrb::Record::kCandidate) evicted += (t.record.words[1] >> 8) & 1;
+  }
+  h.progress("%zu candidates flagged as evicted", evicted);
+  h.check(counts.cand_drop_rate == 0 && evicted == counts.evict,
+          "%zu candidates flagged as evicted, %llu evictions, %llu candidates over the rate",
+          evicted, (unsigned long long)counts.evict, (unsigned long long)counts.cand_drop_rate);
+}
+
+void test_cluster_evict(TopHarness& h) {
+  evict_case(h, 0x1, MFRB_EVT_CLUSTER_EVICT, "CLUSTER_EVICT");
+}
+
+void test_late_drop(TopHarness& h) { evict_case(h, 0x7, MFRB_EVT_LATE_DROP, "LATE_DROP"); }
+
+// Input stopped while a cut-out span still reaches beyond the durable samples
+void test_cutout_timeout(TopHarness& h) {
+  IrqWatch watch(h);
+  ChainFeed feed(h, 1024);
+  const uint32_t channels = h.model.sizes().num_channels;
+
+  // A short time link raises the trigger at the first block end past its peak
+  feed.configure({{MFRB_SH_CLUS_LINK, 0x30100004}});
+  const uint64_t last = 1535;
+  feed.sky.add(0, last - 40, 4, 20.0, 45.0);
+  h.write(MFRB_IRQ_ENABLE, MFRB_EVT_CUTOUT_TIMEOUT);
+  watch.allow_rise();
+  h.progress("pulse in beam 0 at sample %llu, input stops after sample %llu",
+             (unsigned long long)(last - 40), (unsigned long long)last);
+  feed.periods(last + 1 - feed.next());
+  feed.wait_status(MFRB_STATUS_FRONT_END_IDLE, 400000, "an idle front end");
+  feed.poll();
+
+  // Expect a timeout for every span that reaches past the last sample sent
+  const uint64_t durable = last + 1;
+  auto status = [&](const mfrb::be::Cutout& cut) {
+    return cut.span_start + cut.span_len > durable ? uint32_t(mfrb::be::kCutTimedOut)
+                                                   : uint32_t(mfrb::be::kCutComplete);
+  };
+  size_t timeouts = 0;
+  for (const mfrb::be::Cutout& cut : feed.chain.backend().cutouts()) timeouts += status(cut) != 0;
+  size_t admitted = feed.chain.backend().cutouts().size();
+  h.progress("model: %zu cut-outs admitted, %zu reach past sample %llu", admitted, timeouts,
+             (unsigned long long)last);
+  h.check(timeouts > 0, "set-up: no admitted span reaches past the last sample");
+
+  // Wait for every completion, each timeout taking the full wait limit
+  auto completions = [&]() {
+    size_t count = 0;
+    for (const Taken& t : feed.taken) count += t.record.kind() == mfrb::Record::kCutout;
+    return count;
+  };
+  uint64_t limit = h.cycle() + (admitted + 1) * 40000;
+  while (completions() < admitted && h.cycle() < limit) feed.step(500);
+  h.check(completions() == admitted, "%zu completions of %zu admitted cut-outs", completions(),
+          admitted);
+  feed.settle();
+
+  // Measure each trigger to its completion
+  for (const Taken& done : feed.taken) {
+    if (done.record.kind() != mfrb::Record::kCutout) continue;
+    uint32_t state = completion_status(done.record);
+    const Taken* raised = nullptr;
+    for (const Taken& t : feed.taken) {
+      if (t.record.kind() == mfrb::Record::kTrigger && t.record.beam() == done.record.beam() &&
+          t.record.seq() == done.record.seq()) {
+        raised = &t;
+      }
+    }
+    uint64_t wait = raised ? done.cycle - raised->cycle : 0;
+    h.progress("completion beam %u peak %llu status %u, %llu cycles after its trigger record",
+               done.record.beam(), (unsigned long long)done.record.seq(), state,
+               (unsigned long long)wait);
+    if (state == mfrb::be::kCutTimedOut) {
+      h.check(raised && wait >= (1u << 14) - 64,
+              "timed-out cut-out completed %llu cycles after its trigger, the wait is 16,384",
+              (unsigned long long)wait);
+    }
+  }
+
+  // Check slot bytes, durable samples from the history ring and zeros after them
+  uint64_t base = uint64_t(h.read(MFRB_CUTOUT_BASE)) << MFRB_PAGE_SHIFT;
+  uint64_t wrong = 0;
+  uint64_t bytes = 0;
+  for (const mfrb::be::Cutout& cut : feed.chain.backend().cutouts()) {
+    uint64_t slot = base + uint64_t(cut.slot) * kChainSlotPages * 4096;
+    for (uint32_t k = 0; k < cut.samples; k++) {
+      uint64_t sample = cut.span_start + k;
+      for (uint32_t c = 0; c < channels; c++) {
+        uint8_t want = sample < durable ? uint8_t(feed.chain.history(cut.beam, sample, c)) : 0;
+        uint8_t have = h.mem.peek(slot + uint64_t(k) * channels + c);
+        bytes++;
+        if (have != want && wrong++ < 4) {
+          h.check(false, "slot %u sample %llu channel %u: 0x%02x, expected 0x%02x", cut.slot,
+                  (unsigned long long)sample, c, have, want);
+        }
+      }
+    }
+  }
+  h.check(wrong == 0, "%llu of %llu cut-out bytes differ", (unsigned long long)wrong,
+          (unsigned long long)bytes);
+  h.progress("compared %llu cut-out bytes", (unsigned long long)bytes);
+
+  h.expect_reg(MFRB_CNT_CUTOUT_TIMEOUT, uint32_t(timeouts), 0xFFFFFFFF, "CNT_CUTOUT_TIMEOUT");
+  h.expect_reg(MFRB_CNT_CUTOUT_DONE, uint32_t(admitted - timeouts), 0xFFFFFFFF, "CNT_CUTOUT_DONE");
+  h.expect_reg(MFRB_CNT_CUTOUT_INCOMPLETE, 0, 0xFFFFFFFF, "CNT_CUTOUT_INCOMPLETE");
+  check_event_clear(h, watch, MFRB_EVT_CUTOUT_TIMEOUT, "CUTOUT_TIMEOUT");
+  feed.compare(status);
+}
 }  // namespace
 
 const std::vector<TestEntry>& regs_test_list() {
@@ -1193,6 +1643,14 @@ const std::vector<TestEntry>& regs_test_list() {
        test_cutout_bandwidth},
       {"regs_search_reset_fe", "search reset with only the front end busy, intake in the first cycle after",
        test_search_reset_fe},
+      {"regs_ring_overrun", "reads held until pass 1 overwrites samples its reader needs",
+       test_ring_overrun},
+      {"regs_cluster_evict", "more open clusters in one beam than its table holds, pass 0 alone",
+       test_cluster_evict},
+      {"regs_late_drop", "detections below the floor that evictions leave, all passes",
+       test_late_drop},
+      {"regs_cutout_timeout", "input stopped before a cut-out span is durable",
+       test_cutout_timeout},
   };
   return tests;
 }
