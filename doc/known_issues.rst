@@ -14,15 +14,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``uc_reconfig``
-     - With zero-DM subtraction on (the reset value of ``SH_RFI_CLIP``), 14 of
-       20 injected pulses reach 80 % of the ideal S/N, against a target of
-       95 %. The RTL equals the model on every record and ring byte. The
-       injector adds its pulses after the subtraction, so the lowest trials,
-       whose rows carry almost no noise once the spectrum mean is removed,
-       report four of them far above their ideal and ahead of the arrival,
-       and two pass-2 pulses get no candidate. ``uc_reconfig_no_zdm`` runs the
-       same commits with zero-DM off and reaches the target.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at the full channel and delay counts with the reset
        front-end setting (zero-DM on, channel statistics of weight 1/64):
@@ -151,10 +142,11 @@ Weaknesses
      - Verilator 5.052 reads ``$past`` of a signal declared inside a generate
        loop from the first loop instance. Checkers keep explicit previous-value
        flops instead.
-   * - injection with zero-DM on
-     - The injector adds after the zero-DM subtraction, so an injected pulse
-       is not reduced by its own spectrum mean as a real pulse is, and the
-       lowest trials report it against rows with almost no noise.
+   * - injector mean removal
+     - The injector adds after normalization, so an injected pulse is never
+       clipped and never enters the channel statistics, as a bright real
+       pulse would. With zero-DM on, its channel mean is removed in whole
+       counts spread over the channels rather than exactly.
    * - pass-2 row scale
      - With pulses about 900 samples apart, the pass-2 row scale still sits
        about 9 % above its noise value in ``search_fidelity``.
@@ -165,10 +157,11 @@ Weaknesses
      - ``regs_cutout_bandwidth`` sees the DMA at 0.100 beats a cycle during a
        gap fill, but the memory model never saturates the port, so the
        guarantee itself is tested only in ``mm_fill``.
-   * - counters not raised at the top
-     - ``CNT_RING_OVERRUN``, ``CNT_CLUSTER_EVICT``, ``CNT_LATE_DROP`` and
-       ``CNT_CUTOUT_TIMEOUT`` are never raised by a top-level test, and no
-       counter is driven to saturation.
+   * - counter saturation at the top
+     - No top-level test drives a counter to 0xFFFF_FFFF. The primitive is
+       tested alone in ``counter_saturation``. Late drops are raised only
+       below floors that evictions set within a pass-0 block, and no drop
+       from a lagging pass is exercised.
    * - search reset and commit status
      - *Interface specification* does not say whether a search reset clears
        ``COMMIT_STATUS``.

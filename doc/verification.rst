@@ -409,6 +409,33 @@ the rings, counters and records of each test are compared with the model.
        with the cut-out DMA's read and write beats counted over 11,008 cycles
        of the fill
      - *Memory manager*: Cut-out guarantee; *Back-end rules*: Admission
+   * - ``regs_ring_overrun``
+     - memory reads held from an idle search at sample 1,536 until the pass-1
+       ring overwrites 12 samples a beam that its reader still needs, with
+       the spectra around the hold flagged
+     - *Front-end processing*: Ring writing
+   * - ``regs_cluster_evict``
+     - DM and width links of 0 with pass 0 only, and five bright pulses in
+       one beam, so that more clusters open than the table holds
+     - *Back-end rules*: Cluster table
+   * - ``regs_late_drop``
+     - the same pulses with every pass enabled, so that detections fall below
+       the floor that an eviction has set
+     - *Back-end rules*: Cluster closing and release
+   * - ``regs_cutout_timeout``
+     - input stopped while an admitted cut-out span still reaches past the
+       last sample sent
+     - *Back-end rules*: Cut-out DMA
+   * - ``counter_saturation``
+     - the saturating counter primitive at 32 and 10 bits, with random events
+       and clears, a climb to the maximum held for 5,000 cycles, a clear in
+       the cycle of an event and an asynchronous reset
+     - *Interface specification*: Counters
+
+Each of the four event tests checks that its counter equals the model's or the
+specification's count, that the event bit sets, that ``irq`` rises when the
+bit is enabled and falls one cycle after the write-one-to-clear, and that
+every record still equals the model.
 
 The use-case tests check the injector against the front-end model, which adds
 the programs of each spectrum's own bank after normalization and smears each
@@ -418,7 +445,9 @@ case 2. It takes the difference of the model's normalized spectra with and
 without the pulse, shifts every channel back by the floating-point delay of
 its centre at the pulse's true sweep, and applies a boxcar of the true width
 near the arrival. The noise is the per-channel variance of the spectra without
-the pulse. The smear adds signal that a boxcar of the true width does not
+the pulse. With zero-DM on, the noise of each spectrum sums to zero over the
+channels, so a boxcar that takes ``k`` of ``C`` channels from a spectrum gets
+the variance ``k - k^2 / C`` times the raw per-channel variance from it. The smear adds signal that a boxcar of the true width does not
 collect, so a search that collects it can report more than the ideal.
 
 The use-case tests gave these figures with seed 1.
@@ -437,18 +466,12 @@ The use-case tests gave these figures with seed 1.
        with 44 missing and 14 duplicated, every one was counted once.
      - pass
    * - ``uc_reconfig``
-     - 9 commits were accepted and 1 refused. 39 candidates, 37 triggers, 37
-       completions, 577,280 cut-out bytes and 1,462,784 ring bytes equal the
-       model. 14 of 20 injected pulses reach 80 % of the ideal S/N, the same
-       14 in the model alone, with reported over ideal from 0.88 to 2.31.
-       Four misses (pulses 0, 4, 5 and 9) have their cluster peak at trial 0
-       with the widest boxcar, 50 to 210 samples before the arrival, outside
-       the match window. Two pass-2 misses (pulses 2 and 8) have no candidate
-       within 200 samples. The injector adds after the zero-DM subtraction,
-       which is enabled at reset. The subtraction removes the broadband noise
-       of the low-DM rows but not the injected pulse, so these rows report
-       the smeared pulse above its ideal.
-     - fail
+     - 9 commits were accepted and 1 refused. 22 candidates, 22 triggers, 22
+       completions, 439,232 cut-out bytes and 1,462,784 ring bytes equal the
+       model, with zero-DM subtraction on as after reset. 20 of 20 injected
+       pulses reach 80 % of the ideal S/N, the same 20 in the model alone,
+       with reported over ideal from 0.86 to 1.27.
+     - pass
    * - ``uc_reconfig_no_zdm``
      - 19 of 20 injected pulses reach 80 % of the ideal S/N (95.0 %), the
        same 19 in the model alone, with every record and ring byte equal to
@@ -513,6 +536,25 @@ The register and reset tests gave these figures with seed 1.
        released slot taken by the third trigger, whose completion has status
        1 after the resync; 7 back-end event bits at ``irq``
      - pass
+   * - ``regs_ring_overrun``
+     - 48 overruns counted (12 a beam), the count that the ring rule gives
+       with 3 samples of block overlap, unchanged after reads resume
+     - pass
+   * - ``regs_cluster_evict``
+     - 169 evictions, the model's count, and 169 candidates with the
+       evicted flag
+     - pass
+   * - ``regs_late_drop``
+     - 121 late drops, the model's count
+     - pass
+   * - ``regs_cutout_timeout``
+     - completion status 2 about 17,450 cycles after the trigger record (the
+       wait limit is 16,384), 9,856 slot bytes equal to the stored history
+       and zeros after the last sample sent
+     - pass
+   * - ``counter_saturation``
+     - about 2.1 million cycles with no error
+     - pass
    * - ``regs_cutout_bandwidth``
      - 1,104 beats read and 1,100 written by the DMA in 11,008 cycles of the
        fill (0.100 a cycle, 1.9 times 2 GB/s) with cut-outs queued
@@ -525,10 +567,12 @@ waiting, which cannot be seen at the ports. ``regs_cutout_bandwidth``
 therefore fails only below the 0.0267 beat a cycle (65,536 bytes a sample
 period) that the admission rule of *Back-end rules* counts on, and prints the
 share against 2 GB/s. The memory model keeps the port below saturation, so the
-DMA gets more than its guarantee there. No register test raises
-``RING_OVERRUN``, ``CLUSTER_EVICT``, ``LATE_DROP`` or ``CUTOUT_TIMEOUT``. No counter is driven
-to 0xFFFF_FFFF, because the specification gives no way to preset one and the
-fastest counter needs 4.3 x 10^9 cycles, so saturation is not tested. A slot
+DMA gets more than its guarantee there. The four counters that no other test
+reaches are raised by ``regs_ring_overrun``, ``regs_cluster_evict``,
+``regs_late_drop`` and ``regs_cutout_timeout``. Saturation is tested on the
+counter primitive in ``counter_saturation``, because the specification gives
+no way to preset a counter and the fastest counter needs 4.3 x 10^9 cycles to
+saturate. A slot
 release in the cycle of an admission is not tested either, because the
 admission cycle cannot be placed from the ports.
 
@@ -1716,9 +1760,9 @@ M041 replaces M006 as the row of the control unit. It survives
 
 M039 and M040 are the rows of the pulse injector, drawn after it joined the
 top level. Both were killed by ``uc_reconfig`` on the first run, through
-assertions of ``mfrb_inj_chk`` within 160 cycles. ``uc_reconfig`` fails
-unmutated with zero-DM on, so the rows name ``uc_reconfig_no_zdm``, which
-passes, and they run in CI.
+assertions of ``mfrb_inj_chk`` within 160 cycles. The rows name
+``uc_reconfig_no_zdm``, which passed when ``uc_reconfig`` still failed with
+zero-DM on.
 
 M022 cannot be seen from outside. ``s2_first_q`` is read only into
 ``s3_first_q``, which loads it only when ``s2_valid_q`` is set, and
