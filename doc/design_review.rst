@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
-of the plan against the requirements added the rows numbered R1 to R6, and a
-reading of the first landed RTL added R7 to R10. A
-covering test that has not been written yet is said to be missing.
+of the plan against the requirements added the rows numbered R1 to R6. A
+reading of the first landed RTL added R7 to R10, and later tests and probes
+added R11 to R16. A covering test that has not been written yet is said to be
+missing.
 
 .. list-table::
    :header-rows: 1
@@ -233,3 +234,13 @@ covering test that has not been written yet is said to be missing.
      - The fields are taken before the clamp, and the search reset also waits
        for the front end to drain.
      - ``regs_map``, ``regs_search_reset_fe``.
+   * - R16
+     - With zero-DM on, the injector added its pulses after the subtraction,
+       so they reached the lowest trials, whose rows carry almost no noise,
+       and 4 of 20 were reported far above their ideal ahead of the arrival.
+     - major
+     - When zero-DM is on in the spectrum's bank, the injector removes the
+       channel mean of its own addition, holding one spectrum in a double
+       buffer until the sum is known (*Back-end rules*, section Pulse
+       injector).
+     - ``uc_reconfig`` (20 of 20 with zero-DM on).
