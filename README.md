@@ -38,7 +38,7 @@ its tests.
 | FDMT: block scheduler, input reader, on-chip and off-chip engines | in the top level, own testbench, ring proof |
 | trial normalization and boxcar bank, clustering, candidate queue, triggers, cut-out DMA | in the top level, own testbench against the back-end model |
 | output framing of candidate, trigger, resync and cut-out completion records | in the top level |
-| pulse injector: four programs a bank, smeared over each channel's share of the sweep | in the top level |
+| pulse injector: four programs a bank, smeared over each channel's share of the sweep, channel mean removed under zero-DM | in the top level |
 
 The four-beam search runs end to end in the small configuration: the top-level
 tests compare every output record, every cut-out byte and the back-end
@@ -111,7 +111,7 @@ Figures from the small configuration unless the row says otherwise.
 | trigger latency, a broadband pulse in every beam at once | at most 512 periods | worst 200, mean 140 | `make test` (`uc_cutouts`) |
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
-| injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 95 % (19 of 20) with zero-DM off, 70 % (14 of 20) with zero-DM on, missed | `make test` (`uc_reconfig_no_zdm`, `uc_reconfig`) |
+| injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on, 95 % (19 of 20) with zero-DM off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.100 read and written | `make test` (`regs_cutout_bandwidth`) |
 | lines and branches covered | 90 % each | 97.9 % and 97.0 % overall, four files below 90 % | `make coverage` |
 | cell area, full configuration, after synthesis | none set | `mfrb_rfi` 46,542 um2, `mfrb_mm` 45,128 um2, `mfrb_ingest` 36,678 um2, `mfrb_cluster` 18,585 um2 (88,983 cells), `mfrb_ctrl` 3,822 um2, `mfrb_norm` 3,624 um2 | `make synth UNIT=... CONFIG=full` |
