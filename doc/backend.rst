@@ -744,10 +744,23 @@ beam with::
     T - off(c + 1) <= s < T - off(c) + Wi
 
 where ``off(C) = F(u)`` for the top channel ``C - 1``, which is ``K = 2^20``
-at the upper edge of the band. The total is added to the normalized sample
-once, ``q' = clamp(q + total, -128, 127)``. A width of 0, or a trial ``u`` at
-or above ``R``, adds nothing. A missing sample stays zero, because a gap
-travels as one item and carries no data.
+at the upper edge of the band. Call this sum ``t_c``. A width of 0, or a trial
+``u`` at or above ``R``, adds nothing.
+
+When zero-DM subtraction is enabled in the spectrum's bank (``SH_RFI_CLIP``
+bit 18), the injector also removes the channel mean of its own addition. The
+RFI unit has already removed the mean of every real spectrum, so a real pulse
+leaves almost nothing in the lowest trials, and their rows carry little noise.
+An injected pulse that kept its mean would stand out in those rows ahead of
+its arrival. With ``P`` the sum of ``t_c`` over all ``C`` channels of the
+spectrum and ``L = log2(C)``, channel ``c`` gives up the share::
+
+    d_c = ((P * (c + 1)) >> L) - ((P * c) >> L)
+
+The shares add up to ``P`` exactly, and each is ``P >> L`` or one more. With
+zero-DM disabled, ``d_c = 0``. The result is added to the normalized sample
+once, ``q' = clamp(q + t_c - d_c, -128, 127)``. A missing sample stays zero,
+because a gap travels as one item and carries no data.
 
 Special cases
 -------------
