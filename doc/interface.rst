@@ -834,7 +834,7 @@ integer and four fraction bits).
      - Fields
    * - 0x200
      - ``SH_RFI_CLIP``
-     - 0x0007_6650
+     - 0x0007_6A50
      - 7:0 clip threshold ``K`` u4.4, 11:8 mean shift ``A_M``, 15:12 scale
        shift ``A_S``, 16 clip enable, 17 automatic mask enable, 18 zero-DM
        enable

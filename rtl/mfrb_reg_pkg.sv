@@ -131,7 +131,7 @@ package mfrb_reg_pkg;
   localparam logic [21:0] CUTOUT_BASE_RESET = 22'h31000;
   localparam logic [8:0] CUTOUT_SLOTS_RESET = 9'd16;
   localparam logic [19:0] CUTOUT_SLOT_SIZE_RESET = 20'h900;
-  localparam logic [31:0] SH_RFI_CLIP_RESET = 32'h0007_6650;
+  localparam logic [31:0] SH_RFI_CLIP_RESET = 32'h0007_6A50;
   localparam logic [31:0] SH_RFI_SCALE_RESET = 32'h4000_0010;
   localparam logic [11:0] SH_NORM_GAIN_RESET = 12'h300;
   localparam logic [2:0] SH_PASS_EN_RESET = 3'h7;

@@ -110,7 +110,7 @@ class ConfigSet {
 
   void load_reset() {
     words_.fill(0);
-    set(0x200, 0x00076650);
+    set(0x200, 0x00076A50);
     set(0x204, 0x40000010);
     set(0x208, 0x00000300);
     set(0x20C, 0x00000007);

@@ -101,7 +101,7 @@ void test_normal(TopHarness& h) {
   h.expect_reg(MFRB_STATUS, 0x36, 0xFFFFFFFF, "STATUS after reset");
   h.expect_reg(MFRB_LAG_LIMIT, 256, 0xFFFFFFFF, "LAG_LIMIT after reset");
   h.expect_reg(MFRB_COMMIT_STATUS, 0x100, 0xFFFFFFFF, "COMMIT_STATUS after reset");
-  h.expect_reg(MFRB_SH_RFI_CLIP, 0x00076650, 0xFFFFFFFF, "SH_RFI_CLIP after reset");
+  h.expect_reg(MFRB_SH_RFI_CLIP, 0x00076A50, 0xFFFFFFFF, "SH_RFI_CLIP after reset");
   h.expect_reg(MFRB_MM_STATUS, 0x10000, 0xFFFFFFFF, "MM_STATUS after reset");
   bool slverr = false;
   uint32_t outside = h.read(0xFFFC, &slverr);

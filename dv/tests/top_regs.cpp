@@ -81,7 +81,7 @@ std::vector<RegSpec> register_map(const mfrb::Sizes& sizes) {
     map.push_back({offset, name, Access::kRc, 0, 0});
   }
   const RegSpec shadow[] = {
-      {MFRB_SH_RFI_CLIP, "SH_RFI_CLIP", Access::kRw, 0x00076650, 0x7FFFF},
+      {MFRB_SH_RFI_CLIP, "SH_RFI_CLIP", Access::kRw, 0x00076A50, 0x7FFFF},
       {MFRB_SH_RFI_SCALE, "SH_RFI_SCALE", Access::kRw, 0x40000010, 0xFFFFFFFF},
       {MFRB_SH_NORM_GAIN, "SH_NORM_GAIN", Access::kRw, 0x300, 0xFFF},
       {MFRB_SH_PASS_EN, "SH_PASS_EN", Access::kRw, 0x7, 0x7},

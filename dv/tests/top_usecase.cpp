@@ -42,7 +42,7 @@ constexpr double kSnrFraction = 0.8;
 // Normalized noise sigma at the reset gain, for sizing injected amplitudes
 constexpr double kNormSigma = 3.75;
 // Reset value of SH_RFI_CLIP with the zero-DM enable cleared
-constexpr uint32_t kClipNoZeroDm = 0x00036650;
+constexpr uint32_t kClipNoZeroDm = 0x00036A50;
 
 uint64_t bits(uint64_t word, unsigned low, unsigned count) {
   return (word >> low) & ((uint64_t(1) << count) - 1);
