@@ -45,6 +45,9 @@ class SearchModel {
 
   void set_cutout(const CutoutSetup& setup);
 
+  // Gather the boxcar S/N of every row from this full-rate sample on
+  void collect_noise_from(uint64_t time) { backend_.collect_noise_from(time); }
+
   // Copy new ring samples and run every block that is now complete
   void poll(const RingImage& rings, const BankTable& banks);
 

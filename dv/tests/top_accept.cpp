@@ -14,6 +14,7 @@
 
 #include "../../sw/mfrb_regs.h"
 #include "Vmfrb_top.h"
+#include "mfrb_model_sky.h"
 #include "mfrb_search_model.h"
 #include "tb_top.h"
 #include "verilated.h"
@@ -185,7 +186,9 @@ class AcceptBench {
         double snr = std::exp(std::log(snr_low) + unit(rng_) * std::log(snr_high / snr_low));
         uint64_t span = uint64_t(kBlock) << pass;
         uint64_t seeded = pass == 0 ? 0 : (delays / 64 + 3) * span;
-        uint64_t ready = epoch + std::max<uint64_t>(sweep, seeded) + 4 * span;
+        // Rows report five blocks after their seed wait and settle over the valid
+        // blocks that follow, so a pulse any earlier lands in the warm-up
+        uint64_t ready = epoch + std::max<uint64_t>(sweep, seeded) + 12 * span;
         uint64_t arrival = std::max(at, ready) + uint64_t(unit(rng_) * 100);
         pulses.push_back(make_pulse(beam, arrival, width, sweep, snr, channels_));
         at = arrival + width + 400;
@@ -242,8 +245,18 @@ class AcceptBench {
   }
 
   bool keep_windows = false;
+  // Takes the spectra from a survey sky instead when set
+  mfrb::SurveySky* sky = nullptr;
 
   void send_period() {
+    if (sky) {
+      std::vector<std::vector<uint8_t>> spectra;
+      for (uint32_t beam : sky->period(next_seq, spectra)) {
+        h_.send(h_.beamformer.packet(beam, next_seq, spectra[beam]));
+      }
+      next_seq++;
+      return;
+    }
     std::vector<uint32_t> order(beams_);
     std::iota(order.begin(), order.end(), 0);
     std::shuffle(order.begin(), order.end(), rng_);
@@ -732,8 +745,9 @@ void test_full_search(TopHarness& h) {
   start(h, bench, 6000, pace);
   bench.keep_windows = true;
   bench.place_by_pass({0, 0, 1, 2}, 12, 100);
+  // Run on until every pass-2 cluster has closed
   uint64_t end = bench.epoch;
-  for (const Pulse& p : bench.pulses) end = std::max(end, p.tail() + 300);
+  for (const Pulse& p : bench.pulses) end = std::max(end, p.tail() + 2500);
   h.progress("%u beams, %zu pulses with S/N 12 to 100 in passes 0, 0, 1 and 2, %llu periods at "
              "%llu cycles",
              sizes.num_beams, bench.pulses.size(), (unsigned long long)(end - bench.epoch),
@@ -817,6 +831,96 @@ void test_full_search(TopHarness& h) {
   bench.report_latency(true, pace);
 }
 
+// Survey of dispersed pulses over four beams at full size. The RTL runs the
+// periods that fit the time at hand, and the pulses it covered are scored.
+void test_fidelity_full(TopHarness& h) {
+  AcceptBench bench(h);
+  const mfrb::Sizes& sizes = h.model.sizes();
+  uint64_t pace = option("pace=", 2400);
+  uint64_t lead = option("lead=", 256);
+  uint32_t count = uint32_t(option("pulses=", 2000));
+
+  // Same sky as the model-only run of the same seed
+  mfrb::SurveySky sky(sizes, h.seed() * 53 + 7);
+  sky.subbands = 16;
+  sky.place_survey(bench.epoch, count, 12.0, 100.0, 64);
+  uint64_t total = sky.last_tail() + 2500 - bench.epoch;
+  uint64_t periods = std::min(total, option("periods=", total));
+  start(h, bench, periods, pace);
+  bench.sky = &sky;
+  h.progress("%u beams, %zu pulses, %llu of %llu periods at %llu cycles", sizes.num_beams,
+             sky.pulses().size(), (unsigned long long)periods, (unsigned long long)total,
+             (unsigned long long)pace);
+
+  bench.feed_paced(periods, pace, lead);
+  bench.settle();
+  bench.compare();
+
+  // Pulses whose clusters have closed inside the run
+  uint64_t fed = bench.epoch + periods;
+  std::vector<const mfrb::SkyPulse*> covered;
+  for (const mfrb::SkyPulse& p : sky.pulses()) {
+    if (p.arrival + p.width - 1 + 2500 <= fed) covered.push_back(&p);
+  }
+  h.progress("%zu pulses lie inside the %llu periods run", covered.size(),
+             (unsigned long long)periods);
+  h.check(!covered.empty(), "no pulse lies inside the periods run");
+
+  // Ideal S/N by brute-force dedispersion in NumPy
+  std::string stem = std::filesystem::read_symlink("/proc/self/exe").parent_path().string() +
+                     "/fidelity_full_" + std::to_string(h.seed());
+  h.check(sky.write_ideal_input(stem), "could not write %s", stem.c_str());
+  std::string command = "python3 dv/fidelity/fidelity_ideal.py --channels " +
+                        std::to_string(sizes.num_channels) + " --beams " +
+                        std::to_string(sizes.num_beams) + " " + stem;
+  h.progress("running %s", command.c_str());
+  std::vector<double> ideal(sky.pulses().size(), 0.0);
+  FILE* pipe = popen(command.c_str(), "r");
+  if (pipe) {
+    unsigned id = 0;
+    double value = 0;
+    while (std::fscanf(pipe, "%u %lf", &id, &value) == 2) {
+      if (id < ideal.size()) ideal[id] = value;
+    }
+    h.check(pclose(pipe) == 0, "fidelity_ideal.py failed");
+  }
+
+  // Best RTL candidate near each covered pulse against its ideal
+  uint32_t good = 0;
+  std::vector<std::string> misses;
+  for (const mfrb::SkyPulse* p : covered) {
+    const Arrival* best = nullptr;
+    for (const Arrival& a : bench.arrivals) {
+      if (a.record.kind() != Record::kCandidate || a.record.beam() != p->beam) continue;
+      int64_t offset = seq_diff(a.record.seq(), p->arrival);
+      if (offset < -32 || offset > int64_t(p->width) + 96) continue;
+      if (!best || snr_of(a.record) > snr_of(best->record)) best = &a;
+    }
+    double reported = best ? snr_of(best->record) : 0.0;
+    double ratio = ideal[p->id] > 0 ? reported / ideal[p->id] : 0.0;
+    char line[200];
+    std::snprintf(line, sizeof line,
+                  "pulse %u beam %u arrival %llu width %u sweep %.1f: ideal %.1f, reported %.2f "
+                  "(%.2f) at trial %d",
+                  p->id, p->beam, (unsigned long long)p->arrival, p->width, p->sweep,
+                  ideal[p->id], reported, ratio,
+                  best ? int(field(best->record.words[1], 52, 12)) : -1);
+    h.progress("%s", line);
+    if (ratio >= 0.8) {
+      good++;
+    } else {
+      misses.push_back(line);
+    }
+  }
+  h.progress("misses (%zu):", misses.size());
+  for (const std::string& miss : misses) std::printf("  %s\n", miss.c_str());
+  double fraction = double(good) / double(std::max<size_t>(1, covered.size()));
+  h.progress("fidelity: %u of %zu covered pulses at 80%% of the ideal S/N or above (%.1f%%, "
+             "target 95%%)",
+             good, covered.size(), 100.0 * fraction);
+  h.check(fraction >= 0.95, "fidelity %.1f%% below 95%%", 100.0 * fraction);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& accept_test_list() {
@@ -827,6 +931,8 @@ const std::vector<TestEntry>& accept_test_list() {
        test_realtime},
       {"full_search", "pulses in every pass at full size, fidelity and trigger latency",
        test_full_search},
+      {"fidelity_full", "survey of dispersed pulses at full size against the ideal S/N",
+       test_fidelity_full},
   };
   return tests;
 }

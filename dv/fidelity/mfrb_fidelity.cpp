@@ -1,0 +1,330 @@
+// Model-only fidelity runs
+
+#include <algorithm>
+#include <chrono>
+#include <climits>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <filesystem>
+#include <fstream>
+#include <map>
+#include <numeric>
+#include <string>
+#include <vector>
+
+#include "../../sw/mfrb_regs.h"
+#include "mfrb_model.h"
+#include "mfrb_model_sky.h"
+#include "mfrb_search_model.h"
+
+namespace {
+
+using mfrb::Record;
+
+constexpr uint32_t kSeedWord = 0x04004000;
+constexpr uint32_t kSlots = 256;
+constexpr uint32_t kSlotPages = 16;
+constexpr uint64_t kEpoch = 4096;
+constexpr double kFraction = 0.8;
+constexpr double kTarget = 0.95;
+
+struct Options {
+  std::string config = "full4";
+  std::string plan = "survey";
+  uint64_t seed = 1;
+  uint32_t pulses = 2000;
+  double snr_low = 12.0;
+  double snr_high = 100.0;
+  uint32_t width_high = 64;
+  // 16 for the survey, 1 for the replica of full_search unless given
+  uint32_t subbands = 0;
+  uint64_t shift = 0;
+  double gain = 1.0;
+  uint64_t noise_from = 4096;
+  // Samples after the last pulse, so that every pass-2 cluster closes
+  uint64_t tail = 2500;
+  std::string out = "build/fidelity";
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+};
+
+uint64_t field(uint64_t word, unsigned low, unsigned bits) {
+  return (word >> low) & ((uint64_t(1) << bits) - 1);
+}
+
+double snr_of(const Record& r) { return double(field(r.words[1], 32, 16)) / 256.0; }
+
+bool parse(int argc, char** argv, Options& o) {
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    size_t eq = arg.find('=');
+    if (arg.rfind("--", 0) != 0 || eq == std::string::npos) {
+      std::fprintf(stderr, "mfrb_fidelity: cannot read option '%s'\n", arg.c_str());
+      return false;
+    }
+    std::string name = arg.substr(2, eq - 2);
+    std::string value = arg.substr(eq + 1);
+    if (name == "config") {
+      o.config = value;
+    } else if (name == "plan") {
+      o.plan = value;
+    } else if (name == "seed") {
+      o.seed = std::strtoull(value.c_str(), nullptr, 0);
+    } else if (name == "pulses") {
+      o.pulses = uint32_t(std::strtoul(value.c_str(), nullptr, 0));
+    } else if (name == "snr-low") {
+      o.snr_low = std::atof(value.c_str());
+    } else if (name == "snr-high") {
+      o.snr_high = std::atof(value.c_str());
+    } else if (name == "width-high") {
+      o.width_high = uint32_t(std::strtoul(value.c_str(), nullptr, 0));
+    } else if (name == "subbands") {
+      o.subbands = std::max<uint32_t>(1, uint32_t(std::strtoul(value.c_str(), nullptr, 0)));
+    } else if (name == "shift") {
+      o.shift = std::strtoull(value.c_str(), nullptr, 0);
+    } else if (name == "noise-from") {
+      o.noise_from = std::strtoull(value.c_str(), nullptr, 0);
+    } else if (name == "tail") {
+      o.tail = std::strtoull(value.c_str(), nullptr, 0);
+    } else if (name == "gain") {
+      o.gain = std::atof(value.c_str());
+    } else if (name == "out") {
+      o.out = value;
+    } else if (name == "write") {
+      // Register write before the search reset, as ADDR:VALUE
+      size_t colon = value.find(':');
+      if (colon == std::string::npos) return false;
+      o.writes.push_back({uint32_t(std::strtoul(value.substr(0, colon).c_str(), nullptr, 0)),
+                          uint32_t(std::strtoul(value.substr(colon + 1).c_str(), nullptr, 0))});
+    } else {
+      std::fprintf(stderr, "mfrb_fidelity: unknown option '%s'\n", name.c_str());
+      return false;
+    }
+  }
+  return o.config == "small" || o.config == "full4";
+}
+
+// Header beat and data beats of one spectrum, straight into the model
+void send(mfrb::MfrbModel& model, uint32_t beam, uint64_t seq, const std::vector<uint8_t>& data) {
+  uint8_t beat[16] = {};
+  uint32_t channels = uint32_t(data.size());
+  beat[0] = uint8_t(MFRB_HDR_MAGIC);
+  beat[1] = uint8_t(MFRB_HDR_MAGIC >> 8);
+  beat[2] = uint8_t(MFRB_HDR_VERSION);
+  beat[3] = uint8_t(beam);
+  for (int i = 0; i < 6; i++) beat[4 + i] = uint8_t(seq >> (8 * i));
+  beat[12] = uint8_t(channels);
+  beat[13] = uint8_t(channels >> 8);
+  model.stream_beat(beat, false);
+  for (uint32_t b = 0; b < channels / 16; b++) {
+    model.stream_beat(&data[b * 16], b + 1 == channels / 16);
+  }
+}
+
+double seconds_since(std::chrono::steady_clock::time_point start) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  Options o;
+  if (!parse(argc, argv, o)) {
+    std::fprintf(stderr, "usage: mfrb_fidelity [--config=small|full4] [--plan=survey|full_search] "
+                         "[--seed=N] [--pulses=N] [--snr-low=X] [--snr-high=X] [--width-high=N] "
+                         "[--subbands=N] [--shift=N] [--gain=X] [--noise-from=N] [--tail=N] "
+                         "[--write=ADDR:VALUE]... [--out=DIR]\n");
+    return 2;
+  }
+  mfrb::Sizes sizes = o.config == "small" ? mfrb::small_sizes() : mfrb::full_sizes();
+  if (o.config == "full4") sizes.num_beams = 4;
+  std::filesystem::create_directories(o.out);
+  std::string stem = o.out + "/" + o.plan + "_" + o.config + "_" + std::to_string(o.seed);
+  std::printf("mfrb_fidelity: %s, plan %s, seed %llu, %u beams, %u channels, %u delays\n",
+              o.config.c_str(), o.plan.c_str(), (unsigned long long)o.seed, sizes.num_beams,
+              sizes.num_channels, sizes.num_delays);
+
+  // Registers, then a search reset loads bank 0
+  mfrb::MfrbModel model(sizes);
+  model.apb_write(MFRB_RFI_SEED, kSeedWord);
+  for (const auto& w : o.writes) {
+    model.apb_write(w.first, w.second);
+    std::printf("mfrb_fidelity: register 0x%03x = 0x%08x\n", w.first, w.second);
+  }
+  model.search_reset();
+  mfrb::SearchModel chain(sizes);
+  mfrb::CutoutSetup setup;
+  setup.slots = kSlots;
+  setup.slot_pages = kSlotPages;
+  chain.set_cutout(setup);
+
+  // Place the pulses
+  const bool survey = o.plan == "survey";
+  mfrb::SurveySky sky(sizes, survey ? o.seed * 53 + 7 : o.seed * 37 + 11);
+  sky.subbands = o.subbands ? o.subbands : (survey ? 16 : 1);
+  if (survey) {
+    sky.place_survey(kEpoch, o.pulses, o.snr_low, o.snr_high, o.width_high);
+  } else if (o.plan == "full_search") {
+    sky.place_by_pass(kEpoch + o.shift, {0, 0, 1, 2}, 12, 100);
+  } else {
+    std::fprintf(stderr, "mfrb_fidelity: unknown plan '%s'\n", o.plan.c_str());
+    return 2;
+  }
+  sky.scale_amplitudes(o.gain);
+  uint64_t end = sky.last_tail() + o.tail;
+  chain.collect_noise_from(kEpoch + o.noise_from);
+  std::printf("mfrb_fidelity: %zu pulses, %llu periods\n", sky.pulses().size(),
+              (unsigned long long)(end - kEpoch));
+
+  // Feed every period and run the chain as blocks complete
+  auto started = std::chrono::steady_clock::now();
+  std::vector<std::vector<uint8_t>> spectra;
+  std::vector<uint32_t> by_arrival(sky.pulses().size());
+  std::iota(by_arrival.begin(), by_arrival.end(), 0);
+  std::sort(by_arrival.begin(), by_arrival.end(), [&](uint32_t a, uint32_t b) {
+    return sky.pulses()[a].arrival < sky.pulses()[b].arrival;
+  });
+  std::vector<std::pair<uint32_t, int32_t>> row_stats(sky.pulses().size(), {0, 0});
+  size_t probed = 0;
+  for (uint64_t seq = kEpoch; seq < end; seq++) {
+    std::vector<uint32_t> order = sky.period(seq, spectra);
+    for (uint32_t beam : order) send(model, beam, seq, spectra[beam]);
+    if (seq % 32 != 31) continue;
+    chain.poll(model.frontend().rings(), model.banks());
+
+    // Keep the statistics of each pulse's own row as its block will use them
+    while (probed < by_arrival.size() && sky.pulses()[by_arrival[probed]].arrival <= seq + 32) {
+      const mfrb::SkyPulse& p = sky.pulses()[by_arrival[probed++]];
+      uint32_t u = mfrb::trial_of_sweep(p.sweep, sizes.num_delays);
+      row_stats[p.id] = {chain.backend().stat_scale(p.beam, u),
+                         chain.backend().stat_mean(p.beam, u)};
+    }
+    if ((seq - kEpoch) % 4096 == 4095) {
+      double spent = seconds_since(started);
+      std::printf("mfrb_fidelity: sample %llu of %llu, %.0f s, %.1f periods a second\n",
+                  (unsigned long long)(seq + 1), (unsigned long long)end, spent,
+                  double(seq + 1 - kEpoch) / spent);
+    }
+  }
+  chain.poll(model.frontend().rings(), model.banks());
+  std::printf("mfrb_fidelity: fed %llu periods in %.0f s, %zu blocks\n",
+              (unsigned long long)(end - kEpoch), seconds_since(started), chain.blocks().size());
+  if (chain.errors()) {
+    std::printf("mfrb_fidelity: search model error: %s\n", chain.first_error().c_str());
+    std::printf("FAIL mfrb_fidelity (model error)\n");
+    return 1;
+  }
+
+  const mfrb::be::Counts& counts = chain.backend().counts();
+  std::printf("mfrb_fidelity: %llu detections, %llu candidates, rate drops %llu, evictions %llu, "
+              "late drops %llu\n",
+              (unsigned long long)counts.detections, (unsigned long long)counts.candidates,
+              (unsigned long long)(counts.cand_drop_rate + counts.trig_drop_rate),
+              (unsigned long long)counts.evict, (unsigned long long)counts.late_drop);
+
+  // Spread of the boxcar S/N over every row and sample, pulses included
+  std::string spread;
+  for (uint32_t w = 0; w < mfrb::be::kWidths; w++) {
+    char text[16];
+    std::snprintf(text, sizeof text, " %.2f", chain.backend().noise()[w].sigma() / 256.0);
+    spread += text;
+  }
+  std::printf("mfrb_fidelity: boxcar S/N sigma per width from sample %llu:%s\n",
+              (unsigned long long)(kEpoch + o.noise_from), spread.c_str());
+
+  // Ideal S/N by dedispersion in NumPy
+  if (!sky.write_ideal_input(stem)) {
+    std::printf("FAIL mfrb_fidelity (could not write %s)\n", stem.c_str());
+    return 2;
+  }
+  std::string command = "python3 dv/fidelity/fidelity_ideal.py --channels " +
+                        std::to_string(sizes.num_channels) + " --beams " +
+                        std::to_string(sizes.num_beams) + " " + stem;
+  std::printf("mfrb_fidelity: running %s\n", command.c_str());
+  std::map<uint32_t, double> ideal;
+  FILE* pipe = popen(command.c_str(), "r");
+  if (pipe) {
+    unsigned id = 0;
+    double value = 0;
+    while (std::fscanf(pipe, "%u %lf", &id, &value) == 2) ideal[id] = value;
+    if (pclose(pipe) != 0) ideal.clear();
+  }
+  if (ideal.size() != sky.pulses().size()) {
+    std::printf("FAIL mfrb_fidelity (ideal S/N of %zu of %zu pulses)\n", ideal.size(),
+                sky.pulses().size());
+    return 2;
+  }
+
+  // Best model candidate near every pulse
+  std::ofstream table(stem + "_result.csv");
+  table << "pulse,beam,arrival,width,sweep,snr,ideal,reported,ratio,trial,width_index,row_scale,"
+           "row_mean\n";
+  uint32_t good = 0;
+  std::vector<std::string> misses;
+  for (const mfrb::SkyPulse& p : sky.pulses()) {
+    const Record* best = nullptr;
+    std::vector<Record> near;
+    Record closest;
+    int64_t closest_offset = INT64_MAX;
+    for (size_t i = 0; i < chain.candidates(p.beam); i++) {
+      Record r = chain.candidate(p.beam, i);
+      int64_t offset = mfrb::seq_diff(r.seq(), p.arrival);
+      if (offset >= -32 && offset <= int64_t(p.width) + 96) near.push_back(r);
+      if (std::llabs(offset) < std::llabs(closest_offset)) {
+        closest_offset = offset;
+        closest = r;
+      }
+    }
+    for (const Record& r : near) {
+      if (!best || snr_of(r) > snr_of(*best)) best = &r;
+    }
+    double reported = best ? snr_of(*best) : 0.0;
+    double ratio = reported / ideal[p.id];
+    int trial = best ? int(field(best->words[1], 52, 12)) : -1;
+    int width = best ? int(field(best->words[1], 48, 4)) : -1;
+    table << p.id << "," << p.beam << "," << p.arrival << "," << p.width << "," << p.sweep << ","
+          << p.snr << "," << ideal[p.id] << "," << reported << "," << ratio << "," << trial << ","
+          << width << "," << row_stats[p.id].first << "," << row_stats[p.id].second << "\n";
+    if (ratio >= kFraction) {
+      good++;
+      continue;
+    }
+    char line[400];
+    int used = std::snprintf(line, sizeof line,
+                             "pulse %u beam %u arrival %llu width %u sweep %.1f: ideal %.1f, "
+                             "reported %.2f (%.2f) at trial %d",
+                             p.id, p.beam, (unsigned long long)p.arrival, p.width, p.sweep,
+                             ideal[p.id], reported, ratio, trial);
+
+    // Name the nearest candidate of the beam when none lies in the window, and
+    // the best raw detection inside it
+    if (!best && closest_offset != INT64_MAX) {
+      used += std::snprintf(line + used, sizeof line - size_t(used),
+                            "; nearest %+lld samples, trial %d width %d S/N %.2f",
+                            (long long)closest_offset, int(field(closest.words[1], 52, 12)),
+                            int(field(closest.words[1], 48, 4)), snr_of(closest));
+    }
+    const mfrb::be::Detection* raw = nullptr;
+    for (const mfrb::be::Detection& d : chain.backend().detections()) {
+      int64_t offset = mfrb::seq_diff(d.time, p.arrival);
+      if (d.beam != p.beam || offset < -32 || offset > int64_t(p.width) + 96) continue;
+      if (!raw || d.snr > raw->snr) raw = &d;
+    }
+    if (!best && raw) {
+      std::snprintf(line + used, sizeof line - size_t(used),
+                    "; detection S/N %.2f trial %u pass %u", raw->snr / 256.0, raw->dm, raw->pass);
+    }
+    misses.push_back(line);
+  }
+
+  double fraction = double(good) / double(std::max<size_t>(1, sky.pulses().size()));
+  std::printf("mfrb_fidelity: misses (%zu):\n", misses.size());
+  for (const std::string& miss : misses) std::printf("  %s\n", miss.c_str());
+  std::printf("mfrb_fidelity: %u of %zu pulses at 80%% of the ideal S/N or above (%.1f%%, target "
+              "95%%), table in %s_result.csv\n",
+              good, sky.pulses().size(), 100.0 * fraction, stem.c_str());
+  bool pass = fraction >= kTarget;
+  std::printf("%s mfrb_fidelity\n", pass ? "PASS" : "FAIL");
+  return pass ? 0 : 1;
+}
