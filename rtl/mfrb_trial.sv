@@ -289,6 +289,7 @@ module mfrb_trial
     .iss_stat_valid (issue),
     .iss_stat_row   (row_head),
     .iss_stat_beam  (ctx_head.beam),
+    .iss_stat_pass  (ctx_head.pass),
     .iss_stat_first (ctx_head.first),
     .iss_stat_age   (ctx_head.age),
     .stat_snr_valid (stat_snr_valid),
@@ -370,12 +371,12 @@ module mfrb_trial
     det_next = '0;
     det_next.beam = ctx_peak.beam;
     det_next.pass = ctx_peak.pass;
-    det_next.block_end_seq = ((ctx_peak.start + SEQ_W'(BLOCK_LEN)) << ctx_peak.pass) - 1'b1;
+    det_next.block_end_seq = block_last_seq(ctx_peak.start, ctx_peak.pass);
     det_next.first = ctx_peak.first;
     det_next.cfg = ctx_peak.cfg;
     det_next.dm = DM_W'(peak_out_info.row);
     det_next.width = peak_out_best.width;
-    det_next.time_seq = (ctx_peak.start + SEQ_W'(peak_out_best.sample)) << ctx_peak.pass;
+    det_next.time_seq = {ctx_peak.start[SEQ_W-1:BLOCK_LEN_W], peak_out_best.sample} << ctx_peak.pass;
     det_next.snr = peak_out_best.snr;
     det_next.trig_thresh = ctx_peak.trig_thresh[ctx_peak.sample_bank[peak_out_best.sample]];
   end
@@ -406,7 +407,7 @@ module mfrb_trial
     mark_next.block_end = 1'b1;
     mark_next.beam = ctx_mark.beam;
     mark_next.pass = ctx_mark.pass;
-    mark_next.block_end_seq = ((ctx_mark.start + SEQ_W'(BLOCK_LEN)) << ctx_mark.pass) - 1'b1;
+    mark_next.block_end_seq = block_last_seq(ctx_mark.start, ctx_mark.pass);
     mark_next.first = ctx_mark.first;
     mark_next.cfg = ctx_mark.cfg;
   end

@@ -20,15 +20,8 @@ module mfrb_trial_box
 
   localparam int unsigned STAGES = 8;
   localparam int unsigned SCAN_LEN = PREV_LEN + 1;
-  localparam int unsigned SCALE_SPLIT = 8;
-  localparam int unsigned PART_W = BOX_SUM_W + SCALE_SPLIT + 1;
-  localparam int unsigned PRODUCT_W = BOX_SUM_W + BOX_SCALE_W;
-  localparam int unsigned ROUND_SHIFT = 9;
   localparam int unsigned BOX_ROW_W = $clog2(BOX_ROWS);
-  localparam logic signed [PRODUCT_W-1:0] SNR_MAX = PRODUCT_W'(65535);
 
-  typedef logic signed [PART_W-1:0] part_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef box_sum_t [SCAN_LEN-1:0] scan_t;
   typedef logic [NUM_WIDTHS-1:0][BOX_SCALE_W-1:0] scale_row_t;
 
@@ -76,9 +69,6 @@ module mfrb_trial_box
   box_sum_t [BLOCK_LEN-1:0] current_q;
   box_sum_t [TRL_LANES-1:0][NUM_WIDTHS-1:0] sum_s4;
   box_sum_t [TRL_LANES-1:0][NUM_WIDTHS-1:0] sum_s5;
-  part_t [TRL_LANES-1:0][NUM_WIDTHS-1:0] part_lo_s6;
-  part_t [TRL_LANES-1:0][NUM_WIDTHS-1:0] part_hi_s6;
-  product_t [TRL_LANES-1:0][NUM_WIDTHS-1:0] product_s7;
 
   // Advance the stage bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,12 +181,15 @@ module mfrb_trial_box
     end
   end
 
-  // Subtract the prefix one width back
+  // Subtract the prefix one width back. An earlier sample's entry is a
+  // negated suffix sum, so it is added instead.
   always_comb begin
     for (int lane = 0; lane < TRL_LANES; lane++) begin
       for (int w = 0; w < NUM_WIDTHS; w++) begin
         box_sum_t back;
+        logic earlier;
         back = '0;
+        earlier = 1'b0;
         for (int beat = 0; beat < TRL_BEATS; beat++) begin
           int position;
           position = PREV_LEN + TRL_LANES * beat + lane - int'(BOX_WIDTH[w]);
@@ -204,11 +197,12 @@ module mfrb_trial_box
             if (position >= int'(PREV_LEN)) begin
               back = current_q[position-PREV_LEN];
             end else begin
-              back = -tail_s4[position+1];
+              back = tail_s4[position+1];
+              earlier = 1'b1;
             end
           end
         end
-        sum_s4[lane][w] = prefix_s4[lane] - back;
+        sum_s4[lane][w] = earlier ? prefix_s4[lane] + back : prefix_s4[lane] - back;
       end
     end
   end
@@ -225,50 +219,17 @@ module mfrb_trial_box
     end
   end
 
-  // Scale in two halves
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      for (int lane = 0; lane < TRL_LANES; lane++) begin
-        for (int w = 0; w < NUM_WIDTHS; w++) begin
-          part_lo_s6[lane][w] <= PART_W'(sum_s5[lane][w]) * PART_W'($signed(
-              {1'b0, scale_s5[w][SCALE_SPLIT-1:0]}
-          ));
-          part_hi_s6[lane][w] <= PART_W'(sum_s5[lane][w]) * PART_W'($signed(
-              {1'b0, scale_s5[w][BOX_SCALE_W-1:SCALE_SPLIT]}
-          ));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      for (int lane = 0; lane < TRL_LANES; lane++) begin
-        for (int w = 0; w < NUM_WIDTHS; w++) begin
-          product_s7[lane][w] <= PRODUCT_W'(part_lo_s6[lane][w]) +
-                                 (PRODUCT_W'(part_hi_s6[lane][w]) <<< SCALE_SPLIT);
-        end
-      end
-    end
-  end
-
-  // Round to u8.8 and clamp
-  always_ff @(posedge clk) begin
-    if (valid_q[7]) begin
-      for (int lane = 0; lane < TRL_LANES; lane++) begin
-        for (int w = 0; w < NUM_WIDTHS; w++) begin
-          product_t rounded;
-          rounded = (product_s7[lane][w] + PRODUCT_W'(1 << (ROUND_SHIFT - 1))) >>> ROUND_SHIFT;
-          if (rounded[PRODUCT_W-1]) begin
-            box_peak_snr[lane][w] <= '0;
-          end else if (rounded > SNR_MAX) begin
-            box_peak_snr[lane][w] <= '1;
-          end else begin
-            box_peak_snr[lane][w] <= SNR_W'(rounded);
-          end
-        end
-      end
-    end
+  // Scale each lane
+  for (genvar lane = 0; lane < TRL_LANES; lane++) begin : g_lane
+    mfrb_trial_box_lane u_lane (
+      .clk              (clk),
+      .box_lane_valid_s5(valid_q[5]),
+      .box_lane_valid_s6(valid_q[6]),
+      .box_lane_valid_s7(valid_q[7]),
+      .box_lane_sum_s5  (sum_s5[lane]),
+      .box_lane_scale_s5(scale_s5),
+      .lane_box_snr_s8  (box_peak_snr[lane])
+    );
   end
 
   assign box_peak_valid = valid_q[STAGES];

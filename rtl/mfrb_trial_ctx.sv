@@ -25,20 +25,23 @@ module mfrb_trial_ctx
   logic [CTX_W:0] alloc_ptr_q;
   logic [CTX_W:0] ready_ptr_q;
   logic [CTX_W:0] free_ptr_q;
-  logic alloc_s1;
-  logic [CTX_W-1:0] alloc_tag_s1;
-  logic [BLOCK_LEN-1:0][BANK_W-1:0] sample_bank_s1;
+  logic [2:1] alloc_q;
+  logic [2:1][CTX_W-1:0] alloc_tag_q;
+  fdmt_blk_t blk_s1;
+  logic [BLOCK_LEN-1:0][BANK_W-1:0] sample_bank_s2;
   // verilator lint_off UNUSEDSIGNAL
   // The sample banks and the age of a context are kept apart, because they
-  // arrive a cycle later.
+  // arrive later.
   trl_ctx_t [NUM_CTX-1:0] block_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_CTX-1:0][BLOCK_LEN-1:0][BANK_W-1:0] sample_bank_q;
   logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][EPOCH_W-1:0] epoch_q;
   logic [EPOCH_W-1:0] block_index;
-  logic [EPOCH_W-1:0] block_s1;
   logic [EPOCH_W-1:0] epoch_s1;
-  logic [EPOCH_W-1:0] age_full_s1;
+  logic [EPOCH_W-AGE_W-1:0] epoch_high_inv_s1;
+  logic [AGE_W:0] age_low_s1;
+  logic high_same_s1;
+  logic high_next_s1;
   logic [AGE_W-1:0] age_s1;
   logic [NUM_CTX-1:0][AGE_W-1:0] age_q;
 
@@ -65,27 +68,47 @@ module mfrb_trial_ctx
     end
   end
 
+  // Register the block of a new context
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= '0;
+    end else if (ctrl_all_clear) begin
+      alloc_q <= '0;
+    end else begin
+      alloc_q <= {alloc_q[1], in_ctx_alloc};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ctx_alloc) begin
+      blk_s1 <= in_ctx_blk;
+      alloc_tag_q[1] <= alloc_ptr_q[CTX_W-1:0];
+    end
+    if (alloc_q[1]) begin
+      alloc_tag_q[2] <= alloc_tag_q[1];
+    end
+  end
+
   // Choose the bank of every sample time of the block
   for (genvar index = 0; index < BLOCK_LEN; index++) begin : g_sample
     logic [SEQ_W-1:0] sample_time;
 
     // The start is a multiple of 32, so the sample index fills its low bits
     // and no adder is needed ahead of the comparators.
-    assign sample_time = {in_ctx_blk.start[SEQ_W-1:BLOCK_LEN_W], BLOCK_LEN_W'(index)} <<
-        in_ctx_blk.pass;
+    assign sample_time = {blk_s1.start[SEQ_W-1:BLOCK_LEN_W], BLOCK_LEN_W'(index)} << blk_s1.pass;
 
     mfrb_bank_sel u_bank_sel (
       .clk           (clk),
       .rst_n         (rst_n),
-      .sel_enable_s0 (in_ctx_alloc),
+      .sel_enable_s0 (alloc_q[1]),
       .sel_seq_s0    (sample_time),
       .ctrl_bank_info(ctrl_all_bank_info),
-      .sel_bank_s1   (sample_bank_s1[index])
+      .sel_bank_s1   (sample_bank_s2[index])
     );
   end
 
   // Record the block index of every first block
-  assign block_index = in_ctx_blk.start[SEQ_W-1:BLOCK_LEN_W];
+  assign block_index = blk_s1.start[SEQ_W-1:BLOCK_LEN_W];
 
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_epoch_beam
     for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_epoch_pass
@@ -94,51 +117,39 @@ module mfrb_trial_ctx
           epoch_q[beam][pass] <= '0;
         end else if (ctrl_all_clear) begin
           epoch_q[beam][pass] <= '0;
-        end else if (in_ctx_alloc && in_ctx_blk.first && (in_ctx_blk.beam == BEAM_W'(beam)) &&
-                     (in_ctx_blk.pass == PASS_W'(pass))) begin
+        end else if (alloc_q[1] && blk_s1.first && (blk_s1.beam == BEAM_W'(beam)) &&
+                     (blk_s1.pass == PASS_W'(pass))) begin
           epoch_q[beam][pass] <= block_index;
         end
       end
     end
   end
 
-  // Count blocks since the epoch, saturating
-  always_ff @(posedge clk) begin
-    if (in_ctx_alloc) begin
-      block_s1 <= block_index;
-      epoch_s1 <= in_ctx_blk.first ? block_index : epoch_q[in_ctx_blk.beam][in_ctx_blk.pass];
-    end
-  end
+  // Count blocks since the epoch, saturating. Only the low bits are
+  // subtracted. The age fits when the upper bits are equal, or differ by one
+  // and the low bits borrow. a - b == 1 is tested as a + ~b == 0, which holds
+  // exactly when a ^ ~b equals (a | ~b) << 1, so no long carry chain is
+  // needed.
+  assign epoch_s1 = blk_s1.first ? block_index : epoch_q[blk_s1.beam][blk_s1.pass];
+  assign epoch_high_inv_s1 = ~epoch_s1[EPOCH_W-1:AGE_W];
+  assign age_low_s1 = {1'b0, block_index[AGE_W-1:0]} - {1'b0, epoch_s1[AGE_W-1:0]};
+  assign high_same_s1 = block_index[EPOCH_W-1:AGE_W] == epoch_s1[EPOCH_W-1:AGE_W];
+  assign high_next_s1 = (block_index[EPOCH_W-1:AGE_W] ^ epoch_high_inv_s1) ==
+      ((block_index[EPOCH_W-1:AGE_W] | epoch_high_inv_s1) << 1);
+  assign age_s1 = (age_low_s1[AGE_W] ? high_next_s1 : high_same_s1) ? age_low_s1[AGE_W-1:0] : '1;
 
-  assign age_full_s1 = block_s1 - epoch_s1;
-  assign age_s1 = (age_full_s1 > EPOCH_W'({AGE_W{1'b1}})) ? '1 : AGE_W'(age_full_s1);
-
-  // Fill a context, the sample banks and the age one cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_s1 <= 1'b0;
-    end else if (ctrl_all_clear) begin
-      alloc_s1 <= 1'b0;
-    end else begin
-      alloc_s1 <= in_ctx_alloc;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_ctx_alloc) begin
-      alloc_tag_s1 <= alloc_ptr_q[CTX_W-1:0];
-    end
-  end
-
+  // Fill a context with its age, and its sample banks one cycle later. Only
+  // peak finding reads the banks, long after the first row is issued.
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
     always_ff @(posedge clk) begin
-      if (in_ctx_alloc && (alloc_ptr_q[CTX_W-1:0] == CTX_W'(ctx))) begin
+      if (alloc_q[1] && (alloc_tag_q[1] == CTX_W'(ctx))) begin
+        age_q[ctx] <= age_s1;
         block_q[ctx] <= '{
-            beam: in_ctx_blk.beam,
-            pass: in_ctx_blk.pass,
-            start: in_ctx_blk.start,
-            first: in_ctx_blk.first,
-            cfg: blk_cfg_q[in_ctx_blk.bank],
+            beam: blk_s1.beam,
+            pass: blk_s1.pass,
+            start: blk_s1.start,
+            first: blk_s1.first,
+            cfg: blk_cfg_q[blk_s1.bank],
             trial_thresh: trial_thresh_q,
             trig_thresh: trig_thresh_q,
             sample_bank: '0,
@@ -148,9 +159,8 @@ module mfrb_trial_ctx
     end
 
     always_ff @(posedge clk) begin
-      if (alloc_s1 && (alloc_tag_s1 == CTX_W'(ctx))) begin
-        sample_bank_q[ctx] <= sample_bank_s1;
-        age_q[ctx] <= age_s1;
+      if (alloc_q[2] && (alloc_tag_q[2] == CTX_W'(ctx))) begin
+        sample_bank_q[ctx] <= sample_bank_s2;
       end
     end
 
@@ -175,7 +185,7 @@ module mfrb_trial_ctx
       if (in_ctx_alloc) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
-      if (alloc_s1) begin
+      if (alloc_q[1]) begin
         ready_ptr_q <= ready_ptr_q + 1'b1;
       end
       if (out_ctx_free) begin

@@ -93,6 +93,9 @@ module mfrb_trial_fetch
   logic issue_slot;
   logic rd_offer_q;
   logic rd_take;
+  logic rd_slot_next;
+  logic [GROUP_W-1:0] rd_group_next;
+  logic [MEM_ADDR_W-1:0] rd_addr_q;
   logic beat_take;
   logic burst_end;
   logic done_pop;
@@ -286,17 +289,20 @@ module mfrb_trial_fetch
       rd_offer_q <= trl_mm_rd_valid && !mm_trl_rd_ready;
     end
   end
-  assign trl_mm_rd_req = '{
-          addr:
-          (
-          MEM_ADDR_W'(ctrl_plane_base) << (12 - MEM_BEAT_SHIFT)
-          ) +
-          MEM_ADDR_W
-          '(
-          {beam_q, slot_index_q[issue_slot], issue_group_q, GROUP_BEAT_W'(0)}
-          ),
-          len: MM_REQ_LEN_W'(GROUP_BEATS - 1)
-      };
+
+  // Form the address of the next request ahead of it, so that the plane base
+  // does not reach the request port through the adder
+  assign rd_slot_next  = group_alloc ? !use_q[0] : 1'b1;
+  assign rd_group_next = group_alloc ? group_q : issue_group_q;
+
+  always_ff @(posedge clk) begin
+    if (group_alloc || (rd_take && !issue_slot)) begin
+      rd_addr_q <= (MEM_ADDR_W'(ctrl_plane_base) << (12 - MEM_BEAT_SHIFT)) +
+          MEM_ADDR_W'({beam_q, slot_index_q[rd_slot_next], rd_group_next, GROUP_BEAT_W'(0)});
+    end
+  end
+
+  assign trl_mm_rd_req = '{addr: rd_addr_q, len: MM_REQ_LEN_W'(GROUP_BEATS - 1)};
   assign rd_take = trl_mm_rd_valid && mm_trl_rd_ready;
   assign tag_push = '{entry: issue_entry_q, slot: issue_slot};
 

@@ -116,9 +116,21 @@ package mfrb_trial_pkg;
     logic [WIDTH_W-1:0] width;
   } trl_peak_t;
 
-  // Encode a word with code scale 0
-  function automatic logic [CODE_W-1:0] code_encode(logic signed [SNR_W-1:0] word);
-    logic [SNR_W:0] magnitude;
+  // Last full-rate sample of a block. The start is a multiple of BLOCK_LEN,
+  // so the result needs a shift and no adder.
+  function automatic logic [SEQ_W-1:0] block_last_seq(logic [SEQ_W-1:0] start,
+                                                      logic [PASS_W-1:0] pass);
+    return (start << pass) | ((SEQ_W'(BLOCK_LEN) << pass) - SEQ_W'(1));
+  endfunction
+
+  // Magnitude of a word, one bit wider for the most negative word
+  function automatic logic [SNR_W:0] code_magnitude(logic signed [SNR_W-1:0] word);
+    return word[SNR_W-1] ? -{word[SNR_W-1], word} : {1'b0, word};
+  endfunction
+
+  // Encode a word with code scale 0, given as its sign and magnitude
+  function automatic logic [CODE_W-1:0] code_encode_magnitude(logic negative,
+                                                              logic [SNR_W:0] magnitude);
     // verilator lint_off UNUSEDSIGNAL
     // A rounded level lies in 16 to 31, so its low bits are the mantissa.
     logic [SNR_W:0] level;
@@ -127,7 +139,6 @@ package mfrb_trial_pkg;
     logic [CODE_MANT-1:0] mantissa;
     logic found;
 
-    magnitude = word[SNR_W-1] ? -{word[SNR_W-1], word} : {1'b0, word};
     exponent = 3'd7;
     mantissa = 4'd15;
     found = 1'b0;
@@ -148,7 +159,7 @@ package mfrb_trial_pkg;
         found = 1'b1;
       end
     end
-    return {word[SNR_W-1] && ({exponent, mantissa} != '0), exponent, mantissa};
+    return {negative && ({exponent, mantissa} != '0), exponent, mantissa};
   endfunction
 
   // Decode a byte with code scale 0

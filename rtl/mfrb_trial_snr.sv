@@ -40,14 +40,16 @@ module mfrb_trial_snr
 
   logic [STAGES:1] valid_q;
   trl_info_t [STAGES:1] info_q;
-  logic [4:1][LEAD_W-1:0] lead_q;
+  logic [3:1][LEAD_W-1:0] lead_q;
   logic [RECIP_PRODUCT_W-1:0] recip_s1;
   dev_t [TRL_LANES-1:0] dev_s1;
   part_lo_t [TRL_LANES-1:0] part_lo_s2;
   part_hi_t [TRL_LANES-1:0] part_hi_s2;
-  product_t [TRL_LANES-1:0] product_s3;
-  product_t [TRL_LANES-1:0] rounded_s4;
-  snr_t [TRL_LANES-1:0] word_s5;
+  product_t round_s2;
+  product_t [TRL_LANES-1:0] rounded_s3;
+  snr_t [TRL_LANES-1:0] word_s4;
+  logic [TRL_LANES-1:0] negative_s5;
+  logic [TRL_LANES-1:0][SNR_W:0] magnitude_s5;
   logic [TRL_LANES-1:0][CODE_W-1:0] code_s6;
 
   // Advance the stage bookkeeping
@@ -76,7 +78,7 @@ module mfrb_trial_snr
     end
   end
 
-  for (genvar stage = 2; stage <= 4; stage++) begin : g_lead
+  for (genvar stage = 2; stage <= 3; stage++) begin : g_lead
     always_ff @(posedge clk) begin
       if (valid_q[stage-1]) begin
         lead_q[stage] <= lead_q[stage-1];
@@ -109,45 +111,49 @@ module mfrb_trial_snr
     end
   end
 
+  // Add the halves and the rounding bit of the row's shift in one step
+  assign round_s2 = PRODUCT_W'(1) <<< (ROUND_BASE + int'(lead_q[2]));
+
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int lane = 0; lane < TRL_LANES; lane++) begin
-        product_s3[lane] <= PRODUCT_W'(part_lo_s2[lane]) +
-                            (PRODUCT_W'(part_hi_s2[lane]) <<< RECIP_LO_W);
+        rounded_s3[lane] <= PRODUCT_W'(part_lo_s2[lane]) +
+                            (PRODUCT_W'(part_hi_s2[lane]) <<< RECIP_LO_W) + round_s2;
       end
     end
   end
 
-  // Round at the row's shift
+  // Shift and clamp
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int lane = 0; lane < TRL_LANES; lane++) begin
-        rounded_s4[lane] <= product_s3[lane] + (PRODUCT_W'(1) <<< (ROUND_BASE + int'(lead_q[3])));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      for (int lane = 0; lane < TRL_LANES; lane++) begin
         product_t shifted;
-        shifted = rounded_s4[lane] >>> (SHIFT_BASE + int'(lead_q[4]));
+        shifted = rounded_s3[lane] >>> (SHIFT_BASE + int'(lead_q[3]));
         if (shifted > WORD_MAX) begin
-          word_s5[lane] <= SNR_W'(WORD_MAX);
+          word_s4[lane] <= SNR_W'(WORD_MAX);
         end else if (shifted < WORD_MIN) begin
-          word_s5[lane] <= SNR_W'(WORD_MIN);
+          word_s4[lane] <= SNR_W'(WORD_MIN);
         end else begin
-          word_s5[lane] <= SNR_W'(shifted);
+          word_s4[lane] <= SNR_W'(shifted);
         end
       end
     end
   end
 
-  // Compand and expand again
+  // Take the magnitude, then compand and expand again
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      for (int lane = 0; lane < TRL_LANES; lane++) begin
+        negative_s5[lane]  <= word_s4[lane][SNR_W-1];
+        magnitude_s5[lane] <= code_magnitude(word_s4[lane]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       for (int lane = 0; lane < TRL_LANES; lane++) begin
-        code_s6[lane] <= code_encode(word_s5[lane]);
+        code_s6[lane] <= code_encode_magnitude(negative_s5[lane], magnitude_s5[lane]);
       end
     end
   end

@@ -11,6 +11,7 @@ module mfrb_trial_stats
   input  logic                            iss_stat_valid,
   input  trl_row_t                        iss_stat_row,
   input  logic      [         BEAM_W-1:0] iss_stat_beam,
+  input  logic      [         PASS_W-1:0] iss_stat_pass,
   input  logic                            iss_stat_first,
   input  logic      [          AGE_W-1:0] iss_stat_age,
   output logic                            stat_snr_valid,
@@ -22,15 +23,13 @@ module mfrb_trial_stats
   output logic                            stat_ctrl_busy
 );
 
-  localparam int unsigned STAT_WORD_W = 2 * STATS_W;
+  localparam int unsigned STAT_WORD_W = $bits(group_state_e) + 2 * STATS_W;
   localparam int unsigned STAT_DEPTH = NUM_BEAMS * NUM_TRIALS;
   localparam int unsigned STAT_ADDR_W = $clog2(STAT_DEPTH);
   localparam int unsigned STAT_PARTS = 32;
   localparam int unsigned PART_W = $clog2(STAT_PARTS);
   localparam int unsigned PART_DEPTH = STAT_DEPTH / STAT_PARTS;
   localparam int unsigned PART_ADDR_W = STAT_ADDR_W - PART_W;
-  localparam int unsigned VALID_BITS = NUM_BEAMS * NUM_GROUPS;
-  localparam int unsigned VALID_ADDR_W = $clog2(VALID_BITS);
   localparam int unsigned RING_DEPTH = 4;
   localparam int unsigned RING_W = $clog2(RING_DEPTH);
   localparam int unsigned ABS_W = FDMT_WORD_W + 1;
@@ -47,7 +46,7 @@ module mfrb_trial_stats
   localparam int unsigned UPDATE_W = ROW_SUM_W + 2;
   localparam int unsigned KEY_STAGE = 8;
   localparam int unsigned LAST_ROW_STAGE = KEY_STAGE + TRL_BEATS - 1;
-  localparam int unsigned UPDATE_STAGES = 7;
+  localparam int unsigned UPDATE_STAGES = 8;
   localparam int unsigned NEXT_W = STATS_W + 4;
   localparam logic signed [NEXT_W-1:0] MEAN_MAX = NEXT_W'(32767);
   localparam logic signed [NEXT_W-1:0] MEAN_MIN = -NEXT_W'(32768);
@@ -76,6 +75,8 @@ module mfrb_trial_stats
     trl_info_t info;
     logic [BEAM_W-1:0] beam;
     logic [RING_W-1:0] slot;
+    logic fresh;
+    logic waiting;
     row_mode_e mode;
     logic [WARM_W-1:0] warm;
     logic [STATS_W-1:0] mean;
@@ -102,36 +103,43 @@ module mfrb_trial_stats
   key_t [KEY_STAGE:1] key_q;
   logic [RING_W-1:0] ring_ptr_q;
   logic [RING_DEPTH-1:0][BLOCK_LEN-1:0][FDMT_WORD_W-1:0] ring_q;
-  group_state_e [VALID_BITS-1:0] group_state_q;
+  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0] seen_q;
 
   logic [STAT_ADDR_W-1:0] stat_raddr;
   logic [STAT_PARTS-1:0][STAT_WORD_W-1:0] stat_rdata;
-  logic [STAT_PARTS-1:0][STAT_WORD_W-1:0] stat_word_s2;
-  logic [PART_W-1:0] part_s2;
-  logic [STAT_WORD_W-1:0] stat_pick_s2;
-  logic seed_s2;
+  logic [STAT_PARTS-1:0][STAT_WORD_W-1:0] stat_word_s3;
+  logic [PART_W-1:0] part_s3;
+  logic [STAT_WORD_W-1:0] stat_pick_s3;
+  group_state_e group_state_s3;
+  row_mode_e mode_s3;
+  logic seed_s3;
+  logic read_q;
+  logic [STAT_ADDR_W-1:0] read_addr_q;
   logic stat_we;
   logic [STAT_ADDR_W-1:0] stat_waddr;
   logic [STAT_WORD_W-1:0] stat_wdata;
-  logic [VALID_ADDR_W-1:0] valid_raddr;
-  group_state_e group_state_s0;
+  logic write_valid_q;
+  logic [STAT_ADDR_W-1:0] write_addr_q;
+  logic [STAT_WORD_W-1:0] write_word_q;
+  logic stat_write;
   logic waiting_s0;
-  row_mode_e mode_s0;
 
   logic [BLOCK_LEN/2-1:0][ABS_W:0] abs_pair_s1;
   logic [BLOCK_LEN/2-1:0][ABS_W:0] abs_pair_s2;
   logic [BLOCK_LEN/8-1:0][ABS_W+2:0] abs_quad_s2;
   logic [BLOCK_LEN/8-1:0][ABS_W+2:0] abs_quad_s3;
   logic [TOTAL_W-1:0] abs_total_s3;
-  logic [STATS_W-1:0] seed_scale_s3;
   seed_sum_t [BLOCK_LEN/2-1:0] sum_pair_s1;
   seed_sum_t [BLOCK_LEN/2-1:0] sum_pair_s2;
   seed_sum_t [BLOCK_LEN/8-1:0] sum_quad_s2;
   seed_sum_t [BLOCK_LEN/8-1:0] sum_quad_s3;
   seed_sum_t sum_total_s3;
-  seed_sum_t seed_half_s3;
-  logic [STATS_W-1:0] seed_mean_s3;
-  key_t key_s3;
+  logic [TOTAL_W-1:0] abs_total_s4;
+  seed_sum_t sum_total_s4;
+  seed_sum_t seed_half_s4;
+  logic [STATS_W-1:0] seed_mean_s4;
+  logic [STATS_W-1:0] seed_scale_s4;
+  key_t key_row_s4;
   key_t key_s4;
 
   logic beat_go;
@@ -146,39 +154,39 @@ module mfrb_trial_stats
   // Each stage reads only the fields it needs.
   upd_t [UPDATE_STAGES:1] upd_q;
   // verilator lint_on UNUSEDSIGNAL
-  dev_t [TRL_LANES-1:0] dev_u1;
-  clip_t [TRL_LANES-1:0] clip_u1;
+  dev_t [TRL_LANES-1:0] dev_u2;
   clip_t [TRL_LANES-1:0] clip_u2;
   logic [TRL_LANES-1:0][CLIP_W-2:0] mag_u2;
-  beat_sum_t [1:0] clip_sum_u2;
-  logic [1:0][BEAT_SUM_W-1:0] mag_sum_u2;
+  clip_t [TRL_LANES-1:0] clip_u3;
+  logic [TRL_LANES-1:0][CLIP_W-2:0] mag_u3;
   beat_sum_t [1:0] clip_sum_u3;
   logic [1:0][BEAT_SUM_W-1:0] mag_sum_u3;
+  beat_sum_t [1:0] clip_sum_u4;
+  logic [1:0][BEAT_SUM_W-1:0] mag_sum_u4;
   logic signed [ROW_SUM_W-1:0] clip_acc_q;
   logic [ROW_SUM_W-1:0] mag_acc_q;
-  logic [LEAD_W-1:0] mean_shift_u4;
-  logic [LEAD_W-1:0] scale_shift_u4;
+  logic [LEAD_W-1:0] mean_shift_u5;
+  logic [LEAD_W-1:0] scale_shift_u5;
   // verilator lint_off UNUSEDSIGNAL
   // A warm step reaches four scales, so it needs 20 bits and the upper bits
   // only repeat the sign.
-  update_t mean_step_u4;
-  update_t scale_step_u4;
+  update_t mean_step_u5;
+  update_t scale_step_u5;
   // verilator lint_on UNUSEDSIGNAL
-  logic wide_mean_u4;
+  logic wide_mean_u5;
   next_t mean_step_q;
   next_t scale_step_q;
   logic wide_mean_q;
-  next_t mean_limited_u5;
-  next_t scale_limited_u5;
+  next_t mean_limited_u6;
+  next_t scale_limited_u6;
   next_t mean_limited_q;
   next_t scale_limited_q;
-  next_t mean_next_u6;
-  next_t scale_next_u6;
+  next_t mean_next_u7;
+  next_t scale_next_u7;
   next_t mean_next_q;
   next_t scale_next_q;
   logic [STATS_W-1:0] mean_write;
   logic [STATS_W-1:0] scale_write;
-  logic last_beat_u7;
   group_state_e group_state_next;
 
   // Check the gain that the shifts below implement
@@ -191,30 +199,68 @@ module mfrb_trial_stats
     $error("group_state_e holds exactly four warm states");
   end
 
-  // Row statistics SRAM, M in the high half and S in the low half. It is cut
-  // into parts by the top address bits, and each part's word is registered
-  // before the part is chosen. One array of the full configuration would need
-  // a 1,024-way row select of its macros within the read cycle.
+  // Row statistics SRAM, one word a row holding the group state, M and S.
+  // It is cut into parts by the top address bits, and each part's word is
+  // registered before the part is chosen. The read is registered at issue,
+  // because the issue decision would otherwise reach every macro's address
+  // pins.
   assign stat_raddr = STAT_ADDR_W'({iss_stat_beam, iss_stat_row.row[TRIAL_W-1:0]});
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      read_q <= 1'b0;
+    end else if (iss_stat_valid || read_q) begin
+      read_q <= iss_stat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (iss_stat_valid) begin
+      read_addr_q <= stat_raddr;
+    end
+  end
+
+  // Hold the write-back while a row is read. Rows are issued at least four
+  // cycles apart and each writes once, so the held word goes out in the next
+  // cycle and no second word arrives before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      write_valid_q <= 1'b0;
+    end else if (stat_we || stat_write) begin
+      write_valid_q <= stat_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stat_we) begin
+      write_addr_q <= stat_waddr;
+      write_word_q <= stat_wdata;
+    end
+  end
+
+  assign stat_write = write_valid_q && !read_q;
+
   for (genvar part = 0; part < STAT_PARTS; part++) begin : g_stat_part
-    logic part_re;
-    logic part_we;
+    logic part_read;
+    logic part_write;
 
-    assign part_re = iss_stat_valid && (stat_raddr[STAT_ADDR_W-1-:PART_W] == PART_W'(part));
-    assign part_we = stat_we && (stat_waddr[STAT_ADDR_W-1-:PART_W] == PART_W'(part));
+    assign part_read  = read_q && (read_addr_q[STAT_ADDR_W-1-:PART_W] == PART_W'(part));
+    assign part_write = stat_write && (write_addr_q[STAT_ADDR_W-1-:PART_W] == PART_W'(part));
 
-    mfrb_ram_1r1w #(
+    mfrb_ram_sp #(
       .DEPTH(PART_DEPTH),
       .WIDTH(STAT_WORD_W)
     ) u_stat_ram (
       .clk  (clk),
-      .re   (part_re),
-      .raddr(stat_raddr[PART_ADDR_W-1:0]),
-      .rdata(stat_rdata[part]),
-      .we   (part_we),
-      .waddr(stat_waddr[PART_ADDR_W-1:0]),
-      .wdata(stat_wdata)
+      .en   (part_read || part_write),
+      .we   (part_write),
+      .addr (read_q ? read_addr_q[PART_ADDR_W-1:0] : write_addr_q[PART_ADDR_W-1:0]),
+      .wdata(write_word_q),
+      .rdata(stat_rdata[part])
     );
   end
 
@@ -246,19 +292,25 @@ module mfrb_trial_stats
     end
   end
 
-  // Choose the row mode from the group state and the blocks since the epoch
-  assign valid_raddr = VALID_ADDR_W'({iss_stat_beam, iss_stat_row.row[TRIAL_W-1:GROUP_ROW_W]});
-  assign group_state_s0 = iss_stat_first ? GROUP_EMPTY : group_state_q[valid_raddr];
-  assign waiting_s0 = 32'(iss_stat_age) < SEED_WAIT[iss_stat_row.row[TRIAL_W-1:GROUP_ROW_W]];
-
-  always_comb begin
-    case (group_state_s0)
-      GROUP_EMPTY: mode_s0 = waiting_s0 ? ROW_WAIT : ROW_SEED;
-      GROUP_VALID: mode_s0 = ROW_VALID;
-      default: mode_s0 = ROW_WARM;
-    endcase
+  // Mark the beams and passes whose stored words are current. A clear or a
+  // reset leaves the SRAM as it was, so until a block of the beam and pass
+  // has written every row, its rows read as EMPTY. Every block writes every
+  // row of its pass, which also covers a first block.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else if (ctrl_all_clear) begin
+      seen_q <= '0;
+    end else if (iss_stat_valid && iss_stat_row.last) begin
+      seen_q[iss_stat_beam][iss_stat_pass] <= 1'b1;
+    end
   end
 
+  // Compare the blocks since the epoch with the group's seed wait
+  assign waiting_s0 = 32'(iss_stat_age) < SEED_WAIT[iss_stat_row.row[TRIAL_W-1:GROUP_ROW_W]];
+
+  // Start the row key. Its mode and quiet bit follow from the stored group
+  // state in cycle 3.
   always_ff @(posedge clk) begin
     if (iss_stat_valid) begin
       key_q[1] <= '{
@@ -266,30 +318,35 @@ module mfrb_trial_stats
               tag: iss_stat_row.tag,
               row: iss_stat_row.row,
               last: iss_stat_row.last,
-              quiet: mode_s0 != ROW_VALID,
+              quiet: 1'b1,
               beat: '0
           },
           beam: iss_stat_beam,
           slot: ring_ptr_q,
-          mode: mode_s0,
-          warm: group_state_s0[WARM_W-1:0],
+          fresh: iss_stat_first || !seen_q[iss_stat_beam][iss_stat_pass],
+          waiting: waiting_s0,
+          mode: ROW_WAIT,
           default: '0
       };
     end
   end
 
-  // Sum the words and their magnitudes for a seed
-
+  // Sum the words and their magnitudes for a seed. A magnitude is taken as
+  // the word with its bits flipped by the sign, plus the sign, so a pair
+  // needs one adder.
   always_comb begin
     for (int pair = 0; pair < BLOCK_LEN / 2; pair++) begin
       row_word_t first_word;
       row_word_t second_word;
+      logic [ABS_W-1:0] first_flip;
+      logic [ABS_W-1:0] second_flip;
       first_word = $signed(ring_q[key_q[1].slot][2*pair]);
       second_word = $signed(ring_q[key_q[1].slot][2*pair+1]);
-      abs_pair_s1[pair] = (ABS_W + 1)'(first_word[FDMT_WORD_W-1] ? -(ABS_W'(first_word)) :
-                                                                    ABS_W'(first_word)) +
-                          (ABS_W + 1)'(second_word[FDMT_WORD_W-1] ? -(ABS_W'(second_word)) :
-                                                                      ABS_W'(second_word));
+      first_flip = ABS_W'(first_word) ^ {ABS_W{first_word[FDMT_WORD_W-1]}};
+      second_flip = ABS_W'(second_word) ^ {ABS_W{second_word[FDMT_WORD_W-1]}};
+      abs_pair_s1[pair] = (ABS_W + 1)'(first_flip) + (ABS_W + 1)'(second_flip) +
+                          (ABS_W + 1)'(first_word[FDMT_WORD_W-1]) +
+                          (ABS_W + 1)'(second_word[FDMT_WORD_W-1]);
       sum_pair_s1[pair] = SUM_TOTAL_W'(first_word) + SUM_TOTAL_W'(second_word);
     end
   end
@@ -297,7 +354,6 @@ module mfrb_trial_stats
   always_ff @(posedge clk) begin
     if (row_valid_q[1]) begin
       key_q[2] <= key_q[1];
-      stat_word_s2 <= stat_rdata;
       abs_pair_s2 <= abs_pair_s1;
       sum_pair_s2 <= sum_pair_s1;
     end
@@ -312,25 +368,16 @@ module mfrb_trial_stats
     end
   end
 
-  // Pick the stored word of the row. A seed or waiting row takes M = 0 here
-  // and the seed scale later, so that its normalization sees known values.
-  assign part_s2 = PART_W'({key_q[2].beam, key_q[2].info.row[TRIAL_W-1:0]} >> PART_ADDR_W);
-  assign stat_pick_s2 = stat_word_s2[part_s2];
-  assign seed_s2 = (key_q[2].mode == ROW_WAIT) || (key_q[2].mode == ROW_SEED);
-
   always_ff @(posedge clk) begin
     if (row_valid_q[2]) begin
       key_q[3] <= key_q[2];
-      key_q[3].mean <= seed_s2 ? '0 : stat_pick_s2[STAT_WORD_W-1:STATS_W];
-      key_q[3].scale <= stat_pick_s2[STATS_W-1:0];
+      stat_word_s3 <= stat_rdata;
       abs_quad_s3 <= abs_quad_s2;
       sum_quad_s3 <= sum_quad_s2;
     end
   end
 
-  // Form the seed mean and scale and choose the row key. The seed mean
-  // (16 * total + 16) >>> 5 is taken as (total + 1) >>> 1, with the 1 added
-  // in the first quad.
+  // Total the sums
   always_comb begin
     abs_total_s3 = '0;
     sum_total_s3 = '0;
@@ -338,33 +385,66 @@ module mfrb_trial_stats
       abs_total_s3 = abs_total_s3 + TOTAL_W'(abs_quad_s3[quad]);
       sum_total_s3 = sum_total_s3 + sum_quad_s3[quad];
     end
-    seed_half_s3 = sum_total_s3 >>> 1;
-    if (seed_half_s3 > SEED_MEAN_MAX) begin
-      seed_mean_s3 = STATS_W'(SEED_MEAN_MAX);
-    end else if (seed_half_s3 < SEED_MEAN_MIN) begin
-      seed_mean_s3 = STATS_W'(SEED_MEAN_MIN);
-    end else begin
-      seed_mean_s3 = STATS_W'(seed_half_s3);
-    end
-    if ((abs_total_s3 >> 1) > TOTAL_W'(65535)) begin
-      seed_scale_s3 = '1;
-    end else if ((abs_total_s3 >> 1) < TOTAL_W'(SCALE_FLOOR)) begin
-      seed_scale_s3 = STATS_W'(SCALE_FLOOR);
-    end else begin
-      seed_scale_s3 = STATS_W'(abs_total_s3 >> 1);
-    end
-    key_s3 = key_q[3];
-    if ((key_q[3].mode == ROW_WAIT) || (key_q[3].mode == ROW_SEED)) begin
-      key_s3.scale = seed_scale_s3;
-    end
-    if (key_q[3].mode == ROW_SEED) begin
-      key_s3.mean = seed_mean_s3;
-    end
   end
+
+  // Pick the stored word of the row and choose the row mode from its group
+  // state. A seed or waiting row takes M = 0 here and the seed scale later,
+  // so that its normalization sees known values.
+  assign part_s3 = PART_W'({key_q[3].beam, key_q[3].info.row[TRIAL_W-1:0]} >> PART_ADDR_W);
+  assign stat_pick_s3 = stat_word_s3[part_s3];
+  assign group_state_s3 = key_q[3].fresh ? GROUP_EMPTY :
+                          group_state_e'(stat_pick_s3[STAT_WORD_W-1-:$bits(
+      group_state_e
+  )]);
+
+  always_comb begin
+    case (group_state_s3)
+      GROUP_EMPTY: mode_s3 = key_q[3].waiting ? ROW_WAIT : ROW_SEED;
+      GROUP_VALID: mode_s3 = ROW_VALID;
+      default: mode_s3 = ROW_WARM;
+    endcase
+  end
+
+  assign seed_s3 = group_state_s3 == GROUP_EMPTY;
 
   always_ff @(posedge clk) begin
     if (row_valid_q[3]) begin
-      key_q[4] <= key_s3;
+      key_q[4] <= key_q[3];
+      key_q[4].info.quiet <= mode_s3 != ROW_VALID;
+      key_q[4].mode <= mode_s3;
+      key_q[4].warm <= group_state_s3[WARM_W-1:0];
+      key_q[4].mean <= seed_s3 ? '0 : stat_pick_s3[2*STATS_W-1:STATS_W];
+      key_q[4].scale <= stat_pick_s3[STATS_W-1:0];
+      abs_total_s4 <= abs_total_s3;
+      sum_total_s4 <= sum_total_s3;
+    end
+  end
+
+  // Form the seed mean and scale and choose the row key. The seed mean
+  // (16 * total + 16) >>> 5 is taken as (total + 1) >>> 1, with the 1 added
+  // in the first quad.
+  always_comb begin
+    seed_half_s4 = sum_total_s4 >>> 1;
+    if (seed_half_s4 > SEED_MEAN_MAX) begin
+      seed_mean_s4 = STATS_W'(SEED_MEAN_MAX);
+    end else if (seed_half_s4 < SEED_MEAN_MIN) begin
+      seed_mean_s4 = STATS_W'(SEED_MEAN_MIN);
+    end else begin
+      seed_mean_s4 = STATS_W'(seed_half_s4);
+    end
+    if ((abs_total_s4 >> 1) > TOTAL_W'(65535)) begin
+      seed_scale_s4 = '1;
+    end else if ((abs_total_s4 >> 1) < TOTAL_W'(SCALE_FLOOR)) begin
+      seed_scale_s4 = STATS_W'(SCALE_FLOOR);
+    end else begin
+      seed_scale_s4 = STATS_W'(abs_total_s4 >> 1);
+    end
+    key_row_s4 = key_q[4];
+    if ((key_q[4].mode == ROW_WAIT) || (key_q[4].mode == ROW_SEED)) begin
+      key_row_s4.scale = seed_scale_s4;
+    end
+    if (key_q[4].mode == ROW_SEED) begin
+      key_row_s4.mean = seed_mean_s4;
     end
   end
 
@@ -375,17 +455,17 @@ module mfrb_trial_stats
     // The leading one of the mantissa is always set.
     logic mantissa_top;
     // verilator lint_on UNUSEDSIGNAL
-    key_s4 = key_q[4];
+    key_s4 = key_row_s4;
     key_s4.lead = '0;
     for (int bit_index = 0; bit_index < STATS_W; bit_index++) begin
-      if (key_q[4].scale[bit_index]) begin
+      if (key_row_s4.scale[bit_index]) begin
         key_s4.lead = LEAD_W'(bit_index);
       end
     end
     if (key_s4.lead >= LEAD_W'(INDEX_W)) begin
-      mantissa = MANTISSA_W'(key_q[4].scale >> (key_s4.lead - LEAD_W'(INDEX_W)));
+      mantissa = MANTISSA_W'(key_row_s4.scale >> (key_s4.lead - LEAD_W'(INDEX_W)));
     end else begin
-      mantissa = MANTISSA_W'(key_q[4].scale << (LEAD_W'(INDEX_W) - key_s4.lead));
+      mantissa = MANTISSA_W'(key_row_s4.scale << (LEAD_W'(INDEX_W) - key_s4.lead));
     end
     {mantissa_top, key_s4.index} = mantissa;
   end
@@ -503,71 +583,90 @@ module mfrb_trial_stats
     end
   end
 
-  // Clip the deviations to TRIAL_CLIP scales
-  always_comb begin
-    logic signed [CLIP_W:0] limit;
-    limit = (CLIP_W + 1)'(upd_q[1].scale) * (CLIP_W + 1)'(TRIAL_CLIP);
-    for (int lane = 0; lane < TRL_LANES; lane++) begin
-      dev_u1[lane] = (DELTA_W'($signed(stat_snr_sample[lane])) <<< WORD_FRAC) -
-          DELTA_W'($signed(upd_q[1].mean));
-      if (dev_u1[lane] > DELTA_W'(limit)) begin
-        clip_u1[lane] = CLIP_W'(limit);
-      end else if (dev_u1[lane] < -DELTA_W'(limit)) begin
-        clip_u1[lane] = -CLIP_W'(limit);
-      end else begin
-        clip_u1[lane] = CLIP_W'(dev_u1[lane]);
-      end
-    end
-  end
-
+  // Form the deviations
   always_ff @(posedge clk) begin
     if (upd_valid_q[1]) begin
-      clip_u2 <= clip_u1;
       for (int lane = 0; lane < TRL_LANES; lane++) begin
-        mag_u2[lane] <= clip_u1[lane][CLIP_W-1] ? (CLIP_W - 1)'(-clip_u1[lane]) :
-                                                  (CLIP_W - 1)'(clip_u1[lane]);
+        dev_u2[lane] <= (DELTA_W'($signed(stat_snr_sample[lane])) <<< WORD_FRAC) -
+            DELTA_W'($signed(upd_q[1].mean));
       end
     end
   end
 
-  // Sum the beat in two steps
+  // Clip the deviations to TRIAL_CLIP scales and take their magnitudes. The
+  // lower bound is tested as dev + limit < 0, so no negated limit sits ahead
+  // of the comparator.
   always_comb begin
-    for (int half = 0; half < 2; half++) begin
-      clip_sum_u2[half] = '0;
-      mag_sum_u2[half]  = '0;
-      for (int lane = 0; lane < TRL_LANES / 2; lane++) begin
-        clip_sum_u2[half] = clip_sum_u2[half] + BEAT_SUM_W'(clip_u2[half*TRL_LANES/2+lane]);
-        mag_sum_u2[half]  = mag_sum_u2[half] + BEAT_SUM_W'(mag_u2[half*TRL_LANES/2+lane]);
+    logic signed [CLIP_W:0] limit;
+    limit = (CLIP_W + 1)'(upd_q[2].scale) * (CLIP_W + 1)'(TRIAL_CLIP);
+    for (int lane = 0; lane < TRL_LANES; lane++) begin
+      logic above;
+      logic below;
+      logic signed [DELTA_W:0] lower;
+      lower = (DELTA_W + 1)'(dev_u2[lane]) + (DELTA_W + 1)'(limit);
+      above = dev_u2[lane] > DELTA_W'(limit);
+      below = lower[DELTA_W];
+      if (above) begin
+        clip_u2[lane] = CLIP_W'(limit);
+      end else if (below) begin
+        clip_u2[lane] = -CLIP_W'(limit);
+      end else begin
+        clip_u2[lane] = CLIP_W'(dev_u2[lane]);
+      end
+      if (above || below) begin
+        mag_u2[lane] = (CLIP_W - 1)'(limit);
+      end else begin
+        mag_u2[lane] = dev_u2[lane][DELTA_W-1] ? (CLIP_W - 1)'(-dev_u2[lane]) :
+                                                 (CLIP_W - 1)'(dev_u2[lane]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (upd_valid_q[2]) begin
-      clip_sum_u3 <= clip_sum_u2;
-      mag_sum_u3  <= mag_sum_u2;
+      clip_u3 <= clip_u2;
+      mag_u3  <= mag_u2;
+    end
+  end
+
+  // Sum the beat in two steps
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      clip_sum_u3[half] = '0;
+      mag_sum_u3[half]  = '0;
+      for (int lane = 0; lane < TRL_LANES / 2; lane++) begin
+        clip_sum_u3[half] = clip_sum_u3[half] + BEAT_SUM_W'(clip_u3[half*TRL_LANES/2+lane]);
+        mag_sum_u3[half]  = mag_sum_u3[half] + BEAT_SUM_W'(mag_u3[half*TRL_LANES/2+lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid_q[3]) begin
+      clip_sum_u4 <= clip_sum_u3;
+      mag_sum_u4  <= mag_sum_u3;
     end
   end
 
   // Accumulate the row
   always_ff @(posedge clk) begin
-    if (upd_valid_q[3]) begin
-      clip_acc_q <= ((upd_q[3].info.beat == '0) ? '0 : clip_acc_q) +
-                    ROW_SUM_W'(clip_sum_u3[0]) + ROW_SUM_W'(clip_sum_u3[1]);
-      mag_acc_q <= ((upd_q[3].info.beat == '0) ? '0 : mag_acc_q) +
-                   ROW_SUM_W'(mag_sum_u3[0]) + ROW_SUM_W'(mag_sum_u3[1]);
+    if (upd_valid_q[4]) begin
+      clip_acc_q <= ((upd_q[4].info.beat == '0) ? '0 : clip_acc_q) +
+                    ROW_SUM_W'(clip_sum_u4[0]) + ROW_SUM_W'(clip_sum_u4[1]);
+      mag_acc_q <= ((upd_q[4].info.beat == '0) ? '0 : mag_acc_q) +
+                   ROW_SUM_W'(mag_sum_u4[0]) + ROW_SUM_W'(mag_sum_u4[1]);
     end
   end
 
   // Form the rounded steps, shifted by 5 plus the warm block count while
   // warm
   always_comb begin
-    if (upd_q[4].mode == ROW_VALID) begin
-      mean_shift_u4  = LEAD_W'(SAMPLE_W + TRIAL_MEAN_SHIFT);
-      scale_shift_u4 = LEAD_W'(SAMPLE_W + TRIAL_SCALE_SHIFT);
+    if (upd_q[5].mode == ROW_VALID) begin
+      mean_shift_u5  = LEAD_W'(SAMPLE_W + TRIAL_MEAN_SHIFT);
+      scale_shift_u5 = LEAD_W'(SAMPLE_W + TRIAL_SCALE_SHIFT);
     end else begin
-      mean_shift_u4  = LEAD_W'(SAMPLE_W) + LEAD_W'(upd_q[4].warm);
-      scale_shift_u4 = LEAD_W'(SAMPLE_W) + LEAD_W'(upd_q[4].warm);
+      mean_shift_u5  = LEAD_W'(SAMPLE_W) + LEAD_W'(upd_q[5].warm);
+      scale_shift_u5 = LEAD_W'(SAMPLE_W) + LEAD_W'(upd_q[5].warm);
     end
   end
 
@@ -575,20 +674,22 @@ module mfrb_trial_stats
     update_t clip_total;
     update_t mag_total;
     update_t scale_term;
+    update_t lower;
     clip_total = update_t'(clip_acc_q);
     mag_total = $signed({{(UPDATE_W - ROW_SUM_W) {1'b0}}, mag_acc_q});
-    scale_term = $signed({{(UPDATE_W - STATS_W - SAMPLE_W) {1'b0}}, upd_q[4].scale, SAMPLE_W'(0)});
-    mean_step_u4 = (clip_total + (update_t'(1) <<< (mean_shift_u4 - LEAD_W'(1)))) >>> mean_shift_u4;
-    scale_step_u4 = (mag_total - scale_term + (update_t'(1) <<< (scale_shift_u4 - LEAD_W'(1)))) >>>
-        scale_shift_u4;
-    wide_mean_u4 = (clip_total > scale_term) || (clip_total < -scale_term);
+    scale_term = $signed({{(UPDATE_W - STATS_W - SAMPLE_W) {1'b0}}, upd_q[5].scale, SAMPLE_W'(0)});
+    lower = clip_total + scale_term;
+    mean_step_u5 = (clip_total + (update_t'(1) <<< (mean_shift_u5 - LEAD_W'(1)))) >>> mean_shift_u5;
+    scale_step_u5 = (mag_total - scale_term + (update_t'(1) <<< (scale_shift_u5 - LEAD_W'(1)))) >>>
+        scale_shift_u5;
+    wide_mean_u5 = (clip_total > scale_term) || lower[UPDATE_W-1];
   end
 
   always_ff @(posedge clk) begin
-    if (upd_valid_q[4] && (upd_q[4].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
-      mean_step_q  <= mean_step_u4[NEXT_W-1:0];
-      scale_step_q <= scale_step_u4[NEXT_W-1:0];
-      wide_mean_q  <= wide_mean_u4;
+    if (upd_valid_q[5] && (upd_q[5].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
+      mean_step_q  <= mean_step_u5[NEXT_W-1:0];
+      scale_step_q <= scale_step_u5[NEXT_W-1:0];
+      wide_mean_q  <= wide_mean_u5;
     end
   end
 
@@ -598,48 +699,50 @@ module mfrb_trial_stats
   always_comb begin
     next_t mean_limit;
     next_t scale_rise;
-    mean_limit = NEXT_W'(upd_q[5].scale >> TRIAL_MEAN_LIMIT);
-    scale_rise = NEXT_W'(upd_q[5].scale >> TRIAL_SCALE_RISE);
+    logic signed [NEXT_W:0] lower;
+    mean_limit = NEXT_W'(upd_q[6].scale >> TRIAL_MEAN_LIMIT);
+    scale_rise = NEXT_W'(upd_q[6].scale >> TRIAL_SCALE_RISE);
+    lower = (NEXT_W + 1)'(mean_step_q) + (NEXT_W + 1)'(mean_limit);
     if (scale_rise < SCALE_MIN) begin
       scale_rise = SCALE_MIN;
     end
-    mean_limited_u5  = mean_step_q;
-    scale_limited_u5 = scale_step_q;
-    if (upd_q[5].mode == ROW_VALID) begin
+    mean_limited_u6  = mean_step_q;
+    scale_limited_u6 = scale_step_q;
+    if (upd_q[6].mode == ROW_VALID) begin
       if (mean_step_q > mean_limit) begin
-        mean_limited_u5 = mean_limit;
-      end else if (mean_step_q < -mean_limit) begin
-        mean_limited_u5 = -mean_limit;
+        mean_limited_u6 = mean_limit;
+      end else if (lower[NEXT_W]) begin
+        mean_limited_u6 = -mean_limit;
       end
       if (wide_mean_q) begin
-        scale_limited_u5 = '0;
+        scale_limited_u6 = '0;
       end else if (scale_step_q > scale_rise) begin
-        scale_limited_u5 = scale_rise;
+        scale_limited_u6 = scale_rise;
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (upd_valid_q[5] && (upd_q[5].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
-      mean_limited_q  <= mean_limited_u5;
-      scale_limited_q <= scale_limited_u5;
-    end
-  end
-
-  // Add the steps, or keep the seed
-  always_comb begin
-    mean_next_u6  = NEXT_W'($signed(upd_q[6].mean)) + mean_limited_q;
-    scale_next_u6 = $signed(NEXT_W'(upd_q[6].scale)) + scale_limited_q;
-    if (upd_q[6].mode == ROW_SEED) begin
-      mean_next_u6  = NEXT_W'($signed(upd_q[6].mean));
-      scale_next_u6 = $signed(NEXT_W'(upd_q[6].scale));
     end
   end
 
   always_ff @(posedge clk) begin
     if (upd_valid_q[6] && (upd_q[6].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
-      mean_next_q  <= mean_next_u6;
-      scale_next_q <= scale_next_u6;
+      mean_limited_q  <= mean_limited_u6;
+      scale_limited_q <= scale_limited_u6;
+    end
+  end
+
+  // Add the steps, or keep the seed
+  always_comb begin
+    mean_next_u7  = NEXT_W'($signed(upd_q[7].mean)) + mean_limited_q;
+    scale_next_u7 = $signed(NEXT_W'(upd_q[7].scale)) + scale_limited_q;
+    if (upd_q[7].mode == ROW_SEED) begin
+      mean_next_u7  = NEXT_W'($signed(upd_q[7].mean));
+      scale_next_u7 = $signed(NEXT_W'(upd_q[7].scale));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (upd_valid_q[7] && (upd_q[7].info.beat == TRL_BEAT_W'(TRL_BEATS - 1))) begin
+      mean_next_q  <= mean_next_u7;
+      scale_next_q <= scale_next_u7;
     end
   end
 
@@ -661,18 +764,19 @@ module mfrb_trial_stats
     end
   end
 
-  assign last_beat_u7 = upd_valid_q[7] && (upd_q[7].info.beat == TRL_BEAT_W'(TRL_BEATS - 1));
-  assign stat_we = last_beat_u7 && (upd_q[7].mode != ROW_WAIT);
-  assign stat_waddr = STAT_ADDR_W'({upd_q[7].beam, upd_q[7].info.row[TRIAL_W-1:0]});
-  assign stat_wdata = {mean_write, scale_write};
+  // Write back every row, a waiting one too, because its word carries the
+  // group state
+  assign stat_we = upd_valid_q[8] && (upd_q[8].info.beat == TRL_BEAT_W'(TRL_BEATS - 1));
+  assign stat_waddr = STAT_ADDR_W'({upd_q[8].beam, upd_q[8].info.row[TRIAL_W-1:0]});
+  assign stat_wdata = {group_state_next, mean_write, scale_write};
 
-  // Step the group state once its last row is done
+  // Step the group state
   always_comb begin
-    case (upd_q[7].mode)
+    case (upd_q[8].mode)
       ROW_WAIT: group_state_next = GROUP_EMPTY;
       ROW_SEED: group_state_next = GROUP_WARM0;
       ROW_WARM: begin
-        case (upd_q[7].warm)
+        case (upd_q[8].warm)
           2'd0: group_state_next = GROUP_WARM1;
           2'd1: group_state_next = GROUP_WARM2;
           2'd2: group_state_next = GROUP_WARM3;
@@ -683,18 +787,6 @@ module mfrb_trial_stats
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_state_q <= {VALID_BITS{GROUP_EMPTY}};
-    end else if (ctrl_all_clear) begin
-      group_state_q <= {VALID_BITS{GROUP_EMPTY}};
-    end else if (last_beat_u7 && (upd_q[7].info.row[GROUP_ROW_W-1:0] == '1)) begin
-      group_state_q[VALID_ADDR_W'({
-        upd_q[7].beam, upd_q[7].info.row[TRIAL_W-1:GROUP_ROW_W]
-      })] <= group_state_next;
-    end
-  end
-
-  assign stat_ctrl_busy = (row_valid_q != '0) || (upd_valid_q != '0);
+  assign stat_ctrl_busy = (row_valid_q != '0) || (upd_valid_q != '0) || write_valid_q || read_q;
 
 endmodule

@@ -275,6 +275,11 @@ module mfrb_trial_chk
   m_in_rows :
   assume property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) in_take |-> in_row_ok);
 
+  // Blocks start on a multiple of the block length
+  m_in_aligned :
+  assume property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    in_take |-> fdmt_trl_row.blk.start[BLOCK_LEN_W-1:0] == '0);
+
   // Records: detections in row order, then one marker for each block in turn
   a_out_block :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) out_take |-> out_match);
