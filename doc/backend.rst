@@ -109,8 +109,8 @@ Row statistics
 ~~~~~~~~~~~~~~
 
 For every beam ``b`` and DM trial ``u`` the trial unit keeps a running mean
-``M`` and a running scale ``S`` in one 32-bit word of the row statistics SRAM.
-``M`` is a signed and ``S`` an unsigned 16-bit value, both with 4 fraction bits
+``M`` and a running scale ``S`` in one 35-bit word of the row statistics SRAM,
+which also carries the state of the row's group (below). ``M`` is a signed and ``S`` an unsigned 16-bit value, both with 4 fraction bits
 in units of the row word, so ``16 * y`` is a row word ``y`` in the same format.
 ``S`` estimates the mean absolute deviation, which is ``sqrt(2 / pi)`` times
 sigma for Gaussian noise.
@@ -800,9 +800,10 @@ Halt and clear
 
 While ``ctrl_all_halt`` is high, the trial unit and the DMA finish the bursts
 they have started and start no new memory work. ``ctrl_all_clear`` empties the
-back end. The row-group states and epoch block indices of the trial unit, the
-plane slot counts, the cluster tables, floors, rate windows, finish times and
-both queues are cleared. Cut-outs that
+back end. The trial unit marks the statistics words of every beam and pass as
+stale, so every group reads as ``EMPTY``. The epoch block indices of the trial
+unit, the plane slot counts, the cluster tables, floors, rate windows, finish
+times and both queues are cleared. Cut-outs that
 are queued or being copied are dropped without a completion record, and their
 slots stay taken until software releases them. ``CUTOUT_FILL`` keeps its value.
 
@@ -848,15 +849,15 @@ row-samples, one byte written and two read, about 4.2 GB/s for 32 beams.
    =====================  ====================  ====================
    Memory                 Organization          Bits
    =====================  ====================  ====================
-   row statistics         32 x 4,096 x 32 bits  4,194,304
+   row statistics         32 x 4,096 x 35 bits  4,587,520
    cluster tables         32 x 3,952 bits       126,464
    candidate queue        256 x 256 bits        65,536
    cut-out request queue  256 x 127 bits        32,512
    =====================  ====================  ====================
 
 *FDMT formulation*, section SRAM budget, lists every RAM of the block, which
-come to 31,514,776 bits (3.76 MiB). The row-group states with their warm counts
-(12,288 bits), the epoch block indices (4,128 bits), the cluster valid bits
+come to 31,932,568 bits (3.81 MiB). The flags that mark statistics words as
+current (96 bits), the epoch block indices (4,128 bits), the cluster valid bits
 (512), the trigger queue (3,072 bits) and the per-beam floors, windows and
 finish times are flops. ``BOX_SCALE``, ``SEED_WAIT`` and ``INJ_CHAN_FRAC``
 are constant tables.

@@ -519,11 +519,12 @@ as well.
    rfi              channel statistics         2 x 4,096 x 128   1,048,576   128.0    RTL
    rfi              spectrum buffer            1 x 512 x 140     71,680      8.8      RTL
    norm             decimator partials         2 x 8,192 x 32    524,288     64.0     RTL
+   injector         spectrum buffers           1 x 512 x 48      24,576      3.0      RTL
    ring writer      packer FIFOs               3 x 32 x 570      54,720      6.7      RTL
    ring writer      completion queue           1 x 64 x 57       3,648       0.4      RTL
    memory manager   reorder buffer             1 x 1,024 x 513   525,312     64.1     RTL
    memory manager   write combining buffers    5 x 64 x 576      184,320     22.5     RTL
-   trial            row statistics             32 x 4,096 x 32   4,194,304   512.0    RTL
+   trial            row statistics             32 x 4,096 x 35   4,587,520   560.0    RTL
    trial            row FIFO                   1 x 64 x 527      33,728      4.1      RTL
    trial            plane read buffers         2 x 64 x 512      65,536      8.0      RTL
    cluster          tables and order matrices  1 x 32 x 3,952    126,464     15.4     RTL
@@ -531,11 +532,11 @@ as well.
    candidate queue  trigger FIFO               1 x 16 x 192      3,072       0.4      RTL
    cut-out          request queue              1 x 256 x 127     32,512      4.0      RTL
    cut-out          copy buffer                1 x 32 x 512      16,384      2.0      RTL
-   total                                                         31,514,776  3,847.0
+   total                                                         31,932,568  3,898.0
    ===============  =========================  ================  ==========  =======  ======
 
 The FDMT history takes 2.05 MiB of the 4 MiB that the specification allows for
-it. All RAMs of the instance together take 3.76 MiB. The history is stored in
+it. All RAMs of the instance together take 3.81 MiB. The history is stored in
 64 banks of ``ceil(NUM_BEAMS * HIST_BEAM_WORDS / 64)`` lines, so it holds up to
 63 words more than the beams need. The on-chip block buffers have
 ``ONCHIP_BANK_WORDS`` words, enough for the larger sub-band parity of the
