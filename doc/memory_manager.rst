@@ -162,13 +162,18 @@ registered, written to the slot after the beats of its ID that have already
 arrived, and counted. ``rlast`` is not used, and a beat for an ID that is not in
 use is dropped.
 
-Each client has a queue of its bursts in grant order. In every cycle, one client
-whose oldest burst has its next beat in the buffer is chosen round robin, and
-that beat is read out. The beat reaches the client port two cycles later, with
-``last`` set on the final beat of each client request. A beat therefore reaches
-its client four cycles after its read-data handshake at the earliest. A client whose next beat
-has not arrived never holds up another client. The buffer gives out one beat a
-cycle in total, which matches the read-data channel.
+Each client has a queue of its bursts in grant order. A client is ready when the
+next beat of its oldest burst is in the buffer, and this is decided one cycle
+ahead from registered state. In every cycle, one ready client is chosen round
+robin, and that beat is read out. The beat reaches the client port two cycles
+later, with ``last`` set on the final beat of each client request. A beat
+therefore reaches its client five cycles after its read-data handshake at the
+earliest. A client is not chosen in the cycle after the last beat of a burst,
+because the readiness of its next burst is decided in that cycle. A client
+whose next beat has not arrived never holds up another client. The buffer gives
+out one beat a cycle in total while two clients or more are ready, which
+matches the read-data channel. A single client that streams full bursts gets
+16 beats in 17 cycles.
 
 A read response other than OKAY sets ``err`` on that beat, and the data is
 passed on as it arrived. ``mm_ctrl_rd_err`` pulses once for every such beat.

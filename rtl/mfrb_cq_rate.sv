@@ -120,10 +120,13 @@ module mfrb_cq_rate
     end
   end
 
-  // Decide the record against its beam's window
+  // Decide the record against its beam's window. The window has RATE_W bits,
+  // so the upper bits of a positive difference only need a test against zero.
   assign s2_diff = s2_forward_q ? s2_diff_previous_q : s2_diff_stored_q;
   assign s2_open = open_q[s2_q.beam];
-  assign s2_expired = !s2_open || ($signed(s2_diff) >= $signed(SEQ_W'(s2_q.window)));
+  assign s2_expired = !s2_open || (!s2_diff[SEQ_W-1] &&
+                                   ((s2_diff[SEQ_W-2:RATE_W] != '0) ||
+                                    (s2_diff[RATE_W-1:0] >= s2_q.window)));
   assign s2_reopen = s2_q.valid && s2_expired;
   assign s2_pass_fresh = s2_q.limit != '0;
   assign s2_pass_running = count_q[s2_q.beam] < s2_q.limit;

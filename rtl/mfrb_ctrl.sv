@@ -128,6 +128,8 @@ module mfrb_ctrl
   logic [REG_ADDR_W-1:0] word_addr;
   logic [31:0] read_data_d;
   logic [31:0] read_data_q;
+  logic beam_exp_lo_q;
+  logic beam_exp_hi_q;
   logic read_error_d;
   logic [31:0] strb_mask;
   logic [NUM_COUNTERS-1:0][31:0] counter_value;
@@ -779,12 +781,23 @@ module mfrb_ctrl
   end
 
   // Read the selected beam in the access phase, after a BEAM_SEL write that
-  // just preceded it has reached ingest
+  // just preceded it has reached ingest. The address is decoded in the setup
+  // phase, so that no APB input reaches prdata in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beam_exp_lo_q <= 1'b0;
+      beam_exp_hi_q <= 1'b0;
+    end else if (apb_setup || beam_exp_lo_q || beam_exp_hi_q) begin
+      beam_exp_lo_q <= apb_setup && !pwrite && (word_addr == REG_BEAM_EXP_LO);
+      beam_exp_hi_q <= apb_setup && !pwrite && (word_addr == REG_BEAM_EXP_HI);
+    end
+  end
+
   always_comb begin
     prdata = read_data_q;
-    if (psel && !pwrite && word_addr == REG_BEAM_EXP_LO) begin
+    if (beam_exp_lo_q) begin
       prdata = ing_ctrl_beam_exp[31:0];
-    end else if (psel && !pwrite && word_addr == REG_BEAM_EXP_HI) begin
+    end else if (beam_exp_hi_q) begin
       prdata = {
         13'b0,
         ing_ctrl_beam_held,

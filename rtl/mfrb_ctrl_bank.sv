@@ -8,19 +8,19 @@ module mfrb_ctrl_bank
   input  logic                        ctrl_bank_clear,
   input  cfg_set_t                    ctrl_bank_shadow,
   input  logic                        ctrl_bank_commit_req,
-  input  logic [SEQ_W-1:0]            ctrl_bank_commit_seq,
+  input  logic        [    SEQ_W-1:0] ctrl_bank_commit_seq,
   input  logic                        ing_ctrl_commit_ack,
-  input  logic [SEQ_W-1:0]            ing_ctrl_newest_seq,
+  input  logic        [    SEQ_W-1:0] ing_ctrl_newest_seq,
   input  logic                        ing_ctrl_newest_valid,
   input  logic                        ctrl_bank_oldest_valid,
-  input  logic [SEQ_W-1:0]            ctrl_bank_oldest_seq,
+  input  logic        [    SEQ_W-1:0] ctrl_bank_oldest_seq,
   output logic                        ctrl_ing_commit_hold,
   output cfg_commit_t                 ctrl_all_commit,
-  output bank_info_t [NUM_BANKS-1:0]  ctrl_all_bank_info,
+  output bank_info_t  [NUM_BANKS-1:0] ctrl_all_bank_info,
   output logic                        ctrl_bank_pending,
   output logic                        ctrl_bank_refused,
-  output logic [1:0]                  ctrl_bank_reason,
-  output logic [BANK_W-1:0]           ctrl_bank_last,
+  output logic        [          1:0] ctrl_bank_reason,
+  output logic        [   BANK_W-1:0] ctrl_bank_last,
   output logic                        ctrl_bank_refused_pulse
 );
 
@@ -35,12 +35,17 @@ module mfrb_ctrl_bank
   localparam logic [1:0] REASON_NOT_BEYOND_INGEST = 2'd1;
   localparam logic [1:0] REASON_NOT_BEYOND_SET = 2'd2;
   localparam logic [1:0] REASON_NO_FREE_BANK = 2'd3;
+  localparam logic [1:0] SETTLE_DONE = 2'd2;
 
   bank_state_e state_q;
   bank_state_e state_d;
 
   bank_info_t [NUM_BANKS-1:0] info_q;
   logic [SEQ_W-1:0] commit_seq_q;
+  logic [SEQ_W-1:0] ingest_seq_q;
+  logic ingest_valid_q;
+  logic [SEQ_W-1:0] newest_eff_q;
+  logic any_valid_q;
   logic beyond_ingest_q;
   logic beyond_set_q;
   logic have_free_q;
@@ -57,6 +62,11 @@ module mfrb_ctrl_bank
   logic [BANK_W-1:0] oldest_bank;
   logic retire;
   logic accept;
+  logic table_change;
+  logic [SEQ_W-1:0] second_eff_q;
+  logic second_valid_q;
+  logic passed_q;
+  logic [1:0] settle_q;
 
   // Summarize the bank table
   always_comb begin
@@ -76,13 +86,13 @@ module mfrb_ctrl_bank
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (info_q[bank].valid) begin
-        any_valid = 1'b1;
+        any_valid   = 1'b1;
         valid_count = valid_count + BANK_W'(1);
         if (info_q[bank].rank == '0) begin
           oldest_bank = BANK_W'(bank);
         end
         if (info_q[bank].rank == BANK_W'(1)) begin
-          second_eff = info_q[bank].eff;
+          second_eff   = info_q[bank].eff;
           second_valid = 1'b1;
         end
       end
@@ -94,11 +104,36 @@ module mfrb_ctrl_bank
     end
   end
 
-  // Retire the oldest set once everything has passed the next one
-  assign retire = (state_q == BANK_IDLE) && !ctrl_bank_commit_req && second_valid &&
-                  ctrl_bank_oldest_valid && !seq_before(ctrl_bank_oldest_seq, second_eff);
-
+  // Retire the oldest set once everything has passed the next one. The 48-bit
+  // compare works on a registered copy of the next set, so a retirement waits
+  // until two cycles after the last change of the table, when the copy and the
+  // compare have both caught up. A later retirement is always safe.
   assign accept = beyond_ingest_q && beyond_set_q && have_free_q;
+  assign table_change = (state_q == BANK_INIT) || ((state_q == BANK_DECIDE) && accept) || retire;
+  assign retire = (state_q == BANK_IDLE) && !ctrl_bank_commit_req && (settle_q == SETTLE_DONE) &&
+                  passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_eff_q <= '0;
+      second_valid_q <= 1'b0;
+      passed_q <= 1'b0;
+    end else begin
+      second_eff_q <= second_eff;
+      second_valid_q <= second_valid;
+      passed_q <= second_valid_q && ctrl_bank_oldest_valid && !seq_before(
+          ctrl_bank_oldest_seq, second_eff_q
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (table_change || (settle_q != SETTLE_DONE)) begin
+      settle_q <= table_change ? '0 : settle_q + 2'd1;
+    end
+  end
 
   // Step the commit sequence
   always_comb begin
@@ -141,6 +176,23 @@ module mfrb_ctrl_bank
     end
   end
 
+  // Capture the newest ingested sample and the newest set while ingest is held.
+  // Neither moves from the acknowledge to the decision, and the 48-bit
+  // compares then start from flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingest_seq_q <= '0;
+      ingest_valid_q <= 1'b0;
+      newest_eff_q <= '0;
+      any_valid_q <= 1'b0;
+    end else if (state_q == BANK_HOLD) begin
+      ingest_seq_q <= ing_ctrl_newest_seq;
+      ingest_valid_q <= ing_ctrl_newest_valid;
+      newest_eff_q <= newest_eff;
+      any_valid_q <= any_valid;
+    end
+  end
+
   // Compare with ingest and the newest set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,8 +202,8 @@ module mfrb_ctrl_bank
       free_bank_q <= '0;
       valid_count_q <= '0;
     end else if (state_q == BANK_COMPARE) begin
-      beyond_ingest_q <= !ing_ctrl_newest_valid || seq_before(ing_ctrl_newest_seq, commit_seq_q);
-      beyond_set_q <= !any_valid || seq_before(newest_eff, commit_seq_q);
+      beyond_ingest_q <= !ingest_valid_q || seq_before(ingest_seq_q, commit_seq_q);
+      beyond_set_q <= !any_valid_q || seq_before(newest_eff_q, commit_seq_q);
       have_free_q <= have_free;
       free_bank_q <= free_bank;
       valid_count_q <= valid_count;
@@ -167,13 +219,13 @@ module mfrb_ctrl_bank
       info_q[0].valid <= 1'b1;
     end else if (state_q == BANK_DECIDE && accept) begin
       info_q[free_bank_q].valid <= 1'b1;
-      info_q[free_bank_q].rank <= valid_count_q;
-      info_q[free_bank_q].eff <= commit_seq_q;
+      info_q[free_bank_q].rank  <= valid_count_q;
+      info_q[free_bank_q].eff   <= commit_seq_q;
     end else if (retire) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (BANK_W'(bank) == oldest_bank) begin
           info_q[bank].valid <= 1'b0;
-          info_q[bank].rank <= '0;
+          info_q[bank].rank  <= '0;
         end else if (info_q[bank].valid) begin
           info_q[bank].rank <= info_q[bank].rank - BANK_W'(1);
         end
@@ -191,10 +243,10 @@ module mfrb_ctrl_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_valid_q <= 1'b0;
-      commit_bank_q <= '0;
+      commit_bank_q  <= '0;
     end else begin
       commit_valid_q <= (state_q == BANK_INIT) || (state_q == BANK_DECIDE && accept);
-      commit_bank_q <= (state_q == BANK_INIT) ? '0 : free_bank_q;
+      commit_bank_q  <= (state_q == BANK_INIT) ? '0 : free_bank_q;
     end
   end
 
@@ -229,7 +281,7 @@ module mfrb_ctrl_bank
         ctrl_bank_refused <= !accept;
         if (accept) begin
           ctrl_bank_reason <= '0;
-          ctrl_bank_last <= free_bank_q;
+          ctrl_bank_last   <= free_bank_q;
         end else if (!beyond_ingest_q) begin
           ctrl_bank_reason <= REASON_NOT_BEYOND_INGEST;
         end else if (!beyond_set_q) begin

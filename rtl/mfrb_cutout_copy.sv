@@ -70,6 +70,7 @@ module mfrb_cutout_copy
   logic        [      CUT_LEN_W-1:0] zero_samples;
   logic        [        CHUNK_W-1:0] to_boundary;
   logic        [        CHUNK_W-1:0] chunk;
+  logic        [          SEQ_W-1:0] chunk_end;
   logic                              prepare;
   logic                              durable_ok;
   logic                              room_ok;
@@ -295,14 +296,23 @@ module mfrb_cutout_copy
 
   assign stopped = epoch_changed_q || timed_out_q;
 
-  // Cut the read span into chunks that end on a burst boundary
+  // Cut the read span into chunks that end on a burst boundary. Only a chunk
+  // that reaches the boundary carries into the upper bits, and their
+  // increment is formed from the register beside the chunk size.
+  assign chunk   = (CUT_LEN_W'(to_boundary) < rd_left_q) ? to_boundary : CHUNK_W'(rd_left_q);
+
   if (CHUNK_SHIFT > 0) begin : g_chunk_align
+    logic [SEQ_W-CHUNK_SHIFT-1:0] upper;
+    logic [CHUNK_SHIFT-1:0] low_sum;
+
     assign to_boundary = CHUNK_W'(CHUNK_SAMPLES) - CHUNK_W'(rd_next_q[CHUNK_SHIFT-1:0]);
+    assign upper = rd_next_q[SEQ_W-1:CHUNK_SHIFT];
+    assign low_sum = CHUNK_SHIFT'(CHUNK_W'(rd_next_q[CHUNK_SHIFT-1:0]) + chunk);
+    assign chunk_end = {(chunk == to_boundary) ? upper + 1'b1 : upper, low_sum};
   end else begin : g_chunk_one
     assign to_boundary = CHUNK_W'(1);
+    assign chunk_end   = rd_next_q + 1'b1;
   end
-
-  assign chunk = (CUT_LEN_W'(to_boundary) < rd_left_q) ? to_boundary : CHUNK_W'(rd_left_q);
   assign prepare = (state_q == COPY_RUN) && !prep_valid_q && !req_valid_q && (rd_left_q != '0) &&
                    !stopped;
 
@@ -317,7 +327,7 @@ module mfrb_cutout_copy
   always_ff @(posedge clk) begin
     if (prepare) begin
       prep_chunk_q <= chunk;
-      prep_end_q   <= rd_next_q + SEQ_W'(chunk);
+      prep_end_q   <= chunk_end;
       prep_addr_q  <= ring_base_q + (MEM_ADDR_W'(rd_next_q[HIST_W-1:0]) << SPEC_SHIFT);
     end
   end

@@ -3,21 +3,21 @@
 module mfrb_decim_pass
   import mfrb_pkg::*;
 #(
-    parameter int unsigned OUT_PASS = 1
+  parameter int unsigned OUT_PASS = 1
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      ctrl_all_clear,
-    input  logic      src_dec_valid,
-    input  dec_beat_t src_dec_beat,
-    output logic      dec_src_ready,
-    output logic      dec_dst_valid,
-    output dec_beat_t dec_dst_beat,
-    input  logic      dst_dec_ready,
-    output logic      dec_ctrl_idle
+  input  logic      clk,
+  input  logic      rst_n,
+  input  logic      ctrl_all_clear,
+  input  logic      src_dec_valid,
+  input  dec_beat_t src_dec_beat,
+  output logic      dec_src_ready,
+  output logic      dec_dst_valid,
+  output dec_beat_t dec_dst_beat,
+  input  logic      dst_dec_ready,
+  output logic      dec_ctrl_idle
 );
 
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 5;
   localparam int unsigned LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned RAM_DEPTH = NUM_BEAMS * FE_BEATS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
@@ -54,55 +54,55 @@ module mfrb_decim_pass
     logic [FE_LANES-1:0][PROD_W-1:0] scaled;
   } prod_t;
 
-  mode_e                      mode_q;
-  logic      [    BEAM_W-1:0] beam_q;
-  logic      [ FE_BEAT_W-1:0] beat_q;
-  logic                       partner_zero_q;
-  logic                       flush_done_q;
-  logic                       flush_desc_sent_q;
-  logic      [ NUM_BEAMS-1:0] partial_valid_q;
-  logic      [ NUM_BEAMS-1:0] partial_zero_q;
+  mode_e                           mode_q;
+  logic      [    BEAM_W-1:0]      beam_q;
+  logic      [ FE_BEAT_W-1:0]      beat_q;
+  logic                            partner_zero_q;
+  logic                            flush_done_q;
+  logic                            flush_desc_sent_q;
+  logic      [ NUM_BEAMS-1:0]      partial_valid_q;
+  logic      [ NUM_BEAMS-1:0]      partial_zero_q;
 
-  fe_desc_t                   in_desc;
-  logic                       in_is_spectrum;
-  logic                       in_is_gap;
-  logic                       in_is_resync;
-  logic                       in_odd;
-  logic                       in_partial_live;
-  logic                       needs_flush;
-  logic                       credit_ok;
-  logic                       take;
-  logic                       flush_step;
-  logic                       flush_last;
-  logic                       beat_step;
-  logic                       beam_update;
+  fe_desc_t                        in_desc;
+  logic                            in_is_spectrum;
+  logic                            in_is_gap;
+  logic                            in_is_resync;
+  logic                            in_odd;
+  logic                            in_partial_live;
+  logic                            needs_flush;
+  logic                            credit_ok;
+  logic                            take;
+  logic                            flush_step;
+  logic                            flush_last;
+  logic                            beat_step;
+  logic                            beam_update;
 
-  logic      [     GAP_W-1:0] gap_out_count;
-  logic      [     SEQ_W-1:0] gap_out_seq;
-  logic                       gap_leaves_partial;
+  logic      [     GAP_W-1:0]      gap_out_count;
+  logic      [     SEQ_W-1:0]      gap_out_seq;
+  logic                            gap_leaves_partial;
 
-  logic                       ram_we;
-  logic      [RAM_ADDR_W-1:0] ram_waddr;
-  logic                       ram_re;
-  logic      [RAM_ADDR_W-1:0] ram_raddr;
-  logic      [    WORD_W-1:0] ram_rdata;
-
-  logic                       s1_load;
-  logic                       s1_valid_q;
-  work_t                      s1_work;
-  work_t                      s1_work_q;
-  logic                       s1_uses_ram_q;
-
-  logic                       s2_valid_q;
-  prod_t                      s2_prod;
-  prod_t                      s2_prod_q;
-
-  dec_beat_t                  out_beat;
-  logic                       fifo_in_ready;
-  logic      [   LEVEL_W-1:0] fifo_level;
-  logic                       fifo_full;
-  logic                       fifo_empty;
-  logic                       fifo_unused;
+  logic                            ram_we;
+  logic      [RAM_ADDR_W-1:0]      ram_waddr;
+  logic                            ram_re;
+  logic      [RAM_ADDR_W-1:0]      ram_raddr;
+  logic      [    WORD_W-1:0]      ram_rdata;
+  logic                            s1_load;
+  logic                            s1_valid_q;
+  work_t                           s1_work;
+  work_t                           s1_work_q;
+  logic                            s1_uses_ram_q;
+  logic                            even_valid_q;
+  work_t                           even_work_q;
+  logic      [  FE_LANES-1:0][7:0] even_sample_q;
+  logic                            s2_valid_q;
+  prod_t                           s2_prod;
+  prod_t                           s2_prod_q;
+  dec_beat_t                       out_beat;
+  logic                            fifo_in_ready;
+  logic      [   LEVEL_W-1:0]      fifo_level;
+  logic                            fifo_full;
+  logic                            fifo_empty;
+  logic                            fifo_unused;
 
   // Decode the offered beat
   assign in_desc = src_dec_beat.desc;
@@ -112,14 +112,14 @@ module mfrb_decim_pass
   assign in_odd = in_desc.seq[0];
   assign in_partial_live = partial_valid_q[in_desc.beam] && !partial_zero_q[in_desc.beam];
 
-  // A gap that starts on an odd sample completes a stored even sample. When
-  // that sample holds data, the pair is emitted as a spectrum first, and the
-  // gap is taken afterwards with its first decimated sample removed.
+  // A gap that starts on an odd sample completes a stored even sample. A pair
+  // that holds data leaves first as a spectrum, then the gap without that sample.
   assign needs_flush = (mode_q == MODE_DESC) && src_dec_valid && in_is_gap && in_odd &&
                        in_partial_live && !flush_done_q;
 
   // Reserve a FIFO entry for every beat that can leave the stage
-  assign credit_ok = (32'(fifo_level) + 32'(s1_valid_q) + 32'(s2_valid_q)) < OUT_DEPTH;
+  assign credit_ok = (32'(fifo_level) + 32'(s1_valid_q) + 32'(even_valid_q) + 32'(s2_valid_q)) <
+      OUT_DEPTH;
 
   assign dec_src_ready = credit_ok && (mode_q != MODE_FLUSH) && !needs_flush;
   assign take = src_dec_valid && dec_src_ready;
@@ -244,16 +244,16 @@ module mfrb_decim_pass
   assign ram_raddr = RAM_ADDR_W'({beam_q, beat_q});
 
   mfrb_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(WORD_W)
+    .DEPTH(RAM_DEPTH),
+    .WIDTH(WORD_W)
   ) u_partial_ram (
-      .clk  (clk),
-      .re   (ram_re),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(src_dec_beat.sample)
+    .clk  (clk),
+    .re   (ram_re),
+    .raddr(ram_raddr),
+    .rdata(ram_rdata),
+    .we   (ram_we),
+    .waddr(ram_waddr),
+    .wdata(src_dec_beat.sample)
   );
 
   // Form the beat that enters the arithmetic
@@ -319,19 +319,41 @@ module mfrb_decim_pass
     end
   end
 
+  // Register the even sample straight from the RAM, because the row select
+  // over the partial-sample macros takes most of a cycle on its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      even_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      even_valid_q <= 1'b0;
+    end else if (even_valid_q || s1_valid_q) begin
+      even_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      even_work_q   <= s1_work_q;
+      even_sample_q <= (s1_uses_ram_q && !s1_work_q.partner_zero) ? ram_rdata : '0;
+    end
+  end
+
+  // The partner flag has done its work in the even stage
+  logic even_unused;
+  assign even_unused = even_work_q.partner_zero;
+
   // Add the pair and scale by 181
   always_comb begin
-    s2_prod.is_desc = s1_work_q.is_desc;
-    s2_prod.last = s1_work_q.last;
-    s2_prod.desc = s1_work_q.desc;
+    s2_prod.is_desc = even_work_q.is_desc;
+    s2_prod.last = even_work_q.last;
+    s2_prod.desc = even_work_q.desc;
     for (int lane = 0; lane < FE_LANES; lane++) begin
       logic signed [PROD_W-1:0] even_sample;
       logic signed [PROD_W-1:0] odd_sample;
       logic signed [PROD_W-1:0] pair_sum;
 
-      even_sample = (s1_uses_ram_q && !s1_work_q.partner_zero) ?
-          PROD_W'($signed(ram_rdata[lane*8+:8])) : '0;
-      odd_sample = PROD_W'($signed(s1_work_q.sample[lane]));
+      even_sample = PROD_W'($signed(even_sample_q[lane]));
+      odd_sample = PROD_W'($signed(even_work_q.sample[lane]));
       pair_sum = even_sample + odd_sample;
       s2_prod.scaled[lane] = pair_sum * DEC_GAIN;
     end
@@ -343,13 +365,13 @@ module mfrb_decim_pass
       s2_valid_q <= 1'b0;
     end else if (ctrl_all_clear) begin
       s2_valid_q <= 1'b0;
-    end else if (s2_valid_q || s1_valid_q) begin
-      s2_valid_q <= s1_valid_q;
+    end else if (s2_valid_q || even_valid_q) begin
+      s2_valid_q <= even_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
+    if (even_valid_q) begin
       s2_prod_q <= s2_prod;
     end
   end
@@ -376,24 +398,25 @@ module mfrb_decim_pass
 
   // Output FIFO
   mfrb_fifo #(
-      .WIDTH($bits(dec_beat_t)),
-      .DEPTH(OUT_DEPTH)
+    .WIDTH($bits(dec_beat_t)),
+    .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s2_valid_q),
-      .in_ready (fifo_in_ready),
-      .in_data  (out_beat),
-      .out_valid(dec_dst_valid),
-      .out_ready(dst_dec_ready),
-      .out_data (dec_dst_beat),
-      .level    (fifo_level),
-      .full     (fifo_full),
-      .empty    (fifo_empty)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (s2_valid_q),
+    .in_ready (fifo_in_ready),
+    .in_data  (out_beat),
+    .out_valid(dec_dst_valid),
+    .out_ready(dst_dec_ready),
+    .out_data (dec_dst_beat),
+    .level    (fifo_level),
+    .full     (fifo_full),
+    .empty    (fifo_empty)
   );
 
   // The credit count keeps the FIFO from filling, and the input pass is implied
-  assign fifo_unused   = fifo_in_ready || fifo_full || (|src_dec_beat.pass);
-  assign dec_ctrl_idle = fifo_empty && !s1_valid_q && !s2_valid_q && (mode_q == MODE_DESC);
+  assign fifo_unused = fifo_in_ready || fifo_full || (|src_dec_beat.pass);
+  assign dec_ctrl_idle = fifo_empty && !s1_valid_q && !even_valid_q && !s2_valid_q &&
+                         (mode_q == MODE_DESC);
 
 endmodule

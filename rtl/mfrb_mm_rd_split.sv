@@ -34,15 +34,27 @@ module mfrb_mm_rd_split
   logic       [   LEVEL_W-1:0] queue_level;
   logic                        queue_full;
   logic                        queue_empty;
-  logic       [    OFFSET_W:0] to_page;
-  logic       [  REMAIN_W-1:0] capped;
-  logic       [  REMAIN_W-1:0] beats;
   logic       [    OFFSET_W:0] low_next;
+  logic       [MEM_ADDR_W-1:0] addr_step;
+  logic       [  REMAIN_W-1:0] remain_step;
+  logic       [  REMAIN_W-1:0] remain_load;
   logic                        finish;
 
   logic                        active_q;
   logic       [MEM_ADDR_W-1:0] addr_q;
   logic       [  REMAIN_W-1:0] remain_q;
+  logic       [  REMAIN_W-1:0] beats_q;
+  logic                        last_q;
+
+  // Size a burst: 16 beats, the rest of the page or the rest of the request
+  function automatic logic [REMAIN_W-1:0] burst_beats(logic [OFFSET_W-1:0] low,
+                                                      logic [REMAIN_W-1:0] remain);
+    logic [  OFFSET_W:0] to_page;
+    logic [REMAIN_W-1:0] capped;
+    to_page = PAGE_BEATS - {1'b0, low};
+    capped  = (REMAIN_W'(to_page) < MAX_BEATS) ? REMAIN_W'(to_page) : MAX_BEATS;
+    return (remain < capped) ? remain : capped;
+  endfunction
 
   // Queue the accepted requests; under halt the clients stop by themselves,
   // so a request raised as the halt begins is still taken
@@ -66,15 +78,10 @@ module mfrb_mm_rd_split
     .empty    (queue_empty)
   );
 
-  // Size the next burst: 16 beats, the rest of the page or the rest of the request
-  assign to_page = PAGE_BEATS - {1'b0, addr_q[OFFSET_W-1:0]};
-  assign capped = (REMAIN_W'(to_page) < MAX_BEATS) ? REMAIN_W'(to_page) : MAX_BEATS;
-  assign beats = (remain_q < capped) ? remain_q : capped;
-
   assign burst_valid = active_q;
   assign burst_addr = addr_q;
-  assign burst_len = BURST_W'(beats - 1'b1);
-  assign burst_last = beats == remain_q;
+  assign burst_len = BURST_W'(beats_q - 1'b1);
+  assign burst_last = last_q;
 
   // Load the next request as the last burst leaves
   assign finish = burst_take && burst_last;
@@ -88,18 +95,27 @@ module mfrb_mm_rd_split
     end
   end
 
-  // Step through the request, the page only changes at its end
-  assign low_next = {1'b0, addr_q[OFFSET_W-1:0]} + (OFFSET_W + 1)'(beats);
+  // Step through the request, the page only changes at its end. The next
+  // burst is sized from registers before the grant, so that the arbiter sees
+  // the length straight from a flop.
+  assign low_next = {1'b0, addr_q[OFFSET_W-1:0]} + (OFFSET_W + 1)'(beats_q);
+  assign addr_step = {
+    addr_q[MEM_ADDR_W-1:OFFSET_W] + HIGH_W'(low_next[OFFSET_W]), low_next[OFFSET_W-1:0]
+  };
+  assign remain_step = remain_q - beats_q;
+  assign remain_load = REMAIN_W'(queue_req.len) + 1'b1;
 
   always_ff @(posedge clk) begin
     if (queue_pop) begin
       addr_q   <= queue_req.addr;
-      remain_q <= REMAIN_W'(queue_req.len) + 1'b1;
+      remain_q <= remain_load;
+      beats_q  <= burst_beats(queue_req.addr[OFFSET_W-1:0], remain_load);
+      last_q   <= burst_beats(queue_req.addr[OFFSET_W-1:0], remain_load) == remain_load;
     end else if (burst_take) begin
-      addr_q <= {
-        addr_q[MEM_ADDR_W-1:OFFSET_W] + HIGH_W'(low_next[OFFSET_W]), low_next[OFFSET_W-1:0]
-      };
-      remain_q <= remain_q - beats;
+      addr_q   <= addr_step;
+      remain_q <= remain_step;
+      beats_q  <= burst_beats(addr_step[OFFSET_W-1:0], remain_step);
+      last_q   <= burst_beats(addr_step[OFFSET_W-1:0], remain_step) == remain_step;
     end
   end
 

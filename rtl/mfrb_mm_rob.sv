@@ -51,7 +51,6 @@ module mfrb_mm_rob
   logic        [ MM_CLIENTS-1:0]                order_valid;
   order_t      [ MM_CLIENTS-1:0]                order_head;
   logic        [ MM_CLIENTS-1:0]                order_pop;
-  logic        [ MM_CLIENTS-1:0]                beat_ready;
   logic                                         pick_valid;
   logic        [MM_CLIENT_W-1:0]                pick;
   order_t                                       pick_head;
@@ -66,6 +65,7 @@ module mfrb_mm_rob
   logic        [    NUM_IDS-1:0][ARRIVED_W-1:0] arrived_q;
   logic        [ MM_CLIENTS-1:0][  BURST_W-1:0] beat_q;
   logic        [MM_CLIENT_W-1:0]                rr_q;
+  logic        [ MM_CLIENTS-1:0]                ready_q;
   logic                                         s1_valid_q;
   logic        [MM_CLIENT_W-1:0]                s1_client_q;
   logic                                         s1_last_q;
@@ -167,7 +167,6 @@ module mfrb_mm_rob
     );
 
     assign unused_status = full ^ empty ^ (^level);
-    assign beat_ready[c] = order_valid[c] && (arrived_q[order_head[c].id] > ARRIVED_W'(beat_q[c]));
   end
 
   // Pick a client with its next beat here, round robin
@@ -180,7 +179,7 @@ module mfrb_mm_rob
       if (candidate >= (MM_CLIENT_W + 1)'(MM_CLIENTS)) begin
         candidate = candidate - (MM_CLIENT_W + 1)'(MM_CLIENTS);
       end
-      if (!pick_valid && beat_ready[candidate[MM_CLIENT_W-1:0]]) begin
+      if (!pick_valid && ready_q[candidate[MM_CLIENT_W-1:0]]) begin
         pick_valid = 1'b1;
         pick = candidate[MM_CLIENT_W-1:0];
       end
@@ -199,9 +198,17 @@ module mfrb_mm_rob
     end
   end
 
-  // Step through the burst, free its ID after the last beat
+  // Step through the burst, free its ID after the last beat. The ready flag
+  // of the next cycle is decided here, because the select over the 64 arrival
+  // counts does not fit in the pick cycle. It also covers the beat after the
+  // one being read now, and a client whose burst ends sits out one cycle while
+  // its new head is looked up.
   for (genvar c = 0; c < MM_CLIENTS; c++) begin : g_beat
-    logic step;
+    logic                 step;
+    logic [ARRIVED_W-1:0] have;
+    logic                 ready_now;
+    logic                 ready_next;
+    logic                 ready_d;
 
     assign step = pick_valid && (pick == MM_CLIENT_W'(c));
     assign order_pop[c] = step && pick_end;
@@ -211,6 +218,19 @@ module mfrb_mm_rob
         beat_q[c] <= '0;
       end else if (step) begin
         beat_q[c] <= pick_end ? '0 : beat_q[c] + 1'b1;
+      end
+    end
+
+    assign have = arrived_q[order_head[c].id];
+    assign ready_now = order_valid[c] && (have > ARRIVED_W'(beat_q[c]));
+    assign ready_next = order_valid[c] && (have > ARRIVED_W'(beat_q[c]) + 1'b1);
+    assign ready_d = step ? (!pick_end && ready_next) : ready_now;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_q[c] <= 1'b0;
+      end else if (ready_q[c] != ready_d) begin
+        ready_q[c] <= ready_d;
       end
     end
   end
