@@ -48,6 +48,7 @@ module mfrb_cluster
   clu_op_e                                               op;
   logic       [CLUSTER_ENTRIES-1:0]                      op_target;
   logic       [CLUSTER_ENTRIES-1:0]                      op_source;
+  logic       [CLUSTER_ENTRIES-1:0]                      op_place;
   clu_entry_t                                            op_fold_entry;
   logic                                                  op_fold_first;
   logic                                                  op_fold_last;
@@ -168,7 +169,6 @@ module mfrb_cluster
   // Compare the next detection with the working table
   mfrb_cluster_cmp u_cmp (
     .clk        (clk),
-    .rst_n      (rst_n),
     .s1_item    (s1_item_q),
     .table_entry(table_entry),
     .floor_valid(floor_valid),
@@ -187,6 +187,7 @@ module mfrb_cluster
     .op           (op),
     .op_target    (op_target),
     .op_source    (op_source),
+    .op_place     (op_place),
     .op_item      (s2_item_q),
     .op_rel       (s2_rel),
     .op_fold_entry(op_fold_entry),
@@ -238,6 +239,7 @@ module mfrb_cluster
     .op                (op),
     .op_target         (op_target),
     .op_source         (op_source),
+    .op_place          (op_place),
     .op_fold_entry     (op_fold_entry),
     .op_fold_first     (op_fold_first),
     .op_fold_last      (op_fold_last),

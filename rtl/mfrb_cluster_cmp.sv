@@ -5,7 +5,6 @@ module mfrb_cluster_cmp
   import mfrb_cluster_pkg::*;
 (
   input  logic                             clk,
-  input  logic                             rst_n,
   input  clu_item_t                        s1_item,
   input  clu_entry_t [CLUSTER_ENTRIES-1:0] table_entry,
   input  logic                             floor_valid,
@@ -19,12 +18,11 @@ module mfrb_cluster_cmp
 
   clu_rel_t [CLUSTER_ENTRIES-1:0] s1_rel;
   clu_rel_t                       s1_prev_rel;
+  clu_rel_t [CLUSTER_ENTRIES-1:0] s1_rel_fwd;
   logic                           s1_late;
   logic                           item_unused;
 
   clu_rel_t [CLUSTER_ENTRIES-1:0] s2_rel_q;
-  clu_rel_t                       s2_prev_rel_q;
-  clu_fwd_t                       s2_fwd_q;
   logic                           s2_late_q;
 
   // Relate a time point to the detection
@@ -63,46 +61,38 @@ module mfrb_cluster_cmp
 
   assign s1_late = floor_valid && seq_before(s1_item.det.time_seq, floor_seq);
 
-  // Replace the relations of fields the previous detection rewrote
+  // Replace the relations of fields that the decided detection rewrites.
+  // Forward here rather than after the register, which keeps the mux out of
+  // the friend search of the next cycle.
   always_comb begin
-    s2_rel = s2_rel_q;
+    s1_rel_fwd = s1_rel;
     for (int unsigned index = 0; index < CLUSTER_ENTRIES; index++) begin
-      if (s2_fwd_q.valid && s2_fwd_q.target[index]) begin
-        if (s2_fwd_q.first_new) begin
-          s2_rel[index].t_low = s2_prev_rel_q.t_low;
-          s2_rel[index].lt_first = s2_prev_rel_q.lt_first;
+      if (s1_fwd.valid && s1_fwd.target[index]) begin
+        if (s1_fwd.first_new) begin
+          s1_rel_fwd[index].t_low = s1_prev_rel.t_low;
+          s1_rel_fwd[index].lt_first = s1_prev_rel.lt_first;
         end
-        if (s2_fwd_q.last_new) begin
-          s2_rel[index].t_high  = s2_prev_rel_q.t_high;
-          s2_rel[index].gt_last = s2_prev_rel_q.gt_last;
+        if (s1_fwd.last_new) begin
+          s1_rel_fwd[index].t_high  = s1_prev_rel.t_high;
+          s1_rel_fwd[index].gt_last = s1_prev_rel.gt_last;
         end
-        if (s2_fwd_q.peak_new) begin
-          s2_rel[index].lt_peak = s2_prev_rel_q.lt_peak;
-          s2_rel[index].eq_peak = s2_prev_rel_q.eq_peak;
+        if (s1_fwd.peak_new) begin
+          s1_rel_fwd[index].lt_peak = s1_prev_rel.lt_peak;
+          s1_rel_fwd[index].eq_peak = s1_prev_rel.eq_peak;
         end
       end
     end
   end
 
-  // Register the relations, keep the corrected ones while held
+  // Register the relations
   always_ff @(posedge clk) begin
     if (s1_load) begin
-      s2_rel_q <= s1_rel;
-      s2_prev_rel_q <= s1_prev_rel;
+      s2_rel_q  <= s1_rel_fwd;
       s2_late_q <= s1_late;
-    end else if (s2_fwd_q.valid) begin
-      s2_rel_q <= s2_rel;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_fwd_q <= '0;
-    end else if (s1_load || s2_fwd_q.valid) begin
-      s2_fwd_q <= s1_load ? s1_fwd : '0;
-    end
-  end
-
+  assign s2_rel  = s2_rel_q;
   assign s2_late = s2_late_q;
 
 endmodule

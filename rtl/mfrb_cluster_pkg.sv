@@ -79,8 +79,6 @@ package mfrb_cluster_pkg;
   typedef enum logic [3:0] {
     OP_NONE,
     OP_LOAD,
-    OP_NEW,
-    OP_JOIN,
     OP_FOLD,
     OP_CLOSE,
     OP_TRIGGERED,

@@ -20,6 +20,7 @@ module mfrb_cluster_seq
   output clu_op_e                                                   op,
   output logic           [CLUSTER_ENTRIES-1:0]                      op_target,
   output logic           [CLUSTER_ENTRIES-1:0]                      op_source,
+  output logic           [CLUSTER_ENTRIES-1:0]                      op_place,
   output clu_entry_t                                                op_fold_entry,
   output logic                                                      op_fold_first,
   output logic                                                      op_fold_last,
@@ -91,6 +92,8 @@ module mfrb_cluster_seq
   logic           [CLUSTER_ENTRIES-1:0] friend_rest;
   logic           [CLUSTER_ENTRIES-1:0] free;
   logic           [CLUSTER_ENTRIES-1:0] free_low;
+  logic           [CLUSTER_ENTRIES-1:0] place_pick;
+  clu_fwd_t                             place_fwd;
   logic           [CLUSTER_ENTRIES-1:0] trigger_pick;
   logic           [CLUSTER_ENTRIES-1:0] release_pick;
   clu_entry_t                           trigger_entry;
@@ -211,6 +214,16 @@ module mfrb_cluster_seq
   assign free = ~table_valid;
   assign free_low = lowest(free);
 
+  // Join the lowest friend, or start in the lowest free entry
+  assign place_pick = (friend != '0) ? friend_low : free_low;
+
+  // Tell the compare stage which fields the placement rewrites
+  assign place_fwd.valid = 1'b1;
+  assign place_fwd.target = place_pick;
+  assign place_fwd.first_new = (place_pick & (free | lt_first_bits(s2_rel))) != '0;
+  assign place_fwd.last_new = (place_pick & (free | gt_last_bits(s2_rel))) != '0;
+  assign place_fwd.peak_new = (place_pick & (free | table_better)) != '0;
+
   // Pick the next trigger and the next release
   assign trigger_pick = earliest(mask_q, table_earlier);
   assign release_pick = earliest(table_valid, table_earlier);
@@ -224,6 +237,7 @@ module mfrb_cluster_seq
     op = OP_NONE;
     op_target = '0;
     op_source = '0;
+    op_place = '0;
     op_close = '0;
     op_window = '0;
     ram_re = 1'b0;
@@ -249,30 +263,16 @@ module mfrb_cluster_seq
           if (s2_late) begin
             late_drop = 1'b1;
             s2_done   = 1'b1;
-          end else if (friend != '0) begin
-            op = OP_JOIN;
-            op_target = friend_low;
+          end else begin
+            op_place = place_pick;
             if (friend_rest != '0) begin
               state_next = S_MERGE_PICK;
-            end else begin
+            end else if (place_pick != '0) begin
               s2_done = 1'b1;
-              s2_fwd.valid = 1'b1;
-              s2_fwd.target = friend_low;
-              s2_fwd.first_new = (friend_low & lt_first_bits(s2_rel)) != '0;
-              s2_fwd.last_new = (friend_low & gt_last_bits(s2_rel)) != '0;
-              s2_fwd.peak_new = (friend_low & table_better) != '0;
+              s2_fwd  = place_fwd;
+            end else begin
+              state_next = S_EVICT_PICK;
             end
-          end else if (free != '0) begin
-            op = OP_NEW;
-            op_target = free_low;
-            s2_done = 1'b1;
-            s2_fwd.valid = 1'b1;
-            s2_fwd.target = free_low;
-            s2_fwd.first_new = 1'b1;
-            s2_fwd.last_new = 1'b1;
-            s2_fwd.peak_new = 1'b1;
-          end else begin
-            state_next = S_EVICT_PICK;
           end
         end else if (s2_valid) begin
           state_next = S_END_MARK;
@@ -394,8 +394,7 @@ module mfrb_cluster_seq
         if (late_q) begin
           late_drop = 1'b1;
         end else begin
-          op = OP_NEW;
-          op_target = free_low;
+          op_place = free_low;
         end
         state_next = S_DONE;
       end
@@ -425,6 +424,7 @@ module mfrb_cluster_seq
     if (ctrl_all_clear) begin
       state_next = S_IDLE;
       op = OP_CLEAR;
+      op_place = '0;
     end
   end
 

@@ -9,6 +9,7 @@ module mfrb_cluster_table
   input  clu_op_e                                               op,
   input  logic       [CLUSTER_ENTRIES-1:0]                      op_target,
   input  logic       [CLUSTER_ENTRIES-1:0]                      op_source,
+  input  logic       [CLUSTER_ENTRIES-1:0]                      op_place,
   input  clu_item_t                                             op_item,
   input  clu_rel_t   [CLUSTER_ENTRIES-1:0]                      op_rel,
   input  clu_entry_t                                            op_fold_entry,
@@ -30,7 +31,7 @@ module mfrb_cluster_table
   clu_entry_t                                            point;
   logic       [CLUSTER_ENTRIES-1:0]                      better;
   logic       [CLUSTER_ENTRIES-1:0]                      peak_moved;
-  logic                                                  det_peak;
+  logic                                                  fold_op;
   logic                                                  fold_peak;
   logic       [CLUSTER_ENTRIES-1:0]                      fold_row;
   logic       [CLUSTER_ENTRIES-1:0]                      fold_column;
@@ -77,9 +78,11 @@ module mfrb_cluster_table
           (op_rel[index].eq_peak && (op_item.det.dm < entry_q[index].peak_dm))));
   end
 
-  assign det_peak   = (op == OP_NEW) || ((op == OP_JOIN) && ((op_target & better) != '0));
-  assign fold_peak  = (op == OP_FOLD) && op_fold_peak;
-  assign peak_moved = (det_peak || fold_peak) ? op_target : '0;
+  // Keep the placement apart from the operation, because it is decided late
+  // in the cycle and must only drive the write enables of its own entry
+  assign fold_op = op == OP_FOLD;
+  assign fold_peak = fold_op && op_fold_peak;
+  assign peak_moved = (op_place & (~valid_q | better)) | (fold_peak ? op_target : '0);
 
   // Pick the order row and column of the folded entry
   always_comb begin
@@ -102,12 +105,11 @@ module mfrb_cluster_table
     logic       entry_write;
     logic       valid_next;
     logic       valid_write;
-    logic       row_write;
 
     // Merge the detection or another entry into this one
     always_comb begin
       merged = entry_q[index];
-      if (op == OP_FOLD) begin
+      if (fold_op) begin
         if (op_fold_first) begin
           merged.first = op_fold_entry.first;
         end
@@ -172,15 +174,15 @@ module mfrb_cluster_table
       entry_next  = entry_q[index];
       entry_write = 1'b0;
       case (op)
+        OP_NONE: begin
+          entry_next  = valid_q[index] ? merged : point;
+          entry_write = op_place[index];
+        end
         OP_LOAD: begin
           entry_next  = load_table.entry[index];
           entry_write = 1'b1;
         end
-        OP_NEW: begin
-          entry_next  = point;
-          entry_write = op_target[index];
-        end
-        OP_JOIN, OP_FOLD: begin
+        OP_FOLD: begin
           entry_next  = merged;
           entry_write = op_target[index];
         end
@@ -215,9 +217,9 @@ module mfrb_cluster_table
           valid_next  = load_valid[index];
           valid_write = 1'b1;
         end
-        OP_NEW: begin
+        OP_NONE: begin
           valid_next  = 1'b1;
-          valid_write = op_target[index];
+          valid_write = op_place[index];
         end
         OP_FOLD, OP_FREE: begin
           valid_next  = 1'b0;
@@ -243,21 +245,28 @@ module mfrb_cluster_table
     end
 
     // Keep the peak time order, row index before column index
-    assign row_write = (op == OP_LOAD) || (peak_moved != '0);
+    for (genvar other = 0; other < CLUSTER_ENTRIES; other++) begin : g_order
+      logic order_write;
+      logic order_next;
 
-    always_ff @(posedge clk) begin
-      if (row_write) begin
-        for (int unsigned other = 0; other < CLUSTER_ENTRIES; other++) begin
-          if (op == OP_LOAD) begin
-            earlier_q[index][other] <= load_table.earlier[index][other];
-          end else if (other == index) begin
-            earlier_q[index][other] <= 1'b0;
-          end else if (peak_moved[index]) begin
-            earlier_q[index][other] <= det_peak ? op_rel[other].lt_peak : fold_row[other];
-          end else if (peak_moved[other]) begin
-            earlier_q[index][other] <= det_peak ?
-                !op_rel[index].lt_peak && !op_rel[index].eq_peak : fold_column[index];
-          end
+      assign order_write = (op == OP_LOAD) || peak_moved[index] || peak_moved[other];
+
+      always_comb begin
+        if (op == OP_LOAD) begin
+          order_next = load_table.earlier[index][other];
+        end else if (other == index) begin
+          order_next = 1'b0;
+        end else if (peak_moved[index]) begin
+          order_next = fold_op ? fold_row[other] : op_rel[other].lt_peak;
+        end else begin
+          order_next = fold_op ? fold_column[index] :
+              !op_rel[index].lt_peak && !op_rel[index].eq_peak;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (order_write) begin
+          earlier_q[index][other] <= order_next;
         end
       end
     end

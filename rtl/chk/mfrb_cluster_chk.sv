@@ -26,6 +26,7 @@ module mfrb_cluster_chk
   input clu_op_e                              op,
   input logic           [CLUSTER_ENTRIES-1:0] op_target,
   input logic           [CLUSTER_ENTRIES-1:0] op_source,
+  input logic           [CLUSTER_ENTRIES-1:0] op_place,
   input clu_entry_t     [CLUSTER_ENTRIES-1:0] table_entry,
   input logic           [CLUSTER_ENTRIES-1:0] table_valid,
   input logic                                 s1_load,
@@ -38,21 +39,25 @@ module mfrb_cluster_chk
 
   localparam int unsigned COUNT_W = 32;
 
-  logic                            take;
-  logic                            take_det;
-  logic                            placed;
-  logic                            same_block;
+  logic                                  take;
+  logic                                  take_det;
+  logic                                  placed;
+  logic                                  joined;
+  logic [CLUSTER_ENTRIES-1:0]            free;
+  logic                                  same_block;
 
-  logic                            in_block_q;
-  det_t                            block_q;
-  logic [  COUNT_W-1:0]            dets_in_q;
-  logic [  COUNT_W-1:0]            dets_done_q;
-  logic [NUM_BEAMS-1:0]            released_q;
-  logic [NUM_BEAMS-1:0][SEQ_W-1:0] released_peak_q;
+  logic                                  in_block_q;
+  det_t                                  block_q;
+  logic [        COUNT_W-1:0]            dets_in_q;
+  logic [        COUNT_W-1:0]            dets_done_q;
+  logic [      NUM_BEAMS-1:0]            released_q;
+  logic [      NUM_BEAMS-1:0][SEQ_W-1:0] released_peak_q;
 
   assign take = trl_clu_valid && clu_trl_ready;
   assign take_det = take && !trl_clu_det.block_end;
-  assign placed = (op == OP_JOIN) || (op == OP_NEW);
+  assign placed = op_place != '0;
+  assign joined = (op_place & table_valid) != '0;
+  assign free = ~table_valid;
 
   // Quiet ports in reset
   a_reset_quiet :
@@ -166,16 +171,18 @@ module mfrb_cluster_chk
   )].peak_trig);
 
   // Table operations stay within the entries in use
+  a_place_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) placed |-> $onehot(
+      op_place
+  ) && (op == OP_NONE));
+
   a_new_free :
-  assert property (@(posedge clk) disable iff (!rst_n) op == OP_NEW |-> $onehot(
-      op_target
-  ) && ((op_target & table_valid) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    placed && !joined |-> op_place == (free & (~free + 1'b1)));
 
   a_join_open :
-  assert property (@(posedge clk) disable iff (!rst_n) op == OP_JOIN |-> $onehot(
-      op_target
-  ) && ((op_target & table_valid) == op_target) && !table_entry[$clog2(
-      op_target
+  assert property (@(posedge clk) disable iff (!rst_n) joined |-> !table_entry[$clog2(
+      op_place
   )].closed);
 
   a_fold_pair :
@@ -230,17 +237,15 @@ module mfrb_cluster_chk
 
   a_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_load && s2_done && ((op == OP_JOIN) || (op == OP_NEW)) |->
-      s2_fwd.valid && (s2_fwd.target == op_target));
+    s1_load && s2_done && placed |-> s2_fwd.valid && (s2_fwd.target == op_place));
 
   a_forward_placed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s2_fwd.valid |-> s2_done && ((op == OP_JOIN) || (op == OP_NEW)));
+  assert property (@(posedge clk) disable iff (!rst_n) s2_fwd.valid |-> s2_done && placed);
 
   // Outcomes only for detections in the decide stage
   a_outcome_has_det :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (op == OP_JOIN) || (op == OP_NEW) |-> s2_valid_q && !s2_item_q.det.block_end);
+    placed |-> s2_valid_q && !s2_item_q.det.block_end);
 
   // Cover the rare paths
   c_evict :
