@@ -97,11 +97,17 @@ A detection in the compare stage sees the table before the update that the
 decide stage makes in the same cycle. That update changes at most one entry,
 and each of its time fields either stays or becomes the time of the decided
 detection. The compare stage therefore also compares the new detection with the
-time of the one being decided, and the decide stage of the next cycle takes
-those results for the fields that were replaced. So back-to-back detections of
-one beam are decided at one a cycle. Any other change of the table (a
-sequencer step) holds the next detection in the compare stage until one cycle
-after the change, and it is compared again.
+time of the one being decided, and it substitutes those results for the fields
+that are replaced before they enter the decide stage register. So back-to-back
+detections of one beam are decided at one a cycle. Any other change of the
+table (a sequencer step) holds the next detection in the compare stage until
+one cycle after the change, and it is compared again.
+
+The placement is the latest signal of the decide cycle. It is kept apart from
+the table operations of the sequencer as a one-hot entry select
+(``op_place``), and it drives only the write enables of that entry. The value
+written is prepared for every entry regardless of the decision: the merge with
+the detection for an entry in use, and the new cluster for a free one.
 
 Cluster table
 ^^^^^^^^^^^^^
@@ -129,13 +135,31 @@ bits). Consecutive blocks of one beam swap nothing.
    =========================================  ========================  =======
    working table, valid bits and matrix       flops                     3,968
    valid bits, floors and last keys of beams  flops                     3,712
-   pipeline, sequencer and output registers   flops                     2,844
+   pipeline, sequencer and output registers   flops                     2,818
    tables of all beams                        RAM, 32 x 3,952 bits      126,464
    =========================================  ========================  =======
 
-The unit has 10,524 flops in the full configuration, as Yosys counts them after
+The unit has 10,498 flops in the full configuration, as Yosys counts them after
 elaboration. The small configuration has the same working table and pipeline,
 and 464 bits of per-beam flops for its four beams.
+
+Size and placement
+^^^^^^^^^^^^^^^^^^
+
+In the full configuration a flat synthesis of the unit gives 102,245 cells and
+20,030 um2, of which 7,090 um2 are the 86 register-file macros of the table
+RAM. Most of the logic is the working table, because its 16 entries are
+compared, merged and searched in parallel every cycle. ``mfrb_cluster_table``
+alone is 35,537 cells. The beams add only their valid bits, floors and last
+keys, so a smaller ``NUM_BEAMS`` would not make the unit much smaller.
+
+The unit is placed whole, as one unit of the design. Its modules are not
+placed one by one, for two reasons. The decide path runs from the relation
+registers of ``mfrb_cluster_cmp`` through the friend search of
+``mfrb_cluster_seq`` to the entry flops of ``mfrb_cluster_table``, so no module
+would contain it. The modules also exchange the whole working table, which
+gives ``mfrb_cluster_table`` 8,766 pins, and the die needed for them leaves the
+cells at about 10 % utilization.
 
 Sequencer
 ^^^^^^^^^
@@ -197,10 +221,11 @@ Checker
 the input handshake and the fields that must be equal across a block, that at
 most one record leaves a cycle and the queue side is ready for it, that the
 candidates of each beam leave in non-decreasing peak time until a beam clear,
-that a trigger is raised only for a cluster that owes one, that new entries go
-to free entries and releases, folds and joins to entries in use, that a
-detection enters the decide stage only behind a finished one and is forwarded
-when it follows a placed one, and that every detection taken is joined,
+that a trigger is raised only for a cluster that owes one, that a detection is
+placed in one entry with no other table operation in the cycle, a new cluster
+in the lowest free entry and a join in an open one, that releases and folds
+use entries in use, that a detection enters the decide stage only behind a
+finished one and is forwarded when it follows a placed one, and that every detection taken is joined,
 started or dropped and counted once the unit is idle.
 
 Candidate queue and cut-out DMA
@@ -573,40 +598,46 @@ Port                        Direction  Meaning
 Submodules
 ^^^^^^^^^^
 
-=====================  ===========================================================
-Module                 Job
-=====================  ===========================================================
-``mfrb_trial_ctx``     block contexts, bank choice per sample, stored bank fields,
-                       blocks since the epoch
-``mfrb_trial_fetch``   plane prefetch, read buffer, slot counts, write completions
-``mfrb_trial_stats``   row statistics SRAM and group states, seed, reciprocal, update
-``mfrb_trial_snr``     ``Z``, companded code and decoded value ``v``
-``mfrb_trial_wr``      plane beats and write FIFO
-``mfrb_trial_box``     prefix sums, boxcar sums and scaling
-``mfrb_trial_peak``    thresholds and the best pair of each row block
-``mfrb_trial_pkg``     types, constants, code and decode functions
-=====================  ===========================================================
+=======================  =========================================================
+Module                   Job
+=======================  =========================================================
+``mfrb_trial_ctx``       block contexts, bank choice per sample, stored bank
+                         fields, blocks since the epoch
+``mfrb_trial_fetch``     plane prefetch, read buffer, slot counts, write
+                         completions
+``mfrb_trial_stats``     row statistics SRAM with the group states, seed,
+                         reciprocal, update
+``mfrb_trial_snr``       ``Z``, companded code and decoded value ``v``
+``mfrb_trial_wr``        plane beats and write FIFO
+``mfrb_trial_box``       prefix sums and boxcar sums
+``mfrb_trial_box_lane``  product with ``BOX_SCALE``, rounding and clamp of one
+                         lane (eight instances)
+``mfrb_trial_peak``      thresholds and the best pair of each row block
+``mfrb_trial_pkg``       types, constants, code and decode functions
+=======================  =========================================================
 
 Block contexts
 ^^^^^^^^^^^^^^
 
-The first row of a block opens one of four contexts when it is taken. In that
-cycle the context stores the block fields, ``blk_cfg_t`` of the block's bank and
-the trial and trigger thresholds of all four banks. The bank of each of the 32
-sample times ``(start + j) << p`` is chosen by 32 instances of
-``mfrb_bank_sel`` in the same cycle and stored one cycle later. Later steps read
-only the context, so a commit or a retirement after the first row cannot change
-a result. ``trl_fdmt_ready`` is low while the next row would open a block and no
-context is free. A context is freed when its block-end marker enters the record
-FIFO.
+The first row of a block takes one of four contexts when it is taken, and its
+block fields are registered in that cycle. In the next cycle the context stores
+the block fields, its age, ``blk_cfg_t`` of the block's bank and the trial and
+trigger thresholds of all four banks, and 32 instances of ``mfrb_bank_sel``
+choose the bank of each sample time ``(start + j) << p``. The banks are stored
+one cycle later, which is early enough because only peak finding reads them.
+Later steps read only the context, so a commit or a retirement after the first
+row cannot change a result. ``trl_fdmt_ready`` is low while the next row
+would open a block and no context is free. A context is freed when its
+block-end marker enters the record FIFO.
 
 The context also holds the age of its block, ``n - E`` in blocks, saturated at
 ``2^AGE_W - 1``, which is at least ``SEED_WAIT_MAX``. The epoch index ``E`` of
 every beam and pass is a flop register, written with ``n`` when a block with
-``first = 1`` opens its context. The age is formed in the next cycle, with the
-sample banks, from registered copies of ``n`` and ``E``, so the 43-bit
-subtraction has a cycle of its own. The prefetcher sees a context only from the
-cycle after that, and no row of the block is issued earlier.
+``first = 1`` fills its context. Only the low ``AGE_W`` bits of ``n - E`` are
+subtracted. The upper bits are compared for equality, or for a difference of
+one when the low bits borrow, so no 43-bit carry chain is needed. The
+prefetcher sees a context from the cycle after it is filled, and no row of the
+block is issued earlier.
 
 Rows wait in a row FIFO of 64 entries (``mfrb_fifo_ram``) with the tag of their
 context. The FIFO lets the first row of the next block arrive, and its plane
@@ -620,10 +651,11 @@ per-beam, per-pass count of blocks since the last ``first = 1`` block which of
 the slots ``(n - 1) mod 4`` and ``(n - 2) mod 4`` are used. It then walks the
 row groups of the pass. Each group takes one of four read-buffer entries and
 issues a 16-beat read for every used slot, slot ``n - 1`` first. An entry is
-reserved before its reads are issued, so read data always has room. Returning
-beats are written into two buffer RAMs, one per slot, in request order. A group
-whose slots are both unused takes an entry with no reads, which is ready at
-once.
+reserved before its reads are issued, so read data always has room. The address
+of the next read is registered when the entry is reserved or the previous read
+is taken, so ``trl_mm_rd_req`` comes straight from a flop. Returning beats are
+written into two buffer RAMs, one per slot, in request order. A group whose
+slots are both unused takes an entry with no reads, which is ready at once.
 
 A block that reads anything waits until no earlier block of its beam and pass
 still owes its write completion. A per-beam, per-pass counter is raised when a
@@ -644,16 +676,19 @@ All cycle numbers count from the issue of a row.
 =====  ==================================================================
 Cycle  Step
 =====  ==================================================================
-0      statistics SRAM read, group state and row mode, samples kept in a
-       ring of four
-1-3    sums of ``y`` and ``|y|`` for the seed, then the seed mean and scale
-       and the row key
-4-7    leading one and mantissa of ``S``, reciprocal, ``Rc * SNR_GAIN``
+0      statistics read registered, seed wait test, samples kept in a ring
+       of four
+1      statistics SRAM read
+1-3    sums of ``y`` and ``|y|`` for the seed, in pairs, quads and
+       totals, the stored word picked and the row mode chosen in cycle 3
+4      seed mean and scale, row key, leading one and mantissa of ``S``
+5-7    reciprocal, ``Rc * SNR_GAIN``
 9-12   beats leave the statistics stage, one a cycle
-10-16  ``16y - M``, the 41-bit product in two halves, rounding, shift,
-       clamp, code and decoded value
-10-18  clipped sums of each beat, then the update steps, their limits, new
-       ``M`` and ``S``, clamp and write-back of the word and the group state
+10-16  ``16y - M``, the 41-bit product in two halves, the halves and the
+       rounding bit added, shift and clamp, magnitude, code, decoded value
+10-19  deviations, clipped sums of each beat, then the update steps, their
+       limits, new ``M`` and ``S``, clamp, and the word with the next
+       group state
 15     read-buffer read of the earlier 64 codes for the row
 16-19  codes go to the plane writer, values to the boxcar bank
 17-24  suffix sums of the earlier samples, prefix sums of the beat,
@@ -664,26 +699,31 @@ Cycle  Step
        later
 =====  ==================================================================
 
-The row mode is chosen at issue from the group state, read as ``EMPTY`` for a
-block with ``first = 1``, and from the block age against ``SEED_WAIT`` of the
-group. It is one of wait, seed, warm and valid, and it travels with the row
-together with the count of warm blocks already done. Seed rows take the seed
-mean and scale. Wait rows take ``M = 0`` and the seed scale, and send zeros in
-place of their samples, which gives ``Z = 0`` without a separate path through
-the S/N steps. Every row but a valid one carries a quiet bit to peak finding.
-The seed mean ``(16 * sum + 16) >>> 5`` is formed as ``(sum + 1) >>> 1`` on
-the 21-bit sum of the row words.
+The row mode is chosen in cycle 3 from the group state in the row's word, read
+as ``EMPTY`` for a block with ``first = 1``, and from the block age against
+``SEED_WAIT`` of the group, which is tested at issue. It is one of wait, seed,
+warm and valid, and it travels with the row together with the count of warm
+blocks already done. Seed rows take the seed mean and scale. Wait rows take
+``M = 0`` and the seed scale, and send zeros in place of their samples, which
+gives ``Z = 0`` without a separate path through the S/N steps. Every row but a
+valid one carries a quiet bit to peak finding. The seed mean
+``(16 * sum + 16) >>> 5`` is formed as ``(sum + 1) >>> 1`` on the 21-bit sum of
+the row words.
 
-The statistics update runs beside the S/N steps. Each beat clips its
-deviations, sums ``Dc`` and ``|Dc|`` in two steps and adds them to the row
-totals. After the fourth beat the rounded steps are formed with a shift of 5
-to 8 in the warm blocks and 9 once valid, and the test for a block mean beyond
-one scale is made beside them. The next cycle applies the limits of a valid
-row, the one after adds the steps to ``M`` and ``S``, and the last clamps and
-writes back. A wait row writes no word. The steps are 20 bits wide because a
-warm step can reach four scales.
+The statistics update runs beside the S/N steps. Each beat forms its deviations,
+clips them and takes their magnitudes in the next cycle, sums ``Dc`` and
+``|Dc|`` in two steps and adds them to the row totals. The lower clip bound and
+the lower limits below are tested as a sum with the bound and its sign, so no
+negation sits ahead of a comparator. After the fourth beat the rounded steps are
+formed with a shift of 5 to 8 in the warm blocks and 9 once valid, and the test
+for a block mean beyond one scale is made beside them. The next cycle applies
+the limits of a valid row, the one after adds the steps to ``M`` and ``S``, and
+the last clamps them. The steps are 20 bits wide because a warm step can reach
+four scales.
 
-With the last row of a group the group state steps as below.
+Every row writes its word back, a wait row too, with the group state that
+follows from its row mode as below. All rows of a group have the same mode, so
+their words carry the same state.
 
 ============  ==========  ==========
 State         Row mode    Next state
@@ -697,9 +737,16 @@ State         Row mode    Next state
 ``VALID``     valid       ``VALID``
 ============  ==========  ==========
 
-Rewriting the state of every group of the pass is equivalent to
-clearing the states at a block with ``first = 1``, because such a block
-processes every group of the pass before any later block reads them.
+The words of a wait or seed row are written with ``M`` and ``S`` that no
+later row reads, because the next block finds the group ``EMPTY`` or takes
+the seed from its own samples.
+
+A clear or a reset leaves the SRAM as it was. A flag for every beam and pass,
+cleared by both, is set when the last row of a block of that beam and pass is
+issued. Until then every row of the beam and pass reads as ``EMPTY``, as it
+does for a block with ``first = 1``. This is equivalent to clearing every
+group state, because each block writes every row of its pass before a later
+block of the same beam and pass reads it.
 
 The boxcar bank holds the prefix sums of the 96 samples as one array. Entries
 for the earlier samples are negated suffix sums, formed in three stages while
@@ -723,23 +770,29 @@ Memory and SRAM
    ==================  ===================  ====================  =========
    Memory              Primitive            Organization          Bits
    ==================  ===================  ====================  =========
-   row statistics      ``mfrb_ram_1r1w``    32 x 4,096 x 32 bits  4,194,304
+   row statistics      ``mfrb_ram_sp``      32 x 4,096 x 35 bits  4,587,520
    row FIFO            ``mfrb_fifo_ram``    64 x 527 bits         33,728
    plane read buffer   ``mfrb_ram_1r1w``    2 x 64 x 512 bits     65,536
    ==================  ===================  ====================  =========
 
-The row statistics are cut into 32 parts by the top address bits, one beam a
-part in the full configuration. Every part registers its read word in cycle 1,
-and the part of the row is chosen in cycle 2. A single array of the full
-configuration tiles onto 1,024 macro rows, whose read select does not fit in the
-cycle after the read.
+A row statistics word holds the group state (3 bits), ``M`` and ``S``. The
+array is cut into 32 parts by the top address bits, one beam a part in the
+full configuration, and each part tiles onto two ``fakeram7_2048x39`` macros,
+64 macros in all. The read address is registered at issue, so the issue
+decision does not reach the macro pins. Every part registers its read word in
+cycle 2, and the part of the row is chosen in cycle 3.
 
-The group states (3 bits for each of the 4,096 beam and group pairs of the full
-configuration), the epoch indices (43 bits for each beam and pass), the four
-contexts, the sample ring of four rows, the record FIFO of 8 entries and the
-write FIFO of 4 beats are flops. ``BOX_SCALE`` and ``SEED_WAIT`` are constant tables in
-``mfrb_box_tab_pkg``, written by ``rtl/gen/mfrb_box_gen.py``, which takes the
-split ratios from the FDMT table generator::
+The array is single-ported. A row reads its word in cycle 1 and writes it back
+in cycle 20, and rows are issued at least four cycles apart, so at most one
+access of each kind falls in any cycle. The write-back is registered and waits
+one cycle when a read falls in the same cycle.
+
+The epoch indices (43 bits for each beam and pass), the flags of current words
+(one for each beam and pass), the four contexts, the sample ring of four rows,
+the record FIFO of 8 entries and the write FIFO of 4 beats are flops.
+``BOX_SCALE`` and ``SEED_WAIT`` are constant tables in ``mfrb_box_tab_pkg``,
+written by ``rtl/gen/mfrb_box_gen.py``, which takes the split ratios from the
+FDMT table generator::
 
     python3 rtl/gen/mfrb_box_gen.py --config full --out rtl/cfg/full/mfrb_box_tab_pkg.sv
 
@@ -766,7 +819,8 @@ marked beat has not been sent owes none, because its remaining rows can wait
 behind the halted FDMT engines. Outside a halt ``trl_ctrl_idle`` means that
 nothing is held anywhere in the unit.
 
-``ctrl_all_clear`` resets the contexts, pointers, counters, group states, epoch
+``ctrl_all_clear`` resets the contexts, pointers, counters, the flags of
+current statistics words (so every group state reads as ``EMPTY``), epoch
 indices and slot counts, and empties the FIFO of blocks waiting for their
 completion, which a halt can leave holding blocks that were never finished.
 Because the row FIFO and the record FIFO have no clear input, the unit then
@@ -779,15 +833,17 @@ Assumptions and choices
 The unit relies on the order that *Back-end rules* and the FDMT subsystem give.
 Every block sends all rows of its pass, in increasing ``u``, and the blocks of
 one beam and pass arrive in consecutive order unless a block has ``first = 1``.
-The slot counts therefore count blocks and do not compare block numbers. The
-checker assumes the row order.
+The slot counts therefore count blocks and do not compare block numbers. Block
+starts are multiples of 32, so the sample times of a record are formed by
+shifts without an adder. The checker assumes the row order and the aligned
+start.
 
 ``trl_ctrl_block_done`` is raised when the cluster unit takes the block-end
-marker. A group state changes when the last row of the group is written back,
-18 cycles after its issue. The first row of the same group in the next block
-of the beam and pass comes at least 32 rows, or 128 cycles, later, so it always
-reads the new state. A read beat with an error is stored as it is, because the
-memory manager reports the error.
+marker. A row's word, group state included, is written 20 or 21 cycles after the
+row is issued. The same row of the next block of the beam and pass comes at
+least 64 rows, or 256 cycles, later, so it always reads the new word. A read
+beat with an error is stored as it is, because the memory manager reports the
+error.
 
 Checker
 ^^^^^^^
@@ -816,11 +872,12 @@ Pulse injector
 
 The pulse injector (``mfrb_inj``) sits between normalization and the
 decimators and applies *Back-end rules*, section Pulse injector. It takes and
-gives one beat of four channels a cycle, so it runs at the front-end rate. The
-pipeline never stalls. A beat is taken only when the output FIFO will have
-room for it, which the unit tracks with a credit count, as normalization does.
-The front end is held off only while the injector's own output waits for the
-decimators.
+gives one beat of four channels a cycle, so it runs at the front-end rate. A
+pipeline of eight stages works out the total ``t_c`` of every channel and
+never stalls. Its output goes into one of two spectrum buffers in
+``mfrb_inj_zdm``, which removes the channel mean once the spectrum is
+complete and then sends the spectrum on. The front end is held off only while
+the injector's own output waits for the decimators.
 
 Ports
 ^^^^^
@@ -830,20 +887,25 @@ Port                        Direction  Meaning
 ==========================  =========  =================================================
 ``nrm_inj_valid``           in         beat valid
 ``nrm_inj_beat``            in         ``nrm_beat_t``, a descriptor and its data beats
-``inj_nrm_ready``           out        beat taken, low while 12 beats are in flight
+``inj_nrm_ready``           out        beat taken, low while the beat's buffer word or
+                                       a place in the item queue is not free
 ``inj_dec_valid``           out        beat valid
 ``inj_dec_beat``            out        ``nrm_beat_t``, the same framing as the input
 ``dec_inj_ready``           in         beat taken
-``inj_ctrl_idle``           out        no beat in the pipeline or the output FIFO
-``ctrl_all_commit``         in         the four programs of a committed set
+``inj_ctrl_idle``           out        no beat in the pipeline, the buffers, the item
+                                       queue or the output FIFO
+``ctrl_all_commit``         in         the four programs and the zero-DM enable of a
+                                       committed set
 ``ctrl_all_bank_info``      in         bank choice for every spectrum
-``ctrl_all_clear``          in         clears the pipeline, the credits and the beat count
+``ctrl_all_clear``          in         clears the pipeline, the buffers, the item queue
+                                       and the beat count
 ==========================  =========  =================================================
 
 Banks and sweeps
 ^^^^^^^^^^^^^^^^
 
-Each bank holds the four programs of its set in flops. A program is stored as
+Each bank holds the four programs of its set in flops, together with the
+zero-DM enable of the set (``SH_RFI_CLIP`` bit 18). A program is stored as
 live only if it is enabled, its width is not 0 and its trial is below ``R``.
 The full-rate sweep ``F(u)`` is formed once, when the set is committed, and
 stored with the program. The beam is kept at its full five register bits, so a
@@ -851,9 +913,10 @@ program for a beam that the build does not have matches no spectrum.
 
 The bank of a spectrum is chosen from the sequence number of its descriptor by
 ``mfrb_bank_sel``, so a commit lands at the sample boundary of its effective
-sequence number. The chosen bank cannot be retired while the spectrum is in the
-injector, because the spectrum is not yet durable in the pass-0 ring, and
-retirement waits for the durable position of every live beam.
+sequence number. The programs and the zero-DM enable come from the same bank.
+The chosen bank cannot be retired while the spectrum is in the injector,
+because the spectrum is not yet durable in the pass-0 ring, and retirement
+waits for the durable position of every live beam.
 
 Pipeline
 ^^^^^^^^
@@ -887,9 +950,10 @@ Stage  Contents
 6      ``F(u) * K`` of every edge as two products, one with the low 10 bits
        of ``K`` and one with the upper 11 bits
 7      edge offsets ``off(c)``, the halves summed with the rounding half
-8      sum of the amplitudes of the programs that meet the channel, with
-       ``-(s - T) <= off(c + 1)`` and ``off(c) < Wi - (s - T)``, added to
-       the sample and clamped at 127 on the way into the output FIFO
+8      sum ``t_c`` of the amplitudes of the programs that meet the channel,
+       with ``-(s - T) <= off(c + 1)`` and ``off(c) < Wi - (s - T)``,
+       added to the sample as a 12-bit value on the way into the spectrum
+       buffer
 =====  ==================================================================
 
 The window test is the rule of *Back-end rules* rearranged, so it needs no
@@ -899,9 +963,48 @@ spectrum, because ``off(c)`` never exceeds ``F(u)``. The multiplier inputs are
 bits), and every other step is an adder or a comparator of at most 15 bits,
 apart from the 24-bit halves of the time difference.
 
-A spectrum that no program touches passes with its samples unchanged, and gap
-and resync descriptors pass as they are. The unit adds 9 cycles of latency to
-the front end.
+Spectrum buffers and mean removal
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The share ``d_c`` of the first channel depends on the sum ``P`` of the whole
+spectrum, so ``mfrb_inj_zdm`` holds one spectrum while the next one fills,
+as the RFI unit does for its own zero-DM subtraction. Both buffers sit in one
+``mfrb_ram_1r1w`` of ``2 * FE_BEATS`` words of four 12-bit values
+``q + t_c`` (512 x 48 bits in the full configuration). The values lie between
+-128 and 1,147, and ``q + t_c - d_c`` never leaves the 12-bit range. Spectra
+take the buffers in turn.
+
+While the beats of a spectrum are written, two adder levels and an
+accumulator form ``P``, which is kept per buffer. The sum of the buffer is
+complete two cycles after its last write, and the buffer is then held for
+reading. A descriptor enters an item queue of 16 entries once its bank is
+known, with its buffer and the zero-DM enable of the bank. Gap and resync
+descriptors use the same queue, so every item leaves in arrival order.
+
+The read side takes one item a cycle from the queue while the output FIFO
+(4 entries) has room. A gap or resync descriptor leaves at once. A spectrum
+waits until its buffer is held, then leaves as its descriptor and
+``FE_BEATS`` buffer reads. With zero-DM disabled in the item's bank, ``P`` is
+taken as 0. The shares need no product. With ``P = Q * C + r``, channel ``c``
+gets ``Q`` plus one where ``r * (c + 1)`` reaches the next multiple of ``C``.
+The unit keeps the phase ``(r * c) mod C`` of the first channel of each beat
+and adds ``r``, ``2r``, ``3r`` and ``4r`` to it, each an adder of
+``log2(C) + 3`` bits. The share is registered beside the read, subtracted from
+the read value and clamped to -128 and 127 on the way into the output FIFO.
+
+A beat is taken only where it will find room, so the pipeline never stops:
+
+* a spectrum descriptor waits until the buffer it will fill is no longer
+  being filled, and every descriptor waits for a place in the item queue,
+* data beat ``k`` of a spectrum waits until the spectrum before it in the
+  same buffer has read word ``k``, or has left.
+
+At the full rate the read side trails the input by one spectrum and 13
+cycles, so neither rule holds a beat unless the decimators hold the output.
+Every beat therefore leaves ``FE_BEATS + 13`` cycles after it was taken (269
+cycles in the full configuration). A run of gap descriptors longer than the
+free part of the queue can still hold the front end for a few cycles, because
+those descriptors wait behind the spectrum ahead of them.
 
 Checker
 ^^^^^^^
@@ -910,10 +1013,15 @@ Checker
 
 * both streams hold their payload until taken, and the output is quiet in
   reset,
-* ``inj_nrm_ready`` is low only while ``inj_dec_valid`` is high,
+* ``inj_nrm_ready`` is low while a beat is offered only if ``inj_dec_valid``
+  is high,
 * every beat leaves once and in order, with its descriptor, framing and
   descriptor samples unchanged,
-* no data sample falls, and every sample passes unchanged until a set with an
-  enabled program has been committed,
-* the output FIFO always has room for the beat leaving stage 8, and the unit
-  is idle when ``ctrl_all_clear`` is asserted.
+* every data sample equals ``clamp(q + t_c - d_c, -128, 127)``, with
+  ``t_c`` taken from stage 8 and ``d_c`` computed from ``P`` with the
+  products of the rule,
+* a spectrum leaves only after its sum is known, and every sample passes
+  unchanged until a set with an enabled program has been committed,
+* the edge offsets of a beat never fall and carry over to the next beat,
+* the output FIFO always has room for the beat leaving the buffer, and the
+  unit is idle when ``ctrl_all_clear`` is asserted.
