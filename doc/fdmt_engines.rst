@@ -80,7 +80,8 @@ on-chip iteration (14 in both configurations), and the sums are exact.
 ========  ==================================================================
 Stage     Work
 ========  ==================================================================
-issue     sub-band records, accumulators, stream selects, write positions
+issue     sub-band records, accumulators, stream selects, write positions,
+          history entries of the next two high rows
 1         pair registered, history table lookup
 2         buffer read addresses, history word address
 3         buffer and history RAM reads
@@ -460,13 +461,14 @@ Stage      Work
 2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, low row taken
 3          decode of the high half and the 18-bit add
 4          rounding shift when ``K = 1``
-5 and 6    encoder, for rows of odd sub-bands
+5 to 7     encoder, for rows of odd sub-bands
 =========  ===================================================================
 
-The encoder (``mfrb_fdmt_off_code``) compares the magnitude with the seven
-level limits ``63 << (G + e - 2)`` at once and takes the first exponent that
-fits. The second stage rounds the magnitude at that exponent and forms the
-byte. Both stages cover 64 words.
+The encoder (``mfrb_fdmt_off_code``) first registers its 64 words, because
+the rows of the input stream reach it straight from the input port. The second
+stage compares the magnitude with the seven level limits ``63 << (G + e - 2)``
+at once and takes the first exponent that fits. The third stage rounds the
+magnitude at that exponent and forms the byte.
 
 Ring writes
 ^^^^^^^^^^^
@@ -594,3 +596,36 @@ shows with ``abc pdr`` (an unbounded proof) that a block writes slot
 it reads, that every slot it reads still holds the tile of block ``b - lag``,
 and that its count of valid lags equals the blocks written since the block
 with ``first`` set.
+
+Synthesis and placement
+-----------------------
+
+Neither engine is placed as one block. In the full configuration the on-chip
+engine holds about 9,200 register-file macros. The history alone takes 8,384 of
+them, because each of its 64 banks of 16,758 words is built from 131 macros
+behind a 131-way read mux. The lanes of the off-chip engine synthesize to about
+90,000 cells. You therefore synthesize, place and time both engines one
+sub-module at a time with ``make synth UNIT=<sub-module>``, from the shared
+configuration and SDC.
+
+=============================================  =============  ==================================
+Unit                                           Configuration  Reason
+=============================================  =============  ==================================
+``mfrb_fdmt_off_iter``, ``_code``, ``_lanes``  full
+``mfrb_fdmt_off_ring``, ``_prefetch``          full
+``mfrb_fdmt_off_write``, ``_slot``, ``_buf``   full
+``mfrb_fdmt_on_iter``, ``_init``, ``_lanes``   full
+``mfrb_fdmt_on_out``, ``_inbuf``, ``_buf``     full
+``mfrb_fdmt_on_hist``                          full4          history macros
+``mfrb_fdmt_reader``                           full4          55,890 cells at full size
+``mfrb_fdmt_sched``                            full4          224,794 gates at full size
+=============================================  =============  ==================================
+
+Note that the history must not be placed at the small configuration. Its
+banks of 129 lines of 16 bits stay under the 4,096-bit macro threshold of
+``mfrb_ram_1r1w`` there and become flop arrays of about 790,000 cells in all.
+
+The ports of a sub-module carry the port budget of the SDC, 30% of the period
+on each side. A handshake that passes straight through a sub-module is
+therefore timed tighter there than inside the engine. The one such path with
+little margin is ``op`` to ``op_ready`` in the lanes of the off-chip engine.

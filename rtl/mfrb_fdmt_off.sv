@@ -111,8 +111,8 @@ module mfrb_fdmt_off
   logic           [    SCALE_W-1:0]                  enc_scale;
   logic           [      WORDS-1:0][FDMT_WORD_W-1:0] enc_word;
   off_tile_meta_t                                    enc_meta;
-  off_tile_meta_t [            2:1]                  enc_meta_q;
-  logic           [            2:1]                  enc_stage_q;
+  off_tile_meta_t [            2:0]                  enc_meta_q;
+  logic           [            2:0]                  enc_stage_q;
   logic                                              enc_out_valid;
   logic           [      WORDS-1:0][     CODE_W-1:0] enc_code;
   logic                                              code_valid;
@@ -398,19 +398,23 @@ module mfrb_fdmt_off
     .out_code (enc_code)
   );
 
+  // Follow the rows through the three encoder stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enc_stage_q <= '0;
     end else if (clear) begin
       enc_stage_q <= '0;
     end else if (enc_valid || (enc_stage_q != '0)) begin
-      enc_stage_q <= {enc_stage_q[1], enc_valid};
+      enc_stage_q <= {enc_stage_q[1:0], enc_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     if (enc_valid) begin
-      enc_meta_q[1] <= enc_meta;
+      enc_meta_q[0] <= enc_meta;
+    end
+    if (enc_stage_q[0]) begin
+      enc_meta_q[1] <= enc_meta_q[0];
     end
     if (enc_stage_q[1]) begin
       enc_meta_q[2] <= enc_meta_q[1];

@@ -21,7 +21,7 @@ module mfrb_fdmt_off_code
   localparam int unsigned MAG_W = FDMT_WORD_W;
   localparam int unsigned LIMIT_W = MAG_W + 2;
   localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned LEVEL_W = MAG_W + 1;
+  localparam int unsigned LEVEL_W = 6;
   localparam int unsigned MANT_W = 4;
   localparam logic [LEVEL_W-1:0] LINEAR_LEVELS = LEVEL_W'(16);
   localparam logic [LEVEL_W-1:0] EXP_BASE = LEVEL_W'(16);
@@ -29,6 +29,9 @@ module mfrb_fdmt_off_code
   localparam logic [MANT_W-1:0] MANT_SAT = MANT_W'(15);
 
   logic [EXP_COUNT:1][LIMIT_W-1:0] limit;
+  logic                            valid_s0_q;
+  logic [SCALE_W-1:0]              scale_s0_q;
+  logic [  WORDS-1:0][  MAG_W-1:0] word_s0_q;
   logic                            valid_s1_q;
   logic [  WORDS-1:0]              sign_s1_q;
   logic [  WORDS-1:0][  MAG_W-1:0] mag_s1_q;
@@ -38,15 +41,34 @@ module mfrb_fdmt_off_code
   logic                            valid_s2_q;
   logic [  WORDS-1:0][ CODE_W-1:0] code_s2_q;
 
+  // Register the words first, because the input rows come straight from the
+  // engine's input port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s0_q <= 1'b0;
+    end else if (clear) begin
+      valid_s0_q <= 1'b0;
+    end else if (in_valid || valid_s0_q) begin
+      valid_s0_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      scale_s0_q <= in_scale;
+      word_s0_q  <= in_word;
+    end
+  end
+
   // Form the level limits of each exponent. An exponent e fits when the
   // rounded quotient stays below 32, that is a < 63 * 2^(G+e-2), or a < 32
   // when G+e-1 is zero.
   always_comb begin
     for (int e = 1; e <= EXP_COUNT; e++) begin
-      if (in_scale == '0 && e == 1) begin
+      if (scale_s0_q == '0 && e == 1) begin
         limit[e] = LIMIT_W'(32);
       end else begin
-        limit[e] = LIMIT_W'(63) << (int'(in_scale) + e - 2);
+        limit[e] = LIMIT_W'(63) << (int'(scale_s0_q) + e - 2);
       end
     end
   end
@@ -57,20 +79,20 @@ module mfrb_fdmt_off_code
       valid_s1_q <= 1'b0;
     end else if (clear) begin
       valid_s1_q <= 1'b0;
-    end else if (in_valid || valid_s1_q) begin
-      valid_s1_q <= in_valid;
+    end else if (valid_s0_q || valid_s1_q) begin
+      valid_s1_q <= valid_s0_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      scale_s1_q <= in_scale;
+    if (valid_s0_q) begin
+      scale_s1_q <= scale_s0_q;
       for (int w = 0; w < WORDS; w++) begin
         logic signed [  MAG_W-1:0] word;
         logic        [LIMIT_W-1:0] mag;
         logic        [EXP_COUNT:1] fits;
 
-        word = $signed(in_word[w]);
+        word = $signed(word_s0_q[w]);
         mag  = (word < 0) ? LIMIT_W'(-int'(word)) : LIMIT_W'(word);
         for (int e = 1; e <= EXP_COUNT; e++) begin
           fits[e] = mag < limit[e];
@@ -105,11 +127,14 @@ module mfrb_fdmt_off_code
         logic [  EXP_W-1:0] exp_code;
         logic [ MANT_W-1:0] mant;
 
+        // Round as ((a >> (s - 1)) + 1) >> 1, which equals (a + 2^(s-1)) >> s.
+        // The chosen exponent keeps a >> (s - 1) below 63, so six bits hold
+        // every level that is used.
         shift = SHIFT_W'(scale_s1_q) + SHIFT_W'(exp_s1_q[w]) - 1'b1;
         if (shift == '0) begin
           level = LEVEL_W'(mag_s1_q[w]);
         end else begin
-          level = (LEVEL_W'(mag_s1_q[w]) + (LEVEL_W'(1) << (shift - 1'b1))) >> shift;
+          level = (LEVEL_W'(mag_s1_q[w] >> (shift - 1'b1)) + 1'b1) >> 1;
         end
         if (sat_s1_q[w]) begin
           exp_code = EXP_SAT;

@@ -88,12 +88,12 @@ module mfrb_fdmt_on_hist
   always_ff @(posedge clk) begin
     if (seq_hist_valid_s1) begin
       meta_q[FIRST_STAGE].count <= seq_hist_pair_s1.high_new;
-      meta_q[FIRST_STAGE].addr  <= '0;
+      meta_q[FIRST_STAGE].addr <= '0;
+      offset_s2_q <= OFFSET_W'(HIST_OFFSET[seq_hist_pair_s1.hist_entry[0]]);
       for (int k = 0; k < 2; k++) begin
         logic [HIST_IDX_W-1:0] entry;
 
-        entry = seq_hist_pair_s1.hist_entry + HIST_IDX_W'(k);
-        if (k == 0) offset_s2_q <= OFFSET_W'(HIST_OFFSET[entry]);
+        entry = seq_hist_pair_s1.hist_entry[k];
         meta_q[FIRST_STAGE].words[k] <= HIST_RW_W'(HIST_ROW_WORDS[entry]);
         meta_q[FIRST_STAGE].width[k] <= HIST_WIDTH_W'(HIST_WIDTH[entry]);
         meta_q[FIRST_STAGE].lag[k]   <= LAG_W'(HIST_LAG_MAX[entry]);

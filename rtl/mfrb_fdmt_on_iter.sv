@@ -42,54 +42,54 @@ module mfrb_fdmt_on_iter
 
   localparam int unsigned ITER_W = $clog2(NUM_ITERATIONS + 1);
 
-  seq_state_e                                  state_q;
-  fdmt_blk_t                                   blk_q;
-  logic       [    ITER_W-1:0]                 iter_q;
-  logic       [    ITER_W-1:0]                 iter_last;
-  logic                                        wr_half_q;
-  logic                                        out_half_q;
-  logic                                        use_hist_q;
-  logic       [ NUM_BEAMS-1:0][NUM_PASSES-1:0] hist_valid_q;
+  seq_state_e                                 state_q;
+  fdmt_blk_t                                  blk_q;
+  logic       [   ITER_W-1:0]                 iter_q;
+  logic       [   ITER_W-1:0]                 iter_last;
+  logic                                       wr_half_q;
+  logic                                       out_half_q;
+  logic                                       use_hist_q;
+  logic       [NUM_BEAMS-1:0][NUM_PASSES-1:0] hist_valid_q;
 
-  logic                                        block_start;
-  logic                                        iter_start;
-  logic                                        iter_issued;
-  logic                                        drain_done;
+  logic                                       block_start;
+  logic                                       iter_start;
+  logic                                       iter_issued;
+  logic                                       drain_done;
 
-  logic                                        subq_valid;
-  sub_rec_t                                    subq_rec;
-  logic                                        subq_pop;
-  logic                                        subq_done;
-  logic       [ SUB_IDX_W-1:0]                 subq_base;
-  logic       [ SUB_IDX_W-1:0]                 subq_entries;
+  logic                                       subq_valid;
+  sub_rec_t                                   subq_rec;
+  logic                                       subq_pop;
+  logic                                       subq_done;
+  logic       [SUB_IDX_W-1:0]                 subq_base;
+  logic       [SUB_IDX_W-1:0]                 subq_entries;
 
-  logic                                        cur_valid_q;
-  logic       [   COUNT_W-1:0]                 cur_left_q;
-  logic                                        cur_first_q;
-  logic                                        cur_group_q;
-  logic       [   SPLIT_W-1:0]                 cur_split_q;
-  logic       [   SPLIT_W-1:0]                 cur_split_next_q;
-  logic       [   SPLIT_W-1:0]                 cur_ratio_twice_q;
-  logic       [     DLO_W-1:0]                 cur_dlo_q;
-  logic       [     POS_W-1:0]                 low_pos_q;
-  logic       [     POS_W-1:0]                 high_pos_q;
-  logic       [HIST_IDX_W-1:0]                 hist_entry_q;
-  logic       [           1:0][     POS_W-1:0] wr_pos_q;
+  logic                                       cur_valid_q;
+  logic       [  COUNT_W-1:0]                 cur_left_q;
+  logic                                       cur_first_q;
+  logic                                       cur_group_q;
+  logic       [  SPLIT_W-1:0]                 cur_split_q;
+  logic       [  SPLIT_W-1:0]                 cur_split_next_q;
+  logic       [  SPLIT_W-1:0]                 cur_ratio_twice_q;
+  logic       [    DLO_W-1:0]                 cur_dlo_q;
+  logic       [    POS_W-1:0]                 low_pos_q;
+  logic       [    POS_W-1:0]                 high_pos_q;
+  logic       [          1:0][HIST_IDX_W-1:0] hist_entry_q;
+  logic       [          1:0][     POS_W-1:0] wr_pos_q;
 
-  logic                                        issue;
-  logic       [           1:0]                 row_valid;
-  logic       [           1:0]                 row_first;
-  logic       [           1:0]                 row_group;
-  logic       [           1:0][     DLO_W-1:0] row_dlo;
-  logic       [           1:0]                 low_adv;
-  logic       [           1:0]                 high_adv;
-  pair_t                                       pair;
-  logic                                        take_next_full;
-  logic                                        take_next_split;
+  logic                                       issue;
+  logic       [          1:0]                 row_valid;
+  logic       [          1:0]                 row_first;
+  logic       [          1:0]                 row_group;
+  logic       [          1:0][     DLO_W-1:0] row_dlo;
+  logic       [          1:0]                 low_adv;
+  logic       [          1:0]                 high_adv;
+  pair_t                                      pair;
+  logic                                       take_next_full;
+  logic                                       take_next_split;
 
-  logic                                        pair_valid_q;
-  logic                                        rec_unused;
-  pair_t                                       pair_q;
+  logic                                       pair_valid_q;
+  logic                                       rec_unused;
+  pair_t                                      pair_q;
 
   assign iter_last   = ITER_W'(ONCHIP_LAST[blk_q.pass]);
 
@@ -280,13 +280,15 @@ module mfrb_fdmt_on_iter
       cur_valid_q <= 1'b0;
       low_pos_q <= '0;
       high_pos_q <= '0;
-      hist_entry_q <= HIST_IDX_W'(HIGH_BASE[blk_q.pass][iter_q]);
+      hist_entry_q[0] <= HIST_IDX_W'(HIGH_BASE[blk_q.pass][iter_q]);
+      hist_entry_q[1] <= HIST_IDX_W'(HIGH_BASE[blk_q.pass][iter_q] + 1);
       wr_pos_q <= '0;
     end else begin
       if (issue) begin
         low_pos_q <= low_pos_q + POS_W'(pair.low_new);
         high_pos_q <= high_pos_q + POS_W'(pair.high_new);
-        hist_entry_q <= hist_entry_q + HIST_IDX_W'(pair.high_new);
+        hist_entry_q[0] <= hist_entry_q[0] + HIST_IDX_W'(pair.high_new);
+        hist_entry_q[1] <= hist_entry_q[1] + HIST_IDX_W'(pair.high_new);
         for (int group = 0; group < 2; group++) begin
           wr_pos_q[group] <= wr_pos_q[group] + POS_W'(row_group[0] == 1'(group)) +
               POS_W'(row_valid[1] && (row_group[1] == 1'(group)));

@@ -71,17 +71,17 @@ package mfrb_fdmt_on_pkg;
 
   // Two output rows of one iteration cycle
   typedef struct packed {
-    logic [1:0]            out_valid;
-    logic [1:0][LAG_W-1:0] d_lo;
-    logic [1:0][1:0]       low_sel;
-    logic [1:0][1:0]       high_sel;
-    logic [1:0]            low_new;
-    logic [1:0]            high_new;
-    logic [POS_W-1:0]      low_pos;
-    logic [POS_W-1:0]      high_pos;
-    logic [HIST_IDX_W-1:0] hist_entry;
-    logic [1:0]            wr_group;
-    logic [1:0][POS_W-1:0] wr_pos;
+    logic [1:0]                 out_valid;
+    logic [1:0][LAG_W-1:0]      d_lo;
+    logic [1:0][1:0]            low_sel;
+    logic [1:0][1:0]            high_sel;
+    logic [1:0]                 low_new;
+    logic [1:0]                 high_new;
+    logic [POS_W-1:0]           low_pos;
+    logic [POS_W-1:0]           high_pos;
+    logic [1:0][HIST_IDX_W-1:0] hist_entry;
+    logic [1:0]                 wr_group;
+    logic [1:0][POS_W-1:0]      wr_pos;
   } pair_t;
 
   // Sub-band or channel-pair record from the tables
