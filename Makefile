@@ -26,14 +26,14 @@ VERIBLE_FLAGS := --indentation_spaces=2 --port_declarations_indentation=indent \
 require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
 
-.PHONY: help all lint elab test formal coverage fdmt-full top-full4 accept tables mutants model \
+.PHONY: help all lint elab test formal coverage fdmt-full top-full4 fidelity-full accept tables mutants model \
   synth pnr format clean
 
 help:
-	@echo "targets: lint elab test formal coverage fdmt-full top-full4 accept tables mutants model"
+	@echo "targets: lint elab test formal coverage fdmt-full top-full4 fidelity-full accept tables mutants model"
 	@echo "  synth pnr format clean"
 	@echo "  make test TESTS=name,name runs some test groups"
-	@echo "  make synth UNIT=module CONFIG=small|full PARAMS=\"NAME VALUE ...\" synthesizes one unit"
+	@echo "  make synth UNIT=module CONFIG=small|full|full4 PARAMS=\"NAME VALUE ...\" synthesizes, places and times one unit"
 
 all: lint elab test formal
 
@@ -116,6 +116,13 @@ top-full4:
 	@$(call require,verilator)
 	bash dv/tests/run_full_top.sh full4 full_search 1
 
+# Full-size fidelity: the model over 2,000 pulses, then the RTL over the first periods
+fidelity-full:
+	@$(call require,verilator)
+	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000
+	FULL_TIMEOUT=4200 TOP_VERIF_DIR=$(BUILD)/top_full4 \
+	  bash dv/tests/run_full_top.sh full4 fidelity_full 1 +periods=3600
+
 # 32-beam acceptance: work per period, then the real-rate load
 accept:
 	@$(call require,verilator)
@@ -158,19 +165,29 @@ model:
 	  timeout $(RUMUR_TIMEOUT) $(BUILD)/model/$$name; \
 	done
 
-# Synthesize one unit with the OpenROAD flow
+# Synthesize and place one unit, then time it at the slow corner
+empty :=
+space := $(empty) $(empty)
+SYN_TAG = $(UNIT)-$(CONFIG)$(if $(strip $(PARAMS)),-$(subst $(space),_,$(strip $(PARAMS))))
+SYN_DIR = $(BUILD)/syn/$(SYN_TAG)
+SYN_SUMMARY = $(SYN_DIR)/reports/asap7/$(UNIT)_$(CONFIG)/base/sta_summary.txt
+SYN_FLOW = $(MAKE) -C $(SYN_DIR) -f $${FLOW_HOME}/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  MFRB_ROOT=$(CURDIR) MFRB_LIST=$(CURDIR)/$(LIST_DIR)/$(CONFIG).f UNIT=$(UNIT) CONFIG=$(CONFIG) \
+  PARAMS="$(PARAMS)" WORK_HOME=$(abspath $(SYN_DIR))
+
 synth:
 	@$(call require,yosys)
 	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
 	@$(call require_file,$(LIST_DIR)/$(CONFIG).f)
-	mkdir -p $(BUILD)/syn/$(UNIT)-$(CONFIG)
-	$(MAKE) -C $(BUILD)/syn/$(UNIT)-$(CONFIG) -f $${FLOW_HOME}/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MFRB_ROOT=$(CURDIR) \
-	  MFRB_LIST=$(CURDIR)/$(LIST_DIR)/$(CONFIG).f UNIT=$(UNIT) CONFIG=$(CONFIG) PARAMS="$(PARAMS)" \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(UNIT)-$(CONFIG) synth
+	mkdir -p $(SYN_DIR)
+	rm -f $(SYN_SUMMARY)
+	$(SYN_FLOW) place
+	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=4_sta run
+	@test -s $(SYN_SUMMARY) || { echo "make synth: no timing summary for $(UNIT)" >&2; exit 1; }
+	@cat $(SYN_SUMMARY)
 
 pnr:
-	@echo "make pnr: placement and routing are not set up yet" >&2
+	@echo "make pnr: routing is not set up yet" >&2
 	@exit 1
 
 # Format the given files in the house style

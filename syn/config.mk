@@ -29,6 +29,9 @@ export SYNTH_ARGS = -noabc
 # Generate loops over the full tables unroll past the default limit
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 export SYNTH_CANONICALIZE_TCL = $(MFRB_ROOT)/syn/canonicalize.tcl
+# Keep submodules above 2,000 NAND2 equivalents as separate blocks
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 export ADDER_MAP_FILE :=
 
 # Macro views
@@ -46,3 +49,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Pin sites for wide-port units
+# A unit with thousands of ports (the cluster table, the cut-out DMA at full size) has more
+# pins than a die sized by its cells has sites on M4 and M5. Set MFRB_WIDE_PORTS=1 for such a
+# unit to add M6 and M7 and allow a pin on every track.
+ifeq ($(MFRB_WIDE_PORTS),1)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
