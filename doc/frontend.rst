@@ -72,6 +72,14 @@ compares ``S`` with ``r(A_S)`` as well as with the lowest scale. The clipped
 deviation feeds the update, so a single outlier moves the mean by at most
 about ``L >> A_M``.
 
+The mean also follows a pulse while it lasts. After ``k`` samples of a pulse
+it has moved by about ``k / 2^A_M`` of the pulse's amplitude, so a pulse of
+``W`` samples loses about ``(W - 1) / 2^(A_M + 1)`` of its S/N. The reset
+value of ``A_M`` is therefore 10, which costs a pulse of 64 samples about 3 %
+and lets the mean follow a change of the bandpass within a few thousand
+samples (a 2-sigma step settles to 0.1 sigma in about 3,100). A shift of 6
+would cost the same pulse about half of its S/N.
+
 Zero-DM subtraction
 -------------------
 

@@ -14,15 +14,24 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``make fidelity-full`` (outside CI)
+     - The survey of 2,000 pulses at full size on the model reaches 80 % of
+       the ideal S/N for 1,369 of them (68.5 %, 89.0 % at 70 %) at the reset
+       front-end setting, against a target of 95 %. The best figure came with
+       the reset channel mean weight of 1/1024, which replaced 1/64 (37.2 %).
+       Pass-2 pulses fare worst (122 of 462), because pulse streaks raise the
+       pass-2 row scale by 15 to 18 % over a long survey. The rest is a
+       spread of losses of a few percent each, given in the verification
+       document. The RTL part of the target (3,600 periods) has not been run.
    * - ``full_search`` (``make top-full4``, outside CI)
-     - Four beams at the full channel and delay counts with the reset
-       front-end setting (zero-DM on, channel statistics of weight 1/64):
-       every record and 30,408,704 ring bytes equal the model, but only 1 of
-       16 pulses reaches 80 % of the ideal S/N with the current rules (7 of 16
-       with the earlier ones). Reported over ideal is 0.46 to 0.85, and one
-       pass-2 pulse is reported at 0.15. The small fidelity test runs with
-       slow channel statistics and zero-DM off, and the full-size loss has
-       not been broken down by stage yet.
+     - Four beams at full size, 16 pulses: every record and 30,408,704 ring
+       bytes equal the model, but only 1 of 16 pulses reaches 80 % of the
+       ideal (7 of 16 with the earlier row rules). This ran with the earlier
+       reset channel mean weight of 1/64 and a stimulus that placed two
+       pulses inside the row warm-up and stopped before the pass-2 clusters
+       closed. Both faults are fixed in the test. On the model, the fixed
+       stimulus with pulses smeared within each channel and the current reset
+       gives 13 of 16. The RTL has not run the test since.
 
 Features not built or not measured
 ----------------------------------
@@ -68,28 +77,42 @@ Timing and area
 
    * - Item
      - State
-   * - synthesis and timing of the units
-     - Synthesis of every unit of the full configuration was started on a
-       copy of the tree from before the timing changes below. Only
-       ``mfrb_cluster`` finished synthesis (88,983 cells, 18,585 um2 of which
-       7,090 um2 in 86 macros), which is past 40,000 cells and needs placing
-       at reduced size or split into its table and comparators and its
-       sequencer. The FDMT engines, the trial unit and the memory manager have
-       no timing report yet.
-   * - RFI excision
-     - The statistics RAM is now split into two halves, with the half and
-       seed selects after the first register, which removes two logic levels
-       from the path that failed by 9.4 ps. This has not been timed, and the
-       unit has no legal placement yet (detailed placement failed beside the
-       RAM macros at 40 % and 30 % utilization).
-   * - trial statistics
-     - The row statistics RAM is cut into 32 parts, each registered before
-       the part is chosen, to keep a 1,024-row macro select out of the read
-       cycle. The group state of 4,096 by 3 flops is read through a 4,096-way
-       select at issue, which may be the next critical path. Not timed.
+   * - units that miss timing
+     - After placement at the slow corner (``make synth``), ``mfrb_rfi``
+       misses by 386.8 ps, ``mfrb_mm`` by 261.1 ps and the trial unit's
+       ``mfrb_trial_stats`` by 745.1 ps. The logic fits in every case, and
+       the wires fail. In ``mfrb_rfi`` the row select register of the
+       statistics RAM fans out across about 18,000 um2 of macros to the row
+       mux of every column. In ``mfrb_mm`` a write-valid input and the
+       reorder buffer's round-robin pick reach RAM macros through ten or more
+       repeaters. In ``mfrb_trial_stats`` one address register drives 64
+       macros spread over a 750 um die. The fix is to register the macro
+       controls and read data at each macro group and select in a second
+       registered stage. It is not made.
+   * - clustering unit
+     - The old ``mfrb_cluster`` missed by 67.2 ps after placement, on a write
+       decision with a fanout in the thousands. The decision is now one-hot
+       per entry and forwarding is applied a stage earlier, with the same
+       results and cycles. The changed unit synthesizes flat to 102,245 cells
+       and 20,030 um2 and has not been placed. It cannot be split, because
+       the table's 8,766 pins do not fit a die sized for its cells and the
+       critical path crosses all three sub-modules, so it must be placed
+       whole, which took about 2.5 hours.
+   * - units without a placed figure
+     - ``mfrb_decim`` failed detailed placement beside its RAM macros
+       (DPL-0036), a flow setting of macro halo and density. ``mfrb_ctrl``
+       (16,425 pins) and ``mfrb_cutout`` (17,460 pins at full size, 57,353
+       cells) do not fit their pins on a die sized for their cells, so they
+       need ``MFRB_WIDE_PORTS=1`` or the four-beam size. ``mfrb_ingest``,
+       ``mfrb_inj`` (65,320 cells), ``mfrb_ring_writer``,
+       ``mfrb_fdmt_sched`` (four-beam size), the history
+       ``mfrb_fdmt_on_hist`` (four-beam size, because at the small size its
+       banks fall below the macro threshold and become flops), the other
+       sub-modules of both FDMT engines and of the trial unit were not
+       placed. ``mfrb_cq`` was placed before its last rate-window change.
    * - pulse injector
-     - Five edge offsets a beat make 40 partial products and a 13 by 11
-       product in one stage. Not timed.
+     - Timed before placement only: worst slack +192 ps, the 13 by 11
+       product +358 ps.
    * - full elaboration memory
      - Yosys takes about 9 GB to elaborate the full build, and was stopped by
        the out-of-memory killer once while other builds ran beside it.

@@ -798,6 +798,97 @@ in the setting. The test runs the reset front-end setting (zero-DM on, channel
 statistics of weight 1/64), whereas ``search_fidelity`` runs slow channel
 statistics with zero-DM off.
 
+Both ``full_search`` rows ran with the earlier reset channel mean weight of
+1/64 and with pulses placed 4 blocks after the seed of their row group, so
+the first pulses fell inside the row warm-up, and with 300 samples after the
+last pulse, before pass-2 clusters closed. The test now waits 12 blocks after
+the seed and runs 2,500 samples past the last pulse, and it has not been run
+on the RTL since.
+
+Model-only fidelity runs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fidelity requirement at full size is measured on the C++ model, because
+the ``full4`` harness simulates only one to three periods a second. The driver
+``dv/fidelity/mfrb_fidelity.cpp`` feeds a survey sky into the model of the
+block, runs the search model chain on the ring image as blocks complete and
+scores the candidate records. You run it with
+``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000``, which is
+the first step of ``make fidelity-full``. The script rebuilds the driver into
+``FIDELITY_DIR`` (``build/fidelity`` by default) when a model source is newer.
+The driver prints its progress every 4,096 samples, the misses and the score,
+and writes ``survey_full4_1_result.csv`` with one line a pulse. It exits with
+0 when 95 % of the pulses reach 80 % of the ideal S/N, 1 when they do not and
+2 on a set-up error. The second step of ``make fidelity-full`` runs the same
+sky through the ``full4`` RTL harness (test ``fidelity_full``) for 3,600
+periods and compares every record with the model.
+
+=========================================  ===============  ==============================================
+Option                                     Default          Meaning
+=========================================  ===============  ==============================================
+``--config=small|full4``                   ``full4``        size (``full4``: four full-size beams)
+``--plan=survey|full_search``              ``survey``       survey sky or the ``full_search`` stimulus
+``--seed=N``, ``--pulses=N``               1, 2,000         sky seed and survey pulse count
+``--snr-low``, ``--snr-high``              12, 100          range of the drawn S/N
+``--width-high=N``                         64               widest pulse in samples
+``--subbands=N``                           16 (survey)      sub-bands a channel is cut into (1 for
+                                                            ``full_search``)
+``--gain=X``                               1                pulse amplitude factor (0 gives the same
+                                                            noise without pulses)
+``--tail=N``                               2,500            samples run after the last pulse
+``--shift=N``                              0                delay of the ``full_search`` arrivals
+``--noise-from=N``                         4,096            first sample of the boxcar noise figures
+``--write=ADDR:VALUE``                     none             register write before the search reset,
+                                                            repeatable
+=========================================  ===============  ==============================================
+
+The sky is Gaussian noise of mean 64 and sigma 5, quantized to 8 bits, in
+every beam from sample 4,096. A pulse has a DM trial drawn uniformly from 32
+to 4,064, so half of the pulses fall in pass 0 and a quarter in each of passes
+1 and 2. Its width and S/N are drawn log-uniformly from 1 to 64 samples and
+from 12 to 100. The pulses are dealt to the beams in turn. Each one arrives
+once its row group reports, and at least its width plus 300 samples, 4 samples
+per unit of S/N and up to 200 random samples after the previous pulse of its
+beam. Each channel is cut into 16 sub-bands with their own delays, so a pulse
+sweeps through a channel as on the sky. The amplitude is set so that the ideal
+S/N equals the drawn S/N.
+
+The ideal comes from ``dv/fidelity/fidelity_ideal.py``. It dedisperses only
+the change that the pulse made to the quantized spectra, at the true sweep
+with the delay of each channel centre, takes the boxcar of the true width and
+divides by the noise of pulse-free spectra. A pulse is found when the best
+candidate of its beam from 32 samples before its arrival to its width plus 96
+samples after it reaches 80 % of the ideal. The survey ideal does not yet take
+zero-DM into account, as the ideal of ``uc_reconfig`` does.
+
+==============================  ======  =====================  ===========
+``SH_RFI_CLIP``                 Pulses  At 80 % of the ideal   At 70 %
+==============================  ======  =====================  ===========
+``0x00076650`` (``A_M`` = 6)    2,000   744 (37.2 %)
+``0x00076A50`` (reset)          400     263 (65.8 %)           384 (96.0 %)
+``0x00036A50`` (zero-DM off)    400     276 (69.0 %)           387 (96.8 %)
+``0x00076A50`` (reset)          2,000   1,369 (68.5 %)         1,779 (89.0 %)
+==============================  ======  =====================  ===========
+
+The 400-pulse runs use another draw of the same seed, and the first row ran
+before the reset value of ``A_M`` became 10. The requirement is not met. By
+pass, the 2,000-pulse run at reset finds 790 of 1,006 pass-0 pulses, 457 of
+532 pass-1 pulses and 122 of 462 pass-2 pulses (median reported over ideal
+0.872, 0.855 and 0.729). A run of 600 pulses next to a run of the same seed
+with ``--gain=0`` shows why pass 2 falls behind: with the pulses, the row
+scale at each pulse's row is 1.02 times its value without them in pass 0,
+1.07 in pass 1 and 1.15 to 1.18 in pass 2. Every pulse leaves a streak in the
+pass-2 rows that spans up to 64 pass-2 blocks, and the blocks of such a
+streak that stay within one scale of the mean still raise ``S`` by up to
+``S / 64`` each (*Back-end rules*, section Update on a row block). The rest of
+the loss is spread over several stages of a few percent each (zero-DM, the
+boxcar width grid, decimation and boxcar phase, FDMT track and off-chip
+rounding), and the noise of the reported S/N decides on which side of 80 % a
+pulse falls. A few pulses are lost whole. When a brighter pulse follows in the
+same beam a few hundred samples later, its detections at trials below its own
+reach back to the earlier pulse and join both into one cluster, and only the
+brighter pulse's record is reported.
+
 Memory manager testbench
 ------------------------
 

@@ -80,15 +80,16 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 | `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
-| `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes one unit with the OpenROAD flow in `$FLOW_HOME` |
+| `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, then the RTL over its first 3,600 periods (hours) |
+| `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
 (ccache among it) and runs `make elab`, `make lint`, `make formal`, `make test`
 and `make mutants` side by side, the mutants once lint and elaboration have
 finished. The run
 has every mutant row of the table. `make coverage` is not in the run (see the
-known issues). `make fdmt-full`, `make top-full4`, `make accept`, `make model`
-and `make synth` run outside CI. A run of `.ci/run` on a fresh clone took 22
+known issues). `make fdmt-full`, `make top-full4`, `make fidelity-full`,
+`make accept`, `make model` and `make synth` run outside CI. A run of `.ci/run` on a fresh clone took 22
 minutes on 8 cores (tests 15 minutes, elaboration 10 minutes, lint 3.5
 minutes, proofs 7 minutes, mutants 12.5 minutes after the elaboration).
 
@@ -114,16 +115,49 @@ Figures from the small configuration unless the row says otherwise.
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on, 95 % (19 of 20) with zero-DM off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.100 read and written | `make test` (`regs_cutout_bandwidth`) |
 | lines and branches covered | 90 % each | 97.9 % and 97.0 % overall, four files below 90 % | `make coverage` |
-| cell area, full configuration, after synthesis | none set | `mfrb_rfi` 46,542 um2, `mfrb_mm` 45,128 um2, `mfrb_ingest` 36,678 um2, `mfrb_cluster` 18,585 um2 (88,983 cells), `mfrb_ctrl` 3,822 um2, `mfrb_norm` 3,624 um2 | `make synth UNIT=... CONFIG=full` |
+
+### Timing
+
+Each unit is synthesized and placed alone with the stock OpenROAD flow from one
+`syn/config.mk` and `syn/constraint.sdc` and timed at the slow corner after
+placement (600 MHz, data pins only, because resets are unbuffered). Cells
+include RAM macros and leave out well taps. A unit past 40,000 cells is placed
+whole where the flow can place it, at the four-beam size (`CONFIG=full4`)
+where its ring-state ports or tables scale with the beams, or sub-module by
+sub-module. The target is no negative slack.
+
+| Unit | Placed as | Cells | Area (um2) | Worst slack | Make target |
+|---|---|---|---|---|---|
+| `mfrb_norm` | whole, full | 27,431 | 3,514 | +114.3 ps | `make synth UNIT=mfrb_norm CONFIG=full` |
+| `mfrb_out` | whole, full | 2,095 | 268 | +256.9 ps | `make synth UNIT=mfrb_out CONFIG=full` |
+| `mfrb_cq` | whole, full, before the last rate-window change | 51,838 | 9,979 | +241.2 ps | `make synth UNIT=mfrb_cq CONFIG=full` |
+| `mfrb_rfi` | whole, full | 78,021 | 49,928 | -386.8 ps, missed | `make synth UNIT=mfrb_rfi CONFIG=full` |
+| `mfrb_mm` | whole, full | 118,657 | 47,058 | -261.1 ps, missed | `make synth UNIT=mfrb_mm CONFIG=full` |
+| `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
+| `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
+| `mfrb_fdmt_off_code` | sub-module, full | 37,971 | 4,548 | +377 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
+| `mfrb_trial_stats` | sub-module, full, flat synthesis | 47,936 | 223,968 | -745.1 ps, missed | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
+
+The rows of `mfrb_cq`, `mfrb_rfi`, `mfrb_fdmt_off_code` and `mfrb_trial_stats`
+were run with the same flow steps, configuration and timing script before
+`make synth` ran them end to end. The other units have no placed figure yet
+(see the known issues).
+
+### 32-beam and full-size runs
 
 The 32-beam figures come from shortened runs on the tree before the injector
 and the current row-statistics rules, and none of them is the specified
-acceptance run. The four-beam full-size search ran on both trees.
+acceptance run. The four-beam full-size search ran on both trees, with the
+earlier reset channel mean weight of 1/64 and before its stimulus waited out the
+row warm-up. The 2,000-pulse survey ran on the model only, whose records equal
+the RTL's in every top-level test, and its RTL part has not been run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 20,736 cycles over 128 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=128`) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
-| pulses reaching 80 % of the ideal, four beams at full size, reset front-end setting | at least 95 % | 6 % (1 of 16) with the current rules, 44 % (7 of 16) before them, missed | `make top-full4` (`full_search`) |
+| pulses reaching 80 % of the ideal, four beams at full size, 2,000 pulses of S/N 12 and up, reset front-end setting, model | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
+| the same survey with the earlier channel mean weight of 1/64 | at least 95 % | 37.2 % (744 of 2,000), missed | `make fidelity-full` (model part) |
+| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 6 % (1 of 16) with the current row rules, 44 % (7 of 16) before them, missed | `make top-full4` (`full_search`) |
 | trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 421, mean 323 over 15 pulses, one pulse without a trigger | `make top-full4` (`full_search`) |
