@@ -193,3 +193,45 @@ Weaknesses
    * - mutant runner
      - The mutant runner does not stop its test processes if it is itself
        killed.
+   * - survey ideal and zero-DM
+     - The ideal of the full-size survey does not take zero-DM into account,
+       as the ideal of ``uc_reconfig`` does, so wide pulses at low DM count
+       the subtraction's loss against the search.
+   * - pulses joined into one cluster
+     - When a brighter pulse follows another in the same beam a few hundred
+       samples later, its detections at low trials can link both into one
+       cluster, and only the brighter pulse is reported.
+   * - pass-2 row scale in long surveys
+     - Blocks of a pulse streak that stay within one scale of the mean still
+       raise ``S`` by up to ``S / 64``, so over a dense survey the pass-2 row
+       scale sits 15 to 18 % above its value without pulses.
+   * - FDMT reader request load
+     - The request register of ``mfrb_fdmt_reader`` loads through an enable
+       tree of 121 flops driven by the ring-state select, its worst path at
+       the four-beam size. Loading it whenever the reader issues and the
+       register is empty would shorten the path.
+   * - off-chip lane handshake
+     - ``op`` to ``op_ready`` of the off-chip FDMT lanes is combinational.
+       It is timed from flop to flop inside the engine, but is tight when the
+       lanes are placed alone.
+   * - on-chip history size
+     - The history is 8,384 macros at full size, with a 131-way read select
+       a bank. Fewer, larger macros need a RAM wrapper with word write
+       enables.
+   * - trial epoch indices
+     - The trial unit's epoch block indices (96 x 43 bits) are flops behind a
+       96-way select.
+   * - cut-out admission inputs
+     - The cut-out unit takes ``CUTOUT_SLOTS`` and ``CUTOUT_RELEASE`` straight
+       from its ports into admission. At the top both come from registers of
+       the control unit, but the unit alone has 1.3 ns on that path.
+   * - back-end testbench cut-out wait
+     - The back-end testbench counts a cut-out's wait whenever its reads make
+       no progress, while the DMA counts only while its next chunk is not
+       durable, so under other schedules it can predict a timeout that the
+       DMA does not take.
+   * - harness rebuild during a run
+     - Every top-level test rebuilds the shared harness if a source is newer.
+       A source edited while ``make test`` runs can make a test start on a
+       binary that is being linked, which fails it. Sources never change
+       during a CI run.
