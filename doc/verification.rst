@@ -1923,8 +1923,10 @@ A CI run with the stages one after the other took 2,833 s on 8 cores (lint
 219 s, tests 1,241 s with elaboration beside them, mutants 1,373 s). With the
 stages overlapped, a run of ``.ci/run`` on a fresh clone took 1,330 s on 8
 cores: lint 209 s, proofs 398 s, elaboration 579 s, tests 908 s, and the 36
-mutant rows 748 s after the elaboration. The changes below were timed one by
-one on a shared machine.
+mutant rows 748 s after the elaboration. A later run, with five more test
+groups, took 1,911 s: lint 287 s, proofs 517 s, elaboration 735 s, tests
+1,242 s and the mutants 1,174 s after the elaboration. The changes below were
+timed one by one on a shared machine.
 
 .. list-table::
    :header-rows: 1

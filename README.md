@@ -89,9 +89,10 @@ and `make mutants` side by side, the mutants once lint and elaboration have
 finished. The run
 has every mutant row of the table. `make coverage` is not in the run (see the
 known issues). `make fdmt-full`, `make top-full4`, `make fidelity-full`,
-`make accept`, `make model` and `make synth` run outside CI. A run of `.ci/run` on a fresh clone took 22
-minutes on 8 cores (tests 15 minutes, elaboration 10 minutes, lint 3.5
-minutes, proofs 7 minutes, mutants 12.5 minutes after the elaboration).
+`make accept`, `make model` and `make synth` run outside CI. A run of
+`.ci/run` on a fresh clone took 32 minutes on 8 cores (tests 21 minutes,
+elaboration 12 minutes, lint 5 minutes, proofs 9 minutes, mutants 20 minutes
+after the elaboration), a little over the 30 minutes aimed at.
 
 ## Measured results
 
