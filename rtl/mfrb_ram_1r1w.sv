@@ -1,9 +1,11 @@
 // Two-port RAM wrapper, one read and one write port
 
 module mfrb_ram_1r1w #(
-  parameter  int unsigned DEPTH      = 256,
-  parameter  int unsigned WIDTH      = 32,
-  localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned DEPTH        = 256,
+  parameter  int unsigned WIDTH        = 32,
+  parameter  bit          PIPELINED    = 1'b0,
+  localparam int unsigned ADDR_WIDTH   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned READ_LATENCY = PIPELINED ? 4 : 1
 ) (
   input  logic                  clk,
   input  logic                  re,
@@ -14,8 +16,13 @@ module mfrb_ram_1r1w #(
   input  logic [     WIDTH-1:0] wdata
 );
 
-  // A read returns data one cycle after re. A read and a write to the same
-  // address in the same cycle return the old data.
+  // A read returns data READ_LATENCY cycles after re, and rdata holds until
+  // the next read returns. A read and a write to the same address in the same
+  // cycle return the old data. A pipelined RAM registers its inputs once per
+  // group of up to eight macros and its read data beside each group, then
+  // selects the group in a second register, so no register drives a die's
+  // width of macros and no select is wider than eight. Its flop view has the
+  // same latency.
 
   // Tile arrays over 4,096 bits onto macros in synthesis
 `ifdef MFRB_ASAP7_MACROS
@@ -87,53 +94,188 @@ module mfrb_ram_1r1w #(
     localparam int unsigned ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE_ADDR_WIDTH = TILE_ADDR_WIDTH + ROW_WIDTH;
     localparam int unsigned PADDED_WIDTH = COLS * TILE_WIDTH;
+    localparam int unsigned GROUP_MACROS = 8;
+    localparam int unsigned GROUP_ROW_BITS = (COLS >= GROUP_MACROS) ? 0 :
+        $clog2(GROUP_MACROS / COLS + 1) - 1;
+    localparam int unsigned GROUP_ROWS = 1 << GROUP_ROW_BITS;
+    localparam int unsigned LOCAL_WIDTH = (GROUP_ROW_BITS > 0) ? GROUP_ROW_BITS : 1;
+    localparam int unsigned GROUPS = ceil_div(ROWS, GROUP_ROWS);
+    localparam int unsigned GROUP_WIDTH = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-    logic [WIDE_ADDR_WIDTH-1:0]                   raddr_wide;
-    logic [WIDE_ADDR_WIDTH-1:0]                   waddr_wide;
-    logic [TILE_ADDR_WIDTH-1:0]                   tile_raddr;
-    logic [TILE_ADDR_WIDTH-1:0]                   tile_waddr;
-    logic [      ROW_WIDTH-1:0]                   read_row;
-    logic [      ROW_WIDTH-1:0]                   write_row;
-    logic [      ROW_WIDTH-1:0]                   read_row_q;
-    logic [   PADDED_WIDTH-1:0]                   wdata_padded;
-    logic [           ROWS-1:0][PADDED_WIDTH-1:0] row_rdata;
-    logic [   PADDED_WIDTH-1:0]                   rdata_padded;
+    logic [WIDE_ADDR_WIDTH-1:0]                      raddr_wide;
+    logic [WIDE_ADDR_WIDTH-1:0]                      waddr_wide;
+    logic [      ROW_WIDTH-1:0]                      read_row;
+    logic [      ROW_WIDTH-1:0]                      write_row;
+    logic [   PADDED_WIDTH-1:0]                      wdata_padded;
+    logic [           ROWS-1:0]                      row_read;
+    logic [           ROWS-1:0][TILE_ADDR_WIDTH-1:0] row_raddr;
+    logic [           ROWS-1:0]                      row_write;
+    logic [           ROWS-1:0][TILE_ADDR_WIDTH-1:0] row_waddr;
+    logic [           ROWS-1:0][   PADDED_WIDTH-1:0] row_wdata;
+    logic [           ROWS-1:0][   PADDED_WIDTH-1:0] row_rdata;
+    logic [   PADDED_WIDTH-1:0]                      rdata_padded;
 
     // Split the addresses into row and tile address
     assign raddr_wide = WIDE_ADDR_WIDTH'(raddr);
     assign waddr_wide = WIDE_ADDR_WIDTH'(waddr);
-    assign tile_raddr = raddr_wide[TILE_ADDR_WIDTH-1:0];
-    assign tile_waddr = waddr_wide[TILE_ADDR_WIDTH-1:0];
     assign read_row = (ROWS > 1) ? raddr_wide[WIDE_ADDR_WIDTH-1:TILE_ADDR_WIDTH] : '0;
     assign write_row = (ROWS > 1) ? waddr_wide[WIDE_ADDR_WIDTH-1:TILE_ADDR_WIDTH] : '0;
     assign wdata_padded = PADDED_WIDTH'(wdata);
 
-    // Remember the row of a read
-    always_ff @(posedge clk) begin
-      if (re) begin
-        read_row_q <= read_row;
+    if (PIPELINED) begin : g_pipe
+      logic [     GROUPS-1:0]                      group_read_q;
+      logic [     GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_raddr_q;
+      logic [     GROUPS-1:0]                      group_write_q;
+      logic [     GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_waddr_q;
+      logic [     GROUPS-1:0][   PADDED_WIDTH-1:0] group_wdata_q;
+      logic [     GROUPS-1:0]                      group_out_q;
+      logic [     GROUPS-1:0][    LOCAL_WIDTH-1:0] group_row_q;
+      logic [     GROUPS-1:0][   PADDED_WIDTH-1:0] group_rdata_q;
+      logic [            2:0]                      read_valid_q;
+      logic [            2:0][    GROUP_WIDTH-1:0] read_group_q;
+      logic [GROUP_WIDTH-1:0]                      read_group;
+      logic [GROUP_WIDTH-1:0]                      write_group;
+      logic [PADDED_WIDTH-1:0]                     rdata_q;
+
+      // Find the group of each request
+      assign read_group  = GROUP_WIDTH'(read_row >> GROUP_ROW_BITS);
+      assign write_group = GROUP_WIDTH'(write_row >> GROUP_ROW_BITS);
+
+      // Track the group of each read to the final select
+      always_ff @(posedge clk) begin
+        read_valid_q <= {read_valid_q[1:0], re};
       end
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          read_group_q[0] <= read_group;
+        end
+        if (read_valid_q[0]) begin
+          read_group_q[1] <= read_group_q[0];
+        end
+        if (read_valid_q[1]) begin
+          read_group_q[2] <= read_group_q[1];
+        end
+      end
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        localparam int unsigned FIRST_ROW = group * GROUP_ROWS;
+        localparam int unsigned LAST_ROW = (FIRST_ROW + GROUP_ROWS < ROWS) ?
+            FIRST_ROW + GROUP_ROWS - 1 : ROWS - 1;
+        logic                                    read_hit;
+        logic                                    write_hit;
+        logic [GROUP_ROWS-1:0][PADDED_WIDTH-1:0] local_rdata;
+        logic [LOCAL_WIDTH-1:0]                  local_read_row;
+        logic [LOCAL_WIDTH-1:0]                  local_write_row;
+
+        assign read_hit  = re && (read_group == GROUP_WIDTH'(group));
+        assign write_hit = we && (write_group == GROUP_WIDTH'(group));
+
+        // Register the requests beside the group
+        always_ff @(posedge clk) begin
+          group_read_q[group]  <= read_hit;
+          group_write_q[group] <= write_hit;
+        end
+
+        always_ff @(posedge clk) begin
+          if (read_hit) begin
+            group_raddr_q[group] <= raddr_wide;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (write_hit) begin
+            group_waddr_q[group] <= waddr_wide;
+            group_wdata_q[group] <= wdata_padded;
+          end
+        end
+
+        // Remember the row of a group read
+        assign local_read_row = (GROUP_ROW_BITS > 0) ?
+            LOCAL_WIDTH'(group_raddr_q[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
+        assign local_write_row = (GROUP_ROW_BITS > 0) ?
+            LOCAL_WIDTH'(group_waddr_q[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
+
+        always_ff @(posedge clk) begin
+          group_out_q[group] <= group_read_q[group];
+        end
+
+        always_ff @(posedge clk) begin
+          if (group_read_q[group]) begin
+            group_row_q[group] <= local_read_row;
+          end
+        end
+
+        // Register the read data beside the group
+        for (genvar slot = 0; slot < GROUP_ROWS; slot++) begin : g_slot
+          if (FIRST_ROW + slot < ROWS) begin : g_used
+            assign local_rdata[slot] = row_rdata[FIRST_ROW+slot];
+          end else begin : g_empty
+            assign local_rdata[slot] = '0;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (group_out_q[group]) begin
+            group_rdata_q[group] <= local_rdata[group_row_q[group]];
+          end
+        end
+
+        for (genvar row = FIRST_ROW; row <= LAST_ROW; row++) begin : g_row
+          assign row_read[row] = group_read_q[group] &&
+              (local_read_row == LOCAL_WIDTH'(row - FIRST_ROW));
+          assign row_raddr[row] = group_raddr_q[group][TILE_ADDR_WIDTH-1:0];
+          assign row_write[row] = group_write_q[group] &&
+              (local_write_row == LOCAL_WIDTH'(row - FIRST_ROW));
+          assign row_waddr[row] = group_waddr_q[group][TILE_ADDR_WIDTH-1:0];
+          assign row_wdata[row] = group_wdata_q[group];
+        end
+      end
+
+      // Select the group in a second register
+      always_ff @(posedge clk) begin
+        if (read_valid_q[2]) begin
+          rdata_q <= group_rdata_q[read_group_q[2]];
+        end
+      end
+
+      assign rdata_padded = rdata_q;
+
+    end else begin : g_direct
+      logic [ROW_WIDTH-1:0] read_row_q;
+
+      // Remember the row of a read
+      always_ff @(posedge clk) begin
+        if (re) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        assign row_read[row] = re && (read_row == ROW_WIDTH'(row));
+        assign row_raddr[row] = raddr_wide[TILE_ADDR_WIDTH-1:0];
+        assign row_write[row] = we && (write_row == ROW_WIDTH'(row));
+        assign row_waddr[row] = waddr_wide[TILE_ADDR_WIDTH-1:0];
+        assign row_wdata[row] = wdata_padded;
+      end
+
+      // Select the row that was read
+      assign rdata_padded = row_rdata[read_row_q];
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_read;
-      logic row_write;
-
-      assign row_read  = re && (read_row == ROW_WIDTH'(row));
-      assign row_write = we && (write_row == ROW_WIDTH'(row));
-
       for (genvar col = 0; col < COLS; col++) begin : g_col
         case (KIND)
           MACRO_128X64: begin : g_128x64
             fakeregfile_128x64 u_tile (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (tile_raddr),
+              .ren_in   (row_read[row]),
+              .raddr_in (row_raddr[row]),
               .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (row_write),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (row_write[row]),
+              .waddr_in (row_waddr[row]),
+              .wdata_in (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
             );
           end
@@ -141,12 +283,12 @@ module mfrb_ram_1r1w #(
             fakeregfile_64x64 u_tile (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (tile_raddr),
+              .ren_in   (row_read[row]),
+              .raddr_in (row_raddr[row]),
               .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (row_write),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (row_write[row]),
+              .waddr_in (row_waddr[row]),
+              .wdata_in (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
             );
           end
@@ -154,12 +296,12 @@ module mfrb_ram_1r1w #(
             fakeregfile_32x46 u_tile (
               .rclk     (clk),
               .wclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (tile_raddr),
+              .ren_in   (row_read[row]),
+              .raddr_in (row_raddr[row]),
               .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (row_write),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (row_write[row]),
+              .waddr_in (row_waddr[row]),
+              .wdata_in (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
             );
           end
@@ -167,8 +309,6 @@ module mfrb_ram_1r1w #(
       end
     end
 
-    // Select the row that was read
-    assign rdata_padded = row_rdata[read_row_q];
     assign rdata = rdata_padded[WIDTH-1:0];
 
     if (PADDED_WIDTH > WIDTH) begin : g_pad
@@ -181,17 +321,70 @@ module mfrb_ram_1r1w #(
   end else begin : g_flop
     logic [WIDTH-1:0] mem[DEPTH];
 
-    // Write
-    always_ff @(posedge clk) begin
-      if (we) begin
-        mem[waddr] <= wdata;
-      end
-    end
+    if (PIPELINED) begin : g_pipe
+      logic                             read_q;
+      logic [ADDR_WIDTH-1:0]            raddr_q;
+      logic                             write_q;
+      logic [ADDR_WIDTH-1:0]            waddr_q;
+      logic [     WIDTH-1:0]            wdata_q;
+      logic [           1:0]            read_valid_q;
+      logic [           2:0][WIDTH-1:0] data_q;
 
-    // Read the old word on a collision
-    always_ff @(posedge clk) begin
-      if (re) begin
-        rdata <= mem[raddr];
+      // Register the requests
+      always_ff @(posedge clk) begin
+        read_q  <= re;
+        write_q <= we;
+      end
+
+      always_ff @(posedge clk) begin
+        if (re) begin
+          raddr_q <= raddr;
+        end
+        if (we) begin
+          waddr_q <= waddr;
+          wdata_q <= wdata;
+        end
+      end
+
+      // Write
+      always_ff @(posedge clk) begin
+        if (write_q) begin
+          mem[waddr_q] <= wdata_q;
+        end
+      end
+
+      // Read the old word on a collision, then delay to the macro latency
+      always_ff @(posedge clk) begin
+        read_valid_q <= {read_valid_q[0], read_q};
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_q) begin
+          data_q[0] <= mem[raddr_q];
+        end
+        if (read_valid_q[0]) begin
+          data_q[1] <= data_q[0];
+        end
+        if (read_valid_q[1]) begin
+          data_q[2] <= data_q[1];
+        end
+      end
+
+      assign rdata = data_q[2];
+
+    end else begin : g_direct
+      // Write
+      always_ff @(posedge clk) begin
+        if (we) begin
+          mem[waddr] <= wdata;
+        end
+      end
+
+      // Read the old word on a collision
+      always_ff @(posedge clk) begin
+        if (re) begin
+          rdata <= mem[raddr];
+        end
       end
     end
   end

@@ -1,9 +1,11 @@
 // Single-port RAM wrapper
 
 module mfrb_ram_sp #(
-  parameter  int unsigned DEPTH      = 256,
-  parameter  int unsigned WIDTH      = 32,
-  localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned DEPTH        = 256,
+  parameter  int unsigned WIDTH        = 32,
+  parameter  bit          PIPELINED    = 1'b0,
+  localparam int unsigned ADDR_WIDTH   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned READ_LATENCY = PIPELINED ? 4 : 1
 ) (
   input  logic                  clk,
   input  logic                  en,
@@ -13,8 +15,13 @@ module mfrb_ram_sp #(
   output logic [     WIDTH-1:0] rdata
 );
 
-  // A read returns data one cycle after en with we low. A write cycle leaves
-  // rdata undefined.
+  // A read returns data READ_LATENCY cycles after en with we low. Without
+  // PIPELINED a write cycle leaves rdata undefined, with it rdata holds until
+  // the next read returns. A pipelined RAM registers its inputs once per group
+  // of up to eight macros and its read data beside each group, then selects
+  // the group in a second register, so no register drives a die's width of
+  // macros and no select is wider than eight. Its flop view has the same
+  // latency.
 
   // Tile arrays over 4,096 bits onto macros in synthesis
 `ifdef MFRB_ASAP7_MACROS
@@ -96,92 +103,213 @@ module mfrb_ram_sp #(
     localparam int unsigned ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE_ADDR_WIDTH = TILE_ADDR_WIDTH + ROW_WIDTH;
     localparam int unsigned PADDED_WIDTH = COLS * TILE_WIDTH;
+    localparam int unsigned GROUP_MACROS = 8;
+    localparam int unsigned GROUP_ROW_BITS = (COLS >= GROUP_MACROS) ? 0 :
+        $clog2(GROUP_MACROS / COLS + 1) - 1;
+    localparam int unsigned GROUP_ROWS = 1 << GROUP_ROW_BITS;
+    localparam int unsigned LOCAL_WIDTH = (GROUP_ROW_BITS > 0) ? GROUP_ROW_BITS : 1;
+    localparam int unsigned GROUPS = ceil_div(ROWS, GROUP_ROWS);
+    localparam int unsigned GROUP_WIDTH = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-    logic [WIDE_ADDR_WIDTH-1:0]                   addr_wide;
-    logic [TILE_ADDR_WIDTH-1:0]                   tile_addr;
-    logic [      ROW_WIDTH-1:0]                   row_select;
-    logic [      ROW_WIDTH-1:0]                   read_row_q;
-    logic [   PADDED_WIDTH-1:0]                   wdata_padded;
-    logic [           ROWS-1:0][PADDED_WIDTH-1:0] row_rdata;
-    logic [   PADDED_WIDTH-1:0]                   rdata_padded;
+    logic [WIDE_ADDR_WIDTH-1:0]                      addr_wide;
+    logic [      ROW_WIDTH-1:0]                      row_select;
+    logic [   PADDED_WIDTH-1:0]                      wdata_padded;
+    logic [           ROWS-1:0]                      row_enable;
+    logic [           ROWS-1:0]                      row_write;
+    logic [           ROWS-1:0][TILE_ADDR_WIDTH-1:0] row_addr;
+    logic [           ROWS-1:0][   PADDED_WIDTH-1:0] row_wdata;
+    logic [           ROWS-1:0][   PADDED_WIDTH-1:0] row_rdata;
+    logic [   PADDED_WIDTH-1:0]                      rdata_padded;
 
     // Split the address into row and tile address
     assign addr_wide = WIDE_ADDR_WIDTH'(addr);
-    assign tile_addr = addr_wide[TILE_ADDR_WIDTH-1:0];
     assign row_select = (ROWS > 1) ? addr_wide[WIDE_ADDR_WIDTH-1:TILE_ADDR_WIDTH] : '0;
     assign wdata_padded = PADDED_WIDTH'(wdata);
 
-    // Remember the row of a read
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        read_row_q <= row_select;
+    if (PIPELINED) begin : g_pipe
+      logic [ GROUPS-1:0]                      group_enable_q;
+      logic [ GROUPS-1:0]                      group_write_q;
+      logic [ GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_addr_q;
+      logic [ GROUPS-1:0][   PADDED_WIDTH-1:0] group_wdata_q;
+      logic [ GROUPS-1:0]                      group_read_q;
+      logic [ GROUPS-1:0][    LOCAL_WIDTH-1:0] group_row_q;
+      logic [ GROUPS-1:0][   PADDED_WIDTH-1:0] group_rdata_q;
+      logic [        2:0]                      read_valid_q;
+      logic [        2:0][    GROUP_WIDTH-1:0] read_group_q;
+      logic [GROUP_WIDTH-1:0]                  group_select;
+      logic [PADDED_WIDTH-1:0]                 rdata_q;
+
+      // Find the group of the request
+      assign group_select = GROUP_WIDTH'(row_select >> GROUP_ROW_BITS);
+
+      // Track the group of each read to the final select
+      always_ff @(posedge clk) begin
+        read_valid_q <= {read_valid_q[1:0], en && !we};
       end
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_group_q[0] <= group_select;
+        end
+        if (read_valid_q[0]) begin
+          read_group_q[1] <= read_group_q[0];
+        end
+        if (read_valid_q[1]) begin
+          read_group_q[2] <= read_group_q[1];
+        end
+      end
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        localparam int unsigned FIRST_ROW = group * GROUP_ROWS;
+        localparam int unsigned LAST_ROW = (FIRST_ROW + GROUP_ROWS < ROWS) ?
+            FIRST_ROW + GROUP_ROWS - 1 : ROWS - 1;
+        logic                                    hit;
+        logic [GROUP_ROWS-1:0][PADDED_WIDTH-1:0] local_rdata;
+        logic [LOCAL_WIDTH-1:0]                  local_row;
+
+        assign hit = en && (group_select == GROUP_WIDTH'(group));
+
+        // Register the request beside the group
+        always_ff @(posedge clk) begin
+          group_enable_q[group] <= hit;
+        end
+
+        always_ff @(posedge clk) begin
+          if (hit) begin
+            group_write_q[group] <= we;
+            group_addr_q[group]  <= addr_wide;
+            group_wdata_q[group] <= wdata_padded;
+          end
+        end
+
+        // Remember the row of a group read
+        assign local_row = (GROUP_ROW_BITS > 0) ?
+            LOCAL_WIDTH'(group_addr_q[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
+
+        always_ff @(posedge clk) begin
+          group_read_q[group] <= group_enable_q[group] && !group_write_q[group];
+        end
+
+        always_ff @(posedge clk) begin
+          if (group_enable_q[group] && !group_write_q[group]) begin
+            group_row_q[group] <= local_row;
+          end
+        end
+
+        // Register the read data beside the group
+        for (genvar slot = 0; slot < GROUP_ROWS; slot++) begin : g_slot
+          if (FIRST_ROW + slot < ROWS) begin : g_used
+            assign local_rdata[slot] = row_rdata[FIRST_ROW+slot];
+          end else begin : g_empty
+            assign local_rdata[slot] = '0;
+          end
+        end
+
+        always_ff @(posedge clk) begin
+          if (group_read_q[group]) begin
+            group_rdata_q[group] <= local_rdata[group_row_q[group]];
+          end
+        end
+
+        for (genvar row = FIRST_ROW; row <= LAST_ROW; row++) begin : g_row
+          assign row_enable[row] = group_enable_q[group] &&
+              (local_row == LOCAL_WIDTH'(row - FIRST_ROW));
+          assign row_write[row] = group_write_q[group];
+          assign row_addr[row] = group_addr_q[group][TILE_ADDR_WIDTH-1:0];
+          assign row_wdata[row] = group_wdata_q[group];
+        end
+      end
+
+      // Select the group in a second register
+      always_ff @(posedge clk) begin
+        if (read_valid_q[2]) begin
+          rdata_q <= group_rdata_q[read_group_q[2]];
+        end
+      end
+
+      assign rdata_padded = rdata_q;
+
+    end else begin : g_direct
+      logic [ROW_WIDTH-1:0] read_row_q;
+
+      // Remember the row of a read
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row_q <= row_select;
+        end
+      end
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        assign row_enable[row] = en && (row_select == ROW_WIDTH'(row));
+        assign row_write[row] = we;
+        assign row_addr[row] = addr_wide[TILE_ADDR_WIDTH-1:0];
+        assign row_wdata[row] = wdata_padded;
+      end
+
+      // Select the row that was read
+      assign rdata_padded = row_rdata[read_row_q];
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_enable;
-
-      assign row_enable = en && (row_select == ROW_WIDTH'(row));
-
       for (genvar col = 0; col < COLS; col++) begin : g_col
         case (KIND)
           MACRO_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_tile (
               .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (row_enable[row]),
+              .we_in  (row_write[row]),
+              .addr_in(row_addr[row]),
+              .wd_in  (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           MACRO_256X256: begin : g_256x256
             fakeram7_256x256 u_tile (
               .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (row_enable[row]),
+              .we_in  (row_write[row]),
+              .addr_in(row_addr[row]),
+              .wd_in  (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           MACRO_256X128: begin : g_256x128
             fakeram_256x128 u_tile (
               .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (row_enable[row]),
+              .we_in  (row_write[row]),
+              .addr_in(row_addr[row]),
+              .wd_in  (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           MACRO_256X64: begin : g_256x64
             fakeram_256x64 u_tile (
               .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (row_enable[row]),
+              .we_in  (row_write[row]),
+              .addr_in(row_addr[row]),
+              .wd_in  (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           MACRO_256X32: begin : g_256x32
             fakeram7_256x32 u_tile (
               .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (row_enable[row]),
+              .we_in  (row_write[row]),
+              .addr_in(row_addr[row]),
+              .wd_in  (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
           MACRO_128X64: begin : g_128x64
             fakeram7_128x64 u_tile (
               .clk    (clk),
-              .ce_in  (row_enable),
-              .we_in  (we),
-              .addr_in(tile_addr),
-              .wd_in  (wdata_padded[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (row_enable[row]),
+              .we_in  (row_write[row]),
+              .addr_in(row_addr[row]),
+              .wd_in  (row_wdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
             );
           end
@@ -189,8 +317,6 @@ module mfrb_ram_sp #(
       end
     end
 
-    // Select the row that was read
-    assign rdata_padded = row_rdata[read_row_q];
     assign rdata = rdata_padded[WIDTH-1:0];
 
     if (PADDED_WIDTH > WIDTH) begin : g_pad
@@ -203,17 +329,66 @@ module mfrb_ram_sp #(
   end else begin : g_flop
     logic [WIDTH-1:0] mem[DEPTH];
 
-    // Write
-    always_ff @(posedge clk) begin
-      if (en && we) begin
-        mem[addr] <= wdata;
-      end
-    end
+    if (PIPELINED) begin : g_pipe
+      logic                  enable_q;
+      logic                  write_q;
+      logic [ADDR_WIDTH-1:0] addr_q;
+      logic [     WIDTH-1:0] wdata_q;
+      logic [           1:0] read_valid_q;
+      logic [           2:0][WIDTH-1:0] data_q;
 
-    // Read
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        rdata <= mem[addr];
+      // Register the request
+      always_ff @(posedge clk) begin
+        enable_q <= en;
+      end
+
+      always_ff @(posedge clk) begin
+        if (en) begin
+          write_q <= we;
+          addr_q  <= addr;
+          wdata_q <= wdata;
+        end
+      end
+
+      // Write
+      always_ff @(posedge clk) begin
+        if (enable_q && write_q) begin
+          mem[addr_q] <= wdata_q;
+        end
+      end
+
+      // Read, then delay to the latency of the macro view
+      always_ff @(posedge clk) begin
+        read_valid_q <= {read_valid_q[0], enable_q && !write_q};
+      end
+
+      always_ff @(posedge clk) begin
+        if (enable_q && !write_q) begin
+          data_q[0] <= mem[addr_q];
+        end
+        if (read_valid_q[0]) begin
+          data_q[1] <= data_q[0];
+        end
+        if (read_valid_q[1]) begin
+          data_q[2] <= data_q[1];
+        end
+      end
+
+      assign rdata = data_q[2];
+
+    end else begin : g_direct
+      // Write
+      always_ff @(posedge clk) begin
+        if (en && we) begin
+          mem[addr] <= wdata;
+        end
+      end
+
+      // Read
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          rdata <= mem[addr];
+        end
       end
     end
   end

@@ -37,8 +37,9 @@ bind mfrb_fifo_ram mfrb_fifo_chk #(
 );
 
 bind mfrb_ram_1r1w mfrb_ram_chk #(
-  .DEPTH(DEPTH),
-  .WIDTH(WIDTH)
+  .DEPTH       (DEPTH),
+  .WIDTH       (WIDTH),
+  .READ_LATENCY(READ_LATENCY)
 ) u_ram_chk (
   .clk  (clk),
   .re   (re),
@@ -50,8 +51,9 @@ bind mfrb_ram_1r1w mfrb_ram_chk #(
 );
 
 bind mfrb_ram_sp mfrb_ram_chk #(
-  .DEPTH(DEPTH),
-  .WIDTH(WIDTH)
+  .DEPTH       (DEPTH),
+  .WIDTH       (WIDTH),
+  .READ_LATENCY(READ_LATENCY)
 ) u_ram_chk (
   .clk  (clk),
   .re   (en && !we),

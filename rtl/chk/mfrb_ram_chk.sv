@@ -1,9 +1,10 @@
 // RAM wrapper checker
 
 module mfrb_ram_chk #(
-  parameter  int unsigned DEPTH      = 256,
-  parameter  int unsigned WIDTH      = 32,
-  localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter  int unsigned DEPTH        = 256,
+  parameter  int unsigned WIDTH        = 32,
+  parameter  int unsigned READ_LATENCY = 1,
+  localparam int unsigned ADDR_WIDTH   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic                  clk,
   input logic                  re,
@@ -19,6 +20,7 @@ module mfrb_ram_chk #(
   // RAM does, and words never written are not checked.
 
   typedef struct packed {
+    logic             valid;
     logic             known;
     logic [WIDTH-1:0] data;
   } expect_t;
@@ -38,13 +40,16 @@ module mfrb_ram_chk #(
     edge_seen <= 1'b1;
   end
 
-  // Retire the last read, sample the old word, then apply the write
+  // Keep one entry per edge for READ_LATENCY edges, sample the old word on a
+  // read, then apply the write
   always_ff @(posedge clk) begin
-    if (expect_queue.size() != 0) begin
+    if (expect_queue.size() == READ_LATENCY) begin
       void'(expect_queue.pop_front());
     end
-    if (re) begin
-      expect_queue.push_back(shadow_mem.exists(int'(raddr)) ? {1'b1, shadow_mem[int'(raddr)]} : '0);
+    if (re && shadow_mem.exists(int'(raddr))) begin
+      expect_queue.push_back({2'b11, shadow_mem[int'(raddr)]});
+    end else begin
+      expect_queue.push_back({re, 1'b0, WIDTH'(0)});
     end
     if (we) begin
       shadow_mem[int'(waddr)] = wdata;
@@ -52,7 +57,7 @@ module mfrb_ram_chk #(
   end
 
   always_comb begin
-    check_valid = expect_queue.size() != 0;
+    check_valid = expect_queue.size() == READ_LATENCY && expect_queue[0].valid;
     check_word  = check_valid ? expect_queue[0] : '0;
   end
 

@@ -33,3 +33,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
 
 // The cut-out copy sees a new epoch by its start sample only and does not look at the generation bit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_cutout_copy.sv" -match "*'ring_q'[145]*"
+
+// The RAM wrappers state their read latency for the bound checker and their users
+lint_off -rule UNUSEDPARAM -file "*rtl/mfrb_ram_*.sv" -match "*'READ_LATENCY'*"

@@ -1,7 +1,8 @@
 // RAM wrapper stimulus and scoreboard
 
 module mfrb_prim_ram_env #(
-  parameter bit          TWO_PORT = 1'b0,
+  parameter bit          TWO_PORT  = 1'b0,
+  parameter bit          PIPELINED = 1'b0,
   parameter int unsigned WIDTH    = 8,
   parameter int unsigned DEPTH    = 64,
   parameter string       NAME     = "ram"
@@ -13,6 +14,13 @@ module mfrb_prim_ram_env #(
 
   localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned HOT_WORDS = 8;
+  localparam int unsigned LATENCY = PIPELINED ? 4 : 1;
+
+  typedef struct {
+    bit               valid;
+    bit               known;
+    logic [WIDTH-1:0] data;
+  } pending_t;
 
   logic                         read_enable;
   logic        [ADDR_WIDTH-1:0] read_addr;
@@ -22,16 +30,15 @@ module mfrb_prim_ram_env #(
   logic        [     WIDTH-1:0] read_data;
 
   logic        [     WIDTH-1:0] model_mem       [int unsigned];
-  bit                           pending_valid;
-  bit                           pending_known;
-  logic        [     WIDTH-1:0] pending_data;
+  pending_t                     pending_queue   [$];
   int unsigned                  collision_count;
 
   // Device under test
   if (TWO_PORT) begin : g_two_port
     mfrb_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .PIPELINED(PIPELINED)
     ) u_dut (
       .clk  (clk),
       .re   (read_enable),
@@ -52,8 +59,9 @@ module mfrb_prim_ram_env #(
     assign port_addr   = write_enable ? write_addr : read_addr;
 
     mfrb_ram_sp #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .PIPELINED(PIPELINED)
     ) u_dut (
       .clk  (clk),
       .en   (port_enable),
@@ -84,7 +92,6 @@ module mfrb_prim_ram_env #(
     error_count = 0;
     read_count = 0;
     collision_count = 0;
-    pending_valid = 1'b0;
     read_enable = 1'b0;
     write_enable = 1'b0;
     read_addr = '0;
@@ -92,27 +99,33 @@ module mfrb_prim_ram_env #(
     write_data = '0;
   end
 
-  // Check the read of the last cycle, update the model, drive the next cycle
+  // Check the read that is due, update the model, drive the next cycle
   always @(posedge clk) begin
     automatic bit read_taken = read_enable && (TWO_PORT || !write_enable);
+    automatic pending_t entry = '{default: '0};
 
-    if (pending_valid && pending_known) begin
-      if (read_data != pending_data) begin
-        $display("[%s] error: read %h, expected %h", NAME, read_data, pending_data);
-        error_count++;
+    if (pending_queue.size() == LATENCY) begin
+      entry = pending_queue.pop_front();
+      if (entry.valid && entry.known) begin
+        if (read_data != entry.data) begin
+          $display("[%s] error: read %h, expected %h", NAME, read_data, entry.data);
+          error_count++;
+        end
+        read_count++;
       end
-      read_count++;
     end
 
     // Sample the old word before the write lands
-    pending_valid = read_taken;
+    entry = '{default: '0};
+    entry.valid = read_taken;
     if (read_taken) begin
-      pending_known = model_mem.exists(int'(read_addr));
-      pending_data  = pending_known ? model_mem[int'(read_addr)] : '0;
+      entry.known = model_mem.exists(int'(read_addr));
+      entry.data  = entry.known ? model_mem[int'(read_addr)] : '0;
       if (write_enable && read_addr == write_addr) begin
         collision_count++;
       end
     end
+    pending_queue.push_back(entry);
     if (write_enable) begin
       model_mem[int'(write_addr)] = write_data;
     end

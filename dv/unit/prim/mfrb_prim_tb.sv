@@ -6,7 +6,7 @@ module mfrb_prim_tb;
 
   localparam int unsigned RESET_STAGES = 2;
   localparam int unsigned NUM_FIFOS = 8;
-  localparam int unsigned NUM_RAMS = 6;
+  localparam int unsigned NUM_RAMS = 10;
   localparam int unsigned MIN_POPS = 500;
   localparam int unsigned MIN_READS = 500;
 
@@ -220,6 +220,55 @@ module mfrb_prim_tb;
     .clk        (clk),
     .error_count(ram_errors[5]),
     .read_count (ram_reads[5])
+  );
+
+  // Pipelined RAM wrappers, several macro groups in the macro view
+  mfrb_prim_ram_env #(
+    .TWO_PORT (1'b0),
+    .PIPELINED(1'b1),
+    .WIDTH    (16),
+    .DEPTH    (200),
+    .NAME     ("ram sp pipelined 200x16")
+  ) u_sp_pipe_small (
+    .clk        (clk),
+    .error_count(ram_errors[6]),
+    .read_count (ram_reads[6])
+  );
+
+  mfrb_prim_ram_env #(
+    .TWO_PORT (1'b0),
+    .PIPELINED(1'b1),
+    .WIDTH    (64),
+    .DEPTH    (2600),
+    .NAME     ("ram sp pipelined 2600x64")
+  ) u_sp_pipe_groups (
+    .clk        (clk),
+    .error_count(ram_errors[7]),
+    .read_count (ram_reads[7])
+  );
+
+  mfrb_prim_ram_env #(
+    .TWO_PORT (1'b1),
+    .PIPELINED(1'b1),
+    .WIDTH    (64),
+    .DEPTH    (1200),
+    .NAME     ("ram 1r1w pipelined 1200x64")
+  ) u_dual_pipe_groups (
+    .clk        (clk),
+    .error_count(ram_errors[8]),
+    .read_count (ram_reads[8])
+  );
+
+  mfrb_prim_ram_env #(
+    .TWO_PORT (1'b1),
+    .PIPELINED(1'b1),
+    .WIDTH    (150),
+    .DEPTH    (500),
+    .NAME     ("ram 1r1w pipelined 500x150")
+  ) u_dual_pipe_wide (
+    .clk        (clk),
+    .error_count(ram_errors[9]),
+    .read_count (ram_reads[9])
   );
 
   // Cycle watchdog
