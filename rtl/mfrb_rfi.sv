@@ -57,7 +57,6 @@ module mfrb_rfi
   logic zdm_admit_desc_ok;
   logic zdm_admit_beat_ok;
   logic zdm_admit_buffer;
-  logic stat_admit_hazard_s0;
   logic [NUM_BEAMS-1:0] beam_valid_q;
   logic [BEAM_W-1:0] spectrum_beam_q;
   logic spectrum_seed_q;
@@ -78,13 +77,13 @@ module mfrb_rfi
   logic [NUM_BANKS-1:0] cfg_zdm_en;
 
   // Statistics to buffers
-  logic stat_zdm_valid_s5;
-  logic stat_zdm_buffer_s5;
-  logic [FE_BEAT_W-1:0] stat_zdm_beat_s5;
-  logic [BANK_W-1:0] stat_zdm_bank_s5;
-  logic [FE_LANES-1:0][DC_W-1:0] stat_zdm_dev_s5;
-  logic [FE_LANES-1:0][STAT_W-1:0] stat_zdm_scale_s5;
-  logic [FE_LANES-1:0] stat_zdm_masked_s5;
+  logic stat_zdm_valid_s9;
+  logic stat_zdm_buffer_s9;
+  logic [FE_BEAT_W-1:0] stat_zdm_beat_s9;
+  logic [BANK_W-1:0] stat_zdm_bank_s9;
+  logic [FE_LANES-1:0][DC_W-1:0] stat_zdm_dev_s9;
+  logic [FE_LANES-1:0][STAT_W-1:0] stat_zdm_scale_s9;
+  logic [FE_LANES-1:0] stat_zdm_masked_s9;
   logic stat_ctrl_idle;
   logic zdm_ctrl_idle;
 
@@ -148,12 +147,10 @@ module mfrb_rfi
     .unpack_ctrl_idle  (unpack_ctrl_idle)
   );
 
-  // Admit a descriptor or a beat when the buffers and statistics allow it
-  assign admit_unpack_ready = unpack_is_desc ? zdm_admit_desc_ok :
-                              (zdm_admit_beat_ok && !stat_admit_hazard_s0);
+  // Admit a descriptor or a beat when the zero-DM buffers allow it
+  assign admit_unpack_ready = unpack_is_desc ? zdm_admit_desc_ok : zdm_admit_beat_ok;
   assign admit_desc_s0 = unpack_valid && unpack_is_desc && zdm_admit_desc_ok;
-  assign admit_beat_s0 = unpack_valid && !unpack_is_desc && zdm_admit_beat_ok &&
-                         !stat_admit_hazard_s0;
+  assign admit_beat_s0 = unpack_valid && !unpack_is_desc && zdm_admit_beat_ok;
 
   // Track the beam valid bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -227,7 +224,6 @@ module mfrb_rfi
     .admit_stat_seed_s0      (spectrum_seed_q),
     .admit_stat_seed_mean_s0 (spectrum_seed_mean_q),
     .admit_stat_seed_scale_s0(spectrum_seed_scale_q),
-    .stat_admit_hazard_s0    (stat_admit_hazard_s0),
     .cfg_mask_s1             (cfg_mask_s1),
     .cfg_clip_k              (cfg_clip_k),
     .cfg_mean_shift          (cfg_mean_shift),
@@ -242,18 +238,19 @@ module mfrb_rfi
     .stat_ram_we             (stat_ram_we),
     .stat_ram_waddr          (stat_ram_waddr),
     .stat_ram_wdata          (stat_ram_wdata),
-    .stat_zdm_valid_s5       (stat_zdm_valid_s5),
-    .stat_zdm_buffer_s5      (stat_zdm_buffer_s5),
-    .stat_zdm_beat_s5        (stat_zdm_beat_s5),
-    .stat_zdm_bank_s5        (stat_zdm_bank_s5),
-    .stat_zdm_dev_s5         (stat_zdm_dev_s5),
-    .stat_zdm_scale_s5       (stat_zdm_scale_s5),
-    .stat_zdm_masked_s5      (stat_zdm_masked_s5),
+    .stat_zdm_valid_s9       (stat_zdm_valid_s9),
+    .stat_zdm_buffer_s9      (stat_zdm_buffer_s9),
+    .stat_zdm_beat_s9        (stat_zdm_beat_s9),
+    .stat_zdm_bank_s9        (stat_zdm_bank_s9),
+    .stat_zdm_dev_s9         (stat_zdm_dev_s9),
+    .stat_zdm_scale_s9       (stat_zdm_scale_s9),
+    .stat_zdm_masked_s9      (stat_zdm_masked_s9),
     .stat_ctrl_idle          (stat_ctrl_idle)
   );
 
-  // Split the statistics RAM by the top address bit. Each half has half the
-  // macro rows, which shortens the read select ahead of the first register.
+  // Split the statistics RAM by the top address bit and pipeline both halves.
+  // At the full size a half has eight macro groups, so the wrapper's group
+  // select stays at eight ways and the half select waits for the next register.
   for (genvar half = 0; half < STAT_HALVES; half++) begin : g_stat_half
     logic half_re;
     logic half_we;
@@ -262,8 +259,9 @@ module mfrb_rfi
     assign half_we = stat_ram_we && (stat_ram_waddr[STAT_ADDR_W-1] == 1'(half));
 
     mfrb_ram_1r1w #(
-      .DEPTH(HALF_DEPTH),
-      .WIDTH(STAT_WORD_W)
+      .DEPTH    (HALF_DEPTH),
+      .WIDTH    (STAT_WORD_W),
+      .PIPELINED(1'b1)
     ) u_stat_ram (
       .clk  (clk),
       .re   (half_re),
@@ -290,13 +288,13 @@ module mfrb_rfi
     .zdm_admit_buffer  (zdm_admit_buffer),
     .sel_bank_s1       (sel_bank_s1),
     .cfg_zdm_en        (cfg_zdm_en),
-    .stat_zdm_valid_s4 (stat_zdm_valid_s5),
-    .stat_zdm_buffer_s4(stat_zdm_buffer_s5),
-    .stat_zdm_beat_s4  (stat_zdm_beat_s5),
-    .stat_zdm_bank_s4  (stat_zdm_bank_s5),
-    .stat_zdm_dev_s4   (stat_zdm_dev_s5),
-    .stat_zdm_scale_s4 (stat_zdm_scale_s5),
-    .stat_zdm_masked_s4(stat_zdm_masked_s5),
+    .stat_zdm_valid_s4 (stat_zdm_valid_s9),
+    .stat_zdm_buffer_s4(stat_zdm_buffer_s9),
+    .stat_zdm_beat_s4  (stat_zdm_beat_s9),
+    .stat_zdm_bank_s4  (stat_zdm_bank_s9),
+    .stat_zdm_dev_s4   (stat_zdm_dev_s9),
+    .stat_zdm_scale_s4 (stat_zdm_scale_s9),
+    .stat_zdm_masked_s4(stat_zdm_masked_s9),
     .buffer_ram_re     (buffer_ram_re),
     .buffer_ram_raddr  (buffer_ram_raddr),
     .buffer_ram_rdata  (buffer_ram_rdata),
