@@ -120,7 +120,24 @@ void test_normal(TopHarness& h) {
   h.progress("300 periods back to back");
   h.stream.valid_gap_percent = 0;
   h.stream.packet_gap_max = 0;
+  uint64_t begin = h.cycle();
+  uint64_t packets = h.stream.packets_sent();
   traffic.run(300);
+
+  // Time the front end from the first packet to idle
+  h.drain_stream();
+  while ((h.read(MFRB_STATUS) & MFRB_STATUS_FRONT_END_IDLE) == 0) {
+    if (h.cycle() - begin > 2000000) {
+      h.check(false, "front end not idle after the back-to-back periods");
+      break;
+    }
+    h.run(8);
+  }
+  uint64_t spent = h.cycle() - begin;
+  packets = h.stream.packets_sent() - packets;
+  h.progress("front end: %llu spectra in %llu cycles, %.2f cycles a spectrum",
+             (unsigned long long)packets, (unsigned long long)spent,
+             packets > 0 ? double(spent) / double(packets) : 0.0);
   report_counts(h);
 }
 
