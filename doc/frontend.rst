@@ -92,6 +92,68 @@ one spectrum of ``Dc`` and ``S`` values locally and subtracts ``Z`` in a second
 pass over them. It keeps two such buffers, so the first pass of the next
 spectrum overlaps the second pass of this one.
 
+RFI pipeline
+------------
+
+The RFI unit admits one item a cycle, either a descriptor or a beat of four
+channels, so a spectrum takes ``NUM_CHANNELS / 4 + 1`` cycles (257 at the full
+size). A beat is admitted when the zero-DM buffer of its spectrum has room for
+it. The first pass then runs through twelve stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - 1
+     - beat, bank and static mask registered, statistics read issued
+   * - 2 to 5
+     - read in flight in the statistics RAM
+   * - 6
+     - both RAM halves registered, half and seed select, ``D``, automatic
+       mask, the two nibble products of ``K * S``
+   * - 7
+     - clip limit ``L``
+   * - 8
+     - clip and replacement, giving ``Dc``
+   * - 9
+     - ``Dc``, ``S`` and the mask bit written to the zero-DM buffer, mean step
+       and ``|Dc|``
+   * - 10
+     - ``M'``
+   * - 11
+     - ``S'``
+   * - 12
+     - statistics word written back
+
+The statistics RAM holds one word per beam and beat, with ``M`` and ``S`` of
+its four channels (32 x 256 words of 128 bits at the full size). It is split
+into two halves by the top address bit, and each half uses the pipelined RAM
+wrapper. The wrapper registers the request and the read data beside every
+group of up to eight macros and selects the group in a second register, so a
+read returns four cycles after it is issued and a write lands one cycle after
+it is issued, in order with the reads. The flop view of the small
+configuration has the same latency. The half is selected in stage 6.
+
+A word is written back eleven cycles after it is read. The next read of the
+same word belongs to the next spectrum of the same beam and comes at least
+``NUM_CHANNELS / 4 + 1`` cycles after the first, because the rest of the
+spectrum and the next descriptor are admitted in between. Every read
+therefore sees the previous update, and the unit has no forwarding path and
+no stall for it. A configuration with fewer than 44 channels fails to
+elaborate, and the checker asserts that no word is read again before its
+write-back.
+
+The zero-DM sum of a spectrum is complete two cycles after its last beat
+leaves stage 9. Its second pass then reads the buffer at one beat a cycle
+while the output FIFO has room, and the next spectrum fills the other buffer
+meanwhile.
+
+In the small configuration the front end takes 18.43 cycles a spectrum over
+1,200 spectra sent back to back, against the 17 items of a 64-channel
+spectrum (``make test``, ``fe_normal``).
+
 Normalization
 -------------
 

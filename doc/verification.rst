@@ -193,9 +193,11 @@ the rings, counters and records of each test are compared with the model.
    * - ``fe_normal``
      - register reset values, ``pslverr`` outside the map, a write to a
        read-only register, 600 periods in every beam with per-beam mean and
-       sigma, flagged spectra, valid gaps and back-to-back packets
+       sigma, flagged spectra, valid gaps and back-to-back packets, and the
+       front-end cycles per spectrum over the back-to-back periods
      - *Interface specification*: Registers, Packet format; *Front-end
-       processing*: Channel statistics, Normalization, Decimation
+       processing*: Channel statistics, RFI pipeline, Normalization,
+       Decimation
    * - ``fe_beam_sel``
      - ``BEAM_EXP_LO`` read in the APB access right after the ``BEAM_SEL``
        write, with beams at different positions
