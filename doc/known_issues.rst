@@ -78,17 +78,22 @@ Timing and area
    * - Item
      - State
    * - units that miss timing
-     - After placement at the slow corner (``make synth``), ``mfrb_rfi``
-       misses by 386.8 ps, ``mfrb_mm`` by 261.1 ps and the trial unit's
-       ``mfrb_trial_stats`` by 745.1 ps. The logic fits in every case, and
-       the wires fail. In ``mfrb_rfi`` the row select register of the
-       statistics RAM fans out across about 18,000 um2 of macros to the row
-       mux of every column. In ``mfrb_mm`` a write-valid input and the
+     - After placement at the slow corner (``make synth``), ``mfrb_mm``
+       misses by 261.1 ps and the trial unit's ``mfrb_trial_stats`` by
+       745.1 ps. The logic fits in both cases, and the wires fail. In
+       ``mfrb_mm`` a write-valid input and the
        reorder buffer's round-robin pick reach RAM macros through ten or more
        repeaters. In ``mfrb_trial_stats`` one address register drives 64
        macros spread over a 750 um die. The fix is to register the macro
        controls and read data at each macro group and select in a second
        registered stage. It is not made.
+   * - RFI unit timing
+     - ``mfrb_rfi`` missed by 386.8 ps after placement, because the row
+       select register of its statistics RAM drove the row mux of every
+       column across about 18,000 um2 of macros. Both halves of that RAM now
+       use the pipelined RAM wrapper, and their reads are issued from a
+       register. The changed unit has not been placed yet
+       (``make synth UNIT=mfrb_rfi CONFIG=full``).
    * - clustering unit
      - The old ``mfrb_cluster`` missed by 67.2 ps after placement, on a write
        decision with a fanout in the thousands. The decision is now one-hot
