@@ -559,6 +559,78 @@ void test_search_reset(TopHarness& h) {
   traffic.run(150);
 }
 
+void test_bank_fallback(TopHarness& h) {
+  varied_noise(h);
+  h.write(MFRB_LAG_LIMIT, 1024);
+
+  // Beams 0 to 2 commit a set and run until bank 0 is freed
+  Traffic traffic(h, 1000);
+  traffic.pace = kSearchPace;
+  traffic.mask = 0x7;
+  traffic.run(60);
+  const uint64_t first_eff = traffic.newest() + 40;
+  h.write(MFRB_SH_NORM_GAIN, 0x180);
+  h.commit(first_eff);
+  h.progress("set at %llu committed, waiting for bank 0 to be freed", (unsigned long long)first_eff);
+  uint32_t valid = 0;
+  for (int round = 0; round < 40; round++) {
+    traffic.run(32);
+    h.drain_stream();
+    valid = h.sync_banks();
+    if (!(valid & 1)) break;
+  }
+  h.check(!(valid & 1), "bank 0 still valid with every started beam past sample %llu",
+          (unsigned long long)first_eff);
+
+  // Commit a second set, so that two valid banks start after beam 3
+  const uint64_t second_eff = traffic.newest() + 40;
+  h.write(MFRB_SH_NORM_GAIN, 0x500);
+  h.commit(second_eff);
+  const uint32_t status = h.read(MFRB_COMMIT_STATUS);
+  const uint32_t banks = MFRB_COMMIT_STATUS_VALID_BANKS(status);
+  h.check(!(status & MFRB_COMMIT_STATUS_REFUSED) && __builtin_popcount(banks) == 2,
+          "second commit: COMMIT_STATUS 0x%x, expected two valid banks", status);
+
+  // Beam 3 starts 100 samples before every valid bank, inside the lag limit
+  const uint64_t start = first_eff - 100;
+  h.check(traffic.newest() - start < 1000, "beam 3 at %llu would lag the newest sample %llu by too much",
+          (unsigned long long)start, (unsigned long long)traffic.newest());
+  h.progress("beam 3 starts at %llu, banks from %llu and %llu", (unsigned long long)start,
+             (unsigned long long)first_eff, (unsigned long long)second_eff);
+  traffic.skip(3, start - traffic.next(3));
+  traffic.mask = 0xF;
+  traffic.run(200);
+  h.check(h.model.counter(MFRB_CNT_LAG_SAMPLES) == 0, "beam 3 was lag filled");
+  report_counts(h);
+}
+
+void test_search_reset_fill(TopHarness& h) {
+  varied_noise(h);
+  Traffic traffic(h, 3000);
+  traffic.run(60);
+  h.drain_stream();
+
+  // Gap in every beam, so that the ring writer fills 1,000 samples of each
+  h.progress("gap of 1,000 samples in every beam");
+  h.stream.packet_spacing = 400;
+  for (uint32_t beam = 0; beam < 4; beam++) traffic.skip(beam, 1000);
+  const uint64_t sent = h.stream.packets_sent();
+  traffic.run(20);
+  h.wait_for([&] { return h.stream.packets_sent() >= sent + 4; }, 100000, "the packets after the gap");
+
+  // Reset the search in the middle of a fill burst
+  h.run(2000);
+  h.wait_for([&] { return h.open_write_bursts() != 0; }, 100000, "an open write burst");
+  h.progress("search reset with a fill burst open, %llu writes outstanding",
+             (unsigned long long)h.writes_outstanding());
+  h.search_reset();
+
+  h.progress("traffic after the search reset");
+  h.stream.packet_spacing = 0;
+  traffic.run(100);
+  report_counts(h);
+}
+
 void test_random_long(TopHarness& h) {
   varied_noise(h);
   h.write(MFRB_IRQ_ENABLE, 0x3FFF);
@@ -623,6 +695,8 @@ const std::vector<TestEntry>& test_list() {
       {"fe_lag_fill", "lag fill of a silent beam and its cap", test_lag_fill},
       {"fe_hard_reset", "hard reset in mid-traffic", test_hard_reset},
       {"fe_search_reset", "search reset in mid-traffic", test_search_reset},
+      {"fe_bank_fallback", "a beam that starts before every valid bank takes the oldest", test_bank_fallback},
+      {"fe_search_reset_fill", "search reset while the ring writer fills a gap", test_search_reset_fill},
       {"fe_random_long", "random long run", test_random_long},
   };
   return tests;
