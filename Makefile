@@ -26,13 +26,14 @@ VERIBLE_FLAGS := --indentation_spaces=2 --port_declarations_indentation=indent \
 require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
 
-.PHONY: help all lint elab test formal coverage fdmt-full top-full4 fidelity-full accept tables mutants model \
+.PHONY: help all lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept tables mutants model \
   synth pnr format clean
 
 help:
-	@echo "targets: lint elab test formal coverage fdmt-full top-full4 fidelity-full accept tables mutants model"
+	@echo "targets: lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept tables"
+	@echo "  mutants model"
 	@echo "  synth pnr format clean"
-	@echo "  make test TESTS=name,name runs some test groups"
+	@echo "  make test TESTS=name,name runs some test groups, COVERAGE=1 on coverage builds"
 	@echo "  make synth UNIT=module CONFIG=small|full|full4 PARAMS=\"NAME VALUE ...\" synthesizes, places and times one unit"
 
 all: lint elab test formal
@@ -85,11 +86,16 @@ $(BUILD)/elab:
 
 elab-small elab-full: | $(BUILD)/elab
 
-# Run every simulation group, or the named groups
+# Run every simulation group, or the named groups, with COVERAGE=1 on coverage builds
+COVERAGE ?=
+COVERAGE_DIR ?= $(BUILD)/cov
+
 test:
 	@$(call require,$(PYTHON))
 	@$(call require,verilator)
-	$(PYTHON) dv/tests/run_tests.py --jobs $(JOBS) --select simulation $(if $(TESTS),--only $(TESTS))
+	$(if $(COVERAGE),@$(call require,verilator_coverage))
+	$(PYTHON) dv/tests/run_tests.py --jobs $(JOBS) --select simulation $(if $(TESTS),--only $(TESTS)) \
+	  $(if $(COVERAGE),--coverage $(COVERAGE_DIR))
 
 # Run every proof of dv/formal, each through its test group
 FORMAL_JOBS ?= 2
@@ -99,12 +105,19 @@ formal:
 	@$(call require,sby)
 	$(PYTHON) dv/tests/run_tests.py --jobs $(FORMAL_JOBS) --select formal
 
-# Measure line, branch and cover-point coverage on the tests of dv/cov/tests.txt
+# Run the simulation groups on coverage builds, then judge lines, branches and cover points
 coverage:
 	@$(call require,$(PYTHON))
 	@$(call require,verilator)
 	@$(call require,verilator_coverage)
-	$(PYTHON) dv/cov/run_cov.py --build $(BUILD)/cov --jobs 2
+	status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+# Judge the data of the last coverage run
+coverage-report:
+	@$(call require,$(PYTHON))
+	@$(call require,verilator_coverage)
+	$(PYTHON) dv/cov/run_cov.py --build $(COVERAGE_DIR)
 
 # Run the FDMT engines at full size: 32-beam load and full-table rows
 fdmt-full:

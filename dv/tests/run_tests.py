@@ -16,6 +16,16 @@ BUILD_ERROR = 2
 LISTS = [ROOT / "dv/tests/tests.list", ROOT / "dv/unit/mutkill/tests.list"]
 DURATIONS = ROOT / "dv/tests/durations.list"
 PROOF_SCRIPT = "dv/formal/run_sby.sh"
+COVERAGE_SKIP = ROOT / "dv/cov/skip.txt"
+COVERAGE_BENCHES = {
+    "TOP_VERIF_DIR": "top",
+    "MM_VERIF_DIR": "mm",
+    "FDMT_VERIF_DIR": "fdmt",
+    "BE_VERIF_DIR": "be",
+    "MUTKILL_VERIF_DIR": "mutkill",
+    "COUNTER_VERIF_DIR": "counter",
+    "PRIM_VERIF_DIR": "prim",
+}
 UNLISTED_SECONDS = 120.0
 UNLISTED_BUILD = 60.0
 
@@ -100,9 +110,32 @@ def schedule(groups, runs, builds):
     return ordered, builders, work
 
 
-def build_environment():
+def read_coverage_skip(path):
+    """Groups that run without coverage, each with its reason."""
+    skip = {}
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 2 or not all(fields):
+            sys.exit(f"{path}:{number}: expected name | reason")
+        skip[fields[0]] = fields[1]
+    return skip
+
+
+def coverage_environment(folder, name):
+    """Build into the coverage folders with the coverage wrapper, and name the group's data files."""
+    env = {"PATH": f"{ROOT / 'dv/cov/bin'}{os.pathsep}{os.environ.get('PATH', '')}",
+           "MFRB_COV_FILE": str(folder / "data" / f"{name}.%p.dat")}
+    for variable, bench in COVERAGE_BENCHES.items():
+        env[variable] = os.path.relpath(folder / bench, ROOT)
+    return env
+
+
+def build_environment(extra=None):
     """Let the Verilator builds share objects through ccache where it is installed."""
-    env = dict(os.environ, TMPDIR="/tmp")
+    env = dict(os.environ, TMPDIR="/tmp", **(extra or {}))
     if shutil.which("ccache") and "OBJCACHE" not in env:
         env["OBJCACHE"] = "ccache"
         env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
@@ -111,8 +144,8 @@ def build_environment():
     return env
 
 
-def start_group(command, log_path):
-    env = build_environment()
+def start_group(command, log_path, extra=None):
+    env = build_environment(extra)
     log = log_path.open("w")
     process = subprocess.Popen(["bash", "-c", command], cwd=ROOT, env=env,
                                stdin=subprocess.DEVNULL, stdout=log,
@@ -146,6 +179,8 @@ def main():
                         help="expected run times that set the order")
     parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
                         help="groups run at once")
+    parser.add_argument("--coverage", type=Path,
+                        help="build with coverage and write each group's data to this folder")
     args = parser.parse_args()
 
     groups = []
@@ -168,6 +203,20 @@ def main():
     if not groups:
         sys.exit("no test groups to run")
     args.log_dir.mkdir(parents=True, exist_ok=True)
+
+    # Start the coverage data afresh and note which groups must leave some
+    counted = set()
+    if args.coverage:
+        folder = args.coverage if args.coverage.is_absolute() else ROOT / args.coverage
+        skip = read_coverage_skip(COVERAGE_SKIP)
+        shutil.rmtree(folder / "data", ignore_errors=True)
+        (folder / "data").mkdir(parents=True)
+        counted = {name for name, _, command in groups if name not in skip and not is_proof(command)}
+        with (folder / "groups.txt").open("w") as handle:
+            for name, _, _ in groups:
+                handle.write(f"{name} | {'counted' if name in counted else 'skipped: ' + skip.get(name, 'proof')}\n")
+        print(f"run_tests: coverage into {os.path.relpath(folder, ROOT)}, {len(counted)} groups counted, "
+              f"{len(groups) - len(counted)} run without coverage", flush=True)
 
     passed = failed = 0
     blocking = []
@@ -218,7 +267,8 @@ def main():
             pending.remove(item)
             log_path = args.log_dir / f"{name}.log"
             print(f"[{index}/{len(groups)}] {name}: {command}", flush=True)
-            process, log = start_group(command, log_path)
+            extra = coverage_environment(folder, name) if name in counted else None
+            process, log = start_group(command, log_path, extra)
             running[process.pid] = (process, log, index, name, known, key, log_path,
                                     time.monotonic())
 

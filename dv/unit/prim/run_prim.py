@@ -59,7 +59,7 @@ def main():
     parser.add_argument("--max-cycles", type=int, default=MAX_CYCLES)
     args = parser.parse_args()
 
-    build_dir = ROOT / "build" / "prim" / args.variant
+    build_dir = ROOT / os.environ.get("PRIM_VERIF_DIR", "build/prim") / args.variant
     if not build(args.variant, build_dir):
         return BUILD_ERROR
     seeds = [int(seed) for seed in args.seeds.split(",")]
