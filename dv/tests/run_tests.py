@@ -81,7 +81,7 @@ def read_durations(path):
     return runs, builds
 
 
-def schedule(groups, runs, builds):
+def schedule(groups, runs, builds, key_of):
     """Order the groups longest first and pick the group that builds each script's testbench.
 
     The builder of a script is its shortest group, so that the others can start
@@ -90,12 +90,13 @@ def schedule(groups, runs, builds):
     """
     members = {}
     for item in groups:
-        members.setdefault(family(item[1][2]), []).append(item)
+        members.setdefault(key_of(item[1]), []).append(item)
     rank = {}
     builders = set()
     work = 0.0
     for key, items in members.items():
-        build = builds.get(key, UNLISTED_BUILD if key.endswith((".sh", ".py")) else 0.0)
+        script = key.split(PLAIN_BUILD)[0]
+        build = builds.get(script, UNLISTED_BUILD if script.endswith((".sh", ".py")) else 0.0)
         for index, (name, _, _) in items:
             rank[index] = runs.get(name, UNLISTED_SECONDS)
             work += rank[index]
@@ -151,6 +152,9 @@ def start_group(command, log_path, extra=None):
                                stdin=subprocess.DEVNULL, stdout=log,
                                stderr=subprocess.STDOUT, start_new_session=True)
     return process, log
+
+
+PLAIN_BUILD = " on the normal build"
 
 
 def family(command):
@@ -223,7 +227,13 @@ def main():
     known_failures = []
     measured = {}
     runs, builds = read_durations(args.durations)
-    pending, shared, work = schedule(list(enumerate(groups, start=1)), runs, builds)
+
+    # A group that runs without coverage in a coverage run builds the normal testbench of its script
+    def key_of(group):
+        name, _, command = group
+        return family(command) + (PLAIN_BUILD if args.coverage and name not in counted else "")
+
+    pending, shared, work = schedule(list(enumerate(groups, start=1)), runs, builds, key_of)
     print(f"run_tests: {len(groups)} groups, {args.jobs} at once, longest first, "
           f"about {work:.0f} s of work", flush=True)
     running = {}
@@ -259,7 +269,7 @@ def main():
             if len(running) >= args.jobs:
                 break
             index, (name, known, command) = item
-            key = family(command)
+            key = key_of((name, known, command))
             if key in building:
                 continue
             if key in shared and key not in built:
