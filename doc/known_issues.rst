@@ -53,14 +53,16 @@ Features not built or not measured
        start-up after the epoch, before pass 2 reports, so they are not
        steady-state figures, and no trigger latency exists at 32 beams.
    * - coverage in CI
-     - ``make coverage`` runs outside CI. The back-end testbench takes about
-       27 minutes to build with coverage, which does not fit the CI time.
-       Its last run reached 97.9 % of lines and 97.0 % of branches over the
-       RTL, with four files below 90 % (``mfrb_ctrl`` 84.8 % and 78.1 %,
-       ``mfrb_ctrl_counter`` 83.3 % and 85.7 %, ``mfrb_bank_sel`` 88.9 % of
-       branches, ``mfrb_ring_issue`` 85.5 % of branches), and 31 of 40
-       cover points. Counter saturation, the oldest-bank fallback and the
-       writes of some shadow registers are not reached.
+     - ``make coverage`` is in CI, on the test builds, but no full CI run has
+       been made with it. Over 67 of the 70 counted groups it reached 98.8 %
+       of lines and 98.3 % of branches and all 40 test plan cover points, and
+       two files stay below 90 % of branches: ``mfrb_fdmt_off_code`` (26 of
+       29, the code saturation and the limit of code scale 0 not reached) and
+       ``mfrb_trial_box_lane`` (8 of 9, the clamp of a boxcar S/N at the top
+       of its byte not reached). Unless the three unmeasured groups reach
+       them, the coverage stage fails on these two files. The CI time with
+       coverage is an estimate (about 28 minutes on 8 cores, 100 on 2) and
+       has not been measured.
    * - proofs
      - The ring writer proof is bounded to 12 cycles. No proof covers
        progress within a bound, and candidate order and the single use of
@@ -235,3 +237,17 @@ Weaknesses
        A source edited while ``make test`` runs can make a test start on a
        binary that is being linked, which fails it. Sources never change
        during a CI run.
+   * - ring writer pending count
+     - The arm of ``mfrb_ring_issue`` that moves its count of pending writes
+       (a write response and a completion pop in different cycles) was never
+       taken in the groups run with coverage. It is counted, not excluded,
+       because whether it can happen was not worked out from the
+       specification.
+   * - multi-beat ring writes
+     - The continuation of a ring write past its first beat is excluded from
+       coverage, because small-configuration spectra are one beat. Only the
+       full-size runs outside CI exercise it, and they do not measure
+       coverage.
+   * - long groups without coverage
+     - The 13 longest top-level groups run on the normal harness in CI to
+       keep its time, so their coverage is not counted.

@@ -259,6 +259,18 @@ the rings, counters and records of each test are compared with the model.
      - search reset with a packet under way and a gap fill running, bank 0
        reloaded from the shadow set
      - *Interface specification*: Search reset
+   * - ``fe_bank_fallback``
+     - ``LAG_LIMIT`` at 1,024 and three beams that commit a new gain and run
+       until bank 0 is freed, a second commit, and then beam 3 starting 100
+       samples before the older of the two valid banks, so that its first
+       spectra take the valid bank with the smallest effective sequence number
+     - *Interface specification*: Configuration sets; *Front-end processing*:
+       Bank selection
+   * - ``fe_search_reset_fill``
+     - a gap of 1,000 samples in every beam, and ``SEARCH_RESET`` written
+       while a write burst is open during the ring writer's fill
+     - *Interface specification*: Search reset; *Front-end processing*: Ring
+       writing
    * - ``fe_random_long``
      - random mix of gaps, duplicates, faults, RFI, flags, lag limits, jumps
        and commits with varying back-pressure, run with two seeds
@@ -1868,7 +1880,12 @@ CI runs ``bash .ci/run`` from the repository root. The script installs what is
 missing (make, coreutils, g++, Python 3 with NumPy and pytest, util-linux and
 ccache), requires Verilator, slang, Yosys, SymbiYosys, eqy and Verible on the
 machine, and then runs the stages below side by side. Every Verilator build of
-the run shares one ccache in ``build/ccache``.
+the run shares one ccache in ``build/ccache``. The tests run on coverage
+builds, so the coverage stage only merges and judges the data that they leave.
+
+The script sizes the stages from ``nproc``. The tests take half the cores (at
+least 2), lint and the proofs take 2 jobs each on 8 cores or more and 1 below,
+and the mutants always take 2.
 
 .. list-table::
    :header-rows: 1
@@ -1876,39 +1893,57 @@ the run shares one ccache in ``build/ccache``.
    * - Stage
      - Command
      - Starts
-     - Runs
-   * - elab
-     - ``make -j 2 elab``
+     - Jobs on 8 cores
+     - Jobs on 2 cores
+   * - test
+     - ``make test COVERAGE=1``
      - at once
-     - both builds side by side
+     - 4
+     - 2
+   * - coverage
+     - ``make coverage-report``
+     - when the tests end
+     - 1
+     - 1
    * - lint
-     - ``make -j 2 lint``
+     - ``make lint``
      - at once
-     - the five lint targets, two at a time
+     - 2
+     - 1
    * - formal
      - ``make formal``
      - at once
-     - every proof, two at a time
-   * - test
-     - ``make test``
+     - 2
+     - 1
+   * - elab-small
+     - ``make elab-small``
      - at once
-     - every simulation group, half as many at once as the machine has cores,
-       longest first
+     - 1
+     - 1
+   * - elab-full
+     - ``make elab-full``
+     - when the proofs have ended and ``fdmt_full_rows`` has finished
+     - 1
+     - 1
    * - mutants
      - ``make mutants``
-     - when lint and elaboration end
-     - every row of the memory manager, control, front-end, FDMT, back-end
-       and injector units, two at a time
+     - when lint ends
+     - 2
+     - 2
 
 Each stage writes its log to ``build/ci/<stage>.log``, and the progress of the
-tests is printed as it comes. The script then prints the time and the verdict
-lines of every stage, the ccache hit count and one closing line that adds up
+tests is printed as it comes. For every stage the script prints the second at
+which it started, its wall time, the second at which it ended and its verdict
+lines. It then prints the ccache hit count and one closing line that adds up
 the passed and failed counts of the tests, the proofs and the mutant rows. It
-fails when any stage fails. Elaboration starts first because Yosys runs each
-build on one core and spends most of it in the ``check`` pass. The mutants
-wait for lint and elaboration because they build copies of the testbenches of
-their own, and the full elaboration needs about 9 GB of memory.
-``make coverage`` is not a stage of the run yet.
+fails when any stage fails.
+
+The full elaboration needs about 9 GB of memory for about 12 minutes on one
+core, and it was once stopped by the out-of-memory killer beside other
+builds. It therefore waits until the proofs have freed their cores and the
+other large build of the run, the full4 FDMT testbench of ``fdmt_full_rows``,
+has finished. The mutants no longer wait for it, because their builds are of
+the small configuration. They start when lint ends.
 
 ``make test`` orders the groups by ``dv/tests/durations.list``, which gives
 each group's run time and the build time of each runner script. The groups of
@@ -1918,6 +1953,67 @@ the longest group of the script). Every other group ranks by its run time. A
 group that is not in the list counts as 120 s. The runner writes the times it
 measured to ``build/tests/durations-<selection>.txt``, from which you update
 the list.
+
+Run time
+~~~~~~~~
+
+The run with coverage in has not been timed end to end. The figures below are
+estimates built from measured stage times, and the first CI run replaces them.
+
+The last run before coverage took 1,911 s on 8 cores: lint 287 s, proofs
+517 s, both elaborations 735 s, tests 1,242 s with 4 groups at once, and the
+mutants 1,174 s with 2 rows at once. Each stage is converted into core-seconds
+(wall time times its jobs, or the sum of its groups where the durations list
+gives them). On a shared machine the following were measured for the new
+layout: ``make elab-small`` took 339 s of CPU time and 2.7 GB, the normal
+top-level harness 286 s of CPU time to build and the coverage harness 427 s,
+and the coverage harness ran its tests 1.59 times as long as the normal one
+(``fe_common_gap`` 44.1 s against 27.7 s, ``fdmt_top_resync`` 17.8 s against
+11.2 s, both pairs run side by side). The 13 long groups of
+``dv/cov/skip.txt`` (about 1,630 s) stay on the normal harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work (core-seconds)
+     - Expected on 8 cores
+   * - test
+     - about 7,260 (3,340 s of counted groups times 1.6, 1,630 s of groups on
+       the normal harness, 290 s for its build)
+     - 0 to about 26 minutes
+   * - coverage
+     - under 60
+     - about 1 minute after the tests
+   * - lint
+     - at most 574
+     - 0 to about 6 minutes
+   * - formal
+     - about 480
+     - 0 to about 9 minutes
+   * - elab-small
+     - 339
+     - 0 to about 6 minutes
+   * - elab-full
+     - about 735
+     - about 9 to 21 minutes
+   * - mutants
+     - about 2,350, plus about 300 for builds that no longer find the test
+       objects in ccache
+     - about 6 to 28 minutes
+   * - total
+     - about 12,030
+     - about 28 minutes
+
+On 8 cores the work alone needs 25 minutes, and the mutants, which start when
+lint ends, set the end at about 28 minutes. On 2 cores every stage runs side
+by side on fewer jobs, so the run takes about the total work over two cores,
+12,030 / 2 = 6,015 s or about 100 minutes, inside the 120-minute limit. The
+estimate assumes that the 2-core machine runs a job as fast as one core of the
+8-core machine.
+
+Earlier runs
+~~~~~~~~~~~~
 
 A CI run with the stages one after the other took 2,833 s on 8 cores (lint
 219 s, tests 1,241 s with elaboration beside them, mutants 1,373 s). With the
@@ -1964,40 +2060,95 @@ proof keeps ``abc bmc3``.
 Coverage
 --------
 
-The coverage run builds the top-level testbench and the unit testbenches with
-Verilator line and user coverage, runs a subset of the test groups, merges
-their data with ``verilator_coverage`` and reports every RTL file of the small
-configuration against 90 % of its lines and 90 % of its branches. It also
-reports the cover properties of ``rtl/chk/mfrb_cover.sv``, which are the events
-of the test plan. You start it with::
+Coverage is collected from the test runs themselves. ``make test COVERAGE=1``
+builds every testbench with Verilator line and user coverage into
+``build/cov``, and each test group writes its counts to ``build/cov/data``.
+``make coverage-report`` then merges the data with ``verilator_coverage`` and
+judges it, and ``make coverage`` runs both steps. CI runs the tests this way,
+so coverage costs no build of its own.
 
-   python3 dv/cov/run_cov.py
+The target is per file. Every RTL file of the small configuration must reach
+90 % of its lines and 90 % of its branches, which is stricter than the same
+figures over all files. Every cover property of ``rtl/chk/mfrb_cover.sv``,
+which holds the events of the test plan, must be hit. The report fails when a
+file is below either figure, when a test plan cover point is not hit, or when a
+counted group has left no data file. It exits with 2 when
+``verilator_coverage`` is missing, when ``make test COVERAGE=1`` has not run or
+when an exclusion row is stale. The cover points of the unit checkers are
+listed for information and are not judged.
 
-The run passes when every file reaches both figures and every test plan cover
-point is hit. It fails when a test fails or leaves no data, and it exits with 2
-when a tool or a test name is missing.
+You can run a subset, for example::
+
+   make coverage TESTS=fe_bank_fallback,counter_saturation
+
+The report then judges only the data of those groups, so most files miss.
 
 Builds
 ~~~~~~
 
-The run puts ``dv/cov/bin`` first on the path. Its ``verilator`` passes lint
-runs through unchanged and adds the following to every build:
+With ``COVERAGE=1`` the test runner puts ``dv/cov/bin`` first on the path and
+points every ``*_VERIF_DIR`` variable of the runner scripts to a folder under
+``build/cov``, so that the normal builds are not touched. Its ``verilator``
+passes lint runs through unchanged and adds the following to every build:
 
 - ``--coverage-line`` and ``--coverage-user``;
+- ``dv/cov/coverage.vlt`` ahead of every source, which turns the line counters
+  off in the bound checkers and the testbench sources, because they are never
+  judged and cost run time;
+- ``--output-split 8000 --output-split-cfuncs 800`` and ``-O1`` for the
+  generated code;
 - ``mfrb_cov_dump``, bound into the top of the testbench, whose final block
   writes the counts to the file named by ``MFRB_COV_FILE``;
-- ``mfrb_cover``, bound into ``mfrb_top``, until ``rtl/chk.f`` lists it.
+- ``mfrb_cover``, bound into ``mfrb_top``, if ``rtl/chk.f`` does not list it.
 
-Each testbench builds into its own folder under ``build/cov`` through the
-``*_VERIF_DIR`` variables of its runner, so the normal builds are not touched.
-A harness must call ``final()`` on the model at the end of a test. Without it
-the final block never runs and the test leaves no data.
+A harness is rebuilt when one of its sources changes, not when the wrapper
+or ``dv/cov/coverage.vlt`` does, so you remove ``build/cov`` after changing
+either. The runner names one file per process (``<group>.<pid>.dat``), because some
+groups run a testbench more than once. A harness must call ``final()`` on the
+model at the end of a test, or the test leaves no data.
+
+The split and ``-O1`` matter. Without them the coverage counters turn each
+unit into one large function, and the back-end testbench took about 27
+minutes to compile at ``-O2``. With them it built and ran ``be_flood`` in
+3 minutes 19 seconds with two compile jobs.
+
+Groups without coverage
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/cov/skip.txt`` names the simulation groups that run on normal builds, one
+a row as ``group | reason``. Every other simulation group is counted and must
+leave data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Reason
+   * - ``fdmt_ref``, ``fdmt_model``
+     - reference and model checks with no RTL
+   * - ``be_model``, ``be_tables``
+     - model self-checks and the table comparison, with no RTL
+   * - ``fdmt_full_rows``
+     - builds the full4 configuration, while the counted lines are those of
+       the small configuration
+   * - ``fe_random_long`` (both seeds), ``fe_normal_seed_5``, the search groups
+       other than ``search_normal`` and ``search_storm_flood``, and the
+       use-case groups other than ``uc_bad_input``
+     - long groups (about 1,630 s of the test time), kept on the normal
+       top-level harness to keep the CI time. The counted groups reach every
+       cover point without them.
+
+In a coverage run, the groups of this list that use the top-level harness
+build the normal harness in ``build/top_verif`` beside the coverage harness,
+which costs about 290 core-seconds and saves about 980. The test runner keys
+the two builds apart, so each is built once.
 
 Counting
 ~~~~~~~~
 
-Counts are summed over every instance of a module before a file is judged, so
-a line is hit when any instance ran it.
+Counts are summed over every instance of a module and over every testbench
+before a file is judged, so a line is hit when any instance in any test ran
+it.
 
 .. list-table::
    :header-rows: 1
@@ -2019,60 +2170,52 @@ a line is hit when any instance ran it.
 
 Packages, checkers and testbench files are not counted. Code that only the
 full configuration elaborates has no points in these builds, so it does not
-count either.
+count either. A file whose code is only instances and continuous assignments
+has no points and is listed as such.
 
 Exclusions
 ~~~~~~~~~~
 
-``dv/cov/exclude.txt`` lists the lines that cannot be reached by design, one
-a row as ``file | text | reason``. The text must be found on exactly one line
-of the file, and every point of that line is left out. A stale row stops the
-report with exit status 2. A line that the tests do not reach is a miss and is
-never excluded.
-
-Test subset
-~~~~~~~~~~~
-
-The run takes 39 test groups from ``dv/cov/tests.txt``. The first group of
-each testbench runs alone because it builds the testbench, and the rest run
-two at a time.
+``dv/cov/exclude.txt`` lists the lines that cannot be reached in the small
+configuration, one a row as ``file | text | reason``. The text must be found
+on exactly one line of the file (or gives a ``first .. last`` block), and every
+point of those lines is left out. A stale row stops the report with exit
+status 2. A line that the tests could reach is never excluded.
 
 .. list-table::
    :header-rows: 1
 
-   * - Testbench
-     - Groups
-   * - memory manager
-     - every ``mm_*`` group, ``mm_corner_arb_turn`` and
-       ``mm_corner_wr_done_reset``
-   * - control
-     - ``ctrl_corner_bank_retire``
-   * - back end
-     - ``be_cutout``, ``be_cutout_wait``, ``be_flood`` and ``be_masked``
-   * - top level
-     - every ``fe_*`` group except ``fe_gaps`` and ``fe_random_long``, every
-       ``fdmt_top_*`` group, ``search_normal`` and ``search_storm_flood``
-
-The FDMT unit groups are left out, because the top-level groups already take
-every FDMT file past both figures and the FDMT testbench is the slowest to
-build with coverage. The long random groups and the other search groups are
-left out to keep the run short. Groups with a known issue are never part of
-the run.
+   * - File
+     - Lines
+     - Reason
+   * - ``mfrb_ram_1r1w``, ``mfrb_norm_recip``
+     - the constant functions
+     - evaluated only at elaboration
+   * - ``mfrb_rst_sync``
+     - the implicit ``else`` of the shift enable
+     - the enable is the constant 1
+   * - ``mfrb_ring_issue``
+     - the continuation of a write past its first beat (four lines)
+     - a small-configuration spectrum of 64 channels is one 64-byte beat, so
+       every ring write is one beat long. The full configuration writes 16
+       beats a spectrum.
 
 Results
 ~~~~~~~
 
-The run of the list above, on the committed RTL with seed 1 throughout, hit
-6,208 of 6,341 lines (97.9 %) and 2,707 of 2,792 branches (97.0 %) over all
-files. 70 files reach both figures, 4 miss, and 6 have no points
-(``mfrb_fdmt``, ``mfrb_fdmt_on``, ``mfrb_mm_rd``, ``mfrb_norm_recip`` after its
-exclusion, ``mfrb_ram_sp`` and ``mfrb_ring_writer``, which hold only instances
-and continuous assignments in the small configuration). For this run the
-back-end harness called ``final()`` at the end of each test. With the builds
-already done, the tests took 665 s, one at a time on a shared machine. The
-coverage builds took 7 minutes for the top-level harness, 4 for the memory
-manager and 28 for the back end, with two compile jobs each on the same
-machine under load.
+The whole set of simulation groups has not yet run with coverage, because
+that is the CI run. The figures below come from 67 of the 70 counted groups,
+run with ``make test COVERAGE=1`` in three subsets on the committed RTL with
+seed 1 and merged, before the long groups moved to the skip list. The three
+counted groups that did not run are ``regs_cluster_evict``,
+``regs_late_drop`` and ``regs_search_reset``.
+
+Over all files the run hit 6,771 of 6,855 lines (98.8 %) and 2,945 of 2,997
+branches (98.3 %), and every one of the 40 test plan cover points. 76 files
+reach both figures, 2 miss and 5 have no points (``mfrb_fdmt``,
+``mfrb_fdmt_on``, ``mfrb_mm_rd``, ``mfrb_norm_recip`` after its exclusion and
+``mfrb_ring_writer``). The four files that the earlier subset left below 90 %
+now pass.
 
 .. list-table::
    :header-rows: 1
@@ -2080,55 +2223,62 @@ machine under load.
    * - File
      - Lines
      - Branches
-     - Not reached
+     - Reached by
    * - ``mfrb_bank_sel``
-     - 20 of 21 (95.2 %)
-     - 8 of 9 (88.9 %)
-     - the fallback to the oldest bank when no valid bank has started
+     - 25 of 25
+     - 11 of 11
+     - ``fe_bank_fallback``, whose beam 3 starts before every valid bank
    * - ``mfrb_ctrl``
-     - 339 of 400 (84.8 %)
-     - 125 of 160 (78.1 %)
-     - writes and reads of the memory layout, back-end and injector shadow
-       registers, the zero clamps of two register fields and the ``default``
-       arm of the search-reset state
+     - 418 of 427 (97.9 %)
+     - 165 of 170 (97.1 %)
+     - ``regs_map`` and the other register tests, now counted
    * - ``mfrb_ctrl_counter``
-     - 5 of 6 (83.3 %)
-     - 6 of 7 (85.7 %)
-     - a counter saturating at its maximum
+     - 6 of 6
+     - 7 of 7
+     - ``counter_saturation``, now counted
    * - ``mfrb_ring_issue``
-     - 135 of 141 (95.7 %)
-     - 47 of 55 (85.5 %)
-     - a pack pop from the fill source and a completion in the cycle of a new
-       pending write
+     - 137 of 139 (98.6 %)
+     - 44 of 47 (93.6 %)
+     - the groups with gap fills, after the exclusion of the multi-beat arms
+   * - ``mfrb_fdmt_off_code``
+     - 63 of 70 (90.0 %)
+     - 26 of 29 (89.7 %), missed
+     - not reached: the code saturation and the limit of code scale 0
+   * - ``mfrb_trial_box_lane``
+     - 21 of 23 (91.3 %)
+     - 8 of 9 (88.9 %), missed
+     - not reached: the clamp of a boxcar S/N at the top of its byte
 
-The excluded lines are the constant functions of ``mfrb_ram_1r1w`` and
-``mfrb_norm_recip``, which run only at elaboration, and the implicit ``else``
-of the constant shift enable in ``mfrb_rst_sync``. Their reasons are in the
-exclusion file.
-
-31 of the 40 test plan cover points were hit. The points below were not, and
-each is a gap of the top-level tests in the list.
+The nine cover points that the earlier subset missed are hit by these groups.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Event
+     - Hit by
    * - ``c_irq``
-     - ``irq`` rises
+     - ``regs_irq`` and the other event tests
    * - ``c_resync_drop``
-     - a resync record dropped on a full queue
+     - ``regs_counters``
    * - ``c_ring_overrun``
-     - the ring writer reports an overrun
-   * - ``c_cand_drop_rate``
-     - a candidate dropped by the rate limit
-   * - ``c_trig_drop_full``
-     - a trigger dropped on a full queue
-   * - ``c_cutout_refused``, ``c_cutout_incomplete``, ``c_cutout_timeout``
-     - a cut-out refused, truncated or timed out at the top level
+     - ``regs_ring_overrun``
+   * - ``c_cand_drop_rate``, ``c_trig_drop_full``
+     - ``regs_search_events`` and ``uc_bad_input``
+   * - ``c_cutout_refused``, ``c_cutout_incomplete``
+     - ``regs_search_events``
+   * - ``c_cutout_timeout``
+     - ``regs_cutout_timeout``
    * - ``c_search_reset_during_fill``
-     - a search reset running while the ring writer fills a gap
+     - ``fe_search_reset_fill``, which writes ``SEARCH_RESET`` while a fill
+       burst of a 1,000-sample gap in every beam is open
 
-The cut-out outcomes are reached in the back-end testbench (``be_cutout`` and
-``be_cutout_wait``), whose checker cover points were hit, but the test plan
-points are bound only in ``mfrb_top``.
+One arm of ``mfrb_ring_issue`` is counted and was not taken: the update of
+its count of pending writes, which runs only when a write response and a
+completion pop fall in different cycles. Whether that can happen was not
+worked out from the specification, so the arm is not excluded.
+
+The counters cost run time. With every source counted, the coverage harness
+ran ``fe_common_gap`` in 63.4 s of CPU time, against 35.6 s for the normal
+harness run beside it (1.78 times). With the checkers and testbench sources
+left out by ``dv/cov/coverage.vlt``, the same pair took 44.1 s against 27.7 s
+(1.59 times). The cover properties of the checkers are still recorded.

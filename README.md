@@ -73,7 +73,7 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 | `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | every simulation group of `dv/tests/tests.list` and `dv/unit/mutkill/tests.list`, a few at a time and longest first, ending with `N passed, N failed` |
 | `make formal` | every SymbiYosys proof of `dv/formal`, through its test group |
-| `make coverage` | line, branch and cover-point coverage of the tests named in `dv/cov/tests.txt` |
+| `make coverage` | runs the simulation groups on coverage builds (`make test COVERAGE=1`), then judges every RTL file against 90 % of its lines and branches and every test plan cover point (`make coverage-report`) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.csv` on copies of the tree (`MUTANT_UNITS=mm,ctrl` limits it) |
 | `make fdmt-full` | runs the FDMT engines at full size: full-table rows with every ring wrapped, and the 32-beam load (about 20 minutes) |
 | `make top-full4` | runs the search end to end with four beams at the full channel and delay counts (over an hour) |
@@ -84,15 +84,18 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
-(ccache among it) and runs `make elab`, `make lint`, `make formal`, `make test`
-and `make mutants` side by side, the mutants once lint and elaboration have
-finished. The run
-has every mutant row of the table. `make coverage` is not in the run (see the
-known issues). `make fdmt-full`, `make top-full4`, `make fidelity-full`,
-`make accept`, `make model` and `make synth` run outside CI. A run of
-`.ci/run` on a fresh clone took 32 minutes on 8 cores (tests 21 minutes,
-elaboration 12 minutes, lint 5 minutes, proofs 9 minutes, mutants 20 minutes
-after the elaboration), a little over the 30 minutes aimed at.
+(ccache among it) and runs `make test COVERAGE=1`, `make lint`, `make formal`,
+`make elab-small`, `make elab-full` and `make mutants` side by side, with the
+job counts sized from `nproc`. The mutants start when lint ends, and the full
+elaboration waits for the proofs and for the full4 FDMT test so that it never
+runs beside another large build. When the tests end, `make coverage-report`
+judges the coverage that they left. The run has every mutant row of the table.
+`make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
+`make model` and `make synth` run outside CI. The last run before coverage
+joined took 32 minutes on 8 cores. With coverage in, the run has not been timed
+yet. From measured stage times it is expected to take about 28 minutes on 8
+cores and about 100 minutes on 2 (see the verification document, section
+Continuous integration).
 
 ## Measured results
 
@@ -115,7 +118,8 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on, 95 % (19 of 20) with zero-DM off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.100 read and written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered | 90 % each | 97.9 % and 97.0 % overall, four files below 90 % | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 98.8 % and 98.3 % overall over 67 of the 70 counted groups, 76 files pass, `mfrb_fdmt_off_code` (89.7 % of branches) and `mfrb_trial_box_lane` (88.9 %) miss | `make coverage` |
+| test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` |
 
 ### Timing
 
