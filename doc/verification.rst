@@ -1883,9 +1883,10 @@ machine, and then runs the stages below side by side. Every Verilator build of
 the run shares one ccache in ``build/ccache``. The tests run on coverage
 builds, so the coverage stage only merges and judges the data that they leave.
 
-The script sizes the stages from ``nproc``. The tests take half the cores (at
-least 2), lint and the proofs take 2 jobs each on 8 cores or more and 1 below,
-and the mutants always take 2.
+The script sizes the stages from ``nproc``. The tests take all but two cores
+(at least 2), because the coverage builds make them most of the work. Lint
+and the proofs take 2 jobs each on 8 cores or more and 1 below, and the
+mutants always take 2.
 
 .. list-table::
    :header-rows: 1
@@ -1898,7 +1899,7 @@ and the mutants always take 2.
    * - test
      - ``make test COVERAGE=1``
      - at once
-     - 4
+     - 6
      - 2
    * - coverage
      - ``make coverage-report``
