@@ -59,8 +59,9 @@ Features not built or not measured
        two files stay below 90 % of branches: ``mfrb_fdmt_off_code`` (26 of
        29, the code saturation and the limit of code scale 0 not reached) and
        ``mfrb_trial_box_lane`` (8 of 9, the clamp of a boxcar S/N at the top
-       of its byte not reached). Unless the three unmeasured groups reach
-       them, the coverage stage fails on these two files. The CI time with
+       of its byte not reached). ``search_fidelity`` and ``uc_cutouts``, run
+       with coverage as a probe, reach neither. Unless the three unmeasured
+       groups reach them, the coverage stage fails on these two files. The CI time with
        coverage is an estimate (about 28 minutes on 8 cores, 100 on 2) and
        has not been measured.
    * - proofs

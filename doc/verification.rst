@@ -2250,6 +2250,11 @@ now pass.
      - 8 of 9 (88.9 %), missed
      - not reached: the clamp of a boxcar S/N at the top of its byte
 
+Two long groups of the skip list, ``search_fidelity`` and ``uc_cutouts``,
+were also run once on the coverage harness as a probe. Merged with the
+rest, they add two lines and one branch and reach neither of the two files
+that miss.
+
 The nine cover points that the earlier subset missed are hit by these groups.
 
 .. list-table::
