@@ -16,6 +16,16 @@ BUILD_ERROR = 2
 LISTS = [ROOT / "dv/tests/tests.list", ROOT / "dv/unit/mutkill/tests.list"]
 DURATIONS = ROOT / "dv/tests/durations.list"
 PROOF_SCRIPT = "dv/formal/run_sby.sh"
+COVERAGE_SKIP = ROOT / "dv/cov/skip.txt"
+COVERAGE_BENCHES = {
+    "TOP_VERIF_DIR": "top",
+    "MM_VERIF_DIR": "mm",
+    "FDMT_VERIF_DIR": "fdmt",
+    "BE_VERIF_DIR": "be",
+    "MUTKILL_VERIF_DIR": "mutkill",
+    "COUNTER_VERIF_DIR": "counter",
+    "PRIM_VERIF_DIR": "prim",
+}
 UNLISTED_SECONDS = 120.0
 UNLISTED_BUILD = 60.0
 
@@ -71,7 +81,7 @@ def read_durations(path):
     return runs, builds
 
 
-def schedule(groups, runs, builds):
+def schedule(groups, runs, builds, key_of):
     """Order the groups longest first and pick the group that builds each script's testbench.
 
     The builder of a script is its shortest group, so that the others can start
@@ -80,12 +90,13 @@ def schedule(groups, runs, builds):
     """
     members = {}
     for item in groups:
-        members.setdefault(family(item[1][2]), []).append(item)
+        members.setdefault(key_of(item[1]), []).append(item)
     rank = {}
     builders = set()
     work = 0.0
     for key, items in members.items():
-        build = builds.get(key, UNLISTED_BUILD if key.endswith((".sh", ".py")) else 0.0)
+        script = key.split(PLAIN_BUILD)[0]
+        build = builds.get(script, UNLISTED_BUILD if script.endswith((".sh", ".py")) else 0.0)
         for index, (name, _, _) in items:
             rank[index] = runs.get(name, UNLISTED_SECONDS)
             work += rank[index]
@@ -100,9 +111,32 @@ def schedule(groups, runs, builds):
     return ordered, builders, work
 
 
-def build_environment():
+def read_coverage_skip(path):
+    """Groups that run without coverage, each with its reason."""
+    skip = {}
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if len(fields) != 2 or not all(fields):
+            sys.exit(f"{path}:{number}: expected name | reason")
+        skip[fields[0]] = fields[1]
+    return skip
+
+
+def coverage_environment(folder, name):
+    """Build into the coverage folders with the coverage wrapper, and name the group's data files."""
+    env = {"PATH": f"{ROOT / 'dv/cov/bin'}{os.pathsep}{os.environ.get('PATH', '')}",
+           "MFRB_COV_FILE": str(folder / "data" / f"{name}.%p.dat")}
+    for variable, bench in COVERAGE_BENCHES.items():
+        env[variable] = os.path.relpath(folder / bench, ROOT)
+    return env
+
+
+def build_environment(extra=None):
     """Let the Verilator builds share objects through ccache where it is installed."""
-    env = dict(os.environ, TMPDIR="/tmp")
+    env = dict(os.environ, TMPDIR="/tmp", **(extra or {}))
     if shutil.which("ccache") and "OBJCACHE" not in env:
         env["OBJCACHE"] = "ccache"
         env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
@@ -111,13 +145,16 @@ def build_environment():
     return env
 
 
-def start_group(command, log_path):
-    env = build_environment()
+def start_group(command, log_path, extra=None):
+    env = build_environment(extra)
     log = log_path.open("w")
     process = subprocess.Popen(["bash", "-c", command], cwd=ROOT, env=env,
                                stdin=subprocess.DEVNULL, stdout=log,
                                stderr=subprocess.STDOUT, start_new_session=True)
     return process, log
+
+
+PLAIN_BUILD = " on the normal build"
 
 
 def family(command):
@@ -146,6 +183,8 @@ def main():
                         help="expected run times that set the order")
     parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
                         help="groups run at once")
+    parser.add_argument("--coverage", type=Path,
+                        help="build with coverage and write each group's data to this folder")
     args = parser.parse_args()
 
     groups = []
@@ -169,12 +208,32 @@ def main():
         sys.exit("no test groups to run")
     args.log_dir.mkdir(parents=True, exist_ok=True)
 
+    # Start the coverage data afresh and note which groups must leave some
+    counted = set()
+    if args.coverage:
+        folder = args.coverage if args.coverage.is_absolute() else ROOT / args.coverage
+        skip = read_coverage_skip(COVERAGE_SKIP)
+        shutil.rmtree(folder / "data", ignore_errors=True)
+        (folder / "data").mkdir(parents=True)
+        counted = {name for name, _, command in groups if name not in skip and not is_proof(command)}
+        with (folder / "groups.txt").open("w") as handle:
+            for name, _, _ in groups:
+                handle.write(f"{name} | {'counted' if name in counted else 'skipped: ' + skip.get(name, 'proof')}\n")
+        print(f"run_tests: coverage into {os.path.relpath(folder, ROOT)}, {len(counted)} groups counted, "
+              f"{len(groups) - len(counted)} run without coverage", flush=True)
+
     passed = failed = 0
     blocking = []
     known_failures = []
     measured = {}
     runs, builds = read_durations(args.durations)
-    pending, shared, work = schedule(list(enumerate(groups, start=1)), runs, builds)
+
+    # A group that runs without coverage in a coverage run builds the normal testbench of its script
+    def key_of(group):
+        name, _, command = group
+        return family(command) + (PLAIN_BUILD if args.coverage and name not in counted else "")
+
+    pending, shared, work = schedule(list(enumerate(groups, start=1)), runs, builds, key_of)
     print(f"run_tests: {len(groups)} groups, {args.jobs} at once, longest first, "
           f"about {work:.0f} s of work", flush=True)
     running = {}
@@ -210,7 +269,7 @@ def main():
             if len(running) >= args.jobs:
                 break
             index, (name, known, command) = item
-            key = family(command)
+            key = key_of((name, known, command))
             if key in building:
                 continue
             if key in shared and key not in built:
@@ -218,7 +277,8 @@ def main():
             pending.remove(item)
             log_path = args.log_dir / f"{name}.log"
             print(f"[{index}/{len(groups)}] {name}: {command}", flush=True)
-            process, log = start_group(command, log_path)
+            extra = coverage_environment(folder, name) if name in counted else None
+            process, log = start_group(command, log_path, extra)
             running[process.pid] = (process, log, index, name, known, key, log_path,
                                     time.monotonic())
 
