@@ -1,33 +1,47 @@
 // Ring pointer proof of one beam and pass
 
 module mfrb_ring_ptr_formal #(
-    parameter int unsigned POS_W = 5,
-    parameter int unsigned DEPTH = 8,
-    parameter int unsigned CNT_W = 3,
-    parameter int unsigned FILL_W = 3,
-    parameter int unsigned GAP_LIMIT = 3,
-    parameter int unsigned AHEAD_LIMIT = DEPTH - 2,
-    parameter int unsigned LIVE_LIMIT = 3,
-    parameter int unsigned FLIGHT_DEPTH = 4
+  parameter int unsigned POS_W = 5,
+  parameter int unsigned DEPTH = 8,
+  parameter int unsigned CNT_W = 3,
+  parameter int unsigned FILL_W = 3,
+  parameter int unsigned GAP_LIMIT = 3,
+  parameter int unsigned AHEAD_LIMIT = DEPTH - 2,
+  parameter int unsigned LIVE_LIMIT = 3,
+  parameter int unsigned FLIGHT_DEPTH = 4
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              want_resync,
-    input logic [ POS_W-1:0] new_epoch,
-    input logic              want_live,
-    input logic              want_gap,
-    input logic [FILL_W-1:0] gap_count,
-    input logic              want_cancel,
-    input logic              want_issue_live,
-    input logic              want_fill,
-    input logic              want_done,
-    input logic              reader_valid,
-    input logic [ POS_W-1:0] reader_oldest
+  input logic              clk,
+  input logic              rst_n,
+  input logic              want_resync,
+  input logic [ POS_W-1:0] new_epoch,
+  input logic              want_live,
+  input logic              want_gap,
+  input logic [FILL_W-1:0] gap_count,
+  input logic              want_cancel,
+  input logic              want_issue_live,
+  input logic              want_fill,
+  input logic              want_done,
+  input logic              reader_valid,
+  input logic [ POS_W-1:0] reader_oldest
 );
 
   localparam int unsigned SLOTS = 1 << POS_W;
   localparam int unsigned HALF = SLOTS / 2;
   localparam int unsigned FLIGHT_W = $clog2(FLIGHT_DEPTH + 1);
+
+  function automatic logic ahead_or_equal(logic [POS_W-1:0] later, logic [POS_W-1:0] earlier);
+    return 32'(POS_W'(later - earlier)) < HALF;
+  endfunction
+
+  function automatic logic in_range(logic [POS_W-1:0] value, logic [POS_W-1:0] low,
+                                    logic [POS_W-1:0] high);
+    return POS_W'(value - low) <= POS_W'(high - low);
+  endfunction
+
+  function automatic logic in_span(logic [POS_W-1:0] value, logic [POS_W-1:0] low,
+                                   logic [POS_W-1:0] high);
+    return POS_W'(value - low) < POS_W'(high - low);
+  endfunction
 
   // Tracker outputs
   logic                               started;
@@ -49,6 +63,8 @@ module mfrb_ring_ptr_formal #(
   logic [FLIGHT_DEPTH-1:0]            flight_live_q;
   logic [FLIGHT_DEPTH-1:0][POS_W-1:0] flight_seq_q;
   logic [    FLIGHT_W-1:0]            flight_count_q;
+  logic [FLIGHT_DEPTH-1:0]            flight_after_q;
+  logic [       POS_W-1:0]            issued_top_q;
   logic                               issued_q;
   logic [       POS_W-1:0]            issued_seq_q;
   logic                               resync_q;
@@ -109,38 +125,38 @@ module mfrb_ring_ptr_formal #(
   assign done_next = flight_seq_q[0] + 1'b1;
 
   mfrb_ring_track #(
-      .POS_W (POS_W),
-      .CNT_W (CNT_W),
-      .FILL_W(FILL_W)
+    .POS_W (POS_W),
+    .CNT_W (CNT_W),
+    .FILL_W(FILL_W)
   ) u_track (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ctrl_all_clear     (1'b0),
-      .pack_trk_resync    (do_resync),
-      .pack_trk_live      (do_live),
-      .pack_trk_gap       (do_gap),
-      .pack_trk_seq       (do_resync ? new_epoch : known_q),
-      .pack_trk_next      (event_next),
-      .pack_trk_count     (gap_count),
-      .pack_trk_cancel    (want_cancel && want_resync),
-      .fill_trk_take      (do_fill),
-      .iss_trk_first      (do_issue),
-      .iss_trk_cand       (issue_cand),
-      .cmp_trk_done       (do_done),
-      .cmp_trk_live       (done_live),
-      .cmp_trk_next       (done_next),
-      .rd_trk_oldest_valid(reader_valid),
-      .rd_trk_oldest      (reader_oldest),
-      .trk_started        (started),
-      .trk_epoch          (epoch),
-      .trk_durable        (durable),
-      .trk_valid_from     (valid_from),
-      .trk_fill_active    (fill_active),
-      .trk_fill_cancel    (fill_cancel),
-      .trk_fill_left      (fill_left),
-      .trk_fill_hi        (fill_hi),
-      .trk_quiet          (quiet),
-      .trk_overrun        (overrun)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_all_clear     (1'b0),
+    .pack_trk_resync    (do_resync),
+    .pack_trk_live      (do_live),
+    .pack_trk_gap       (do_gap),
+    .pack_trk_seq       (do_resync ? new_epoch : known_q),
+    .pack_trk_next      (event_next),
+    .pack_trk_count     (gap_count),
+    .pack_trk_cancel    (want_cancel && want_resync),
+    .fill_trk_take      (do_fill),
+    .iss_trk_first      (do_issue),
+    .iss_trk_cand       (issue_cand),
+    .cmp_trk_done       (do_done),
+    .cmp_trk_live       (done_live),
+    .cmp_trk_next       (done_next),
+    .rd_trk_oldest_valid(reader_valid),
+    .rd_trk_oldest      (reader_oldest),
+    .trk_started        (started),
+    .trk_epoch          (epoch),
+    .trk_durable        (durable),
+    .trk_valid_from     (valid_from),
+    .trk_fill_active    (fill_active),
+    .trk_fill_cancel    (fill_cancel),
+    .trk_fill_left      (fill_left),
+    .trk_fill_hi        (fill_hi),
+    .trk_quiet          (quiet),
+    .trk_overrun        (overrun)
   );
 
   // Follow the accepted and the written samples
@@ -170,28 +186,48 @@ module mfrb_ring_ptr_formal #(
     if (!rst_n) begin
       flight_count_q <= '0;
       flight_live_q  <= '0;
+      flight_after_q <= '0;
       flight_seq_q   <= '0;
     end else begin
       logic [FLIGHT_DEPTH-1:0] live_next;
+      logic [FLIGHT_DEPTH-1:0] after_next;
       logic [FLIGHT_DEPTH-1:0][POS_W-1:0] seq_next;
       logic [FLIGHT_W-1:0] count_next;
 
       live_next  = flight_live_q;
+      after_next = flight_after_q;
       seq_next   = flight_seq_q;
       count_next = flight_count_q;
       if (do_done) begin
         live_next  = live_next >> 1;
+        after_next = after_next >> 1;
         seq_next   = seq_next >> POS_W;
         count_next = count_next - 1'b1;
       end
+      if (do_gap) begin
+        after_next = '0;
+      end
       if (do_issue) begin
         live_next[count_next] = do_issue_live;
+        after_next[count_next] = do_issue_live;
         seq_next[count_next] = issue_seq;
         count_next = count_next + 1'b1;
       end
       flight_live_q  <= live_next;
+      flight_after_q <= after_next;
       flight_seq_q   <= seq_next;
       flight_count_q <= count_next;
+    end
+  end
+
+  // One past the highest sample written in the epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_top_q <= '0;
+    end else if (do_resync) begin
+      issued_top_q <= new_epoch;
+    end else if (do_issue && ahead_or_equal(issue_seq, issued_top_q)) begin
+      issued_top_q <= issue_seq + 1'b1;
     end
   end
 
@@ -213,9 +249,6 @@ module mfrb_ring_ptr_formal #(
   end
 
   // Properties
-  function automatic logic ahead_or_equal(logic [POS_W-1:0] later, logic [POS_W-1:0] earlier);
-    return 32'(POS_W'(later - earlier)) < HALF;
-  endfunction
 
   // Samples not yet complete: live ones still to write, fill ones still to
   // write (also when cancelled, since they stay unwritten), and those in flight
@@ -233,6 +266,178 @@ module mfrb_ring_ptr_formal #(
       if ((entry < int'(flight_count_q)) && !ahead_or_equal(flight_seq_q[entry], durable)) begin
         durable_below_incomplete = 1'b0;
       end
+    end
+  end
+
+  // Strengthening invariants. They tie the tracker's counters and positions to
+  // the samples that the harness holds, so that the proof closes by induction.
+  logic [FLIGHT_W-1:0] live_in_flight;
+  logic [FLIGHT_W-1:0] fill_in_flight;
+  logic [FLIGHT_W-1:0] after_in_flight;
+  logic [FLIGHT_W-1:0] before_in_flight;
+  logic [   POS_W-1:0] oldest_live;
+  logic                flight_order;
+  logic                flight_window;
+
+  always_comb begin
+    logic [FLIGHT_W-1:0] fills;
+    logic [FLIGHT_W-1:0] afters;
+    logic [FLIGHT_W-1:0] befores;
+    logic [FLIGHT_W-1:0] lives;
+    logic                other_seen;
+
+    live_in_flight   = '0;
+    fill_in_flight   = '0;
+    after_in_flight  = '0;
+    before_in_flight = '0;
+    for (int entry = 0; entry < FLIGHT_DEPTH; entry++) begin
+      if (entry < int'(flight_count_q)) begin
+        if (flight_live_q[entry]) begin
+          live_in_flight = live_in_flight + 1'b1;
+          if (flight_after_q[entry]) begin
+            after_in_flight = after_in_flight + 1'b1;
+          end else begin
+            before_in_flight = before_in_flight + 1'b1;
+          end
+        end else begin
+          fill_in_flight = fill_in_flight + 1'b1;
+        end
+      end
+    end
+
+    oldest_live = live_next_q;
+    for (int entry = FLIGHT_DEPTH - 1; entry >= 0; entry--) begin
+      if ((entry < int'(flight_count_q)) && flight_live_q[entry]) begin
+        oldest_live = flight_seq_q[entry];
+      end
+    end
+
+    flight_order = 1'b1;
+    flight_window = 1'b1;
+    fills = '0;
+    afters = '0;
+    befores = '0;
+    lives = '0;
+    other_seen = 1'b0;
+    for (int entry = 0; entry < FLIGHT_DEPTH; entry++) begin
+      if (entry < int'(flight_count_q)) begin
+        if (!in_span(
+                flight_seq_q[entry], durable, known_q
+            ) || (32'(POS_W'(flight_seq_q[entry] - valid_from)) >= DEPTH) || !in_span(
+                flight_seq_q[entry], valid_from, issued_top_q
+            )) begin
+          flight_window = 1'b0;
+        end
+        if (!flight_live_q[entry]) begin
+          if (flight_seq_q[entry] != POS_W'(u_track.fill_pos_q + POS_W'(fills))) begin
+            flight_order = 1'b0;
+          end
+          fills = fills + 1'b1;
+          other_seen = 1'b1;
+        end else if (fill_active && flight_after_q[entry]) begin
+          if (!u_track.frozen_q &&
+              (flight_seq_q[entry] != POS_W'(live_next_q - POS_W'(after_in_flight) + POS_W'(afters)))) begin
+            flight_order = 1'b0;
+          end
+          afters = afters + 1'b1;
+          other_seen = 1'b1;
+        end else if (fill_active) begin
+          if (other_seen || (!u_track.frozen_q && (flight_seq_q[entry] !=
+              POS_W'(u_track.fill_pos_q - POS_W'(before_in_flight) + POS_W'(befores))))) begin
+            flight_order = 1'b0;
+          end
+          befores = befores + 1'b1;
+        end else if (!u_track.frozen_q) begin
+          if (flight_seq_q[entry] != POS_W'(live_next_q - POS_W'(live_in_flight) + POS_W'(lives))) begin
+            flight_order = 1'b0;
+          end
+        end
+        if (flight_live_q[entry]) begin
+          lives = lives + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && past_valid_q) begin
+      // Counts within the harness limits
+      a_inv_flight_limit : assert (32'(flight_count_q) <= FLIGHT_DEPTH);
+      a_inv_live_limit : assert (32'(live_waiting_q) <= LIVE_LIMIT);
+      a_inv_fill_limit : assert (32'(fill_left) + 32'(u_track.fill_out_q) <= GAP_LIMIT);
+
+      // Tracker counters against the harness
+      a_inv_known : assert (u_track.known_q == known_q);
+      a_inv_live_sum : assert (POS_W'(live_next_q + POS_W'(live_waiting_q)) == known_q);
+      a_inv_live_out : assert (u_track.live_out_q == CNT_W'(live_waiting_q + live_in_flight));
+      a_inv_fill_out : assert (u_track.fill_out_q == FILL_W'(fill_in_flight));
+      a_inv_fill_idle : assert (fill_active || (fill_in_flight == '0));
+      a_inv_started : assert (started || (known_q == '0));
+      a_inv_idle_start :
+      assert (started || ((live_waiting_q == '0) && (flight_count_q == '0) && !fill_active));
+
+      // The checked properties as state invariants
+      a_inv_complete : assert (durable_below_incomplete);
+      a_inv_durable_known : assert (ahead_or_equal(known_q, durable));
+      a_inv_valid_from_known : assert (ahead_or_equal(known_q, valid_from));
+      a_inv_slot : assert (!issued_q || (32'(POS_W'(issued_seq_q - valid_from)) < DEPTH));
+      a_inv_durable_forward : assert (resync_q || ahead_or_equal(durable, durable_q));
+      a_inv_valid_from_forward : assert (resync_q || ahead_or_equal(valid_from, valid_from_q));
+
+      // Samples in flight
+      a_inv_flight_order : assert (flight_order);
+      a_inv_flight_window : assert (flight_window);
+
+      // Positions
+      a_inv_ahead : assert (32'(POS_W'(known_q - durable)) <= AHEAD_LIMIT);
+      a_inv_top : assert (in_range(issued_top_q, valid_from, known_q));
+      a_inv_top_durable : assert (u_track.frozen_q || in_range(issued_top_q, durable, known_q));
+      a_inv_valid_from_top :
+      assert (in_range(valid_from, POS_W'(issued_top_q - POS_W'(DEPTH)), issued_top_q));
+      a_inv_valid_from_durable : assert (32'(POS_W'(durable - valid_from)) <= DEPTH);
+      a_inv_top_live :
+      assert (u_track.frozen_q || (fill_active && (live_next_q == fill_hi)) || in_range(
+          issued_top_q, live_next_q, known_q
+      ));
+      a_inv_top_waiting :
+      assert ((live_waiting_q == '0) || in_range(issued_top_q, valid_from, live_next_q));
+
+      // Gap being filled
+      if (fill_active) begin
+        a_inv_fill_sum :
+        assert (POS_W'(u_track.fill_pos_q + POS_W'(u_track.fill_out_q) + POS_W'(fill_left)) ==
+                fill_hi);
+        a_inv_fill_next : assert (u_track.frozen_q || in_range(fill_seq, durable, issued_top_q));
+        a_inv_fill_seq : assert (in_range(fill_seq, u_track.fill_pos_q, known_q));
+        a_inv_fill_hi : assert (in_range(fill_hi, u_track.fill_pos_q, known_q));
+        a_inv_fill_pos : assert (in_range(u_track.fill_pos_q, durable, known_q));
+        a_inv_after_start : assert (in_range(live_next_q, fill_hi, known_q));
+        a_inv_after_above : assert (32'(after_in_flight) <= 32'(POS_W'(live_next_q - fill_hi)));
+        a_inv_after_kept :
+        assert ((before_in_flight == '0) ||
+                (POS_W'(live_next_q - fill_hi) == POS_W'(after_in_flight)));
+        a_inv_after : assert (u_track.live_after_q == CNT_W'(live_waiting_q + after_in_flight));
+      end
+
+      // Top after the gap and oldest live sample
+      if (!fill_active && !u_track.frozen_q && (live_waiting_q == '0)) begin
+        a_inv_top_idle : assert (issued_top_q == known_q);
+      end
+      if (!u_track.frozen_q && (u_track.live_out_q != '0)) begin
+        a_inv_live_lo : assert (u_track.live_lo_q == oldest_live);
+      end
+      if (!u_track.frozen_q && !(fill_active && (u_track.live_out_q == u_track.live_after_q)) &&
+          (u_track.live_out_q != '0)) begin
+        a_inv_live_lo_top : assert (in_range(u_track.live_lo_q, durable, issued_top_q));
+      end
+    end
+  end
+
+  // Reach a filled gap with live samples behind it, and a raised valid_from
+  always_comb begin
+    if (rst_n) begin
+      c_fill_done : cover (u_track.fill_retire && !fill_cancel && (u_track.live_after_q != '0));
+      c_valid_from_raised : cover (u_track.raise && (32'(POS_W'(valid_from - epoch)) >= DEPTH / 2));
     end
   end
 

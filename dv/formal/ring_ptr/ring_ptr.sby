@@ -1,9 +1,16 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 12
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 24
 
 [engines]
-abc bmc3
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang mfrb_ring_track.sv mfrb_ring_ptr_formal.sv --top mfrb_ring_ptr_formal
