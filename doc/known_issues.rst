@@ -62,9 +62,15 @@ Features not built or not measured
        cover points. Counter saturation, the oldest-bank fallback and the
        writes of some shadow registers are not reached.
    * - proofs
-     - The ring writer proof is bounded to 12 cycles. No proof covers
-       progress within a bound, and candidate order and the single use of
-       each input spectrum are checked in simulation only.
+     - Candidate order and the single use of each input spectrum are checked
+       in simulation only. The read progress proof covers the read tracker
+       alone at 4 IDs and assumes that every read returns within 6 cycles. Its
+       end-to-end counterpart, ``mfrb_mm_rd_progress_chk``, runs only in the
+       memory manager testbench, because ``regs_search_events`` and
+       ``regs_ring_overrun`` hold read data on purpose, and its bound of 6,640
+       cycles is not a hard limit for the testbench memory model, which picks
+       among due reads at random. The ring pointer invariants read flops of
+       ``mfrb_ring_track`` by hierarchical name.
    * - layout
      - ``make pnr`` is not set up, and no gate-level simulation has been run.
 

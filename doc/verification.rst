@@ -1668,10 +1668,16 @@ exit status is 1 when a property fails and 2 when the proof does not run.
        response for an ID in use is known
    * - ``ring_ptr``
      - ``mfrb_ring_track``
-     - ``abc bmc3``, 12 cycles, 5-bit positions, ring of 8
+     - ``smtbmc bitwuzla``, k-induction of depth 3, 5-bit positions, ring
+       of 8, cover with ``smtbmc`` to 24 cycles
      - ``durable`` stays below every incomplete sample, ``durable`` and
        ``valid_from`` never pass the written position or move back within an
        epoch, and a slot being written holds a sample below ``valid_from``
+   * - ``mm_rd_progress``
+     - ``mfrb_mm_rd_tracker``
+     - ``abc pdr``, 4 IDs, reads returned within 6 cycles, cover with
+       ``smtbmc`` to 24 cycles
+     - a burst that waits for a read ID gets one within 7 cycles
    * - ``ring_overrun``
      - ``mfrb_ring_track``
      - ``abc pdr``, 6-bit positions, cover with ``smtbmc``
@@ -1683,17 +1689,53 @@ exit status is 1 when a property fails and 2 when the proof does not run.
        ``smtbmc`` to 48 cycles
      - see *FDMT engines*, section Checks
 
+The ``ring_ptr`` proof is unbounded. Its harness offers the tracker what the
+packer, the fill engine and the issue stage can offer (up to 3 live samples
+waiting, gaps of up to 3 samples, 4 samples in flight, no sample accepted more
+than 6 ahead of ``durable``) and keeps every sample that is waiting or in
+flight. Strengthening invariants (the ``a_inv_*`` assertions, proved with the
+rest) tie the tracker's flops to that record:
+
+- the written position, the live count and the fill count of the tracker equal
+  those of the harness, and the fill samples in flight follow ``fill_pos`` one
+  by one;
+- while a gap is filled, the live samples written before it lead the queue of
+  samples in flight and end just below ``fill_pos``, those accepted after it are
+  consecutive from ``fill_hi`` up to the next live sample, and none of them
+  completes while one from before the gap is in flight;
+- every sample in flight lies between ``durable`` and the written position and
+  less than a ring depth above ``valid_from``;
+- one past the highest sample written in the epoch, which the harness keeps,
+  lies between ``valid_from`` and the written position, at most a ring depth
+  above ``valid_from``, and not below ``durable`` unless a cancelled fill has
+  frozen it;
+- ``live_lo`` is the oldest live sample not yet complete, unless frozen.
+
+With these, induction closes at depth 3. The covers reach a gap filled with live
+samples waiting behind it (step 5) and a raise of ``valid_from`` half a ring past
+the epoch (step 14). The invariants read the tracker's flops by hierarchical
+name, so a renamed flop in ``mfrb_ring_track`` stops the proof from building.
+
 The ``ring_overrun`` harness drives every input of the tracker freely. It
 assumes only that a resynchronization and an issued write never fall in one
 cycle, which the packer guarantees by resynchronizing only when nothing is in
 flight.
 
 The proofs cover exclusive ownership (a read ID or a ring slot has one user at a
-time), order (the ring pointers never move back) and nothing lost or
-duplicated (one overrun pulse for every overrun, the IDs in use equal the IDs
-handed out). No proof covers progress within a bound. The time order of each
-beam's candidates and the single use of every input spectrum are checked in
-simulation only.
+time), order (the ring pointers never move back), nothing lost or duplicated
+(one overrun pulse for every overrun, the IDs in use equal the IDs handed out)
+and progress within a bound (a waiting burst gets a read ID). The time order of
+each beam's candidates and the single use of every input spectrum are checked
+in simulation only.
+
+The ``mm_rd_progress`` harness drives the tracker's requests freely and frees
+only IDs in use. It assumes that every read returns, which frees its ID, within
+6 cycles of its grant, the part that the memory and the reorder buffer play.
+With one grant a cycle, the oldest of the 4 IDs in use was granted 3 cycles
+before the newest, so the longest wait that the cover reaches is 2 cycles, below
+the proven 7. The assertion is written in the one-expression clocked form that
+Yosys reads (``assert property (@(posedge clk) !rst_n || alloc_valid ||
+wait_q < WAIT_BOUND)``).
 
 The ``fdmt_ring`` proof runs with 3-bit block indices. Eight blocks are the
 fewest that wrap the deepest ring of the small configuration (5 slots), and
@@ -1711,6 +1753,10 @@ The same properties run as concurrent assertions in the Verilator tests.
      - ``mfrb_mm_rd_tracker_chk`` (every property of the proof, and the
        proof's assumption that only IDs in use are freed), ``a_arid_free`` and
        ``a_r_known`` of ``mfrb_mm_chk`` at the AXI port
+   * - ``mm_rd_progress``
+     - ``a_id_wait`` (the property of the proof) and ``a_read_returns`` (the
+       proof's assumption, at the full bound) of ``mfrb_mm_rd_progress_chk``,
+       in the memory manager testbench only
    * - ``ring_ptr``
      - ``a_durable_complete``, ``a_durable_forward``, ``a_valid_from_forward``
        and ``a_valid_from_cover`` of ``mfrb_ring_writer_chk``
@@ -1722,6 +1768,65 @@ The same properties run as concurrent assertions in the Verilator tests.
 
 Note that the rule of ``ring_ptr`` that ``durable`` and ``valid_from`` never
 pass the written position has no assertion in simulation.
+
+Read progress in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mfrb_mm_rd_progress_chk`` ages every read from the grant of its ID to the
+free of that ID, when its last beat leaves the reorder buffer. ``a_read_returns``
+fails when a read is older than ``READ_BOUND`` cycles, and ``a_id_wait`` when
+no ID has been offered for ``READ_BOUND + 1`` cycles. ``READ_BOUND`` adds up
+the worst waits that follow from the memory model of the testbenches, which
+answers a read 120 +- 40 cycles after its address and sends one beat a cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Cycles
+   * - read-address queue (2 entries) and the reorder-buffer pipeline
+     - 16
+   * - read latency of the memory model
+     - 160
+   * - beats of the other 63 reads ahead on the read-data channel
+     - 1,024
+   * - reorder buffer: up to 64 bursts of 16 beats of the read's client, at
+       least one beat in every 5 picks of the round robin and one idle cycle
+       after each burst
+     - 5,440
+   * - ``READ_BOUND``
+     - 6,640
+
+The channel term assumes that the memory sends due reads oldest first. The
+testbench model picks among the due reads at random and drops ``arready`` in
+10 % of the cycles, so for it the bound is not a hard limit, only one that a
+run exceeds with vanishing probability. The checker prints the longest read and
+the longest wait of each run at the end of the test.
+
+The checker is bound to ``mfrb_mm_rd_tracker`` by a bind line in its own file,
+which ``dv/unit/mm/run.sh`` reads with the other memory manager checkers.
+``rtl/chk.f`` leaves it out, because ``regs_search_events`` and
+``regs_ring_overrun`` hold read data in the memory model on purpose, the
+second for thousands of cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Make target
+   * - the 9 memory manager groups (``mm_random_1``, ``mm_random_2``,
+       ``mm_outstanding``, ``mm_bursts``, ``mm_share``, ``mm_halt``,
+       ``mm_error``, ``mm_reset``, ``mm_fill``)
+     - all pass, longest read 2,466 cycles (``mm_random_1``), longest wait
+       for an ID 547 cycles (``mm_random_2``)
+     - ``make test``
+   * - a copy of the tree in which a client of ``mfrb_mm_rob`` whose ready
+       flag is clear only becomes ready again when another client was picked
+       last
+     - ``mm_random`` seed 1 fails at cycle 8,650 on ``a_read_returns`` (IDs
+       18 and 29), and on no other assertion
+     - ``dv/unit/mm/run.sh random 1`` in the copy
 
 Mutants
 -------
@@ -1957,9 +2062,11 @@ timed one by one on a shared machine.
      - after the tests
      - beside the tests, from the end of lint
 
-The ``ring_ptr`` proof was also tried with ``abc pdr`` and with ``smtbmc`` to
-the same depth. Neither was ahead of ``abc bmc3`` after four minutes, so the
-proof keeps ``abc bmc3``.
+The ``ring_ptr`` proof was bounded to 12 cycles with ``abc bmc3`` in these
+runs. With ``abc pdr`` on the harness without invariants it did not finish in
+20 minutes, and plain k-induction failed at every depth, because the harness can
+stall in any state. It is now the unbounded proof by k-induction of depth 3
+described under *Formal proofs*.
 
 Coverage
 --------
