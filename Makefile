@@ -27,11 +27,11 @@ require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; 
 require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
 
 .PHONY: help all lint elab test formal coverage fdmt-full top-full4 fidelity-full accept tables mutants model \
-  synth pnr format clean
+  synth gate-netlist gate-sim gate-reset pnr format clean
 
 help:
 	@echo "targets: lint elab test formal coverage fdmt-full top-full4 fidelity-full accept tables mutants model"
-	@echo "  synth pnr format clean"
+	@echo "  synth gate-netlist gate-sim gate-reset pnr format clean"
 	@echo "  make test TESTS=name,name runs some test groups"
 	@echo "  make synth UNIT=module CONFIG=small|full|full4 PARAMS=\"NAME VALUE ...\" synthesizes, places and times one unit"
 
@@ -185,6 +185,40 @@ synth:
 	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=4_sta run
 	@test -s $(SYN_SUMMARY) || { echo "make synth: no timing summary for $(UNIT)" >&2; exit 1; }
 	@cat $(SYN_SUMMARY)
+
+# Gate-level netlist of the small top, then one top-level test and the reset check on it
+GATE_DIR = $(BUILD)/gate
+GATE_TEST ?= fe_normal
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/*RVT*.v) $(wildcard $(GATE_CELLS)/empty.v)
+GATE_PKGS := rtl/cfg/small/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_reg_pkg.sv
+GATE_SOURCES := $(filter %.sv,$(shell cat $(LIST_DIR)/small.f 2>/dev/null)) $(MACRO_MODELS)
+
+$(GATE_DIR)/mfrb_top_cells.v: $(GATE_SOURCES) syn/gate_netlist.tcl
+	@$(call require,yosys)
+	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(GATE_DIR)
+	MFRB_FILE_LIST=$(LIST_DIR)/small.f MFRB_GATE_DIR=$(GATE_DIR) \
+	  yosys -q -l $(GATE_DIR)/synth.log -c syn/gate_netlist.tcl
+	@test -s $(GATE_DIR)/mfrb_top_expanded.v || { echo "make: no expanded netlist" >&2; exit 1; }
+
+gate-netlist: $(GATE_DIR)/mfrb_top_cells.v
+
+gate-sim: $(GATE_DIR)/mfrb_top_cells.v
+	@$(call require,verilator)
+	printf '%s\n' $(GATE_PKGS) $(MACRO_MODELS) $(GATE_DIR)/mfrb_top_expanded.v > $(GATE_DIR)/gate.f
+	: > $(GATE_DIR)/no_checkers.f
+	TOP_VERIF_DIR=$(GATE_DIR)/top_verif TOP_VERIF_LIST=$(GATE_DIR)/gate.f \
+	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=2 bash dv/tests/run_top.sh $(GATE_TEST) 1
+
+gate-reset: $(GATE_DIR)/mfrb_top_cells.v
+	@$(call require,iverilog)
+	@$(call require,vvp)
+	@test -n "$(GATE_CELL_MODELS)" || { echo "make: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
+	iverilog -g2012 -o $(GATE_DIR)/gate_reset.vvp -s tb_gate_reset $(GATE_PKGS) $(MACRO_MODELS) \
+	  $(GATE_DIR)/mfrb_top_cells.v $(GATE_CELL_MODELS) \
+	  dv/gate/tb_gate_reset.sv
+	vvp -n $(GATE_DIR)/gate_reset.vvp
 
 pnr:
 	@echo "make pnr: routing is not set up yet" >&2

@@ -65,7 +65,9 @@ adds the bound checkers.
 ## Running the checks
 
 Every check runs from the repository root on a machine with Verilator 5,
-slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
+slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest. The
+gate-level targets also need Icarus Verilog and the ASAP7 platform of the
+OpenROAD flow in `$FLOW_HOME`.
 
 | Command | What it does |
 |---|---|
@@ -82,6 +84,9 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 | `make tables` | regenerates the FDMT table packages |
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, then the RTL over its first 3,600 periods (hours) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
+| `make gate-netlist` | synthesizes the small-configuration top flat to ASAP7 cells with Yosys |
+| `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist in the Verilator harness |
+| `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through and after reset |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
 (ccache among it) and runs `make elab`, `make lint`, `make formal`, `make test`
@@ -89,7 +94,8 @@ and `make mutants` side by side, the mutants once lint and elaboration have
 finished. The run
 has every mutant row of the table. `make coverage` is not in the run (see the
 known issues). `make fdmt-full`, `make top-full4`, `make fidelity-full`,
-`make accept`, `make model` and `make synth` run outside CI. A run of
+`make accept`, `make model`, `make synth` and the three gate-level targets run
+outside CI. A run of
 `.ci/run` on a fresh clone took 32 minutes on 8 cores (tests 21 minutes,
 elaboration 12 minutes, lint 5 minutes, proofs 9 minutes, mutants 20 minutes
 after the elaboration), a little over the 30 minutes aimed at.
