@@ -72,7 +72,12 @@ Features not built or not measured
        among due reads at random. The ring pointer invariants read flops of
        ``mfrb_ring_track`` by hierarchical name.
    * - layout
-     - ``make pnr`` is not set up, and no gate-level simulation has been run.
+     - ``make pnr`` is not set up. The gate-level targets (``make
+       gate-netlist``, ``make gate-sim`` with ``fe_normal``, ``make
+       gate-reset``) exist but have not completed: the flat synthesis of the
+       small top had not reached cell mapping after 30 minutes on the shared
+       machine, so no netlist has passed a top-level test or been checked out
+       of reset from X.
 
 Timing and area
 ---------------

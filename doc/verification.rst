@@ -1828,6 +1828,57 @@ second for thousands of cycles.
        18 and 29), and on no other assertion
      - ``dv/unit/mm/run.sh random 1`` in the copy
 
+Gate-level checks
+-----------------
+
+Three make targets check a netlist of the small-configuration top outside CI.
+``make gate-netlist`` reads ``rtl/small.f`` with the ASAP7 macro define, keeps
+the RAM macros as black boxes, synthesizes the top flat with Yosys and maps it
+to the typical-corner RVT cells of the ASAP7 platform in ``$FLOW_HOME``. It
+writes two netlists to ``build/gate``: ``mfrb_top_cells.v``, of standard cells
+and macros, and ``mfrb_top_expanded.v``, in which every cell is replaced by its
+liberty function so that Verilator can compile it. The synthesis leaves out
+the ``check`` and ``share`` passes of Yosys's ``synth``. ``make elab`` runs the
+checks on the RTL, and sharing only saves area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+     - Passes when
+   * - ``make gate-sim``
+     - the top-level harness of ``dv/tb/tb.mk``, built from the expanded
+       netlist, the macro models of ``rtl/macro`` and no checkers, running
+       ``GATE_TEST`` (``fe_normal`` unless given) with seed 1
+     - the test passes, as in ``make test``
+   * - ``make gate-reset``
+     - ``dv/gate/tb_gate_reset.sv`` in Icarus Verilog on the cell netlist,
+       the platform's RVT cell models and the macro models, with every flop
+       starting from X, reset asserted for 8 cycles and released, and every
+       input but the clock and reset held idle
+     - ``s_axis_tready``, every AXI4 valid, ready and ``last``, ``m_axis``
+       valid and ``last``, ``pready``, ``pslverr`` and ``irq`` are 0 or 1 in
+       the last reset cycle and in each of the 200 cycles after release
+
+The probes that ``dv/tb/tb_fdmt_bind.sv`` binds into ``mfrb_fdmt`` and
+``mfrb_mm`` find no such module in the flat netlist, so ``make gate-sim`` runs
+without them, and only tests that do not need them can run there.
+
+Results
+~~~~~~~
+
+None of the three targets has completed yet, so there is no gate-level result.
+On a shared and loaded 8-core machine, ``make gate-netlist`` needed about 12
+minutes to reach the end of the coarse synthesis and was still in the fine
+synthesis, before cell mapping, after 30 minutes. An
+earlier run that kept Yosys's ``synth`` spent over ten minutes in each of its
+``check`` passes and was stopped, which is why the script leaves them out.
+``make gate-sim`` and ``make gate-reset`` have therefore not run, and the
+Verilator build of the expanded netlist has not been tried. The testbench of
+``make gate-reset`` has been checked against the RTL top with Verilator lint
+only.
+
 Mutants
 -------
 
