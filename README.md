@@ -65,7 +65,9 @@ adds the bound checkers.
 ## Running the checks
 
 Every check runs from the repository root on a machine with Verilator 5,
-slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
+slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest. The
+gate-level targets also need Icarus Verilog and the ASAP7 platform of the
+OpenROAD flow in `$FLOW_HOME`.
 
 | Command | What it does |
 |---|---|
@@ -82,6 +84,9 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 | `make tables` | regenerates the FDMT table packages |
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, then the RTL over its first 3,600 periods (hours) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
+| `make gate-netlist` | synthesizes the small-configuration top flat to ASAP7 cells with Yosys |
+| `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist in the Verilator harness |
+| `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through and after reset |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
 (ccache among it) and runs `make test COVERAGE=1`, `make lint`, `make formal`,
@@ -91,7 +96,7 @@ elaboration waits for the proofs and for the full4 FDMT test so that it never
 runs beside another large build. When the tests end, `make coverage-report`
 judges the coverage that they left. The run has every mutant row of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
-`make model` and `make synth` run outside CI. The last run before coverage
+`make model`, `make synth` and the three gate-level targets run outside CI. The last run before coverage
 joined took 32 minutes on 8 cores. With coverage in, the run has not been timed
 yet. From measured stage times it is expected to take about 28 minutes on 8
 cores and about 100 minutes on 2 (see the verification document, section
