@@ -34,6 +34,7 @@ help:
 	@echo "  synth pnr format clean"
 	@echo "  make test TESTS=name,name runs some test groups"
 	@echo "  make synth UNIT=module CONFIG=small|full|full4 PARAMS=\"NAME VALUE ...\" synthesizes, places and times one unit"
+	@echo "  make pnr UNIT=module CONFIG=... routes the same unit and times it at both corners"
 
 all: lint elab test formal
 
@@ -186,9 +187,23 @@ synth:
 	@test -s $(SYN_SUMMARY) || { echo "make synth: no timing summary for $(UNIT)" >&2; exit 1; }
 	@cat $(SYN_SUMMARY)
 
+# Route one unit from its placement, then time it at both corners
+PNR_CORNERS := WC BC
+SYN_STAGE = $(UNIT)_$(CONFIG)/base
+PNR_REPORTS = $(SYN_DIR)/reports/asap7/$(SYN_STAGE)
+PNR_FINAL = $(abspath $(SYN_DIR))/logs/asap7/$(SYN_STAGE)/6_report.log \
+  $(abspath $(SYN_DIR))/results/asap7/$(SYN_STAGE)/6_final.sdc
+
 pnr:
-	@echo "make pnr: routing is not set up yet" >&2
-	@exit 1
+	@$(call require,yosys)
+	@$(call require,$(PYTHON))
+	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call require_file,$(LIST_DIR)/$(CONFIG).f)
+	mkdir -p $(SYN_DIR)
+	rm -f $(PNR_REPORTS)/route_figures.txt
+	$(SYN_FLOW) $(PNR_FINAL)
+	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=6_route_sta run
+	$(PYTHON) syn/pnr_report.py $(PNR_REPORTS) --corners $(PNR_CORNERS) --unit $(SYN_TAG)
 
 # Format the given files in the house style
 format:

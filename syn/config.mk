@@ -50,11 +50,32 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Pin sites for wide-port units
-# A unit with thousands of ports (the cluster table, the cut-out DMA at full size) has more
-# pins than a die sized by its cells has sites on M4 and M5. Set MFRB_WIDE_PORTS=1 for such a
-# unit to add M6 and M7 and allow a pin on every track.
-ifeq ($(MFRB_WIDE_PORTS),1)
+# Macro-bound units
+# The decimators hold 128 register-file macros and few other cells. With a 2 um halo the
+# macro placer leaves channels a few sites wide between macro columns, global placement
+# fills them and detailed placement cannot legalize them (DPL-0036). A 5 um halo blocks
+# every channel narrower than 10 um, and the lower density spreads the remaining cells.
+ifeq ($(UNIT),mfrb_decim)
+export MACRO_PLACE_HALO = 5 5
+export PLACE_DENSITY = 0.50
+endif
+
+# Pin-bound units
+# A unit listed here has more ports than a die sized for its cells has pin sites, so its
+# die is sized from the port count instead. Pins go on M4 to M7 one track apart, which
+# gives about 146 pins per um of die side, and the side is taken 1.5 times longer to
+# leave room for the corner keep-outs and the power straps.
+MFRB_PORT_PINS.mfrb_ctrl.full := 16425
+MFRB_PORT_PINS.mfrb_cutout.full := 17460
+MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
+MFRB_PINS_PER_UM := 146
+MFRB_CORE_MARGIN := 2.16
+ifneq ($(MFRB_PORT_PINS),)
+MFRB_DIE_SIDE := $(shell awk 'BEGIN { printf "%.2f", 1.5 * $(MFRB_PORT_PINS) / $(MFRB_PINS_PER_UM) }')
+MFRB_CORE_SIDE := $(shell awk 'BEGIN { printf "%.2f", $(MFRB_DIE_SIDE) - $(MFRB_CORE_MARGIN) }')
+export CORE_UTILIZATION :=
+export DIE_AREA = 0 0 $(MFRB_DIE_SIDE) $(MFRB_DIE_SIDE)
+export CORE_AREA = $(MFRB_CORE_MARGIN) $(MFRB_CORE_MARGIN) $(MFRB_CORE_SIDE) $(MFRB_CORE_SIDE)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

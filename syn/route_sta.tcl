@@ -1,0 +1,80 @@
+# Routed timing at both corners
+
+source $::env(SCRIPTS_DIR)/load.tcl
+set results_dir $::env(RESULTS_DIR)
+set reports_dir $::env(REPORTS_DIR)
+set figures_file $reports_dir/route_figures.txt
+set paths_file $reports_dir/route_paths.rpt
+file delete -force $figures_file $paths_file
+
+# Load the routed design with extracted parasitics
+# The flow defines one timing corner per library set of CORNERS, and the SPEF from
+# the final report applies to each of them.
+load_design 6_final.odb 6_final.sdc
+set spef_file $results_dir/6_final.spef
+if {![file exists $spef_file]} {
+  puts "route_sta: FAIL, no extracted parasitics in $spef_file"
+  exit 1
+}
+read_spef $spef_file
+set_propagated_clock [all_clocks]
+puts "route_sta: routed design of $::env(DESIGN_NAME) loaded"
+
+# Count cells and area
+# Well taps and fillers are physical only and are left out.
+set block [ord::get_db_block]
+set microns [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master getType] ni {CORE BLOCK}} {
+    continue
+  }
+  incr cells
+  if {[$master getType] eq "BLOCK"} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($microns * $microns)}]
+}
+
+# Count signal nets without a routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+# Measure setup and hold slack per corner
+set figures [list cells $cells macros $macros area [format %.1f $area] unrouted_nets $unrouted]
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -max -corner $corner]
+  set hold [sta::worst_slack -min -corner $corner]
+  foreach {name value} [list setup $setup hold $hold] {
+    if {![string is double -strict $value] || [string match -nocase *inf* $value]} {
+      puts "route_sta: FAIL, $name slack at corner $corner is not a number ($value)"
+      exit 1
+    }
+  }
+  lappend figures setup_slack_$corner [format %.1f $setup] hold_slack_$corner [format %.1f $hold]
+  report_checks -path_delay max -scenes $corner -group_path_count 3 -format full_clock_expanded \
+    -fields {fanout capacitance slew} -digits 1 >> $paths_file
+  report_checks -path_delay min -scenes $corner -group_path_count 3 -format full_clock_expanded \
+    -fields {fanout capacitance slew} -digits 1 >> $paths_file
+}
+
+# Write one figure a line
+set channel [open $figures_file w]
+foreach {name value} $figures {
+  puts $channel "$name $value"
+}
+close $channel
+puts "route_sta: figures written to $figures_file"
