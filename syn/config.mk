@@ -45,6 +45,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Timing repair
+# Hold is repaired after clock tree synthesis and after global routing, on estimated
+# parasitics. Repair it to 20 ps rather than 0 so that the extracted parasitics of the
+# routed unit do not leave small hold violations at the fast corner.
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
