@@ -447,9 +447,11 @@ rows of an operation, which are equal or consecutive, are read in one cycle,
 and the two output rows are written in one cycle. In the full configuration a
 bank is 1,056 words of 512 bits.
 
-The lanes (``mfrb_fdmt_off_lanes``) keep a window of two tile records, which
-cover four consecutive high rows. An operation is taken when both its high rows
-are in the window. Because ``d_lo + d_hi = d``, the high row of two neighbor
+The lanes (``mfrb_fdmt_off_lanes``) first register each operation in one of
+two hold places, so ``op_ready`` comes from a flop and the sequencer still
+issues one operation a cycle. They keep a window of two tile records, which
+cover four consecutive high rows. The operation at the head of the hold places
+is taken when both its high rows are in the window. Because ``d_lo + d_hi = d``, the high row of two neighbor
 rows differs by at most one, and the window moves on by at most one record per
 operation. At the end of an iteration the records left in the window are
 dropped.
@@ -457,6 +459,7 @@ dropped.
 =========  ===================================================================
 Stage      Work
 =========  ===================================================================
+0          hold places, window check of the head operation
 1          window select of the two tiles around each lag, low row read
 2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, low row taken
 3          decode of the high half and the 18-bit add
@@ -627,5 +630,5 @@ banks of 129 lines of 16 bits stay under the 4,096-bit macro threshold of
 
 The ports of a sub-module carry the port budget of the SDC, 30% of the period
 on each side. A handshake that passes straight through a sub-module is
-therefore timed tighter there than inside the engine. The one such path with
-little margin is ``op`` to ``op_ready`` in the lanes of the off-chip engine.
+therefore timed tighter there than inside the engine. The lanes of the
+off-chip engine register their operation for this reason.

@@ -105,6 +105,7 @@ module mfrb_fdmt_off
   off_res_t                                          res;
   logic                                              lanes_busy;
   logic                                              lanes_busy_store;
+  logic                                              lanes_held;
 
   // Encoder and beat former
   logic                                              enc_valid;
@@ -323,7 +324,8 @@ module mfrb_fdmt_off
     .res_valid  (res_valid),
     .res        (res),
     .busy       (lanes_busy),
-    .busy_store (lanes_busy_store)
+    .busy_store (lanes_busy_store),
+    .held       (lanes_held)
   );
 
   // Store the rows for the next iteration, or the input rows
@@ -568,7 +570,7 @@ module mfrb_fdmt_off
   // Report idle with nothing in flight. Under halt the engine stops at a
   // point where no memory access is open, and a clear then drops the rest.
   assign off_ctrl_idle = ((ctx_used_q == '0) && !slot_busy && !ring_busy && !prefetch_busy &&
-      !lanes_busy && !op_valid && (enc_stage_q == '0) && !write_busy &&
+      !lanes_busy && !lanes_held && !op_valid && (enc_stage_q == '0) && !write_busy &&
       (in_state_q == IN_IDLE) && seq_ready) ||
       (ctrl_all_halt && !run_valid && !lanes_busy && (enc_stage_q == '0) && write_quiet);
 

@@ -22,7 +22,8 @@ module mfrb_fdmt_off_lanes
   output logic                                  res_valid,
   output off_res_t                              res,
   output logic                                  busy,
-  output logic                                  busy_store
+  output logic                                  busy_store,
+  output logic                                  held
 );
 
   localparam int unsigned SUM_W = FDMT_WORD_W + 2;
@@ -47,6 +48,13 @@ module mfrb_fdmt_off_lanes
     logic [SCALE_W-1:0] scale;
     logic shift;
   } meta_t;
+
+  off_op_t  [       1:0]                            hold_op_q;
+  logic     [       1:0]                            hold_valid_q;
+  off_op_t                                          head;
+  logic                                             take;
+  logic     [       1:0]                            hold_count;
+  logic     [       1:0]                            hold_count_next;
 
   off_rec_t [       1:0]                            win_q;
   logic     [       1:0]                            win_valid_q;
@@ -73,16 +81,45 @@ module mfrb_fdmt_off_lanes
   logic     [ LANES-1:0][ BLOCK_LEN-1:0][SUM_W-1:0] sum_s3_q;
   logic     [ LANES-1:0][ROW_DATA_W-1:0]            out_s4_q;
 
+  // Hold up to two operations ahead of the window
+  // The operation is registered here so that op_ready comes from a flop and never
+  // depends on op. The second place keeps a new operation flowing every cycle.
+  assign op_ready = !hold_valid_q[1];
+  assign take = op_valid && op_ready;
+  assign head = hold_op_q[0];
+  assign hold_count = {1'b0, hold_valid_q[0]} + {1'b0, hold_valid_q[1]};
+  assign hold_count_next = hold_count - {1'b0, accept} + {1'b0, take};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= '0;
+    end else if (clear) begin
+      hold_valid_q <= '0;
+    end else if (take || accept) begin
+      hold_valid_q <= {hold_count_next == 2'd2, hold_count_next != 2'd0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && hold_valid_q[1]) begin
+      hold_op_q[0] <= hold_op_q[1];
+    end else if (take && (accept || !hold_valid_q[0])) begin
+      hold_op_q[0] <= op;
+    end
+    if (take && hold_valid_q[0] && !accept) begin
+      hold_op_q[1] <= op;
+    end
+  end
+
   // Accept an operation when both of its high rows sit in the window
-  assign high_max = op.lane[1].valid ? op.lane[1].high : op.lane[0].high;
+  assign high_max = head.lane[1].valid ? head.lane[1].high : head.lane[0].high;
   assign need_second = PAIR_W'(high_max >> 1) != base_q;
-  assign accept = op_valid && out_room && !flush_q && win_valid_q[0] &&
+  assign accept = hold_valid_q[0] && out_room && !flush_q && win_valid_q[0] &&
       (!need_second || win_valid_q[1]);
-  assign op_ready = accept;
 
   // Slide the window one pair when the next operation can only need later
   // rows, and drop the rest of an iteration's pairs after its last one
-  assign shift = accept && need_second && !op.iter_end;
+  assign shift = accept && need_second && !head.iter_end;
   assign flush_pop = flush_q && win_valid_q[0];
   assign pop = shift || flush_pop;
   assign valid_after_pop = pop ? {1'b0, win_valid_q[1]} : win_valid_q;
@@ -104,7 +141,7 @@ module mfrb_fdmt_off_lanes
       if (flush_pop && win_q[0].last) begin
         flush_q <= 1'b0;
         base_q  <= '0;
-      end else if (accept && op.iter_end) begin
+      end else if (accept && head.iter_end) begin
         flush_q <= 1'b1;
       end else if (shift) begin
         base_q <= base_q + 1'b1;
@@ -125,32 +162,32 @@ module mfrb_fdmt_off_lanes
 
   // Read the low rows, the two lanes sit in different banks or share a row
   assign buf_rd_en   = accept;
-  assign buf_rd_half = op.half;
+  assign buf_rd_half = head.half;
   always_comb begin
     for (int b = 0; b < LANES; b++) begin
-      if (op.lane[0].low[0] == b[0] || !op.lane[1].valid) begin
-        buf_rd_addr[b] = BANK_ADDR_W'(op.lane[0].low >> 1);
+      if (head.lane[0].low[0] == b[0] || !head.lane[1].valid) begin
+        buf_rd_addr[b] = BANK_ADDR_W'(head.lane[0].low >> 1);
       end else begin
-        buf_rd_addr[b] = BANK_ADDR_W'(op.lane[1].low >> 1);
+        buf_rd_addr[b] = BANK_ADDR_W'(head.lane[1].low >> 1);
       end
     end
   end
 
   always_comb begin
-    meta_in.ctx = op.ctx;
-    meta_in.pass = op.pass;
-    meta_in.iter = op.iter;
-    meta_in.half = op.half;
-    meta_in.report = op.report;
-    meta_in.out_high = op.out_high;
-    meta_in.iter_end = op.iter_end;
-    meta_in.block_end = op.block_end;
-    meta_in.scale = SCALE_W'(CODE_SCALE[op.pass][op.iter]);
-    meta_in.shift = WORD_SHIFT[op.pass][op.iter] != 0;
+    meta_in.ctx = head.ctx;
+    meta_in.pass = head.pass;
+    meta_in.iter = head.iter;
+    meta_in.half = head.half;
+    meta_in.report = head.report;
+    meta_in.out_high = head.out_high;
+    meta_in.iter_end = head.iter_end;
+    meta_in.block_end = head.block_end;
+    meta_in.scale = SCALE_W'(CODE_SCALE[head.pass][head.iter]);
+    meta_in.shift = WORD_SHIFT[head.pass][head.iter] != 0;
     for (int l = 0; l < LANES; l++) begin
-      meta_in.valid[l] = op.lane[l].valid;
-      meta_in.out[l]   = op.lane[l].out;
-      meta_in.delay[l] = op.lane[l].delay;
+      meta_in.valid[l] = head.lane[l].valid;
+      meta_in.out[l]   = head.lane[l].out;
+      meta_in.delay[l] = head.lane[l].delay;
     end
   end
 
@@ -186,15 +223,15 @@ module mfrb_fdmt_off_lanes
         logic     [LAG_W-1:0] near;
         logic     [LAG_W-1:0] far;
 
-        rel = 2'(op.lane[l].high - HIGH_W'({base_q, 1'b0}));
+        rel = 2'(head.lane[l].high - HIGH_W'({base_q, 1'b0}));
         source = win_q[rel[1]];
         row = rel[0];
-        near = LAG_W'(op.lane[l].lag >> TILE_BYTES_W);
+        near = LAG_W'(head.lane[l].lag >> TILE_BYTES_W);
         far = near + 1'b1;
         win_s1_q[l] <= {pick_tile(source, row, near), pick_tile(source, row, far)};
         skip_s1_q[l] <= (TILE_BYTES_W + 1)'(BLOCK_LEN) -
-            (TILE_BYTES_W + 1)'(op.lane[l].lag[TILE_BYTES_W-1:0]);
-        bank_s1_q[l] <= op.lane[l].low[0];
+            (TILE_BYTES_W + 1)'(head.lane[l].lag[TILE_BYTES_W-1:0]);
+        bank_s1_q[l] <= head.lane[l].low[0];
       end
     end
   end
@@ -285,9 +322,16 @@ module mfrb_fdmt_off_lanes
   assign res_valid = stage_valid_q[STAGES];
 
   // Report work in flight
+  // Held operations have not started and count as stored work only, so a halt
+  // can stop with operations still held, as it can with one in the sequencer.
+  assign held = hold_valid_q[0];
+
   always_comb begin
     busy = stage_valid_q != '0;
     busy_store = 1'b0;
+    for (int h = 0; h < 2; h++) begin
+      busy_store |= hold_valid_q[h] && !hold_op_q[h].report;
+    end
     for (int s = 1; s <= STAGES; s++) begin
       busy_store |= stage_valid_q[s] && !meta_q[s].report;
     end

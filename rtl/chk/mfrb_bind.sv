@@ -74,9 +74,10 @@ bind mfrb_fdmt_off mfrb_fdmt_off_chk u_fdmt_off_chk (
   .swept_pairs(u_ring.swept_q),
   .beat_collision(u_write.pad_valid_q && u_write.tile_valid),
   .window_accept(u_lanes.accept),
-  .window_lane({op.lane[1].valid, op.lane[0].valid}),
-  .window_high({op.lane[1].high, op.lane[0].high}),
-  .window_base(u_lanes.base_q)
+  .window_lane({u_lanes.head.lane[1].valid, u_lanes.head.lane[0].valid}),
+  .window_high({u_lanes.head.lane[1].high, u_lanes.head.lane[0].high}),
+  .window_base(u_lanes.base_q),
+  .window_hold(u_lanes.hold_valid_q)
 );
 
 // Rows must reach the trial unit in block order. The checker watches the

@@ -41,7 +41,8 @@ module mfrb_fdmt_off_chk
   input logic                                    window_accept,
   input logic        [    LANES-1:0]             window_lane,
   input logic        [    LANES-1:0][HIGH_W-1:0] window_high,
-  input logic        [   PAIR_W-1:0]             window_base
+  input logic        [   PAIR_W-1:0]             window_base,
+  input logic        [          1:0]             window_hold
 );
 
   localparam longint unsigned PAGE_SHIFT = 64'(12 - MEM_BEAT_SHIFT);
@@ -297,6 +298,13 @@ module mfrb_fdmt_off_chk
 
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n) window_accept |-> window_ok);
+
+  // The lanes take operations only from a filled hold place, in order
+  a_hold_order :
+  assert property (@(posedge clk) disable iff (!rst_n) window_hold != 2'b10);
+
+  a_hold_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) window_accept |-> window_hold[0]);
 
   // Idle only with no block in flight, outside halt
   a_idle :
