@@ -349,12 +349,19 @@ five stages compute the pass ``p``, the sweep ``F(u)``, the span, the cost
 configurations) and the time limit ``first + HIST_DEPTH - CUT_LAG``. The last
 stage reads ``Fb`` of the beam and decides. It computes ``Fb + c`` and both
 compares against ``Fb`` and against ``E + 1`` in parallel and then selects, so
-one 48-bit compare sits between the ``Fb`` flops and the decision. A trigger of
-the same beam one cycle behind takes the value being written.
+one 48-bit compare sits between the ``Fb`` flops and the decision. An admitted
+``Fb`` is held in a pending register for one cycle before it is written to its
+beam, so the slot rule drives a few flops rather than the enables of every
+beam's ``Fb``. A trigger of the same beam one or two cycles behind takes the
+value from the decision or from the pending register.
 
 The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
-``CUTOUT_SLOTS``, using the register value of the same cycle, so an admission
-in the cycle of a ``CUTOUT_RELEASE`` write sees the count before the write.
+``CUTOUT_SLOTS``. It uses ``CUTOUT_RELEASE`` as the register shows it in the
+same cycle, so an admission in the cycle of a ``CUTOUT_RELEASE`` write sees the
+count before the write and the next cycle sees the new count. ``CUTOUT_SLOTS``
+is registered in the unit and takes effect one cycle later, which no admission
+can tell apart while the rule below on changing it is kept, because every slot
+is then free under both counts.
 
 The slot is taken from a ring pointer that counts admissions modulo
 ``CUTOUT_SLOTS`` and restarts at 0 when ``CUTOUT_SLOTS`` changes. It equals

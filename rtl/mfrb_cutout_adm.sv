@@ -80,6 +80,8 @@ module mfrb_cutout_adm
   logic         [  SLOTS_W-1:0]            slot_step;
   logic                                    admit_hit5;
   logic                                    clear_hit5;
+  logic                                    pending_hit5;
+  logic                                    clear_hit6;
   rec_trigger_t                            trigger_d;
   cut_entry_t                              entry_d;
 
@@ -87,7 +89,10 @@ module mfrb_cutout_adm
   logic         [NUM_BEAMS-1:0][SEQ_W-1:0] finish_q;
   logic         [   SLOT_W-1:0]            fill_q;
   logic         [   SLOT_W-1:0]            slot_ptr_q;
-  logic         [  SLOTS_W-1:0]            slots_seen_q;
+  logic         [  SLOTS_W-1:0]            slots_q;
+  logic                                    pending_q;
+  logic         [   BEAM_W-1:0]            pending_beam_q;
+  logic         [    SEQ_W-1:0]            pending_finish_q;
   logic                                    out_valid_q;
   rec_trigger_t                            out_trigger_q;
   logic                                    push_q;
@@ -147,12 +152,13 @@ module mfrb_cutout_adm
   end
 
   // Stage 6: read the beam's finish time and epoch
-  // The decision in stage 6 writes the finish time in this same cycle, so a
-  // record of the same beam takes the value being written.
+  // A finish time reaches its beam's register two cycles after the decision, so a
+  // record of the same beam takes it from the decision or from the pending write.
   assign beam5 = stage_q[5].req.req.beam;
   assign beam6 = stage_q[6].req.req.beam;
   assign admit_hit5 = admit && (beam6 == beam5);
   assign clear_hit5 = stage_q[6].clear && (stage_q[6].clear_beam == beam5);
+  assign pending_hit5 = pending_q && (pending_beam_q == beam5);
 
   always_comb begin
     stage_d[6] = stage_q[5];
@@ -165,6 +171,9 @@ module mfrb_cutout_adm
     end else if (admit_hit5) begin
       stage_d[6].finish_valid = 1'b1;
       stage_d[6].finish_prior = finish;
+    end else if (pending_hit5) begin
+      stage_d[6].finish_valid = 1'b1;
+      stage_d[6].finish_prior = pending_finish_q;
     end else begin
       stage_d[6].finish_valid = finish_valid_q[beam5];
       stage_d[6].finish_prior = finish_q[beam5];
@@ -209,30 +218,52 @@ module mfrb_cutout_adm
   assign in_time = prior_later ? in_time_prior : stage_q[6].in_time_end;
   assign finish = prior_later ? finish_from_prior : stage_q[6].finish_end;
 
+  // The release count is used in the cycle it arrives, because a slot counts as
+  // free from the cycle after its release write. The slot count is registered.
   assign outstanding = fill_q - ctrl_adm_release;
-  assign slot_free = SLOTS_W'(outstanding) < ctrl_adm_slots;
+  assign slot_free = SLOTS_W'(outstanding) < slots_q;
   assign decide = stage_q[6].valid;
   assign admit = decide && in_time && slot_free && !ctrl_all_clear;
 
+  // Hold the admitted finish time for one cycle
+  // This keeps the slot compare off the enables of every beam's finish time. A beam
+  // clear in the deciding record wins over its own admission.
+  assign clear_hit6 = stage_q[6].clear && (stage_q[6].clear_beam == beam6);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (admit || pending_q) begin
+      pending_q <= admit && !clear_hit6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      pending_beam_q   <= beam6;
+      pending_finish_q <= finish;
+    end
+  end
+
   // Keep each beam's finish time, then apply a beam clear
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
-    logic admit_hit;
+    logic write_hit;
     logic clear_hit;
 
-    assign admit_hit = admit && (beam6 == BEAM_W'(beam));
+    assign write_hit = pending_q && (pending_beam_q == BEAM_W'(beam));
     assign clear_hit = stage_q[6].clear && (stage_q[6].clear_beam == BEAM_W'(beam));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         finish_valid_q[beam] <= 1'b0;
-      end else if (ctrl_all_clear || admit_hit || clear_hit) begin
+      end else if (ctrl_all_clear || write_hit || clear_hit) begin
         finish_valid_q[beam] <= !ctrl_all_clear && !clear_hit;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (admit_hit) begin
-        finish_q[beam] <= finish;
+      if (write_hit) begin
+        finish_q[beam] <= pending_finish_q;
       end
     end
   end
@@ -252,14 +283,14 @@ module mfrb_cutout_adm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_ptr_q   <= '0;
-      slots_seen_q <= '0;
-    end else if (admit || (slots_seen_q != ctrl_adm_slots)) begin
-      slots_seen_q <= ctrl_adm_slots;
-      if (slots_seen_q != ctrl_adm_slots) begin
+      slot_ptr_q <= '0;
+      slots_q    <= '0;
+    end else if (admit || (slots_q != ctrl_adm_slots)) begin
+      slots_q <= ctrl_adm_slots;
+      if (slots_q != ctrl_adm_slots) begin
         slot_ptr_q <= '0;
       end else begin
-        slot_ptr_q <= (slot_step >= ctrl_adm_slots) ? '0 : SLOT_W'(slot_step);
+        slot_ptr_q <= (slot_step >= slots_q) ? '0 : SLOT_W'(slot_step);
       end
     end
   end

@@ -107,12 +107,14 @@ module mfrb_cutout_chk
   end
 
   // Every admission finds a released slot
+  // Admission takes the release count of its deciding cycle and the slot count of
+  // the cycle before.
   a_slot_free_at_admission :
   assert property (@(posedge clk) disable iff (!rst_n)
     queue_push |-> SLOTS_W'(SLOT_W'(dma_ctrl_fill - 1'b1 - $past(
       ctrl_all_mem_cfg.cutout_release
   ))) < $past(
-      ctrl_all_mem_cfg.cutout_slots
+      ctrl_all_mem_cfg.cutout_slots, 2
   ));
 
   a_slot_in_range :
