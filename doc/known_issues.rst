@@ -66,7 +66,9 @@ Features not built or not measured
        progress within a bound, and candidate order and the single use of
        each input spectrum are checked in simulation only.
    * - layout
-     - ``make pnr`` is not set up, and no gate-level simulation has been run.
+     - ``make pnr`` has routed ``mfrb_out`` only, which passes. No other
+       unit has been routed, no unit has been routed at the reduced sizes,
+       and no gate-level simulation has been run.
 
 Timing and area
 ---------------
@@ -99,11 +101,15 @@ Timing and area
        critical path crosses all three sub-modules, so it must be placed
        whole, which took about 2.5 hours.
    * - units without a placed figure
-     - ``mfrb_decim`` failed detailed placement beside its RAM macros
-       (DPL-0036), a flow setting of macro halo and density. ``mfrb_ctrl``
-       (16,425 pins) and ``mfrb_cutout`` (17,460 pins at full size, 57,353
-       cells) do not fit their pins on a die sized for their cells, so they
-       need ``MFRB_WIDE_PORTS=1`` or the four-beam size. ``mfrb_ingest``,
+     - ``mfrb_decim`` failed detailed placement beside its 128 register-file
+       macros (DPL-0036). The shared configuration now gives it a 5 um macro
+       halo and a placement density of 0.50, but it has not been placed with
+       them, so the fix is unproven. ``mfrb_ctrl`` (16,425 pins) and
+       ``mfrb_cutout`` (17,460 pins at full size, 57,353 cells) do not fit
+       their pins on a die sized for their cells. The shared configuration
+       now sizes their die from the pin count (168.75 um and 179.38 um a
+       side, pins on M4 to M7), and neither has been placed with it.
+       ``mfrb_ingest``,
        ``mfrb_inj`` (65,320 cells), ``mfrb_ring_writer``,
        ``mfrb_fdmt_sched`` (four-beam size), the history
        ``mfrb_fdmt_on_hist`` (four-beam size, because at the small size its
@@ -210,10 +216,6 @@ Weaknesses
        tree of 121 flops driven by the ring-state select, its worst path at
        the four-beam size. Loading it whenever the reader issues and the
        register is empty would shorten the path.
-   * - off-chip lane handshake
-     - ``op`` to ``op_ready`` of the off-chip FDMT lanes is combinational.
-       It is timed from flop to flop inside the engine, but is tight when the
-       lanes are placed alone.
    * - on-chip history size
      - The history is 8,384 macros at full size, with a 131-way read select
        a bank. Fewer, larger macros need a RAM wrapper with word write
@@ -221,10 +223,12 @@ Weaknesses
    * - trial epoch indices
      - The trial unit's epoch block indices (96 x 43 bits) are flops behind a
        96-way select.
-   * - cut-out admission inputs
-     - The cut-out unit takes ``CUTOUT_SLOTS`` and ``CUTOUT_RELEASE`` straight
-       from its ports into admission. At the top both come from registers of
-       the control unit, but the unit alone has 1.3 ns on that path.
+   * - cut-out release count
+     - Admission still uses ``CUTOUT_RELEASE`` in the cycle it arrives,
+       because a slot counts as free from the cycle after the release write.
+       The path is an 8-bit subtract and a compare into the fill count, the
+       slot pointer and the admission record. Only ``CUTOUT_SLOTS`` is
+       registered in the unit.
    * - back-end testbench cut-out wait
      - The back-end testbench counts a cut-out's wait whenever its reads make
        no progress, while the DMA counts only while its next chunk is not

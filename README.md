@@ -82,6 +82,7 @@ slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest.
 | `make tables` | regenerates the FDMT table packages |
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, then the RTL over its first 3,600 periods (hours) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
+| `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
 (ccache among it) and runs `make elab`, `make lint`, `make formal`, `make test`
@@ -89,7 +90,7 @@ and `make mutants` side by side, the mutants once lint and elaboration have
 finished. The run
 has every mutant row of the table. `make coverage` is not in the run (see the
 known issues). `make fdmt-full`, `make top-full4`, `make fidelity-full`,
-`make accept`, `make model` and `make synth` run outside CI. A run of
+`make accept`, `make model`, `make synth` and `make pnr` run outside CI. A run of
 `.ci/run` on a fresh clone took 32 minutes on 8 cores (tests 21 minutes,
 elaboration 12 minutes, lint 5 minutes, proofs 9 minutes, mutants 20 minutes
 after the elaboration), a little over the 30 minutes aimed at.
@@ -142,7 +143,24 @@ sub-module. The target is no negative slack.
 The rows of `mfrb_cq`, `mfrb_rfi`, `mfrb_fdmt_off_code` and `mfrb_trial_stats`
 were run with the same flow steps, configuration and timing script before
 `make synth` ran them end to end. The other units have no placed figure yet
-(see the known issues).
+(see the known issues). The rows were placed before the shared configuration
+gained the decimator halo, the pin-sized dies and the hold margin, none of
+which applies to the units in the table.
+
+`make pnr` runs the same flow steps as `make synth`, continues from its
+placement where one exists, goes on through clock tree synthesis, routing and
+extraction, and times the unit at the slow (`WC`) and fast
+(`BC`) corners with the clock propagated. It repairs hold to a margin of 20 ps
+before routing. `syn/pnr_report.py` reads the unit's reports and fails on a
+missing report or corner, a line it cannot read, negative setup or hold
+slack, a router DRC violation or an unrouted net.
+
+| Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `mfrb_out` | whole, full | 2,302 | 288 | +233.7 ps, +452.0 ps | +23.0 ps, +47.7 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
+
+Routed cells include the clock tree and hold buffers. Routing `mfrb_out` took
+68 minutes on a shared machine. No other unit has been routed.
 
 ### 32-beam and full-size runs
 
