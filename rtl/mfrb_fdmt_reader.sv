@@ -86,6 +86,12 @@ module mfrb_fdmt_reader
     logic [SEQ_W-1:0]  seq;
   } track_t;
 
+  // Request register slices
+  localparam int unsigned REQ_BITS = $bits(mm_rd_req_t) + $bits(track_t);
+  localparam int unsigned LOAD_COPIES = 4;
+  localparam int unsigned LOAD_SLICE = (REQ_BITS + LOAD_COPIES - 1) / LOAD_COPIES;
+  localparam int unsigned LOAD_BITS = LOAD_COPIES * LOAD_SLICE;
+
   // Request engine
   logic                                   live_q;
   logic                                   flush_q;
@@ -119,6 +125,9 @@ module mfrb_fdmt_reader
   mm_rd_req_t                             req_q;
   track_t                                 req_track_q;
   logic                                   req_take;
+  logic       [          LOAD_COPIES-1:0] req_empty_q;
+  logic       [            LOAD_BITS-1:0] req_next;
+  logic       [            LOAD_BITS-1:0] req_bits_q;
 
   // Buffer credits
   logic       [             CREDIT_W-1:0] credit_q;
@@ -418,17 +427,44 @@ module mfrb_fdmt_reader
     end
   end
 
+  // Keep copies of the empty flag, one per slice of the request register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q <= '0;
-      req_track_q <= '0;
-    end else if (rq_form) begin
-      req_q.addr <= rq_addr_q;
-      req_q.len <= MM_REQ_LEN_W'(rq_chunk_beats - 1'b1);
-      req_track_q.beam <= rq_blk_q.beam;
-      req_track_q.pass <= rq_blk_q.pass;
-      req_track_q.seq <= rq_seq_q;
+      req_empty_q <= '1;
+    end else if (ctrl_all_clear) begin
+      req_empty_q <= '1;
+    end else if (rq_form || req_take) begin
+      req_empty_q <= {LOAD_COPIES{!rq_form}};
     end
+  end
+
+  // Follow the request engine while empty
+  // The slices load on their own empty copy rather than on rq_form, so the
+  // ring-state select behind rq_form reaches only the valid flag.
+  assign req_next = LOAD_BITS'({
+    rq_addr_q,
+    MM_REQ_LEN_W'(rq_chunk_beats - 1'b1),
+    rq_blk_q.beam,
+    rq_blk_q.pass,
+    rq_seq_q
+  });
+
+  for (genvar copy = 0; copy < LOAD_COPIES; copy++) begin : g_req_slice
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_bits_q[copy*LOAD_SLICE+:LOAD_SLICE] <= '0;
+      end else if (req_empty_q[copy]) begin
+        req_bits_q[copy*LOAD_SLICE+:LOAD_SLICE] <= req_next[copy*LOAD_SLICE+:LOAD_SLICE];
+      end
+    end
+  end
+
+  assign {req_q, req_track_q} = req_bits_q[REQ_BITS-1:0];
+
+  if (LOAD_BITS > REQ_BITS) begin : g_req_pad
+    logic [LOAD_BITS-REQ_BITS-1:0] pad_unused;
+
+    assign pad_unused = req_bits_q[LOAD_BITS-1:REQ_BITS];
   end
 
   assign rd_mm_rd_valid = req_valid_q;

@@ -28,6 +28,8 @@ module mfrb_fdmt_reader_chk
   input logic buf_in_ready,
   input logic buf_pop,
   input logic [BEAM_W+PASS_W+SEQ_W-1:0] req_track_q,
+  input logic req_valid_q,
+  input logic [3:0] req_empty_q,
   input logic rq_form,
   input fdmt_blk_t rq_blk_q,
   input logic [SEQ_W-1:0] rq_seq_q,
@@ -146,6 +148,14 @@ module mfrb_fdmt_reader_chk
 
   a_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n) mm_rd_rd_valid |-> !track_empty);
+
+  // Every slice of the request register loads exactly while it is empty
+  a_req_empty_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) req_empty_q == {4{!req_valid_q}});
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    rd_mm_rd_valid && !mm_rd_rd_ready |=> $stable(rd_mm_rd_req) && $stable(req_track_q));
 
   // Whole samples inside the beam's own ring, never wrapping
   a_req_whole :
