@@ -77,21 +77,27 @@ otherwise, and adds the low row. The two shifts are 32-sample barrel shifts
 with their own pipeline stage. Words are kept at ``BUF_W`` bits, the widest
 on-chip iteration (14 in both configurations), and the sums are exact.
 
-========  ==================================================================
-Stage     Work
-========  ==================================================================
-issue     sub-band records, accumulators, stream selects, write positions,
-          history entries of the next two high rows
-1         pair registered, history table lookup
-2         buffer read addresses, history word address
-3         buffer and history RAM reads
-4         buffer banks put in order, history words rotated to each row
-5         history samples unpacked at the row width
-6         operand select, stream registers updated, new tails taken
-7         ``d_lo`` and history shifts, tails packed
-8         lane adds, tail words placed on history banks
-9         buffer and history writes
-========  ==================================================================
+The history needs more stages than the lanes to return its words, so it
+passes every pair on to the lanes ``HIST_LEAD`` (6) cycles late. Stages 1 to 3
+below belong to the sequencer and the history, and a lane stage ``n`` of the
+table runs in history stage ``n + 6``.
+
+==========  ==================================================================
+Stage       Work
+==========  ==================================================================
+issue       sub-band records, accumulators, stream selects, write positions,
+            history entries of the next two high rows
+1           pair registered, history table lookup
+2           history word address
+3           history column requests
+lane 2      buffer read addresses
+lane 3      buffer RAM reads
+lane 4      buffer banks put in order
+lane 6      operand select, stream registers updated, new tails taken
+lane 7      ``d_lo`` and history shifts, tails packed
+lane 8      lane adds, tails shifted within eight words
+lane 9      buffer writes, new words merged into history lines
+==========  ==================================================================
 
 Block buffers
 ^^^^^^^^^^^^^
@@ -115,14 +121,46 @@ History
 ^^^^^^^
 
 The history SRAM follows the layout of the FDMT formulation, section On-chip
-history. It is built as 64 banks of 16-bit words interleaved by word address
-(bank ``a mod 64``, line ``a >> 6``), so any 64 consecutive words can be read
-or written in one cycle. The fields of consecutive high rows are consecutive in
-memory, and the at most two new high rows of a cycle take at most 40 words in the full
-configuration. The
-history of a row is read when the high stream first takes the row and written
-with the row's last ``Lmax`` samples six stages later, so every field is read
-before it is written.
+history. Its words are grouped into lines of 16 (256 bits, one word of a
+``fakeram7_256x256`` macro), and line ``L`` sits in column ``L mod 32`` at row
+``L >> 5``. A column is a stack of ``HIST_COL_TILES`` macros of 256 lines (nine
+in the full configuration). The fields of consecutive high rows are
+consecutive in memory, and the at most two new high rows of a cycle take at
+most 40 words, so a pair touches at most ``HIST_SPAN_LINES`` (4) lines.
+
+A read follows these stages.
+
+========  ==============================================================
+Stage     Work
+========  ==============================================================
+3         column requests decoded from the pair's first line
+4         address, enables and write data registered in each column
+5         macro read
+6         tile selected within each group of eight macros
+7         group selected
+8         lines selected within each octet of columns
+9         octet selected, the pair's lines in order
+10        rows cut out at a multiple of eight words
+11        rows shifted by the rest
+12        samples unpacked at the row width (lane stage 6)
+========  ==============================================================
+
+The macros have no write mask, so the history writes whole lines. The new
+words of a pair are laid over the old contents of its first and last line,
+which the pair read itself. The last line of a pair is usually shared with
+the next pair, which read it before the new words were merged, so it is held
+in a carry register, and the next pair takes the words before its own from
+there. A line is written once it is complete. The carry is written when the
+history pipeline is empty, which happens at the latest in the drain at the end
+of every iteration, and the sequencer does not start the next iteration until
+it has been written.
+
+Every column has one port. A column never has a read and a write in the same
+cycle, because a write trails its read by 13 stages, and the rows of 14 pairs
+span at most 24 lines. Only complete lines are written while pairs are in
+flight, and those lie below the first line of any later read. The checker
+``mfrb_fdmt_on_hist_chk`` asserts that no column is read and written in one
+cycle and that a carried line is always the next pair's first line.
 
 A valid flag per beam and pass is set when a block of that beam and pass has
 finished its last iteration. A block uses its history only when its flag is set
@@ -600,10 +638,9 @@ with ``first`` set.
 Synthesis and placement
 -----------------------
 
-Neither engine is placed as one block. In the full configuration the on-chip
-engine holds about 9,200 register-file macros. The history alone takes 8,384 of
-them, because each of its 64 banks of 16,758 words is built from 131 macros
-behind a 131-way read mux. The lanes of the off-chip engine synthesize to about
+Neither engine is placed as one block. In the full configuration the history
+holds 288 ``fakeram7_256x256`` macros and the rest of the on-chip engine about
+800 register-file macros. The lanes of the off-chip engine synthesize to about
 90,000 cells. You therefore synthesize, place and time both engines one
 sub-module at a time with ``make synth UNIT=<sub-module>``, from the shared
 configuration and SDC.
@@ -621,9 +658,9 @@ Unit                                           Configuration  Reason
 ``mfrb_fdmt_sched``                            full4          224,794 gates at full size
 =============================================  =============  ==================================
 
-Note that the history must not be placed at the small configuration. Its
-banks of 129 lines of 16 bits stay under the 4,096-bit macro threshold of
-``mfrb_ram_1r1w`` there and become flop arrays of about 790,000 cells in all.
+Note that the history is placed at the four-beam size, where it has two
+macros a column (64 in all). At the small size every column still takes one
+macro, of which 17 lines are used.
 
 The ports of a sub-module carry the port budget of the SDC, 30% of the period
 on each side. A handshake that passes straight through a sub-module is

@@ -5,6 +5,7 @@ rtl/chk/mfrb_cutout_chk.sv
 rtl/chk/mfrb_decim_chk.sv
 rtl/chk/mfrb_fdmt_off_chk.sv
 rtl/chk/mfrb_fdmt_on_chk.sv
+rtl/chk/mfrb_fdmt_on_hist_chk.sv
 rtl/chk/mfrb_fdmt_reader_chk.sv
 rtl/chk/mfrb_fdmt_sched_chk.sv
 rtl/chk/mfrb_fifo_chk.sv

@@ -39,6 +39,7 @@ rtl/mfrb_fdmt_off_write.sv
 rtl/mfrb_fdmt_on.sv
 rtl/mfrb_fdmt_on_buf.sv
 rtl/mfrb_fdmt_on_hist.sv
+rtl/mfrb_fdmt_on_hist_col.sv
 rtl/mfrb_fdmt_on_inbuf.sv
 rtl/mfrb_fdmt_on_init.sv
 rtl/mfrb_fdmt_on_iter.sv

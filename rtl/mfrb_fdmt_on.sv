@@ -58,6 +58,8 @@ module mfrb_fdmt_on
   logic      [            1:0][     LAG_W-1:0] hist_lan_lag_s6;
   row_t      [            1:0]                 lan_hist_row_s6;
   logic                                        hist_lan_busy;
+  logic                                        hist_lan_valid_s1;
+  pair_t                                       hist_lan_pair_s1;
   logic                                        hist_rd_fire;
   logic      [HIST_ADDR_W-1:0]                 hist_rd_addr;
   logic      [    HIST_RW_W:0]                 hist_rd_words;
@@ -151,8 +153,8 @@ module mfrb_fdmt_on
     .rst_n            (rst_n),
     .ctrl_all_clear   (ctrl_all_clear),
     .seq_lan_start    (seq_lan_start),
-    .seq_lan_valid_s1 (seq_lan_valid_s1),
-    .seq_lan_pair_s1  (seq_lan_pair_s1),
+    .seq_lan_valid_s1 (hist_lan_valid_s1),
+    .seq_lan_pair_s1  (hist_lan_pair_s1),
     .lan_buf_rd       (lan_buf_rd),
     .buf_lan_rdata    (buf_lan_rdata),
     .hist_lan_field_s6(hist_lan_field_s6),
@@ -171,6 +173,8 @@ module mfrb_fdmt_on
     .seq_hist_use     (seq_hist_use),
     .seq_hist_valid_s1(seq_lan_valid_s1),
     .seq_hist_pair_s1 (seq_lan_pair_s1),
+    .hist_lan_valid_s1(hist_lan_valid_s1),
+    .hist_lan_pair_s1 (hist_lan_pair_s1),
     .hist_lan_field_s6(hist_lan_field_s6),
     .hist_lan_lag_s6  (hist_lan_lag_s6),
     .lan_hist_row_s6  (lan_hist_row_s6),

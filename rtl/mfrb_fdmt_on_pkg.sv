@@ -45,19 +45,40 @@ package mfrb_fdmt_on_pkg;
   localparam int unsigned SUB_IDX_W = $clog2(NUM_SUB_BANDS + 1);
   localparam int unsigned COUNT_W = $clog2(TAB_DELAYS + 1);
 
-  // History SRAM
-  localparam int unsigned HIST_BANKS = 64;
-  localparam int unsigned HIST_BANK_W = $clog2(HIST_BANKS);
+  // History SRAM, lines of 16 words interleaved over the columns by line address
+  localparam int unsigned HIST_LINE_WORDS = 16;
+  localparam int unsigned HIST_OFFSET_W = $clog2(HIST_LINE_WORDS);
+  localparam int unsigned HIST_LINE_BITS = HIST_LINE_WORDS * HIST_WORD_W;
+  localparam int unsigned HIST_COLS = 32;
+  localparam int unsigned HIST_COL_W = $clog2(HIST_COLS);
+  localparam int unsigned HIST_TILE_LINES = 256;
+  localparam int unsigned HIST_TILE_ADDR_W = $clog2(HIST_TILE_LINES);
+  localparam int unsigned HIST_GROUP_TILES = 8;
   localparam int unsigned HIST_FIELD_WORDS = ROW_BITS / HIST_WORD_W;
   localparam int unsigned HIST_TOTAL_WORDS = NUM_BEAMS * HIST_BEAM_WORDS;
-  localparam int unsigned HIST_LINES = (HIST_TOTAL_WORDS + HIST_BANKS - 1) / HIST_BANKS;
-  localparam int unsigned HIST_LINE_W = $clog2(HIST_LINES + 1);
-  localparam int unsigned HIST_ADDR_W = HIST_LINE_W + HIST_BANK_W;
+  localparam int unsigned HIST_LINES = (HIST_TOTAL_WORDS + HIST_LINE_WORDS - 1) / HIST_LINE_WORDS;
+  localparam int unsigned HIST_COL_LINES = (HIST_LINES + HIST_COLS - 1) / HIST_COLS;
+  localparam int unsigned HIST_COL_TILES = (HIST_COL_LINES + HIST_TILE_LINES - 1) / HIST_TILE_LINES;
+  localparam int unsigned HIST_COL_GROUPS = (HIST_COL_TILES + HIST_GROUP_TILES - 1) / HIST_GROUP_TILES;
+  localparam int unsigned HIST_ROW_W = $clog2(HIST_COL_TILES * HIST_TILE_LINES);
+  localparam int unsigned HIST_LINE_W = HIST_ROW_W + HIST_COL_W;
+  localparam int unsigned HIST_ADDR_W = HIST_LINE_W + HIST_OFFSET_W;
+  localparam int unsigned HIST_TILE_W = (HIST_COL_TILES > 1) ? $clog2(HIST_COL_TILES) : 1;
+  localparam int unsigned HIST_GROUP_W = (HIST_COL_GROUPS > 1) ? $clog2(HIST_COL_GROUPS) : 1;
+  localparam int unsigned HIST_SPAN_LINES =
+      (2 * HIST_LINE_WORDS - 2 + HIST_PAIR_WORDS) / HIST_LINE_WORDS;
+  localparam int unsigned HIST_SPAN_WORDS = HIST_SPAN_LINES * HIST_LINE_WORDS;
+  localparam int unsigned HIST_SPAN_W = $clog2(HIST_SPAN_LINES + 1);
   localparam int unsigned HIST_IDX_W = $clog2(NUM_HIST_ROWS + 2);
   localparam int unsigned HIST_RW_W = $clog2(HIST_FIELD_WORDS + 1);
   localparam int unsigned HIST_W_MIN = IN_SAMPLE_W;
   localparam int unsigned HIST_W_MAX = BUF_W;
   localparam int unsigned HIST_WIDTH_W = $clog2(HIST_W_MAX + 1);
+
+  // Stages that the history adds ahead of the lanes
+  localparam int unsigned HIST_LEAD = 6;
+
+  typedef logic [HIST_LINE_WORDS-1:0][HIST_WORD_W-1:0] hist_line_t;
 
   typedef logic [BLOCK_LEN-1:0][BUF_W-1:0] row_t;
   typedef logic [HIST_FIELD_WORDS-1:0][HIST_WORD_W-1:0] field_t;

@@ -151,6 +151,8 @@ def test_history_layout(config):
                 offset += words
     print(f"{config}: {offset} history words per beam")
     assert offset == tab["HIST_BEAM_WORDS"]
+    words = list(tab["HIST_ROW_WORDS"])
+    assert tab["HIST_PAIR_WORDS"] == max(a + b for a, b in zip(words, words[1:]))
 
 
 @pytest.mark.parametrize("config", CONFIGS)

@@ -12,6 +12,20 @@ bind mfrb_out mfrb_out_chk u_out_chk (.*);
 bind mfrb_fdmt_sched mfrb_fdmt_sched_chk u_fdmt_sched_chk (.*);
 bind mfrb_fdmt_reader mfrb_fdmt_reader_chk u_fdmt_reader_chk (.*);
 bind mfrb_fdmt_on mfrb_fdmt_on_chk u_fdmt_on_chk (.*);
+bind mfrb_fdmt_on_hist mfrb_fdmt_on_hist_chk u_fdmt_on_hist_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .ctrl_all_clear(ctrl_all_clear),
+  .col_read(col_read),
+  .col_write(col_write),
+  .read_valid(stage_valid_q[READ_STAGE]),
+  .read_line(read_line),
+  .read_lines(meta_q[READ_STAGE].lines),
+  .merge_valid(stage_valid_q[MERGE_STAGE]),
+  .merge_words(meta_q[MERGE_STAGE].total),
+  .carry_valid_q(carry_valid_q),
+  .carry_hit(carry_hit)
+);
 bind mfrb_trial mfrb_trial_chk u_trial_chk (.*);
 bind mfrb_cluster mfrb_cluster_chk u_cluster_chk (.*);
 bind mfrb_cq mfrb_cq_chk u_cq_chk (.*);

@@ -33,7 +33,9 @@ TIE_MARGIN = 1e-3
 
 GENERATOR = "rtl/gen/mfrb_fdmt_gen.py"
 
-HIST_BANKS = 64
+HIST_LINE_WORDS = 16
+HIST_COLS = 32
+HIST_TILE_LINES = 256
 ONCHIP_PORTS = 8
 OFFCHIP_BANKS = 4
 
@@ -563,9 +565,11 @@ def onchip_rams(t):
     buf_width = max(max(info["width"][:info["onchip_last"] + 1])
                     for info in t.passes)
     off_rows = max(info["rows"][info["onchip_last"]] for info in t.passes)
+    lines = ceil_div(t.beams * t.hist_beam_words, HIST_LINE_WORDS)
+    tiles = ceil_div(ceil_div(lines, HIST_COLS), HIST_TILE_LINES)
     return [
-        ("fdmt on-chip", "history", HIST_BANKS,
-         ceil_div(t.beams * t.hist_beam_words, HIST_BANKS), HIST_WORD_BITS),
+        ("fdmt on-chip", "history", HIST_COLS * tiles, HIST_TILE_LINES,
+         HIST_LINE_WORDS * HIST_WORD_BITS),
         ("fdmt on-chip", "input block buffer", BLOCK + overlap,
          2 * spec_beats, BEAT_BYTES * 8),
         ("fdmt on-chip", "block buffers", ONCHIP_PORTS,
@@ -690,6 +694,8 @@ def package(t):
     lines += sv_scalar("HIST_WORD_W", HIST_WORD_BITS)
     lines += sv_scalar("HIST_BEAM_WORDS", t.hist_beam_words)
     lines += sv_scalar("NUM_HIST_ROWS", len(t.hist_rows))
+    lines += sv_scalar("HIST_PAIR_WORDS", max(
+        a["words"] + b["words"] for a, b in zip(t.hist_rows, t.hist_rows[1:])))
     lines += sv_scalar("TILE_BYTES", TILE_BYTES)
     lines += sv_scalar("RING_BEAM_BYTES", t.ring_beam_bytes)
     lines += sv_scalar("NUM_RING_ROWS", len(t.ring_rows))

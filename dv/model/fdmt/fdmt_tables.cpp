@@ -355,6 +355,20 @@ std::string Tables::dump() const {
   scalar("HIST_WORD_W", kHistWordBits);
   scalar("HIST_BEAM_WORDS", hist_beam_words_);
   scalar("NUM_HIST_ROWS", hist_rows_);
+
+  // Most history words of two rows that follow each other in the history arrays
+  uint32_t pair_words = 0;
+  uint32_t previous_words = 0;
+  bool have_previous = false;
+  for (uint32_t p = 0; p < kPasses; ++p)
+    for (uint32_t i = 1; i <= iterations_; ++i)
+      if (passes_[p].iter[i].onchip)
+        for (const HighRow& row : passes_[p].iter[i].high) {
+          if (have_previous) pair_words = std::max(pair_words, previous_words + row.hist_words);
+          previous_words = row.hist_words;
+          have_previous = true;
+        }
+  scalar("HIST_PAIR_WORDS", pair_words);
   scalar("TILE_BYTES", kTileBytes);
   scalar("RING_BEAM_BYTES", ring_beam_bytes_);
   scalar("NUM_RING_ROWS", ring_rows_);

@@ -19,6 +19,7 @@ package mfrb_fdmt_tab_pkg;
   localparam int unsigned HIST_WORD_W = 16;
   localparam int unsigned HIST_BEAM_WORDS = 33515;
   localparam int unsigned NUM_HIST_ROWS = 9622;
+  localparam int unsigned HIST_PAIR_WORDS = 40;
   localparam int unsigned TILE_BYTES = 32;
   localparam int unsigned RING_BEAM_BYTES = 5672960;
   localparam int unsigned NUM_RING_ROWS = 12764;
