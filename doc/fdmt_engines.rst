@@ -173,9 +173,12 @@ block with ``first`` set therefore still sums the overlap samples it receives.
 Cycle counts
 ^^^^^^^^^^^^
 
-The counts below were measured in simulation with the output always ready. A
-block runs from the cycle it is taken to the end of its last iteration. Each
-iteration costs about 13 cycles of pipeline drain. The rows of the last
+The counts below were measured in simulation with the output always ready,
+before the history moved to macros. A block runs from the cycle it is taken to
+the end of its last iteration. Each iteration costs about 13 cycles of
+pipeline drain, and the six stages that the history now adds ahead of the
+lanes make that 19 for iterations 1 and later. They add 24 cycles to a pass-0
+block and 18 to a pass-1 or pass-2 block, which the table does not include. The rows of the last
 iteration leave at one row per cycle, so the output stream ends about
 ``ROW_TOTAL / 2`` cycles after the block. A pass-1 or pass-2 block that follows
 a pass-0 block waits for that output before its iteration 1, which is the
@@ -191,8 +194,8 @@ full    1 and 2  630          782 to 1,208  654          590                    
 ======  =======  ===========  ============  ===========  ===========  ===========  ==============
 
 In 32 periods of the full configuration an instance has 32 pass-0, 16 pass-1
-and 8 pass-2 blocks. They take at most 254,544 cycles, 21% of the 1,228,800
-cycles of those periods.
+and 8 pass-2 blocks. They take at most 254,544 cycles by the table, or 255,744
+with the added history stages, 21% of the 1,228,800 cycles of those periods.
 
 Block scheduler and input reader
 --------------------------------
