@@ -206,18 +206,22 @@ Weaknesses
        raise ``S`` by up to ``S / 64``, so over a dense survey the pass-2 row
        scale sits 15 to 18 % above its value without pulses.
    * - FDMT reader request load
-     - The request register of ``mfrb_fdmt_reader`` loads through an enable
-       tree of 121 flops driven by the ring-state select, its worst path at
-       the four-beam size. Loading it whenever the reader issues and the
-       register is empty would shorten the path.
+     - The request register of ``mfrb_fdmt_reader`` now loads in four slices,
+       each on its own copy of the empty flag, so the ring-state select drives
+       only the valid flag. The reader has not been placed since, and
+       synthesis may merge the four copies into one flop.
    * - off-chip lane handshake
      - ``op`` to ``op_ready`` of the off-chip FDMT lanes is combinational.
        It is timed from flop to flop inside the engine, but is tight when the
        lanes are placed alone.
-   * - on-chip history size
-     - The history is 8,384 macros at full size, with a 131-way read select
-       a bank. Fewer, larger macros need a RAM wrapper with word write
-       enables.
+   * - on-chip history macro view
+     - No simulation runs the history with the ASAP7 macro models. Lint
+       covers that view, and every test runs the flop-array model of
+       ``mfrb_ram_sp``.
+   * - on-chip cycle table
+     - The per-iteration cycle counts of the on-chip engine were measured
+       before the history gained six stages. The document adds the six
+       cycles per iteration by count, not by a new measurement.
    * - trial epoch indices
      - The trial unit's epoch block indices (96 x 43 bits) are flops behind a
        96-way select.

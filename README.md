@@ -107,7 +107,8 @@ Figures from the small configuration unless the row says otherwise.
 | cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0714 read, 0.0545 write | `make test` (`mm_fill`) |
 | off-chip FDMT ring beats per pass-0 block | 77 read, 56 written (*FDMT formulation*) | equal on every block | `make test` (`fdmt_stream`) |
 | input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
-| FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB (all RAMs of the block 3.81 MiB) | `make test` (`fdmt_ref`) |
+| FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
+| FDMT history macro bits used, full configuration | at least 75 % | 90.9 % (288 `fakeram7_256x256`, 804,384 um2) | `make test` (`fdmt_ref`) |
 | FDMT busy cycles per period at 32 beams, busiest stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,432, on-chip 13,362, reader 7,512 | `make fdmt-full` (`load`) |
 | trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 208, mean 144 over 12 pulses | `make test` (`search_trigger_latency`) |
 | trigger latency, a broadband pulse in every beam at once | at most 512 periods | worst 200, mean 140 | `make test` (`uc_cutouts`) |
