@@ -109,7 +109,7 @@ Figures from the small configuration unless the row says otherwise.
 | input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
 | FDMT history macro bits used, full configuration | at least 75 % | 90.9 % (288 `fakeram7_256x256`, 804,384 um2) | `make test` (`fdmt_ref`) |
-| FDMT busy cycles per period at 32 beams, busiest stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,432, on-chip 13,362, reader 7,512 | `make fdmt-full` (`load`) |
+| FDMT busy cycles per period at 32 beams, busiest stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,436, on-chip 13,381, reader 7,527 | `make fdmt-full` (`load`) |
 | trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 208, mean 144 over 12 pulses | `make test` (`search_trigger_latency`) |
 | trigger latency, a broadband pulse in every beam at once | at most 512 periods | worst 200, mean 140 | `make test` (`uc_cutouts`) |
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
