@@ -62,52 +62,51 @@ module mfrb_fdmt_on_hist
     hist_line_t tail;
   } old_t;
 
-  logic       [      LAST_STAGE:2]                  stage_valid_q;
-  meta_t                                            meta_q         [LAST_STAGE+1];
-  logic       [      OFFSET_W-1:0]                  offset_s2_q;
-  logic       [      LANE_STAGE:2]                  lead_valid_q;
-  pair_t                                            lead_pair_q    [LANE_STAGE+1];
-  logic                                             pair_unused;
-  logic       [     NUM_BEAMS-1:0][HIST_ADDR_W-1:0] beam_base;
+  logic       [       LAST_STAGE:2]                  stage_valid_q;
+  meta_t                                             meta_q        [LAST_STAGE+1];
+  logic       [       OFFSET_W-1:0]                  offset_s2_q;
+  logic       [       LANE_STAGE:2]                  lead_valid_q;
+  pair_t                                             lead_pair_q   [LANE_STAGE+1];
+  logic                                              pair_unused;
+  logic       [      NUM_BEAMS-1:0][HIST_ADDR_W-1:0] beam_base;
 
-  logic       [   HIST_LINE_W-1:0]                  read_line;
-  logic       [     HIST_COLS-1:0]                  col_read;
-  logic       [     HIST_COLS-1:0]                  col_write;
-  logic       [     HIST_COLS-1:0][ HIST_ROW_W-1:0] col_row;
-  hist_line_t [     HIST_COLS-1:0]                  col_wdata;
-  hist_line_t [     HIST_COLS-1:0]                  col_rdata;
-  logic                                             col_write_q;
+  logic       [    HIST_LINE_W-1:0]                  read_line;
+  logic       [      HIST_COLS-1:0]                  col_read;
+  logic       [      HIST_COLS-1:0]                  col_write;
+  logic       [      HIST_COLS-1:0][ HIST_ROW_W-1:0] col_row;
+  hist_line_t [      HIST_COLS-1:0]                  col_wdata;
+  hist_line_t [      HIST_COLS-1:0]                  col_rdata;
+  logic                                              col_write_q;
 
-  hist_line_t [HIST_SPAN_LINES-1:0][      OCTETS-1:0] octet_q;
-  window_t                                          window_q;
-  old_t                                             old_q          [LAST_STAGE+1];
-  shift_t     [               1:0]                  coarse_q;
-  field_t     [               1:0]                  field_q;
-  row_t       [               1:0]                  unpack_q;
+  hist_line_t [HIST_SPAN_LINES-1:0][     OCTETS-1:0] octet_q;
+  window_t                                           window_q;
+  old_t                                              old_q         [LAST_STAGE+1];
+  shift_t     [                1:0]                  coarse_q;
+  field_t     [                1:0]                  field_q;
+  row_t       [                1:0]                  unpack_q;
 
-  row_t       [               1:0]                  tail_q;
-  field_t     [               1:0]                  pack_q;
-  shift_t     [               1:0]                  fine_q;
-  logic       [               1:0][SHIFT_WORDS-1:0] fine_mask_q;
-  window_t                                          merged;
-  logic                                             carry_hit;
-  logic       [          END_W-1:0]                 merge_end;
-  logic                                             carry_valid_q;
-  logic       [   HIST_LINE_W-1:0]                  carry_line_q;
-  hist_line_t                                       carry_q;
-  logic                                             flush;
-  logic                                             write_valid_q;
-  logic       [   HIST_LINE_W-1:0]                  write_line_q;
-  logic       [   HIST_SPAN_W-1:0]                  write_count_q;
-  window_t                                          write_data_q;
-  logic       [   HIST_LINE_W-1:0]                  write_line;
-  logic       [   HIST_SPAN_W-1:0]                  write_count;
-  window_t                                          write_data;
+  row_t       [                1:0]                  tail_q;
+  field_t     [                1:0]                  pack_q;
+  shift_t     [                1:0]                  fine_q;
+  logic       [                1:0][SHIFT_WORDS-1:0] fine_mask_q;
+  window_t                                           merged;
+  logic                                              carry_hit;
+  logic       [          END_W-1:0]                  merge_end;
+  logic                                              carry_valid_q;
+  logic       [    HIST_LINE_W-1:0]                  carry_line_q;
+  hist_line_t                                        carry_q;
+  logic                                              flush;
+  logic                                              write_valid_q;
+  logic       [    HIST_LINE_W-1:0]                  write_line_q;
+  logic       [    HIST_SPAN_W-1:0]                  write_count_q;
+  window_t                                           write_data_q;
+  logic       [    HIST_LINE_W-1:0]                  write_line;
+  logic       [    HIST_SPAN_W-1:0]                  write_count;
+  window_t                                           write_data;
 
   // First word of a pair's row in its window
-  function automatic logic [START_W-1:0] row_start(logic [HIST_OFFSET_W-1:0] offset,
-                                                    logic [HIST_RW_W-1:0] first_words,
-                                                    int unsigned row);
+  function automatic logic [START_W-1:0] row_start(
+      logic [HIST_OFFSET_W-1:0] offset, logic [HIST_RW_W-1:0] first_words, int unsigned row);
     return START_W'(offset) + ((row == 1) ? START_W'(first_words) : '0);
   endfunction
 
@@ -206,8 +205,8 @@ module mfrb_fdmt_on_hist
     end
   end
 
-  assign hist_rd_fire  = stage_valid_q[READ_STAGE] && seq_hist_use;
-  assign hist_rd_addr  = meta_q[READ_STAGE].addr;
+  assign hist_rd_fire = stage_valid_q[READ_STAGE] && seq_hist_use;
+  assign hist_rd_addr = meta_q[READ_STAGE].addr;
   assign hist_rd_words = meta_q[READ_STAGE].total;
 
   // Read every line of the window, also for a block without history, because
@@ -304,7 +303,8 @@ module mfrb_fdmt_on_hist
       for (int k = 0; k < 2; k++) begin
         logic [START_W-1:0] start;
 
-        start = row_start(meta_q[WINDOW_STAGE].addr[HIST_OFFSET_W-1:0], meta_q[WINDOW_STAGE].words[0], k);
+        start = row_start(meta_q[WINDOW_STAGE].addr[HIST_OFFSET_W-1:0],
+                          meta_q[WINDOW_STAGE].words[0], k);
         for (int word = 0; word < SHIFT_WORDS; word++) begin
           int unsigned index;
 
@@ -315,7 +315,7 @@ module mfrb_fdmt_on_hist
     end
   end
 
-  // then word by word
+  // Shift each row by the rest of its start
   always_ff @(posedge clk) begin
     if (stage_valid_q[WINDOW_STAGE+1]) begin
       for (int k = 0; k < 2; k++) begin
@@ -441,11 +441,12 @@ module mfrb_fdmt_on_hist
       end
     end
     for (int k = 1; k >= 0; k--) begin
-      logic [START_W-1:0] start;
-      int unsigned        base;
+      logic        [START_W-1:0] start;
+      int unsigned               base;
 
-      start = row_start(meta_q[MERGE_STAGE].addr[HIST_OFFSET_W-1:0], meta_q[MERGE_STAGE].words[0], k);
-      base  = 32'(START_W'(start & ~START_W'(7)));
+      start =
+          row_start(meta_q[MERGE_STAGE].addr[HIST_OFFSET_W-1:0], meta_q[MERGE_STAGE].words[0], k);
+      base = 32'(START_W'(start & ~START_W'(7)));
       for (int index = 0; index < HIST_SPAN_WORDS; index++) begin
         if ((index >= base) && (index - base < SHIFT_WORDS) && fine_mask_q[k][index-base]) begin
           merged[index] = fine_q[k][index-base];
@@ -490,16 +491,16 @@ module mfrb_fdmt_on_hist
     end
   end
 
-  assign hist_wr_fire = stage_valid_q[MERGE_STAGE];
-  assign hist_wr_addr = meta_q[MERGE_STAGE].addr;
+  assign hist_wr_fire  = stage_valid_q[MERGE_STAGE];
+  assign hist_wr_addr  = meta_q[MERGE_STAGE].addr;
   assign hist_wr_words = meta_q[MERGE_STAGE].total;
 
   // Send the complete lines, or the carry once the pipeline is empty
   always_comb begin
     if (write_valid_q) begin
-      write_line = write_line_q;
+      write_line  = write_line_q;
       write_count = write_count_q;
-      write_data = write_data_q;
+      write_data  = write_data_q;
     end else begin
       write_line = carry_line_q;
       write_count = HIST_SPAN_W'(flush);

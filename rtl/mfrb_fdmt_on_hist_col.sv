@@ -3,13 +3,13 @@
 module mfrb_fdmt_on_hist_col
   import mfrb_fdmt_on_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
-  input  logic                  hist_col_read,
-  input  logic                  hist_col_write,
-  input  logic [HIST_ROW_W-1:0] hist_col_row,
-  input  hist_line_t            hist_col_wdata,
-  output hist_line_t            col_hist_rdata
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        hist_col_read,
+  input  logic                        hist_col_write,
+  input  logic       [HIST_ROW_W-1:0] hist_col_row,
+  input  hist_line_t                  hist_col_wdata,
+  output hist_line_t                  col_hist_rdata
 );
 
   logic       [  HIST_COL_TILES-1:0] tile_ce_q;

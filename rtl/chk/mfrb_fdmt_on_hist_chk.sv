@@ -12,7 +12,7 @@ module mfrb_fdmt_on_hist_chk
   input logic [HIST_LINE_W-1:0] read_line,
   input logic [HIST_SPAN_W-1:0] read_lines,
   input logic                   merge_valid,
-  input logic [  HIST_RW_W:0]   merge_words,
+  input logic [    HIST_RW_W:0] merge_words,
   input logic                   carry_valid_q,
   input logic                   carry_hit
 );
