@@ -106,10 +106,10 @@ Timing and area
        need ``MFRB_WIDE_PORTS=1`` or the four-beam size. ``mfrb_ingest``,
        ``mfrb_inj`` (65,320 cells), ``mfrb_ring_writer``,
        ``mfrb_fdmt_sched`` (four-beam size), the history
-       ``mfrb_fdmt_on_hist`` (four-beam size, because at the small size its
-       banks fall below the macro threshold and become flops), the other
-       sub-modules of both FDMT engines and of the trial unit were not
-       placed. ``mfrb_cq`` was placed before its last rate-window change.
+       ``mfrb_fdmt_on_hist`` (four-beam size, 64 macros, queued for layout but
+       not reached), the other sub-modules of both FDMT engines and of the
+       trial unit were not placed. ``mfrb_cq`` was placed before its last
+       rate-window change.
    * - pulse injector
      - Timed before placement only: worst slack +192 ps, the 13 by 11
        product +358 ps.
