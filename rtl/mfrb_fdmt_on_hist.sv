@@ -40,6 +40,7 @@ module mfrb_fdmt_on_hist
   localparam int unsigned OCTETS = HIST_COLS / 8;
   localparam int unsigned SHIFT_WORDS = HIST_FIELD_WORDS + 7;
   localparam int unsigned START_W = $clog2(HIST_LINE_WORDS + HIST_FIELD_WORDS + 1);
+  localparam int unsigned INDEX_W = START_W + 1;
   localparam int unsigned END_W = $clog2(HIST_LINE_WORDS + HIST_PAIR_WORDS + 1);
 
   typedef logic [SHIFT_WORDS-1:0][HIST_WORD_W-1:0] shift_t;
@@ -306,10 +307,10 @@ module mfrb_fdmt_on_hist
         start = row_start(meta_q[WINDOW_STAGE].addr[HIST_OFFSET_W-1:0],
                           meta_q[WINDOW_STAGE].words[0], k);
         for (int word = 0; word < SHIFT_WORDS; word++) begin
-          int unsigned index;
+          logic [INDEX_W-1:0] index;
 
-          index = 32'(START_W'(start & ~START_W'(7))) + word;
-          coarse_q[k][word] <= (index < HIST_SPAN_WORDS) ? window_q[index] : '0;
+          index = INDEX_W'(START_W'(start & ~START_W'(7))) + INDEX_W'(word);
+          coarse_q[k][word] <= (32'(index) < HIST_SPAN_WORDS) ? window_q[index] : '0;
         end
       end
     end
@@ -404,19 +405,19 @@ module mfrb_fdmt_on_hist
     if (stage_valid_q[MERGE_STAGE-1]) begin
       for (int k = 0; k < 2; k++) begin
         logic [2:0] start;
-        int unsigned words;
+        logic [HIST_RW_W-1:0] words;
 
         start = 3'(row_start(meta_q[MERGE_STAGE-1].addr[HIST_OFFSET_W-1:0],
                              meta_q[MERGE_STAGE-1].words[0], k));
         words = ((k == 0) || (meta_q[MERGE_STAGE-1].count == 2'd2)) ?
-            32'(meta_q[MERGE_STAGE-1].words[k]) : 0;
+            meta_q[MERGE_STAGE-1].words[k] : '0;
         for (int word = 0; word < SHIFT_WORDS; word++) begin
           if ((word >= 32'(start)) && (word - 32'(start) < HIST_FIELD_WORDS)) begin
             fine_q[k][word] <= pack_q[k][word-32'(start)];
           end else begin
             fine_q[k][word] <= '0;
           end
-          fine_mask_q[k][word] <= (word >= 32'(start)) && (word - 32'(start) < words);
+          fine_mask_q[k][word] <= (word >= 32'(start)) && (word - 32'(start) < 32'(words));
         end
       end
     end
@@ -442,14 +443,15 @@ module mfrb_fdmt_on_hist
     end
     for (int k = 1; k >= 0; k--) begin
       logic        [START_W-1:0] start;
-      int unsigned               base;
+      logic        [INDEX_W-1:0] base;
 
       start =
           row_start(meta_q[MERGE_STAGE].addr[HIST_OFFSET_W-1:0], meta_q[MERGE_STAGE].words[0], k);
-      base = 32'(START_W'(start & ~START_W'(7)));
+      base = INDEX_W'(START_W'(start & ~START_W'(7)));
       for (int index = 0; index < HIST_SPAN_WORDS; index++) begin
-        if ((index >= base) && (index - base < SHIFT_WORDS) && fine_mask_q[k][index-base]) begin
-          merged[index] = fine_q[k][index-base];
+        if ((index >= 32'(base)) && (index - 32'(base) < SHIFT_WORDS) &&
+            fine_mask_q[k][index-32'(base)]) begin
+          merged[index] = fine_q[k][index-32'(base)];
         end
       end
     end
