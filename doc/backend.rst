@@ -84,9 +84,12 @@ Constants
 Name                   Value   Meaning
 =====================  ======  ================================================
 ``TRIAL_MEAN_SHIFT``   4       mean update weight, 1/16 a block
-``TRIAL_SCALE_SHIFT``  4       scale update weight, 1/16 a block
 ``TRIAL_MEAN_LIMIT``   4       largest mean step of a valid block, ``S / 16``
-``TRIAL_SCALE_RISE``   6       largest scale rise of a valid block, ``S / 64``
+``TRIAL_QUANT_SHIFT``  9       scale step of a valid block, ``S / 512`` a count
+``TRIAL_QUANT_TARGET`` 27      twice the count above ``S`` that holds ``S``
+``TRIAL_OUTLIERS``     2       samples beyond the clip limit that disturb a block
+``TRIAL_WIDE_SHIFT``   4       clipped sum beyond ``16 * S`` disturbs a block
+``TRIAL_HOLD_MAX``     15      disturbed blocks in a row before ``S`` follows
 ``TRIAL_WARM_BLOCKS``  4       warm blocks of a group before it reports
 ``TRIAL_CLIP``         4       clip limit in units of the scale
 ``SCALE_FLOOR``        16      smallest scale, 1.0 word
@@ -109,11 +112,12 @@ Row statistics
 ~~~~~~~~~~~~~~
 
 For every beam ``b`` and DM trial ``u`` the trial unit keeps a running mean
-``M`` and a running scale ``S`` in one 35-bit word of the row statistics SRAM,
-which also carries the state of the row's group (below). ``M`` is a signed and ``S`` an unsigned 16-bit value, both with 4 fraction bits
+``M``, a running scale ``S`` and a hold count ``r`` (0 to ``TRIAL_HOLD_MAX``)
+in one 39-bit word of the row statistics SRAM, which also carries the state of
+the row's group (below). ``M`` is a signed and ``S`` an unsigned 16-bit value, both with 4 fraction bits
 in units of the row word, so ``16 * y`` is a row word ``y`` in the same format.
 ``S`` estimates the mean absolute deviation, which is ``sqrt(2 / pi)`` times
-sigma for Gaussian noise.
+sigma for Gaussian noise. A seed and every warm block set ``r`` to 0.
 
 The trials are taken in row groups of 32 (``g = u >> 5``). The pass boundaries
 fall on group boundaries, so every group belongs to one pass. Each beam and
@@ -163,7 +167,13 @@ Update on a row block
 ~~~~~~~~~~~~~~~~~~~~~
 
 A row block is the 32 words ``y_j`` (``j = 0 .. 31``) of one row ``u`` of block
-``n``. What it does depends on the state of its group when the block starts:
+``n``. Its span is the interval of full-rate samples ``(32n - Dg) * 2^p`` to
+``E``, which holds every input sample that a row of its group sums for this
+block (``Dg`` as in the seed wait). The block is *gapped* when its span holds a
+missing sample of its beam that a gap or a lag fill inserted (*Interface*,
+section Lag fill). A spectrum that arrives with an upstream flag does not make
+a block gapped. What a row block does depends on the state of its group when
+the block starts:
 
 .. list-table:: Row block by group state
    :header-rows: 1
@@ -173,7 +183,7 @@ A row block is the 32 words ``y_j`` (``j = 0 .. 31``) of one row ``u`` of block
      - Plane slot
      - Reports
      - Next state
-   * - ``EMPTY``, ``n - E < SEED_WAIT[g]``
+   * - ``EMPTY``, gapped or ``n - E < SEED_WAIT[g]``
      - unchanged
      - ``Z = 0``
      - nothing
@@ -183,73 +193,123 @@ A row block is the 32 words ``y_j`` (``j = 0 .. 31``) of one row ``u`` of block
      - normalized with the seed
      - nothing
      - ``WARM``, ``k = 0``
+   * - ``WARM``, gapped
+     - unchanged
+     - normalized with the stored ``M`` and ``S``
+     - nothing
+     - ``WARM``, ``k``
    * - ``WARM``, ``k < 3``
-     - update, ``h = 5 + k``
+     - warm update, ``h = 5 + k``
      - normalized with the stored ``M`` and ``S``
      - nothing
      - ``WARM``, ``k + 1``
    * - ``WARM``, ``k = 3``
-     - update, ``h = 8``
+     - warm update, ``h = 8``
      - normalized with the stored ``M`` and ``S``
      - nothing
      - ``VALID``
+   * - ``VALID``, gapped
+     - unchanged
+     - normalized with the stored ``M`` and ``S``
+     - peak finding
+     - ``VALID``
    * - ``VALID``
-     - limited update, ``h = 9``
+     - valid update
      - normalized with the stored ``M`` and ``S``
      - peak finding
      - ``VALID``
 
-The seed is ``M = clamp((sum of 16 * y_j + 16) >>> 5, -32768, 32767)`` and ``S
-= clamp((sum of |16 * y_j|) >> 5, SCALE_FLOOR, 65535)``, and the stored state
-after the block is this seed. An update with the stored ``M`` and ``S`` works
-as follows:
+Unchanged means that ``M``, ``S``, ``r`` and the group state keep their stored
+values. The seed is ``M = clamp((sum of 16 * y_j + 16) >>> 5, -32768, 32767)``,
+``S = clamp((sum of |16 * y_j|) >> 5, SCALE_FLOOR, 65535)`` and ``r = 0``, and
+the stored state after the block is this seed.
 
-#. Form ``Dev_j = 16 * y_j - M`` and clip it to the limit ``Lim = TRIAL_CLIP *
-   S``, ``Dc_j = min(max(Dev_j, -Lim), Lim)``.
-#. Form the steps ``dM = (sum of Dc_j + 2^(h-1)) >>> h`` and ``dS = (sum of
-   |Dc_j| - 32 * S + 2^(h-1)) >>> h``.
-#. In ``VALID`` only, limit the steps. ``dM`` is clamped to ``-(S >>
-   TRIAL_MEAN_LIMIT)`` to ``S >> TRIAL_MEAN_LIMIT``. When ``|sum of Dc_j| > 32 *
-   S``, ``dS`` is 0. Otherwise ``dS`` becomes ``min(dS, max(S >>
-   TRIAL_SCALE_RISE, SCALE_FLOOR))``.
-#. Store ``M' = clamp(M + dM, -32768, 32767)`` and ``S' = clamp(S + dS,
-   SCALE_FLOOR, 65535)``.
+Both updates start from the stored ``M`` and ``S``. Form the deviations ``Dev_j
+= 16 * y_j - M``, the limit ``Lim = TRIAL_CLIP * S`` and the clipped deviations
+``Dc_j = min(max(Dev_j, -Lim), Lim)``. A warm update then works as follows:
 
-The shift ``h`` of 9 is 5 for the 32 samples plus ``TRIAL_MEAN_SHIFT`` or
-``TRIAL_SCALE_SHIFT``. The warm blocks weigh 1, 1/2, 1/4 and 1/8, so the
-first one replaces the seed scale with the clipped mean absolute deviation
-around the seed mean, and the next three average in three more blocks.
-``>>>`` is an arithmetic right shift, rounding toward minus infinity, so the
-added half makes each step round to nearest. Truncation would hold ``S`` about
-one word below its true value. A block is always normalized with ``M`` and
-``S`` as they were before its own update.
+#. Form ``dM = (sum of Dc_j + 2^(h-1)) >>> h`` and ``dS = (sum of |Dc_j| - 32 *
+   S + 2^(h-1)) >>> h``.
+#. Store ``M' = clamp(M + dM, -32768, 32767)``, ``S' = clamp(S + dS,
+   SCALE_FLOOR, 65535)`` and ``r' = 0``.
+
+A valid update works as follows:
+
+#. Form ``dM = (sum of Dc_j + 256) >>> 9`` and clamp it to ``-(S >>
+   TRIAL_MEAN_LIMIT)`` to ``S >> TRIAL_MEAN_LIMIT``.
+#. Count ``c``, the samples with ``|Dev_j| > S``, and ``x``, the samples with
+   ``|Dev_j| > Lim``. Both compare the unclipped deviation.
+#. The block is disturbed when ``x >= TRIAL_OUTLIERS`` or ``|sum of Dc_j| > (S
+   << TRIAL_WIDE_SHIFT)``.
+#. Form ``dS = (S * (2c - TRIAL_QUANT_TARGET) + 256) >>> 9``. When the block
+   is disturbed and ``r < TRIAL_HOLD_MAX``, ``dS`` is 0 instead.
+#. Store ``M' = clamp(M + dM, -32768, 32767)``, ``S' = clamp(S + dS,
+   SCALE_FLOOR, 65535)``, and ``r' = min(r + 1, TRIAL_HOLD_MAX)`` for a
+   disturbed block or ``r' = 0`` for any other.
+
+The shift of 9 is 5 for the 32 samples plus ``TRIAL_MEAN_SHIFT`` in ``dM`` and
+is ``TRIAL_QUANT_SHIFT`` in ``dS``. The warm blocks weigh 1, 1/2, 1/4 and 1/8,
+so the first one replaces the seed scale with the clipped mean absolute
+deviation around the seed mean, and the next three average in three more
+blocks. ``>>>`` is an arithmetic right shift, rounding toward minus infinity,
+so the added half makes each step round to nearest. A block is always
+normalized with ``M`` and ``S`` as they were before its own update.
 
 Group ``g`` can report from block ``E + SEED_WAIT[g] + TRIAL_WARM_BLOCKS + 1``
-on. In the full configuration the last groups of a pass report 69 blocks of that
-pass after the epoch, which is 2,208 full-rate samples in pass 0 and 8,832 in
-pass 2.
+on, later by one block for each gapped block on the way. In the full
+configuration the last groups of a pass report 69 blocks of that pass after the
+epoch, which is 2,208 full-rate samples in pass 0 and 8,832 in pass 2.
 
-The limits keep pulses out of the statistics. A bright pulse reaches every row
-of its pass along a streak of the rows' own tracks, a few sigma high over tens
-of samples, and with the longer blocks of passes 1 and 2 such streaks cover a
-large share of the blocks. A block whose clipped mean lies more than one scale
-from ``M`` (``|sum of Dc_j| > 32 * S``) is such a streak or a step of the
-mean, so it leaves ``S`` unchanged and moves ``M`` by at most ``S / 16``. Any
-other block raises ``S`` by at most ``S / 64``, or by ``SCALE_FLOOR`` when that
-is larger. A genuine rise of the noise is still followed at that rate, and a
-fall at the full weight of 1/16. A row at ``SCALE_FLOOR``, such as a masked
-beam whose mask is lifted, reaches 90 % of a scale of 587 in about 50 valid
-blocks, as it did before the limits. In noise, the limit on the rise costs
-about 1 % of ``S``. With clipping at 4 scales, ``S`` settles at about 0.80
-sigma and ``Z`` below has a noise sigma of 4.
+Scale in operation
+~~~~~~~~~~~~~~~~~~
+
+A valid row tracks a quantile of ``|Dev|``, not its mean. The step is zero on
+average when 27 of 64 samples lie beyond one scale, which in Gaussian noise
+puts ``S`` at 0.803 sigma, 0.7 % above the mean absolute deviation that
+``SNR_GAIN`` assumes. Every sample moves ``S`` by at most ``S / 512``, however
+far it lies from ``M``, so ``S`` moves by at most 7.2 % in one block.
+
+A pulse reaches every row of its pass along a streak of the rows' own tracks,
+and with the longer blocks of passes 1 and 2 such streaks cover a large share
+of the blocks. A bright streak puts two or more samples beyond the clip limit,
+and a long faint one shifts the clipped sum of the block, so either block is
+disturbed and leaves ``S`` as it is. In Gaussian noise a block has two samples
+beyond ``Lim`` (3.2 sigma) with a probability of about 0.1 %, and a clipped sum
+beyond ``16 * S`` with about 2.4 % where neighbouring samples of the row are
+independent. Rows of long delay, whose samples iteration 0 correlates, have more
+disturbed blocks, which slows their scale but does not move it.
+
+A real change of the noise also disturbs most blocks. The hold count lets
+``S`` follow it: after ``TRIAL_HOLD_MAX`` disturbed blocks in a row, every
+block updates ``S`` until a block that is not disturbed clears ``r``. A
+simulation of this rule over Gaussian noise gives the following figures, and
+the rule must meet the bounds of the last column:
+
+.. list-table:: Scale after a step of the noise
+   :header-rows: 1
+
+   * - Step of sigma
+     - Blocks until ``S`` is within 10 % of its settled value
+     - Bound
+   * - to twice
+     - 70
+     - 96
+   * - to half
+     - 32
+     - 48
+   * - from a row at ``SCALE_FLOOR`` to a scale of 587
+     - 126
+     - 160
 
 The floor keeps ``S`` at 1.0 word or more. A beam whose channels are all masked
 delivers rows of zeros, which give ``S = SCALE_FLOOR``, ``M = 0`` and S/N 0, so
 it raises no detection and the reciprocal below is always defined.
 
-Note that a gap-filled sample cannot be kept out of the statistics, because no
-flag travels with the ring data. It is zero in the rings and counts as data in
-the seed and the updates.
+A gap fills its samples with zeros, which would count as data and lower ``S``
+for as long as the rows' tracks cross it. A gapped block therefore leaves the
+statistics as they are. A gap of ``GAP_MAX`` samples keeps the rows of a group
+out of the update for ``ceil((GAP_MAX + Dg * 2^p) / (32 * 2^p))`` blocks or
+one more, and it changes no ``M`` or ``S``.
 
 Normalization to S/N
 ~~~~~~~~~~~~~~~~~~~~
