@@ -89,5 +89,6 @@ rtl/mfrb_trial_ctx.sv
 rtl/mfrb_trial_fetch.sv
 rtl/mfrb_trial_peak.sv
 rtl/mfrb_trial_snr.sv
+rtl/mfrb_trial_stats_ram.sv
 rtl/mfrb_trial_stats.sv
 rtl/mfrb_trial_wr.sv

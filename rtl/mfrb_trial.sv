@@ -41,7 +41,7 @@ module mfrb_trial
   localparam int unsigned ROW_LEVEL_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned STATS_LATENCY = 9;
+  localparam int unsigned STATS_LATENCY = 13;
   localparam int unsigned SNR_LATENCY = 7;
   localparam int unsigned PREV_DELAY = STATS_LATENCY + SNR_LATENCY - 1;
 
@@ -283,22 +283,23 @@ module mfrb_trial
 
   // Row datapath
   mfrb_trial_stats u_stats (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .ctrl_all_clear (ctrl_all_clear),
-    .iss_stat_valid (issue),
-    .iss_stat_row   (row_head),
-    .iss_stat_beam  (ctx_head.beam),
-    .iss_stat_pass  (ctx_head.pass),
-    .iss_stat_first (ctx_head.first),
-    .iss_stat_age   (ctx_head.age),
-    .stat_snr_valid (stat_snr_valid),
-    .stat_snr_info  (stat_snr_info),
-    .stat_snr_sample(stat_snr_sample),
-    .stat_snr_mean  (stat_snr_mean),
-    .stat_snr_recip (stat_snr_recip),
-    .stat_snr_lead  (stat_snr_lead),
-    .stat_ctrl_busy (stat_busy)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctrl_all_clear   (ctrl_all_clear),
+    .iss_stat_valid   (issue),
+    .iss_stat_row     (row_head),
+    .iss_stat_beam    (ctx_head.beam),
+    .iss_stat_pass    (ctx_head.pass),
+    .iss_stat_first   (ctx_head.first),
+    .iss_stat_age     (ctx_head.age),
+    .iss_stat_gap_dist(ctx_head.gap_dist),
+    .stat_snr_valid   (stat_snr_valid),
+    .stat_snr_info    (stat_snr_info),
+    .stat_snr_sample  (stat_snr_sample),
+    .stat_snr_mean    (stat_snr_mean),
+    .stat_snr_recip   (stat_snr_recip),
+    .stat_snr_lead    (stat_snr_lead),
+    .stat_ctrl_busy   (stat_busy)
   );
 
   mfrb_trial_snr u_snr (

@@ -35,7 +35,9 @@ module mfrb_trial_ctx
   trl_ctx_t [NUM_CTX-1:0] block_q;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_CTX-1:0][BLOCK_LEN-1:0][BANK_W-1:0] sample_bank_q;
-  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][EPOCH_W-1:0] epoch_q;
+  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0] epoch_known_q;
+  logic epoch_known_s1;
+  logic [EPOCH_W-1:0] epoch_stored_s1;
   logic [EPOCH_W-1:0] block_index;
   logic [EPOCH_W-1:0] epoch_s1;
   logic [EPOCH_W-AGE_W-1:0] epoch_high_inv_s1;
@@ -107,21 +109,44 @@ module mfrb_trial_ctx
     );
   end
 
-  // Record the block index of every first block
+  // Record the block index of every first block in a small RAM, read when
+  // the block arrives. The next block of a beam and pass arrives long after
+  // the write, so a read never meets a write to its own address.
   assign block_index = blk_s1.start[SEQ_W-1:BLOCK_LEN_W];
 
+  mfrb_ram_1r1w #(
+    .DEPTH(NUM_BEAMS << PASS_W),
+    .WIDTH(EPOCH_W)
+  ) u_epoch_ram (
+    .clk  (clk),
+    .re   (in_ctx_alloc),
+    .raddr({in_ctx_blk.beam, in_ctx_blk.pass}),
+    .rdata(epoch_stored_s1),
+    .we   (alloc_q[1] && blk_s1.first),
+    .waddr({blk_s1.beam, blk_s1.pass}),
+    .wdata(block_index)
+  );
+
+  // Mark the beams and passes with a recorded epoch. One without reads as
+  // block 0, as after a reset.
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_epoch_beam
     for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_epoch_pass
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          epoch_q[beam][pass] <= '0;
+          epoch_known_q[beam][pass] <= 1'b0;
         end else if (ctrl_all_clear) begin
-          epoch_q[beam][pass] <= '0;
+          epoch_known_q[beam][pass] <= 1'b0;
         end else if (alloc_q[1] && blk_s1.first && (blk_s1.beam == BEAM_W'(beam)) &&
                      (blk_s1.pass == PASS_W'(pass))) begin
-          epoch_q[beam][pass] <= block_index;
+          epoch_known_q[beam][pass] <= 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ctx_alloc) begin
+      epoch_known_s1 <= epoch_known_q[in_ctx_blk.beam][in_ctx_blk.pass];
     end
   end
 
@@ -130,7 +155,7 @@ module mfrb_trial_ctx
   // and the low bits borrow. a - b == 1 is tested as a + ~b == 0, which holds
   // exactly when a ^ ~b equals (a | ~b) << 1, so no long carry chain is
   // needed.
-  assign epoch_s1 = blk_s1.first ? block_index : epoch_q[blk_s1.beam][blk_s1.pass];
+  assign epoch_s1 = blk_s1.first ? block_index : (epoch_known_s1 ? epoch_stored_s1 : '0);
   assign epoch_high_inv_s1 = ~epoch_s1[EPOCH_W-1:AGE_W];
   assign age_low_s1 = {1'b0, block_index[AGE_W-1:0]} - {1'b0, epoch_s1[AGE_W-1:0]};
   assign high_same_s1 = block_index[EPOCH_W-1:AGE_W] == epoch_s1[EPOCH_W-1:AGE_W];
@@ -153,7 +178,8 @@ module mfrb_trial_ctx
             trial_thresh: trial_thresh_q,
             trig_thresh: trig_thresh_q,
             sample_bank: '0,
-            age: '0
+            age: '0,
+            gap_dist: '1
         };
       end
     end

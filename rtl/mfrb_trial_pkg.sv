@@ -4,6 +4,7 @@ package mfrb_trial_pkg;
 
   import mfrb_pkg::*;
   import mfrb_box_tab_pkg::SEED_WAIT_MAX;
+  import mfrb_box_tab_pkg::GAP_SPAN_MAX;
 
   // verilator lint_off UNUSEDPARAM
   // The checker and the submodules each use a part of these constants.
@@ -33,11 +34,15 @@ package mfrb_trial_pkg;
 
   // Row statistics
   localparam int unsigned TRIAL_MEAN_SHIFT = 4;
-  localparam int unsigned TRIAL_SCALE_SHIFT = 4;
   localparam int unsigned TRIAL_CLIP = 4;
   localparam int unsigned TRIAL_WARM_BLOCKS = 4;
   localparam int unsigned TRIAL_MEAN_LIMIT = 4;
-  localparam int unsigned TRIAL_SCALE_RISE = 6;
+  localparam int unsigned TRIAL_QUANT_SHIFT = 9;
+  localparam int unsigned TRIAL_QUANT_TARGET = 27;
+  localparam int unsigned TRIAL_OUTLIERS = 2;
+  localparam int unsigned TRIAL_WIDE_SHIFT = 4;
+  localparam int unsigned TRIAL_HOLD_MAX = 15;
+  localparam int unsigned HOLD_W = $clog2(TRIAL_HOLD_MAX + 1);
   localparam int unsigned WARM_W = $clog2(TRIAL_WARM_BLOCKS);
   localparam int unsigned SCALE_FLOOR = 16;
   localparam int unsigned SNR_GAIN = 817;
@@ -49,6 +54,10 @@ package mfrb_trial_pkg;
   // Blocks since the epoch, saturated above the longest seed wait
   localparam int unsigned EPOCH_W = SEQ_W - BLOCK_LEN_W;
   localparam int unsigned AGE_W = $clog2(SEED_WAIT_MAX + 1);
+
+  // Full-rate samples from the last missing sample to a block end, saturated
+  // above the longest span
+  localparam int unsigned GAP_DIST_W = $clog2(GAP_SPAN_MAX + 1);
 
   // Companded code and boxcar words
   localparam int unsigned CODE_W = 8;
@@ -97,6 +106,7 @@ package mfrb_trial_pkg;
     logic [NUM_BANKS-1:0][SNR_W-1:0] trig_thresh;
     logic [BLOCK_LEN-1:0][BANK_W-1:0] sample_bank;
     logic [AGE_W-1:0] age;
+    logic [GAP_DIST_W-1:0] gap_dist;
   } trl_ctx_t;
 
   // Row position carried with every beat, quiet while the group warms up

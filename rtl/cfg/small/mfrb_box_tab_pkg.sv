@@ -71,6 +71,10 @@ package mfrb_box_tab_pkg;
   localparam int unsigned SEED_WAIT[8] = '{
       1, 2, 3, 4, 3, 4, 3, 4
   };
+  localparam int unsigned GAP_SPAN_MAX = 636;
+  localparam int unsigned GAP_SPAN[8] = '{
+      63, 95, 127, 159, 254, 318, 508, 636
+  };
 
   // verilator lint_on UNUSEDPARAM
   // verilog_format: on
