@@ -170,10 +170,9 @@ A row block is the 32 words ``y_j`` (``j = 0 .. 31``) of one row ``u`` of block
 ``n``. Its span is the interval of full-rate samples ``(32n - Dg) * 2^p`` to
 ``E``, which holds every input sample that a row of its group sums for this
 block (``Dg`` as in the seed wait). The block is *gapped* when its span holds a
-missing sample of its beam that a gap or a lag fill inserted (*Interface*,
-section Lag fill). A spectrum that arrives with an upstream flag does not make
-a block gapped. What a row block does depends on the state of its group when
-the block starts:
+missing sample of its beam, from a gap, a lag fill or an upstream flag
+(*Interface specification*, section Missing samples). What a row block does
+depends on the state of its group when the block starts:
 
 .. list-table:: Row block by group state
    :header-rows: 1
