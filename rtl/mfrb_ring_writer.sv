@@ -22,6 +22,10 @@ module mfrb_ring_writer
   output ring_state_t [ NUM_BEAMS-1:0][NUM_PASSES-1:0]            rw_all_ring_state,
   input  logic        [ NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest,
   input  logic        [ NUM_BEAMS-1:0][NUM_PASSES-1:0]            rd_rw_oldest_valid,
+  output logic                                                    rw_trl_gap_valid,
+  output logic        [    BEAM_W-1:0]                            rw_trl_gap_beam,
+  output logic        [     SEQ_W-1:0]                            rw_trl_gap_seq,
+  output logic        [     SEQ_W-1:0]                            rw_trl_gap_next,
   output logic                                                    rw_ctrl_overrun,
   output logic                                                    rw_ctrl_idle
 );
@@ -270,5 +274,11 @@ module mfrb_ring_writer
   // Nothing in flight, and while halted nothing more will start
   assign rw_ctrl_idle = !iss_wr_busy && !iss_wr_pending &&
                         (ctrl_all_halt || ((&pack_wr_idle) && !fill_wr_busy && !(|trk_fill_active)));
+
+  // Tell the trial unit of every full-rate gap as it is accepted
+  assign rw_trl_gap_valid = pack_trk_gap[0];
+  assign rw_trl_gap_beam = pack_trk_beam[0];
+  assign rw_trl_gap_seq = pack_trk_seq[0];
+  assign rw_trl_gap_next = pack_trk_next[0];
 
 endmodule

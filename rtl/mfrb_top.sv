@@ -121,6 +121,10 @@ module mfrb_top
   logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest;
   logic [NUM_BEAMS-1:0][NUM_PASSES-1:0] rd_rw_oldest_valid;
   logic rw_ctrl_overrun;
+  logic rw_trl_gap_valid;
+  logic [BEAM_W-1:0] rw_trl_gap_beam;
+  logic [SEQ_W-1:0] rw_trl_gap_seq;
+  logic [SEQ_W-1:0] rw_trl_gap_next;
   logic rw_mm_wr_fill;
   logic rw_ctrl_idle;
 
@@ -410,6 +414,10 @@ module mfrb_top
     .rw_all_ring_state (rw_all_ring_state),
     .rd_rw_oldest      (rd_rw_oldest),
     .rd_rw_oldest_valid(rd_rw_oldest_valid),
+    .rw_trl_gap_valid  (rw_trl_gap_valid),
+    .rw_trl_gap_beam   (rw_trl_gap_beam),
+    .rw_trl_gap_seq    (rw_trl_gap_seq),
+    .rw_trl_gap_next   (rw_trl_gap_next),
     .rw_ctrl_overrun   (rw_ctrl_overrun),
     .rw_ctrl_idle      (rw_ctrl_idle)
   );
@@ -469,6 +477,10 @@ module mfrb_top
     .ctrl_all_commit    (ctrl_all_commit),
     .ctrl_all_bank_info (ctrl_all_bank_info),
     .ctrl_all_mem_cfg   (ctrl_all_mem_cfg),
+    .rw_trl_gap_valid   (rw_trl_gap_valid),
+    .rw_trl_gap_beam    (rw_trl_gap_beam),
+    .rw_trl_gap_seq     (rw_trl_gap_seq),
+    .rw_trl_gap_next    (rw_trl_gap_next),
     .fdmt_trl_valid     (fdmt_trl_valid),
     .fdmt_trl_row       (fdmt_trl_row),
     .trl_fdmt_ready     (trl_fdmt_ready),

@@ -14,6 +14,10 @@ module mfrb_trial
   // Only the plane base is used here.
   input  mem_cfg_t                    ctrl_all_mem_cfg,
   // verilator lint_on UNUSEDSIGNAL
+  input  logic                        rw_trl_gap_valid,
+  input  logic        [   BEAM_W-1:0] rw_trl_gap_beam,
+  input  logic        [    SEQ_W-1:0] rw_trl_gap_seq,
+  input  logic        [    SEQ_W-1:0] rw_trl_gap_next,
   input  logic                        fdmt_trl_valid,
   input  fdmt_row_t                   fdmt_trl_row,
   output logic                        trl_fdmt_ready,
@@ -117,6 +121,10 @@ module mfrb_trial
   // verilator lint_on UNUSEDSIGNAL
   trl_peak_t peak_out_best;
   logic stat_busy;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bound checker reads the merge of a gap into a full queue.
+  logic ctx_chk_gap_merge;
+  // verilator lint_on UNUSEDSIGNAL
   logic snr_busy;
   logic box_busy;
   logic peak_busy;
@@ -174,11 +182,16 @@ module mfrb_trial
     .in_ctx_alloc      (in_take && expect_first_q),
     .in_ctx_blk        (fdmt_trl_row.blk),
     .out_ctx_free      (mark_q),
+    .rw_trl_gap_valid  (rw_trl_gap_valid),
+    .rw_trl_gap_beam   (rw_trl_gap_beam),
+    .rw_trl_gap_seq    (rw_trl_gap_seq),
+    .rw_trl_gap_next   (rw_trl_gap_next),
     .ctx_in_room       (ctx_in_room),
     .ctx_in_tag        (ctx_in_tag),
     .ctx_fetch_ptr     (ctx_fetch_ptr),
     .ctx_all           (ctx_all),
-    .ctx_ctrl_busy     (ctx_busy)
+    .ctx_ctrl_busy     (ctx_busy),
+    .ctx_chk_gap_merge (ctx_chk_gap_merge)
   );
 
   mfrb_fifo_ram #(

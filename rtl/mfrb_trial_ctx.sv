@@ -12,11 +12,16 @@ module mfrb_trial_ctx
   input  logic                        in_ctx_alloc,
   input  fdmt_blk_t                   in_ctx_blk,
   input  logic                        out_ctx_free,
+  input  logic                        rw_trl_gap_valid,
+  input  logic        [   BEAM_W-1:0] rw_trl_gap_beam,
+  input  logic        [    SEQ_W-1:0] rw_trl_gap_seq,
+  input  logic        [    SEQ_W-1:0] rw_trl_gap_next,
   output logic                        ctx_in_room,
   output logic        [    CTX_W-1:0] ctx_in_tag,
   output logic        [      CTX_W:0] ctx_fetch_ptr,
   output trl_ctx_t    [  NUM_CTX-1:0] ctx_all,
-  output logic                        ctx_ctrl_busy
+  output logic                        ctx_ctrl_busy,
+  output logic                        ctx_chk_gap_merge
 );
 
   logic [NUM_BANKS-1:0][SNR_W-1:0] trial_thresh_q;
@@ -46,6 +51,8 @@ module mfrb_trial_ctx
   logic high_next_s1;
   logic [AGE_W-1:0] age_s1;
   logic [NUM_CTX-1:0][AGE_W-1:0] age_q;
+  logic [GAP_DIST_W-1:0] gap_dist_s2;
+  logic [NUM_CTX-1:0][GAP_DIST_W-1:0] gap_dist_q;
 
   // Store the fields of a committed set
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -150,6 +157,23 @@ module mfrb_trial_ctx
     end
   end
 
+  // Measure the distance from the block end back to the beam's last missing
+  // sample
+  mfrb_trial_gap u_gap (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctrl_all_clear  (ctrl_all_clear),
+    .rw_trl_gap_valid(rw_trl_gap_valid),
+    .rw_trl_gap_beam (rw_trl_gap_beam),
+    .rw_trl_gap_seq  (rw_trl_gap_seq),
+    .rw_trl_gap_next (rw_trl_gap_next),
+    .ctx_gap_valid   (in_ctx_alloc),
+    .ctx_gap_beam    (in_ctx_blk.beam),
+    .ctx_gap_end     (block_last_seq(in_ctx_blk.start, in_ctx_blk.pass)),
+    .gap_ctx_dist    (gap_dist_s2),
+    .gap_chk_merge   (ctx_chk_gap_merge)
+  );
+
   // Count blocks since the epoch, saturating. Only the low bits are
   // subtracted. The age fits when the upper bits are equal, or differ by one
   // and the low bits borrow. a - b == 1 is tested as a + ~b == 0, which holds
@@ -163,8 +187,9 @@ module mfrb_trial_ctx
       ((block_index[EPOCH_W-1:AGE_W] | epoch_high_inv_s1) << 1);
   assign age_s1 = (age_low_s1[AGE_W] ? high_next_s1 : high_same_s1) ? age_low_s1[AGE_W-1:0] : '1;
 
-  // Fill a context with its age, and its sample banks one cycle later. Only
-  // peak finding reads the banks, long after the first row is issued.
+  // Fill a context with its age, and its sample banks and gap distance one
+  // cycle later. The context is handed to the plane fetch only then, and no
+  // row of the block issues before its fetch.
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
     always_ff @(posedge clk) begin
       if (alloc_q[1] && (alloc_tag_q[1] == CTX_W'(ctx))) begin
@@ -179,7 +204,7 @@ module mfrb_trial_ctx
             trig_thresh: trig_thresh_q,
             sample_bank: '0,
             age: '0,
-            gap_dist: '1
+            gap_dist: '0
         };
       end
     end
@@ -187,6 +212,7 @@ module mfrb_trial_ctx
     always_ff @(posedge clk) begin
       if (alloc_q[2] && (alloc_tag_q[2] == CTX_W'(ctx))) begin
         sample_bank_q[ctx] <= sample_bank_s2;
+        gap_dist_q[ctx] <= gap_dist_s2;
       end
     end
 
@@ -194,6 +220,7 @@ module mfrb_trial_ctx
       ctx_all[ctx] = block_q[ctx];
       ctx_all[ctx].sample_bank = sample_bank_q[ctx];
       ctx_all[ctx].age = age_q[ctx];
+      ctx_all[ctx].gap_dist = gap_dist_q[ctx];
     end
   end
 
@@ -211,7 +238,7 @@ module mfrb_trial_ctx
       if (in_ctx_alloc) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
-      if (alloc_q[1]) begin
+      if (alloc_q[2]) begin
         ready_ptr_q <= ready_ptr_q + 1'b1;
       end
       if (out_ctx_free) begin

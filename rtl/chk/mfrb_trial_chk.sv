@@ -25,7 +25,8 @@ module mfrb_trial_chk
   input logic        trl_clu_valid,
   input det_t        trl_clu_det,
   input logic        clu_trl_ready,
-  input logic        trl_ctrl_idle
+  input logic        trl_ctrl_idle,
+  input logic        ctx_chk_gap_merge
 );
 
   localparam int unsigned BUF_BEATS = 4 * PREV_SLOTS * GROUP_BEATS;
@@ -335,5 +336,10 @@ module mfrb_trial_chk
   a_halt_idle :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     trl_ctrl_idle && ctrl_all_halt |-> !trl_mm_wr_valid && !marks_owed && (rd_outstanding_q == 0));
+
+  // A beam never has more gaps waiting for its blocks than the queue holds.
+  // A merged gap would widen the blocks that the statistics leave out.
+  a_gap_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) !ctx_chk_gap_merge);
 
 endmodule
