@@ -603,10 +603,13 @@ Module                   Job
 =======================  =========================================================
 ``mfrb_trial_ctx``       block contexts, bank choice per sample, stored bank
                          fields, blocks since the epoch
+``mfrb_trial_gap``       pending gaps of each beam, distance from a block end
+                         back to the last missing sample
 ``mfrb_trial_fetch``     plane prefetch, read buffer, slot counts, write
                          completions
-``mfrb_trial_stats``     row statistics SRAM with the group states, seed,
-                         reciprocal, update
+``mfrb_trial_stats``     row modes, seed, reciprocal, update
+``mfrb_trial_stats_ram`` row statistics SRAM in four parts with registered
+                         requests and read data
 ``mfrb_trial_snr``       ``Z``, companded code and decoded value ``v``
 ``mfrb_trial_wr``        plane beats and write FIFO
 ``mfrb_trial_box``       prefix sums and boxcar sums
@@ -623,8 +626,9 @@ The first row of a block takes one of four contexts when it is taken, and its
 block fields are registered in that cycle. In the next cycle the context stores
 the block fields, its age, ``blk_cfg_t`` of the block's bank and the trial and
 trigger thresholds of all four banks, and 32 instances of ``mfrb_bank_sel``
-choose the bank of each sample time ``(start + j) << p``. The banks are stored
-one cycle later, which is early enough because only peak finding reads them.
+choose the bank of each sample time ``(start + j) << p``. The banks and the gap
+distance are stored one cycle later, and only then is the context handed to
+the plane prefetcher.
 Later steps read only the context, so a commit or a retirement after the first
 row cannot change a result. ``trl_fdmt_ready`` is low while the next row
 would open a block and no context is free. A context is freed when its
@@ -632,12 +636,41 @@ block-end marker enters the record FIFO.
 
 The context also holds the age of its block, ``n - E`` in blocks, saturated at
 ``2^AGE_W - 1``, which is at least ``SEED_WAIT_MAX``. The epoch index ``E`` of
-every beam and pass is a flop register, written with ``n`` when a block with
-``first = 1`` fills its context. Only the low ``AGE_W`` bits of ``n - E`` are
+every beam and pass (43 bits) is kept in a small RAM (``mfrb_ram_1r1w``,
+``NUM_BEAMS * 4`` words), read when the first row of a block is taken and
+written with ``n`` one cycle later when the block has ``first = 1``. A flag
+for each beam and pass, cleared by a reset or a clear, tells whether an index
+was written, and a beam and pass without one reads as block 0. The next block
+of a beam and pass arrives at least 64 rows later, so a read never meets a
+write of its own address. Only the low ``AGE_W`` bits of ``n - E`` are
 subtracted. The upper bits are compared for equality, or for a difference of
 one when the low bits borrow, so no 43-bit carry chain is needed. The
-prefetcher sees a context from the cycle after it is filled, and no row of the
-block is issued earlier.
+prefetcher sees a context from the cycle after it is complete, and no row of
+the block is issued earlier.
+
+The ring writer reports every full-rate gap as it is accepted, with its beam,
+its first missing sample and the sample after it (``rw_trl_gap_valid``,
+``rw_trl_gap_beam``, ``rw_trl_gap_seq``, ``rw_trl_gap_next``). A missing sample
+from a lag fill or an upstream flag reaches the ring writer as a gap as well.
+``mfrb_trial_gap`` queues up to ``GAP_QUEUE`` (2) gaps for each beam, keeping
+the low 16 bits of both samples, and records the last missing sample of the
+newest gap that a block has taken (48 bits). When the first row of a block
+arrives, the queue of its beam is copied into a register. In the next cycle the
+gaps that start at or before the block end ``E`` are taken, and both the
+distance ``E`` minus the last sample of the newest gap taken and ``E`` minus the
+recorded sample are formed. One cycle later the distance is chosen, set to 0
+when the gap reaches past ``E`` and saturated at ``2^GAP_DIST_W - 1``, the gaps
+taken leave the queue and the recorded sample is updated. The blocks of a beam
+arrive in key order, so a gap taken is never needed again in the queue. The ring
+writer runs at most about one ring depth (16,384 samples) ahead of the blocks in
+the trial unit, so a pending gap lies within 2^15 samples of the block that
+takes it. At issue the distance is compared with ``GAP_SPAN[g]``, the span ``(32
++ Dg) << p`` of the row's group in full-rate samples, and a smaller distance
+makes the row block gapped. ``GAP_SPAN`` is a table of ``mfrb_box_tab_pkg``.
+
+A gap that finds its beam's queue full is merged into the newest entry, which
+can only widen the blocks that are left out. The checker treats it as an
+error.
 
 Rows wait in a row FIFO of 64 entries (``mfrb_fifo_ram``) with the tag of their
 context. The FIFO lets the first row of the next block arrive, and its plane
@@ -676,50 +709,58 @@ All cycle numbers count from the issue of a row.
 =====  ==================================================================
 Cycle  Step
 =====  ==================================================================
-0      statistics read registered, seed wait test, samples kept in a ring
-       of four
-1      statistics SRAM read
-1-3    sums of ``y`` and ``|y|`` for the seed, in pairs, quads and
-       totals, the stored word picked and the row mode chosen in cycle 3
-4      seed mean and scale, row key, leading one and mantissa of ``S``
-5-7    reciprocal, ``Rc * SNR_GAIN``
-9-12   beats leave the statistics stage, one a cycle
-10-16  ``16y - M``, the 41-bit product in two halves, the halves and the
+0      statistics read registered, seed wait and gap tests, samples kept
+       in a ring of four
+1      statistics request, a read or a held write-back, registered
+2      request registered for its part
+1-3    sums of ``y`` and ``|y|`` for the seed, in pairs, quads and totals
+3-6    pipelined wrapper, or a direct read and three delay registers
+4      seed mean and scale
+7      part picked, stored word or seed chosen, row mode and key
+8      leading one and mantissa of ``S``
+9-11   reciprocal, ``Rc * SNR_GAIN``
+12-15  beats leave the statistics stage, one a cycle
+13-19  ``16y - M``, the 41-bit product in two halves, the halves and the
        rounding bit added, shift and clamp, magnitude, code, decoded value
-10-19  deviations, clipped sums of each beat, then the update steps, their
-       limits, new ``M`` and ``S``, clamp, and the word with the next
-       group state
-15     read-buffer read of the earlier 64 codes for the row
-16-19  codes go to the plane writer, values to the boxcar bank
-17-24  suffix sums of the earlier samples, prefix sums of the beat,
+13-24  deviations, clipped sums and counts of each beat, then the update
+       steps, the mean limit and the quantile product, the rounded scale
+       step, new ``S``, clamp, and the word with the next group state
+19     read-buffer read of the earlier 64 codes for the row
+20-23  codes go to the plane writer, values to the boxcar bank
+21-28  suffix sums of the earlier samples, prefix sums of the beat,
        boxcar sums, product with ``BOX_SCALE`` in two halves, ``T``
-25-31  threshold test, reduction of the 96 pairs of each beat, best of
+29-35  threshold test, reduction of the 96 pairs of each beat, best of
        the row block
-32     detection into the record FIFO, the block-end marker one cycle
+36     detection into the record FIFO, the block-end marker one cycle
        later
 =====  ==================================================================
 
-The row mode is chosen in cycle 3 from the group state in the row's word, read
-as ``EMPTY`` for a block with ``first = 1``, and from the block age against
-``SEED_WAIT`` of the group, which is tested at issue. It is one of wait, seed,
-warm and valid, and it travels with the row together with the count of warm
-blocks already done. Seed rows take the seed mean and scale. Wait rows take
-``M = 0`` and the seed scale, and send zeros in place of their samples, which
-gives ``Z = 0`` without a separate path through the S/N steps. Every row but a
-valid one carries a quiet bit to peak finding. The seed mean
-``(16 * sum + 16) >>> 5`` is formed as ``(sum + 1) >>> 1`` on the 21-bit sum of
-the row words.
+The row mode is chosen in cycle 7 from the group state in the row's word, read
+as ``EMPTY`` for a block with ``first = 1``, from the block age against
+``SEED_WAIT`` of the group and from the gap test, both made at issue. It is one
+of wait, seed, warm and valid, and it travels with the row together with the
+count of warm blocks already done, the hold count and the gapped bit. An
+``EMPTY`` group that waits or is gapped takes the wait mode. Seed rows take the
+seed mean and scale. Wait rows take ``M = 0`` and the seed scale, and send zeros
+in place of their samples, which gives ``Z = 0`` without a separate path through
+the S/N steps. Every row but a valid one carries a quiet bit to peak finding.
+The seed mean ``(16 * sum + 16) >>> 5`` is formed as ``(sum + 1) >>> 1`` on the
+21-bit sum of the row words.
 
 The statistics update runs beside the S/N steps. Each beat forms its deviations,
-clips them and takes their magnitudes in the next cycle, sums ``Dc`` and
-``|Dc|`` in two steps and adds them to the row totals. The lower clip bound and
-the lower limits below are tested as a sum with the bound and its sign, so no
-negation sits ahead of a comparator. After the fourth beat the rounded steps are
-formed with a shift of 5 to 8 in the warm blocks and 9 once valid, and the test
-for a block mean beyond one scale is made beside them. The next cycle applies
-the limits of a valid row, the one after adds the steps to ``M`` and ``S``, and
-the last clamps them. The steps are 20 bits wide because a warm step can reach
-four scales.
+clips them, takes their magnitudes and marks the samples beyond one scale and
+beyond the clip limit in the next cycle. It then sums ``Dc`` and ``|Dc|`` in two
+steps, counts the marks and adds all four to the row totals. The lower clip
+bound and the lower limits below are tested as a sum with the bound and its
+sign, so no negation sits ahead of a comparator. After the fourth beat the
+rounded mean step and the warm scale step are formed with a shift of 5 to 8 in
+the warm blocks and 9 once valid, together with the factor ``2c - 27`` and the
+test of the clipped sum against ``16 * S``. The next cycle clamps the mean step
+of a valid row and multiplies ``S`` by the factor (16 by 8 bits). The one
+after rounds the quantile step, chooses the scale step and the next hold count
+and adds the mean step, the next adds the scale step, and the last clamps both
+or, for a gapped row, puts back the stored ``M``, ``S`` and hold count. The
+steps are 20 bits wide because a warm step can reach four scales.
 
 Every row writes its word back, a wait row too, with the group state that
 follows from its row mode as below. All rows of a group have the same mode, so
@@ -736,6 +777,8 @@ State         Row mode    Next state
 ``WARM3``     warm        ``VALID``
 ``VALID``     valid       ``VALID``
 ============  ==========  ==========
+
+A gapped warm or valid row writes its group state back unchanged.
 
 The words of a wait or seed row are written with ``M`` and ``S`` that no
 later row reads, because the next block finds the group ``EMPTY`` or takes
@@ -770,29 +813,41 @@ Memory and SRAM
    ==================  ===================  ====================  =========
    Memory              Primitive            Organization          Bits
    ==================  ===================  ====================  =========
-   row statistics      ``mfrb_ram_sp``      32 x 4,096 x 35 bits  4,587,520
+   row statistics      ``mfrb_ram_sp``      4 x 32,768 x 39 bits  5,111,808
+   epoch indices       ``mfrb_ram_1r1w``    128 x 43 bits         5,504
    row FIFO            ``mfrb_fifo_ram``    64 x 527 bits         33,728
    plane read buffer   ``mfrb_ram_1r1w``    2 x 64 x 512 bits     65,536
    ==================  ===================  ====================  =========
 
-A row statistics word holds the group state (3 bits), ``M`` and ``S``. The
-array is cut into 32 parts by the top address bits, one beam a part in the
-full configuration, and each part tiles onto two ``fakeram7_2048x39`` macros,
-64 macros in all. The read address is registered at issue, so the issue
-decision does not reach the macro pins. Every part registers its read word in
-cycle 2, and the part of the row is chosen in cycle 3.
+A row statistics word holds the group state (3 bits), the hold count (4 bits),
+``M`` and ``S``, which fills the 39 bits of a ``fakeram7_2048x39`` word. The
+array is cut into four parts by the top address bits, eight beams a part in
+the full configuration, and each part tiles onto 16 macros, 64 in all. The
+request, a read or a held write-back, is registered once in cycle 1 and copied
+into a register of each part in cycle 2. A part of the full configuration
+takes the pipelined wrapper, which registers the request again beside each
+group of eight macros and their read data before its select, for a read
+latency of 4. The parts of the small and full4 configurations are too small
+for the pipelined wrapper and are read directly, with three registers on the
+read data for the same latency. The part of the row is picked into a register
+in cycle 6, so the word is ready in cycle 7. No register drives more than
+eight macros and no select is wider than eight ways.
 
-The array is single-ported. A row reads its word in cycle 1 and writes it back
-in cycle 20, and rows are issued at least four cycles apart, so at most one
-access of each kind falls in any cycle. The write-back is registered and waits
-one cycle when a read falls in the same cycle.
+The array is single-ported. A row reads its word in cycle 1 and hands its
+write-back to the RAM in cycle 24, and rows are issued at least four cycles
+apart, so at most one access of each kind falls in any cycle. The write-back
+is registered and waits one cycle when a read falls in the same cycle. Reads
+and writes keep their order through the part registers and the wrapper.
 
-The epoch indices (43 bits for each beam and pass), the flags of current words
-(one for each beam and pass), the four contexts, the sample ring of four rows,
-the record FIFO of 8 entries and the write FIFO of 4 beats are flops.
-``BOX_SCALE`` and ``SEED_WAIT`` are constant tables in ``mfrb_box_tab_pkg``,
-written by ``rtl/gen/mfrb_box_gen.py``, which takes the split ratios from the
-FDMT table generator::
+The flags of current words and of written epoch indices (one each for every
+beam and pass), the gap queues and recorded samples, the four contexts, the
+sample ring of four rows, the record FIFO of 8 entries and the write FIFO of 4
+beats are flops. The sample ring is read until cycle 15 and a slot is written
+again no earlier than the end of cycle 16.
+
+``BOX_SCALE``, ``SEED_WAIT`` and ``GAP_SPAN`` are constant tables in
+``mfrb_box_tab_pkg``, written by ``rtl/gen/mfrb_box_gen.py``, which takes the
+split ratios from the FDMT table generator::
 
     python3 rtl/gen/mfrb_box_gen.py --config full --out rtl/cfg/full/mfrb_box_tab_pkg.sv
 
@@ -819,12 +874,12 @@ marked beat has not been sent owes none, because its remaining rows can wait
 behind the halted FDMT engines. Outside a halt ``trl_ctrl_idle`` means that
 nothing is held anywhere in the unit.
 
-``ctrl_all_clear`` resets the contexts, pointers, counters, the flags of
-current statistics words (so every group state reads as ``EMPTY``), epoch
-indices and slot counts, and empties the FIFO of blocks waiting for their
-completion, which a halt can leave holding blocks that were never finished.
-Because the row FIFO and the record FIFO have no clear input, the unit then
-drops their contents, holding ``trl_fdmt_ready`` and ``trl_clu_valid`` low
+``ctrl_all_clear`` resets the contexts, pointers, counters, the flags of current
+statistics words (so every group state reads as ``EMPTY``) and of written epoch
+indices, the gap queues and slot counts, and empties the FIFO of blocks waiting
+for their completion, which a halt can leave holding blocks that were never
+finished. Because the row FIFO and the record FIFO have no clear input, the unit
+then drops their contents, holding ``trl_fdmt_ready`` and ``trl_clu_valid`` low
 until both are empty.
 
 Assumptions and choices
@@ -839,11 +894,11 @@ shifts without an adder. The checker assumes the row order and the aligned
 start.
 
 ``trl_ctrl_block_done`` is raised when the cluster unit takes the block-end
-marker. A row's word, group state included, is written 20 or 21 cycles after the
-row is issued. The same row of the next block of the beam and pass comes at
-least 64 rows, or 256 cycles, later, so it always reads the new word. A read
-beat with an error is stored as it is, because the memory manager reports the
-error.
+marker. A row's word, group state included, is written into its macro 26 to 28
+cycles after the row is issued. The same row of the next block of the beam and
+pass comes at least 64 rows, or 256 cycles, later, so it always reads the new
+word. A read beat with an error is stored as it is, because the memory manager
+reports the error.
 
 Checker
 ^^^^^^^
@@ -855,6 +910,7 @@ Checker
 * the records of each block follow the blocks in arrival order, with
   detections in increasing ``u`` (so at most one a row block) and exactly one
   block-end marker carrying the block key and ``first``,
+* no gap is merged into a full gap queue,
 * a detection of group ``g`` comes from a block at least ``SEED_WAIT[g] + 5``
   blocks after the last ``first = 1`` block of its beam and pass,
 * every read is a 16-beat burst aligned on a row group, inside the plane, of a
