@@ -652,7 +652,7 @@ The ring writer reports every full-rate gap as it is accepted, with its beam,
 its first missing sample and the sample after it (``rw_trl_gap_valid``,
 ``rw_trl_gap_beam``, ``rw_trl_gap_seq``, ``rw_trl_gap_next``). A missing sample
 from a lag fill or an upstream flag reaches the ring writer as a gap as well.
-``mfrb_trial_gap`` queues up to ``GAP_QUEUE`` (2) gaps for each beam, keeping
+``mfrb_trial_gap`` queues up to ``GAP_QUEUE`` (4) gaps for each beam, keeping
 the low 16 bits of both samples, and records the last missing sample of the
 newest gap that a block has taken (48 bits). When the first row of a block
 arrives, the queue of its beam is copied into a register. In the next cycle the
@@ -664,13 +664,16 @@ taken leave the queue and the recorded sample is updated. The blocks of a beam
 arrive in key order, so a gap taken is never needed again in the queue. The ring
 writer runs at most about one ring depth (16,384 samples) ahead of the blocks in
 the trial unit, so a pending gap lies within 2^15 samples of the block that
-takes it. At issue the distance is compared with ``GAP_SPAN[g]``, the span ``(32
-+ Dg) << p`` of the row's group in full-rate samples, and a smaller distance
-makes the row block gapped. ``GAP_SPAN`` is a table of ``mfrb_box_tab_pkg``.
+takes it. At issue the distance is compared with ``GAP_SPAN[g]``, the span
+``(32 + Dg) << p`` of the row's group in full-rate samples, and a smaller
+distance makes the row block gapped. ``GAP_SPAN`` is a table of ``mfrb_box_tab_pkg``.
 
-A gap that finds its beam's queue full is merged into the newest entry, which
-can only widen the blocks that are left out. The checker treats it as an
-error.
+A gap that continues the newest entry of its beam extends that entry, so a lag
+fill, which arrives as one missing sample a period, takes one entry. An entry
+is not extended while a block of its beam is being looked up, because the
+lookup takes the entry's end from its copy. A gap that finds its beam's queue
+full is merged into the newest entry, which can only widen the blocks that are
+left out. The checker treats that merge as an error.
 
 Rows wait in a row FIFO of 64 entries (``mfrb_fifo_ram``) with the tag of their
 context. The FIFO lets the first row of the next block arrive, and its plane

@@ -131,19 +131,31 @@ module mfrb_trial_gap
 
   assign gap_ctx_dist = (dist_s2 > DIST_MAX) ? GAP_DIST_W'(DIST_MAX) : GAP_DIST_W'(dist_s2);
 
-  // Queue the gaps of each beam and retire the ones taken. A gap that finds
-  // the queue full extends the newest entry, which can only widen what a
-  // block sees as gapped.
+  // Queue the gaps of each beam and retire the ones taken. A gap that
+  // continues the newest entry extends it, so a lag fill of one sample a
+  // period takes one entry. An entry is not extended while its beam is
+  // being looked up, because the lookup takes the entry's end from its
+  // snapshot. A gap that finds the queue full extends the newest entry
+  // anyway, which can only widen what a block sees as gapped.
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
     logic push;
+    logic looked;
     logic [COUNT_W-1:0] pop;
     logic [COUNT_W-1:0] left;
+    logic [COUNT_W-1:0] newest;
+    logic extend;
     pending_t [GAP_QUEUE-1:0] shifted;
 
     assign push = rw_trl_gap_valid && (rw_trl_gap_beam == BEAM_W'(beam));
+    assign looked = (ctx_gap_valid && (ctx_gap_beam == BEAM_W'(beam))) ||
+                    (look_s1 && (beam_s1 == BEAM_W'(beam))) ||
+                    (look_s2 && (beam_s2 == BEAM_W'(beam)));
     assign pop = (look_s2 && (beam_s2 == BEAM_W'(beam))) ? take_s2 : '0;
     assign left = count_q[beam] - pop;
-    assign merge[beam] = push && (left == COUNT_W'(GAP_QUEUE));
+    assign newest = left - 1'b1;
+    assign extend = push && (left != '0) && !looked &&
+                    (shifted[newest].next == rw_trl_gap_seq[SHORT_W-1:0]);
+    assign merge[beam] = push && !extend && (left == COUNT_W'(GAP_QUEUE));
 
     always_comb begin
       shifted = pending_q[beam];
@@ -160,15 +172,15 @@ module mfrb_trial_gap
       end else if (ctrl_all_clear) begin
         count_q[beam] <= '0;
       end else if (push || (pop != '0)) begin
-        count_q[beam] <= left + COUNT_W'(push && (left != COUNT_W'(GAP_QUEUE)));
+        count_q[beam] <= left + COUNT_W'(push && !extend && (left != COUNT_W'(GAP_QUEUE)));
       end
     end
 
     always_ff @(posedge clk) begin
       if (push || (pop != '0)) begin
         pending_q[beam] <= shifted;
-        if (merge[beam]) begin
-          pending_q[beam][GAP_QUEUE-1].next <= rw_trl_gap_next[SHORT_W-1:0];
+        if (extend || merge[beam]) begin
+          pending_q[beam][newest].next <= rw_trl_gap_next[SHORT_W-1:0];
         end else if (push) begin
           pending_q[beam][left] <= '{
               first: rw_trl_gap_seq[SHORT_W-1:0],

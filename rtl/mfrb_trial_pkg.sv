@@ -58,7 +58,7 @@ package mfrb_trial_pkg;
   // Full-rate samples from the last missing sample to a block end, saturated
   // above the longest span
   localparam int unsigned GAP_DIST_W = $clog2(GAP_SPAN_MAX + 1);
-  localparam int unsigned GAP_QUEUE = 2;
+  localparam int unsigned GAP_QUEUE = 4;
 
   // Companded code and boxcar words
   localparam int unsigned CODE_W = 8;
