@@ -673,7 +673,9 @@ fill, which arrives as one missing sample a period, takes one entry. An entry
 is not extended while a block of its beam is being looked up, because the
 lookup takes the entry's end from its copy. A gap that finds its beam's queue
 full is merged into the newest entry, which can only widen the blocks that are
-left out. The checker treats that merge as an error.
+left out. Upstream-flagged spectra, each a gap of one sample, can fill the
+queue while the back end lags, so the checker covers the merge and does not
+fail on it.
 
 Rows wait in a row FIFO of 64 entries (``mfrb_fifo_ram``) with the tag of their
 context. The FIFO lets the first row of the next block arrive, and its plane
@@ -913,7 +915,6 @@ Checker
 * the records of each block follow the blocks in arrival order, with
   detections in increasing ``u`` (so at most one a row block) and exactly one
   block-end marker carrying the block key and ``first``,
-* no gap is merged into a full gap queue,
 * a detection of group ``g`` comes from a block at least ``SEED_WAIT[g] + 5``
   blocks after the last ``first = 1`` block of its beam and pass,
 * every read is a 16-beat burst aligned on a row group, inside the plane, of a
