@@ -25,7 +25,8 @@ module mfrb_trial_chk
   input logic        trl_clu_valid,
   input det_t        trl_clu_det,
   input logic        clu_trl_ready,
-  input logic        trl_ctrl_idle
+  input logic        trl_ctrl_idle,
+  input logic        ctx_chk_gap_merge
 );
 
   localparam int unsigned BUF_BEATS = 4 * PREV_SLOTS * GROUP_BEATS;
@@ -335,5 +336,11 @@ module mfrb_trial_chk
   a_halt_idle :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     trl_ctrl_idle && ctrl_all_halt |-> !trl_mm_wr_valid && !marks_owed && (rd_outstanding_q == 0));
+
+  // Count the gaps merged into a full queue. A merge widens the blocks that
+  // the statistics leave out, and upstream-flagged spectra can cause it, so
+  // it is covered rather than asserted.
+  c_gap_merge :
+  cover property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) ctx_chk_gap_merge);
 
 endmodule
