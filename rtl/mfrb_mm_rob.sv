@@ -38,6 +38,7 @@ module mfrb_mm_rob
   localparam int unsigned ARRIVED_W = BURST_W + 1;
   localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int unsigned RAM_LATENCY = 4;
 
   typedef struct packed {
     logic [ID_W-1:0]    id;
@@ -45,37 +46,36 @@ module mfrb_mm_rob
     logic               last;
   } order_t;
 
-  logic                                         r_take;
-  logic        [ ROB_ADDR_W-1:0]                write_addr;
-  logic                                         write_beat;
-  logic        [ MM_CLIENTS-1:0]                order_valid;
-  order_t      [ MM_CLIENTS-1:0]                order_head;
-  logic        [ MM_CLIENTS-1:0]                order_pop;
-  logic                                         pick_valid;
-  logic        [MM_CLIENT_W-1:0]                pick;
-  order_t                                       pick_head;
-  logic        [    BURST_W-1:0]                pick_beat;
-  logic                                         pick_end;
-  logic        [  ROB_WIDTH-1:0]                read_data;
+  logic                                           r_take;
+  logic                                           write_beat;
+  logic        [ MM_CLIENTS-1:0]                  order_valid;
+  order_t      [ MM_CLIENTS-1:0]                  order_head;
+  logic        [ MM_CLIENTS-1:0]                  order_pop;
+  logic                                           pick_valid;
+  logic        [MM_CLIENT_W-1:0]                  pick;
+  order_t                                         pick_head;
+  logic        [    BURST_W-1:0]                  pick_beat;
+  logic                                           pick_end;
+  logic        [  ROB_WIDTH-1:0]                  read_data;
 
-  logic                                         r_valid_q;
-  logic        [       ID_W-1:0]                r_id_q;
-  logic        [ AXI_DATA_W-1:0]                r_data_q;
-  logic                                         r_err_q;
-  logic        [    NUM_IDS-1:0][ARRIVED_W-1:0] arrived_q;
-  logic        [ MM_CLIENTS-1:0][  BURST_W-1:0] beat_q;
-  logic        [MM_CLIENT_W-1:0]                rr_q;
-  logic        [ MM_CLIENTS-1:0]                ready_q;
-  logic                                         s1_valid_q;
-  logic        [MM_CLIENT_W-1:0]                s1_client_q;
-  logic                                         s1_last_q;
-  logic        [ MM_CLIENTS-1:0]                out_valid_q;
-  mm_rd_data_t                                  out_data_q;
-  logic                                         rd_err_q;
-
-  // Take every beat, the space was reserved with the ID. Ready follows the
-  // synchronized reset so that it is high in the first cycle after release.
-  assign m_axi_rready = rst_n;
+  logic                                           r_valid_q;
+  logic        [       ID_W-1:0]                  r_id_q;
+  logic        [ AXI_DATA_W-1:0]                  r_data_q;
+  logic                                           r_err_q;
+  logic        [    NUM_IDS-1:0][  ARRIVED_W-1:0] arrived_q;
+  logic        [ MM_CLIENTS-1:0][    BURST_W-1:0] beat_q;
+  logic        [MM_CLIENT_W-1:0]                  rr_q;
+  logic        [ MM_CLIENTS-1:0]                  ready_q;
+  logic        [ ROB_ADDR_W-1:0]                  read_addr_q;
+  logic        [RAM_LATENCY-1:0]                  flight_valid_q;
+  logic        [RAM_LATENCY-1:0][MM_CLIENT_W-1:0] flight_client_q;
+  logic        [RAM_LATENCY-1:0]                  flight_last_q;
+  logic                                           s1_valid_q;
+  logic        [MM_CLIENT_W-1:0]                  s1_client_q;
+  logic                                           s1_last_q;
+  logic        [ MM_CLIENTS-1:0]                  out_valid_q;
+  mm_rd_data_t                                    out_data_q;
+  logic                                           rd_err_q;
 
   // Register the read data
   assign r_take = m_axi_rvalid && m_axi_rready;
@@ -96,21 +96,28 @@ module mfrb_mm_rob
     end
   end
 
+  // Take every beat, the space was reserved with the ID. Ready follows the
+  // synchronized reset so that it is high in the first cycle after release.
+  assign m_axi_rready = rst_n;
+
   // Write the beat behind the ones of its ID already here
   assign resp_id = r_id_q;
   assign write_beat = r_valid_q && resp_known;
-  assign write_addr = {r_id_q, arrived_q[r_id_q][BURST_W-1:0]};
 
+  // The pipelined RAM registers its controls and read data beside each group
+  // of macros, because the buffer spans most of the die. A read returns
+  // RAM_LATENCY cycles after its request, and writes stay in order with reads.
   mfrb_ram_1r1w #(
-    .DEPTH(ROB_DEPTH),
-    .WIDTH(ROB_WIDTH)
+    .DEPTH    (ROB_DEPTH),
+    .WIDTH    (ROB_WIDTH),
+    .PIPELINED(1'b1)
   ) u_ram (
     .clk  (clk),
-    .re   (pick_valid),
-    .raddr({pick_head.id, pick_beat}),
+    .re   (flight_valid_q[0]),
+    .raddr(read_addr_q),
     .rdata(read_data),
     .we   (write_beat),
-    .waddr(write_addr),
+    .waddr({r_id_q, arrived_q[r_id_q][BURST_W-1:0]}),
     .wdata({r_data_q, r_err_q})
   );
 
@@ -238,19 +245,48 @@ module mfrb_mm_rob
   assign free_valid = pick_valid && pick_end;
   assign free_id = pick_head.id;
 
-  // Follow the RAM read
+  // Register the RAM read request
+  // The pick only loads a local register, so that no select logic drives the
+  // group registers of the RAM across the die.
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      read_addr_q        <= {pick_head.id, pick_beat};
+      flight_client_q[0] <= pick;
+      flight_last_q[0]   <= pick_end && pick_head.last;
+    end
+  end
+
+  // Follow the read through the RAM
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-    end else if (s1_valid_q || pick_valid) begin
-      s1_valid_q <= pick_valid;
+      flight_valid_q <= '0;
+    end else if ((flight_valid_q != '0) || pick_valid) begin
+      flight_valid_q <= {flight_valid_q[RAM_LATENCY-2:0], pick_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      s1_client_q <= pick;
-      s1_last_q   <= pick_end && pick_head.last;
+    for (int unsigned stage = 1; stage < RAM_LATENCY; stage++) begin
+      if (flight_valid_q[stage-1]) begin
+        flight_client_q[stage] <= flight_client_q[stage-1];
+        flight_last_q[stage]   <= flight_last_q[stage-1];
+      end
+    end
+  end
+
+  // Mark the cycle in which the read data is out of the RAM
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else if (s1_valid_q || flight_valid_q[RAM_LATENCY-1]) begin
+      s1_valid_q <= flight_valid_q[RAM_LATENCY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flight_valid_q[RAM_LATENCY-1]) begin
+      s1_client_q <= flight_client_q[RAM_LATENCY-1];
+      s1_last_q   <= flight_last_q[RAM_LATENCY-1];
     end
   end
 
@@ -276,7 +312,8 @@ module mfrb_mm_rob
   end
 
   assign mm_cli_rd_valid = out_valid_q;
-  assign busy = r_valid_q || s1_valid_q || (|out_valid_q) || (|order_valid);
+  assign busy = r_valid_q || (flight_valid_q != '0) || s1_valid_q || (|out_valid_q) ||
+                (|order_valid);
 
   logic unused_rlast;
   assign unused_rlast = m_axi_rlast;

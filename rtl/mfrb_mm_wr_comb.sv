@@ -33,9 +33,16 @@ module mfrb_mm_wr_comb
   localparam int unsigned DATA_W = AXI_DATA_W + AXI_STRB_W;
   localparam int unsigned DATA_LEVEL_W = $clog2(DATA_DEPTH + 1);
   localparam int unsigned DESC_LEVEL_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned PORT_DEPTH = 2;
+  localparam int unsigned PORT_LEVEL_W = $clog2(PORT_DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(MEM_MAX_BURST);
   localparam logic [OFFSET_W-1:0] PAGE_END = '1;
   localparam logic [IDLE_W-1:0] IDLE_LIMIT = IDLE_W'(IDLE_CLOSE);
+
+  typedef struct packed {
+    mm_wr_beat_t beat;
+    logic        fill;
+  } port_entry_t;
 
   typedef struct packed {
     logic [MEM_ADDR_W-1:0] addr;
@@ -44,48 +51,77 @@ module mfrb_mm_wr_comb
     logic                  fill;
   } desc_t;
 
-  logic                     data_in_ready;
-  logic  [DATA_LEVEL_W-1:0] data_level;
-  logic                     data_full;
-  logic                     data_empty;
-  logic                     desc_in_ready;
-  desc_t                    desc_in;
-  desc_t                    desc_out;
-  logic  [DESC_LEVEL_W-1:0] desc_level;
-  logic                     desc_full;
-  logic                     desc_empty;
-  logic                     accept;
-  logic                     force_close;
-  logic                     joinable;
-  logic                     close;
-  logic                     beat_closes;
-  logic  [     COUNT_W-1:0] count_next;
+  logic                           port_valid;
+  port_entry_t                    port_out;
+  mm_wr_beat_t                    port_beat;
+  logic                           port_fill;
+  logic        [PORT_LEVEL_W-1:0] port_level;
+  logic                           port_full;
+  logic                           port_empty;
+  logic                           data_in_ready;
+  logic        [DATA_LEVEL_W-1:0] data_level;
+  logic                           data_full;
+  logic                           data_empty;
+  logic                           desc_in_ready;
+  desc_t                          desc_in;
+  desc_t                          desc_out;
+  logic        [DESC_LEVEL_W-1:0] desc_level;
+  logic                           desc_full;
+  logic                           desc_empty;
+  logic                           accept;
+  logic                           force_close;
+  logic                           joinable;
+  logic                           close;
+  logic                           beat_closes;
+  logic        [     COUNT_W-1:0] count_next;
 
-  logic                     open_q;
-  logic  [  MEM_ADDR_W-1:0] start_q;
-  logic  [  MEM_ADDR_W-1:0] expect_q;
-  logic  [     COUNT_W-1:0] count_q;
-  logic                     full_q;
-  logic                     mark_q;
-  logic                     fill_q;
-  logic  [      IDLE_W-1:0] idle_q;
+  logic                           open_q;
+  logic        [  MEM_ADDR_W-1:0] start_q;
+  logic        [  MEM_ADDR_W-1:0] expect_q;
+  logic        [     COUNT_W-1:0] count_q;
+  logic                           full_q;
+  logic                           mark_q;
+  logic                           fill_q;
+  logic        [      IDLE_W-1:0] idle_q;
+
+  // Register the client beat
+  // The data buffer sits on RAM macros, and a port valid would otherwise reach
+  // their write enables through the whole combining decision.
+  mfrb_fifo #(
+    .WIDTH($bits(port_entry_t)),
+    .DEPTH(PORT_DEPTH)
+  ) u_port (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (beat_valid),
+    .in_ready (beat_ready),
+    .in_data  ({beat, beat_fill}),
+    .out_valid(port_valid),
+    .out_ready(accept),
+    .out_data (port_out),
+    .level    (port_level),
+    .full     (port_full),
+    .empty    (port_empty)
+  );
+
+  assign port_beat = port_out.beat;
+  assign port_fill = port_out.fill;
 
   // Take a beat when both queues have room, also under halt, because a client
   // cannot withdraw a beat it has raised
-  assign beat_ready = data_in_ready && desc_in_ready;
-  assign accept = beat_valid && beat_ready;
+  assign accept = port_valid && data_in_ready && desc_in_ready;
 
   // Close the open burst when it is complete, has waited too long or a halt
   // comes, or when the new beat does not follow it or changes between live
   // and gap-fill data
   assign force_close = open_q && (full_q || (idle_q == IDLE_LIMIT) || halt);
-  assign joinable = open_q && !force_close && (beat.addr == expect_q) && (beat_fill == fill_q);
+  assign joinable = open_q && !force_close && (port_beat.addr == expect_q) && (port_fill == fill_q);
   assign close = open_q && desc_in_ready && (force_close || (accept && !joinable));
 
   // Mark the burst complete on a marked beat, 16 beats or the page end
   assign count_next = joinable ? count_q + 1'b1 : COUNT_W'(1);
-  assign beat_closes = beat.mark || (count_next == FULL_COUNT)
-      || (beat.addr[OFFSET_W-1:0] == PAGE_END);
+  assign beat_closes = port_beat.mark || (count_next == FULL_COUNT)
+      || (port_beat.addr[OFFSET_W-1:0] == PAGE_END);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,17 +133,17 @@ module mfrb_mm_wr_comb
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      expect_q <= beat.addr + 1'b1;
+      expect_q <= port_beat.addr + 1'b1;
       count_q  <= count_next;
       full_q   <= beat_closes;
-      mark_q   <= beat.mark;
-      fill_q   <= beat_fill;
+      mark_q   <= port_beat.mark;
+      fill_q   <= port_fill;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept && !joinable) begin
-      start_q <= beat.addr;
+      start_q <= port_beat.addr;
     end
   end
 
@@ -129,7 +165,7 @@ module mfrb_mm_wr_comb
     .rst_n    (rst_n),
     .in_valid (accept),
     .in_ready (data_in_ready),
-    .in_data  ({beat.data, beat.strb}),
+    .in_data  ({port_beat.data, port_beat.strb}),
     .out_valid(data_valid),
     .out_ready(data_take),
     .out_data (data),
@@ -166,9 +202,10 @@ module mfrb_mm_wr_comb
   assign desc_mark = desc_out.mark;
   assign desc_fill = desc_out.fill;
 
-  assign busy = open_q || !data_empty || !desc_empty;
+  assign busy = !port_empty || open_q || !data_empty || !desc_empty;
 
   logic unused_status;
-  assign unused_status = data_full ^ desc_full ^ (^data_level) ^ (^desc_level);
+  assign unused_status = port_full ^ data_full ^ desc_full ^ (^port_level) ^ (^data_level) ^
+      (^desc_level);
 
 endmodule
