@@ -165,14 +165,17 @@ use is dropped.
 Each client has a queue of its bursts in grant order. A client is ready when the
 next beat of its oldest burst is in the buffer, and this is decided one cycle
 ahead from registered state. In every cycle, one ready client is chosen round
-robin, and that beat is read out. The beat reaches the client port two cycles
-later, with ``last`` set on the final beat of each client request. A beat
-therefore reaches its client five cycles after its read-data handshake at the
-earliest. A client is not chosen in the cycle after the last beat of a burst,
-because the readiness of its next burst is decided in that cycle. A client
-whose next beat has not arrived never holds up another client. The buffer gives
-out one beat a cycle in total while two clients or more are ready, which
-matches the read-data channel. A single client that streams full bursts gets
+robin, and that beat is read out. The chosen slot is registered before it goes
+to the RAM, the RAM returns the beat four cycles later, and the beat is
+registered once more at the client port. The beat therefore reaches the client
+port six cycles after it was chosen, with ``last`` set on the final beat of each
+client request, and nine cycles after its read-data handshake at the earliest.
+The read-out pipeline has no back-pressure, and a beat is chosen in every
+cycle that a client is ready, whatever the RAM latency. A client is not chosen
+in the cycle after the last beat of a burst, because the readiness of its next
+burst is decided in that cycle. A client whose next beat has not arrived never
+holds up another client. The buffer gives out one beat a cycle in total while
+two clients or more are ready, which matches the read-data channel. A single client that streams full bursts gets
 16 beats in 17 cycles.
 
 A read response other than OKAY sets ``err`` on that beat, and the data is
@@ -184,10 +187,13 @@ Write path
 Write combining
 ~~~~~~~~~~~~~~~
 
-Each client has a combiner with a 64-beat data buffer and an 8-entry queue of
-closed bursts. A beat joins the open burst of its client when its address is
-the next one after the last beat of that burst. The open burst is closed by any
-of these:
+Each client has a combiner with a two-entry input queue, a 64-beat data buffer
+and an 8-entry queue of closed bursts. A beat accepted on the client port is
+registered in the input queue and reaches the combining logic in the next
+cycle, so the port handshake never drives the data buffer's RAM. The write
+ready is the input queue's ready. A beat joins the open burst of its client
+when its address is the next one after the last beat of that burst. The open
+burst is closed by any of these:
 
 - a beat at another address, which then starts a new burst,
 - a ring-writer beat whose ``rw_mm_wr_fill`` differs from the open burst,
@@ -198,8 +204,9 @@ of these:
 - 8 cycles in which no beat arrives (the burst is queued in the next cycle),
 - ``ctrl_all_halt``.
 
-A lone beat is therefore queued as a burst of its own 9 cycles after it was
-accepted.
+The idle count starts when the beat leaves the input queue. A lone beat is
+therefore queued as a burst of its own 10 cycles after it was accepted on the
+client port.
 
 Write issue
 ~~~~~~~~~~~
@@ -278,9 +285,20 @@ Memories
      - 64 by 576
      - 5
 
+The reorder buffer spans 72 register-file macros in the full configuration,
+so it uses the pipelined form of the wrapper (``PIPELINED = 1``). Its read and
+write controls are registered beside each group of macros and its read data is
+registered beside each group before a second register selects the group. A
+read returns four cycles after its request. A write reaches the macros one
+cycle after the port and stays in order with the reads. A slot is read at the
+earliest three cycles after its beat was written, and a freed ID can be
+written again only after a new burst with that ID has been issued and
+answered, so the latency needs no bypass. The write data buffers use the
+direct form, because each spans only nine macros.
+
 The ID free list (64 by 6), the per-client burst queues of the reorder buffer
-(64 by 11 each) and the per-client response queues (32 by 1 each) are flop
-FIFOs.
+(64 by 11 each), the per-client response queues (32 by 1 each) and the input
+queues of the combiners (2 by 606 each) are flop FIFOs.
 
 Verification
 ------------
