@@ -720,7 +720,9 @@ uint64_t Bench::next_unread(size_t index) const {
   return next;
 }
 
-// Count the cycles in which the DMA neither reads its span nor sees the durable position move
+// Count the cycles spent waiting on durable data
+// Only a next chunk above the durable position counts. A chunk ends on a 16-beat
+// boundary of the ring. A cut-out held up by anything else does not count.
 void Bench::cut_wait_step() {
   const std::vector<Cutout>& cutouts = model_.cutouts();
   size_t current = cutouts_received_;
@@ -738,7 +740,12 @@ void Bench::cut_wait_step() {
                        read_end != cut_wait_read_end_;
     cut_wait_index_ = current;
     cut_wait_read_end_ = read_end;
-    const bool waiting = seq_less(read_end, seq_wrap(int64_t(cutout.span_start + cutout.samples)));
+    const uint64_t span_end = seq_wrap(int64_t(cutout.span_start + cutout.samples));
+    const uint64_t spec_beats = (dims_.channels + 63) / 64;
+    const uint64_t chunk = spec_beats >= 16 ? 1 : 16 / spec_beats;
+    uint64_t chunk_end = seq_wrap(int64_t(read_end + chunk - read_end % chunk));
+    if (seq_less(span_end, chunk_end)) chunk_end = span_end;
+    const bool waiting = seq_less(read_end, span_end) && seq_less(durable, chunk_end);
     if (waiting && !moved && cut_wait_.count() == 0) cut_wait_began_ = cycle_;
     if (cut_wait_.step(waiting, moved)) {
       model_.cutout_timed_out(current, read_end);
