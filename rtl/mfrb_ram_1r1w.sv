@@ -95,8 +95,10 @@ module mfrb_ram_1r1w #(
     localparam int unsigned WIDE_ADDR_WIDTH = TILE_ADDR_WIDTH + ROW_WIDTH;
     localparam int unsigned PADDED_WIDTH = COLS * TILE_WIDTH;
     localparam int unsigned GROUP_MACROS = 8;
-    localparam int unsigned GROUP_ROW_BITS = (COLS >= GROUP_MACROS) ? 0 :
+    localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 0;
+    localparam int unsigned GROUP_ROW_LIMIT = (COLS >= GROUP_MACROS) ? 0 :
         $clog2(GROUP_MACROS / COLS + 1) - 1;
+    localparam int unsigned GROUP_ROW_BITS = (GROUP_ROW_LIMIT < ROW_BITS) ? GROUP_ROW_LIMIT : ROW_BITS;
     localparam int unsigned GROUP_ROWS = 1 << GROUP_ROW_BITS;
     localparam int unsigned LOCAL_WIDTH = (GROUP_ROW_BITS > 0) ? GROUP_ROW_BITS : 1;
     localparam int unsigned GROUPS = ceil_div(ROWS, GROUP_ROWS);
@@ -136,10 +138,22 @@ module mfrb_ram_1r1w #(
       logic [GROUP_WIDTH-1:0]                      read_group;
       logic [GROUP_WIDTH-1:0]                      write_group;
       logic [PADDED_WIDTH-1:0]                     rdata_q;
+      logic [ROW_WIDTH-1:0]                        read_row_unused;
+      logic [ROW_WIDTH-1:0]                        write_row_unused;
 
       // Find the group of each request
-      assign read_group  = GROUP_WIDTH'(read_row >> GROUP_ROW_BITS);
-      assign write_group = GROUP_WIDTH'(write_row >> GROUP_ROW_BITS);
+      // The group registers keep the whole addresses, so the low row bits
+      // are decoded beside each group.
+      assign read_row_unused  = read_row;
+      assign write_row_unused = write_row;
+
+      if (GROUP_ROW_BITS < ROW_BITS) begin : g_select
+        assign read_group  = GROUP_WIDTH'(read_row[ROW_WIDTH-1:GROUP_ROW_BITS]);
+        assign write_group = GROUP_WIDTH'(write_row[ROW_WIDTH-1:GROUP_ROW_BITS]);
+      end else begin : g_single
+        assign read_group  = '0;
+        assign write_group = '0;
+      end
 
       // Track the group of each read to the final select
       always_ff @(posedge clk) begin

@@ -104,8 +104,10 @@ module mfrb_ram_sp #(
     localparam int unsigned WIDE_ADDR_WIDTH = TILE_ADDR_WIDTH + ROW_WIDTH;
     localparam int unsigned PADDED_WIDTH = COLS * TILE_WIDTH;
     localparam int unsigned GROUP_MACROS = 8;
-    localparam int unsigned GROUP_ROW_BITS = (COLS >= GROUP_MACROS) ? 0 :
+    localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 0;
+    localparam int unsigned GROUP_ROW_LIMIT = (COLS >= GROUP_MACROS) ? 0 :
         $clog2(GROUP_MACROS / COLS + 1) - 1;
+    localparam int unsigned GROUP_ROW_BITS = (GROUP_ROW_LIMIT < ROW_BITS) ? GROUP_ROW_LIMIT : ROW_BITS;
     localparam int unsigned GROUP_ROWS = 1 << GROUP_ROW_BITS;
     localparam int unsigned LOCAL_WIDTH = (GROUP_ROW_BITS > 0) ? GROUP_ROW_BITS : 1;
     localparam int unsigned GROUPS = ceil_div(ROWS, GROUP_ROWS);
@@ -138,9 +140,18 @@ module mfrb_ram_sp #(
       logic [        2:0][    GROUP_WIDTH-1:0] read_group_q;
       logic [GROUP_WIDTH-1:0]                  group_select;
       logic [PADDED_WIDTH-1:0]                 rdata_q;
+      logic [ROW_WIDTH-1:0]                    row_unused;
 
       // Find the group of the request
-      assign group_select = GROUP_WIDTH'(row_select >> GROUP_ROW_BITS);
+      // The group registers keep the whole address, so the low row bits are
+      // decoded beside each group.
+      assign row_unused = row_select;
+
+      if (GROUP_ROW_BITS < ROW_BITS) begin : g_select
+        assign group_select = GROUP_WIDTH'(row_select[ROW_WIDTH-1:GROUP_ROW_BITS]);
+      end else begin : g_single
+        assign group_select = '0;
+      end
 
       // Track the group of each read to the final select
       always_ff @(posedge clk) begin

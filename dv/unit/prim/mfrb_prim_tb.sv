@@ -6,7 +6,7 @@ module mfrb_prim_tb;
 
   localparam int unsigned RESET_STAGES = 2;
   localparam int unsigned NUM_FIFOS = 8;
-  localparam int unsigned NUM_RAMS = 10;
+  localparam int unsigned NUM_RAMS = 12;
   localparam int unsigned MIN_POPS = 500;
   localparam int unsigned MIN_READS = 500;
 
@@ -269,6 +269,30 @@ module mfrb_prim_tb;
     .clk        (clk),
     .error_count(ram_errors[9]),
     .read_count (ram_reads[9])
+  );
+
+  mfrb_prim_ram_env #(
+    .TWO_PORT (1'b0),
+    .PIPELINED(1'b1),
+    .WIDTH    (39),
+    .DEPTH    (4096),
+    .NAME     ("ram sp pipelined 4096x39")
+  ) u_sp_pipe_deep (
+    .clk        (clk),
+    .error_count(ram_errors[10]),
+    .read_count (ram_reads[10])
+  );
+
+  mfrb_prim_ram_env #(
+    .TWO_PORT (1'b1),
+    .PIPELINED(1'b1),
+    .WIDTH    (100),
+    .DEPTH    (300),
+    .NAME     ("ram 1r1w pipelined 300x100")
+  ) u_dual_pipe_tiled (
+    .clk        (clk),
+    .error_count(ram_errors[11]),
+    .read_count (ram_reads[11])
   );
 
   // Cycle watchdog
