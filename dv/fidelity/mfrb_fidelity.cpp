@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <chrono>
 #include <climits>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -14,6 +15,7 @@
 #include <vector>
 
 #include "../../sw/mfrb_regs.h"
+#include "fidelity_budget.h"
 #include "mfrb_model.h"
 #include "mfrb_model_sky.h"
 #include "mfrb_search_model.h"
@@ -28,10 +30,24 @@ constexpr uint32_t kSlotPages = 16;
 constexpr uint64_t kEpoch = 4096;
 constexpr double kFraction = 0.8;
 constexpr double kTarget = 0.95;
+constexpr uint32_t kClipReset = 0x00076A50;
+constexpr uint32_t kZeroDmBit = 18;
+constexpr uint64_t kClusterWindow = 0x800;
+constexpr double kTrialThreshold = 8.0;
+
+// Gap plan: a gap of the longest filled length well after every group reports
+constexpr uint64_t kGapStart = 16384;
+constexpr uint64_t kGapLength = 1024;
+constexpr double kGapSweeps[4] = {6000.0, 3000.0, 2000.0, 1500.0};
+constexpr uint32_t kGapWidth = 8;
+constexpr double kGapSnr = 20.0;
 
 struct Options {
   std::string config = "full4";
   std::string plan = "survey";
+  std::string sky = "clear";
+  std::string gap_beams = "one";
+  uint64_t gap_after = 16384;
   uint64_t seed = 1;
   uint32_t pulses = 2000;
   double snr_low = 12.0;
@@ -68,6 +84,12 @@ bool parse(int argc, char** argv, Options& o) {
       o.config = value;
     } else if (name == "plan") {
       o.plan = value;
+    } else if (name == "sky") {
+      o.sky = value;
+    } else if (name == "gap-beams") {
+      o.gap_beams = value;
+    } else if (name == "gap-after") {
+      o.gap_after = std::strtoull(value.c_str(), nullptr, 0);
     } else if (name == "seed") {
       o.seed = std::strtoull(value.c_str(), nullptr, 0);
     } else if (name == "pulses") {
@@ -101,6 +123,8 @@ bool parse(int argc, char** argv, Options& o) {
       return false;
     }
   }
+  if (o.sky != "clear" && o.sky != "dense") return false;
+  if (o.gap_beams != "one" && o.gap_beams != "all") return false;
   return o.config == "small" || o.config == "full4";
 }
 
@@ -125,13 +149,24 @@ double seconds_since(std::chrono::steady_clock::time_point start) {
   return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
 }
 
+// Mean row scale of one beam and pass
+double mean_scale(const mfrb::SearchModel& chain, uint32_t beam, uint32_t pass) {
+  const mfrb::be::Dims& dims = chain.backend().dims();
+  uint32_t first = mfrb::be::first_row(dims, pass);
+  uint32_t count = mfrb::be::row_count(dims, pass);
+  double sum = 0;
+  for (uint32_t u = first; u < first + count; u++) sum += chain.backend().stat_scale(beam, u);
+  return sum / count;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   Options o;
   if (!parse(argc, argv, o)) {
-    std::fprintf(stderr, "usage: mfrb_fidelity [--config=small|full4] [--plan=survey|full_search] "
+    std::fprintf(stderr, "usage: mfrb_fidelity [--config=small|full4] [--plan=survey|full_search|gap] "
+                         "[--sky=clear|dense] [--gap-beams=one|all] [--gap-after=N] "
                          "[--seed=N] [--pulses=N] [--snr-low=X] [--snr-high=X] [--width-high=N] "
                          "[--subbands=N] [--shift=N] [--gain=X] [--noise-from=N] [--tail=N] "
                          "[--write=ADDR:VALUE]... [--out=DIR]\n");
@@ -148,10 +183,14 @@ int main(int argc, char** argv) {
   // Registers, then a search reset loads bank 0
   mfrb::MfrbModel model(sizes);
   model.apb_write(MFRB_RFI_SEED, kSeedWord);
+  uint32_t clip = kClipReset;
   for (const auto& w : o.writes) {
     model.apb_write(w.first, w.second);
+    if (w.first == MFRB_SH_RFI_CLIP) clip = w.second;
     std::printf("mfrb_fidelity: register 0x%03x = 0x%08x\n", w.first, w.second);
   }
+  std::printf("mfrb_fidelity: front end SH_RFI_CLIP 0x%08x, zero-DM %s, A_M %u, A_S %u\n", clip,
+              (clip >> kZeroDmBit & 1) ? "on" : "off", (clip >> 8) & 0xF, (clip >> 12) & 0xF);
   model.search_reset();
   mfrb::SearchModel chain(sizes);
   mfrb::CutoutSetup setup;
@@ -161,10 +200,30 @@ int main(int argc, char** argv) {
 
   // Place the pulses
   const bool survey = o.plan == "survey";
-  mfrb::SurveySky sky(sizes, survey ? o.seed * 53 + 7 : o.seed * 37 + 11);
-  sky.subbands = o.subbands ? o.subbands : (survey ? 16 : 1);
+  const bool gap = o.plan == "gap";
+  mfrb::SurveySky sky(sizes, survey || gap ? o.seed * 53 + 7 : o.seed * 37 + 11);
+  sky.subbands = o.subbands ? o.subbands : (o.plan == "full_search" ? 1 : 16);
+  std::vector<bool> gapped(sizes.num_beams, false);
+  const uint64_t gap_start = kEpoch + kGapStart;
+  const uint64_t gap_end = gap_start + kGapLength;
   if (survey) {
-    sky.place_survey(kEpoch, o.pulses, o.snr_low, o.snr_high, o.width_high);
+    sky.place_survey(kEpoch, o.pulses, o.snr_low, o.snr_high, o.width_high,
+                     o.sky == "clear" ? kClusterWindow : 0);
+    std::printf("mfrb_fidelity: %s sky\n", o.sky == "clear"
+                                                ? "clear (sweep plus cluster window between pulses)"
+                                                : "dense");
+    if (o.sky == "dense") stem += "_dense";
+  } else if (gap) {
+    for (uint32_t beam = 0; beam < sizes.num_beams; beam++) {
+      if (o.gap_beams == "one" && beam != 0) continue;
+      gapped[beam] = true;
+      double sweep = kGapSweeps[beam % 4] * sizes.num_delays / 2048.0;
+      sky.add(beam, gap_end + uint64_t(std::ceil(sweep)) + 48, kGapWidth, sweep, kGapSnr);
+    }
+    stem += "_" + o.gap_beams;
+    std::printf("mfrb_fidelity: gap of %llu samples from sample %llu in %s\n",
+                (unsigned long long)kGapLength, (unsigned long long)gap_start,
+                o.gap_beams == "one" ? "beam 0" : "every beam");
   } else if (o.plan == "full_search") {
     sky.place_by_pass(kEpoch + o.shift, {0, 0, 1, 2}, 12, 100);
   } else {
@@ -172,7 +231,7 @@ int main(int argc, char** argv) {
     return 2;
   }
   sky.scale_amplitudes(o.gain);
-  uint64_t end = sky.last_tail() + o.tail;
+  uint64_t end = gap ? gap_end + o.gap_after : sky.last_tail() + o.tail;
   chain.collect_noise_from(kEpoch + o.noise_from);
   std::printf("mfrb_fidelity: %zu pulses, %llu periods\n", sky.pulses().size(),
               (unsigned long long)(end - kEpoch));
@@ -187,11 +246,35 @@ int main(int argc, char** argv) {
   });
   std::vector<std::pair<uint32_t, int32_t>> row_stats(sky.pulses().size(), {0, 0});
   size_t probed = 0;
+  mfrb::LossBudget budget(sizes, sky.pulses());
+  if (survey) chain.observe_rows([&](const mfrb::be::RowBlock& b) { budget.take_rows(b); });
+  std::vector<std::array<double, 3>> scale_before(sizes.num_beams);
   for (uint64_t seq = kEpoch; seq < end; seq++) {
     std::vector<uint32_t> order = sky.period(seq, spectra);
-    for (uint32_t beam : order) send(model, beam, seq, spectra[beam]);
+    for (uint32_t beam : order) {
+      if (gap && gapped[beam] && seq >= gap_start && seq < gap_end) continue;
+      send(model, beam, seq, spectra[beam]);
+    }
     if (seq % 32 != 31) continue;
     chain.poll(model.frontend().rings(), model.banks());
+    if (survey) budget.take_rings(chain);
+
+    // Follow the mean row scale of the first gapped beam through the gap
+    if (gap) {
+      const uint64_t marks[] = {gap_start - 1, gap_end + 1023, gap_end + 4095, gap_end + 8191,
+                                gap_end + 16383};
+      for (uint32_t beam = 0; beam < sizes.num_beams && seq + 1 == gap_start; beam++) {
+        for (uint32_t pass = 0; pass < 3; pass++) scale_before[beam][pass] = mean_scale(chain, beam, pass);
+      }
+      for (uint64_t mark : marks) {
+        if (seq != mark || seq + 1 == gap_start) continue;
+        std::printf("mfrb_fidelity: beam 0 mean row scale at sample %llu over its value before "
+                    "the gap: pass 0 %.3f, pass 1 %.3f, pass 2 %.3f\n",
+                    (unsigned long long)seq, mean_scale(chain, 0, 0) / scale_before[0][0],
+                    mean_scale(chain, 0, 1) / scale_before[0][1],
+                    mean_scale(chain, 0, 2) / scale_before[0][2]);
+      }
+    }
 
     // Keep the statistics of each pulse's own row as its block will use them
     while (probed < by_arrival.size() && sky.pulses()[by_arrival[probed]].arrival <= seq + 32) {
@@ -262,6 +345,7 @@ int main(int argc, char** argv) {
            "row_mean\n";
   uint32_t good = 0;
   std::vector<std::string> misses;
+  std::vector<double> reported_of(sky.pulses().size(), 0.0);
   for (const mfrb::SkyPulse& p : sky.pulses()) {
     const Record* best = nullptr;
     std::vector<Record> near;
@@ -281,6 +365,7 @@ int main(int argc, char** argv) {
     }
     double reported = best ? snr_of(*best) : 0.0;
     double ratio = reported / ideal[p.id];
+    reported_of[p.id] = reported;
     int trial = best ? int(field(best->words[1], 52, 12)) : -1;
     int width = best ? int(field(best->words[1], 48, 4)) : -1;
     table << p.id << "," << p.beam << "," << p.arrival << "," << p.width << "," << p.sweep << ","
@@ -325,6 +410,62 @@ int main(int argc, char** argv) {
               "95%%), table in %s_result.csv\n",
               good, sky.pulses().size(), 100.0 * fraction, stem.c_str());
   bool pass = fraction >= kTarget;
+
+  // Loss budget of the survey by stage and pass
+  if (survey) {
+    budget.finish(chain, reported_of);
+    std::printf("mfrb_fidelity: loss budget, S/N after each stage over the ideal:\n%s",
+                budget.table(ideal).c_str());
+    if (!budget.write_csv(stem + "_budget.csv", ideal)) {
+      std::printf("FAIL mfrb_fidelity (could not write %s_budget.csv)\n", stem.c_str());
+      return 2;
+    }
+  }
+
+  // Noise candidates after the gap against the Gaussian count
+  if (gap) {
+    uint32_t beams = 0;
+    uint32_t after = 0;
+    uint32_t before = 0;
+    uint32_t control = 0;
+    for (uint32_t beam = 0; beam < sizes.num_beams; beam++) {
+      const mfrb::SkyPulse* own = nullptr;
+      for (const mfrb::SkyPulse& p : sky.pulses()) {
+        if (p.beam == beam) own = &p;
+      }
+      beams += gapped[beam];
+      for (size_t i = 0; i < chain.candidates(beam); i++) {
+        Record r = chain.candidate(beam, i);
+        int64_t from_gap = mfrb::seq_diff(r.seq(), gap_start);
+        if (own && mfrb::seq_diff(r.seq(), own->window_start()) >= -64 &&
+            mfrb::seq_diff(r.seq(), own->arrival + own->width) <= 160) {
+          continue;
+        }
+        if (!gapped[beam]) {
+          control++;
+        } else if (from_gap >= 0) {
+          after++;
+          std::printf("mfrb_fidelity: beam %u candidate %+lld samples from the gap, trial %d, "
+                      "width %d, S/N %.2f\n",
+                      beam, (long long)from_gap, int(field(r.words[1], 52, 12)),
+                      int(field(r.words[1], 48, 4)), snr_of(r));
+        } else {
+          before++;
+        }
+      }
+    }
+    double expected =
+        mfrb::gaussian_false_alarms(sizes.num_delays, end - gap_start, beams, kTrialThreshold);
+    uint32_t allowed = mfrb::poisson_limit(expected);
+    std::printf("mfrb_fidelity: gap beams %u: %u noise candidates after the gap start, %u before "
+                "it, %u in the other beams; Gaussian count %.3g, at most %u allowed\n",
+                beams, after, before, control, expected, allowed);
+    bool quiet = after <= allowed;
+    bool found = good == sky.pulses().size();
+    std::printf("mfrb_fidelity: gap test: noise %s, pulses after the gap %s\n",
+                quiet ? "pass" : "fail", found ? "pass" : "fail");
+    pass = quiet && found;
+  }
   std::printf("%s mfrb_fidelity\n", pass ? "PASS" : "FAIL");
   return pass ? 0 : 1;
 }

@@ -7,7 +7,7 @@ cd "$root"
 
 build=${FIDELITY_DIR:-build/fidelity}
 binary=$build/mfrb_fidelity
-sources=(dv/fidelity/mfrb_fidelity.cpp dv/model/*.cpp dv/model/fdmt/fdmt_model.cpp
+sources=(dv/fidelity/mfrb_fidelity.cpp dv/fidelity/fidelity_budget.cpp dv/model/*.cpp dv/model/fdmt/fdmt_model.cpp
   dv/model/fdmt/fdmt_tables.cpp dv/model/be/be_model.cpp dv/model/be/be_tables.cpp)
 
 # Rebuild when a source or header is newer than the binary
@@ -21,7 +21,7 @@ elif [ -n "$(find dv/fidelity dv/model sw/mfrb_regs.h -newer "$binary" \
 fi
 if [ "$stale" -eq 1 ]; then
   echo "run_fidelity: building $binary"
-  if ! g++ -O2 -std=c++17 -Idv/model -o "$binary" "${sources[@]}"; then
+  if ! g++ -O2 -std=c++17 -Idv/model -Idv/fidelity -o "$binary" "${sources[@]}"; then
     echo "FAIL mfrb_fidelity (did not build)"
     exit 2
   fi

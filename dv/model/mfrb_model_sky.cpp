@@ -28,6 +28,29 @@ uint32_t trial_of_sweep(double sweep, uint32_t delays) {
   return std::min<uint32_t>(uint32_t(std::lround(trial)), 2 * delays - 1);
 }
 
+double gaussian_false_alarms(uint32_t delays, uint64_t samples, uint32_t beams, double threshold) {
+  const uint32_t widths[] = {1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64};
+  double tail = 0.5 * std::erfc(threshold / std::sqrt(2.0));
+  double trials = 0;
+  for (uint32_t pass = 0; pass < 3; pass++) {
+    double rows = pass == 0 ? delays : delays / 2.0;
+    for (uint32_t width : widths) trials += rows * double(samples >> pass) / double(width);
+  }
+  return trials * tail * beams;
+}
+
+uint32_t poisson_limit(double mean) {
+  double term = std::exp(-mean);
+  double below = term;
+  uint32_t k = 0;
+  while (1.0 - below > 1e-3 && k < 1000) {
+    k++;
+    term *= mean / k;
+    below += term;
+  }
+  return k;
+}
+
 SurveySky::SurveySky(const Sizes& sizes, uint64_t seed)
     : sizes_(sizes),
       rng_(seed),
@@ -125,7 +148,7 @@ void SurveySky::place_by_pass(uint64_t epoch, const std::vector<uint32_t>& passe
 }
 
 void SurveySky::place_survey(uint64_t epoch, uint32_t count, double snr_low, double snr_high,
-                             uint32_t width_high) {
+                             uint32_t width_high, uint64_t clear_window) {
   struct Draw {
     double sweep;
     uint32_t width;
@@ -160,10 +183,16 @@ void SurveySky::place_survey(uint64_t epoch, uint32_t count, double snr_low, dou
                      [](const Draw& a, const Draw& b) { return a.ready < b.ready; });
     uint64_t at = epoch + 200 + 40 * beam;
     for (const Draw& d : draws[beam]) {
-      const SkyPulse& p = add(beam, std::max(at, d.ready), d.width, d.sweep, d.snr);
+      uint64_t earliest = at;
+      if (clear_window) earliest += uint64_t(std::ceil(d.sweep)) + clear_window;
+      const SkyPulse& p = add(beam, std::max(earliest, d.ready), d.width, d.sweep, d.snr);
 
       // Leave the tail of a bright pulse out of the next one's cluster
-      at = p.arrival + d.width + 300 + uint64_t(4.0 * d.snr) + uint64_t(unit(rng_) * 200);
+      if (clear_window) {
+        at = p.arrival + d.width + uint64_t(unit(rng_) * 200);
+      } else {
+        at = p.arrival + d.width + 300 + uint64_t(4.0 * d.snr) + uint64_t(unit(rng_) * 200);
+      }
     }
   }
 }

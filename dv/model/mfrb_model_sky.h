@@ -61,9 +61,11 @@ class SurveySky {
                      double snr_high);
 
   // Pulses of random trial, width and S/N, one after another in every beam,
-  // each once its rows can report
+  // each once its rows can report. A nonzero clear_window also holds each pulse
+  // back by its own sweep plus that many samples after the previous one ends,
+  // so that no two pulses of a beam meet in the DM-time plane.
   void place_survey(uint64_t epoch, uint32_t count, double snr_low, double snr_high,
-                    uint32_t width_high);
+                    uint32_t width_high, uint64_t clear_window = 0);
 
   const std::vector<SkyPulse>& pulses() const { return pulses_; }
 
@@ -101,6 +103,14 @@ double sweep_of_trial(double trial, uint32_t delays);
 
 // Unified DM trial nearest a full-rate sweep
 uint32_t trial_of_sweep(double sweep, uint32_t delays);
+
+// Expected count of noise candidates at or above a threshold in sigma over a
+// stretch of full-rate samples, every row, sample and grid width taken as one
+// independent Gaussian trial
+double gaussian_false_alarms(uint32_t delays, uint64_t samples, uint32_t beams, double threshold);
+
+// Smallest count that a Poisson draw of this mean exceeds with probability 0.1 % or less
+uint32_t poisson_limit(double mean);
 
 }  // namespace mfrb
 

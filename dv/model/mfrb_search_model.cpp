@@ -13,6 +13,9 @@ namespace {
 
 constexpr uint32_t kBlock = fdmt::kBlock;
 
+// Samples of every lane kept behind its newest, twice the history ring
+constexpr uint64_t kKeep = 32768;
+
 bool is_small(const Sizes& sizes) { return sizes.num_channels == small_sizes().num_channels; }
 
 // The full channel and delay counts also run with four beams
@@ -86,6 +89,7 @@ void SearchModel::copy_lane(const RingImage& rings, uint32_t beam, uint32_t pass
     l.next = track.epoch;
     l.block = track.epoch & ~uint64_t(kBlock - 1);
     l.first = true;
+    l.base = track.epoch;
     l.bytes.clear();
     if (pass == 0) backend_.set_epoch(beam, track.epoch);
   }
@@ -102,6 +106,15 @@ void SearchModel::copy_lane(const RingImage& rings, uint32_t beam, uint32_t pass
     }
   }
   l.next = track.next;
+
+  // Drop the oldest half once the lane holds twice what is kept, so that long
+  // surveys stay within memory
+  const size_t channels = sizes_.num_channels;
+  if (l.next - l.base > 2 * kKeep) {
+    uint64_t drop = l.next - l.base - kKeep;
+    l.bytes.erase(l.bytes.begin(), l.bytes.begin() + ptrdiff_t(drop * channels));
+    l.base += drop;
+  }
 }
 
 void SearchModel::load_banks(const BankTable& banks) {
@@ -155,7 +168,7 @@ void SearchModel::run_block(uint32_t beam, uint32_t pass, const BankTable& banks
   for (uint32_t k = 0; k < overlap + kBlock; k++) {
     int64_t index = int64_t(start) + k - overlap;
     if (index < int64_t(l.epoch)) continue;
-    size_t offset = size_t(uint64_t(index) - l.epoch) * channels;
+    size_t offset = size_t(uint64_t(index) - l.base) * channels;
     std::copy(l.bytes.begin() + offset, l.bytes.begin() + offset + channels,
               input.begin() + size_t(k) * channels);
   }
@@ -189,14 +202,17 @@ void SearchModel::run_block(uint32_t beam, uint32_t pass, const BankTable& banks
           std::to_string(pass));
     return;
   }
+
+  if (observer_) observer_(block);
   backend_.process(block);
   blocks_.push_back({beam, pass, start, first, bank});
 }
 
-int8_t SearchModel::history(uint32_t beam, uint64_t index, uint32_t channel) const {
-  const Lane& l = lane(beam, 0);
-  if (!l.started || index < l.epoch || index >= l.next) return 0;
-  return l.bytes[size_t(index - l.epoch) * sizes_.num_channels + channel];
+int8_t SearchModel::ring_sample(uint32_t beam, uint32_t pass, uint64_t index,
+                                uint32_t channel) const {
+  const Lane& l = lane(beam, pass);
+  if (!l.started || index < l.epoch || index < l.base || index >= l.next) return 0;
+  return l.bytes[size_t(index - l.base) * sizes_.num_channels + channel];
 }
 
 Record SearchModel::candidate(uint32_t beam, size_t index) const {

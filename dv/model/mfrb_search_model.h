@@ -4,6 +4,7 @@
 #define MFRB_SEARCH_MODEL_H
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -52,7 +53,18 @@ class SearchModel {
   void poll(const RingImage& rings, const BankTable& banks);
 
   // Pass-0 sample as written to the history ring, zero before the epoch
-  int8_t history(uint32_t beam, uint64_t index, uint32_t channel) const;
+  int8_t history(uint32_t beam, uint64_t index, uint32_t channel) const {
+    return ring_sample(beam, 0, index, channel);
+  }
+
+  // Ring sample of any pass, zero outside what the chain still holds
+  int8_t ring_sample(uint32_t beam, uint32_t pass, uint64_t index, uint32_t channel) const;
+  uint64_t ring_next(uint32_t beam, uint32_t pass) const { return lane(beam, pass).next; }
+
+  // Called with the reported rows of every block before the back end takes them
+  void observe_rows(std::function<void(const be::RowBlock&)> observer) {
+    observer_ = std::move(observer);
+  }
   uint64_t history_epoch(uint32_t beam) const { return lane(beam, 0).epoch; }
   uint64_t history_next(uint32_t beam) const { return lane(beam, 0).next; }
 
@@ -75,6 +87,8 @@ class SearchModel {
     uint64_t next = 0;
     uint64_t block = 0;
     bool first = true;
+    // Index of the first sample held in bytes
+    uint64_t base = 0;
     std::vector<int8_t> bytes;
   };
 
@@ -92,6 +106,7 @@ class SearchModel {
   be::Model backend_;
   std::vector<Lane> lanes_;
   std::vector<ChainBlock> blocks_;
+  std::function<void(const be::RowBlock&)> observer_;
   uint64_t errors_ = 0;
   std::string first_error_;
 };

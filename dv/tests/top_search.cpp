@@ -16,6 +16,7 @@
 
 #include "../../sw/mfrb_regs.h"
 #include "Vmfrb_top.h"
+#include "mfrb_model_sky.h"
 #include "mfrb_search_model.h"
 #include "tb_top.h"
 #include "verilated.h"
@@ -713,21 +714,9 @@ void test_normal(TopHarness& h) {
           bench.sky.pulses().size());
 }
 
-void test_fidelity(TopHarness& h) {
-  SearchBench bench(h);
-  bench.configure(fidelity_shadow());
-  bench.sky.keep_windows = true;
-  PulseDraw draw(h.seed() * 19 + 2);
-  uint32_t per_beam = uint32_t(plusarg("pulses=", 24)) / h.model.sizes().num_beams;
-  place_pulses(bench, draw, bench.next_seq + warm_up(h), per_beam, 200, 12, 200, 64,
-               500 * sweep_scale(h));
-  h.progress("%zu pulses with S/N 12 to 200, widths 1 to 64", bench.sky.pulses().size());
-  bench.feed(traffic_end(bench) - bench.next_seq);
-  bench.settle();
-  bench.compare();
-
-  // Ideal S/N from the stimulus, by brute-force dedispersion in NumPy
-  std::string stem = binary_dir() + "/fidelity_" + std::to_string(h.seed());
+// Ideal S/N of every pulse from the stimulus, by brute-force dedispersion in NumPy
+std::map<uint32_t, double> ideal_snr(TopHarness& h, SearchBench& bench, const std::string& tag) {
+  std::string stem = binary_dir() + "/" + tag + "_" + std::to_string(h.seed());
   {
     std::ofstream meta(stem + "_meta.csv");
     std::ofstream data(stem + "_data.bin", std::ios::binary);
@@ -754,6 +743,23 @@ void test_fidelity(TopHarness& h) {
   }
   h.check(ideal.size() == bench.sky.pulses().size(), "ideal S/N of %zu of %zu pulses", ideal.size(),
           bench.sky.pulses().size());
+  return ideal;
+}
+
+void test_fidelity(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure(fidelity_shadow());
+  bench.sky.keep_windows = true;
+  PulseDraw draw(h.seed() * 19 + 2);
+  uint32_t per_beam = uint32_t(plusarg("pulses=", 24)) / h.model.sizes().num_beams;
+  place_pulses(bench, draw, bench.next_seq + warm_up(h), per_beam, 200, 12, 200, 64,
+               500 * sweep_scale(h));
+  h.progress("%zu pulses with S/N 12 to 200, widths 1 to 64", bench.sky.pulses().size());
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+
+  std::map<uint32_t, double> ideal = ideal_snr(h, bench, "fidelity");
 
   // Reported against ideal, pulse by pulse
   uint32_t good = 0;
@@ -890,6 +896,81 @@ void test_gap_sweep(TopHarness& h) {
           bench.sky.pulses().size());
 }
 
+// A gap of the longest filled length in one beam or in all of them, with noise
+// before and after it and a pulse just after it in every gapped beam
+void run_long_gap(TopHarness& h, bool every_beam) {
+  SearchBench bench(h);
+  bench.configure({});
+  bench.sky.keep_windows = true;
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t delays = h.model.sizes().num_delays;
+  const uint64_t length = 1024;
+  const uint64_t gap_start = bench.next_seq + warm_up(h) + 1024;
+  const uint64_t gap_end = gap_start + length;
+  const double sweeps[] = {6000, 3000, 2000, 1500};
+  std::vector<bool> gapped(beams, false);
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    if (!every_beam && beam != 0) continue;
+    gapped[beam] = true;
+    double sweep = sweeps[beam % 4] * delays / 2048.0;
+    bench.sky.add(beam, gap_end + uint64_t(std::ceil(sweep)) + 48, 8, sweep, 20);
+  }
+  h.progress("gap of %llu samples from sample %llu in %s, one pulse after it in each",
+             (unsigned long long)length, (unsigned long long)gap_start,
+             every_beam ? "every beam" : "beam 0");
+  bench.skip = [&](uint32_t beam, uint64_t seq) {
+    return gapped[beam] && seq >= gap_start && seq < gap_end;
+  };
+  bench.feed(gap_end + 4096 - bench.next_seq);
+  bench.settle();
+  bench.compare();
+  std::map<uint32_t, double> ideal = ideal_snr(h, bench, every_beam ? "gap_all" : "gap_one");
+
+  // Noise candidates of the gapped beams from the gap start on
+  uint32_t noise = 0;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    if (!gapped[beam]) continue;
+    for (size_t i = 0; i < bench.model_candidates(beam); i++) {
+      Record r = bench.chain.candidate(beam, i);
+      bool own = false;
+      for (const Pulse& p : bench.sky.pulses()) {
+        own |= p.beam == beam && seq_diff(r.seq(), p.first_sample()) >= -80 &&
+               seq_diff(r.seq(), p.tail()) <= 160;
+      }
+      if (own || seq_diff(r.seq(), gap_start) < 0) continue;
+      noise++;
+      h.progress("beam %u: noise candidate %+lld samples from the gap, trial %llu, S/N %.2f", beam,
+                 (long long)seq_diff(r.seq(), gap_start),
+                 (unsigned long long)field(r.words[1], 52, 12), SearchBench::snr_of(r));
+    }
+  }
+  uint32_t count = every_beam ? beams : 1;
+  double threshold = double(0x0800) / 256.0;
+  double expected =
+      mfrb::gaussian_false_alarms(delays, bench.next_seq - gap_start, count, threshold);
+  uint32_t allowed = mfrb::poisson_limit(expected);
+  h.progress("%u noise candidates after the gap start, Gaussian count %.3g, at most %u allowed",
+             noise, expected, allowed);
+  h.check(noise <= allowed, "%u noise candidates after the gap, at most %u allowed", noise,
+          allowed);
+
+  // Every pulse after the gap at 80 % of its ideal
+  for (const Pulse& p : bench.sky.pulses()) {
+    const Arrival* best = bench.best_candidate(p);
+    double reported = best ? SearchBench::snr_of(best->record) : 0.0;
+    double target = ideal.count(p.id) ? ideal[p.id] : 0.0;
+    h.progress("pulse %u beam %u sweep %.0f: ideal %.2f, reported %.2f", p.id, p.beam, p.sweep,
+               target, reported);
+    h.check(target > 0 && reported >= 0.8 * target,
+            "pulse in beam %u after the gap at %.2f of its ideal", p.beam,
+            target > 0 ? reported / target : 0.0);
+  }
+}
+
+void test_gap_one(TopHarness& h) { run_long_gap(h, false); }
+
+void test_gap_all(TopHarness& h) { run_long_gap(h, true); }
+
 void test_masked_beam(TopHarness& h) {
   SearchBench bench(h);
   bench.configure({});
@@ -995,6 +1076,8 @@ const std::vector<TestEntry>& search_test_list() {
       {"search_straddle", "a pulse across the pass-0 and pass-1 boundary", test_straddle},
       {"search_wide", "pulses wider than 64 samples", test_wide},
       {"search_gap_sweep", "sequence gaps inside the sweeps of pulses", test_gap_sweep},
+      {"search_gap_one", "a gap of 1,024 samples in one beam, noise after it", test_gap_one},
+      {"search_gap_all", "a gap of 1,024 samples in every beam, noise after it", test_gap_all},
       {"search_masked_beam", "a beam with every channel masked", test_masked_beam},
       {"search_storm_flood", "RFI storm and candidate flood with the output held",
        test_storm_flood},
