@@ -105,6 +105,21 @@ RingImage::RingImage(const Sizes& sizes) : sizes_(sizes) { reset(); }
 
 void RingImage::reset() {
   tracks_.assign(size_t(sizes_.num_beams) * kNumPasses, RingTrack{});
+  gaps_.assign(sizes_.num_beams, {});
+}
+
+void RingImage::mark_gap(uint32_t beam, uint64_t first, uint64_t count) {
+  std::vector<GapSpan>& list = gaps_[beam];
+  uint64_t end = seq_add(first, count);
+  if (!list.empty() && list.back().end == first) {
+    list.back().end = end;
+  } else {
+    list.push_back({first, end});
+  }
+
+  // Forget spans that no block can reach any more
+  const int64_t keep = int64_t(1) << 16;
+  while (!list.empty() && seq_diff(end, list.front().end) > keep) list.erase(list.begin());
 }
 
 void RingImage::start(uint32_t beam, uint64_t seq) {
@@ -210,6 +225,7 @@ void FrontEndModel::item(const FeItem& item, const BankTable& banks, uint32_t rf
 
     case FeItem::kGap:
       for (uint32_t i = 0; i < item.count; i++) missing_sample(item.beam, seq_add(item.seq, i));
+      rings_.mark_gap(item.beam, item.seq, item.count);
       break;
 
     case FeItem::kSpectrum:

@@ -52,12 +52,22 @@ struct RingTrack {
   std::vector<int8_t> bytes;
 };
 
+// Full-rate samples that a gap or a lag fill inserted, end exclusive
+struct GapSpan {
+  uint64_t first = 0;
+  uint64_t end = 0;
+};
+
 class RingImage {
  public:
   explicit RingImage(const Sizes& sizes);
   void reset();
   void start(uint32_t beam, uint64_t seq);
   void write(uint32_t beam, unsigned pass, uint64_t index, const int8_t* samples);
+
+  // Missing samples inserted into a beam, recent ones only
+  void mark_gap(uint32_t beam, uint64_t first, uint64_t count);
+  const std::vector<GapSpan>& gaps(uint32_t beam) const { return gaps_[beam]; }
 
   const RingTrack& track(uint32_t beam, unsigned pass) const {
     return tracks_[beam * kNumPasses + pass];
@@ -69,6 +79,7 @@ class RingImage {
  private:
   Sizes sizes_;
   std::vector<RingTrack> tracks_;
+  std::vector<std::vector<GapSpan>> gaps_;
   uint64_t order_errors_ = 0;
 };
 

@@ -142,12 +142,13 @@ void SearchModel::poll(const RingImage& rings, const BankTable& banks) {
         }
       }
       if (pick < 0) break;
-      run_block(beam, uint32_t(pick), banks);
+      run_block(beam, uint32_t(pick), rings, banks);
     }
   }
 }
 
-void SearchModel::run_block(uint32_t beam, uint32_t pass, const BankTable& banks) {
+void SearchModel::run_block(uint32_t beam, uint32_t pass, const RingImage& rings,
+                            const BankTable& banks) {
   Lane& l = lane(beam, pass);
   uint64_t start = l.block;
   l.block += kBlock;
@@ -203,6 +204,21 @@ void SearchModel::run_block(uint32_t beam, uint32_t pass, const BankTable& banks
     return;
   }
 
+  // Flag the row groups whose span of full-rate samples meets an inserted gap
+  const std::vector<GapSpan>& gaps = rings.gaps(beam);
+  if (!gaps.empty()) {
+    const uint64_t end = block_end(start, pass);
+    const uint32_t groups = be::row_count(backend_.dims(), pass) / be::kGroupRows;
+    const uint32_t first_group = first_trial / be::kGroupRows;
+    block.gapped.assign(groups, 0);
+    for (uint32_t k = 0; k < groups; k++) {
+      int64_t reach = int64_t(kBlock + backend_.tables().group_delay(first_group + k)) << pass;
+      uint64_t span_first = seq_add(end, 1 - reach);
+      for (const GapSpan& gap : gaps) {
+        if (seq_diff(gap.end, span_first) > 0 && seq_diff(end, gap.first) >= 0) block.gapped[k] = 1;
+      }
+    }
+  }
   if (observer_) observer_(block);
   backend_.process(block);
   blocks_.push_back({beam, pass, start, first, bank});

@@ -97,7 +97,7 @@ class SearchModel {
 
   void copy_lane(const RingImage& rings, uint32_t beam, uint32_t pass);
   void load_banks(const BankTable& banks);
-  void run_block(uint32_t beam, uint32_t pass, const BankTable& banks);
+  void run_block(uint32_t beam, uint32_t pass, const RingImage& rings, const BankTable& banks);
   void error(const std::string& text);
 
   Sizes sizes_;

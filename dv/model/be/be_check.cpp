@@ -7,6 +7,7 @@
 #include <cstdlib>
 #include <fstream>
 #include <map>
+#include <random>
 #include <regex>
 #include <sstream>
 #include <string>
@@ -369,9 +370,9 @@ void check_warm(const Dims& dims) {
   check(seeded, "seed from the quiet block is 16 * level");
   check(warm, "a loud warm block raises S to the clip of 4 seeds, unlimited");
 
-  // Once valid, a loud block raises S by S / 64 and a block offset by a loud level holds S
+  // Once valid, loud blocks are disturbed and hold S until the hold count runs out
   Model valid_model(dims);
-  auto feed_valid = [&](uint64_t index, int16_t level, bool offset) {
+  auto feed_valid = [&](Model& target, uint64_t index, int16_t level, bool offset) {
     RowBlock block;
     block.beam = 0;
     block.pass = 0;
@@ -381,21 +382,149 @@ void check_warm(const Dims& dims) {
     for (uint32_t r = 0; r < count; ++r) {
       for (uint32_t j = 0; j < kBlock; ++j) block.rows[r][j] = offset || j % 2 ? level : -level;
     }
-    valid_model.process(block);
+    target.process(block);
   };
   uint64_t index = 0;
-  for (; index < settle + kTrialWarmBlocks; ++index) feed_valid(index, quiet, false);
+  for (; index < settle + kTrialWarmBlocks; ++index) feed_valid(valid_model, index, quiet, false);
   const int64_t before = valid_model.stat_scale(0, base);
-  feed_valid(index++, loud, false);
+  bool held = true;
+  for (uint32_t k = 1; k <= kTrialHoldMax; ++k) {
+    feed_valid(valid_model, index++, loud, false);
+    held = held && valid_model.stat_scale(0, base) == before && valid_model.stat_hold(0, base) == k;
+  }
+  check(held, fmt("%.0f loud valid blocks hold S at %.0f and count up the hold", kTrialHoldMax,
+                  double(before)));
+  feed_valid(valid_model, index++, loud, false);
   const int64_t risen = valid_model.stat_scale(0, base);
-  check(risen == before + (before >> kTrialScaleRise),
-        fmt("a loud valid block raises S from %.0f to %.0f, by S / 64", double(before), double(risen)));
-  const int64_t mean_before = valid_model.stat_mean(0, base);
-  feed_valid(index++, loud, true);
-  check(valid_model.stat_scale(0, base) == risen &&
-            valid_model.stat_mean(0, base) == mean_before + (risen >> kTrialMeanLimit),
+  const int64_t step = (before * (2 * int64_t(kBlock) - kTrialQuantTarget) + 256) >> kTrialQuantShift;
+  check(risen == before + step && valid_model.stat_hold(0, base) == kTrialHoldMax,
+        fmt("the next loud block raises S from %.0f to %.0f, by 37 S / 512", double(before),
+            double(risen)));
+
+  // A block offset by a loud level holds S and moves M by S / 16
+  Model offset_model(dims);
+  index = 0;
+  for (; index < settle + kTrialWarmBlocks; ++index) feed_valid(offset_model, index, quiet, false);
+  const int64_t scale_before = offset_model.stat_scale(0, base);
+  const int64_t mean_before = offset_model.stat_mean(0, base);
+  feed_valid(offset_model, index++, loud, true);
+  check(offset_model.stat_scale(0, base) == scale_before &&
+            offset_model.stat_mean(0, base) == mean_before + (scale_before >> kTrialMeanLimit),
         fmt("a valid block offset by a loud level holds S and moves M by S / 16 to %.0f",
-            double(valid_model.stat_mean(0, base))));
+            double(offset_model.stat_mean(0, base))));
+}
+
+// Gaussian pass-0 blocks of one beam, the sigma of the row words chosen per block
+class StepFeed {
+ public:
+  StepFeed(const Dims& dims, uint64_t seed) : model(dims), rng_(seed) {}
+
+  Model model;
+
+  void block(double sigma, bool gapped = false) {
+    const Dims& dims = model.dims();
+    RowBlock b;
+    b.beam = 0;
+    b.pass = 0;
+    b.start = index_ * kBlock;
+    b.first = index_ == 0;
+    b.rows.resize(row_count(dims, 0));
+    for (RowWords& row : b.rows) {
+      for (int16_t& y : row) y = int16_t(std::clamp<long>(std::lround(sigma * gauss_(rng_)), -32768, 32767));
+    }
+    if (gapped) b.gapped.assign(row_count(dims, 0) / kGroupRows, 1);
+    model.process(b);
+    ++index_;
+  }
+
+  double mean_scale() const {
+    double sum = 0;
+    const uint32_t rows = row_count(model.dims(), 0);
+    for (uint32_t u = 0; u < rows; ++u) sum += model.stat_scale(0, u);
+    return sum / rows;
+  }
+
+ private:
+  uint64_t index_ = 0;
+  std::mt19937_64 rng_;
+  std::normal_distribution<double> gauss_;
+};
+
+// Blocks until the mean scale of the pass-0 rows comes within 10 % of where it settles
+uint32_t blocks_to_follow(const Dims& dims, double from, double to, uint32_t limit, double& settled) {
+  StepFeed feed(dims, 41);
+  for (uint32_t k = 0; k < 400; ++k) feed.block(from);
+  std::vector<double> trace;
+  for (uint32_t k = 0; k < limit + 400; ++k) {
+    feed.block(to);
+    trace.push_back(feed.mean_scale());
+  }
+  settled = 0;
+  for (size_t k = trace.size() - 200; k < trace.size(); ++k) settled += trace[k];
+  settled /= 200;
+  uint32_t last_out = 0;
+  for (size_t k = 0; k < trace.size(); ++k) {
+    if (std::abs(trace[k] / settled - 1.0) > 0.1) last_out = uint32_t(k + 1);
+  }
+  return last_out;
+}
+
+void check_step(const Dims& dims) {
+  std::printf("scale after a step of the noise, %s configuration\n", dims.name.c_str());
+
+  // A row word sigma of 45.7 settles S near 587
+  const double sigma = 45.7;
+  struct Step {
+    const char* name;
+    double from;
+    double to;
+    uint32_t bound;
+  };
+  const Step steps[] = {
+      {"to twice", sigma, 2 * sigma, 96},
+      {"to half", sigma, sigma / 2, 48},
+      {"from SCALE_FLOOR", 0.0, sigma, 160},
+  };
+  for (const Step& step : steps) {
+    double settled = 0;
+    uint32_t blocks = blocks_to_follow(dims, step.from, step.to, step.bound, settled);
+    check(blocks <= step.bound,
+          std::string("step ") + step.name +
+              fmt(": mean S within 10 %% of %.0f after %.0f blocks, bound %.0f", settled, blocks,
+                  step.bound));
+  }
+}
+
+void check_gapped(const Dims& dims) {
+  std::printf("gapped row blocks\n");
+  const double sigma = 45.7;
+
+  // A gapped block of zeros leaves M and S as they are and still reports
+  StepFeed feed(dims, 43);
+  for (uint32_t k = 0; k < 200; ++k) feed.block(sigma);
+  const double before = feed.model.stat_scale(0, 0);
+  const int32_t mean = feed.model.stat_mean(0, 0);
+  for (uint32_t k = 0; k < 40; ++k) feed.block(0.0, true);
+  check(feed.model.stat_scale(0, 0) == before && feed.model.stat_mean(0, 0) == mean,
+        fmt("40 gapped blocks of zeros leave S at %.0f", before));
+  feed.block(0.0, false);
+  check(feed.model.stat_scale(0, 0) < before,
+        fmt("a block of zeros that is not gapped lowers S to %.0f",
+            double(feed.model.stat_scale(0, 0))));
+
+  // Gapped blocks keep an empty group empty and do not count as warm blocks
+  StepFeed warm(dims, 44);
+  uint32_t wait = warm.model.tables().seed_wait(0);
+  for (uint32_t k = 0; k < wait; ++k) warm.block(sigma);
+  for (uint32_t k = 0; k < 8; ++k) warm.block(sigma, true);
+  bool empty = warm.model.group_state(0, 0) == GroupState::empty;
+  warm.block(sigma);
+  for (uint32_t k = 0; k < 8; ++k) warm.block(sigma, true);
+  bool still_warm = warm.model.group_state(0, 0) == GroupState::warm;
+  for (uint32_t k = 0; k < kTrialWarmBlocks; ++k) warm.block(sigma);
+  bool valid = warm.model.group_state(0, 0) == GroupState::valid;
+  check(empty && still_warm && valid,
+        "gapped blocks hold a group in EMPTY and in WARM, and it reports after its own warm blocks");
 }
 
 int main(int argc, char** argv) {
@@ -412,6 +541,8 @@ int main(int argc, char** argv) {
     check_noise(small_dims());
     check_masked(small_dims());
     check_warm(small_dims());
+    check_step(small_dims());
+    check_gapped(small_dims());
     check_straddle(small_dims());
     check_pulses(small_dims());
   }

@@ -44,6 +44,7 @@ Model::Model(const Dims& dims) : dims_(dims), tables_(dims), beams_(dims.beams) 
   for (BeamState& state : beams_) {
     state.mean.assign(dims.rows(), 0);
     state.scale.assign(dims.rows(), uint32_t(kScaleFloor));
+    state.hold.assign(dims.rows(), 0);
     state.group_state.assign(dims.groups(), GroupState::empty);
     state.warm_count.assign(dims.groups(), 0);
     state.plane.assign(size_t(kPlaneSlots) * dims.rows(), {});
@@ -190,7 +191,9 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     const uint32_t g = u / kGroupRows;
     const RowWords& y = block.rows.at(r);
     const GroupState group = state.group_state[g];
-    const bool waiting = group == GroupState::empty && since_epoch < int64_t(tables_.seed_wait(g));
+    const bool gapped = group_gapped(block, g);
+    const bool waiting =
+        group == GroupState::empty && (gapped || since_epoch < int64_t(tables_.seed_wait(g)));
     const bool report = group == GroupState::valid;
     int64_t mean = state.mean[u];
     int64_t scale = state.scale[u];
@@ -207,28 +210,42 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
       scale = clamp(total_abs >> 5, kScaleFloor, kScaleMax);
       state.mean[u] = int32_t(mean);
       state.scale[u] = uint32_t(scale);
-    } else if (group != GroupState::empty) {
+      state.hold[u] = 0;
+    } else if (group != GroupState::empty && !gapped) {
       const int64_t limit = kTrialClip * scale;
       int64_t total = 0;
       int64_t total_abs = 0;
+      int64_t beyond_scale = 0;
+      uint32_t beyond_limit = 0;
       for (uint32_t j = 0; j < kBlock; ++j) {
-        const int64_t clipped = clamp(16 * int64_t(y[j]) - mean, -limit, limit);
+        const int64_t deviation = 16 * int64_t(y[j]) - mean;
+        const int64_t clipped = clamp(deviation, -limit, limit);
         total += clipped;
         total_abs += std::abs(clipped);
+        beyond_scale += std::abs(deviation) > scale;
+        beyond_limit += std::abs(deviation) > limit;
       }
 
-      // Warm blocks weigh 1, 1/2, 1/4 and 1/8, valid blocks 1/16
-      const int warm_shift = 5 + int(state.warm_count[g]);
-      const int shift = report ? 5 + kTrialMeanShift : warm_shift;
-      const int scale_shift = report ? 5 + kTrialScaleShift : warm_shift;
-      int64_t mean_step = floor_shift(total + (1 << (shift - 1)), shift);
-      int64_t scale_step = floor_shift(total_abs - 32 * scale + (1 << (scale_shift - 1)), scale_shift);
-
-      // Limit what one valid block can do, so that pulses at other trials barely move the statistics
-      if (report) {
-        mean_step = clamp(mean_step, -(scale >> kTrialMeanLimit), scale >> kTrialMeanLimit);
-        const int64_t rise = std::max(scale >> kTrialScaleRise, kScaleFloor);
-        scale_step = std::abs(total) > 32 * scale ? 0 : std::min(scale_step, rise);
+      // Warm blocks weigh 1, 1/2, 1/4 and 1/8 in both steps
+      int64_t mean_step;
+      int64_t scale_step;
+      if (!report) {
+        const int shift = 5 + int(state.warm_count[g]);
+        mean_step = floor_shift(total + (1 << (shift - 1)), shift);
+        scale_step = floor_shift(total_abs - 32 * scale + (1 << (shift - 1)), shift);
+        state.hold[u] = 0;
+      } else {
+        // Step the scale toward the quantile unless a streak or a step disturbs the block
+        const int shift = 5 + kTrialMeanShift;
+        mean_step = clamp(floor_shift(total + (1 << (shift - 1)), shift),
+                          -(scale >> kTrialMeanLimit), scale >> kTrialMeanLimit);
+        const bool disturbed =
+            beyond_limit >= kTrialOutliers || std::abs(total) > (scale << kTrialWideShift);
+        scale_step = floor_shift(scale * (2 * beyond_scale - kTrialQuantTarget) +
+                                     (1 << (kTrialQuantShift - 1)),
+                                 kTrialQuantShift);
+        if (disturbed && state.hold[u] < kTrialHoldMax) scale_step = 0;
+        state.hold[u] = disturbed ? uint8_t(std::min<uint32_t>(state.hold[u] + 1u, kTrialHoldMax)) : 0;
       }
       state.mean[u] = int32_t(clamp(mean + mean_step, -32768, 32767));
       state.scale[u] = uint32_t(clamp(scale + scale_step, kScaleFloor, kScaleMax));
@@ -300,6 +317,7 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
   for (uint32_t g = base / kGroupRows; g < (base + count) / kGroupRows; ++g) {
     GroupState& group = state.group_state[g];
     uint8_t& warm_count = state.warm_count[g];
+    if (group_gapped(block, g)) continue;
     if (group == GroupState::warm && warm_count + 1u < kTrialWarmBlocks) {
       ++warm_count;
     } else if (group == GroupState::warm) {

@@ -52,6 +52,9 @@ struct RowBlock {
   bool first = false;
   uint32_t bank = 0;
   std::vector<RowWords> rows;
+  // One flag a row group of the pass, set when the group's span meets a gap;
+  // empty when no group is gapped
+  std::vector<uint8_t> gapped;
 
   uint64_t end() const { return seq_wrap(int64_t((start + kBlock) << pass) - 1); }
 };
@@ -198,6 +201,7 @@ class Model {
   // Trial state
   int32_t stat_mean(uint32_t beam, uint32_t u) const { return beams_[beam].mean[u]; }
   uint32_t stat_scale(uint32_t beam, uint32_t u) const { return beams_[beam].scale[u]; }
+  uint32_t stat_hold(uint32_t beam, uint32_t u) const { return beams_[beam].hold[u]; }
   GroupState group_state(uint32_t beam, uint32_t group) const { return beams_[beam].group_state[group]; }
 
   // Plane image, slot of the block that last wrote it
@@ -253,6 +257,7 @@ class Model {
   struct BeamState {
     std::vector<int32_t> mean;
     std::vector<uint32_t> scale;
+    std::vector<uint8_t> hold;
     std::vector<GroupState> group_state;
     std::vector<uint8_t> warm_count;
     std::array<int64_t, kPasses> epoch_block{};
@@ -284,6 +289,10 @@ class Model {
   };
 
   void trial(const RowBlock& block, std::vector<Detection>& found);
+  bool group_gapped(const RowBlock& block, uint32_t group) const {
+    size_t index = group - first_row(dims_, block.pass) / kGroupRows;
+    return index < block.gapped.size() && block.gapped[index];
+  }
   void cluster_detection(const Context& ctx, const Detection& det);
   void cluster_block_end(const Context& ctx, uint32_t pass);
   void flush(const Context& ctx);

@@ -127,10 +127,12 @@ Tables::Tables(const Dims& dims) : dims_(dims) {
 
   // Count the blocks a group waits after an epoch, until its longest track reaches no sample before it
   seed_wait_.resize(dims.groups());
+  group_delay_.resize(dims.groups());
   for (uint32_t g = 0; g < dims.groups(); ++g) {
     int64_t reach = 0;
     for (uint32_t u = g * kGroupRows; u < (g + 1) * kGroupRows; ++u) {
       reach = std::max(reach, track_reach(trial_of(dims, u).delay));
+      group_delay_[g] = std::max(group_delay_[g], trial_of(dims, u).delay);
     }
     seed_wait_[g] = uint32_t((reach + kBlock - 1) / kBlock);
   }

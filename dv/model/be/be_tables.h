@@ -20,9 +20,12 @@ constexpr uint32_t kSeqBits = 48;
 constexpr uint64_t kSeqMask = (uint64_t(1) << kSeqBits) - 1;
 
 constexpr int kTrialMeanShift = 4;
-constexpr int kTrialScaleShift = 4;
 constexpr int kTrialMeanLimit = 4;
-constexpr int kTrialScaleRise = 6;
+constexpr int kTrialQuantShift = 9;
+constexpr int64_t kTrialQuantTarget = 27;
+constexpr uint32_t kTrialOutliers = 2;
+constexpr int kTrialWideShift = 4;
+constexpr uint32_t kTrialHoldMax = 15;
 constexpr uint32_t kTrialWarmBlocks = 4;
 constexpr int64_t kTrialClip = 4;
 constexpr int64_t kScaleFloor = 16;
@@ -115,6 +118,7 @@ class Tables {
   const std::vector<uint32_t>& box_scale_table() const { return box_scale_; }
   uint32_t chan_frac(uint32_t channel) const { return chan_frac_[channel]; }
   uint32_t seed_wait(uint32_t group) const { return seed_wait_[group]; }
+  uint32_t group_delay(uint32_t group) const { return group_delay_[group]; }
   const std::vector<uint32_t>& seed_wait_table() const { return seed_wait_; }
 
   // Oldest sample, in samples before the newest, that a track of this delay adds
@@ -132,6 +136,7 @@ class Tables {
   std::vector<uint32_t> box_scale_;
   std::vector<uint32_t> chan_frac_;
   std::vector<uint32_t> seed_wait_;
+  std::vector<uint32_t> group_delay_;
 };
 
 }  // namespace mfrb::be
