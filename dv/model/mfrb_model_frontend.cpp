@@ -210,6 +210,7 @@ void FrontEndModel::reset() {
 }
 
 void FrontEndModel::missing_sample(uint32_t beam, uint64_t seq) {
+  rings_.mark_gap(beam, seq, 1);
   rings_.write(beam, 0, seq, zeros_.data());
   decim_.sample(beam, seq, zeros_.data());
   missing_++;
@@ -225,7 +226,6 @@ void FrontEndModel::item(const FeItem& item, const BankTable& banks, uint32_t rf
 
     case FeItem::kGap:
       for (uint32_t i = 0; i < item.count; i++) missing_sample(item.beam, seq_add(item.seq, i));
-      rings_.mark_gap(item.beam, item.seq, item.count);
       break;
 
     case FeItem::kSpectrum:

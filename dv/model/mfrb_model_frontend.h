@@ -52,7 +52,7 @@ struct RingTrack {
   std::vector<int8_t> bytes;
 };
 
-// Full-rate samples that a gap or a lag fill inserted, end exclusive
+// Missing full-rate samples of a beam (gap, lag fill or upstream flag), end exclusive
 struct GapSpan {
   uint64_t first = 0;
   uint64_t end = 0;
