@@ -308,8 +308,10 @@ class SearchBench {
       while (h_.stream.queued() > beams_) step(16);
       std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
       Rfi rfi = storm ? storm(next_seq) : Rfi::kNone;
+      uint32_t sent = 0;
       for (uint32_t beam : order) {
         if (skip && skip(beam, next_seq)) continue;
+        sent++;
         std::vector<uint8_t> data;
         if (rfi == Rfi::kNone) {
           data = sky.spectrum(beam, next_seq);
@@ -322,8 +324,11 @@ class SearchBench {
         h_.send(h_.beamformer.packet(beam, next_seq, data));
       }
       next_seq++;
+
+      // A period in which every beam is silent takes no time, because the
+      // harness stops on a long stretch without any transfer
       uint64_t spent = h_.cycle() - begin;
-      if (spent < pace) step(pace - spent);
+      if (sent && spent < pace) step(pace - spent);
       if (next_seq % 500 == 0) {
         h_.progress("sample %llu sent, %zu model blocks, %zu records taken",
                     (unsigned long long)next_seq, chain.blocks().size(), arrivals.size());
