@@ -116,12 +116,14 @@ top-full4:
 	@$(call require,verilator)
 	bash dv/tests/run_full_top.sh full4 full_search 1
 
-# Full-size fidelity: the model over 2,000 pulses, then the RTL over the first periods
+# Full-size fidelity: the model over 2,000 pulses of the clear and the dense sky,
+# then the RTL over the first periods of the dense sky, where pulses come early
 fidelity-full:
 	@$(call require,verilator)
 	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000
+	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --sky=dense
 	FULL_TIMEOUT=4200 TOP_VERIF_DIR=$(BUILD)/top_full4 \
-	  bash dv/tests/run_full_top.sh full4 fidelity_full 1 +periods=3600
+	  bash dv/tests/run_full_top.sh full4 fidelity_full 1 +periods=3600 +dense=1
 
 # 32-beam acceptance: work per period, then the real-rate load
 accept:

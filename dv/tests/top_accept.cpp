@@ -840,10 +840,10 @@ void test_fidelity_full(TopHarness& h) {
   uint64_t lead = option("lead=", 256);
   uint32_t count = uint32_t(option("pulses=", 2000));
 
-  // Same sky as the model-only run of the same seed
+  // Same sky as the model-only run of the same seed, clear unless +dense=1
   mfrb::SurveySky sky(sizes, h.seed() * 53 + 7);
   sky.subbands = 16;
-  sky.place_survey(bench.epoch, count, 12.0, 100.0, 64);
+  sky.place_survey(bench.epoch, count, 12.0, 100.0, 64, option("dense=", 0) ? 0 : 0x800);
   uint64_t total = sky.last_tail() + 2500 - bench.epoch;
   uint64_t periods = std::min(total, option("periods=", total));
   start(h, bench, periods, pace);
