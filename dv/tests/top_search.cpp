@@ -931,12 +931,12 @@ void run_long_gap(TopHarness& h, bool every_beam) {
   bench.compare();
   std::map<uint32_t, double> ideal = ideal_snr(h, bench, every_beam ? "gap_all" : "gap_one");
 
-  // Noise candidates of the gapped beams from the gap start on
+  // Noise candidates that the design sent for the gapped beams from the gap start on
   uint32_t noise = 0;
   for (uint32_t beam = 0; beam < beams; beam++) {
     if (!gapped[beam]) continue;
-    for (size_t i = 0; i < bench.model_candidates(beam); i++) {
-      Record r = bench.chain.candidate(beam, i);
+    for (const Arrival* a : bench.taken(Record::kCandidate, beam)) {
+      const Record& r = a->record;
       bool own = false;
       for (const Pulse& p : bench.sky.pulses()) {
         own |= p.beam == beam && seq_diff(r.seq(), p.first_sample()) >= -80 &&
