@@ -316,6 +316,14 @@ the rings, counters and records of each test are compared with the model.
    * - ``search_gap_sweep``
      - gaps of 1, 30, 60 and 200 samples inside pulse sweeps
      - *Interface specification*: Missing samples
+   * - ``search_gap_one``, ``search_gap_all``
+     - a gap of 1,024 samples in beam 0 or in every beam, noise after it and a
+       pulse just after it in each gapped beam, at the reset front-end
+       setting. Noise candidates after the gap must not exceed the Gaussian
+       count and every pulse must reach 80 % of its ideal (section Gap tests
+       below).
+     - *Back-end rules*: Update on a row block; *Interface specification*:
+       Missing samples
    * - ``search_masked_beam``
      - a beam masked automatically, no record from it and no hang
      - *Back-end rules*: Row statistics
@@ -813,31 +821,37 @@ the ``full4`` harness simulates only one to three periods a second. The driver
 ``dv/fidelity/mfrb_fidelity.cpp`` feeds a survey sky into the model of the
 block, runs the search model chain on the ring image as blocks complete and
 scores the candidate records. You run it with
-``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000``, which is
-the first step of ``make fidelity-full``. The script rebuilds the driver into
-``FIDELITY_DIR`` (``build/fidelity`` by default) when a model source is newer.
-The driver prints its progress every 4,096 samples, the misses and the score,
-and writes ``survey_full4_1_result.csv`` with one line a pulse. It exits with
-0 when 95 % of the pulses reach 80 % of the ideal S/N, 1 when they do not and
-2 on a set-up error. The second step of ``make fidelity-full`` runs the same
-sky through the ``full4`` RTL harness (test ``fidelity_full``) for 3,600
-periods and compares every record with the model.
+``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000``. The script
+rebuilds the driver into ``FIDELITY_DIR`` (``build/fidelity`` by default) when
+a model source is newer. The driver prints the front-end setting, its progress
+every 4,096 samples, the misses, the score and the loss budget below, and
+writes ``survey_full4_1_result.csv`` (one line a pulse, with the row scale and
+mean at the pulse's own row) and ``survey_full4_1_budget.csv``. It exits with 0
+when 95 % of the pulses reach 80 % of the ideal S/N, 1 when they do not and 2
+on a set-up error. ``make fidelity-full`` runs 2,000 pulses of the clear sky,
+then of the dense sky, and then the first 3,600 periods of the dense sky
+through the ``full4`` RTL harness (test ``fidelity_full``, ``+dense=1``),
+comparing every record with the model.
 
 =========================================  ===============  ==============================================
 Option                                     Default          Meaning
 =========================================  ===============  ==============================================
 ``--config=small|full4``                   ``full4``        size (``full4``: four full-size beams)
-``--plan=survey|full_search``              ``survey``       survey sky or the ``full_search`` stimulus
+``--plan=survey|full_search|gap``          ``survey``       survey sky, the ``full_search`` stimulus or the
+                                                            gap test
+``--sky=clear|dense``                      ``clear``        spacing of the survey pulses
 ``--seed=N``, ``--pulses=N``               1, 2,000         sky seed and survey pulse count
 ``--snr-low``, ``--snr-high``              12, 100          range of the drawn S/N
 ``--width-high=N``                         64               widest pulse in samples
-``--subbands=N``                           16 (survey)      sub-bands a channel is cut into (1 for
+``--subbands=N``                           16               sub-bands a channel is cut into (1 for
                                                             ``full_search``)
 ``--gain=X``                               1                pulse amplitude factor (0 gives the same
                                                             noise without pulses)
 ``--tail=N``                               2,500            samples run after the last pulse
 ``--shift=N``                              0                delay of the ``full_search`` arrivals
 ``--noise-from=N``                         4,096            first sample of the boxcar noise figures
+``--gap-beams=one|all``                    ``one``          beams that lose 1,024 spectra in the gap test
+``--gap-after=N``                          16,384           samples run after the gap
 ``--write=ADDR:VALUE``                     none             register write before the search reset,
                                                             repeatable
 =========================================  ===============  ==============================================
@@ -846,48 +860,315 @@ The sky is Gaussian noise of mean 64 and sigma 5, quantized to 8 bits, in
 every beam from sample 4,096. A pulse has a DM trial drawn uniformly from 32
 to 4,064, so half of the pulses fall in pass 0 and a quarter in each of passes
 1 and 2. Its width and S/N are drawn log-uniformly from 1 to 64 samples and
-from 12 to 100. The pulses are dealt to the beams in turn. Each one arrives
-once its row group reports, and at least its width plus 300 samples, 4 samples
-per unit of S/N and up to 200 random samples after the previous pulse of its
-beam. Each channel is cut into 16 sub-bands with their own delays, so a pulse
-sweeps through a channel as on the sky. The amplitude is set so that the ideal
-S/N equals the drawn S/N.
+from 12 to 100. The pulses are dealt to the beams in turn, and each one
+arrives once its row group reports. Each channel is cut into 16 sub-bands with
+their own delays, so a pulse sweeps through a channel as on the sky. The
+amplitude is set so that the ideal S/N equals the drawn S/N.
+
+In the clear sky a pulse arrives no earlier than its own sweep plus 2,048
+samples (the reset cluster window of ``SH_CLUS_WINDOW``) plus up to 200
+random samples after the end of the previous pulse of its beam. Two pulses of
+a beam therefore never meet in the DM-time plane within a cluster window,
+which would leave the ideal S/N of either undefined. In the dense sky a pulse
+waits only for its width plus 300 samples, 4 samples per unit of S/N and up to
+200 random samples. It holds about ten times as many pulses in a run of the
+same length, and its figure is given as a robustness figure.
 
 The ideal comes from ``dv/fidelity/fidelity_ideal.py``. It dedisperses only
 the change that the pulse made to the quantized spectra, at the true sweep
 with the delay of each channel centre, takes the boxcar of the true width and
 divides by the noise of pulse-free spectra. A pulse is found when the best
 candidate of its beam from 32 samples before its arrival to its width plus 96
-samples after it reaches 80 % of the ideal. The survey ideal does not yet take
+samples after it reaches 80 % of the ideal. The survey ideal does not take
 zero-DM into account, as the ideal of ``uc_reconfig`` does.
 
-==============================  ======  =====================  ===========
-``SH_RFI_CLIP``                 Pulses  At 80 % of the ideal   At 70 %
-==============================  ======  =====================  ===========
-``0x00076650`` (``A_M`` = 6)    2,000   744 (37.2 %)
-``0x00076A50`` (reset)          400     263 (65.8 %)           384 (96.0 %)
-``0x00036A50`` (zero-DM off)    400     276 (69.0 %)           387 (96.8 %)
-``0x00076A50`` (reset)          2,000   1,369 (68.5 %)         1,779 (89.0 %)
-==============================  ======  =====================  ===========
+Survey results
+~~~~~~~~~~~~~~
 
-The 400-pulse runs use another draw of the same seed, and the first row ran
-before the reset value of ``A_M`` became 10. The requirement is not met. By
-pass, the 2,000-pulse run at reset finds 790 of 1,006 pass-0 pulses, 457 of
-532 pass-1 pulses and 122 of 462 pass-2 pulses (median reported over ideal
-0.872, 0.855 and 0.729). A run of 600 pulses next to a run of the same seed
-with ``--gain=0`` shows why pass 2 falls behind: with the pulses, the row
-scale at each pulse's row is 1.02 times its value without them in pass 0,
-1.07 in pass 1 and 1.15 to 1.18 in pass 2. Every pulse leaves a streak in the
-pass-2 rows that spans up to 64 pass-2 blocks, and the blocks of such a
-streak that stay within one scale of the mean still raise ``S`` by up to
-``S / 64`` each (*Back-end rules*, section Update on a row block). The rest of
-the loss is spread over several stages of a few percent each (zero-DM, the
-boxcar width grid, decimation and boxcar phase, FDMT track and off-chip
-rounding), and the noise of the reported S/N decides on which side of 80 % a
-pulse falls. A few pulses are lost whole. When a brighter pulse follows in the
-same beam a few hundred samples later, its detections at trials below its own
-reach back to the earlier pulse and join both into one cluster, and only the
-brighter pulse's record is reported.
+Every run below used seed 1, four beams at full size and the reset front-end
+setting (``SH_RFI_CLIP`` ``0x00076A50``: clip at 5, ``A_M`` 10, ``A_S`` 6,
+zero-DM on) unless the table says otherwise. The earlier row rule is that of
+``S / 64`` rises and ``1/16`` falls. The current one is the quantile rule with
+held disturbed blocks (*Back-end rules*, section Update on a row block). The
+surveys of the current rule were cut to 40 clear and 300 dense pulses to fit
+the time at hand (the model ran at 20 to 25 periods a second on a loaded
+machine), so their figures carry a sampling error of several percent. The
+requirement asks for 2,000 pulses, which ``make fidelity-full`` runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sky and rule
+     - Setting
+     - Pulses
+     - At 80 % of the ideal
+     - At 70 %
+     - By pass at 80 % (median reported over ideal)
+   * - dense, earlier rule, ``A_M`` = 6
+     - ``0x00076650``
+     - 2,000
+     - 744 (37.2 %)
+     -
+     -
+   * - dense, earlier rule
+     - reset
+     - 400 (another draw)
+     - 263 (65.8 %)
+     - 384 (96.0 %)
+     -
+   * - dense, earlier rule
+     - ``0x00036A50`` (zero-DM off)
+     - 400 (another draw)
+     - 276 (69.0 %)
+     - 387 (96.8 %)
+     -
+   * - dense, earlier rule
+     - reset
+     - 2,000
+     - 1,369 (68.5 %)
+     - 1,779 (89.0 %)
+     - 790 of 1,006 (0.872), 457 of 532 (0.855), 122 of 462 (0.729)
+   * - clear, current rule
+     - reset
+     - 40
+     - 38 (95.0 %)
+     - 40 (100 %)
+     - 22 of 24 (0.906), 10 of 10 (0.903), 6 of 6 (0.916)
+   * - dense, current rule
+     - reset
+     - 300
+     - 257 (85.7 %)
+     - 294 (98.0 %)
+     - 137 of 166 (0.903), 77 of 81 (0.901), 43 of 53 (0.884)
+
+The clear-sky run reaches the target on 40 pulses, which does not show that
+2,000 would. Its two misses are pass-0 pulses at 0.77 of the ideal (sweeps of
+276 and 292 samples), where zero-DM and the FDMT track cost most (budget
+below). The dense sky of the current rule stays below the target. With the
+earlier rule the row scale at each pulse's row was 1.02 times its value
+without pulses in pass 0, 1.07 in pass 1 and 1.15 to 1.18 in pass 2 (600
+pulses of the dense sky), which the streaks of earlier pulses caused. The
+current rule removes that bias (next section), so pass 2 no longer falls
+behind. A few pulses of the dense sky are still lost whole, because a brighter
+pulse that follows a few hundred samples later in the same beam reaches back
+to the earlier one at trials below its own and joins both into one cluster.
+The clear sky leaves no such pairs.
+
+Loss budget
+~~~~~~~~~~~
+
+A survey run measures the S/N of every pulse after each stage of the search
+and divides it by the ideal. Each stage is measured on the model's own data
+for the same pulse. The noise is that of the same data over the 448 pass
+samples that end 64 samples before the pulse, and the noise of a boxcar
+includes the autocovariance of that stretch up to a lag of 8 samples, which
+covers the running sums of the first FDMT iteration and the decimators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Measured on
+     - Loss it adds
+   * - front end
+     - pass-0 ring, summed along the true sweep at each channel centre, boxcar
+       of the true width
+     - channel statistics, clipping, requantization to 8 bits and zero-DM
+   * - decimation
+     - ring of the pulse's pass, the same sum, boxcars of ``floor(W / 2^p)``
+       and one more sample
+     - decimation and boxcar phase (passes 1 and 2)
+   * - FDMT rows
+     - reported rows of the trial nearest the sweep and the two either side,
+       the same boxcars
+     - FDMT tracks, intermediate rounding and the companded off-chip code
+   * - width grid
+     - the same rows, the 12 widths of the boxcar bank
+     - width grid
+   * - trial
+     - best detection of the trial unit from 32 samples before the arrival to
+       the width plus 96 after it, any trial
+     - row mean and scale, normalization and the companded plane
+   * - reported
+     - best candidate in the same window, as the score counts it
+     - peak and cluster choice
+
+The budget is meaningful on the clear sky only, because in the dense sky the
+noise stretch can hold another pulse. The FDMT tracks are not separated from
+the intermediate rounding and the companded code, and zero-DM is not
+separated from the rest of the front end within one run.
+
+The clear-sky run of 40 pulses above gives the budget below
+(``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=40``). Each figure
+is the S/N after the stage over the ideal, as median and 5th percentile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Pass 0 (24 pulses)
+     - Pass 1 (10 pulses)
+     - Pass 2 (6 pulses)
+   * - front end
+     - 0.949, 0.852
+     - 0.956, 0.852
+     - 0.950, 0.807
+   * - decimation
+     - 0.949, 0.852
+     - 0.966, 0.881
+     - 0.945, 0.863
+   * - FDMT rows
+     - 0.872, 0.717
+     - 0.888, 0.828
+     - 0.871, 0.837
+   * - width grid
+     - 0.871, 0.720
+     - 0.864, 0.828
+     - 0.871, 0.837
+   * - trial
+     - 0.902, 0.783
+     - 0.895, 0.817
+     - 0.915, 0.855
+   * - reported
+     - 0.902, 0.783
+     - 0.895, 0.817
+     - 0.915, 0.855
+
+The front end costs about 5 % (zero-DM included), and the FDMT rows cost
+another 7 to 8 %, the largest single step. The width grid costs little. The
+trial stage reads about 3 % above the width grid. It takes the best detection
+over every trial and width near the pulse and measures the noise by the row
+scale instead of the noise stretch, and the run does not separate the two.
+Peak and cluster choice cost nothing on the clear sky. The decimation figures of passes 1 and 2
+lie close to the front end, because a boxcar of one more sample absorbs the
+boxcar phase. The sample is small, so a difference of 1 or 2 % between stages
+is not significant.
+
+Row scale with pulses
+~~~~~~~~~~~~~~~~~~~~~
+
+The row scale must not depend on the pulses of the survey. You compare the row
+scale at each pulse's own row, as its first block uses it, with a run of the
+same seed and ``--gain=0``::
+
+   bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=300 --out=build/fid1
+   bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=300 --gain=0 --out=build/fid0
+   python3 dv/fidelity/compare_scale.py build/fid1/survey_full4_1_dense_result.csv \
+     build/fid0/survey_full4_1_dense_result.csv
+
+The script prints the ratio per pass and fails when any pulse's scale lies
+more than 3 % from its value without pulses.
+
+With the current rule, 300 pulses of the dense sky give the ratios below
+(``python3 dv/fidelity/compare_scale.py``). The check fails.
+
+====  ======  ======  ======  =======  ====================
+Pass  Pulses  Median  Lowest  Highest  Outside 3 %
+====  ======  ======  ======  =======  ====================
+0     166     1.000   0.917   1.083    36
+1     81      1.011   0.907   1.147    42
+2     53      1.000   0.907   1.145    26
+====  ======  ======  ======  =======  ====================
+
+The medians show that the streaks no longer bias the scale. The spread comes
+from the quantile step itself. In a simulation of the rule over Gaussian
+noise, ``S`` of one row wanders
+with a standard deviation of about 3.3 % of its mean and a correlation time
+of about 17 blocks, so two runs whose update decisions differ, here by the
+disturbed blocks of the pulses, reach the same row with scales that differ
+by about 4.6 % (one sigma). A step of ``S / 512`` a count cannot meet a 3 %
+bound on every pulse.
+
+Gap tests
+~~~~~~~~~
+
+A gap of 1,024 samples, the longest that ingest fills, is left in beam 0 or in
+every beam at sample 16,384 after the epoch, with noise before and after it.
+One pulse of width 8 and S/N 20 arrives in every gapped beam just after the
+gap, at sweeps of 6,000, 3,000, 2,000 and 1,500 samples in beams 0 to 3 (scaled
+with the delay count in the small configuration). The test passes when the
+gapped beams raise no more candidates from the gap start on than the Gaussian
+count allows, and every pulse reaches 80 % of its ideal. The Gaussian count
+takes every row, sample and grid width as one independent trial at the trial
+threshold of 8, and the allowed count is the smallest that a Poisson draw of
+that mean exceeds with a probability of 0.1 % or less. Candidates within 64
+samples of a pulse's first sample and 160 samples after its tail belong to the
+pulse. The driver also prints the mean row scale of beam 0 at four points after
+the gap, over its value before it. The model test is
+``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=gap --gap-beams=all``,
+and the top-level tests in the small configuration are ``search_gap_one`` and
+``search_gap_all``, which compare every record with the model.
+
+The model runs below used the reset front-end setting (``SH_RFI_CLIP``
+``0x00076A50``, zero-DM on). The earlier row rule is that of ``S / 64`` rises
+and ``1/16`` falls, the current one the quantile rule with gapped blocks kept
+out of the update (*Back-end rules*, section Update on a row block). The runs
+of the earlier rule placed the beam 2 pulse at a sweep of 600 samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Rule
+     - Result
+     - Noise candidates (Gaussian count)
+     - Reported over ideal
+     - Mean row scale of beam 0 after the gap end, passes 0, 1 and 2
+   * - model, ``full4``, ``--gap-beams=one``
+     - earlier
+     - pass
+     - 0 (8.0e-8)
+     - 0.98
+     - 0.75, 0.87, 0.96 after 1,024 samples; 1.00, 0.95, 0.93 after 4,096
+   * - model, ``full4``, ``--gap-beams=all``
+     - earlier
+     - pass
+     - 0 (3.2e-7)
+     - 0.98, 1.04, 1.47, 1.07
+     - as above
+   * - model, ``full4``, ``--gap-beams=one``
+     - current
+     - pass
+     - 0 (8.0e-8)
+     - 0.90
+     - 1.00, 1.00, 1.00 after 1,024 samples; 1.00, 1.00, 1.00 after 4,096
+   * - model, ``full4``, ``--gap-beams=all``
+     - current
+     - pass
+     - 0 (3.2e-7)
+     - 0.90, 0.97, 0.88, 0.90
+     - as above
+   * - ``search_gap_one``, earlier rule in model and RTL
+     - earlier
+     - pass
+     - 0 (1.5e-9)
+     - 1.29
+     - not printed
+   * - ``search_gap_one``, current model, trial unit of the current rule
+     - current
+     - fail (records differ)
+     - 1 from the RTL, 0 from the model (1.5e-9)
+     - RTL 1.32, model 0.90
+     - not printed
+   * - ``search_gap_all``, current model, trial unit of the current rule
+     - current
+     - fail (records differ)
+     - 0 from the model (5.9e-9), 31 RTL candidates that the model does
+       not have
+     - RTL 1.31, 2.16, 4.56, 4.43
+     - not printed
+
+With the earlier rule the gap lowers the row scale by up to a quarter and the
+pulse after it reads high (1.47 of its ideal at a sweep of 600 samples in the
+model, 1.29 in ``search_gap_one``), but at these sizes the Gaussian count is
+not exceeded, so the tests pass on the earlier rule. Note that a test that
+counts candidates sees a flood of detections only as a few clusters. With the
+current rule the model holds the scale within 1 % through the gap. The RTL
+of the current trial unit still takes the gap into its statistics, and the
+top-level gap tests fail on the record comparison. ``search_gap_all`` with the
+earlier rule stopped on the harness watchdog before the harness let a period
+in which every beam is silent take no time, and it has not been run since on
+the earlier rule.
 
 Memory manager testbench
 ------------------------
