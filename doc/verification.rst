@@ -1079,6 +1079,15 @@ disturbed blocks of the pulses, reach the same row with scales that differ
 by about 4.6 % (one sigma). A step of ``S / 512`` a count cannot meet a 3 %
 bound on every pulse.
 
+The step of the noise is checked on the back-end model alone, in ``be_model``
+(``dv/unit/be/run.sh model 1``). Pass-0 rows of independent Gaussian words
+settle for 400 blocks, and the noise then steps. The mean ``S`` of the rows
+comes within 10 % of its settled value after 71 blocks for a step to twice
+the sigma (bound 96), 32 blocks for a step to half (bound 48) and 124 blocks
+from ``SCALE_FLOOR`` to a scale of 585 (bound 160). The same test checks that
+gapped blocks leave ``M`` and ``S`` alone and hold a group in ``EMPTY`` and
+``WARM``.
+
 Gap tests
 ~~~~~~~~~
 
