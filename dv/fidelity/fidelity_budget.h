@@ -40,10 +40,6 @@ class LossBudget {
   // Best back-end detection and reported S/N, once the run has ended
   void finish(const SearchModel& chain, const std::vector<double>& reported);
 
-  const std::array<double, kStages>& snr(uint32_t pulse) const { return probes_[pulse].snr; }
-  uint32_t pass(uint32_t pulse) const { return probes_[pulse].pass; }
-  bool complete(uint32_t pulse) const { return probes_[pulse].rings_done; }
-
   // Median and 5th percentile of every stage over ideal, per pass
   std::string table(const std::map<uint32_t, double>& ideal) const;
   bool write_csv(const std::string& path, const std::map<uint32_t, double>& ideal) const;
