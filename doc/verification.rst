@@ -1153,18 +1153,26 @@ of the earlier rule placed the beam 2 pulse at a sweep of 600 samples.
      - 0 (1.5e-9)
      - 1.29
      - not printed
-   * - ``search_gap_one``, current model, trial unit of the current rule
+   * - ``search_gap_one``, current model, trial unit of the quantile rule
+       before it took the gaps from the ring writer
      - current
      - fail (records differ)
      - 1 from the RTL, 0 from the model (1.5e-9)
      - RTL 1.32, model 0.90
      - not printed
-   * - ``search_gap_all``, current model, trial unit of the current rule
+   * - ``search_gap_all``, the same
      - current
      - fail (records differ)
      - 0 from the model (5.9e-9), 31 RTL candidates that the model does
        not have
      - RTL 1.31, 2.16, 4.56, 4.43
+     - not printed
+   * - ``search_gap_one``, current model, trial unit with the gaps from the
+       ring writer
+     - current
+     - pass, every record equal
+     - 0 (1.5e-9)
+     - 0.90
      - not printed
 
 With the earlier rule the gap lowers the row scale by up to a quarter and the
@@ -1172,9 +1180,10 @@ pulse after it reads high (1.47 of its ideal at a sweep of 600 samples in the
 model, 1.29 in ``search_gap_one``), but at these sizes the Gaussian count is
 not exceeded, so the tests pass on the earlier rule. Note that a test that
 counts candidates sees a flood of detections only as a few clusters. With the
-current rule the model holds the scale within 1 % through the gap. The RTL
-of the current trial unit still takes the gap into its statistics, and the
-top-level gap tests fail on the record comparison. ``search_gap_all`` with the
+current rule the model holds the scale within 1 % through the gap. A trial
+unit that still takes the gap into its statistics fails the record
+comparison, and the trial unit that keeps gapped blocks out matches the model
+in ``search_gap_one``. ``search_gap_all`` with the
 earlier rule stopped on the harness watchdog before the harness let a period
 in which every beam is silent take no time, and it has not been run since on
 the earlier rule.
