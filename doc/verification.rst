@@ -1174,6 +1174,12 @@ of the earlier rule placed the beam 2 pulse at a sweep of 600 samples.
      - 0 (1.5e-9)
      - 0.90
      - not printed
+   * - ``search_gap_all``, the same
+     - current
+     - pass, every record equal
+     - 0 (5.9e-9)
+     - not printed
+     - not printed
 
 With the earlier rule the gap lowers the row scale by up to a quarter and the
 pulse after it reads high (1.47 of its ideal at a sweep of 600 samples in the
@@ -1183,7 +1189,7 @@ counts candidates sees a flood of detections only as a few clusters. With the
 current rule the model holds the scale within 1 % through the gap. A trial
 unit that still takes the gap into its statistics fails the record
 comparison, and the trial unit that keeps gapped blocks out matches the model
-in ``search_gap_one``. ``search_gap_all`` with the
+in both tests. ``search_gap_all`` with the
 earlier rule stopped on the harness watchdog before the harness let a period
 in which every beam is silent take no time, and it has not been run since on
 the earlier rule.
