@@ -6,7 +6,7 @@ requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
 reading of the first landed RTL added R7 to R10, and later tests and probes
-added R11 to R16. A covering test that has not been written yet is said to be
+added R11 to R17. A covering test that has not been written yet is said to be
 missing.
 
 .. list-table::
@@ -244,3 +244,22 @@ missing.
        buffer until the sum is known (*Back-end rules*, section Pulse
        injector).
      - ``uc_reconfig`` (20 of 20 with zero-DM on).
+   * - R17
+     - Pulse streaks that stay within one scale of the mean still raised the
+       row scale by up to ``S / 64`` a block, so over a dense survey the
+       pass-2 scale sat 15 to 18 % high and 122 of 462 pass-2 pulses reached
+       80 % of the ideal. A filled gap entered the statistics as zeros, cut
+       the scale at the full fall weight and left it rising at ``S / 64`` a
+       block, so the noise after a 1,024-sample gap read as several sigma.
+     - serious
+     - A valid row tracks a quantile of the deviation with a bounded step
+       for each sample, a disturbed block (two samples beyond the clip limit
+       or a clipped sum beyond 16 scales) leaves the scale alone until 15 in
+       a row have passed, and a block whose rows' span meets a missing sample
+       of its beam, which the ring writer reports to the trial unit, leaves
+       every statistic unchanged (*Back-end rules*, sections Update on a row
+       block and Scale in operation). This replaces the scale limits of R11.
+     - ``search_gap_one``, ``search_gap_all`` (a 1,024-sample gap in one and
+       in every beam), ``be_model`` (steps of the noise to twice and half),
+       ``be_noise``, ``be_pulses``, ``search_fidelity``. The bound of 3 % on
+       the scale at each pulse's row is not met (see the known issues).

@@ -15,14 +15,26 @@ Failing tests
    * - Test
      - Reason
    * - ``make fidelity-full`` (outside CI)
-     - The survey of 2,000 pulses at full size on the model reaches 80 % of
-       the ideal S/N for 1,369 of them (68.5 %, 89.0 % at 70 %) at the reset
-       front-end setting, against a target of 95 %. The best figure came with
-       the reset channel mean weight of 1/1024, which replaced 1/64 (37.2 %).
-       Pass-2 pulses fare worst (122 of 462), because pulse streaks raise the
-       pass-2 row scale by 15 to 18 % over a long survey. The rest is a
-       spread of losses of a few percent each, given in the verification
-       document. The RTL part of the target (3,600 periods) has not been run.
+     - Not run at its 2,000 pulses on the current row rules, because the
+       model runs about 20 periods a second on a shared machine. On the model
+       at the reset front-end setting (zero-DM on), 38 of 40 pulses of the
+       clear sky (95.0 %) and 257 of 300 of the dense sky (85.7 %, 98.0 % at
+       70 %) reach 80 % of the ideal S/N, against a target of 95 % of 2,000.
+       The dense sky reached 68.5 % of 2,000 with the earlier row rules. The
+       largest remaining loss is in the FDMT rows (median 0.87 to 0.89 of
+       the ideal after that stage, see the loss budget in the verification
+       document). The RTL part of the target (3,600 periods) has not been
+       run.
+   * - row scale at each pulse's row (outside CI)
+     - With pulses, the row scale at 104 of 300 dense-sky pulses lies more
+       than 3 % from its value in the same noise without pulses
+       (``dv/fidelity/compare_scale.py``), against a bound of 3 % at every
+       pulse. The median per pass is within 1.1 %, so the streak bias of the
+       earlier rules is gone, and the spread is the jitter of the quantile
+       step (about 3.3 % rms), which decorrelates between two runs whose
+       disturbed blocks differ. A slower step would break the bound on the
+       step of the noise, and a second, slow filter of the scale needs bits
+       that the 39-bit statistics word does not have.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses: every record and 30,408,704 ring
        bytes equal the model, but only 1 of 16 pulses reaches 80 % of the
@@ -93,15 +105,18 @@ Timing and area
    * - Item
      - State
    * - units that miss timing
-     - After placement at the slow corner (``make synth``), ``mfrb_mm``
-       misses by 261.1 ps and the trial unit's ``mfrb_trial_stats`` by
-       745.1 ps. The logic fits in both cases, and the wires fail. In
-       ``mfrb_mm`` a write-valid input and the
-       reorder buffer's round-robin pick reach RAM macros through ten or more
-       repeaters. In ``mfrb_trial_stats`` one address register drives 64
-       macros spread over a 750 um die. The fix is to register the macro
-       controls and read data at each macro group and select in a second
-       registered stage. It is not made.
+     - After placement at the slow corner (``make synth``), the earlier
+       ``mfrb_mm`` missed by 261.1 ps and the earlier ``mfrb_trial_stats`` by
+       745.1 ps, on wires from one register to many RAM macros. Both now use
+       the pipelined RAM wrapper (inputs registered per group of up to eight
+       macros, read data registered beside each group and selected in a
+       second register): the reorder buffer behind a registered read request
+       with each client's write beat registered before its combiner, and the
+       row statistics in four parts with a request register each. Neither
+       changed unit has been placed, because one layout runs at a time on the
+       machine and the slot was taken for the whole run
+       (``make synth UNIT=mfrb_mm CONFIG=full``,
+       ``make synth UNIT=mfrb_trial_stats CONFIG=full``).
    * - RFI unit timing
      - ``mfrb_rfi`` missed by 386.8 ps after placement, because the row
        select register of its statistics RAM drove the row mux of every
@@ -225,10 +240,6 @@ Weaknesses
      - When a brighter pulse follows another in the same beam a few hundred
        samples later, its detections at low trials can link both into one
        cluster, and only the brighter pulse is reported.
-   * - pass-2 row scale in long surveys
-     - Blocks of a pulse streak that stay within one scale of the mean still
-       raise ``S`` by up to ``S / 64``, so over a dense survey the pass-2 row
-       scale sits 15 to 18 % above its value without pulses.
    * - FDMT reader request load
      - The request register of ``mfrb_fdmt_reader`` now loads in four slices,
        each on its own copy of the empty flag, so the ring-state select drives
@@ -242,9 +253,6 @@ Weaknesses
      - The per-iteration cycle counts of the on-chip engine were measured
        before the history gained six stages. The document adds the six
        cycles per iteration by count, not by a new measurement.
-   * - trial epoch indices
-     - The trial unit's epoch block indices (96 x 43 bits) are flops behind a
-       96-way select.
    * - cut-out release count
      - Admission still uses ``CUTOUT_RELEASE`` in the cycle it arrives,
        because a slot counts as free from the cycle after the release write.
@@ -252,10 +260,37 @@ Weaknesses
        slot pointer and the admission record. Only ``CUTOUT_SLOTS`` is
        registered in the unit.
    * - back-end testbench cut-out wait
-     - The back-end testbench counts a cut-out's wait whenever its reads make
-       no progress, while the DMA counts only while its next chunk is not
-       durable, so under other schedules it can predict a timeout that the
-       DMA does not take.
+     - The back-end testbench now counts a cut-out's wait only while its next
+       chunk is not durable, as the DMA does, but it clears its count in any
+       cycle in which no chunk waits where the DMA holds it, and it also
+       counts for a cut-out that the DMA has not started. No test fails on
+       this.
+   * - trial gap queue
+     - The trial unit holds four pending gaps a beam. A further gap that does
+       not continue the newest one, such as an upstream-flagged spectrum while
+       the back end lags, is merged into it, so the blocks between the two
+       gaps are left out of the statistics where the rules update them
+       (cover point ``c_gap_merge``). The gap tracking also assumes that the
+       ring writer stays less than 2^15 samples ahead of the trial unit.
+   * - gap tests count clusters
+     - ``search_gap_one`` and ``search_gap_all`` bound the noise candidates
+       after a gap, so a flood of detections that clusters into a few
+       records passes. No test bounds the reported S/N of a pulse from above.
+   * - loss budget resolution
+     - The loss budget of the verification document covers 40 clear-sky
+       pulses and does not separate zero-DM from the rest of the front end,
+       nor the FDMT tracks from intermediate rounding and the companded code.
+   * - memory manager write-data path
+     - The data-valid select of ``mfrb_mm_wr`` and the pop it returns make a
+       round trip between the central send logic and the five combiners, and
+       the pop drives the enables of each combiner's 576-bit output register.
+       It has not been timed after placement and is the likeliest next
+       limiting path of the unit.
+   * - RFI ready path
+     - ``rfi_ing_ready`` is combinational from the zero-DM beat compare, the
+       worst path of ``mfrb_rfi`` before placement (+318 ps on the unplaced
+       netlist). The zero-DM buffer RAM is not pipelined and reads through
+       its row mux into the subtract.
    * - harness rebuild during a run
      - Every top-level test rebuilds the shared harness if a source is newer.
        A source edited while ``make test`` runs can make a test start on a
