@@ -986,6 +986,68 @@ void test_trigger_latency(TopHarness& h) {
              kLatencyLimit);
 }
 
+// Full-scale pulses in a quiet sky
+void test_bright(TopHarness& h) {
+  SearchBench bench(h);
+
+  // Hold the channel statistics at the seed with shifts of 15, because a quiet
+  // sky moves them by whole steps and a full-scale pulse would lift the scale
+  // for thousands of samples. Mean 64.0 and scale 1.0 at a gain of 1.0 make
+  // every normalized sample x - 64, so one channel spans about 120 sigma.
+  const uint32_t statistics_held = 0x0000FF50;
+  bench.configure({{MFRB_RFI_SEED, 0x01004000},
+                   {MFRB_SH_RFI_CLIP, statistics_held},
+                   {MFRB_SH_NORM_GAIN, 0x100}});
+  bench.sky.sigma = 1.0;
+
+  // Place widths 1, 2 and 64 in every beam, each channel of the track at 255
+  const uint32_t widths[] = {1, 2, 64};
+  const double sweeps[] = {30, 140, 250};
+  uint64_t start = bench.next_seq + warm_up(h);
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    uint64_t at = start + 40 * beam;
+    for (uint32_t k = 0; k < 3; k++) {
+      double sweep = (sweeps[k] + 80.0 * ((beam + k) % 4)) * sweep_scale(h);
+      Pulse& p = bench.sky.add(beam, at + uint64_t(std::ceil(sweep)), widths[k], sweep, 1000);
+      p.amplitude = 4000;
+      at = p.tail() + 900;
+    }
+  }
+  h.progress("%zu full-scale pulses in a sky of sigma %.1f", bench.sky.pulses().size(),
+             bench.sky.sigma);
+
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+  report_pulses(h, bench);
+
+  // Check that every pulse is reported at the top of the boxcar S/N
+  const uint64_t top = 0xFFFF;
+  uint32_t at_top = 0;
+  for (const Pulse& p : bench.sky.pulses()) {
+    uint64_t best = 0;
+    uint64_t model_best = 0;
+    for (const Arrival& a : bench.arrivals) {
+      if (a.record.kind() != Record::kCandidate || a.record.beam() != p.beam) continue;
+      int64_t from_start = seq_diff(a.record.seq(), p.first_sample());
+      if (from_start < -64 || seq_diff(a.record.seq(), p.tail()) > 96) continue;
+      best = std::max(best, field(a.record.words[1], 32, 16));
+    }
+    for (size_t i = 0; i < bench.model_candidates(p.beam); i++) {
+      Record r = bench.chain.candidate(p.beam, i);
+      if (seq_diff(r.seq(), p.first_sample()) < -64 || seq_diff(r.seq(), p.tail()) > 96) continue;
+      model_best = std::max(model_best, field(r.words[1], 32, 16));
+    }
+    h.progress("pulse %u beam %u width %u sweep %.0f: best S/N 0x%04llx, model 0x%04llx", p.id,
+               p.beam, p.width, p.sweep, (unsigned long long)best, (unsigned long long)model_best);
+    h.check(best == top, "pulse %u in beam %u: best S/N 0x%04llx, not the top 0x%04llx", p.id,
+            p.beam, (unsigned long long)best, (unsigned long long)top);
+    at_top += best == top;
+  }
+  h.progress("%u of %zu pulses reported at S/N 0x%04llx", at_top, bench.sky.pulses().size(),
+             (unsigned long long)top);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& search_test_list() {
@@ -999,6 +1061,8 @@ const std::vector<TestEntry>& search_test_list() {
       {"search_storm_flood", "RFI storm and candidate flood with the output held",
        test_storm_flood},
       {"search_trigger_latency", "trigger latency of paced pulses", test_trigger_latency},
+      {"search_bright", "full-scale pulses in a quiet sky, S/N at the top of its range",
+       test_bright},
   };
   return tests;
 }
