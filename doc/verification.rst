@@ -340,6 +340,16 @@ the rings, counters and records of each test are compared with the model.
      - the periods from each pulse's tail at the bottom of the band to its
        trigger on ``m_axis``, failing above 512
      - *Back-end rules*: Latency
+   * - ``search_bright``
+     - pulses of width 1, 2 and 64 in every beam that drive each channel of
+       their track to 255, in a sky of mean 64 and sigma 1 with the channel
+       statistics held at a seed of mean 64.0 and scale 1.0 (both shifts 15,
+       no clip, mask or zero-DM) and a gain of 1.0, so a channel spans about
+       120 sigma. Every record is compared with the model, and every pulse
+       must have a candidate between 64 samples before its first sample and
+       96 after its tail whose S/N is 0xFFFF, the top of the boxcar S/N
+     - *Back-end rules*: Normalization to S/N, Boxcar bank; *Front-end
+       processing*: Normalization
    * - ``uc_bad_input``
      - narrowband, broadband and zero-DM storms in every beam at once, missing,
        flagged, duplicated and saturated spectra, and a flood of 480 pulses in
