@@ -65,17 +65,16 @@ Features not built or not measured
        start-up after the epoch, before pass 2 reports, so they are not
        steady-state figures, and no trigger latency exists at 32 beams.
    * - coverage in CI
-     - ``make coverage`` is in CI, on the test builds, but no full CI run has
-       been made with it. Over 67 of the 70 counted groups it reached 98.8 %
-       of lines and 98.3 % of branches and all 40 test plan cover points, and
-       two files stay below 90 % of branches: ``mfrb_fdmt_off_code`` (26 of
-       29, the code saturation and the limit of code scale 0 not reached) and
-       ``mfrb_trial_box_lane`` (8 of 9, the clamp of a boxcar S/N at the top
-       of its byte not reached). ``search_fidelity`` and ``uc_cutouts``, run
-       with coverage as a probe, reach neither. Unless the three unmeasured
-       groups reach them, the coverage stage fails on these two files. The CI time with
-       coverage is an estimate (about 28 minutes on 8 cores, 100 on 2) and
-       has not been measured.
+     - ``make coverage`` runs in CI on the test builds. Before the last
+       changes, over 67 of the 70 counted groups it reached 98.8 % of lines
+       and 98.3 % of branches and all 40 test plan cover points.
+       ``search_bright`` brings ``mfrb_trial_box_lane`` to 9 of 9 branches.
+       The saturation arms and the code scale 0 arms of
+       ``mfrb_fdmt_off_code`` cannot be reached in the small configuration
+       (its largest high-half word is 10,496 against a saturation threshold
+       of 16,128, and no off-chip iteration has code scale 0), so they are
+       excluded with that reason, and no run that measures coverage
+       exercises them.
    * - proofs
      - Candidate order and the single use of each input spectrum are checked
        in simulation only. The read progress proof covers the read tracker
