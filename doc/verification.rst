@@ -2431,8 +2431,16 @@ the list.
 Run time
 ~~~~~~~~
 
-The run with coverage in has not been timed end to end. The figures below are
-estimates built from measured stage times, and the first CI run replaces them.
+A run of ``.ci/run`` on a fresh clone with coverage in took 2,428 s on 8
+cores and passed (132 groups, proofs and mutant rows). A placement and two
+32-beam harness builds ran beside it, with a load average of 14 to 37, so the
+stage times are longer than on an idle machine: tests 1,792 s with 6 groups at
+once and coverage judged 5 s after them, lint 715 s, proofs 190 s,
+``make elab-small`` 1,790 s, ``make elab-full`` ending at 2,050 s, and the 36
+mutant rows ending at 2,428 s. The elaborations took several times their
+earlier figures, most of it in the driver and loop check, and were not timed
+on an idle machine. The 2-core figure below is an estimate from the stage
+work, not a run.
 
 The last run before coverage took 1,911 s on 8 cores: lint 287 s, proofs
 517 s, both elaborations 735 s, tests 1,242 s with 4 groups at once, and the

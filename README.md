@@ -97,11 +97,13 @@ elaboration waits for the proofs and for the full4 FDMT test so that it never
 runs beside another large build. When the tests end, `make coverage-report`
 judges the coverage that they left. The run has every mutant row of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
-`make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI. The last run before coverage
-joined took 32 minutes on 8 cores. With coverage in, the run has not been timed
-yet. From measured stage times it is expected to take about 28 minutes on 8
-cores and about 100 minutes on 2 (see the verification document, section
-Continuous integration).
+`make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI. A run of `.ci/run` on a fresh
+clone with coverage in took 40 minutes on 8 cores (2,428 s) while a placement
+and other builds loaded the machine (tests 30 minutes, the two elaborations 30
+and 34 minutes, mutants ending at 40 minutes). The 30 minutes aimed at were not
+shown on an idle machine, and the 2-core time is an estimate (about 100
+minutes) from the stage work, not a run (see the verification document,
+section Continuous integration).
 
 ## Measured results
 
