@@ -729,7 +729,10 @@ You run one test with its build, name and seed, and any options::
 
 The script builds the harness into ``build/top_full4`` or ``build/top_full``
 (``TOP_VERIF_DIR`` overrides it), runs the test with random initial state and
-stops it after ``FULL_TIMEOUT`` seconds (a day by default). ``make top-full4``
+stops it after ``FULL_TIMEOUT`` seconds (a day by default). With
+``TOP_VERIF_THREADS=N`` above 1 the RTL is built with N Verilator threads
+into ``build/top_full_tN`` (or ``build/top_full4_tN``), with the model still
+in lock step on the main thread and the assertions on. ``make top-full4``
 runs ``full_search`` and ``make accept`` runs both acceptance tests with their
 defaults.
 

@@ -5,6 +5,7 @@ TOP_VERIF_LIST ?= rtl/small.f
 TOP_VERIF_CHK ?= rtl/chk.f
 TOP_VERIF_DEFS ?=
 TOP_VERIF_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 8 : n )))
+TOP_VERIF_THREADS ?= 1
 TOP_VERIF_BIN := $(TOP_VERIF_DIR)/mfrb_top_test
 
 TOP_VERIF_CPP := $(sort $(wildcard dv/model/*.cpp)) dv/model/fdmt/fdmt_model.cpp dv/model/fdmt/fdmt_tables.cpp \
@@ -25,7 +26,7 @@ top_verif: $(TOP_VERIF_BIN)
 
 $(TOP_VERIF_BIN): $(TOP_VERIF_DEPS)
 	mkdir -p $(TOP_VERIF_DIR)
-	verilator --cc --exe --build -j $(TOP_VERIF_JOBS) --output-split 8000 --output-split-cfuncs 800 --quiet --assert --x-initial unique --x-assign unique \
+	verilator --cc --exe --build -j $(TOP_VERIF_JOBS) $(if $(filter-out 0 1,$(TOP_VERIF_THREADS)),--threads $(TOP_VERIF_THREADS)) --output-split 8000 --output-split-cfuncs 800 --quiet --assert --x-initial unique --x-assign unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module mfrb_top \
 	  --Mdir $(TOP_VERIF_DIR)/obj -o $(CURDIR)/$(TOP_VERIF_BIN) \
 	  -CFLAGS "$(TOP_VERIF_CFLAGS)" \

@@ -25,14 +25,19 @@ case $config in
     exit 2
     ;;
 esac
-build=${TOP_VERIF_DIR:-build/top_$config}
+threads=${TOP_VERIF_THREADS:-1}
+build_default=build/top_$config
+if [ "$threads" -gt 1 ]; then
+  build_default=build/top_${config}_t$threads
+fi
+build=${TOP_VERIF_DIR:-$build_default}
 jobs=${TOP_VERIF_JOBS:-2}
 limit=${FULL_TIMEOUT:-86400}
 
 # Build the harness for this configuration
-echo "run_full_top: building the $config harness in $build"
+echo "run_full_top: building the $config harness in $build, $threads simulation threads"
 if ! make -s -f dv/tb/tb.mk TOP_VERIF_DIR="$build" TOP_VERIF_LIST="$list" \
-  TOP_VERIF_DEFS="$defs" TOP_VERIF_JOBS="$jobs" top_verif; then
+  TOP_VERIF_DEFS="$defs" TOP_VERIF_JOBS="$jobs" TOP_VERIF_THREADS="$threads" top_verif; then
   echo "FAIL $test_name (harness did not build)"
   exit 2
 fi
