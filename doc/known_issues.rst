@@ -64,6 +64,14 @@ Features not built or not measured
        GB/s and a mean read burst of 14.96 beats. Those windows cover the
        start-up after the epoch, before pass 2 reports, so they are not
        steady-state figures, and no trigger latency exists at 32 beams.
+   * - CI time
+     - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
+       beside a placement and other builds, above the 30 minutes aimed at.
+       Both elaborations took about 30 minutes of it, several times their
+       earlier figures, mostly in the driver and loop check, and have not
+       been timed on an idle machine. No run has been made on 2 cores, and
+       the figure of about 100 minutes there is an estimate from the stage
+       work.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. Before the last
        changes, over 67 of the 70 counted groups it reached 98.8 % of lines
