@@ -127,10 +127,15 @@ Timing and area
    * - RFI unit timing
      - ``mfrb_rfi`` missed by 386.8 ps after placement, because the row
        select register of its statistics RAM drove the row mux of every
-       column across about 18,000 um2 of macros. Both halves of that RAM now
-       use the pipelined RAM wrapper, and their reads are issued from a
-       register. The changed unit has not been placed yet
-       (``make synth UNIT=mfrb_rfi CONFIG=full``).
+       column across about 18,000 um2 of macros. With both halves of that RAM
+       on the pipelined RAM wrapper it misses by 99.3 ps (98,569 cells with
+       140 macros, 53,313 um2, ``make synth UNIT=mfrb_rfi CONFIG=full``).
+       The limiting path runs from a group's read-row register of the wrapper
+       (``group_row_q``) through about 20 repeaters to the group's read-data
+       register, because one register selects among the macros of a group
+       across the whole word. Replicating that register per macro column, or
+       registering each macro's read data before the select, is the next
+       step. It has not been made or placed.
    * - clustering unit
      - The old ``mfrb_cluster`` missed by 67.2 ps after placement, on a write
        decision with a fanout in the thousands. The decision is now one-hot

@@ -145,7 +145,7 @@ sub-module. The target is no negative slack.
 | `mfrb_norm` | whole, full | 27,431 | 3,514 | +114.3 ps | `make synth UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_out` | whole, full | 2,095 | 268 | +256.9 ps | `make synth UNIT=mfrb_out CONFIG=full` |
 | `mfrb_cq` | whole, full, before the last rate-window change | 51,838 | 9,979 | +241.2 ps | `make synth UNIT=mfrb_cq CONFIG=full` |
-| `mfrb_rfi` | whole, full, before the statistics RAM was pipelined | 78,021 | 49,928 | -386.8 ps, missed | `make synth UNIT=mfrb_rfi CONFIG=full` |
+| `mfrb_rfi` | whole, full, statistics RAM on the pipelined wrapper | 98,569 (140 macros) | 53,313 | -99.3 ps, missed (was -386.8 ps before the change) | `make synth UNIT=mfrb_rfi CONFIG=full` |
 | `mfrb_mm` | whole, full, before the reorder buffer RAM was pipelined | 118,657 | 47,058 | -261.1 ps, missed | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
