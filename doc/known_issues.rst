@@ -55,15 +55,18 @@ Features not built or not measured
    * - Item
      - State
    * - 32-beam acceptance run
-     - Not run as specified (4,096 periods after a warm-up of one sweep), which
-       needs an estimated 14 to 50 hours of simulation here. Shortened runs of
-       ``make accept`` on the tree before the injector and the new statistics
-       rules gave 20,736 cycles a period over a window of 128 periods after 64
-       periods of warm-up (target 30,720 over 1,024), and at the real rate
-       over 72 periods an input FIFO high-water mark of 1,500 of 4,096, 6.78
-       GB/s and a mean read burst of 14.96 beats. Those windows cover the
-       start-up after the epoch, before pass 2 reports, so they are not
-       steady-state figures, and no trigger latency exists at 32 beams.
+     - Not run as specified (4,096 periods). The ``full`` harness simulates
+       2,831 cycles a second without threads and 5,010 with four Verilator
+       threads (40 periods of ``accept_realtime``), so the real-rate run needs
+       about 9 hours and the throughput run about 5, and the harness cannot
+       yet save and restore its state with the model. Shortened runs of
+       ``make accept`` on the tree before the injector gave 20,736 cycles a
+       period over a window of 128 periods after 64 periods of warm-up
+       (target 30,720 over 1,024), and at the real rate over 72 periods an
+       input FIFO high-water mark of 1,500 of 4,096, 6.78 GB/s and a mean
+       read burst of 14.96 beats. Those windows cover the start-up after the
+       epoch, before pass 2 reports, so they are not steady-state figures,
+       and no trigger latency exists at 32 beams.
    * - CI time
      - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
        beside a placement and other builds, above the 30 minutes aimed at.

@@ -765,6 +765,16 @@ defaults.
 Results
 ~~~~~~~
 
+Simulation speed of the ``full`` harness was measured on the current tree
+with ``accept_realtime +warmup=32 +periods=8`` (40 periods, 1,702,718 cycles,
+32 blocks searched, every record and block equal to the model), no trace and
+the assertions on, on a shared machine with a load average near 8. Built
+without threads it took 601 s (2,831 cycles a second), and with
+``TOP_VERIF_THREADS=4`` 340 s (5,010 cycles a second, 3.5 cores busy). At
+the threaded speed the real-rate run of 4,096 periods after its warm-up needs
+about 9 hours and the throughput run about 5, longer than a working session,
+and the harness has no save and restore yet, so neither has been run.
+
 The runs below used seed 1 on a shared machine, where the ``full4`` harness
 simulated 2,600 to 7,600 cycles a second and the ``full`` harness 1,400 to
 5,200. The runs of the table used the tree before the injector and the current
