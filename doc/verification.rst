@@ -772,7 +772,7 @@ the assertions on, on a shared machine with a load average near 8. Built
 without threads it took 601 s (2,831 cycles a second), and with
 ``TOP_VERIF_THREADS=4`` 340 s (5,010 cycles a second, 3.5 cores busy). At
 the threaded speed the real-rate run of 4,096 periods after its warm-up needs
-about 9 hours and the throughput run about 5, longer than a working session,
+about 9 hours and the throughput run about 5,
 and the harness has no save and restore yet, so neither has been run.
 
 The runs below used seed 1 on a shared machine, where the ``full4`` harness
