@@ -61,9 +61,21 @@ export MACRO_PLACE_HALO = 2 2
 # macro placer leaves channels a few sites wide between macro columns, global placement
 # fills them and detailed placement cannot legalize them (DPL-0036). A 5 um halo blocks
 # every channel narrower than 10 um, and the lower density spreads the remaining cells.
+# The macros with their halos take about 102,000 um2, more than a core at 40 %
+# utilization (97,000 um2), so the macro placer cannot fit them (MPL-0065). A core at
+# 25 % gives about 157,000 um2.
 ifeq ($(UNIT),mfrb_decim)
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.50
+export CORE_UTILIZATION = 25
+endif
+
+# Flop arrays of the on-chip history
+# The history's window, carry and select stages are arrays of a few wide lines written
+# at a variable index. Yosys collects them as memories of up to 9,216 bits, which the
+# flow's memory size check refuses, although they must stay in flops to be read whole.
+ifeq ($(UNIT),mfrb_fdmt_on_hist)
+export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
 # Pin-bound units
