@@ -12,6 +12,7 @@ rtl/chk/mfrb_fifo_chk.sv
 rtl/chk/mfrb_ingest_chk.sv
 rtl/chk/mfrb_inj_chk.sv
 rtl/chk/mfrb_mm_chk.sv
+rtl/chk/mfrb_mm_wr_chk.sv
 rtl/chk/mfrb_mm_rd_tracker_chk.sv
 rtl/chk/mfrb_norm_chk.sv
 rtl/chk/mfrb_out_chk.sv

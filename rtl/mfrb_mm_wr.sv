@@ -49,6 +49,7 @@ module mfrb_mm_wr
   localparam int unsigned AW_LEVEL_W = $clog2(AW_DEPTH + 1);
   localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned W_LEVEL_W = $clog2(W_DEPTH + 1);
+  localparam logic [W_LEVEL_W-1:0] W_FULL = W_LEVEL_W'(W_DEPTH);
   localparam int unsigned AHEAD_W = $clog2(ORDER_DEPTH + AW_DEPTH + 1);
   localparam int unsigned BACKLOG_W = $clog2(BACKLOG_MAX + 1);
   localparam logic [BACKLOG_W-1:0] BACKLOG_ROOM = BACKLOG_W'(BACKLOG_MAX - MEM_MAX_BURST);
@@ -60,8 +61,8 @@ module mfrb_mm_wr
   } aw_entry_t;
 
   typedef struct packed {
-    logic [MM_CLIENT_W-1:0] client;
-    logic [BURST_W-1:0]     len;
+    logic [MM_CLIENTS-1:0] client;
+    logic [BURST_W-1:0]    len;
   } order_t;
 
   typedef struct packed {
@@ -104,6 +105,11 @@ module mfrb_mm_wr
   logic                                          send_beat;
   logic                                          send_end;
   logic                                          start;
+  logic                                          w_sent;
+  logic      [    W_LEVEL_W-1:0]                 w_level_next;
+  logic                                          send_next;
+  logic      [   MM_CLIENTS-1:0]                 send_sel_next;
+  logic      [   MM_CLIENTS-1:0]                 pull_next;
   logic                                          w_in_ready;
   w_entry_t                                      w_in;
   w_entry_t                                      w_out;
@@ -114,7 +120,8 @@ module mfrb_mm_wr
   logic      [        BURST_W:0]                 grant_beats;
 
   logic                                          send_q;
-  logic      [  MM_CLIENT_W-1:0]                 send_client_q;
+  logic      [   MM_CLIENTS-1:0]                 send_sel_q;
+  logic      [   MM_CLIENTS-1:0]                 pull_q;
   logic      [      BURST_W-1:0]                 send_len_q;
   logic      [      BURST_W-1:0]                 send_beat_q;
   logic      [      AHEAD_W-1:0]                 aw_ahead_q;
@@ -214,8 +221,8 @@ module mfrb_mm_wr
   assign m_axi_awaddr = {aw_out.addr, MEM_BEAT_SHIFT'(0)};
   assign m_axi_awlen = AXI_LEN_W'(aw_out.len);
 
-  // Queue the data order
-  assign order_in.client = grant_client;
+  // Queue the data order, the client one-hot
+  assign order_in.client = grant;
   assign order_in.len = desc_len[grant_client];
 
   mfrb_fifo #(
@@ -247,8 +254,10 @@ module mfrb_mm_wr
     end
   end
 
-  // Send the beats of one burst at a time
-  assign send_beat = send_q && data_valid[send_client_q] && w_in_ready;
+  // Send the beats of one burst at a time. A beat leaves its combiner in a
+  // cycle in which the registered pull and the combiner's registered valid
+  // are both high. A pull that finds the output stage refilling is repeated.
+  assign send_beat = |(pull_q & data_valid);
   assign send_end = send_beat && (send_beat_q == send_len_q);
   assign start = order_valid && (aw_ahead_q != '0) && (!send_q || send_end);
   assign order_pop = start;
@@ -261,9 +270,16 @@ module mfrb_mm_wr
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_sel_q <= '0;
+    end else if (start) begin
+      send_sel_q <= order_head.client;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
-      send_client_q <= order_head.client;
       send_len_q <= order_head.len;
     end
   end
@@ -276,15 +292,36 @@ module mfrb_mm_wr
     end
   end
 
-  always_comb begin
-    data_take = '0;
-    data_take[send_client_q] = send_beat;
+  // Decide the pull of the next cycle now. The data queue's ready in the next
+  // cycle is its level after this cycle's push and pop, so a pulled beat always
+  // finds room. The combiner pops on the pull alone, so the send logic never
+  // returns a pop in the cycle that it sees the valid.
+  assign w_sent = m_axi_wvalid && m_axi_wready;
+  assign w_level_next = w_level + W_LEVEL_W'(send_beat) - W_LEVEL_W'(w_sent);
+  assign send_next = start || (send_q && !send_end);
+  assign send_sel_next = start ? order_head.client : send_sel_q;
+  assign pull_next = (send_next && (w_level_next != W_FULL)) ? send_sel_next : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pull_q <= '0;
+    end else if (pull_q != pull_next) begin
+      pull_q <= pull_next;
+    end
   end
 
-  // Queue the data beats
-  assign w_in.data = data[send_client_q][DATA_W-1:AXI_STRB_W];
-  assign w_in.strb = data[send_client_q][AXI_STRB_W-1:0];
-  assign w_in.last = send_beat_q == send_len_q;
+  assign data_take = pull_q;
+
+  // Queue the data beats, selected by the one-hot burst client
+  always_comb begin
+    w_in = '0;
+    for (int unsigned c = 0; c < MM_CLIENTS; c++) begin
+      if (send_sel_q[c]) begin
+        {w_in.data, w_in.strb} = {w_in.data, w_in.strb} | data[c];
+      end
+    end
+    w_in.last = send_beat_q == send_len_q;
+  end
 
   mfrb_fifo #(
     .WIDTH($bits(w_entry_t)),
@@ -330,8 +367,9 @@ module mfrb_mm_wr
 
   assign busy = (|comb_busy) || !aw_empty || !order_empty || send_q || !w_empty || done_busy;
 
+  // The pull looks ahead at the data queue's room, so its ready is left to the checker
   logic unused_status;
-  assign unused_status = aw_full ^ order_full ^ w_full ^ (^aw_level) ^ (^order_level) ^ (^w_level) ^
+  assign unused_status = aw_full ^ order_full ^ w_full ^ w_in_ready ^ (^aw_level) ^ (^order_level) ^
                          (^desc_fill[MM_CLIENTS-1:1]);
 
 endmodule

@@ -153,4 +153,7 @@ module mfrb_mm_tb
     .m_axi_rready      (m_axi_rready)
   );
 
+  // Bind the write send checker
+  bind mfrb_mm_wr mfrb_mm_wr_chk u_mm_wr_chk (.*);
+
 endmodule
