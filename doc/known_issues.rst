@@ -296,11 +296,17 @@ Weaknesses
        pulses and does not separate zero-DM from the rest of the front end,
        nor the FDMT tracks from intermediate rounding and the companded code.
    * - memory manager write-data path
-     - The data-valid select of ``mfrb_mm_wr`` and the pop it returns make a
-       round trip between the central send logic and the five combiners, and
-       the pop drives the enables of each combiner's 576-bit output register.
-       It has not been timed after placement and is the likeliest next
-       limiting path of the unit.
+     - ``mfrb_mm_wr`` pulls write beats from the five combiners with a
+       registered one-hot pull and selects their data with a registered
+       one-hot client, so the data valid and the pop no longer make a round
+       trip between the send logic and a combiner in one cycle. The change
+       has not been placed (``make synth UNIT=mfrb_mm CONFIG=full``). Two
+       paths that cross the unit in one cycle remain. A combiner's registered
+       data valid reaches the push of the 577-bit write-data queue through the
+       five-way select, and the arbiter's grant returns to each combiner's
+       burst queue in the cycle in which that queue's valid reaches the
+       arbiter, where it loads a 34-bit head register. Which path limits the
+       unit after placement is not known.
    * - RFI ready path
      - ``rfi_ing_ready`` is combinational from the zero-DM beat compare, the
        worst path of ``mfrb_rfi`` before placement (+318 ps on the unplaced

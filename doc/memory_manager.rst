@@ -217,6 +217,19 @@ data beat is never earlier than the address of its burst. The data of the
 bursts follows the order of their addresses, and bursts are not interleaved.
 Back-to-back bursts are sent without a gap when their data is in the buffers.
 
+The send logic pulls each beat from the combiner of the burst in progress.
+The pull is a one-hot register, one bit per combiner, and it is decided one
+cycle ahead from the beats of the burst still to send, the beat taken in the
+current cycle and the level that the write-data queue will have in the next
+cycle. A combiner pops its data buffer on the pull alone. A beat is sent in a
+cycle in which the pull and the buffer's registered output valid are both
+high, and a pull that finds the buffer's output stage empty is repeated in the
+next cycle. The write data of the five combiners is selected by a second
+one-hot register that holds the client of the burst in progress. No signal
+therefore leaves a combiner and returns to it in the same cycle. The
+three-entry output stage of each data buffer acts as the skid stage, so a
+burst whose beats are in the buffer is still sent at one beat a cycle.
+
 Completion
 ~~~~~~~~~~
 
@@ -307,7 +320,10 @@ The checker ``mfrb_mm_chk`` is bound to ``mfrb_mm`` and checks the AXI4 manager
 rules on every channel, the burst shape, the read ID use, ``wlast``, the order
 of write data behind its address, the ``last`` flags of client read data, write
 completions against the responses of every earlier beat, the halt intake rule
-and the meaning of ``idle``.
+and the meaning of ``idle``. The checker ``mfrb_mm_wr_chk`` is bound to
+``mfrb_mm_wr`` and checks that a pull goes to one combiner at a time, only to
+the client of the burst in progress, and always finds room in the write-data
+queue.
 
 The read tracker is proved with SymbiYosys at 4 IDs by property-directed
 reachability (``abc pdr``), which is a full proof at that size and takes a few
