@@ -356,12 +356,17 @@ beam's ``Fb``. A trigger of the same beam one or two cycles behind takes the
 value from the decision or from the pending register.
 
 The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
-``CUTOUT_SLOTS``. It uses ``CUTOUT_RELEASE`` as the register shows it in the
-same cycle, so an admission in the cycle of a ``CUTOUT_RELEASE`` write sees the
-count before the write and the next cycle sees the new count. ``CUTOUT_SLOTS``
-is registered in the unit and takes effect one cycle later, which no admission
-can tell apart while the rule below on changing it is kept, because every slot
-is then free under both counts.
+``CUTOUT_SLOTS``. Both counts are registered in the unit, so the rule uses the
+values of the cycle before the decision and no port reaches the fill count,
+the slot pointer or the trigger record in one cycle. The register file loads
+``CUTOUT_RELEASE`` in the setup cycle of its write, a cycle ahead of the other
+registers, so the copy in the unit changes at the end of the access cycle. An
+admission in the access cycle of a ``CUTOUT_RELEASE`` write therefore sees the
+count before the write, and the next cycle sees the new count, as the
+interface specification requires. ``CUTOUT_SLOTS`` takes effect one cycle
+later than the register, which no admission can tell apart while the rule
+below on changing it is kept, because every slot is then free under both
+counts.
 
 The slot is taken from a ring pointer that counts admissions modulo
 ``CUTOUT_SLOTS`` and restarts at 0 when ``CUTOUT_SLOTS`` changes. It equals

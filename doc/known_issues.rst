@@ -269,11 +269,16 @@ Weaknesses
        before the history gained six stages. The document adds the six
        cycles per iteration by count, not by a new measurement.
    * - cut-out release count
-     - Admission still uses ``CUTOUT_RELEASE`` in the cycle it arrives,
-       because a slot counts as free from the cycle after the release write.
-       The path is an 8-bit subtract and a compare into the fill count, the
-       slot pointer and the admission record. Only ``CUTOUT_SLOTS`` is
-       registered in the unit.
+     - Admission now takes ``CUTOUT_RELEASE`` from a register in
+       ``mfrb_cutout``, as it takes ``CUTOUT_SLOTS``, so the 8-bit subtract
+       and compare no longer start at a port. To keep a released slot free
+       from the cycle after the access, the register file loads
+       ``CUTOUT_RELEASE`` in the setup cycle of its write. The changed unit
+       has not been synthesized or placed. A ``CUTOUT_RELEASE`` write whose
+       setup cycle falls in reset and whose access cycle follows the release
+       is not taken, while the other registers take such a write. The
+       interface specification does not say which is right, and no test
+       makes such a write.
    * - back-end testbench cut-out wait
      - The back-end testbench now counts a cut-out's wait only while its next
        chunk is not durable, as the DMA does, but it clears its count in any

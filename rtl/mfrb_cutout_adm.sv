@@ -90,6 +90,7 @@ module mfrb_cutout_adm
   logic         [   SLOT_W-1:0]            fill_q;
   logic         [   SLOT_W-1:0]            slot_ptr_q;
   logic         [  SLOTS_W-1:0]            slots_q;
+  logic         [   SLOT_W-1:0]            release_q;
   logic                                    pending_q;
   logic         [   BEAM_W-1:0]            pending_beam_q;
   logic         [    SEQ_W-1:0]            pending_finish_q;
@@ -218,9 +219,7 @@ module mfrb_cutout_adm
   assign in_time = prior_later ? in_time_prior : stage_q[6].in_time_end;
   assign finish = prior_later ? finish_from_prior : stage_q[6].finish_end;
 
-  // The release count is used in the cycle it arrives, because a slot counts as
-  // free from the cycle after its release write. The slot count is registered.
-  assign outstanding = fill_q - ctrl_adm_release;
+  assign outstanding = fill_q - release_q;
   assign slot_free = SLOTS_W'(outstanding) < slots_q;
   assign decide = stage_q[6].valid;
   assign admit = decide && in_time && slot_free && !ctrl_all_clear;
@@ -265,6 +264,18 @@ module mfrb_cutout_adm
       if (write_hit) begin
         finish_q[beam] <= pending_finish_q;
       end
+    end
+  end
+
+  // Register the release count
+  // The register file loads CUTOUT_RELEASE in the setup phase of its write, so
+  // this copy changes at the end of the access and a released slot is free
+  // from the next cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= '0;
+    end else if (release_q != ctrl_adm_release) begin
+      release_q <= ctrl_adm_release;
     end
   end
 

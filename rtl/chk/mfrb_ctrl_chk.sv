@@ -8,7 +8,12 @@ module mfrb_ctrl_chk
   input logic                                 rst_n,
   input logic                                 psel,
   input logic                                 penable,
+  input logic                                 pwrite,
+  input logic        [            31:0]       pwdata,
+  input logic        [             3:0]       pstrb,
   input logic                                 pready,
+  input logic        [  REG_ADDR_W-1:0]       word_addr,
+  input mem_cfg_t                             ctrl_all_mem_cfg,
   input logic                                 ctrl_all_halt,
   input logic                                 ctrl_all_clear,
   input cfg_commit_t                          ctrl_all_commit,
@@ -61,6 +66,14 @@ module mfrb_ctrl_chk
   // APB completes without wait states
   apb_ready :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
+
+  // A release count is out by the access cycle of its write
+  // The cut-out unit registers the count, and this keeps a released slot free
+  // from the cycle after the access.
+  release_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && pwrite && (word_addr == REG_CUTOUT_RELEASE) && pstrb[0] |->
+    ctrl_all_mem_cfg.cutout_release == pwdata[7:0]);
 
   // Valid banks have distinct ranks ordered by effective sample
   banks_unique :

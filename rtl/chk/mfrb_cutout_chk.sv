@@ -107,12 +107,11 @@ module mfrb_cutout_chk
   end
 
   // Every admission finds a released slot
-  // Admission takes the release count of its deciding cycle and the slot count of
-  // the cycle before.
+  // Admission takes both counts from the cycle before its decision.
   a_slot_free_at_admission :
   assert property (@(posedge clk) disable iff (!rst_n)
     queue_push |-> SLOTS_W'(SLOT_W'(dma_ctrl_fill - 1'b1 - $past(
-      ctrl_all_mem_cfg.cutout_release
+      ctrl_all_mem_cfg.cutout_release, 2
   ))) < $past(
       ctrl_all_mem_cfg.cutout_slots, 2
   ));
