@@ -116,6 +116,16 @@ module mfrb_cutout_chk
       ctrl_all_mem_cfg.cutout_slots, 2
   ));
 
+  // A refusal by the slot rule finds every slot taken
+  a_slot_taken_at_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_cq_adm_valid && dma_cq_adm_trigger.flags[TRIG_FLAG_NO_SLOT] |->
+    SLOTS_W'(SLOT_W'(dma_ctrl_fill - $past(
+      ctrl_all_mem_cfg.cutout_release, 2
+  ))) >= $past(
+      ctrl_all_mem_cfg.cutout_slots, 2
+  ));
+
   a_slot_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     queue_push |-> SLOTS_W'(queue_entry.slot) < ctrl_all_mem_cfg.cutout_slots);
