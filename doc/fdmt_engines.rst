@@ -325,6 +325,11 @@ writes zeros into the buffer for a sample below it. The output takes the leading
 The reader accepts the next block as soon as the previous one has formed its
 last request, so its requests run while the previous block still drains.
 
+The request register loads in four slices, each on its own copy of the empty
+flag, so the ring-state select that decides whether a request is formed
+drives only the valid flag. The copies carry a keep attribute, because
+synthesis would otherwise merge flops with equal inputs into one.
+
 ==================  =====  ===============================================
 Parameter           Value  Meaning
 ==================  =====  ===============================================

@@ -428,13 +428,18 @@ module mfrb_fdmt_reader
   end
 
   // Keep copies of the empty flag, one per slice of the request register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_empty_q <= '1;
-    end else if (ctrl_all_clear) begin
-      req_empty_q <= '1;
-    end else if (rq_form || req_take) begin
-      req_empty_q <= {LOAD_COPIES{!rq_form}};
+  // Each copy is its own kept flop, because synthesis merges flops with equal
+  // inputs and would put all four slices back on one flag.
+  for (genvar copy = 0; copy < LOAD_COPIES; copy++) begin : g_req_empty
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        req_empty_q[copy] <= 1'b1;
+      end else if (ctrl_all_clear) begin
+        req_empty_q[copy] <= 1'b1;
+      end else if (rq_form || req_take) begin
+        req_empty_q[copy] <= !rq_form;
+      end
     end
   end
 
