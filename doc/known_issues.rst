@@ -256,10 +256,15 @@ Weaknesses
        samples later, its detections at low trials can link both into one
        cluster, and only the brighter pulse is reported.
    * - FDMT reader request load
-     - The request register of ``mfrb_fdmt_reader`` now loads in four slices,
+     - The request register of ``mfrb_fdmt_reader`` loads in four slices,
        each on its own copy of the empty flag, so the ring-state select drives
-       only the valid flag. The reader has not been placed since, and
-       synthesis may merge the four copies into one flop.
+       only the valid flag. Yosys merged the four copies into one flop, so
+       each copy now has a keep attribute. A Yosys synthesis of the reader
+       alone at the four-beam full size (the flow's frontend options, generic
+       synthesis without ABC and mapping to the ASAP7 flops, run outside
+       ``make synth``) left one flop on the copies before the change and four
+       after it, each on the enable of its own slice. The reader has not been
+       placed since.
    * - on-chip history macro view
      - No simulation runs the history with the ASAP7 macro models. Lint
        covers that view, and every test runs the flop-array model of
