@@ -256,10 +256,15 @@ Weaknesses
        samples later, its detections at low trials can link both into one
        cluster, and only the brighter pulse is reported.
    * - FDMT reader request load
-     - The request register of ``mfrb_fdmt_reader`` now loads in four slices,
+     - The request register of ``mfrb_fdmt_reader`` loads in four slices,
        each on its own copy of the empty flag, so the ring-state select drives
-       only the valid flag. The reader has not been placed since, and
-       synthesis may merge the four copies into one flop.
+       only the valid flag. Yosys merged the four copies into one flop, so
+       each copy now has a keep attribute. A Yosys synthesis of the reader
+       alone at the four-beam full size (the flow's frontend options, generic
+       synthesis without ABC and mapping to the ASAP7 flops, run outside
+       ``make synth``) left one flop on the copies before the change and four
+       after it, each on the enable of its own slice. The reader has not been
+       placed since.
    * - on-chip history macro view
      - No simulation runs the history with the ASAP7 macro models. Lint
        covers that view, and every test runs the flop-array model of
@@ -269,11 +274,16 @@ Weaknesses
        before the history gained six stages. The document adds the six
        cycles per iteration by count, not by a new measurement.
    * - cut-out release count
-     - Admission still uses ``CUTOUT_RELEASE`` in the cycle it arrives,
-       because a slot counts as free from the cycle after the release write.
-       The path is an 8-bit subtract and a compare into the fill count, the
-       slot pointer and the admission record. Only ``CUTOUT_SLOTS`` is
-       registered in the unit.
+     - Admission now takes ``CUTOUT_RELEASE`` from a register in
+       ``mfrb_cutout``, as it takes ``CUTOUT_SLOTS``, so the 8-bit subtract
+       and compare no longer start at a port. To keep a released slot free
+       from the cycle after the access, the register file loads
+       ``CUTOUT_RELEASE`` in the setup cycle of its write. The changed unit
+       has not been synthesized or placed. A ``CUTOUT_RELEASE`` write whose
+       setup cycle falls in reset and whose access cycle follows the release
+       is not taken, while the other registers take such a write. The
+       interface specification does not say which is right, and no test
+       makes such a write.
    * - back-end testbench cut-out wait
      - The back-end testbench now counts a cut-out's wait only while its next
        chunk is not durable, as the DMA does, but it clears its count in any
@@ -296,11 +306,17 @@ Weaknesses
        pulses and does not separate zero-DM from the rest of the front end,
        nor the FDMT tracks from intermediate rounding and the companded code.
    * - memory manager write-data path
-     - The data-valid select of ``mfrb_mm_wr`` and the pop it returns make a
-       round trip between the central send logic and the five combiners, and
-       the pop drives the enables of each combiner's 576-bit output register.
-       It has not been timed after placement and is the likeliest next
-       limiting path of the unit.
+     - ``mfrb_mm_wr`` pulls write beats from the five combiners with a
+       registered one-hot pull and selects their data with a registered
+       one-hot client, so the data valid and the pop no longer make a round
+       trip between the send logic and a combiner in one cycle. The change
+       has not been placed (``make synth UNIT=mfrb_mm CONFIG=full``). Two
+       paths that cross the unit in one cycle remain. A combiner's registered
+       data valid reaches the push of the 577-bit write-data queue through the
+       five-way select, and the arbiter's grant returns to each combiner's
+       burst queue in the cycle in which that queue's valid reaches the
+       arbiter, where it loads a 34-bit head register. Which path limits the
+       unit after placement is not known.
    * - RFI ready path
      - ``rfi_ing_ready`` is combinational from the zero-DM beat compare, the
        worst path of ``mfrb_rfi`` before placement (+318 ps on the unplaced

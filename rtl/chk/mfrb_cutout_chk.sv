@@ -107,13 +107,22 @@ module mfrb_cutout_chk
   end
 
   // Every admission finds a released slot
-  // Admission takes the release count of its deciding cycle and the slot count of
-  // the cycle before.
+  // Admission takes both counts from the cycle before its decision.
   a_slot_free_at_admission :
   assert property (@(posedge clk) disable iff (!rst_n)
     queue_push |-> SLOTS_W'(SLOT_W'(dma_ctrl_fill - 1'b1 - $past(
-      ctrl_all_mem_cfg.cutout_release
+      ctrl_all_mem_cfg.cutout_release, 2
   ))) < $past(
+      ctrl_all_mem_cfg.cutout_slots, 2
+  ));
+
+  // A refusal by the slot rule finds every slot taken
+  a_slot_taken_at_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_cq_adm_valid && dma_cq_adm_trigger.flags[TRIG_FLAG_NO_SLOT] |->
+    SLOTS_W'(SLOT_W'(dma_ctrl_fill - $past(
+      ctrl_all_mem_cfg.cutout_release, 2
+  ))) >= $past(
       ctrl_all_mem_cfg.cutout_slots, 2
   ));
 
