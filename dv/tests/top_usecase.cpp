@@ -1004,6 +1004,110 @@ void test_cutouts(TopHarness& h) {
   h.check(bench.count(Record::kCutout) > 0, "no cut-out completed");
 }
 
+// Repeating dispersed interferer in one beam, with real pulses behind it
+void test_interferer(TopHarness& h) {
+  // A short window limit gives several closings within the run. The time
+  // link keeps its reset value of 64, above the interferer's period.
+  constexpr uint32_t kWindow = 256;
+  constexpr uint32_t kPeriod = 40;
+  constexpr uint32_t kRepeats = 40;
+  constexpr uint32_t kTrial = 40;
+  constexpr uint32_t kNear = 24;
+  // A closing block ends at most one pass-0 block after the block before it,
+  // whose watermark lies at most 127 samples behind its end
+  constexpr uint32_t kSpanLimit = kWindow + 127 + 32;
+
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({{MFRB_SH_CLUS_WINDOW, kWindow}, {MFRB_SH_RATE, 0x00400040}});
+  std::mt19937_64 rng(h.seed() * 53 + 23);
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t delays = h.model.sizes().num_delays;
+  const uint32_t noisy = uint32_t(h.seed() % beams);
+
+  // Place the interferer after the row warm-up
+  uint64_t start = bench.next_seq + warm_up(h);
+  for (uint32_t k = 0; k < kRepeats; k++) {
+    bench.add(noisy, start + uint64_t(k) * kPeriod, kTrial, 2, raw_amplitude(h, 20, 2), false);
+  }
+  uint64_t end = start + uint64_t(kRepeats) * kPeriod;
+
+  // Place pass-1 pulses inside its span and one pulse in each other beam
+  std::vector<uint32_t> real;
+  for (uint32_t k = 0; k < 3; k++) {
+    uint32_t trial = draw_trial(rng, 1, delays);
+    uint64_t arrival = start + 300 + 400 * uint64_t(k);
+    real.push_back(bench.add(noisy, arrival, trial, 4, raw_amplitude(h, 40, 4), false).id);
+  }
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    if (beam == noisy) continue;
+    uint32_t trial = draw_trial(rng, 0, delays);
+    real.push_back(bench.add(beam, start + 500 + 100 * beam, trial, 2, raw_amplitude(h, 30, 2),
+                             false).id);
+  }
+  h.progress("interferer in beam %u at trial %u every %u samples from %llu to %llu, window %u, "
+             "%zu real pulses",
+             noisy, kTrial, kPeriod, (unsigned long long)start, (unsigned long long)end, kWindow,
+             real.size());
+  bench.feed_to_end(400);
+  bench.settle();
+  bench.compare(true);
+
+  // Interferer clusters close by the window limit and stay within its span
+  uint32_t windowed = 0;
+  uint32_t interferer = 0;
+  for (const Taken& t : bench.taken) {
+    const Record& r = t.record;
+    if (r.kind() != Record::kCandidate || r.beam() != noisy) continue;
+    uint32_t trial = uint32_t(bits(r.words[1], 52, 12));
+    if (trial + kNear < kTrial || trial > kTrial + kNear) continue;
+    interferer++;
+    uint32_t flags = uint32_t(bits(r.words[1], 8, 8));
+    uint64_t first = bits(r.words[2], 0, 48);
+    uint64_t last = bits(r.words[3], 0, 48);
+    windowed += (flags >> 2) & 1;
+    h.progress("interferer candidate: peak %llu, span %llu to %llu (%llu samples), %u members, "
+               "flags 0x%x",
+               (unsigned long long)r.seq(), (unsigned long long)first, (unsigned long long)last,
+               (unsigned long long)(last - first), uint32_t(bits(r.words[1], 16, 16)), flags);
+    h.check(last - first <= kSpanLimit, "interferer cluster spans %llu samples, limit %u",
+            (unsigned long long)(last - first), kSpanLimit);
+  }
+  uint32_t expected = uint32_t((end - start) / kSpanLimit) - 1;
+  h.progress("%u interferer candidates, %u closed by the window limit (at least %u expected)",
+             interferer, windowed, expected);
+  h.check(windowed >= expected, "%u interferer clusters closed by the window limit, expected %u",
+          windowed, expected);
+
+  // Real pulses come out within the window plus the trigger latency limit
+  uint64_t worst = 0;
+  for (uint32_t id : real) {
+    const Pulse& p = bench.pulses[id];
+    const Taken* found = nullptr;
+    for (const Taken& t : bench.taken) {
+      uint32_t trial = uint32_t(bits(t.record.words[1], 52, 12));
+      if (t.record.kind() == Record::kCandidate && Bench::near(p, t.record) &&
+          trial + kNear >= p.trial && trial <= p.trial + kNear) {
+        found = &t;
+        break;
+      }
+    }
+    h.check(found != nullptr, "pulse %u in beam %u at trial %u: no candidate", p.id, p.beam,
+            p.trial);
+    if (!found) continue;
+    int64_t latency = seq_diff(found->newest, p.tail());
+    worst = std::max<uint64_t>(worst, uint64_t(std::max<int64_t>(latency, 0)));
+    h.progress("pulse %u beam %u trial %u: candidate at trial %llu, %lld periods after the tail",
+               p.id, p.beam, p.trial, (unsigned long long)bits(found->record.words[1], 52, 12),
+               (long long)latency);
+    h.check(latency <= int64_t(kWindow + kLatencyLimit),
+            "pulse %u: candidate %lld periods after the tail, limit %u", p.id, (long long)latency,
+            kWindow + kLatencyLimit);
+  }
+  h.progress("real pulses: worst candidate latency %llu periods (limit %u)",
+             (unsigned long long)worst, kWindow + kLatencyLimit);
+}
+
 // Hard reset with reads outstanding and a write burst open
 void hard_reset_in_traffic(TopHarness& h, Bench& bench) {
   h.progress("traffic until reads are outstanding and a write burst is open");
@@ -1189,6 +1293,8 @@ const std::vector<TestEntry>& usecase_test_list() {
       {"uc_cutouts", "trigger latency and cut-outs, the largest in every beam at once",
        test_cutouts},
       {"uc_reset_traffic", "hard reset and search reset under full traffic", test_reset_traffic},
+      {"uc_interferer", "a repeating interferer held to the cluster window, pulses behind it",
+       test_interferer},
   };
   return tests;
 }
