@@ -95,7 +95,11 @@ Features not built or not measured
        ``regs_ring_overrun`` hold read data on purpose, and its bound of 6,640
        cycles is not a hard limit for the testbench memory model, which picks
        among due reads at random. The ring pointer invariants read flops of
-       ``mfrb_ring_track`` by hierarchical name.
+       ``mfrb_ring_track`` by hierarchical name. The ring pointer proof holds
+       for the tracker at 5-bit positions and a ring of 8 with the harness's
+       limits on waiting, gapped and in-flight samples, which are smaller
+       than the writer's. The top-level tests check the same properties on
+       the writer of the small configuration, with 48-bit positions.
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` only, which passes. No other
        unit has been routed, and no unit has been routed at the reduced sizes.

@@ -2101,15 +2101,18 @@ The same properties run as concurrent assertions in the Verilator tests.
        in the memory manager testbench only
    * - ``ring_ptr``
      - ``a_durable_complete``, ``a_durable_forward``, ``a_valid_from_forward``
-       and ``a_valid_from_cover`` of ``mfrb_ring_writer_chk``
+       and ``a_valid_from_cover`` of ``mfrb_ring_writer_chk``, and
+       ``a_durable_known`` and ``a_valid_from_known`` of
+       ``mfrb_ring_track_chk``
    * - ``ring_overrun``
      - ``mfrb_ring_track_chk`` (the overrun property and the proof's
        assumption on resynchronization)
    * - ``fdmt_ring``
      - ``mfrb_fdmt_off_chk``
 
-Note that the rule of ``ring_ptr`` that ``durable`` and ``valid_from`` never
-pass the written position has no assertion in simulation.
+``mfrb_ring_track_chk`` follows the written position from the tracker's
+inputs, as the proof harness does, so the rule that ``durable`` and
+``valid_from`` never pass it is checked in every top-level test.
 
 Read progress in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -43,6 +43,7 @@ module mfrb_ring_track_chk #(
   logic             moved_guard_q;
   logic [POS_W-1:0] valid_from_q;
   logic             expect_q;
+  logic [POS_W-1:0] known_q;
 
   // Keep explicit previous values, because the tracker sits in a generate
   // loop and $past there reads the first instance
@@ -63,6 +64,27 @@ module mfrb_ring_track_chk #(
           (ahead < HALF);
     end
   end
+
+  // Follow one past the newest sample handed to the writer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known_q <= '0;
+    end else if (ctrl_all_clear) begin
+      known_q <= '0;
+    end else if (pack_trk_resync) begin
+      known_q <= pack_trk_seq;
+    end else if (pack_trk_live || pack_trk_gap) begin
+      known_q <= pack_trk_next;
+    end
+  end
+
+  // Durable and valid_from never pass the written position
+  a_durable_known :
+  assert property (@(posedge clk) disable iff (!rst_n) checked_q |-> (known_q - trk_durable) < HALF);
+
+  a_valid_from_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    checked_q |-> (known_q - trk_valid_from) < HALF);
 
   // The packer never resynchronizes a ring while it issues its first write
   a_resync_alone :
