@@ -6,8 +6,9 @@ requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
 reading of the first landed RTL added R7 to R10, and later tests and probes
-added R11 to R17. A covering test that has not been written yet is said to be
-missing.
+added R11 to R17. Every row names tests that pass in ``make test`` or
+``make formal``. Where a figure also comes from a run outside CI that was
+shortened or not made, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -35,26 +36,34 @@ missing.
        30,720 budget, and a second statistics pass doubles it.
      - serious
      - Four channels a cycle, one spectrum held locally for zero-DM.
-     - ``fe_common_gap`` checks the input FIFO high-water mark. The per-period
-       figure of the full acceptance run is not measured yet.
+     - ``fe_common_gap`` checks the input FIFO high-water mark during a gap in
+       every beam. At 32 beams, ``accept_throughput`` of ``make accept``
+       measured 20,736 cycles a period over a window of 128 periods, not over
+       the 1,024 periods of the requirements (see the known issues).
    * - 3
      - Linear 8-bit ring words clip a width-1 pulse of S/N 100 at about 62.
      - serious
      - Companded byte code for the FDMT rings and the plane.
      - ``fdmt_model`` (codes beyond the linear range and saturation, full
        configuration), ``fdmt_basic`` with the pass-0 NumPy track-sum check,
-       ``fdmt_full_rows`` (saturated codes at full size) and
-       ``search_fidelity`` (pulses up to S/N 200), which fails for other
-       reasons (see the known issues).
+       ``fdmt_full_rows`` (saturated codes at full size), ``search_fidelity``
+       (pulses up to S/N 200 against the NumPy ideal) and ``search_bright``
+       (pulses that drive every channel of their track to full scale).
    * - 4
      - 32 maximum cut-outs at 0.5 GB/s are overwritten by the ring before they
        are copied.
      - serious
      - 2 GB/s guarantee for the cut-out DMA, admission counted in periods,
        refusals flagged and counted, DMA position checked.
-     - ``mm_share``, ``mm_fill``, ``be_cutout`` (admission by both rules) and
-       ``search_storm_flood`` (cut-outs compared byte for byte at the top).
-       The broadband pulse in every beam is not run yet.
+     - ``mm_share``, ``mm_fill``, ``be_cutout`` (admission by both rules,
+       refusals flagged and counted), ``search_storm_flood`` and
+       ``uc_cutouts``. ``uc_cutouts`` sends a pulse at the top trial in every
+       beam at once, compares every completed cut-out byte for byte with the
+       model and checks that each of these longest requests is admitted or
+       flagged as refused. In the small configuration all four are admitted,
+       so refusals are checked in ``be_cutout`` only. ``a_overtaken_flagged``
+       of ``mfrb_cutout_chk`` checks the DMA's read position in every
+       top-level test.
    * - 5
      - One pending configuration set is applied to a lagging pass-2 block
        with the wrong values, and a second commit is lost.
@@ -62,24 +71,29 @@ missing.
      - Four banks with effective sequence numbers, bank chosen per sample,
        refused commits reported.
      - ``fe_reconfig``, ``fe_commit_race``, ``fe_commit_live`` (commits under
-       full traffic), ``fdmt_passes`` and ``fdmt_top_pass_enable``.
+       full traffic), ``fdmt_passes``, ``fdmt_top_pass_enable``, and
+       ``uc_reconfig`` and ``uc_reconfig_no_zdm`` (masks, thresholds, a pass
+       enable and injector programs changed inside pulses, one refused
+       commit, every record compared with the model).
    * - 6
      - After a hard reset under traffic stale read beats and a half-sent write
        burst corrupt the memory port, and statistics start from random SRAM.
      - serious
      - ``rst_n`` also resets the memory port, search reset drains first,
        statistics carry valid bits and seeds.
-     - ``mm_reset``, ``fe_hard_reset``, ``fe_search_reset`` and
-       ``fdmt_top_hard_reset``; every test starts from random initial state.
+     - ``mm_reset``, ``fe_hard_reset``, ``fe_search_reset``,
+       ``fdmt_top_hard_reset`` and ``uc_reset_traffic`` (both resets with
+       reads outstanding and a write burst open). Every test starts from
+       random initial state.
    * - 7
      - A full cluster table with release held for time order stalls the trial
        unit and hangs the search.
      - serious
      - Evict the cluster with the smallest peak, floor per beam, release never
        waits on the output, triggers dropped and counted too.
-     - ``be_flood`` on the back end alone and ``search_storm_flood`` at the
-       top (flood in every beam, output held, time-order checker, drop
-       counters against the model).
+     - ``be_flood`` on the back end alone, and ``search_storm_flood`` and
+       ``uc_bad_input`` at the top (storms and a flood in every beam, output
+       held, time-order checker, drop counters against the model).
    * - 8
      - A ring row with lags 63 to 65 needs three tile slots.
      - moderate
@@ -90,8 +104,10 @@ missing.
      - The plan's history and SRAM figures were wrong and close to 4 MiB.
      - moderate
      - Exact history table and SRAM budget per unit in *FDMT formulation*.
-     - ``fdmt_ref`` checks the table figures. Macro bits per unit from
-       ``make synth`` are not reported yet.
+     - ``fdmt_ref`` checks the history table and the SRAM budget tables of
+       *FDMT formulation* against their generator, and the macro use of the
+       history. ``make synth`` reports each unit's macro count, but no run
+       compares the macro bits of every unit with the budget.
    * - R1
      - One packet with a flipped high sequence bit resynchronizes its beam far
        ahead, every later packet reads as old, and lag fill floods the other
@@ -138,8 +154,11 @@ missing.
      - moderate
      - A cluster also closes at its first sample plus a window limit, and
        closed clusters wait only for open ones with earlier peaks.
-     - Implemented in the cluster unit. A periodic interferer test is not
-       written yet.
+     - ``uc_interferer``. A dispersed pulse repeats every 40 samples for 1,600
+       samples in one beam, with ``SH_CLUS_WINDOW`` at 256. Every record
+       equals the model, the interferer's clusters close with the window
+       flag and span at most 415 samples, and pulses at other trials of that
+       beam leave within 768 periods of their tail.
    * - R6
      - The cut-out DMA wraps onto a slot that software is still reading.
      - moderate

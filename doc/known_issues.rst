@@ -67,6 +67,11 @@ Features not built or not measured
        read burst of 14.96 beats. Those windows cover the start-up after the
        epoch, before pass 2 reports, so they are not steady-state figures,
        and no trigger latency exists at 32 beams.
+   * - SRAM budget per unit
+     - ``make synth`` reports each unit's macro count, but no run compares
+       the macro bits of the synthesized units with the SRAM budget of *FDMT
+       formulation*. ``fdmt_ref`` checks the budget against its generator and
+       the macro use of the FDMT history only.
    * - CI time
      - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
        beside a placement and other builds, above the 30 minutes aimed at.

@@ -397,6 +397,17 @@ the rings, counters and records of each test are compared with the model.
        that intake resumes after the search reset. Records are compared
        before each reset and in full after both.
      - *Interface specification*: Hard reset, Search reset
+   * - ``uc_interferer``
+     - a dispersed pulse at trial 40 every 40 samples for 1,600 samples in one
+       beam, below the time link of 64, with ``SH_CLUS_WINDOW`` at 256, three
+       pass-1 pulses inside its span in that beam and one pulse in each other
+       beam. Every record is compared with the model. Every interferer
+       cluster must span at most 415 samples (the window, plus 127 for the
+       watermark behind the block end, plus one pass-0 block), at least two
+       must close with the window flag, and every pulse must leave as a
+       candidate within 768 periods of its tail (the window plus the trigger
+       latency limit).
+     - *Back-end rules*: Cluster closing and release
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other
        values, every read-write register written with all ones, all zeros,
@@ -523,6 +534,13 @@ The use-case tests gave these figures with seed 1.
        last ``CONTROL`` read that still showed it busy, which the register
        timing allows. 4 candidates, 4 triggers and 4 completions equal the
        model after both resets, and all 4 pulses were found.
+     - pass
+   * - ``uc_interferer``
+     - The interferer in beam 1 left 5 candidates. Four closed by the window
+       limit with spans of 279 to 366 samples, and the last closed by the
+       time link after the interferer stopped. The six pulses left 103 to 250
+       periods after their tail. 11 candidates, 11 triggers, 11 completions,
+       161,472 cut-out bytes and 1,299,200 ring bytes equal the model.
      - pass
 
 The register and reset tests gave these figures with seed 1.
