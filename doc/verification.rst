@@ -521,9 +521,9 @@ The use-case tests gave these figures with seed 1.
        the model.
      - pass
    * - ``uc_cutouts``
-     - The trigger latency is 140 periods on average and 200 at worst over 16
+     - The trigger latency is 142 periods on average and 201 at worst over 16
        pulses, with the input paced at 300 cycles a period. The four longest
-       spans were admitted together, and 417,024 cut-out bytes equal the
+       spans were admitted together, and 417,600 cut-out bytes equal the
        model's pass-0 ring.
      - pass
    * - ``uc_reset_traffic``
