@@ -239,8 +239,13 @@ Weaknesses
    * - ideal S/N of smeared pulses
      - The ideal uses a boxcar of the true width on a pulse smeared within
        each channel, so narrow pass-2 pulses are reported at up to 1.57 of it.
+   * - cut-out refusals at the top
+     - In ``uc_cutouts`` the four longest requests of the small configuration
+       are all admitted, so no top-level test sees a cut-out refused by the
+       time rule. ``be_cutout`` checks both admission rules on the back end
+       alone.
    * - cut-out bandwidth at the top
-     - ``regs_cutout_bandwidth`` sees the DMA at 0.100 beats a cycle during a
+     - ``regs_cutout_bandwidth`` sees the DMA at 0.102 beats a cycle during a
        gap fill, but the memory model never saturates the port, so the
        guarantee itself is tested only in ``mm_fill``.
    * - counter saturation at the top

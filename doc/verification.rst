@@ -606,10 +606,11 @@ The register and reset tests gave these figures with seed 1.
      - about 2.1 million cycles with no error
      - pass
    * - ``regs_cutout_bandwidth``
-     - 1,104 beats read and 1,100 written by the DMA in 11,008 cycles of the
-       fill (0.100 a cycle, 1.9 times 2 GB/s) with cut-outs queued
-       throughout, 5,437 beats written by the ring writer; no input stall
-       and a FIFO high-water mark of 67 with a period every 1,600 cycles
+     - 1,128 beats read and 1,124 written by the DMA in 11,008 cycles of the
+       fill (0.1025 and 0.1021 a cycle, about twice 2 GB/s) with cut-outs
+       queued throughout, 5,497 beats written by the ring writer, no input
+       stall and a FIFO high-water mark of 53 with a period every 1,600
+       cycles
      - pass
 
 The cut-out guarantee of *Memory manager* holds while the DMA has a burst
