@@ -1053,7 +1053,7 @@ void test_interferer(TopHarness& h) {
   bench.settle();
   bench.compare(true);
 
-  // Interferer clusters close by the window limit and stay within its span
+  // Check the interferer's clusters against the window limit
   uint32_t windowed = 0;
   uint32_t interferer = 0;
   for (const Taken& t : bench.taken) {
@@ -1079,7 +1079,7 @@ void test_interferer(TopHarness& h) {
   h.check(windowed >= expected, "%u interferer clusters closed by the window limit, expected %u",
           windowed, expected);
 
-  // Real pulses come out within the window plus the trigger latency limit
+  // Check that the pulses leave within the window plus the latency limit
   uint64_t worst = 0;
   for (uint32_t id : real) {
     const Pulse& p = bench.pulses[id];
