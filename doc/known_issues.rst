@@ -337,5 +337,5 @@ Weaknesses
        full-size runs outside CI exercise it, and they do not measure
        coverage.
    * - long groups without coverage
-     - The 13 longest top-level groups run on the normal harness in CI to
+     - The 14 longest top-level groups run on the normal harness in CI to
        keep its time, so their coverage is not counted.

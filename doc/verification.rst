@@ -2486,8 +2486,9 @@ layout: ``make elab-small`` took 339 s of CPU time and 2.7 GB, the normal
 top-level harness 286 s of CPU time to build and the coverage harness 427 s,
 and the coverage harness ran its tests 1.59 times as long as the normal one
 (``fe_common_gap`` 44.1 s against 27.7 s, ``fdmt_top_resync`` 17.8 s against
-11.2 s, both pairs run side by side). The 13 long groups of
-``dv/cov/skip.txt`` (about 1,630 s) stay on the normal harness.
+11.2 s, both pairs run side by side). The 14 long groups of
+``dv/cov/skip.txt`` stay on the normal harness. The 13 of them that CI has
+timed take about 1,630 s, and ``uc_interferer`` has no CI time yet.
 
 .. list-table::
    :header-rows: 1
