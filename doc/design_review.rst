@@ -156,9 +156,10 @@ shortened or not made, the row says so.
        closed clusters wait only for open ones with earlier peaks.
      - ``uc_interferer``. A dispersed pulse repeats every 40 samples for 1,600
        samples in one beam, with ``SH_CLUS_WINDOW`` at 256. Every record
-       equals the model, the interferer's clusters close with the window
-       flag and span at most 415 samples, and pulses at other trials of that
-       beam leave within 768 periods of their tail.
+       equals the model. While the interferer lasts, its clusters close with
+       the window flag, every one of them spans at most 415 samples, and
+       pulses at other trials of that beam leave within 768 periods of their
+       tail.
    * - R6
      - The cut-out DMA wraps onto a slot that software is still reading.
      - moderate
