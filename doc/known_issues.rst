@@ -67,6 +67,11 @@ Features not built or not measured
        read burst of 14.96 beats. Those windows cover the start-up after the
        epoch, before pass 2 reports, so they are not steady-state figures,
        and no trigger latency exists at 32 beams.
+   * - SRAM budget per unit
+     - ``make synth`` reports each unit's macro count, but no run compares
+       the macro bits of the synthesized units with the SRAM budget of *FDMT
+       formulation*. ``fdmt_ref`` checks the budget against its generator and
+       the macro use of the FDMT history only.
    * - CI time
      - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
        beside a placement and other builds, above the 30 minutes aimed at.
@@ -95,7 +100,11 @@ Features not built or not measured
        ``regs_ring_overrun`` hold read data on purpose, and its bound of 6,640
        cycles is not a hard limit for the testbench memory model, which picks
        among due reads at random. The ring pointer invariants read flops of
-       ``mfrb_ring_track`` by hierarchical name.
+       ``mfrb_ring_track`` by hierarchical name. The ring pointer proof holds
+       for the tracker at 5-bit positions and a ring of 8 with the harness's
+       limits on waiting, gapped and in-flight samples, which are smaller
+       than the writer's. The top-level tests check the same properties on
+       the writer of the small configuration, with 48-bit positions.
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` only, which passes. No other
        unit has been routed, and no unit has been routed at the reduced sizes.
@@ -230,8 +239,13 @@ Weaknesses
    * - ideal S/N of smeared pulses
      - The ideal uses a boxcar of the true width on a pulse smeared within
        each channel, so narrow pass-2 pulses are reported at up to 1.57 of it.
+   * - cut-out refusals at the top
+     - In ``uc_cutouts`` the four longest requests of the small configuration
+       are all admitted, so no top-level test sees a cut-out refused by the
+       time rule. ``be_cutout`` checks both admission rules on the back end
+       alone.
    * - cut-out bandwidth at the top
-     - ``regs_cutout_bandwidth`` sees the DMA at 0.100 beats a cycle during a
+     - ``regs_cutout_bandwidth`` sees the DMA at 0.102 beats a cycle during a
        gap fill, but the memory model never saturates the port, so the
        guarantee itself is tested only in ``mm_fill``.
    * - counter saturation at the top
@@ -339,5 +353,5 @@ Weaknesses
        full-size runs outside CI exercise it, and they do not measure
        coverage.
    * - long groups without coverage
-     - The 13 longest top-level groups run on the normal harness in CI to
+     - The 14 longest top-level groups run on the normal harness in CI to
        keep its time, so their coverage is not counted.

@@ -397,6 +397,17 @@ the rings, counters and records of each test are compared with the model.
        that intake resumes after the search reset. Records are compared
        before each reset and in full after both.
      - *Interface specification*: Hard reset, Search reset
+   * - ``uc_interferer``
+     - a dispersed pulse at trial 40 every 40 samples for 1,600 samples in one
+       beam, below the time link of 64, with ``SH_CLUS_WINDOW`` at 256, three
+       pass-1 pulses inside its span in that beam and one pulse in each other
+       beam. Every record is compared with the model. Every interferer
+       cluster must span at most 415 samples (the window, plus 127 for the
+       watermark behind the block end, plus one pass-0 block), at least two
+       must close with the window flag, and every pulse must leave as a
+       candidate within 768 periods of its tail (the window plus the trigger
+       latency limit).
+     - *Back-end rules*: Cluster closing and release
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other
        values, every read-write register written with all ones, all zeros,
@@ -510,9 +521,9 @@ The use-case tests gave these figures with seed 1.
        the model.
      - pass
    * - ``uc_cutouts``
-     - The trigger latency is 140 periods on average and 200 at worst over 16
+     - The trigger latency is 142 periods on average and 201 at worst over 16
        pulses, with the input paced at 300 cycles a period. The four longest
-       spans were admitted together, and 417,024 cut-out bytes equal the
+       spans were admitted together, and 417,600 cut-out bytes equal the
        model's pass-0 ring.
      - pass
    * - ``uc_reset_traffic``
@@ -523,6 +534,13 @@ The use-case tests gave these figures with seed 1.
        last ``CONTROL`` read that still showed it busy, which the register
        timing allows. 4 candidates, 4 triggers and 4 completions equal the
        model after both resets, and all 4 pulses were found.
+     - pass
+   * - ``uc_interferer``
+     - The interferer in beam 1 left 5 candidates. Four closed by the window
+       limit with spans of 279 to 366 samples, and the last closed by the
+       time link after the interferer stopped. The six pulses left 103 to 250
+       periods after their tail. 11 candidates, 11 triggers, 11 completions,
+       161,472 cut-out bytes and 1,299,200 ring bytes equal the model.
      - pass
 
 The register and reset tests gave these figures with seed 1.
@@ -588,10 +606,11 @@ The register and reset tests gave these figures with seed 1.
      - about 2.1 million cycles with no error
      - pass
    * - ``regs_cutout_bandwidth``
-     - 1,104 beats read and 1,100 written by the DMA in 11,008 cycles of the
-       fill (0.100 a cycle, 1.9 times 2 GB/s) with cut-outs queued
-       throughout, 5,437 beats written by the ring writer; no input stall
-       and a FIFO high-water mark of 67 with a period every 1,600 cycles
+     - 1,128 beats read and 1,124 written by the DMA in 11,008 cycles of the
+       fill (0.1025 and 0.1021 a cycle, about twice 2 GB/s) with cut-outs
+       queued throughout, 5,497 beats written by the ring writer, no input
+       stall and a FIFO high-water mark of 53 with a period every 1,600
+       cycles
      - pass
 
 The cut-out guarantee of *Memory manager* holds while the DMA has a burst
@@ -2101,15 +2120,18 @@ The same properties run as concurrent assertions in the Verilator tests.
        in the memory manager testbench only
    * - ``ring_ptr``
      - ``a_durable_complete``, ``a_durable_forward``, ``a_valid_from_forward``
-       and ``a_valid_from_cover`` of ``mfrb_ring_writer_chk``
+       and ``a_valid_from_cover`` of ``mfrb_ring_writer_chk``, and
+       ``a_durable_known`` and ``a_valid_from_known`` of
+       ``mfrb_ring_track_chk``
    * - ``ring_overrun``
      - ``mfrb_ring_track_chk`` (the overrun property and the proof's
        assumption on resynchronization)
    * - ``fdmt_ring``
      - ``mfrb_fdmt_off_chk``
 
-Note that the rule of ``ring_ptr`` that ``durable`` and ``valid_from`` never
-pass the written position has no assertion in simulation.
+``mfrb_ring_track_chk`` follows the written position from the tracker's
+inputs, as the proof harness does, so the rule that ``durable`` and
+``valid_from`` never pass it is checked in every top-level test.
 
 Read progress in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2464,8 +2486,9 @@ layout: ``make elab-small`` took 339 s of CPU time and 2.7 GB, the normal
 top-level harness 286 s of CPU time to build and the coverage harness 427 s,
 and the coverage harness ran its tests 1.59 times as long as the normal one
 (``fe_common_gap`` 44.1 s against 27.7 s, ``fdmt_top_resync`` 17.8 s against
-11.2 s, both pairs run side by side). The 13 long groups of
-``dv/cov/skip.txt`` (about 1,630 s) stay on the normal harness.
+11.2 s, both pairs run side by side). The 14 long groups of
+``dv/cov/skip.txt`` stay on the normal harness. The 13 of them that CI has
+timed take about 1,630 s, and ``uc_interferer`` has no CI time yet.
 
 .. list-table::
    :header-rows: 1
