@@ -125,17 +125,15 @@ Timing and area
      - State
    * - units that miss timing
      - After placement at the slow corner (``make synth``), the earlier
-       ``mfrb_mm`` missed by 261.1 ps and the earlier ``mfrb_trial_stats`` by
-       745.1 ps, on wires from one register to many RAM macros. Both now use
+       ``mfrb_mm`` missed by 261.1 ps on wires from one register to many RAM
+       macros. Its reorder buffer now sits behind a registered read request on
        the pipelined RAM wrapper (inputs registered per group of up to eight
        macros, read data registered beside each group and selected in a
-       second register): the reorder buffer behind a registered read request
-       with each client's write beat registered before its combiner, and the
-       row statistics in four parts with a request register each. Neither
-       changed unit has been placed, because one layout runs at a time on the
-       machine and the slot was taken for the whole run
-       (``make synth UNIT=mfrb_mm CONFIG=full``,
-       ``make synth UNIT=mfrb_trial_stats CONFIG=full``).
+       second register), and each client's write beat is registered before
+       its combiner. The changed unit has not been placed, because one layout
+       runs at a time on the machine (``make synth UNIT=mfrb_mm CONFIG=full``).
+       ``mfrb_trial_stats``, which missed by 745.1 ps on the same kind of
+       wire, meets timing with its statistics RAM on that wrapper (+52.0 ps).
    * - RFI unit timing
      - ``mfrb_rfi`` missed by 386.8 ps after placement, because the row
        select register of its statistics RAM drove the row mux of every

@@ -150,14 +150,14 @@ sub-module. The target is no negative slack.
 | `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 37,971 | 4,548 | +377 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
-| `mfrb_trial_stats` | sub-module, full, flat synthesis, before the statistics RAM was pipelined | 47,936 | 223,968 | -745.1 ps, missed | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
+| `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
 
-The rows of `mfrb_cq`, `mfrb_rfi`, `mfrb_fdmt_off_code` and `mfrb_trial_stats`
+The rows of `mfrb_cq`, `mfrb_rfi`, `mfrb_fdmt_off_code`
 were run with the same flow steps, configuration and timing script before
 `make synth` ran them end to end. The other units have no placed figure yet
-(see the known issues). The rows were placed before the shared configuration
-gained the decimator halo, the pin-sized dies and the hold margin, none of
-which applies to the units in the table.
+(see the known issues). The rows other than `mfrb_trial_stats` were placed
+before the shared configuration gained the decimator halo, the pin-sized dies
+and the hold margin, none of which applies to the units in the table.
 
 `make pnr` runs the same flow steps as `make synth`, continues from its
 placement where one exists, goes on through clock tree synthesis, routing and
