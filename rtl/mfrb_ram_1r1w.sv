@@ -20,9 +20,10 @@ module mfrb_ram_1r1w #(
   // the next read returns. A read and a write to the same address in the same
   // cycle return the old data. A pipelined RAM registers its inputs once per
   // group of up to eight macros and its read data beside each group, then
-  // selects the group in a second register, so no register drives a die's
-  // width of macros and no select is wider than eight. Its flop view has the
-  // same latency.
+  // selects the group in a second register. Each 32-bit slice of the read
+  // word has its own copy of the row select, the group select and their
+  // enables, so no register drives more than one group or one slice. Its
+  // flop view has the same latency.
 
   // Tile arrays over 4,096 bits onto macros in synthesis
 `ifdef MFRB_ASAP7_MACROS
@@ -103,6 +104,8 @@ module mfrb_ram_1r1w #(
     localparam int unsigned LOCAL_WIDTH = (GROUP_ROW_BITS > 0) ? GROUP_ROW_BITS : 1;
     localparam int unsigned GROUPS = ceil_div(ROWS, GROUP_ROWS);
     localparam int unsigned GROUP_WIDTH = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+    localparam int unsigned SLICE_BITS = 32;
+    localparam int unsigned SLICES = ceil_div(PADDED_WIDTH, SLICE_BITS);
 
     logic [WIDE_ADDR_WIDTH-1:0]                      raddr_wide;
     logic [WIDE_ADDR_WIDTH-1:0]                      waddr_wide;
@@ -130,16 +133,17 @@ module mfrb_ram_1r1w #(
       logic [     GROUPS-1:0]                      group_write_q;
       logic [     GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_waddr_q;
       logic [     GROUPS-1:0][   PADDED_WIDTH-1:0] group_wdata_q;
-      logic [     GROUPS-1:0]                      group_out_q;
-      logic [     GROUPS-1:0][    LOCAL_WIDTH-1:0] group_row_q;
       logic [     GROUPS-1:0][   PADDED_WIDTH-1:0] group_rdata_q;
-      logic [            2:0]                      read_valid_q;
-      logic [            2:0][    GROUP_WIDTH-1:0] read_group_q;
+      logic [            1:0]                      read_valid_q;
       logic [GROUP_WIDTH-1:0]                      read_group;
       logic [GROUP_WIDTH-1:0]                      write_group;
       logic [PADDED_WIDTH-1:0]                     rdata_q;
       logic [ROW_WIDTH-1:0]                        read_row_unused;
       logic [ROW_WIDTH-1:0]                        write_row_unused;
+
+      if (GROUPS > GROUP_MACROS) begin : g_groups_check
+        $error("a pipelined RAM of more than eight macro groups must be split by its user");
+      end
 
       // Find the group of each request
       // The group registers keep the whole addresses, so the low row bits
@@ -155,21 +159,9 @@ module mfrb_ram_1r1w #(
         assign write_group = '0;
       end
 
-      // Track the group of each read to the final select
+      // Track each read to the final select
       always_ff @(posedge clk) begin
-        read_valid_q <= {read_valid_q[1:0], re};
-      end
-
-      always_ff @(posedge clk) begin
-        if (re) begin
-          read_group_q[0] <= read_group;
-        end
-        if (read_valid_q[0]) begin
-          read_group_q[1] <= read_group_q[0];
-        end
-        if (read_valid_q[1]) begin
-          read_group_q[2] <= read_group_q[1];
-        end
+        read_valid_q <= {read_valid_q[0], re};
       end
 
       for (genvar group = 0; group < GROUPS; group++) begin : g_group
@@ -204,23 +196,11 @@ module mfrb_ram_1r1w #(
           end
         end
 
-        // Remember the row of a group read
         assign local_read_row = (GROUP_ROW_BITS > 0) ?
             LOCAL_WIDTH'(group_raddr_q[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
         assign local_write_row = (GROUP_ROW_BITS > 0) ?
             LOCAL_WIDTH'(group_waddr_q[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
 
-        always_ff @(posedge clk) begin
-          group_out_q[group] <= group_read_q[group];
-        end
-
-        always_ff @(posedge clk) begin
-          if (group_read_q[group]) begin
-            group_row_q[group] <= local_read_row;
-          end
-        end
-
-        // Register the read data beside the group
         for (genvar slot = 0; slot < GROUP_ROWS; slot++) begin : g_slot
           if (FIRST_ROW + slot < ROWS) begin : g_used
             assign local_rdata[slot] = row_rdata[FIRST_ROW+slot];
@@ -229,9 +209,42 @@ module mfrb_ram_1r1w #(
           end
         end
 
-        always_ff @(posedge clk) begin
-          if (group_out_q[group]) begin
-            group_rdata_q[group] <= local_rdata[group_row_q[group]];
+        // Register the read data beside the group, one slice at a time
+        for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+          localparam int unsigned LOW = slice * SLICE_BITS;
+          localparam int unsigned SIZE = (LOW + SLICE_BITS <= PADDED_WIDTH) ?
+              SLICE_BITS : PADDED_WIDTH - LOW;
+          logic slice_read_q;
+
+          // Keep one enable per slice. Synthesis would merge the equal copies
+          // and bring back the single register that drove the whole word.
+          (* keep *)
+          always_ff @(posedge clk) begin
+            slice_read_q <= group_read_q[group];
+          end
+
+          if (GROUP_ROW_BITS > 0) begin : g_rows
+            logic [LOCAL_WIDTH-1:0] slice_row_q;
+
+            // Copy the row select per slice, kept for the same reason
+            (* keep *)
+            always_ff @(posedge clk) begin
+              if (group_read_q[group]) begin
+                slice_row_q <= local_read_row;
+              end
+            end
+
+            always_ff @(posedge clk) begin
+              if (slice_read_q) begin
+                group_rdata_q[group][LOW+:SIZE] <= local_rdata[slice_row_q][LOW+:SIZE];
+              end
+            end
+          end else begin : g_one_row
+            always_ff @(posedge clk) begin
+              if (slice_read_q) begin
+                group_rdata_q[group][LOW+:SIZE] <= local_rdata[0][LOW+:SIZE];
+              end
+            end
           end
         end
 
@@ -246,15 +259,66 @@ module mfrb_ram_1r1w #(
         end
       end
 
-      // Select the group in a second register
-      always_ff @(posedge clk) begin
-        if (read_valid_q[2]) begin
-          rdata_q <= group_rdata_q[read_group_q[2]];
+      // Select the group in a second register, one slice at a time
+      if (GROUPS > 1) begin : g_groups
+        logic [1:0][GROUP_WIDTH-1:0] read_group_q;
+
+        // Follow the group of each read
+        always_ff @(posedge clk) begin
+          if (re) begin
+            read_group_q[0] <= read_group;
+          end
+          if (read_valid_q[0]) begin
+            read_group_q[1] <= read_group_q[0];
+          end
+        end
+
+        for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+          localparam int unsigned LOW = slice * SLICE_BITS;
+          localparam int unsigned SIZE = (LOW + SLICE_BITS <= PADDED_WIDTH) ?
+              SLICE_BITS : PADDED_WIDTH - LOW;
+          logic                   final_valid_q;
+          logic [GROUP_WIDTH-1:0] final_group_q;
+
+          (* keep *)
+          always_ff @(posedge clk) begin
+            final_valid_q <= read_valid_q[1];
+          end
+
+          (* keep *)
+          always_ff @(posedge clk) begin
+            if (read_valid_q[1]) begin
+              final_group_q <= read_group_q[1];
+            end
+          end
+
+          always_ff @(posedge clk) begin
+            if (final_valid_q) begin
+              rdata_q[LOW+:SIZE] <= group_rdata_q[final_group_q][LOW+:SIZE];
+            end
+          end
+        end
+      end else begin : g_one_group
+        for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+          localparam int unsigned LOW = slice * SLICE_BITS;
+          localparam int unsigned SIZE = (LOW + SLICE_BITS <= PADDED_WIDTH) ?
+              SLICE_BITS : PADDED_WIDTH - LOW;
+          logic final_valid_q;
+
+          (* keep *)
+          always_ff @(posedge clk) begin
+            final_valid_q <= read_valid_q[1];
+          end
+
+          always_ff @(posedge clk) begin
+            if (final_valid_q) begin
+              rdata_q[LOW+:SIZE] <= group_rdata_q[0][LOW+:SIZE];
+            end
+          end
         end
       end
 
       assign rdata_padded = rdata_q;
-
     end else begin : g_direct
       logic [ROW_WIDTH-1:0] read_row_q;
 

@@ -19,9 +19,10 @@ module mfrb_ram_sp #(
   // PIPELINED a write cycle leaves rdata undefined, with it rdata holds until
   // the next read returns. A pipelined RAM registers its inputs once per group
   // of up to eight macros and its read data beside each group, then selects
-  // the group in a second register, so no register drives a die's width of
-  // macros and no select is wider than eight. Its flop view has the same
-  // latency.
+  // the group in a second register. Each 32-bit slice of the read word has
+  // its own copy of the row select, the group select and their enables, so no
+  // register drives more than one group or one slice. Its flop view has the
+  // same latency.
 
   // Tile arrays over 4,096 bits onto macros in synthesis
 `ifdef MFRB_ASAP7_MACROS
@@ -112,6 +113,8 @@ module mfrb_ram_sp #(
     localparam int unsigned LOCAL_WIDTH = (GROUP_ROW_BITS > 0) ? GROUP_ROW_BITS : 1;
     localparam int unsigned GROUPS = ceil_div(ROWS, GROUP_ROWS);
     localparam int unsigned GROUP_WIDTH = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+    localparam int unsigned SLICE_BITS = 32;
+    localparam int unsigned SLICES = ceil_div(PADDED_WIDTH, SLICE_BITS);
 
     logic [WIDE_ADDR_WIDTH-1:0]                      addr_wide;
     logic [      ROW_WIDTH-1:0]                      row_select;
@@ -133,14 +136,15 @@ module mfrb_ram_sp #(
       logic [ GROUPS-1:0]                      group_write_q;
       logic [ GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_addr_q;
       logic [ GROUPS-1:0][   PADDED_WIDTH-1:0] group_wdata_q;
-      logic [ GROUPS-1:0]                      group_read_q;
-      logic [ GROUPS-1:0][    LOCAL_WIDTH-1:0] group_row_q;
       logic [ GROUPS-1:0][   PADDED_WIDTH-1:0] group_rdata_q;
-      logic [        2:0]                      read_valid_q;
-      logic [        2:0][    GROUP_WIDTH-1:0] read_group_q;
+      logic [        1:0]                      read_valid_q;
       logic [GROUP_WIDTH-1:0]                  group_select;
       logic [PADDED_WIDTH-1:0]                 rdata_q;
       logic [ROW_WIDTH-1:0]                    row_unused;
+
+      if (GROUPS > GROUP_MACROS) begin : g_groups_check
+        $error("a pipelined RAM of more than eight macro groups must be split by its user");
+      end
 
       // Find the group of the request
       // The group registers keep the whole address, so the low row bits are
@@ -153,21 +157,9 @@ module mfrb_ram_sp #(
         assign group_select = '0;
       end
 
-      // Track the group of each read to the final select
+      // Track each read to the final select
       always_ff @(posedge clk) begin
-        read_valid_q <= {read_valid_q[1:0], en && !we};
-      end
-
-      always_ff @(posedge clk) begin
-        if (en && !we) begin
-          read_group_q[0] <= group_select;
-        end
-        if (read_valid_q[0]) begin
-          read_group_q[1] <= read_group_q[0];
-        end
-        if (read_valid_q[1]) begin
-          read_group_q[2] <= read_group_q[1];
-        end
+        read_valid_q <= {read_valid_q[0], en && !we};
       end
 
       for (genvar group = 0; group < GROUPS; group++) begin : g_group
@@ -175,6 +167,7 @@ module mfrb_ram_sp #(
         localparam int unsigned LAST_ROW = (FIRST_ROW + GROUP_ROWS < ROWS) ?
             FIRST_ROW + GROUP_ROWS - 1 : ROWS - 1;
         logic                                    hit;
+        logic                                    group_read;
         logic [GROUP_ROWS-1:0][PADDED_WIDTH-1:0] local_rdata;
         logic [LOCAL_WIDTH-1:0]                  local_row;
 
@@ -193,21 +186,10 @@ module mfrb_ram_sp #(
           end
         end
 
-        // Remember the row of a group read
+        assign group_read = group_enable_q[group] && !group_write_q[group];
         assign local_row = (GROUP_ROW_BITS > 0) ?
             LOCAL_WIDTH'(group_addr_q[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
 
-        always_ff @(posedge clk) begin
-          group_read_q[group] <= group_enable_q[group] && !group_write_q[group];
-        end
-
-        always_ff @(posedge clk) begin
-          if (group_enable_q[group] && !group_write_q[group]) begin
-            group_row_q[group] <= local_row;
-          end
-        end
-
-        // Register the read data beside the group
         for (genvar slot = 0; slot < GROUP_ROWS; slot++) begin : g_slot
           if (FIRST_ROW + slot < ROWS) begin : g_used
             assign local_rdata[slot] = row_rdata[FIRST_ROW+slot];
@@ -216,9 +198,42 @@ module mfrb_ram_sp #(
           end
         end
 
-        always_ff @(posedge clk) begin
-          if (group_read_q[group]) begin
-            group_rdata_q[group] <= local_rdata[group_row_q[group]];
+        // Register the read data beside the group, one slice at a time
+        for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+          localparam int unsigned LOW = slice * SLICE_BITS;
+          localparam int unsigned SIZE = (LOW + SLICE_BITS <= PADDED_WIDTH) ?
+              SLICE_BITS : PADDED_WIDTH - LOW;
+          logic slice_read_q;
+
+          // Keep one enable per slice. Synthesis would merge the equal copies
+          // and bring back the single register that drove the whole word.
+          (* keep *)
+          always_ff @(posedge clk) begin
+            slice_read_q <= group_read;
+          end
+
+          if (GROUP_ROW_BITS > 0) begin : g_rows
+            logic [LOCAL_WIDTH-1:0] slice_row_q;
+
+            // Copy the row select per slice, kept for the same reason
+            (* keep *)
+            always_ff @(posedge clk) begin
+              if (group_read) begin
+                slice_row_q <= local_row;
+              end
+            end
+
+            always_ff @(posedge clk) begin
+              if (slice_read_q) begin
+                group_rdata_q[group][LOW+:SIZE] <= local_rdata[slice_row_q][LOW+:SIZE];
+              end
+            end
+          end else begin : g_one_row
+            always_ff @(posedge clk) begin
+              if (slice_read_q) begin
+                group_rdata_q[group][LOW+:SIZE] <= local_rdata[0][LOW+:SIZE];
+              end
+            end
           end
         end
 
@@ -231,15 +246,66 @@ module mfrb_ram_sp #(
         end
       end
 
-      // Select the group in a second register
-      always_ff @(posedge clk) begin
-        if (read_valid_q[2]) begin
-          rdata_q <= group_rdata_q[read_group_q[2]];
+      // Select the group in a second register, one slice at a time
+      if (GROUPS > 1) begin : g_groups
+        logic [1:0][GROUP_WIDTH-1:0] read_group_q;
+
+        // Follow the group of each read
+        always_ff @(posedge clk) begin
+          if (en && !we) begin
+            read_group_q[0] <= group_select;
+          end
+          if (read_valid_q[0]) begin
+            read_group_q[1] <= read_group_q[0];
+          end
+        end
+
+        for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+          localparam int unsigned LOW = slice * SLICE_BITS;
+          localparam int unsigned SIZE = (LOW + SLICE_BITS <= PADDED_WIDTH) ?
+              SLICE_BITS : PADDED_WIDTH - LOW;
+          logic                   final_valid_q;
+          logic [GROUP_WIDTH-1:0] final_group_q;
+
+          (* keep *)
+          always_ff @(posedge clk) begin
+            final_valid_q <= read_valid_q[1];
+          end
+
+          (* keep *)
+          always_ff @(posedge clk) begin
+            if (read_valid_q[1]) begin
+              final_group_q <= read_group_q[1];
+            end
+          end
+
+          always_ff @(posedge clk) begin
+            if (final_valid_q) begin
+              rdata_q[LOW+:SIZE] <= group_rdata_q[final_group_q][LOW+:SIZE];
+            end
+          end
+        end
+      end else begin : g_one_group
+        for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+          localparam int unsigned LOW = slice * SLICE_BITS;
+          localparam int unsigned SIZE = (LOW + SLICE_BITS <= PADDED_WIDTH) ?
+              SLICE_BITS : PADDED_WIDTH - LOW;
+          logic final_valid_q;
+
+          (* keep *)
+          always_ff @(posedge clk) begin
+            final_valid_q <= read_valid_q[1];
+          end
+
+          always_ff @(posedge clk) begin
+            if (final_valid_q) begin
+              rdata_q[LOW+:SIZE] <= group_rdata_q[0][LOW+:SIZE];
+            end
+          end
         end
       end
 
       assign rdata_padded = rdata_q;
-
     end else begin : g_direct
       logic [ROW_WIDTH-1:0] read_row_q;
 
