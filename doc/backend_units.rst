@@ -842,8 +842,11 @@ group of eight macros and their read data before its select, for a read
 latency of 4. The parts of the small and full4 configurations are too small
 for the pipelined wrapper and are read directly, with three registers on the
 read data for the same latency. The part of the row is picked into a register
-in cycle 6, so the word is ready in cycle 7. No register drives more than
-eight macros and no select is wider than eight ways.
+in cycle 6, so the word is ready in cycle 7. The request thus passes a
+register tree of one request register, four part registers and two group
+registers a part before it reaches the macros. No register drives more than
+eight macros and no select is wider than eight ways. Inside the wrapper the
+row select and its enable are copied for each 32-bit slice of the word.
 
 The array is single-ported. A row reads its word in cycle 1 and hands its
 write-back to the RAM in cycle 24, and rows are issued at least four cycles

@@ -289,7 +289,10 @@ The reorder buffer spans 72 register-file macros in the full configuration,
 so it uses the pipelined form of the wrapper (``PIPELINED = 1``). Its read and
 write controls are registered beside each group of macros and its read data is
 registered beside each group before a second register selects the group. A
-read returns four cycles after its request. A write reaches the macros one
+group is one row of nine macros, and the read-data enables and the group
+select are copied once per 32-bit slice of the 576-bit row (18 copies each),
+so no register drives the whole word. A read returns four cycles after its
+request. A write reaches the macros one
 cycle after the port and stays in order with the reads. A slot is read at the
 earliest three cycles after its beat was written, and a freed ID can be
 written again only after a new burst with that ID has been issued and

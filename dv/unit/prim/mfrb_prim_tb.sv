@@ -6,7 +6,7 @@ module mfrb_prim_tb;
 
   localparam int unsigned RESET_STAGES = 2;
   localparam int unsigned NUM_FIFOS = 8;
-  localparam int unsigned NUM_RAMS = 12;
+  localparam int unsigned NUM_RAMS = 13;
   localparam int unsigned MIN_POPS = 500;
   localparam int unsigned MIN_READS = 500;
 
@@ -293,6 +293,19 @@ module mfrb_prim_tb;
     .clk        (clk),
     .error_count(ram_errors[11]),
     .read_count (ram_reads[11])
+  );
+
+  // Four macro rows a group, as in the RFI statistics RAM
+  mfrb_prim_ram_env #(
+    .TWO_PORT (1'b1),
+    .PIPELINED(1'b1),
+    .WIDTH    (128),
+    .DEPTH    (1024),
+    .NAME     ("ram 1r1w pipelined 1024x128")
+  ) u_dual_pipe_rows (
+    .clk        (clk),
+    .error_count(ram_errors[12]),
+    .read_count (ram_reads[12])
   );
 
   // Cycle watchdog
