@@ -133,8 +133,14 @@ module mfrb_rfi_zdm
   fe_desc_t emit_desc_s1;
   logic [BANK_W-1:0] emit_bank_s1;
   logic [DC_W-1:0] emit_zero_dm_s1;
-  buffer_word_t emit_word_s1;
-  rfi_beat_t emit_beat_s1;
+  logic emit_valid_s2;
+  logic emit_is_desc_s2;
+  logic emit_last_s2;
+  fe_desc_t emit_desc_s2;
+  logic [BANK_W-1:0] emit_bank_s2;
+  logic [DC_W-1:0] emit_zero_dm_s2;
+  buffer_word_t emit_word_s2;
+  rfi_beat_t emit_beat_s2;
 
   // Choose the buffer of the next spectrum
   assign next_buffer = !write_buffer_q;
@@ -283,7 +289,8 @@ module mfrb_rfi_zdm
   end
 
   // Issue one descriptor or one buffer read a cycle while the output has room
-  assign credit_ok = (out_zdm_level + OUT_LEVEL_W'(emit_valid_s1)) < OUT_LEVEL_W'(OUT_DEPTH);
+  assign credit_ok = (out_zdm_level + OUT_LEVEL_W'(emit_valid_s1) + OUT_LEVEL_W'(emit_valid_s2)) <
+                     OUT_LEVEL_W'(OUT_DEPTH);
   assign head_ready = queue_zdm_valid &&
                       ((queue_out_item.desc.kind != FE_SPECTRUM) || hold_q[queue_out_item.buffer]);
   assign issue_desc = !drain_active_q && head_ready && credit_ok;
@@ -350,31 +357,56 @@ module mfrb_rfi_zdm
     end
   end
 
-  // Subtract the spectrum mean from every unmasked channel
-  assign emit_word_s1 = buffer_word_t'(buffer_ram_rdata);
+  // Register the buffer word before the subtract
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_valid_s2 <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      emit_valid_s2 <= 1'b0;
+    end else if (emit_valid_s1 || emit_valid_s2) begin
+      emit_valid_s2 <= emit_valid_s1;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (emit_valid_s1) begin
+      emit_is_desc_s2 <= emit_is_desc_s1;
+      emit_last_s2 <= emit_last_s1;
+      emit_desc_s2 <= emit_desc_s1;
+      emit_bank_s2 <= emit_bank_s1;
+      emit_zero_dm_s2 <= emit_zero_dm_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit_valid_s1 && !emit_is_desc_s1) begin
+      emit_word_s2 <= buffer_word_t'(buffer_ram_rdata);
+    end
+  end
+
+  // Subtract the spectrum mean from every unmasked channel
   always_comb begin
     logic signed [EXCESS_W-1:0] excess;
     excess = '0;
-    emit_beat_s1 = '0;
-    emit_beat_s1.is_desc = emit_is_desc_s1;
-    emit_beat_s1.last = emit_last_s1;
-    emit_beat_s1.desc = emit_desc_s1;
-    emit_beat_s1.bank = emit_bank_s1;
-    if (!emit_is_desc_s1) begin
+    emit_beat_s2 = '0;
+    emit_beat_s2.is_desc = emit_is_desc_s2;
+    emit_beat_s2.last = emit_last_s2;
+    emit_beat_s2.desc = emit_desc_s2;
+    emit_beat_s2.bank = emit_bank_s2;
+    if (!emit_is_desc_s2) begin
       for (int lane = 0; lane < FE_LANES; lane++) begin
-        excess = EXCESS_W'($signed(emit_word_s1[lane].dev)) - EXCESS_W'($signed(emit_zero_dm_s1));
-        emit_beat_s1.dev[lane] = emit_word_s1[lane].masked ? '0 : DEV_W'(excess);
-        emit_beat_s1.scale[lane] = emit_word_s1[lane].scale;
+        excess = EXCESS_W'($signed(emit_word_s2[lane].dev)) - EXCESS_W'($signed(emit_zero_dm_s2));
+        emit_beat_s2.dev[lane] = emit_word_s2[lane].masked ? '0 : DEV_W'(excess);
+        emit_beat_s2.scale[lane] = emit_word_s2[lane].scale;
       end
     end
   end
 
-  assign zdm_out_valid = emit_valid_s1;
-  assign zdm_out_beat = emit_beat_s1;
+  assign zdm_out_valid = emit_valid_s2;
+  assign zdm_out_beat = emit_beat_s2;
 
   assign zdm_ctrl_idle = (fill_q == '0) && (hold_q == '0) && (queue_used_q == '0) &&
-                         !desc_valid_s1 && !drain_active_q && !emit_valid_s1 && out_zdm_empty &&
-                         !sum_valid_s5 && !sum_valid_s6;
+                         !desc_valid_s1 && !drain_active_q && !emit_valid_s1 && !emit_valid_s2 &&
+                         out_zdm_empty && !sum_valid_s5 && !sum_valid_s6;
 
 endmodule
