@@ -23,7 +23,8 @@ module mfrb_ram_1r1w #(
   // selects the group in a second register. Each 32-bit slice of the read
   // word has its own copy of the row select, the group select and their
   // enables, so no register drives more than one group or one slice. Its
-  // flop view has the same latency.
+  // flop view has the same latency. A RAM that is not pipelined keeps a copy
+  // of its read row per macro column.
 
   // Tile arrays over 4,096 bits onto macros in synthesis
 `ifdef MFRB_ASAP7_MACROS
@@ -320,15 +321,6 @@ module mfrb_ram_1r1w #(
 
       assign rdata_padded = rdata_q;
     end else begin : g_direct
-      logic [ROW_WIDTH-1:0] read_row_q;
-
-      // Remember the row of a read
-      always_ff @(posedge clk) begin
-        if (re) begin
-          read_row_q <= read_row;
-        end
-      end
-
       for (genvar row = 0; row < ROWS; row++) begin : g_row
         assign row_read[row] = re && (read_row == ROW_WIDTH'(row));
         assign row_raddr[row] = raddr_wide[TILE_ADDR_WIDTH-1:0];
@@ -337,8 +329,22 @@ module mfrb_ram_1r1w #(
         assign row_wdata[row] = wdata_padded;
       end
 
-      // Select the row that was read
-      assign rdata_padded = row_rdata[read_row_q];
+      // Select the row that was read, one macro column at a time
+      for (genvar col = 0; col < COLS; col++) begin : g_col_select
+        localparam int unsigned LOW = col * TILE_WIDTH;
+        logic [ROW_WIDTH-1:0] read_row_q;
+
+        // Keep one row register per column. Synthesis would merge the equal
+        // copies into one register that drives the row mux of the whole word.
+        (* keep *)
+        always_ff @(posedge clk) begin
+          if (re) begin
+            read_row_q <= read_row;
+          end
+        end
+
+        assign rdata_padded[LOW+:TILE_WIDTH] = row_rdata[read_row_q][LOW+:TILE_WIDTH];
+      end
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -6,7 +6,7 @@ module mfrb_prim_tb;
 
   localparam int unsigned RESET_STAGES = 2;
   localparam int unsigned NUM_FIFOS = 8;
-  localparam int unsigned NUM_RAMS = 13;
+  localparam int unsigned NUM_RAMS = 14;
   localparam int unsigned MIN_POPS = 500;
   localparam int unsigned MIN_READS = 500;
 
@@ -306,6 +306,18 @@ module mfrb_prim_tb;
     .clk        (clk),
     .error_count(ram_errors[12]),
     .read_count (ram_reads[12])
+  );
+
+  // Four macro rows and three columns read directly, as in the RFI spectrum buffer
+  mfrb_prim_ram_env #(
+    .TWO_PORT(1'b1),
+    .WIDTH   (140),
+    .DEPTH   (512),
+    .NAME    ("ram 1r1w 512x140")
+  ) u_dual_columns (
+    .clk        (clk),
+    .error_count(ram_errors[13]),
+    .read_count (ram_reads[13])
   );
 
   // Cycle watchdog
