@@ -98,7 +98,9 @@ RFI pipeline
 The RFI unit admits one item a cycle, either a descriptor or a beat of four
 channels, so a spectrum takes ``NUM_CHANNELS / 4 + 1`` cycles (257 at the full
 size). A beat is admitted when the zero-DM buffer of its spectrum has room for
-it. The first pass then runs through twelve stages:
+it. The input port holds one ingest beat and has a skid register for a second,
+so ``rfi_ing_ready`` comes from a register and is low only while the skid is
+full. The first pass then runs through twelve stages:
 
 .. list-table::
    :header-rows: 1
@@ -133,8 +135,11 @@ into two halves by the top address bit, and each half uses the pipelined RAM
 wrapper. The wrapper registers the request and the read data beside every
 group of up to eight macros and selects the group in a second register, so a
 read returns four cycles after it is issued and a write lands one cycle after
-it is issued, in order with the reads. The flop view of the small
-configuration has the same latency. The half is selected in stage 6.
+it is issued, in order with the reads. Every 32-bit slice of the read word has
+its own copy of the row select, the group select and their enables, so the
+copy that picks among the four macro rows of a group drives 32 bits only. The
+flop view of the small configuration has the same latency. The half is
+selected in stage 6.
 
 A word is written back eleven cycles after it is read. The next read of the
 same word belongs to the next spectrum of the same beam and comes at least
@@ -148,9 +153,17 @@ write-back.
 The zero-DM sum of a spectrum is complete two cycles after its last beat
 leaves stage 9. Its second pass then reads the buffer at one beat a cycle
 while the output FIFO has room, and the next spectrum fills the other buffer
-meanwhile.
+meanwhile. The buffer word is registered before ``Z`` is subtracted, so a beat
+enters the output FIFO two cycles after its read, and the room check counts
+both cycles in flight. With a depth of four, the FIFO still takes one beat a
+cycle while the normalization unit is ready.
 
-In the small configuration the front end takes 18.43 cycles a spectrum over
+The buffer RAM holds two spectra (512 words of 140 bits at the full size, on
+twelve register-file macros in four rows of three) and is read directly, with
+a read latency of one cycle. Every macro column keeps its own copy of the row
+of the last read, so a row select drives only the 64 bits of its column.
+
+In the small configuration the front end takes 18.46 cycles a spectrum over
 1,200 spectra sent back to back, against the 17 items of a 64-channel
 spectrum (``make test``, ``fe_normal``).
 

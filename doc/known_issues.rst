@@ -120,9 +120,10 @@ Timing and area
        745.1 ps, on wires from one register to many RAM macros. Both now use
        the pipelined RAM wrapper (inputs registered per group of up to eight
        macros, read data registered beside each group and selected in a
-       second register): the reorder buffer behind a registered read request
-       with each client's write beat registered before its combiner, and the
-       row statistics in four parts with a request register each. Neither
+       second register, read selects copied per 32-bit slice of the word):
+       the reorder buffer behind a registered read request with each
+       client's write beat registered before its combiner, and the row
+       statistics in four parts with a request register each. Neither
        changed unit has been placed, because one layout runs at a time on the
        machine and the slot was taken for the whole run
        (``make synth UNIT=mfrb_mm CONFIG=full``,
@@ -131,14 +132,24 @@ Timing and area
      - ``mfrb_rfi`` missed by 386.8 ps after placement, because the row
        select register of its statistics RAM drove the row mux of every
        column across about 18,000 um2 of macros. With both halves of that RAM
-       on the pipelined RAM wrapper it misses by 99.3 ps (98,569 cells with
-       140 macros, 53,313 um2, ``make synth UNIT=mfrb_rfi CONFIG=full``).
-       The limiting path runs from a group's read-row register of the wrapper
-       (``group_row_q``) through about 20 repeaters to the group's read-data
-       register, because one register selects among the macros of a group
-       across the whole word. Replicating that register per macro column, or
-       registering each macro's read data before the select, is the next
-       step. It has not been made or placed.
+       on the pipelined RAM wrapper it missed by 99.3 ps (98,569 cells with
+       140 macros, 53,313 um2, ``make synth UNIT=mfrb_rfi CONFIG=full``). The
+       limiting path ran from a group's read-row register of the wrapper
+       through about 20 repeaters to the group's read-data register, because
+       one register selected among the macros of a group across the whole
+       word. The pipelined wrapper now keeps a copy of that register, of the
+       group select and of their enables for every 32-bit slice of the word,
+       and the direct wrapper keeps a copy of its read row for every macro
+       column, which covers the zero-DM buffer RAM (four rows of three
+       macros). The input ready of the unit now comes from a skid register,
+       and the zero-DM buffer word is registered before the subtract. The
+       changed unit has not been synthesized or placed. The copies carry a
+       keep attribute, because Yosys merges equal registers without it. In a
+       stand-alone Yosys synthesis without ABC, a 4,096 by 128 pipelined
+       wrapper kept 2,456 flops against 2,372 without the attribute, and the
+       512 by 140 direct wrapper of the buffer kept its three copies of the
+       2-bit row (6 flops against 2). No unit netlist has been checked for
+       them.
    * - clustering unit
      - The old ``mfrb_cluster`` missed by 67.2 ps after placement, on a write
        decision with a fanout in the thousands. The decision is now one-hot
@@ -301,11 +312,11 @@ Weaknesses
        the pop drives the enables of each combiner's 576-bit output register.
        It has not been timed after placement and is the likeliest next
        limiting path of the unit.
-   * - RFI ready path
-     - ``rfi_ing_ready`` is combinational from the zero-DM beat compare, the
-       worst path of ``mfrb_rfi`` before placement (+318 ps on the unplaced
-       netlist). The zero-DM buffer RAM is not pipelined and reads through
-       its row mux into the subtract.
+   * - RFI buffer read request
+     - The read enable of the zero-DM buffer RAM comes from the room check of
+       the output FIFO in the same cycle and reaches the read enables of its
+       twelve macros without a register. It has not been timed after
+       placement.
    * - harness rebuild during a run
      - Every top-level test rebuilds the shared harness if a source is newer.
        A source edited while ``make test`` runs can make a test start on a

@@ -117,7 +117,7 @@ Figures from the small configuration unless the row says otherwise.
 | cut-out DMA share while it has work | 0.052 beats a cycle (2 GB/s) | at least 0.0632 read and 0.0811 write | `make test` (`mm_share`) |
 | cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0735 read, 0.0549 write | `make test` (`mm_fill`) |
 | off-chip FDMT ring beats per pass-0 block | 77 read, 56 written (*FDMT formulation*) | equal on every block | `make test` (`fdmt_stream`) |
-| input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
+| input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 311 | `make test` (`fe_common_gap`) |
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
 | FDMT history macro bits used, full configuration | at least 75 % | 90.9 % (288 `fakeram7_256x256`, 804,384 um2) | `make test` (`fdmt_ref`) |
 | FDMT busy cycles per period at 32 beams, busiest stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,436, on-chip 13,381, reader 7,527 | `make fdmt-full` (`load`) |
@@ -145,7 +145,7 @@ sub-module. The target is no negative slack.
 | `mfrb_norm` | whole, full | 27,431 | 3,514 | +114.3 ps | `make synth UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_out` | whole, full | 2,095 | 268 | +256.9 ps | `make synth UNIT=mfrb_out CONFIG=full` |
 | `mfrb_cq` | whole, full, before the last rate-window change | 51,838 | 9,979 | +241.2 ps | `make synth UNIT=mfrb_cq CONFIG=full` |
-| `mfrb_rfi` | whole, full, statistics RAM on the pipelined wrapper | 98,569 (140 macros) | 53,313 | -99.3 ps, missed (was -386.8 ps before the change) | `make synth UNIT=mfrb_rfi CONFIG=full` |
+| `mfrb_rfi` | whole, full, statistics RAM on the pipelined wrapper, before the per-slice read selects, the registered ready and the registered buffer word | 98,569 (140 macros) | 53,313 | -99.3 ps, missed (was -386.8 ps before the change) | `make synth UNIT=mfrb_rfi CONFIG=full` |
 | `mfrb_mm` | whole, full, before the reorder buffer RAM was pipelined | 118,657 | 47,058 | -261.1 ps, missed | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
