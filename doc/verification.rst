@@ -505,12 +505,11 @@ The use-case tests gave these figures with seed 1.
        with reported over ideal from 0.86 to 1.27.
      - pass
    * - ``uc_reconfig_no_zdm``
-     - 19 of 20 injected pulses reach 80 % of the ideal S/N (95.0 %), the
-       same 19 in the model alone, with every record and ring byte equal to
-       the model.
+     - 20 of 20 injected pulses reach 80 % of the ideal S/N, the same 20 in
+       the model alone, with every record and ring byte equal to the model.
      - pass
    * - ``uc_cutouts``
-     - The trigger latency is 140 periods on average and 200 at worst over 16
+     - The trigger latency is 141 periods on average and 201 at worst over 16
        pulses, with the input paced at 300 cycles a period. The four longest
        spans were admitted together, and 417,024 cut-out bytes equal the
        model's pass-0 ring.
