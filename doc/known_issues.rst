@@ -148,8 +148,11 @@ Timing and area
        stand-alone Yosys synthesis without ABC, a 4,096 by 128 pipelined
        wrapper kept 2,456 flops against 2,372 without the attribute, and the
        512 by 140 direct wrapper of the buffer kept its three copies of the
-       2-bit row (6 flops against 2). No unit netlist has been checked for
-       them.
+       2-bit row (6 flops against 2). A flat Yosys synthesis of the full
+       ``mfrb_rfi`` with the macro views (``synth -flatten -noabc``, not the
+       flow of ``make synth``) kept every copy: 128 row-select flops and 64
+       enables in the statistics RAM groups, 24 group-select flops, and the 6
+       row flops of the buffer RAM.
    * - clustering unit
      - The old ``mfrb_cluster`` missed by 67.2 ps after placement, on a write
        decision with a fanout in the thousands. The decision is now one-hot
