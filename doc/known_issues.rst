@@ -129,7 +129,7 @@ Timing and area
        macros. Its reorder buffer now sits behind a registered read request on
        the pipelined RAM wrapper (inputs registered per group of up to eight
        macros, read data registered beside each group and selected in a
-       second register), and each client's write beat is registered before
+       second register, read selects copied per 32-bit slice of the word), and each client's write beat is registered before
        its combiner. The changed unit has not been placed, because one layout
        runs at a time on the machine (``make synth UNIT=mfrb_mm CONFIG=full``).
        ``mfrb_trial_stats``, which missed by 745.1 ps on the same kind of
@@ -138,14 +138,44 @@ Timing and area
      - ``mfrb_rfi`` missed by 386.8 ps after placement, because the row
        select register of its statistics RAM drove the row mux of every
        column across about 18,000 um2 of macros. With both halves of that RAM
-       on the pipelined RAM wrapper it misses by 99.3 ps (98,569 cells with
-       140 macros, 53,313 um2, ``make synth UNIT=mfrb_rfi CONFIG=full``).
-       The limiting path runs from a group's read-row register of the wrapper
-       (``group_row_q``) through about 20 repeaters to the group's read-data
-       register, because one register selects among the macros of a group
-       across the whole word. Replicating that register per macro column, or
-       registering each macro's read data before the select, is the next
-       step. It has not been made or placed.
+       on the pipelined RAM wrapper it missed by 99.3 ps (98,569 cells with
+       140 macros, 53,313 um2, ``make synth UNIT=mfrb_rfi CONFIG=full``). The
+       limiting path ran from a group's read-row register of the wrapper
+       through about 20 repeaters to the group's read-data register, because
+       one register selected among the macros of a group across the whole
+       word. The pipelined wrapper now keeps a copy of that register, of the
+       group select and of their enables for every 32-bit slice of the word,
+       and the direct wrapper keeps a copy of its read row for every macro
+       column, which covers the zero-DM buffer RAM (four rows of three
+       macros). The input ready of the unit now comes from a skid register,
+       and the zero-DM buffer word is registered before the subtract. The
+       changed unit has not been synthesized or placed. The copies carry a
+       keep attribute, because Yosys merges equal registers without it. In a
+       stand-alone Yosys synthesis without ABC, a 4,096 by 128 pipelined
+       wrapper kept 2,456 flops against 2,372 without the attribute, and the
+       512 by 140 direct wrapper of the buffer kept its three copies of the
+       2-bit row (6 flops against 2). A flat Yosys synthesis of the full
+       ``mfrb_rfi`` with the macro views (``synth -flatten -noabc``, not the
+       flow of ``make synth``) kept every copy: 128 row-select flops and 64
+       enables in the statistics RAM groups, 24 group-select flops, and the 6
+       row flops of the buffer RAM.
+   * - RAMs read directly on many macros
+     - Only the RFI statistics, the reorder buffer and the trial row
+       statistics use the pipelined RAM wrapper. At the full size the
+       wrapper's tiling puts these RAMs that are read directly on large
+       macro arrays: the ingest input FIFO (96 macros, 32 rows of three), the
+       off-chip iteration buffers (72 each, nine rows of eight), the off-chip
+       lag-0 queue (64, eight by eight), the decimator partials (64 each in
+       one column), the on-chip block buffers (49 each, seven by seven), the
+       cluster table (86 in one row), the prefetch record queue (45 in one
+       row), the off-chip output queue (23 in one row) and the reader buffer
+       (16, two rows of eight). Their read enables and addresses reach every
+       macro from one register or from logic, and the rows of the deeper ones
+       are selected in one step. The counts follow from the tiling rule and
+       the SRAM budget of *FDMT formulation*. ``mfrb_fdmt_reader`` met
+       timing with its buffer at the four-beam size, and the old
+       ``mfrb_cluster`` missed on another path. The other units have no
+       placed figure.
    * - clustering unit
      - The old ``mfrb_cluster`` missed by 67.2 ps after placement, on a write
        decision with a fanout in the thousands. The decision is now one-hot
@@ -329,11 +359,11 @@ Weaknesses
        burst queue in the cycle in which that queue's valid reaches the
        arbiter, where it loads a 34-bit head register. Which path limits the
        unit after placement is not known.
-   * - RFI ready path
-     - ``rfi_ing_ready`` is combinational from the zero-DM beat compare, the
-       worst path of ``mfrb_rfi`` before placement (+318 ps on the unplaced
-       netlist). The zero-DM buffer RAM is not pipelined and reads through
-       its row mux into the subtract.
+   * - RFI buffer read request
+     - The read enable of the zero-DM buffer RAM comes from the room check of
+       the output FIFO in the same cycle and reaches the read enables of its
+       twelve macros without a register. It has not been timed after
+       placement.
    * - harness rebuild during a run
      - Every top-level test rebuilds the shared harness if a source is newer.
        A source edited while ``make test`` runs can make a test start on a
