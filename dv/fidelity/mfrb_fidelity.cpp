@@ -50,6 +50,9 @@ struct Options {
   uint64_t gap_after = 16384;
   uint64_t seed = 1;
   uint32_t pulses = 2000;
+  // Share of the survey that this process places, as part K of N
+  uint32_t part = 0;
+  uint32_t parts = 1;
   double snr_low = 12.0;
   double snr_high = 100.0;
   uint32_t width_high = 64;
@@ -94,6 +97,11 @@ bool parse(int argc, char** argv, Options& o) {
       o.seed = std::strtoull(value.c_str(), nullptr, 0);
     } else if (name == "pulses") {
       o.pulses = uint32_t(std::strtoul(value.c_str(), nullptr, 0));
+    } else if (name == "part") {
+      size_t slash = value.find('/');
+      if (slash == std::string::npos) return false;
+      o.part = uint32_t(std::strtoul(value.substr(0, slash).c_str(), nullptr, 0));
+      o.parts = uint32_t(std::strtoul(value.substr(slash + 1).c_str(), nullptr, 0));
     } else if (name == "snr-low") {
       o.snr_low = std::atof(value.c_str());
     } else if (name == "snr-high") {
@@ -125,6 +133,7 @@ bool parse(int argc, char** argv, Options& o) {
   }
   if (o.sky != "clear" && o.sky != "dense") return false;
   if (o.gap_beams != "one" && o.gap_beams != "all") return false;
+  if (o.parts == 0 || o.part >= o.parts || (o.parts > 1 && o.plan != "survey")) return false;
   return o.config == "small" || o.config == "full4";
 }
 
@@ -167,7 +176,7 @@ int main(int argc, char** argv) {
   if (!parse(argc, argv, o)) {
     std::fprintf(stderr, "usage: mfrb_fidelity [--config=small|full4] [--plan=survey|full_search|gap] "
                          "[--sky=clear|dense] [--gap-beams=one|all] [--gap-after=N] "
-                         "[--seed=N] [--pulses=N] [--snr-low=X] [--snr-high=X] [--width-high=N] "
+                         "[--seed=N] [--pulses=N] [--part=K/N] [--snr-low=X] [--snr-high=X] [--width-high=N] "
                          "[--subbands=N] [--shift=N] [--gain=X] [--noise-from=N] [--tail=N] "
                          "[--write=ADDR:VALUE]... [--out=DIR]\n");
     return 2;
@@ -208,11 +217,20 @@ int main(int argc, char** argv) {
   const uint64_t gap_end = gap_start + kGapLength;
   if (survey) {
     sky.place_survey(kEpoch, o.pulses, o.snr_low, o.snr_high, o.width_high,
-                     o.sky == "clear" ? kClusterWindow : 0);
+                     o.sky == "clear" ? kClusterWindow : 0, o.part, o.parts);
     std::printf("mfrb_fidelity: %s sky\n", o.sky == "clear"
                                                 ? "clear (sweep plus cluster window between pulses)"
                                                 : "dense");
     if (o.sky == "dense") stem += "_dense";
+
+    // Give each part its own noise. Every part has drawn the same pulses and
+    // would otherwise continue the random stream from the same state.
+    if (o.parts > 1) {
+      sky.rng().seed(sky.rng()() + o.part);
+      stem += "_part" + std::to_string(o.part) + "of" + std::to_string(o.parts);
+      std::printf("mfrb_fidelity: part %u of %u of a survey of %u pulses\n", o.part, o.parts,
+                  o.pulses);
+    }
   } else if (gap) {
     for (uint32_t beam = 0; beam < sizes.num_beams; beam++) {
       if (o.gap_beams == "one" && beam != 0) continue;

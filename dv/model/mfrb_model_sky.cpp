@@ -148,7 +148,8 @@ void SurveySky::place_by_pass(uint64_t epoch, const std::vector<uint32_t>& passe
 }
 
 void SurveySky::place_survey(uint64_t epoch, uint32_t count, double snr_low, double snr_high,
-                             uint32_t width_high, uint64_t clear_window) {
+                             uint32_t width_high, uint64_t clear_window, uint32_t part,
+                             uint32_t parts) {
   struct Draw {
     double sweep;
     uint32_t width;
@@ -174,7 +175,7 @@ void SurveySky::place_survey(uint64_t epoch, uint32_t count, double snr_low, dou
     uint64_t span = kBlock << pass;
     uint64_t seeded = pass == 0 ? 0 : (delays / 64 + 3) * span;
     d.ready = epoch + std::max(uint64_t(std::ceil(d.sweep)) + 16, seeded) + 12 * span;
-    draws[k % beams].push_back(d);
+    if ((k / beams) % parts == part) draws[k % beams].push_back(d);
   }
 
   // Place each beam's pulses in order of readiness, one after another

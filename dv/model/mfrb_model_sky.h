@@ -63,9 +63,12 @@ class SurveySky {
   // Pulses of random trial, width and S/N, one after another in every beam,
   // each once its rows can report. A nonzero clear_window also holds each pulse
   // back by its own sweep plus that many samples after the previous one ends,
-  // so that no two pulses of a beam meet in the DM-time plane.
+  // so that no two pulses of a beam meet in the DM-time plane. With parts above
+  // 1, all count pulses are drawn and only every round of one pulse a beam
+  // whose number modulo parts is part is placed.
   void place_survey(uint64_t epoch, uint32_t count, double snr_low, double snr_high,
-                    uint32_t width_high, uint64_t clear_window = 0);
+                    uint32_t width_high, uint64_t clear_window = 0, uint32_t part = 0,
+                    uint32_t parts = 1);
 
   const std::vector<SkyPulse>& pulses() const { return pulses_; }
 

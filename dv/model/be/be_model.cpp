@@ -17,6 +17,22 @@ int64_t clamp(int64_t value, int64_t low, int64_t high) { return std::min(std::m
 
 uint64_t seq_add(uint64_t seq, int64_t amount) { return seq_wrap(int64_t(seq) + amount); }
 
+// Plane code of every clamped quarter S/N, and the value of every code
+struct PlaneCodes {
+  std::vector<uint8_t> code;
+  std::array<int32_t, 256> value;
+
+  PlaneCodes() : code(65536) {
+    for (int64_t z = -32768; z <= 32767; ++z) code[size_t(z + 32768)] = code_encode(z, 0);
+    for (uint32_t c = 0; c < 256; ++c) value[c] = code_decode(uint8_t(c), 0);
+  }
+};
+
+const PlaneCodes& plane_codes() {
+  static const PlaneCodes codes;
+  return codes;
+}
+
 }  // namespace
 
 uint32_t BankTable::choose(uint64_t seq) const {
@@ -255,22 +271,23 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     const int k = leading_one(uint64_t(scale));
     const uint32_t mantissa = k >= 7 ? uint32_t(scale >> (k - 7)) : uint32_t(scale << (7 - k));
     const int64_t reciprocal = recip(mantissa);
+    const PlaneCodes& table = plane_codes();
     std::array<uint8_t, kBlock> codes{};
     std::array<int32_t, 3 * kBlock> v{};
     for (uint32_t j = 0; j < kBlock; ++j) {
       const int64_t product = (16 * int64_t(y[j]) - mean) * reciprocal * kSnrGain;
       const int64_t z =
           waiting ? 0 : clamp(floor_shift(product + (int64_t(1) << (16 + k)), 17 + k), -32768, 32767);
-      codes[j] = code_encode(z, 0);
-      v[2 * kBlock + j] = code_decode(codes[j], 0);
+      codes[j] = table.code[size_t(z + 32768)];
+      v[2 * kBlock + j] = table.value[codes[j]];
     }
 
     // Earlier samples from the plane
     const size_t index1 = size_t((n - 1) % kPlaneSlots) * dims_.rows() + u;
     const size_t index2 = size_t((n - 2) % kPlaneSlots) * dims_.rows() + u;
     for (uint32_t j = 0; j < kBlock; ++j) {
-      v[j] = use_prev2 ? code_decode(state.plane[index2][j], 0) : 0;
-      v[kBlock + j] = use_prev1 ? code_decode(state.plane[index1][j], 0) : 0;
+      v[j] = use_prev2 ? table.value[state.plane[index2][j]] : 0;
+      v[kBlock + j] = use_prev1 ? table.value[state.plane[index1][j]] : 0;
     }
     state.plane[size_t(slot) * dims_.rows() + u] = codes;
     state.plane_block[size_t(slot) * dims_.rows() + u] = n;
@@ -283,17 +300,36 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     Detection best{};
     const bool collect = collect_noise_ && use_prev1 && use_prev2 && (block.start << block.pass) >= noise_from_;
     counts_.evaluations += uint64_t(kBlock) * kWidths;
-    for (uint32_t j = 0; j < kBlock; ++j) {
-      const uint32_t at = 2 * kBlock + j + 1;
-      for (uint32_t w = 0; w < kWidths; ++w) {
-        const int64_t sum = prefix[at] - prefix[at - kWidth[w]];
-        const int64_t raw = floor_shift(sum * int64_t(tables_.box_scale(tables_.box_group(u), w)) + 256, 9);
-        const uint32_t snr = uint32_t(clamp(raw, 0, 65535));
-        if (collect) {
-          noise_[w].count += 1;
-          noise_[w].sum += double(raw);
-          noise_[w].sum2 += double(raw) * double(raw);
+
+    // Boxcar S/N of every width and sample. An arithmetic shift floors, so it
+    // stands in for floor_shift.
+    std::array<std::array<int64_t, kBlock>, kWidths> raw;
+    for (uint32_t w = 0; w < kWidths; ++w) {
+      const int64_t scale_w = int64_t(tables_.box_scale(tables_.box_group(u), w));
+      const uint32_t width = kWidth[w];
+      for (uint32_t j = 0; j < kBlock; ++j) {
+        const uint32_t at = 2 * kBlock + j + 1;
+        raw[w][j] = ((prefix[at] - prefix[at - width]) * scale_w + 256) >> 9;
+      }
+      // Sum the row in integers first. Every partial sum stays below 2^53,
+      // so the double totals come out as if added sample by sample.
+      if (collect) {
+        int64_t sum = 0;
+        int64_t sum2 = 0;
+        for (uint32_t j = 0; j < kBlock; ++j) {
+          sum += raw[w][j];
+          sum2 += raw[w][j] * raw[w][j];
         }
+        noise_[w].count += kBlock;
+        noise_[w].sum += double(sum);
+        noise_[w].sum2 += double(sum2);
+      }
+    }
+
+    // Peak over the block, first sample and then width on a tie
+    for (uint32_t j = 0; j < kBlock; ++j) {
+      for (uint32_t w = 0; w < kWidths; ++w) {
+        const uint32_t snr = uint32_t(clamp(raw[w][j], 0, 65535));
         if (snr < trial_thresh[j]) continue;
         if (have && snr <= best.snr) continue;
         have = true;

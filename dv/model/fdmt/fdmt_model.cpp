@@ -2,6 +2,7 @@
 
 #include "fdmt_model.h"
 
+#include <algorithm>
 #include <cstdlib>
 #include <stdexcept>
 #include <string>
@@ -34,7 +35,41 @@ int32_t decode(uint8_t code, uint32_t code_scale) {
   return word * (1 << code_scale);
 }
 
-Model::Model(const Tables& tables, uint32_t beams) : tables_(tables), beams_(beams) { reset(); }
+Model::Model(const Tables& tables, uint32_t beams) : tables_(tables), beams_(beams) {
+  sub_offset_.resize(kPasses);
+  decoded_.resize(kPasses);
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    const Pass& pass = tables_.pass(p);
+    sub_offset_[p].resize(pass.iter.size());
+    decoded_[p].resize(pass.iter.size());
+    for (uint32_t i = 0; i < pass.iter.size(); ++i) {
+      uint32_t rows = 0;
+      for (const SubBand& sub : pass.iter[i].subs) {
+        sub_offset_[p][i].push_back(rows);
+        rows += sub.count;
+      }
+      sub_offset_[p][i].push_back(rows);
+      for (uint32_t code = 0; code < 256; ++code)
+        decoded_[p][i][code] = decode(static_cast<uint8_t>(code), pass.iter[i].code);
+
+      // Tabulate the codes of each scale that an off-chip iteration uses
+      const uint32_t scale = pass.iter[i].code;
+      if (i == 0 || pass.iter[i].onchip) continue;
+      if (magnitude_code_.size() <= scale) magnitude_code_.resize(scale + 1);
+      if (!magnitude_code_[scale].empty()) continue;
+      magnitude_code_[scale].resize(65536);
+      for (int32_t m = 0; m < 65536; ++m) magnitude_code_[scale][size_t(m)] = encode(m, scale);
+    }
+  }
+  reset();
+}
+
+uint8_t Model::encode_word(int32_t word, uint32_t code_scale, const uint8_t* table) {
+  const int64_t magnitude = word < 0 ? -int64_t{word} : word;
+  if (magnitude >= 65536) return encode(word, code_scale);
+  const uint8_t code = table[magnitude];
+  return (word < 0 && (code & 0x7F) != 0) ? uint8_t(code | 0x80) : code;
+}
 
 void Model::reset() {
   states_.assign(beams_ * kPasses, {});
@@ -78,110 +113,125 @@ BlockResult Model::run(uint32_t beam, uint32_t pass_index, uint64_t block, bool 
 
   BlockResult result;
   result.slots.assign(top + 1, {});
+  const std::vector<std::vector<uint32_t>>& offsets = sub_offset_[pass_index];
 
-  // Rows of the previous and current iteration, per sub-band and row
-  std::vector<std::vector<RowValues>> prev;
-  std::vector<std::vector<RowValues>> next;
-
-  // Form the running sums of iteration 0
+  // Form the running sums of iteration 0 from prefix sums of each channel
   const Iteration& it0 = pass.iter[0];
-  prev.assign(it0.subs.size(), {});
+  const uint32_t span = overlap + kBlock;
+  prev_.assign(offsets[0].back(), RowValues{});
+  column_.assign(span + 1, 0);
   for (uint32_t c = 0; c < channels; ++c) {
     const SubBand& sub = it0.subs[c];
-    prev[c].assign(sub.count, RowValues{});
+    for (uint32_t x = 0; x < span; ++x) column_[x + 1] = column_[x] + input[size_t(x) * channels + c];
     for (uint32_t k = 0; k < sub.count; ++k) {
       const uint32_t m = sub.first + k;
-      for (uint32_t j = 0; j < kBlock; ++j) {
-        int32_t sum = 0;
-        for (uint32_t back = 0; back <= m; ++back)
-          sum += input[(overlap + j - back) * channels + c];
-        prev[c][k][j] = sum;
-      }
+      RowValues& row = prev_[offsets[0][c] + k];
+      for (uint32_t j = 0; j < kBlock; ++j) row[j] = column_[overlap + j + 1] - column_[overlap + j - m];
     }
   }
 
   for (uint32_t i = 1; i <= top; ++i) {
     const Iteration& it = pass.iter[i];
+    const Iteration& below = pass.iter[i - 1];
     const uint32_t depth = it.ring_depth;
-    next.assign(it.subs.size(), {});
+    const std::vector<uint32_t>& at = offsets[i];
+    const std::vector<uint32_t>& from = offsets[i - 1];
+    next_.resize(at.back());
+
+    // Encode this block's high rows once, as the ring slot will hold them
+    if (!it.onchip) {
+      fresh_.assign(it.ring_slot_bytes, 0);
+      const uint8_t* table = magnitude_code_[it.code].data();
+      for (uint32_t s = 0; s < it.subs.size(); ++s) {
+        const uint32_t high_rows = below.subs[2 * s + 1].count;
+        for (uint32_t r = 0; r < high_rows; ++r) {
+          const RowValues& row = prev_[from[2 * s + 1] + r];
+          uint8_t* tile = &fresh_[kTileBytes * (it.subs[s].high_base + r)];
+          for (uint32_t j = 0; j < kBlock; ++j) tile[j] = encode_word(row[j], it.code, table);
+        }
+      }
+    }
 
     // Combine each pair of halves
+    const std::array<int32_t, 256>& value_of = decoded_[pass_index][i];
+    bool wide = false;
     for (uint32_t s = 0; s < it.subs.size(); ++s) {
       const SubBand& sub = it.subs[s];
-      const SubBand& low = pass.iter[i - 1].subs[2 * s];
-      const SubBand& high = pass.iter[i - 1].subs[2 * s + 1];
-      next[s].assign(sub.count, RowValues{});
+      const SubBand& low = below.subs[2 * s];
+      const SubBand& high = below.subs[2 * s + 1];
       for (uint32_t k = 0; k < sub.count; ++k) {
         const uint32_t d = sub.first + k;
         const uint32_t lo = tables_.split(i, s, d);
         const uint32_t r = d - lo - high.first;
         const uint32_t h = sub.high_base + r;
-        const RowValues& low_row = prev[2 * s][lo - low.first];
-        const RowValues& high_row = prev[2 * s + 1][r];
-        for (uint32_t j = 0; j < kBlock; ++j) {
-          const int64_t t = int64_t{j} - lo;
-          if (it.onchip) {
-            int32_t value = 0;
-            if (t >= 0) {
-              value = high_row[t];
-            } else if (st.history_written[i]) {
-              if (-t > it.high[h].lag_max) throw std::runtime_error("fdmt model: lag beyond Lmax");
-              value = st.history[i][h][kBlock + t];
-            }
-            next[s][k][j] = low_row[j] + value;
-            continue;
-          }
+        const RowValues& low_row = prev_[from[2 * s] + (lo - low.first)];
+        const RowValues& high_row = prev_[from[2 * s + 1] + r];
+        RowValues& out = next_[at[s] + k];
+        const uint32_t lead = lo < kBlock ? lo : kBlock;
 
-          uint8_t code = 0;
-          if (t >= 0) {
-            code = encode(high_row[t], it.code);
-          } else {
-            const uint32_t lag = static_cast<uint32_t>((kBlock - 1 - t) / kBlock);
-            if (lag < it.high[h].slot_first || lag > it.high[h].slot_last)
-              throw std::runtime_error("fdmt model: read outside the tile slots");
-            if (lag <= block && block - lag >= st.first_block) {
-              const uint64_t source = block - lag;
-              const uint32_t slot = static_cast<uint32_t>(source % depth);
-              if (st.ring_block[i][slot] != int64_t(source))
-                throw std::runtime_error("fdmt model: ring slot holds another block");
-              code = st.ring[i][slot][kTileBytes * h + (t + int64_t{kBlock} * lag)];
-            }
+        if (it.onchip) {
+          if (lo > 0 && st.history_written[i] && lo > it.high[h].lag_max)
+            throw std::runtime_error("fdmt model: lag beyond Lmax");
+          const RowValues& older = st.history[i][h];
+          for (uint32_t j = 0; j < lead; ++j)
+            out[j] = low_row[j] + (st.history_written[i] ? older[kBlock + j - lo] : 0);
+          for (uint32_t j = lead; j < kBlock; ++j) out[j] = low_row[j] + high_row[j - lo];
+          continue;
+        }
+
+        // Codes of the high row, from earlier ring slots ahead of this block's own.
+        // Samples of one lag are contiguous in their tile, so copy them as a run.
+        std::array<uint8_t, kBlock> codes{};
+        for (uint32_t j = 0; j < lead;) {
+          const uint32_t lag = (kBlock - 1 + lo - j) / kBlock;
+          const uint32_t stop = std::min(lead, kBlock + lo - kBlock * lag);
+          if (lag < it.high[h].slot_first || lag > it.high[h].slot_last)
+            throw std::runtime_error("fdmt model: read outside the tile slots");
+          if (lag <= block && block - lag >= st.first_block) {
+            const uint64_t source = block - lag;
+            const uint32_t slot = static_cast<uint32_t>(source % depth);
+            if (st.ring_block[i][slot] != int64_t(source))
+              throw std::runtime_error("fdmt model: ring slot holds another block");
+            const uint8_t* tile = st.ring[i][slot].data() + kTileBytes * h;
+            std::copy(tile + (j + kBlock * lag - lo), tile + (stop + kBlock * lag - lo), codes.begin() + j);
           }
-          if (((code >> 4) & 7) > 1) result.linear = false;
-          int64_t value = int64_t{low_row[j]} + decode(code, it.code);
+          j = stop;
+        }
+        const uint8_t* own = &fresh_[kTileBytes * h];
+        for (uint32_t j = lead; j < kBlock; ++j) codes[j] = own[j - lo];
+
+        for (uint32_t j = 0; j < kBlock; ++j) {
+          wide |= (codes[j] & 0x60) != 0;
+          int64_t value = int64_t{low_row[j]} + value_of[codes[j]];
           if (it.shift) value = (value + 1) >> 1;
           if (value >= kWordLimit || value < -kWordLimit)
             throw std::runtime_error("fdmt model: word out of range in iteration " + std::to_string(i));
-          next[s][k][j] = static_cast<int32_t>(value);
+          out[j] = static_cast<int32_t>(value);
         }
       }
     }
+    if (wide) result.linear = false;
 
     // Keep this block's high rows for the next block
     if (it.onchip) {
       for (uint32_t s = 0; s < it.subs.size(); ++s)
-        for (uint32_t r = 0; r < prev[2 * s + 1].size(); ++r)
-          st.history[i][it.subs[s].high_base + r] = prev[2 * s + 1][r];
+        for (uint32_t r = 0; r < below.subs[2 * s + 1].count; ++r)
+          st.history[i][it.subs[s].high_base + r] = prev_[from[2 * s + 1] + r];
       st.history_written[i] = true;
     } else {
       const uint32_t slot = static_cast<uint32_t>(block % depth);
-      std::vector<uint8_t>& bytes = st.ring[i][slot];
-      std::fill(bytes.begin(), bytes.end(), 0);
-      for (uint32_t s = 0; s < it.subs.size(); ++s)
-        for (uint32_t r = 0; r < prev[2 * s + 1].size(); ++r)
-          for (uint32_t j = 0; j < kBlock; ++j)
-            bytes[kTileBytes * (it.subs[s].high_base + r) + j] = encode(prev[2 * s + 1][r][j], it.code);
+      st.ring[i][slot] = fresh_;
       st.ring_block[i][slot] = int64_t(block);
-      result.slots[i] = bytes;
+      result.slots[i] = fresh_;
     }
-    prev.swap(next);
+    prev_.swap(next_);
   }
 
   // Report the rows of the last iteration
   const SubBand& last = pass.iter[top].subs[0];
   for (uint32_t k = 0; k < last.count; ++k) {
     RowSamples row;
-    for (uint32_t j = 0; j < kBlock; ++j) row[j] = static_cast<int16_t>(prev[0][k][j]);
+    for (uint32_t j = 0; j < kBlock; ++j) row[j] = static_cast<int16_t>(prev_[k][j]);
     result.trial.push_back(tables_.trial(pass_index, last.first + k));
     result.rows.push_back(row);
   }

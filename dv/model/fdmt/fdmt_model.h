@@ -62,6 +62,21 @@ class Model {
   const Tables& tables_;
   uint32_t beams_;
   std::vector<State> states_;
+
+  // First row of every sub-band in the flat row buffers, and the decoded value
+  // of every code, by pass and iteration
+  std::vector<std::vector<std::vector<uint32_t>>> sub_offset_;
+  std::vector<std::vector<std::array<int32_t, 256>>> decoded_;
+
+  // Code of every magnitude below 2^16, by code scale
+  std::vector<std::vector<uint8_t>> magnitude_code_;
+  static uint8_t encode_word(int32_t word, uint32_t code_scale, const uint8_t* table);
+
+  // Row buffers reused from block to block
+  std::vector<RowValues> prev_;
+  std::vector<RowValues> next_;
+  std::vector<int32_t> column_;
+  std::vector<uint8_t> fresh_;
 };
 
 }  // namespace mfrb::fdmt

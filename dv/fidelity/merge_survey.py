@@ -1,0 +1,135 @@
+#!/usr/bin/env python3
+"""Score a survey run in parts as one survey."""
+
+import argparse
+import csv
+import math
+import sys
+
+STAGES = ["front end", "decimation", "FDMT rows", "width grid", "trial norm.", "reported"]
+
+
+def part_stem(stem, part, parts):
+    return stem if parts == 1 else f"{stem}_part{part}of{parts}"
+
+
+def read_table(path):
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def read_header(path):
+    with open(path, newline="") as handle:
+        return next(csv.reader(handle))
+
+
+def trial_of_sweep(sweep, delays):
+    if sweep < delays:
+        trial = sweep
+    elif sweep < 2 * delays:
+        trial = (sweep + delays) / 2
+    else:
+        trial = (sweep + 4 * delays) / 4
+    return min(math.floor(trial + 0.5), 2 * delays - 1)
+
+
+def quantile(values, q):
+    if not values:
+        return math.nan
+    values = sorted(values)
+    at = q * (len(values) - 1)
+    low = math.floor(at)
+    high = min(len(values) - 1, low + 1)
+    return values[low] + (values[high] - values[low]) * (at - low)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("stem", help="stem of the parts, as in STEM_partKofN_result.csv")
+    parser.add_argument("--parts", type=int, required=True)
+    parser.add_argument("--delays", type=int, default=2048)
+    parser.add_argument("--fraction", type=float, default=0.8)
+    parser.add_argument("--target", type=float, default=0.95)
+    args = parser.parse_args()
+
+    # Gather the parts under one numbering, part after part
+    pulses = []
+    for part in range(args.parts):
+        stem = part_stem(args.stem, part, args.parts)
+        try:
+            results = read_table(stem + "_result.csv")
+            budget = {int(row["pulse"]): row for row in read_table(stem + "_budget.csv")}
+        except OSError as error:
+            print(f"merge_survey: cannot read part {part}: {error}")
+            print("FAIL merge_survey (missing part)")
+            return 2
+        if not results or len(budget) != len(results):
+            print(f"merge_survey: part {part} has {len(results)} results and {len(budget)} budget lines")
+            print("FAIL merge_survey (incomplete part)")
+            return 2
+        for row in results:
+            row["part"] = part
+            row["local"] = row["pulse"]
+            row["pulse"] = len(pulses)
+            row["pass"] = int(budget[int(row["local"])]["pass"])
+            row["stages"] = [float(budget[int(row["local"])][f"stage{k}"]) for k in range(len(STAGES))]
+            pulses.append(row)
+        print(f"merge_survey: part {part}: {len(results)} pulses")
+
+    # Write the merged table, which compare_scale.py reads like a single run's
+    if args.parts > 1:
+        header = read_header(part_stem(args.stem, 0, args.parts) + "_result.csv")
+        columns = ["pulse", "part", "local"] + [name for name in header if name != "pulse"]
+        with open(args.stem + "_result.csv", "w", newline="") as handle:
+            writer = csv.DictWriter(handle, fieldnames=columns, extrasaction="ignore")
+            writer.writeheader()
+            writer.writerows(pulses)
+        print(f"merge_survey: merged table in {args.stem}_result.csv")
+
+    # Score at 80 % and 70 % of the ideal, in total and by pass
+    def ratio(row):
+        return float(row["ratio"])
+
+    total = len(pulses)
+    good = sum(ratio(p) >= args.fraction for p in pulses)
+    fair = sum(ratio(p) >= 0.7 for p in pulses)
+    print(f"{'pass':>4} {'pulses':>6} {'at 80%':>7} {'at 70%':>7} {'median':>7}")
+    for number in range(3):
+        group = [p for p in pulses if p["pass"] == number]
+        at80 = sum(ratio(p) >= args.fraction for p in group)
+        at70 = sum(ratio(p) >= 0.7 for p in group)
+        median = quantile([ratio(p) for p in group], 0.5)
+        print(f"{number:>4} {len(group):>6} {at80:>7} {at70:>7} {median:7.3f}")
+
+    # List the misses
+    misses = [p for p in pulses if ratio(p) < args.fraction]
+    print(f"merge_survey: misses ({len(misses)}):")
+    print(f"  {'part':>4} {'pulse':>5} {'beam':>4} {'pass':>4} {'trial':>5} {'width':>5} {'ideal':>7} "
+          f"{'reported':>8} {'ratio':>6} {'found at':>8}")
+    for p in misses:
+        trial = trial_of_sweep(float(p["sweep"]), args.delays)
+        print(f"  {p['part']:>4} {p['local']:>5} {p['beam']:>4} {p['pass']:>4} {trial:>5} {p['width']:>5} "
+              f"{float(p['ideal']):7.2f} {float(p['reported']):8.2f} {ratio(p):6.3f} {p['trial']:>8}")
+
+    # Loss budget, skipping pulses whose rings never completed
+    print("merge_survey: loss budget, S/N after each stage over the ideal (median, 5th percentile):")
+    print(f"{'stage':<12} {'pass':>4} {'pulses':>6} {'median':>7} {'5th pct':>7}")
+    for stage, name in enumerate(STAGES):
+        for number in range(3):
+            values = [p["stages"][stage] / float(p["ideal"]) for p in pulses
+                      if p["pass"] == number and not math.isnan(p["stages"][0])
+                      and not math.isnan(p["stages"][stage])]
+            print(f"{name:<12} {number:>4} {len(values):>6} {quantile(values, 0.5):7.3f} "
+                  f"{quantile(values, 0.05):7.3f}")
+
+    share = good / max(1, total)
+    print(f"merge_survey: {good} of {total} pulses at 80% of the ideal S/N or above "
+          f"({100 * share:.1f}%, target {100 * args.target:.0f}%), {fair} at 70% "
+          f"({100 * fair / max(1, total):.1f}%)")
+    passed = share >= args.target
+    print(f"{'PASS' if passed else 'FAIL'} merge_survey")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
