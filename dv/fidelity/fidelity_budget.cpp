@@ -19,6 +19,10 @@ constexpr uint32_t kNoise = 448;
 constexpr uint32_t kMargin = 16;
 constexpr uint32_t kAfter = 160;
 
+// Pass-0 spectra kept without zero-DM, enough for the longest sweep and the
+// noise stretch ahead of the pulse
+constexpr uint64_t kPlainDepth = 16384;
+
 // Lags of the autocovariance that the boxcar noise takes into account, enough
 // for the running sums of the first FDMT iteration and the decimators
 constexpr uint32_t kLags = 8;
@@ -50,8 +54,9 @@ double quantile(std::vector<double> values, double q) {
 }  // namespace
 
 const char* stage_name(uint32_t stage) {
-  static const char* names[kStages] = {"front end",  "decimation",  "FDMT rows",
-                                       "width grid", "trial norm.", "reported"};
+  static const char* names[kStages] = {"front end",  "zero-DM",    "decimation",
+                                       "FDMT tracks", "rounding",   "FDMT rows",
+                                       "width grid",  "trial norm.", "reported"};
   return stage < kStages ? names[stage] : "?";
 }
 
@@ -88,6 +93,8 @@ LossBudget::LossBudget(const Sizes& sizes, const std::vector<SkyPulse>& pulses)
                       std::vector<int32_t>(probe.capture_length, 0));
     for (double& v : probe.snr) v = std::nan("");
   }
+  plain_.assign(sizes.num_beams, std::vector<int8_t>(kPlainDepth * channels, 0));
+  plain_next_.assign(sizes.num_beams, 0);
   by_arrival_.resize(pulses.size());
   std::iota(by_arrival_.begin(), by_arrival_.end(), 0);
   std::sort(by_arrival_.begin(), by_arrival_.end(),
@@ -112,6 +119,13 @@ void LossBudget::take_rows(const be::RowBlock& block) {
       for (int64_t t = from; t < to; t++) kept[size_t(t - probe.capture_start)] = words[t - start];
     }
   }
+}
+
+void LossBudget::take_spectrum(uint32_t beam, uint64_t seq, const std::vector<int8_t>& without) {
+  const uint32_t channels = sizes_.num_channels;
+  std::copy(without.begin(), without.end(),
+            plain_[beam].begin() + ptrdiff_t((seq % kPlainDepth) * channels));
+  plain_next_[beam] = seq + 1;
 }
 
 double LossBudget::series_snr(const std::vector<double>& series, size_t noise_end,
@@ -144,7 +158,7 @@ double LossBudget::series_snr(const std::vector<double>& series, size_t noise_en
 }
 
 double LossBudget::ring_snr(const SearchModel& chain, const SkyPulse& pulse, uint32_t pass,
-                            const std::vector<uint32_t>& widths) const {
+                            const std::vector<uint32_t>& widths, bool without_zero_dm) const {
   const uint32_t channels = sizes_.num_channels;
   uint32_t width = (pulse.width + (1u << pass) - 1) >> pass;
   uint32_t length = kLead + width + kAfter;
@@ -158,7 +172,13 @@ double LossBudget::ring_snr(const SearchModel& chain, const SkyPulse& pulse, uin
     for (uint32_t i = 0; i < length; i++) {
       int64_t index = start + i - lead;
       if (index < 0) continue;
-      series[i] += chain.ring_sample(pulse.beam, pass, uint64_t(index), c);
+      if (without_zero_dm) {
+        uint64_t at = uint64_t(index);
+        if (at + kPlainDepth < plain_next_[pulse.beam] || at >= plain_next_[pulse.beam]) continue;
+        series[i] += plain_[pulse.beam][(at % kPlainDepth) * channels + c];
+      } else {
+        series[i] += chain.ring_sample(pulse.beam, pass, uint64_t(index), c);
+      }
     }
   }
   return series_snr(series, kNoise, kLead - kMargin, widths);
@@ -174,10 +194,13 @@ void LossBudget::take_rings(const SearchModel& chain) {
         chain.ring_next(p.beam, 0) < p.arrival + p.width + kAfter) {
       return;
     }
-    probe.snr[kStageFrontEnd] = ring_snr(chain, p, 0, {p.width});
+    if (plain_next_[p.beam] < p.arrival + p.width + kAfter) return;
+    probe.snr[kStageFrontEnd] = ring_snr(chain, p, 0, {p.width}, true);
+    probe.snr[kStageZeroDm] = ring_snr(chain, p, 0, {p.width}, false);
     probe.snr[kStageDecimation] =
-        probe.pass == 0 ? probe.snr[kStageFrontEnd]
-                        : ring_snr(chain, p, probe.pass, true_widths(p.width, probe.pass));
+        probe.pass == 0 ? probe.snr[kStageZeroDm]
+                        : ring_snr(chain, p, probe.pass, true_widths(p.width, probe.pass), false);
+    take_tracks(chain, p, probe);
     probe.rings_done = true;
     next_ring_++;
   }
@@ -200,6 +223,28 @@ void LossBudget::finish(const SearchModel& chain, const std::vector<double>& rep
     probe.snr[kStageFdmt] = fdmt;
     probe.snr[kStageWidthGrid] = grid;
 
+    // Track sums exact and with the rounding shifts, and the recomputed rows
+    // against the chain's own
+    if (probe.rings_done) {
+      for (uint32_t stage : {kStageTrack, kStageRounding}) {
+        double best = -1e30;
+        for (const std::vector<int64_t>& row : probe.tracks[stage - kStageTrack]) {
+          std::vector<double> series(row.begin(), row.end());
+          best = std::max(best, series_snr(series, kNoise, kLead - kMargin,
+                                           true_widths(p.width, probe.pass)));
+        }
+        probe.snr[stage] = best;
+      }
+      uint64_t faults = 0;
+      for (size_t r = 0; r < probe.rows.size(); r++) {
+        for (size_t t = 0; t < probe.rows[r].size(); t++) {
+          faults += probe.tracks[2][r][t] != probe.rows[r][t];
+        }
+      }
+      track_faults_ += faults;
+      track_fault_pulses_ += faults != 0;
+    }
+
     // Best detection of the trial unit near the pulse, any trial
     double trial = 0;
     for (const be::Detection& d : chain.backend().detections()) {
@@ -209,6 +254,92 @@ void LossBudget::finish(const SearchModel& chain, const std::vector<double>& rep
     }
     probe.snr[kStageTrial] = trial;
     probe.snr[kStageReported] = reported[p.id];
+  }
+}
+
+void LossBudget::build_track(const fdmt::Tables& tables, uint32_t pass, uint32_t iteration,
+                             uint32_t sub, uint32_t delay, uint32_t offset,
+                             std::vector<TrackNode>& program) const {
+  if (iteration == 0) {
+    program.push_back({int32_t(sub), delay + 1, offset, 0});
+    return;
+  }
+  uint32_t low = tables.split(iteration, sub, delay);
+  build_track(tables, pass, iteration - 1, 2 * sub, low, offset, program);
+  build_track(tables, pass, iteration - 1, 2 * sub + 1, delay - low, offset + low, program);
+  program.push_back({-1, 0, 0, iteration});
+}
+
+void LossBudget::take_tracks(const SearchModel& chain, const SkyPulse& pulse, Probe& probe) {
+  const fdmt::Tables& tables = chain.fdmt_tables();
+  const fdmt::Pass& pass = tables.pass(probe.pass);
+  const uint32_t channels = sizes_.num_channels;
+  const uint32_t top = tables.iterations();
+
+  // Map unified trials to reported delays once per pass
+  std::map<uint32_t, uint32_t>& delay_of = delay_of_trial_[probe.pass];
+  if (delay_of.empty()) {
+    const fdmt::SubBand& last = pass.iter[top].subs[0];
+    for (uint32_t k = 0; k < last.count; k++) {
+      delay_of[tables.trial(probe.pass, last.first + k)] = last.first + k;
+    }
+  }
+
+  // Node programs of the kept rows, halves before their combine
+  std::vector<std::vector<TrackNode>> programs;
+  uint32_t reach = 0;
+  for (uint32_t u = probe.trial_low; u <= probe.trial_high; u++) {
+    programs.emplace_back();
+    build_track(tables, probe.pass, top, 0, delay_of.at(u), 0, programs.back());
+    for (const TrackNode& node : programs.back()) {
+      if (node.channel >= 0) reach = std::max(reach, node.offset + node.length);
+    }
+  }
+
+  // Prefix sums of every channel over the span that the tracks read
+  const int64_t base = probe.capture_start - int64_t(reach);
+  const size_t span = size_t(reach) + probe.capture_length + 1;
+  std::vector<int64_t> prefix(span * channels, 0);
+  for (uint32_t c = 0; c < channels; c++) {
+    int64_t* sums = &prefix[size_t(c) * span];
+    for (size_t k = 1; k < span; k++) {
+      int64_t index = base + int64_t(k) - 1;
+      sums[k] = sums[k - 1] +
+                (index < 0 ? 0 : chain.ring_sample(pulse.beam, probe.pass, uint64_t(index), c));
+    }
+  }
+
+  // Evaluate each node program at every captured sample, three ways at once
+  for (auto& variant : probe.tracks) {
+    variant.assign(programs.size(), std::vector<int64_t>(probe.capture_length, 0));
+  }
+  std::array<std::vector<int64_t>, 3> stacks;
+  for (size_t r = 0; r < programs.size(); r++) {
+    for (uint32_t t = 0; t < probe.capture_length; t++) {
+      for (auto& stack : stacks) stack.clear();
+      for (const TrackNode& node : programs[r]) {
+        if (node.channel >= 0) {
+          const int64_t* sums = &prefix[size_t(node.channel) * span];
+          int64_t end = int64_t(reach) + t - node.offset + 1;
+          int64_t value = sums[end] - sums[end - node.length];
+          for (auto& stack : stacks) stack.push_back(value);
+          continue;
+        }
+        const fdmt::Iteration& it = pass.iter[node.iteration];
+        for (uint32_t v = 0; v < 3; v++) {
+          std::vector<int64_t>& stack = stacks[v];
+          int64_t high = stack.back();
+          stack.pop_back();
+          int64_t value = stack.back() + high;
+          if (!it.onchip && v == 2) {
+            value = stack.back() + fdmt::decode(fdmt::encode(int32_t(high), it.code), it.code);
+          }
+          if (!it.onchip && v >= 1 && it.shift) value = (value + 1) >> 1;
+          stack.back() = value;
+        }
+      }
+      for (uint32_t v = 0; v < 3; v++) probe.tracks[v][r][t] = stacks[v].back();
+    }
   }
 }
 
@@ -243,7 +374,11 @@ std::string LossBudget::table(const std::map<uint32_t, double>& ideal) const {
 bool LossBudget::write_csv(const std::string& path, const std::map<uint32_t, double>& ideal) const {
   std::ofstream out(path);
   out << "pulse,pass,ideal";
-  for (uint32_t stage = 0; stage < kStages; stage++) out << ",stage" << stage;
+  for (uint32_t stage = 0; stage < kStages; stage++) {
+    std::string name = stage_name(stage);
+    std::replace(name.begin(), name.end(), ' ', '_');
+    out << "," << name;
+  }
   out << "\n";
   for (const SkyPulse& p : pulses_) {
     const Probe& probe = probes_[p.id];

@@ -6,9 +6,6 @@ import csv
 import math
 import sys
 
-STAGES = ["front end", "decimation", "FDMT rows", "width grid", "trial norm.", "reported"]
-
-
 def part_stem(stem, part, parts):
     return stem if parts == 1 else f"{stem}_part{part}of{parts}"
 
@@ -54,6 +51,12 @@ def main():
 
     # Gather the parts under one numbering, part after part
     pulses = []
+    try:
+        stages = read_header(part_stem(args.stem, 0, args.parts) + "_budget.csv")[3:]
+    except (OSError, StopIteration) as error:
+        print(f"merge_survey: cannot read the budget header of part 0: {error!r}")
+        print("FAIL merge_survey (missing part)")
+        return 2
     for part in range(args.parts):
         stem = part_stem(args.stem, part, args.parts)
         try:
@@ -72,7 +75,7 @@ def main():
             row["local"] = row["pulse"]
             row["pulse"] = len(pulses)
             row["pass"] = int(budget[int(row["local"])]["pass"])
-            row["stages"] = [float(budget[int(row["local"])][f"stage{k}"]) for k in range(len(STAGES))]
+            row["stages"] = [float(budget[int(row["local"])][name]) for name in stages]
             pulses.append(row)
         print(f"merge_survey: part {part}: {len(results)} pulses")
 
@@ -114,7 +117,7 @@ def main():
     # Loss budget, skipping pulses whose rings never completed
     print("merge_survey: loss budget, S/N after each stage over the ideal (median, 5th percentile):")
     print(f"{'stage':<12} {'pass':>4} {'pulses':>6} {'median':>7} {'5th pct':>7}")
-    for stage, name in enumerate(STAGES):
+    for stage, name in enumerate(name.replace("_", " ") for name in stages):
         for number in range(3):
             values = [p["stages"][stage] / float(p["ideal"]) for p in pulses
                       if p["pass"] == number and not math.isnan(p["stages"][0])

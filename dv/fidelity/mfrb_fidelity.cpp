@@ -265,7 +265,12 @@ int main(int argc, char** argv) {
   std::vector<std::pair<uint32_t, int32_t>> row_stats(sky.pulses().size(), {0, 0});
   size_t probed = 0;
   mfrb::LossBudget budget(sizes, sky.pulses());
-  if (survey) chain.observe_rows([&](const mfrb::be::RowBlock& b) { budget.take_rows(b); });
+  if (survey) {
+    chain.observe_rows([&](const mfrb::be::RowBlock& b) { budget.take_rows(b); });
+    model.set_zero_dm_tap([&](uint32_t beam, uint64_t seq, const std::vector<int8_t>& without) {
+      budget.take_spectrum(beam, seq, without);
+    });
+  }
   std::vector<std::array<double, 3>> scale_before(sizes.num_beams);
   for (uint64_t seq = kEpoch; seq < end; seq++) {
     std::vector<uint32_t> order = sky.period(seq, spectra);
@@ -434,6 +439,9 @@ int main(int argc, char** argv) {
     budget.finish(chain, reported_of);
     std::printf("mfrb_fidelity: loss budget, S/N after each stage over the ideal:\n%s",
                 budget.table(ideal).c_str());
+    std::printf("mfrb_fidelity: recomputed FDMT tracks differ from the chain's rows at %llu "
+                "samples of %u pulses\n",
+                (unsigned long long)budget.track_faults(), budget.track_fault_pulses());
     if (!budget.write_csv(stem + "_budget.csv", ideal)) {
       std::printf("FAIL mfrb_fidelity (could not write %s_budget.csv)\n", stem.c_str());
       return 2;

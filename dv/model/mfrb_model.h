@@ -63,6 +63,7 @@ class MfrbModel {
   const IngestModel& ingest() const { return ingest_; }
   const FrontEndModel& frontend() const { return frontend_; }
   void set_frontend_tap(FrontEndModel::Tap tap) { frontend_.set_tap(std::move(tap)); }
+  void set_zero_dm_tap(FrontEndModel::ZeroDmTap tap) { frontend_.set_zero_dm_tap(std::move(tap)); }
   const BankTable& banks() const { return banks_; }
   const ConfigSet& shadow() const { return shadow_; }
 

@@ -38,7 +38,7 @@ void RfiModel::reset() {
 }
 
 std::vector<int8_t> RfiModel::spectrum(uint32_t beam, const uint8_t* data, const ConfigSet& set,
-                                       uint32_t seed) {
+                                       uint32_t seed, std::vector<int8_t>* without_zero_dm) {
   const uint32_t channels = sizes_.num_channels;
   RfiBeam& stats = beams_[beam];
 
@@ -95,6 +95,14 @@ std::vector<int8_t> RfiModel::spectrum(uint32_t beam, const uint8_t* data, const
   for (uint32_t c = 0; c < channels; c++) {
     int64_t e = masked[c] ? 0 : (set.zdm_en() ? clipped[c] - zero_dm : clipped[c]);
     out[c] = normalize(e, used_scale[c], set.gain());
+  }
+
+  // Normalize without zero-DM for a caller that compares the two
+  if (without_zero_dm) {
+    without_zero_dm->resize(channels);
+    for (uint32_t c = 0; c < channels; c++) {
+      (*without_zero_dm)[c] = masked[c] ? 0 : normalize(clipped[c], used_scale[c], set.gain());
+    }
   }
   return out;
 }
@@ -233,7 +241,9 @@ void FrontEndModel::item(const FeItem& item, const BankTable& banks, uint32_t rf
         missing_sample(item.beam, item.seq);
       } else {
         const ConfigSet& set = banks.set_for(item.seq);
-        std::vector<int8_t> q = rfi_.spectrum(item.beam, item.data.data(), set, rfi_seed);
+        std::vector<int8_t> q = rfi_.spectrum(item.beam, item.data.data(), set, rfi_seed,
+                                              zero_dm_tap_ ? &without_zero_dm_ : nullptr);
+        if (zero_dm_tap_) zero_dm_tap_(item.beam, item.seq, without_zero_dm_);
 
         // Injected pulses join after normalization, ahead of every ring
         std::vector<int8_t> before = tap_ ? q : std::vector<int8_t>();

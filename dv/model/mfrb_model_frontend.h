@@ -27,9 +27,11 @@ class RfiModel {
   void reset();
   void invalidate(uint32_t beam) { beams_[beam].valid = false; }
 
-  // Clean and normalize one spectrum, returns the signed samples
+  // Clean and normalize one spectrum, returns the signed samples. With
+  // without_zero_dm given, also normalizes the same spectrum as it would be
+  // with zero-DM off, for loss figures only.
   std::vector<int8_t> spectrum(uint32_t beam, const uint8_t* data, const ConfigSet& set,
-                               uint32_t seed);
+                               uint32_t seed, std::vector<int8_t>* without_zero_dm = nullptr);
 
   const RfiBeam& beam(uint32_t b) const { return beams_[b]; }
 
@@ -112,10 +114,15 @@ class FrontEndModel {
   using Tap = std::function<void(uint32_t beam, uint64_t seq, const std::vector<int8_t>& before,
                                  const std::vector<int8_t>& after)>;
 
+  // Sees every normalized spectrum as it would be with zero-DM off
+  using ZeroDmTap =
+      std::function<void(uint32_t beam, uint64_t seq, const std::vector<int8_t>& without)>;
+
   explicit FrontEndModel(const Sizes& sizes);
   void reset();
   void item(const FeItem& item, const BankTable& banks, uint32_t rfi_seed);
   void set_tap(Tap tap) { tap_ = std::move(tap); }
+  void set_zero_dm_tap(ZeroDmTap tap) { zero_dm_tap_ = std::move(tap); }
 
   const RingImage& rings() const { return rings_; }
   const RfiModel& rfi() const { return rfi_; }
@@ -131,6 +138,8 @@ class FrontEndModel {
   DecimModel decim_;
   InjectorModel inj_;
   Tap tap_;
+  ZeroDmTap zero_dm_tap_;
+  std::vector<int8_t> without_zero_dm_;
   std::vector<int8_t> zeros_;
   uint64_t spectra_ = 0;
   uint64_t missing_ = 0;
