@@ -44,12 +44,17 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("stem", help="stem of the parts, as in STEM_partKofN_result.csv")
     parser.add_argument("--parts", type=int, required=True)
+    parser.add_argument("--first", type=int, default=0,
+                        help="score only parts 0 to FIRST-1, a share of the survey")
     parser.add_argument("--delays", type=int, default=2048)
     parser.add_argument("--fraction", type=float, default=0.8)
     parser.add_argument("--target", type=float, default=0.95)
     args = parser.parse_args()
 
     # Gather the parts under one numbering, part after part
+    used = args.first if 0 < args.first < args.parts else args.parts
+    if used < args.parts:
+        print(f"merge_survey: parts 0 to {used - 1} of {args.parts} only, not the whole survey")
     pulses = []
     try:
         stages = read_header(part_stem(args.stem, 0, args.parts) + "_budget.csv")[3:]
@@ -57,7 +62,7 @@ def main():
         print(f"merge_survey: cannot read the budget header of part 0: {error!r}")
         print("FAIL merge_survey (missing part)")
         return 2
-    for part in range(args.parts):
+    for part in range(used):
         stem = part_stem(args.stem, part, args.parts)
         try:
             results = read_table(stem + "_result.csv")
@@ -104,15 +109,24 @@ def main():
         median = quantile([ratio(p) for p in group], 0.5)
         print(f"{number:>4} {len(group):>6} {at80:>7} {at70:>7} {median:7.3f}")
 
-    # List the misses
+    # List the misses, on the console and in a table
     misses = [p for p in pulses if ratio(p) < args.fraction]
     print(f"merge_survey: misses ({len(misses)}):")
     print(f"  {'part':>4} {'pulse':>5} {'beam':>4} {'pass':>4} {'trial':>5} {'width':>5} {'ideal':>7} "
           f"{'reported':>8} {'ratio':>6} {'found at':>8}")
-    for p in misses:
-        trial = trial_of_sweep(float(p["sweep"]), args.delays)
-        print(f"  {p['part']:>4} {p['local']:>5} {p['beam']:>4} {p['pass']:>4} {trial:>5} {p['width']:>5} "
-              f"{float(p['ideal']):7.2f} {float(p['reported']):8.2f} {ratio(p):6.3f} {p['trial']:>8}")
+    miss_path = args.stem + "_misses.csv"
+    with open(miss_path, "w", newline="") as handle:
+        writer = csv.writer(handle)
+        writer.writerow(["part", "pulse", "beam", "pass", "trial", "width", "ideal", "reported", "ratio",
+                         "found_trial"])
+        for p in misses:
+            trial = trial_of_sweep(float(p["sweep"]), args.delays)
+            print(f"  {p['part']:>4} {p['local']:>5} {p['beam']:>4} {p['pass']:>4} {trial:>5} {p['width']:>5} "
+                  f"{float(p['ideal']):7.2f} {float(p['reported']):8.2f} {ratio(p):6.3f} {p['trial']:>8}")
+            writer.writerow([p["part"], p["local"], p["beam"], p["pass"], trial, p["width"],
+                             f"{float(p['ideal']):.2f}", f"{float(p['reported']):.2f}", f"{ratio(p):.3f}",
+                             p["trial"]])
+    print(f"merge_survey: misses in {miss_path}")
 
     # Loss budget, skipping pulses whose rings never completed
     print("merge_survey: loss budget, S/N after each stage over the ideal (median, 5th percentile):")
@@ -129,6 +143,9 @@ def main():
     print(f"merge_survey: {good} of {total} pulses at 80% of the ideal S/N or above "
           f"({100 * share:.1f}%, target {100 * args.target:.0f}%), {fair} at 70% "
           f"({100 * fair / max(1, total):.1f}%)")
+    if used < args.parts:
+        print(f"FAIL merge_survey (parts 0 to {used - 1} of {args.parts} only)")
+        return 1
     passed = share >= args.target
     print(f"{'PASS' if passed else 'FAIL'} merge_survey")
     return 0 if passed else 1

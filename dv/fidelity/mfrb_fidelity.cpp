@@ -366,6 +366,8 @@ int main(int argc, char** argv) {
   std::ofstream table(stem + "_result.csv");
   table << "pulse,beam,arrival,width,sweep,snr,ideal,reported,ratio,trial,width_index,row_scale,"
            "row_mean\n";
+  std::ofstream miss_table(stem + "_misses.csv");
+  miss_table << "pulse,beam,pass,trial,width,ideal,reported,ratio,found_trial\n";
   uint32_t good = 0;
   std::vector<std::string> misses;
   std::vector<double> reported_of(sky.pulses().size(), 0.0);
@@ -398,6 +400,13 @@ int main(int argc, char** argv) {
       good++;
       continue;
     }
+    uint32_t true_trial = mfrb::trial_of_sweep(p.sweep, sizes.num_delays);
+    uint32_t pass_of_trial =
+        true_trial < sizes.num_delays ? 0 : (true_trial < sizes.num_delays * 3 / 2 ? 1 : 2);
+    char row[200];
+    std::snprintf(row, sizeof row, "%u,%u,%u,%u,%u,%.2f,%.2f,%.3f,%d\n", p.id, p.beam,
+                  pass_of_trial, true_trial, p.width, ideal[p.id], reported, ratio, trial);
+    miss_table << row;
     char line[400];
     int used = std::snprintf(line, sizeof line,
                              "pulse %u beam %u arrival %llu width %u sweep %.1f: ideal %.1f, "
@@ -430,8 +439,12 @@ int main(int argc, char** argv) {
   std::printf("mfrb_fidelity: misses (%zu):\n", misses.size());
   for (const std::string& miss : misses) std::printf("  %s\n", miss.c_str());
   std::printf("mfrb_fidelity: %u of %zu pulses at 80%% of the ideal S/N or above (%.1f%%, target "
-              "95%%), table in %s_result.csv\n",
-              good, sky.pulses().size(), 100.0 * fraction, stem.c_str());
+              "95%%), table in %s_result.csv, misses in %s_misses.csv\n",
+              good, sky.pulses().size(), 100.0 * fraction, stem.c_str(), stem.c_str());
+  if (!miss_table) {
+    std::printf("FAIL mfrb_fidelity (could not write %s_misses.csv)\n", stem.c_str());
+    return 2;
+  }
   bool pass = fraction >= kTarget;
 
   // Loss budget of the survey by stage and pass
