@@ -131,10 +131,13 @@ top-full4:
 
 # Full-size fidelity: the model over 2,000 pulses of the clear and the dense sky,
 # then the RTL over the first periods of the dense sky, where pulses come early
+FIDELITY_PARTS ?= 1
 fidelity-full:
 	@$(call require,verilator)
-	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000
-	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --sky=dense
+	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 \
+	  --parts=$(FIDELITY_PARTS)
+	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --sky=dense \
+	  --parts=$(FIDELITY_PARTS)
 	FULL_TIMEOUT=4200 TOP_VERIF_DIR=$(BUILD)/top_full4 \
 	  bash dv/tests/run_full_top.sh full4 fidelity_full 1 +periods=3600 +dense=1
 

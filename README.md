@@ -82,7 +82,7 @@ OpenROAD flow in `$FLOW_HOME`.
 | `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
-| `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, then the RTL over its first 3,600 periods (hours) |
+| `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, then the RTL over its first 3,600 periods (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
 | `make gate-netlist` | synthesizes the small-configuration top flat to ASAP7 cells with Yosys |
