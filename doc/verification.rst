@@ -863,12 +863,25 @@ rebuilds the driver into ``FIDELITY_DIR`` (``build/fidelity`` by default) when
 a model source is newer. The driver prints the front-end setting, its progress
 every 4,096 samples, the misses, the score and the loss budget below, and
 writes ``survey_full4_1_result.csv`` (one line a pulse, with the row scale and
-mean at the pulse's own row) and ``survey_full4_1_budget.csv``. It exits with 0
+mean at the pulse's own row), ``survey_full4_1_misses.csv`` (beam, pass, true
+trial, width, ideal and reported S/N of every pulse below 80 % of the ideal)
+and ``survey_full4_1_budget.csv``. It exits with 0
 when 95 % of the pulses reach 80 % of the ideal S/N, 1 when they do not and 2
 on a set-up error. ``make fidelity-full`` runs 2,000 pulses of the clear sky,
 then of the dense sky, and then the first 3,600 periods of the dense sky
 through the ``full4`` RTL harness (test ``fidelity_full``, ``+dense=1``),
 comparing every record with the model.
+
+A survey can be split over several processes with ``--parts=N``. The script
+then runs N copies of the driver side by side, each with ``--part=K/N``. Every
+copy draws the same pulses, places every Nth round of one pulse a beam from
+round K on, with its own noise, and writes its own files with
+``_partKofN`` in the name. ``dv/fidelity/merge_survey.py STEM --parts=N`` then
+scores the parts as one survey and writes the merged result and misses tables
+under STEM. A single part can also be run alone, through
+``run_fidelity.sh --part=K/N``, so that the parts can be queued on fewer cores
+than N. ``--first=K`` scores parts 0 to K-1 only and then fails, because that
+is a share of the survey, not the survey.
 
 =========================================  ===============  ==============================================
 Option                                     Default          Meaning
@@ -1008,17 +1021,28 @@ covers the running sums of the first FDMT iteration and the decimators.
      - Measured on
      - Loss it adds
    * - front end
-     - pass-0 ring, summed along the true sweep at each channel centre, boxcar
-       of the true width
-     - channel statistics, clipping, requantization to 8 bits and zero-DM
+     - pass-0 spectra as the front end would write them with zero-DM off,
+       summed along the true sweep at each channel centre, boxcar of the true
+       width
+     - channel statistics, clipping and requantization to 8 bits
+   * - zero-DM
+     - pass-0 ring, the same sum and boxcar
+     - zero-DM subtraction
    * - decimation
      - ring of the pulse's pass, the same sum, boxcars of ``floor(W / 2^p)``
        and one more sample
      - decimation and boxcar phase (passes 1 and 2)
+   * - FDMT tracks
+     - exact integer sums of the pulse's ring along the discretized tracks of
+       the trial nearest the sweep and the two either side, the same boxcars
+     - the FDMT tracks against the true sweep
+   * - rounding
+     - the same track sums with the rounding shift of every off-chip iteration
+       that has one
+     - intermediate rounding
    * - FDMT rows
-     - reported rows of the trial nearest the sweep and the two either side,
-       the same boxcars
-     - FDMT tracks, intermediate rounding and the companded off-chip code
+     - reported rows of the same trials, the same boxcars
+     - companded off-chip code
    * - width grid
      - the same rows, the 12 widths of the boxcar bank
      - width grid
@@ -1030,10 +1054,17 @@ covers the running sums of the first FDMT iteration and the decimators.
      - best candidate in the same window, as the score counts it
      - peak and cluster choice
 
+The spectra without zero-DM come from a tap of the RFI model that normalizes
+each spectrum a second time without the subtraction. The channel statistics
+are updated before zero-DM, so they are the same either way. The track sums
+are recomputed from the ring by the recursion of *FDMT formulation* for each
+kept row, node by node. Recomputed with the rounding shifts and the companded
+code as well, they must equal the chain's reported rows, and the driver
+prints the number of row samples where they do not
+(``recomputed FDMT tracks differ from the chain's rows at N samples``).
+
 The budget is meaningful on the clear sky only, because in the dense sky the
-noise stretch can hold another pulse. The FDMT tracks are not separated from
-the intermediate rounding and the companded code, and zero-DM is not
-separated from the rest of the front end within one run.
+noise stretch can hold another pulse.
 
 The clear-sky run of 40 pulses above gives the budget below
 (``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=40``). Each figure
