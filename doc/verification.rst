@@ -940,10 +940,18 @@ setting (``SH_RFI_CLIP`` ``0x00076A50``: clip at 5, ``A_M`` 10, ``A_S`` 6,
 zero-DM on) unless the table says otherwise. The earlier row rule is that of
 ``S / 64`` rises and ``1/16`` falls. The current one is the quantile rule with
 held disturbed blocks (*Back-end rules*, section Update on a row block). The
-surveys of the current rule were cut to 40 clear and 300 dense pulses to fit
-the time at hand (the model ran at 20 to 25 periods a second on a loaded
-machine), so their figures carry a sampling error of several percent. The
-requirement asks for 2,000 pulses, which ``make fidelity-full`` runs.
+first surveys of the current rule were cut to 40 clear and 300 dense pulses,
+so their figures carry a sampling error of several percent. Both skies then
+ran at the 2,000 pulses that the requirement asks for. The clear sky ran in
+12 parts, queued three at a time on a shared machine, each with
+``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12``
+for K from 0 to 11, and was scored with
+``python3 dv/fidelity/merge_survey.py STEM --parts=12``. The parts took 8 to
+34 minutes each (107 to 449 periods a second, as the load of the machine
+changed), 3.1 hours summed over the parts. The dense sky ran as one process
+(``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --sky=dense``)
+in 19 minutes, on the driver before the loss budget gained its zero-DM and
+track stages, which leaves its records unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -990,19 +998,35 @@ requirement asks for 2,000 pulses, which ``make fidelity-full`` runs.
      - 257 (85.7 %)
      - 294 (98.0 %)
      - 137 of 166 (0.903), 77 of 81 (0.901), 43 of 53 (0.884)
+   * - clear, current rule
+     - reset
+     - 2,000 (12 parts)
+     - 1,809 (90.5 %)
+     - 1,956 (97.8 %)
+     - 851 of 1,006 (0.904), 519 of 532 (0.922), 439 of 462 (0.921)
+   * - dense, current rule
+     - reset
+     - 2,000
+     - 1,705 (85.2 %)
+     - 1,943 (97.2 %)
+     - 855 of 1,006 (0.908), 513 of 532 (0.921), 337 of 462 (0.845)
 
-The clear-sky run reaches the target on 40 pulses, which does not show that
-2,000 would. Its two misses are pass-0 pulses at 0.77 of the ideal (sweeps of
-276 and 292 samples), where zero-DM and the FDMT track cost most (budget
-below). The dense sky of the current rule stays below the target. With the
-earlier rule the row scale at each pulse's row was 1.02 times its value
-without pulses in pass 0, 1.07 in pass 1 and 1.15 to 1.18 in pass 2 (600
-pulses of the dense sky), which the streaks of earlier pulses caused. The
-current rule removes that bias (next section), so pass 2 no longer falls
-behind. A few pulses of the dense sky are still lost whole, because a brighter
-pulse that follows a few hundred samples later in the same beam reaches back
-to the earlier one at trials below its own and joins both into one cluster.
-The clear sky leaves no such pairs.
+The clear sky of 2,000 pulses misses the target, at 90.5 %. The 95.0 % of
+the 40-pulse run lay within its sampling error (about 4.6 %) of this figure. Pass 0 limits the score. Its pulses of one or
+two samples reach 80 % of the ideal in 154 of 223 cases, and they lose most at the FDMT
+tracks (budget below). Wide pulses at low DM lose most at zero-DM. Every run
+writes its misses to ``STEM_misses.csv``, with the beam, pass, true trial,
+width, ideal and reported S/N of each.
+
+The dense sky of the current rule also stays below the target. Its pass-2
+pulses fall furthest behind, because the survey places them last and back to
+back, which raises their row scale (next section). With the earlier rule the
+row scale at each pulse's row was 1.02 times its value without pulses in pass
+0, 1.07 in pass 1 and 1.15 to 1.18 in pass 2 (600 pulses of the dense sky),
+which the streaks of earlier pulses caused. A few pulses of the dense sky are
+lost whole, because a brighter pulse that follows a few hundred samples later
+in the same beam reaches back to the earlier one at trials below its own and
+joins both into one cluster. The clear sky leaves no such pairs.
 
 Loss budget
 ~~~~~~~~~~~
@@ -1066,51 +1090,76 @@ prints the number of row samples where they do not
 The budget is meaningful on the clear sky only, because in the dense sky the
 noise stretch can hold another pulse.
 
-The clear-sky run of 40 pulses above gives the budget below
-(``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=40``). Each figure
-is the S/N after the stage over the ideal, as median and 5th percentile.
+The clear-sky run of 2,000 pulses above gives the budget below
+(``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12``
+for K from 0 to 11, then ``python3 dv/fidelity/merge_survey.py`` with
+``--parts=12``). Each figure is the S/N after the stage over the ideal, as
+median and 5th percentile. In every part the recomputed tracks equalled the
+chain's rows at every sample.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Pass 0 (24 pulses)
-     - Pass 1 (10 pulses)
-     - Pass 2 (6 pulses)
+     - Pass 0 (1,006 pulses)
+     - Pass 1 (532 pulses)
+     - Pass 2 (462 pulses)
    * - front end
-     - 0.949, 0.852
-     - 0.956, 0.852
-     - 0.950, 0.807
+     - 0.994, 0.849
+     - 0.996, 0.859
+     - 0.989, 0.861
+   * - zero-DM
+     - 0.978, 0.763
+     - 0.997, 0.856
+     - 0.991, 0.860
    * - decimation
-     - 0.949, 0.852
-     - 0.966, 0.881
-     - 0.945, 0.863
+     - 0.978, 0.763
+     - 0.979, 0.855
+     - 0.984, 0.849
+   * - FDMT tracks
+     - 0.926, 0.699
+     - 0.964, 0.829
+     - 0.969, 0.825
+   * - rounding
+     - 0.926, 0.699
+     - 0.964, 0.830
+     - 0.968, 0.823
    * - FDMT rows
-     - 0.872, 0.717
-     - 0.888, 0.828
-     - 0.871, 0.837
+     - 0.890, 0.676
+     - 0.918, 0.785
+     - 0.924, 0.782
    * - width grid
-     - 0.871, 0.720
-     - 0.864, 0.828
-     - 0.871, 0.837
+     - 0.883, 0.670
+     - 0.914, 0.783
+     - 0.921, 0.781
    * - trial
-     - 0.902, 0.783
-     - 0.895, 0.817
-     - 0.915, 0.855
+     - 0.904, 0.715
+     - 0.922, 0.825
+     - 0.921, 0.801
    * - reported
-     - 0.902, 0.783
-     - 0.895, 0.817
-     - 0.915, 0.855
+     - 0.904, 0.715
+     - 0.922, 0.825
+     - 0.921, 0.801
 
-The front end costs about 5 % (zero-DM included), and the FDMT rows cost
-another 7 to 8 %, the largest single step. The width grid costs little. The
-trial stage reads about 3 % above the width grid. It takes the best detection
-over every trial and width near the pulse and measures the noise by the row
-scale instead of the noise stretch, and the run does not separate the two.
-Peak and cluster choice cost nothing on the clear sky. The decimation figures of passes 1 and 2
-lie close to the front end, because a boxcar of one more sample absorbs the
-boxcar phase. The sample is small, so a difference of 1 or 2 % between stages
-is not significant.
+The front end without zero-DM costs under 1 % at the median. Zero-DM costs
+about 2 % at the median of pass 0 and takes its 5th percentile from 0.849 to
+0.763, because it removes part of wide pulses at low DM (the ideal does not
+take it into account). Decimation costs 1 to 2 % in passes 1 and 2. The FDMT
+tracks are the largest step in pass 0 (5 % at the median, 11 % for pulses of
+one or two samples) and cost about 1.5 % in passes 1 and 2. The intermediate
+rounding costs nothing measurable. The companded off-chip code costs 4 to 5 %
+at the median of every pass (3 to 6 % by width), so it is the largest loss
+that every pulse pays. The width grid costs under 1 %. The trial stage reads
+up to 2 % above the width grid. It takes the best detection over every trial
+and width near the pulse and measures the noise by the row scale instead of
+the noise stretch, and the run does not separate the two. Peak and cluster
+choice cost nothing on the clear sky.
+
+Of the 191 misses, 94 lose most at the FDMT tracks, 47 at zero-DM, 28 in the
+front end before zero-DM, 15 at decimation, 6 at the trial stage and 1 at
+the companded code. By width, 79 are one or two samples wide, 51 three to
+eight and 61 wider. Pass-0 pulses of one or two samples reach 80 % in 154 of
+223 cases, against 697 of 783 for the wider pass-0 pulses.
 
 Row scale with pulses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1119,33 +1168,47 @@ The row scale must not depend on the pulses of the survey. You compare the row
 scale at each pulse's own row, as its first block uses it, with a run of the
 same seed and ``--gain=0``::
 
-   bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=300 --out=build/fid1
-   bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=300 --gain=0 --out=build/fid0
+   bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=2000 --out=build/fid1
+   bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=2000 --gain=0 --out=build/fid0
    python3 dv/fidelity/compare_scale.py build/fid1/survey_full4_1_dense_result.csv \
      build/fid0/survey_full4_1_dense_result.csv
 
 The script prints the ratio per pass and fails when any pulse's scale lies
 more than 3 % from its value without pulses.
 
-With the current rule, 300 pulses of the dense sky give the ratios below
-(``python3 dv/fidelity/compare_scale.py``). The check fails.
+With the current rule, the dense sky gives the ratios below
+(``python3 dv/fidelity/compare_scale.py``). The check fails on both runs.
 
-====  ======  ======  ======  =======  ====================
-Pass  Pulses  Median  Lowest  Highest  Outside 3 %
-====  ======  ======  ======  =======  ====================
-0     166     1.000   0.917   1.083    36
-1     81      1.011   0.907   1.147    42
-2     53      1.000   0.907   1.145    26
-====  ======  ======  ======  =======  ====================
+====  ======  ======  ======  ======  =======  ===========  ============
+Run   Pass    Pulses  Median  Lowest  Highest  Outside 3 %  Within 3 %
+====  ======  ======  ======  ======  =======  ===========  ============
+300   0       166     1.000   0.917   1.083    36           130
+300   1       81      1.011   0.907   1.147    42           39
+300   2       53      1.000   0.907   1.145    26           27
+2000  0       1,006   1.000   0.913   1.119    243          763
+2000  1       532     1.006   0.917   1.124    216          316
+2000  2       462     1.072   0.935   1.393    366          96
+====  ======  ======  ======  ======  =======  ===========  ============
 
-The medians show that the streaks no longer bias the scale. The spread comes
-from the quantile step itself. In a simulation of the rule over Gaussian
+In all, 1,175 of the 2,000 pulses keep their scale within 3 %. The medians of
+passes 0 and 1 show that the streaks no longer bias the scale. The spread
+comes from the quantile step itself. In a simulation of the rule over Gaussian
 noise, ``S`` of one row wanders
 with a standard deviation of about 3.3 % of its mean and a correlation time
 of about 17 blocks, so two runs whose update decisions differ, here by the
 disturbed blocks of the pulses, reach the same row with scales that differ
 by about 4.6 % (one sigma). A step of ``S / 512`` a count cannot meet a 3 %
 bound on every pulse.
+
+Pass 2 of the 2,000-pulse run is biased, by 7 % at the median. The survey
+places the pulses of a beam in order of the time at which their rows can
+report, so the pass-2 pulses of the dense sky come last and back to back
+(full-rate arrivals 224,479 to 296,591, about 600 samples apart against sweeps
+of 4,096 to 8,188). Their rows then hold a streak in most blocks. A disturbed
+block holds the scale for at most ``TRIAL_HOLD_MAX`` blocks in a row, so such
+a row still steps its scale, which is the likely cause. It has not been traced
+row by row. The 300-pulse run ended before that stretch. The pass-2 pulses whose scale is more than 5 %
+high reach a median of 0.831 of the ideal, the others 0.865.
 
 The step of the noise is checked on the back-end model alone, in ``be_model``
 (``dv/unit/be/run.sh model 1``). Pass-0 rows of independent Gaussian words
