@@ -15,26 +15,34 @@ Failing tests
    * - Test
      - Reason
    * - ``make fidelity-full`` (outside CI)
-     - Not run at its 2,000 pulses on the current row rules, because the
-       model runs about 20 periods a second on a shared machine. On the model
-       at the reset front-end setting (zero-DM on), 38 of 40 pulses of the
-       clear sky (95.0 %) and 257 of 300 of the dense sky (85.7 %, 98.0 % at
-       70 %) reach 80 % of the ideal S/N, against a target of 95 % of 2,000.
-       The dense sky reached 68.5 % of 2,000 with the earlier row rules. The
-       largest remaining loss is in the FDMT rows (median 0.87 to 0.89 of
-       the ideal after that stage, see the loss budget in the verification
-       document). The RTL part of the target (3,600 periods) has not been
-       run.
+     - Missed on the model. At the reset front-end setting (zero-DM on),
+       1,809 of 2,000 pulses of the clear sky (90.5 %, 97.8 % at 70 %) and
+       1,705 of 2,000 of the dense sky (85.2 %, 97.2 % at 70 %) reach 80 % of
+       the ideal S/N, against a target of 95 %. Pass 0 limits the clear sky
+       (851 of 1,006). Its pulses of one or two samples reach 80 % in only
+       154 of 223 cases, and they lose most at the FDMT tracks (11 % at the
+       median). The companded off-chip code costs 4 to 5 % at the median of
+       every pass, and zero-DM costs most for wide pulses at low DM (see the
+       loss budget in the verification document). The dense sky loses most in
+       pass 2 (337 of 462), where the row scale sits 7 % high (next entry).
+       The clear sky ran in 12 parts queued three at a time. The target runs
+       each sky in one process unless ``FIDELITY_PARTS`` is set, and the clear
+       sky is 2.48 million periods, about 1.5 hours at the fastest rate seen
+       in the parts (449 periods a second). The RTL part of the target (3,600
+       periods) has not been run.
    * - row scale at each pulse's row (outside CI)
-     - With pulses, the row scale at 104 of 300 dense-sky pulses lies more
+     - With pulses, the row scale at 825 of 2,000 dense-sky pulses lies more
        than 3 % from its value in the same noise without pulses
        (``dv/fidelity/compare_scale.py``), against a bound of 3 % at every
-       pulse. The median per pass is within 1.1 %, so the streak bias of the
-       earlier rules is gone, and the spread is the jitter of the quantile
-       step (about 3.3 % rms), which decorrelates between two runs whose
-       disturbed blocks differ. A slower step would break the bound on the
-       step of the noise, and a second, slow filter of the scale needs bits
-       that the 39-bit statistics word does not have.
+       pulse. In passes 0 and 1 the median is within 0.6 %, and the spread is
+       the jitter of the quantile step (about 3.3 % rms), which decorrelates
+       between two runs whose disturbed blocks differ. A slower step would
+       break the bound on the step of the noise, and a second, slow filter of
+       the scale needs bits that the 39-bit statistics word does not have. In
+       pass 2 the median is 1.072 and the highest 1.393, most likely because the dense sky
+       places its pass-2 pulses last and about 600 samples apart, so that most
+       pass-2 blocks of their rows hold a streak. The clear sky has not been
+       compared.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses: every record and 30,408,704 ring
        bytes equal the model, but only 1 of 16 pulses reaches 80 % of the
@@ -291,10 +299,16 @@ Weaknesses
      - ``search_gap_one`` and ``search_gap_all`` bound the noise candidates
        after a gap, so a flood of detections that clusters into a few
        records passes. No test bounds the reported S/N of a pulse from above.
-   * - loss budget resolution
-     - The loss budget of the verification document covers 40 clear-sky
-       pulses and does not separate zero-DM from the rest of the front end,
-       nor the FDMT tracks from intermediate rounding and the companded code.
+   * - loss budget trial stage
+     - The trial stage of the loss budget reads up to 2 % above the width
+       grid, because it takes the best detection over every trial and width
+       near the pulse and measures the noise by the row scale instead of the
+       noise stretch. The budget does not separate the two.
+   * - dense sky order
+     - The survey places each beam's pulses in order of the time at which
+       their rows can report, so the dense sky holds its pass-0, pass-1 and
+       pass-2 pulses in three stretches, and pass 2 is tested only with
+       pulses back to back.
    * - memory manager write-data path
      - The data-valid select of ``mfrb_mm_wr`` and the pop it returns make a
        round trip between the central send logic and the five combiners, and

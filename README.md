@@ -183,18 +183,18 @@ reset channel mean weight of 1/64 and before its stimulus waited out the row
 warm-up. The surveys ran on the model only, whose records equal the RTL's in
 every top-level test, and the RTL part of `make fidelity-full` has not been
 run. The current row rules (a quantile scale with disturbed and gapped blocks
-kept out of its update) have been surveyed with 40 and 300 pulses only, for
-time.
+kept out of its update) have been surveyed with 2,000 pulses of each sky, the
+clear sky in 12 parts merged into one score.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 20,736 cycles over 128 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=128`) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
-| pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 95.0 % (38 of 40), 2,000 not run | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=40` |
-| the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.7 % (257 of 300), 98.0 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=300` |
+| pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 90.5 % (1,809 of 2,000), by pass 84.6 %, 97.6 % and 95.0 %, 97.8 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12` for K = 0 to 11, then `python3 dv/fidelity/merge_survey.py STEM --parts=12` |
+| the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.2 % (1,705 of 2,000), by pass 85.0 %, 96.4 % and 72.9 %, 97.2 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=2000` |
 | the dense survey with the earlier row rules | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
-| row scale at each pulse's row within 3 % of its value without pulses, dense sky, 300 pulses | every pulse | 196 of 300 (medians per pass within 1.1 %), missed | `python3 dv/fidelity/compare_scale.py` |
+| row scale at each pulse's row within 3 % of its value without pulses, dense sky, 2,000 pulses | every pulse | 1,175 of 2,000 (medians per pass 1.000, 1.006 and 1.072), missed | `python3 dv/fidelity/compare_scale.py` on the dense survey and its `--gain=0` run |
 | row scale within 10 % of its settled value after a step of the noise, to twice and to half | 96 and 48 blocks (*Back-end rules*) | 71 and 32 blocks | `make test` (`be_model`) |
 | pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 6 % (1 of 16) with the row rules before the last change, 44 % (7 of 16) with the ones before them, missed | `make top-full4` (`full_search`) |
 | trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 421, mean 323 over 15 pulses, one pulse without a trigger | `make top-full4` (`full_search`) |
