@@ -39,10 +39,10 @@ Failing tests
        between two runs whose disturbed blocks differ. A slower step would
        break the bound on the step of the noise, and a second, slow filter of
        the scale needs bits that the 39-bit statistics word does not have. In
-       pass 2 the median is 1.072 and the highest 1.393, most likely because the dense sky
-       places its pass-2 pulses last and about 600 samples apart, so that most
-       pass-2 blocks of their rows hold a streak. The clear sky has not been
-       compared.
+       pass 2 the median is 1.072 and the highest 1.393, most likely because
+       the dense sky places its pass-2 pulses last and about 600 samples apart,
+       so that most pass-2 blocks of their rows hold a streak. The clear sky
+       has not been compared.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses: every record and 30,408,704 ring
        bytes equal the model, but only 1 of 16 pulses reaches 80 % of the
