@@ -262,4 +262,6 @@ missing.
      - ``search_gap_one``, ``search_gap_all`` (a 1,024-sample gap in one and
        in every beam), ``be_model`` (steps of the noise to twice and half),
        ``be_noise``, ``be_pulses``, ``search_fidelity``. The bound of 3 % on
-       the scale at each pulse's row is not met (see the known issues).
+       the scale at each pulse's row is not met (see the known issues). Over
+       2,000 pulses of the dense sky the pass-2 scale still sits 7 % high at
+       the median, and 337 of 462 pass-2 pulses reach 80 % of the ideal.
