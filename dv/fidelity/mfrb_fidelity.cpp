@@ -50,6 +50,9 @@ struct Options {
   uint64_t gap_after = 16384;
   uint64_t seed = 1;
   uint32_t pulses = 2000;
+  // Share of the survey that this process places, as part K of N
+  uint32_t part = 0;
+  uint32_t parts = 1;
   double snr_low = 12.0;
   double snr_high = 100.0;
   uint32_t width_high = 64;
@@ -94,6 +97,11 @@ bool parse(int argc, char** argv, Options& o) {
       o.seed = std::strtoull(value.c_str(), nullptr, 0);
     } else if (name == "pulses") {
       o.pulses = uint32_t(std::strtoul(value.c_str(), nullptr, 0));
+    } else if (name == "part") {
+      size_t slash = value.find('/');
+      if (slash == std::string::npos) return false;
+      o.part = uint32_t(std::strtoul(value.substr(0, slash).c_str(), nullptr, 0));
+      o.parts = uint32_t(std::strtoul(value.substr(slash + 1).c_str(), nullptr, 0));
     } else if (name == "snr-low") {
       o.snr_low = std::atof(value.c_str());
     } else if (name == "snr-high") {
@@ -125,6 +133,7 @@ bool parse(int argc, char** argv, Options& o) {
   }
   if (o.sky != "clear" && o.sky != "dense") return false;
   if (o.gap_beams != "one" && o.gap_beams != "all") return false;
+  if (o.parts == 0 || o.part >= o.parts || (o.parts > 1 && o.plan != "survey")) return false;
   return o.config == "small" || o.config == "full4";
 }
 
@@ -167,7 +176,7 @@ int main(int argc, char** argv) {
   if (!parse(argc, argv, o)) {
     std::fprintf(stderr, "usage: mfrb_fidelity [--config=small|full4] [--plan=survey|full_search|gap] "
                          "[--sky=clear|dense] [--gap-beams=one|all] [--gap-after=N] "
-                         "[--seed=N] [--pulses=N] [--snr-low=X] [--snr-high=X] [--width-high=N] "
+                         "[--seed=N] [--pulses=N] [--part=K/N] [--snr-low=X] [--snr-high=X] [--width-high=N] "
                          "[--subbands=N] [--shift=N] [--gain=X] [--noise-from=N] [--tail=N] "
                          "[--write=ADDR:VALUE]... [--out=DIR]\n");
     return 2;
@@ -208,11 +217,20 @@ int main(int argc, char** argv) {
   const uint64_t gap_end = gap_start + kGapLength;
   if (survey) {
     sky.place_survey(kEpoch, o.pulses, o.snr_low, o.snr_high, o.width_high,
-                     o.sky == "clear" ? kClusterWindow : 0);
+                     o.sky == "clear" ? kClusterWindow : 0, o.part, o.parts);
     std::printf("mfrb_fidelity: %s sky\n", o.sky == "clear"
                                                 ? "clear (sweep plus cluster window between pulses)"
                                                 : "dense");
     if (o.sky == "dense") stem += "_dense";
+
+    // Give each part its own noise. Every part has drawn the same pulses and
+    // would otherwise continue the random stream from the same state.
+    if (o.parts > 1) {
+      sky.rng().seed(sky.rng()() + o.part);
+      stem += "_part" + std::to_string(o.part) + "of" + std::to_string(o.parts);
+      std::printf("mfrb_fidelity: part %u of %u of a survey of %u pulses\n", o.part, o.parts,
+                  o.pulses);
+    }
   } else if (gap) {
     for (uint32_t beam = 0; beam < sizes.num_beams; beam++) {
       if (o.gap_beams == "one" && beam != 0) continue;
@@ -247,7 +265,12 @@ int main(int argc, char** argv) {
   std::vector<std::pair<uint32_t, int32_t>> row_stats(sky.pulses().size(), {0, 0});
   size_t probed = 0;
   mfrb::LossBudget budget(sizes, sky.pulses());
-  if (survey) chain.observe_rows([&](const mfrb::be::RowBlock& b) { budget.take_rows(b); });
+  if (survey) {
+    chain.observe_rows([&](const mfrb::be::RowBlock& b) { budget.take_rows(b); });
+    model.set_zero_dm_tap([&](uint32_t beam, uint64_t seq, const std::vector<int8_t>& without) {
+      budget.take_spectrum(beam, seq, without);
+    });
+  }
   std::vector<std::array<double, 3>> scale_before(sizes.num_beams);
   for (uint64_t seq = kEpoch; seq < end; seq++) {
     std::vector<uint32_t> order = sky.period(seq, spectra);
@@ -343,6 +366,8 @@ int main(int argc, char** argv) {
   std::ofstream table(stem + "_result.csv");
   table << "pulse,beam,arrival,width,sweep,snr,ideal,reported,ratio,trial,width_index,row_scale,"
            "row_mean\n";
+  std::ofstream miss_table(stem + "_misses.csv");
+  miss_table << "pulse,beam,pass,trial,width,ideal,reported,ratio,found_trial\n";
   uint32_t good = 0;
   std::vector<std::string> misses;
   std::vector<double> reported_of(sky.pulses().size(), 0.0);
@@ -375,6 +400,13 @@ int main(int argc, char** argv) {
       good++;
       continue;
     }
+    uint32_t true_trial = mfrb::trial_of_sweep(p.sweep, sizes.num_delays);
+    uint32_t pass_of_trial =
+        true_trial < sizes.num_delays ? 0 : (true_trial < sizes.num_delays * 3 / 2 ? 1 : 2);
+    char row[200];
+    std::snprintf(row, sizeof row, "%u,%u,%u,%u,%u,%.2f,%.2f,%.3f,%d\n", p.id, p.beam,
+                  pass_of_trial, true_trial, p.width, ideal[p.id], reported, ratio, trial);
+    miss_table << row;
     char line[400];
     int used = std::snprintf(line, sizeof line,
                              "pulse %u beam %u arrival %llu width %u sweep %.1f: ideal %.1f, "
@@ -407,8 +439,12 @@ int main(int argc, char** argv) {
   std::printf("mfrb_fidelity: misses (%zu):\n", misses.size());
   for (const std::string& miss : misses) std::printf("  %s\n", miss.c_str());
   std::printf("mfrb_fidelity: %u of %zu pulses at 80%% of the ideal S/N or above (%.1f%%, target "
-              "95%%), table in %s_result.csv\n",
-              good, sky.pulses().size(), 100.0 * fraction, stem.c_str());
+              "95%%), table in %s_result.csv, misses in %s_misses.csv\n",
+              good, sky.pulses().size(), 100.0 * fraction, stem.c_str(), stem.c_str());
+  if (!miss_table) {
+    std::printf("FAIL mfrb_fidelity (could not write %s_misses.csv)\n", stem.c_str());
+    return 2;
+  }
   bool pass = fraction >= kTarget;
 
   // Loss budget of the survey by stage and pass
@@ -416,6 +452,9 @@ int main(int argc, char** argv) {
     budget.finish(chain, reported_of);
     std::printf("mfrb_fidelity: loss budget, S/N after each stage over the ideal:\n%s",
                 budget.table(ideal).c_str());
+    std::printf("mfrb_fidelity: recomputed FDMT tracks differ from the chain's rows at %llu "
+                "samples of %u pulses\n",
+                (unsigned long long)budget.track_faults(), budget.track_fault_pulses());
     if (!budget.write_csv(stem + "_budget.csv", ideal)) {
       std::printf("FAIL mfrb_fidelity (could not write %s_budget.csv)\n", stem.c_str());
       return 2;
