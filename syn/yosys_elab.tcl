@@ -44,10 +44,15 @@ proc stage {name} {
 }
 
 # Read and elaborate
+proc elaborate {} {
+  global file_list top
+  yosys read_slang --no-proc --unroll-limit=1000000 -f $file_list --top $top
+  yosys hierarchy -check -top $top
+  yosys proc
+}
+
 puts "elab: reading $file_list, top $top"
-yosys read_slang --no-proc --unroll-limit=1000000 -f $file_list --top $top
-yosys hierarchy -check -top $top
-yosys proc
+elaborate
 stage "read and processed"
 
 # Find latches
@@ -62,6 +67,13 @@ yosys flatten
 stage "flattened"
 yosys bmuxmap
 stage "mapped selects"
+# The check pass spends time in the address width times the square of the
+# data width on each asynchronous read port, so each one is first replaced by
+# one node that every address bit reaches and that reaches every data bit. That keeps every path
+# of the design, but leaves a memory without read ports, whose write ports
+# opt_clean would then remove, so the undriven check reads the design again.
+yosys techmap -map [file join [file dirname [info script]] yosys_elab_memrd.v] {t:$memrd_v2}
+stage "replaced asynchronous read ports"
 yosys tee -q -o $work_dir/check.txt check -noinit
 set check_file [open $work_dir/check.txt]
 set problems [lsearch -all -inline -glob [split [read $check_file] "\n"] "Warning:*"]
@@ -70,6 +82,11 @@ incr failures [report check $problems]
 stage "checked drivers and loops"
 
 # Find undriven nets that are kept
+yosys design -reset
+elaborate
+yosys flatten
+yosys bmuxmap
+stage "read again"
 # The frontend ties a variable without a driver to x. Tie the don't-care
 # constants inside cells first, so that only those nets get an $anyseq cell.
 yosys opt_clean
