@@ -75,11 +75,20 @@ Features not built or not measured
    * - CI time
      - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
        beside a placement and other builds, above the 30 minutes aimed at.
-       Both elaborations took about 30 minutes of it, several times their
-       earlier figures, mostly in the driver and loop check, and have not
-       been timed on an idle machine. No run has been made on 2 cores, and
-       the figure of about 100 minutes there is an estimate from the stage
-       work.
+       The elaborations took about 30 minutes of it. On the small build most
+       of the time was in the ``check`` pass on the asynchronous memory read
+       ports, and mapping those ports first cut ``make elab-small`` from 204
+       to 144 CPU seconds on a shared machine. ``make elab-full`` has not
+       been timed with the mapping. The two ``opt_clean`` runs of the
+       undriven check (44 CPU seconds on the small build) are unchanged. No
+       run of the whole of ``.ci/run`` has been made since, on 8 cores or on
+       2, so the 30 minutes and the 2-core figure of about 98 minutes in the
+       verification document are estimates from the stage work, not runs.
+       Eleven groups that the durations list lacked now have figures scaled
+       from a loaded machine, and eight (``uc_interferer``,
+       ``uc_reset_traffic``, ``fe_bank_fallback``, ``fe_search_reset_fill``,
+       ``regs_counters``, ``regs_irq``, ``regs_search_reset_fe``,
+       ``fe_normal_seed_5``) still count as 120 s.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. Before the last
        changes, over 67 of the 70 counted groups it reached 98.8 % of lines
@@ -177,8 +186,9 @@ Timing and area
      - Timed before placement only: worst slack +192 ps, the 13 by 11
        product +358 ps.
    * - full elaboration memory
-     - Yosys takes about 9 GB to elaborate the full build, and was stopped by
-       the out-of-memory killer once while other builds ran beside it.
+     - Yosys takes about 10 GB to elaborate the full build, and was stopped
+       by the out-of-memory killer once while other builds ran beside it.
+       CI starts it only after the other large jobs of the run.
 
 Weaknesses
 ----------

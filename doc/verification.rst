@@ -2394,7 +2394,10 @@ builds, so the coverage stage only merges and judges the data that they leave.
 The script sizes the stages from ``nproc``. The tests take all but two cores
 (at least 2), because the coverage builds make them most of the work. Lint
 and the proofs take 2 jobs each on 8 cores or more and 1 below, and the
-mutants always take 2.
+mutants always take 2. On 8 cores or more lint, the small elaboration and the
+proofs start together. Below 8 cores they run one after another on one job,
+so that a 2-core machine carries the tests, one side stage and the mutants at
+a time rather than six builds at once.
 
 .. list-table::
    :header-rows: 1
@@ -2421,17 +2424,18 @@ mutants always take 2.
      - 1
    * - formal
      - ``make formal``
-     - at once
+     - at once on 8 cores, after the small elaboration below
      - 2
      - 1
    * - elab-small
      - ``make elab-small``
-     - at once
+     - at once on 8 cores, after lint below
      - 1
      - 1
    * - elab-full
      - ``make elab-full``
-     - when the proofs have ended and ``fdmt_full_rows`` has finished
+     - when the proofs and the small elaboration have ended and
+       ``fdmt_full_rows`` has finished
      - 1
      - 1
    * - mutants
@@ -2442,17 +2446,20 @@ mutants always take 2.
 
 Each stage writes its log to ``build/ci/<stage>.log``, and the progress of the
 tests is printed as it comes. For every stage the script prints the second at
-which it started, its wall time, the second at which it ended and its verdict
-lines. It then prints the ccache hit count and one closing line that adds up
-the passed and failed counts of the tests, the proofs and the mutant rows. It
-fails when any stage fails.
+which it began (after any stage it waits for), the second at which it ended,
+its wall time, the CPU seconds of its processes and its verdict lines. At the
+end it prints these times once more for all stages, then the ccache hit count
+and one closing line that adds up the passed and failed counts of the tests,
+the proofs and the mutant rows. It fails when any stage fails. The CPU
+seconds of a run are the work from which you work out its time on another
+core count.
 
-The full elaboration needs about 9 GB of memory for about 12 minutes on one
-core, and it was once stopped by the out-of-memory killer beside other
-builds. It therefore waits until the proofs have freed their cores and the
-other large build of the run, the full4 FDMT testbench of ``fdmt_full_rows``,
-has finished. The mutants no longer wait for it, because their builds are of
-the small configuration. They start when lint ends.
+The full elaboration needs about 10 GB of memory on one core, and it was
+once stopped by the out-of-memory killer beside other builds. It therefore
+waits until the proofs have freed their cores, the small elaboration (about
+3.4 GB) has ended and the other large build of the run, the full4 FDMT
+testbench of ``fdmt_full_rows``, has finished. The mutants build the small
+configuration and start when lint ends.
 
 ``make test`` orders the groups by ``dv/tests/durations.list``, which gives
 each group's run time and the build time of each runner script. The groups of
@@ -2462,6 +2469,56 @@ the longest group of the script). Every other group ranks by its run time. A
 group that is not in the list counts as 120 s. The runner writes the times it
 measured to ``build/tests/durations-<selection>.txt``, from which you update
 the list.
+
+Elaboration checks
+~~~~~~~~~~~~~~~~~~
+
+``make elab-small`` and ``make elab-full`` run ``syn/yosys_elab.tcl`` on one
+build each. The script reads the build with ``read_slang``, runs ``proc`` and
+then the checks below. A problem that is not in the script's list of
+intended exceptions (empty at present) fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Design it runs on
+     - Finds
+   * - latch
+     - the hierarchy after ``proc``
+     - every ``$dlatch``, ``$adlatch``, ``$dlatchsr`` and ``$sr`` cell
+   * - ``check -noinit``
+     - the flattened design after ``bmuxmap``, with each asynchronous read
+       port replaced as described below
+     - combinational loops, conflicting drivers, used nets without a driver
+       and unprocessed ``init`` attributes
+   * - undriven
+     - the flattened design after ``bmuxmap``, read again, with ``setundef``
+       and ``opt_clean``
+     - every net kept in the design that has no driver, including the
+       variables that the frontend ties to x
+
+The ``check`` pass models an asynchronous memory read port with an edge from
+every address bit to every data bit, and it spends time in proportion to the
+address width times the square of the data width. On the small build, with
+1,310 such ports of up to 2,560 bits and a 32-bit index, that was two thirds
+of the elaboration. The script therefore maps each asynchronous
+``$memrd_v2`` cell with ``syn/yosys_elab_memrd.v`` before ``check``: one
+OR-reduction of the address feeds inverters in 32-bit slices that drive the
+data bits. Every address bit still reaches every data bit and nothing else,
+so a loop through a read port is found exactly when it was before, and every
+data bit keeps one driver and every address bit stays a load. Clocked read
+ports are left as they are. Two things differ in the report. The number of
+loop warnings for one loop can differ, because ``check`` lists the loops
+that its search meets. A loop through a read port names the ``$not`` cell of
+a slice (``g_data``), whose source attribute still gives the source line of
+the memory read.
+
+A memory without read ports loses its write ports in ``opt_clean``, which
+would drop loads from the undriven check. The script therefore reads the
+build again after ``check`` and runs the undriven check on the design as it
+was before the mapping, so that check covers exactly what it covered
+before.
 
 Run time
 ~~~~~~~~
@@ -2473,9 +2530,20 @@ stage times are longer than on an idle machine: tests 1,792 s with 6 groups at
 once and coverage judged 5 s after them, lint 715 s, proofs 190 s,
 ``make elab-small`` 1,790 s, ``make elab-full`` ending at 2,050 s, and the 36
 mutant rows ending at 2,428 s. The elaborations took several times their
-earlier figures, most of it in the driver and loop check, and were not timed
-on an idle machine. The 2-core figure below is an estimate from the stage
-work, not a run.
+earlier figures, most of it in the loop check, and were not timed on an idle
+machine. The 2-core figure below is an estimate from the stage work, not a
+run.
+
+The elaborations were then timed pass by pass with ``yosys -d`` on the small
+build, on a shared machine with a load average of about 17 on 8 cores, so
+only the CPU seconds are comparable. Before the read ports were mapped,
+``make elab-small`` took 204 CPU seconds and 3.4 GB, of which ``check`` took
+134 s and the two ``opt_clean`` runs of the undriven check 44 s. With the
+mapping it took 144 CPU seconds and 3.4 GB (``check`` 51 s, the mapping 3 s,
+the second read 13 s), with the same result (no problem found). The full
+build was not elaborated with the mapping, because the lock for large jobs
+was held by other work, so its figure below is scaled from the small build
+by the same ratio, an estimate.
 
 The last run before coverage took 1,911 s on 8 cores: lint 287 s, proofs
 517 s, both elaborations 735 s, tests 1,242 s with 4 groups at once, and the
@@ -2510,25 +2578,28 @@ timed take about 1,630 s, and ``uc_interferer`` has no CI time yet.
      - about 480
      - 0 to about 9 minutes
    * - elab-small
-     - 339
-     - 0 to about 6 minutes
+     - about 240 (339 before the mapping, times 144 / 204)
+     - 0 to about 4 minutes
    * - elab-full
-     - about 735
-     - about 9 to 21 minutes
+     - about 520 (735 before the mapping, times 144 / 204)
+     - about 9 to 18 minutes
    * - mutants
      - about 2,350, plus about 300 for builds that no longer find the test
        objects in ccache
      - about 6 to 28 minutes
    * - total
-     - about 12,030
+     - about 11,720
      - about 28 minutes
 
 On 8 cores the work alone needs 25 minutes, and the mutants, which start when
-lint ends, set the end at about 28 minutes. On 2 cores every stage runs side
-by side on fewer jobs, so the run takes about the total work over two cores,
-12,030 / 2 = 6,015 s or about 100 minutes, inside the 120-minute limit. The
-estimate assumes that the 2-core machine runs a job as fast as one core of the
-8-core machine.
+lint ends, set the end at about 28 minutes. On 2 cores the tests run 2 groups
+at once, the side chain (lint, small elaboration, proofs, about 1,300
+core-seconds) and then the full elaboration run on one job beside them, and
+the mutants take 2 jobs once lint has ended. No chain is longer than the
+total work over two cores, so the run takes about 11,720 / 2 = 5,860 s or
+about 98 minutes, inside the 120-minute limit. The estimate assumes that the
+2-core machine runs a job as fast as one core of the 8-core machine, and it
+has not been checked by a run.
 
 Earlier runs
 ~~~~~~~~~~~~

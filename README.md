@@ -91,19 +91,24 @@ OpenROAD flow in `$FLOW_HOME`.
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
 (ccache among it) and runs `make test COVERAGE=1`, `make lint`, `make formal`,
-`make elab-small`, `make elab-full` and `make mutants` side by side, with the
-job counts sized from `nproc`. The mutants start when lint ends, and the full
-elaboration waits for the proofs and for the full4 FDMT test so that it never
-runs beside another large build. When the tests end, `make coverage-report`
-judges the coverage that they left. The run has every mutant row of the table.
+`make elab-small`, `make elab-full` and `make mutants` beside each other, with the
+job counts sized from `nproc`. Below 8 cores lint, the small elaboration and
+the proofs run one after another. The mutants start when lint ends, and the full
+elaboration waits for the proofs, the small elaboration and the full4 FDMT test
+so that it never runs beside another large job. When the tests end,
+`make coverage-report` judges the coverage that they left. The script prints
+each stage's begin, end, wall time and CPU seconds. The run has every mutant row
+of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
 `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI. A run of `.ci/run` on a fresh
 clone with coverage in took 40 minutes on 8 cores (2,428 s) while a placement
 and other builds loaded the machine (tests 30 minutes, the two elaborations 30
-and 34 minutes, mutants ending at 40 minutes). The 30 minutes aimed at were not
-shown on an idle machine, and the 2-core time is an estimate (about 100
-minutes) from the stage work, not a run (see the verification document,
-section Continuous integration).
+and 34 minutes, mutants ending at 40 minutes). Since then the loop check of
+`make elab` maps the asynchronous read ports first, which cut `make elab-small`
+from 204 to 144 CPU seconds. No whole run has been made since, so the 30
+minutes on 8 cores and about 98 minutes on 2 cores are estimates from the stage
+work, not runs (see the verification document, section Continuous
+integration).
 
 ## Measured results
 
