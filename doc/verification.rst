@@ -2530,8 +2530,8 @@ stage times are longer than on an idle machine: tests 1,792 s with 6 groups at
 once and coverage judged 5 s after them, lint 715 s, proofs 190 s,
 ``make elab-small`` 1,790 s, ``make elab-full`` ending at 2,050 s, and the 36
 mutant rows ending at 2,428 s. The elaborations took several times their
-earlier figures, most of it in the loop check, and were not timed on an idle
-machine. The 2-core figure below is an estimate from the stage work, not a
+earlier figures, most of it in the reading and the loop check, and were not
+timed on an idle machine. The 2-core figure below is an estimate from the stage work, not a
 run.
 
 The elaborations were then timed pass by pass with ``yosys -d`` on the small
@@ -2541,9 +2541,8 @@ only the CPU seconds are comparable. Before the read ports were mapped,
 134 s and the two ``opt_clean`` runs of the undriven check 44 s. With the
 mapping it took 144 CPU seconds and 3.4 GB (``check`` 51 s, the mapping 3 s,
 the second read 13 s), with the same result (no problem found). The full
-build was not elaborated with the mapping, because the lock for large jobs
-was held by other work, so its figure below is scaled from the small build
-by the same ratio, an estimate.
+build has not been elaborated with the mapping, so its figure below is
+scaled from the small build by the same ratio, an estimate.
 
 The last run before coverage took 1,911 s on 8 cores: lint 287 s, proofs
 517 s, both elaborations 735 s, tests 1,242 s with 4 groups at once, and the
