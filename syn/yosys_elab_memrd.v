@@ -42,8 +42,8 @@ module mfrb_elab_memrd_hub #(
 
     \$not #(
       .A_SIGNED(0),
-      .A_WIDTH(SLICE_WIDTH),
-      .Y_WIDTH(SLICE_WIDTH)
+      .A_WIDTH (SLICE_WIDTH),
+      .Y_WIDTH (SLICE_WIDTH)
     ) u_data (
       .A({SLICE_WIDTH{address_any}}),
       .Y(DATA[slice_start+:SLICE_WIDTH])
