@@ -2534,9 +2534,9 @@ earlier figures, most of it in the reading and the loop check, and were not
 timed on an idle machine. The 2-core figure below is an estimate from the stage work, not a
 run.
 
-The elaborations were then timed pass by pass with ``yosys -d`` on the small
-build, on a shared machine with a load average of about 17 on 8 cores, so
-only the CPU seconds are comparable. Before the read ports were mapped,
+The small elaboration was then timed pass by pass, running the Yosys command
+of ``make elab-small`` with ``-d`` added, on a shared machine with a load
+average of about 17 on 8 cores, so only the CPU seconds are comparable. Before the read ports were mapped,
 ``make elab-small`` took 204 CPU seconds and 3.4 GB, of which ``check`` took
 134 s and the two ``opt_clean`` runs of the undriven check 44 s. With the
 mapping it took 144 CPU seconds and 3.4 GB (``check`` 51 s, the mapping 3 s,
