@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # FDMT subsystem testbench: build once, run one test
-# Usage: [FDMT_CONFIG=small|full4|full] dv/unit/fdmt/run.sh TEST SEED [+args]
+# Usage: [FDMT_CONFIG=small|full4|full] [FDMT_VIEW=flop|macro] dv/unit/fdmt/run.sh TEST SEED [+args]
 set -euo pipefail
 
 test_name=${1:?test name}
 seed=${2:-1}
 config=${FDMT_CONFIG:-small}
+view=${FDMT_VIEW:-flop}
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/${FDMT_VERIF_DIR:-build/fdmt_verif}"
@@ -30,6 +31,27 @@ if [ "$config" != small ]; then
   cxx_opt=-O1
   make_opt=(-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
 fi
+
+# Build the macro view apart, with the ASAP7 macro models in place of the flop arrays
+view_opt=()
+case "$view" in
+  flop) ;;
+  macro)
+    build="$build/macro"
+    view_opt=(+define+MFRB_ASAP7_MACROS)
+    for file in rtl/macro/*.sv; do
+      [ -e "$file" ] && view_opt+=("$file")
+    done
+    if [ ${#view_opt[@]} -eq 1 ]; then
+      echo "FAIL fdmt_$test_name: no macro models in rtl/macro"
+      exit 2
+    fi
+    ;;
+  *)
+    echo "FAIL fdmt_$test_name: unknown view $view"
+    exit 2
+    ;;
+esac
 obj="$build/obj"
 mkdir -p "$build"
 
@@ -102,6 +124,7 @@ mkdir -p "$build"
     -Mdir "$obj" -o Vmfrb_fdmt_tb \
     -CFLAGS "-std=c++17 $cxx_opt -I$root/dv/tb -I$root/dv/model/fdmt -DMFRB_TB_CONFIG=\\\"$config\\\" -DMFRB_TB_BEAMS=$beams" \
     "${make_opt[@]}" \
+    "${view_opt[@]}" \
     "${sources[@]}" \
     rtl/lint/verilator.vlt \
     "${checkers[@]}" \
@@ -116,6 +139,6 @@ mkdir -p "$build"
 
 ) 9> "$build/.lock"
 
-echo "running fdmt_$test_name seed $seed, $config configuration"
+echo "running fdmt_$test_name seed $seed, $config configuration, $view view"
 exec "$obj/Vmfrb_fdmt_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   +test="$test_name" +seed="$seed" +out="$build" "${@:3}"
