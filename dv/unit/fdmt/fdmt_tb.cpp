@@ -52,6 +52,7 @@ constexpr uint64_t kFdmtBase = 0x24000;
 constexpr uint64_t kWatchdogCycles = 200000;
 constexpr uint64_t kPeriodCycles = 38400;
 constexpr uint64_t kPeriodLimit = 30720;
+constexpr double kTrafficLimit = 24.0;
 constexpr uint32_t kStages = 3;
 const char* const kStageNames[kStages] = {"reader", "on-chip", "off-chip"};
 
@@ -296,6 +297,9 @@ class Bench {
   uint64_t fdmt_read_bursts_ = 0;
   uint64_t fdmt_read_beats_ = 0;
   uint64_t client_read_beats_ = 0;
+  uint64_t input_read_beats_[kPasses] = {};
+  uint64_t other_read_beats_ = 0;
+  uint64_t axi_write_beats_ = 0;
   uint64_t client_write_beats_ = 0;
   uint64_t write_dones_ = 0;
   uint64_t write_marks_ = 0;
@@ -928,13 +932,25 @@ void Bench::sample() {
   req_.rready = t.m_axi_rready;
   if (in_reset_) return;
 
-  // Read bursts of the FDMT region
+  // Count read beats by region, and every write beat
   const uint64_t region = kFdmtBase * kPageBytes;
-  if (req_.arvalid && rsp_.arready && req_.araddr >= region &&
-      req_.araddr < region + uint64_t{kBeams} * tables_.ring_beam_bytes()) {
-    ++fdmt_read_bursts_;
-    fdmt_read_beats_ += req_.arlen + 1;
+  if (req_.arvalid && rsp_.arready) {
+    bool input = false;
+    for (uint32_t p = 0; p < kPasses; ++p) {
+      const uint64_t first = ring_base(p);
+      if (req_.araddr >= first && req_.araddr < first + uint64_t{kBeams} * ring_depth(p) * tables_.channels()) {
+        input_read_beats_[p] += req_.arlen + 1;
+        input = true;
+      }
+    }
+    if (req_.araddr >= region && req_.araddr < region + uint64_t{kBeams} * tables_.ring_beam_bytes()) {
+      ++fdmt_read_bursts_;
+      fdmt_read_beats_ += req_.arlen + 1;
+    } else if (!input) {
+      other_read_beats_ += req_.arlen + 1;
+    }
   }
+  if (req_.wvalid && rsp_.wready) ++axi_write_beats_;
 
   // Rows, with the payload held while not taken
   if (t.tb_row_valid) {
@@ -1370,28 +1386,65 @@ int Bench::test_full_rows() {
   return finish();
 }
 
-// Every beam of the full configuration paced at one sample a period, busy cycles per stage measured
+// Every beam of the full configuration paced at one sample a period once every ring has wrapped
 int Bench::test_load() {
-  uint64_t periods = 32;
-  uint64_t frames = 1;
+  uint64_t periods = 128;
+  bool limit_given = false;
   for (const std::string& arg : args_) {
     if (arg.rfind("+periods=", 0) == 0) periods = std::strtoull(arg.c_str() + 9, nullptr, 0);
-    if (arg.rfind("+frames=", 0) == 0) frames = std::strtoull(arg.c_str() + 8, nullptr, 0);
+    if (arg.rfind("+cycles=", 0) == 0) limit_given = true;
   }
+  if (!limit_given) cycle_limit_ = ~uint64_t{0};
   const uint64_t base = uint64_t{1} << 20;
 
-  // Fill every beam ahead, offset by 4 samples a beam so that block ends spread over the periods
+  // Find the deepest ring of every pass
+  uint64_t depth = 0;
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    const Pass& pass = tables_.pass(p);
+    for (uint32_t i = pass.onchip_last + 1; i < pass.iter.size(); ++i)
+      depth = std::max<uint64_t>(depth, pass.iter[i].ring_depth);
+  }
+
+  // Enable pass 2 at the epoch, then pass 1 and pass 0, so that every lane has
+  // run the same number of blocks, two past the deepest ring, when the paced
+  // run starts. Running all three passes from the epoch would take more than
+  // twice the simulated cycles to reach the same ring state.
+  const uint64_t runs = depth + 2;
+  const uint64_t fill = runs * (uint64_t{kBlock} << 2);
+  const uint64_t pass1_from = base + fill - runs * (uint64_t{kBlock} << 1);
+  const uint64_t pass0_from = base + fill - runs * kBlock;
+  commit(1, base, 0b100);
+  run_cycles(2);
+  commit(2, pass1_from, 0b110);
+  run_cycles(2);
+  commit(3, pass0_from, 0b111);
+  run_cycles(2);
+
+  // Fill every beam as fast as the engines take it, offset by 4 samples a beam so that block ends spread over the periods
   write_percent_ = 100;
   write_step_max_ = 128;
   lead_blocks_ = 8;
   for (uint32_t beam = 0; beam < kBeams; ++beam) {
-    beams_[beam].end = base + 128 * frames + 4 * beam;
+    beams_[beam].end = base + fill + 4 * beam;
     start_beam(beam, base);
   }
-  run_until_done(400000000);
-  std::printf("  cycle %llu: %llu frames written ahead in every beam, paced run of %llu periods starts\n",
-              static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(frames),
-              static_cast<unsigned long long>(periods));
+  std::printf("  cycle %llu: filling %llu samples a beam, pass 1 from sample %llu, pass 0 from %llu, deepest ring "
+              "%llu slots\n",
+              static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(fill),
+              static_cast<unsigned long long>(pass1_from), static_cast<unsigned long long>(pass0_from),
+              static_cast<unsigned long long>(depth));
+  run_until_done(uint64_t{1} << 40);
+
+  // Check that the last block of every lane has wrapped its rings
+  uint64_t fewest = ~uint64_t{0};
+  for (uint32_t beam = 0; beam < kBeams; ++beam)
+    for (uint32_t p = 0; p < kPasses; ++p) {
+      const Lane& l = lane(beam, p);
+      fewest = std::min(fewest, l.next_block - 1 - l.first_index);
+    }
+  std::printf("  cycle %llu: fill done, every lane at least %llu blocks after its first block\n",
+              static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(fewest));
+  if (fewest < depth) fail("a ring had not wrapped when the paced run started");
 
   // Pace the writer, one sample of every beam a period
   write_percent_ = 0;
@@ -1400,6 +1453,12 @@ int Bench::test_load() {
   for (uint32_t k = 0; k < kStages; ++k) marks[k] = stages_[k].busy;
   const size_t visits_before[kStages] = {stages_[0].visits.size(), stages_[1].visits.size(),
                                          stages_[2].visits.size()};
+  const size_t timings_before = timings_.size();
+  const uint64_t ring_reads_before = fdmt_read_beats_;
+  const uint64_t other_reads_before = other_read_beats_;
+  const uint64_t writes_before = axi_write_beats_;
+  uint64_t input_reads_before[kPasses];
+  for (uint32_t p = 0; p < kPasses; ++p) input_reads_before[p] = input_read_beats_[p];
   for (uint64_t period = 0; period < periods && failures_ < 20; ++period) {
     for (uint32_t beam = 0; beam < kBeams; ++beam) {
       beams_[beam].end = beams_[beam].written + 1;
@@ -1413,17 +1472,37 @@ int Bench::test_load() {
                   static_cast<unsigned long long>(periods),
                   static_cast<unsigned long long>(stages_[2].busy - marks[2]));
   }
+
   // Charge every block that fell due in the paced periods in full
-  write_percent_ = 0;
   run_until_done(4000000);
   std::printf("  cycle %llu: the blocks of the paced periods are done, %llu cycles after the last period\n",
               static_cast<unsigned long long>(cycle_),
               static_cast<unsigned long long>(cycle_ - origin - periods * kPeriodCycles));
-  const uint64_t window = periods * kPeriodCycles;
+
+  // Every block of the paced periods must have read its full ring beats
+  uint64_t short_blocks = 0;
+  uint64_t ring_reads[kPasses] = {};
+  uint64_t ring_writes[kPasses] = {};
+  uint64_t blocks[kPasses] = {};
+  for (size_t index = timings_before; index < timings_.size(); ++index) {
+    const BlockTiming& b = timings_[index];
+    ring_reads[b.pass] += b.read_beats;
+    ring_writes[b.pass] += b.write_beats;
+    ++blocks[b.pass];
+    if (b.read_beats != tables_.pass(b.pass).read_beats) ++short_blocks;
+  }
+  if (short_blocks)
+    fail(std::to_string(short_blocks) + " blocks of the paced periods read fewer ring beats than with full rings");
+  if (periods % (4 * kBlock) == 0 &&
+      (blocks[0] != kBeams * periods / kBlock || blocks[1] != kBeams * periods / (2 * kBlock) ||
+       blocks[2] != kBeams * periods / (4 * kBlock)))
+    fail("blocks of the paced periods differ from one pass-0, half a pass-1 and a quarter of a pass-2 block a beam "
+         "every 32 periods");
 
   // Busy cycles per period of every stage against the limit
   std::printf("  stage     blocks p0/p1/p2   busy cycles   per period   limit   mean per block p0/p1/p2\n");
   uint64_t busiest = 0;
+  uint32_t busiest_stage = 0;
   for (uint32_t k = 0; k < kStages; ++k) {
     uint64_t count[kPasses] = {};
     uint64_t cycles[kPasses] = {};
@@ -1434,8 +1513,11 @@ int Bench::test_load() {
       cycles[visit.pass] += visit.leave - visit.enter;
     }
     const uint64_t busy = stages_[k].busy - marks[k];
-    const uint64_t per_period = busy * kPeriodCycles / window;
-    busiest = std::max(busiest, per_period);
+    const uint64_t per_period = busy / periods;
+    if (per_period > busiest) {
+      busiest = per_period;
+      busiest_stage = k;
+    }
     std::printf("  %-9s %4llu/%3llu/%3llu   %11llu   %10llu   %5llu   %.0f/%.0f/%.0f\n", kStageNames[k],
                 static_cast<unsigned long long>(count[0]), static_cast<unsigned long long>(count[1]),
                 static_cast<unsigned long long>(count[2]), static_cast<unsigned long long>(busy),
@@ -1443,10 +1525,40 @@ int Bench::test_load() {
                 count[0] ? double(cycles[0]) / count[0] : 0.0, count[1] ? double(cycles[1]) / count[1] : 0.0,
                 count[2] ? double(cycles[2]) / count[2] : 0.0);
   }
-  std::printf("  busiest stage %llu cycles per period over %llu periods, %.1f%% of the %llu-cycle period\n",
-              static_cast<unsigned long long>(busiest), static_cast<unsigned long long>(periods),
-              100.0 * double(busiest) / kPeriodCycles, static_cast<unsigned long long>(kPeriodCycles));
+  std::printf("  busiest stage %s, %llu cycles per period over %llu periods, %.1f%% of the %llu-cycle period\n",
+              kStageNames[busiest_stage], static_cast<unsigned long long>(busiest),
+              static_cast<unsigned long long>(periods), 100.0 * double(busiest) / kPeriodCycles,
+              static_cast<unsigned long long>(kPeriodCycles));
   if (busiest > kPeriodLimit) fail("busiest stage above " + std::to_string(kPeriodLimit) + " cycles per period");
+
+  // Memory beats per period by pass, and GB/s at 64 bytes a beat and 64 us a period
+  const double to_gbps = double(kBeatBytes) / 64e-6 / 1e9;
+  std::printf("  pass   blocks   input read   ring read   ring written   beats per period   GB/s\n");
+  uint64_t total_beats = 0;
+  uint64_t ring_read_sum = 0;
+  uint64_t ring_write_sum = 0;
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    const uint64_t input = input_read_beats_[p] - input_reads_before[p];
+    const uint64_t beats = input + ring_reads[p] + ring_writes[p];
+    total_beats += beats;
+    ring_read_sum += ring_reads[p];
+    ring_write_sum += ring_writes[p];
+    std::printf("  %4u   %6llu   %10.1f   %9.1f   %12.1f   %16.1f   %5.2f\n", p,
+                static_cast<unsigned long long>(blocks[p]), double(input) / periods, double(ring_reads[p]) / periods,
+                double(ring_writes[p]) / periods, double(beats) / periods, double(beats) / periods * to_gbps);
+  }
+  const uint64_t other = other_read_beats_ - other_reads_before;
+  const uint64_t writes = axi_write_beats_ - writes_before;
+  if (ring_read_sum != fdmt_read_beats_ - ring_reads_before)
+    fail("ring read beats of the blocks differ from the AXI4 reads of the FDMT region");
+  if (ring_write_sum != writes) fail("ring write beats of the blocks differ from the AXI4 write beats");
+  if (other) fail(std::to_string(other) + " read beats outside the input rings and the FDMT region");
+  const double gbps = double(total_beats) / periods * to_gbps;
+  std::printf("  FDMT memory traffic %.1f beats per period, %.2f GB/s (read %.2f, written %.2f), instance limit %.0f "
+              "GB/s\n",
+              double(total_beats) / periods, gbps, double(total_beats - ring_write_sum) / periods * to_gbps,
+              double(ring_write_sum) / periods * to_gbps, kTrafficLimit);
+  if (gbps >= kTrafficLimit) fail("FDMT memory traffic alone at or above the instance limit");
   return finish();
 }
 
