@@ -10,8 +10,8 @@ echo "fdmt_full: full-table rows with every ring wrapped, full4 configuration"
 FDMT_CONFIG=full4 timeout 3600 "$root/dv/unit/fdmt/run.sh" full_rows "$seed" +wrap=all
 rows=$?
 
-echo "fdmt_full: busy cycles per period at 32 beams, full configuration"
-FDMT_CONFIG=full timeout 7200 "$root/dv/unit/fdmt/run.sh" load "$seed"
+echo "fdmt_full: busy cycles and memory beats per period at 32 beams, every ring wrapped, full configuration"
+FDMT_CONFIG=full timeout 21600 "$root/dv/unit/fdmt/run.sh" load "$seed"
 load=$?
 
 # Report a build error ahead of a failure
