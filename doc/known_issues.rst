@@ -67,6 +67,17 @@ Features not built or not measured
        read burst of 14.96 beats. Those windows cover the start-up after the
        epoch, before pass 2 reports, so they are not steady-state figures,
        and no trigger latency exists at 32 beams.
+   * - 32-beam FDMT load with every ring wrapped
+     - The ``load`` test of ``make fdmt-full`` now runs every lane 43 blocks
+       before its paced periods, so that every ring has wrapped, but it has
+       not finished a run. It simulates about 30 million cycles (an estimate
+       from the block rate of the first 3 million), and on the shared
+       machine the ``full`` FDMT testbench simulated about 2,000 cycles a
+       second. The busy cycles per stage and the memory beats per period with
+       full rings are therefore not measured. The last figures, from empty
+       rings that held at most 7 blocks, were 13,436 busy cycles a period
+       for the off-chip engine, and block times from the ``full4`` run with
+       full rings projected about 15,700.
    * - CI time
      - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
        beside a placement and other builds, above the 30 minutes aimed at.
@@ -203,12 +214,6 @@ Weaknesses
      - A spectrum of 64 channels is one beat, and consecutive samples of a
        beam are not written back to back, so ring writes are single-beat
        bursts. The full configuration writes 16-beat bursts.
-   * - FDMT load test
-     - The 32-beam load test starts from empty rings, which held at most 7
-       blocks in the run, so the off-chip engine read fewer beats per block
-       than it does with full rings. Block times from the full-ring run
-       project to about 15,700 busy cycles per period for the off-chip
-       engine, still under the limit.
    * - off-chip lag-0 queue
      - The queue holds 1,024 beats where the engine needs up to 929.
    * - cut-out slot count

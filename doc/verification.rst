@@ -1683,6 +1683,82 @@ saturates, because no high row of the small configuration can reach 2,016
 code steps. Both cases are covered only by the model check of the full
 configuration, which has 46 rows with three tile slots, and not by the RTL.
 
+Full-size FDMT runs
+~~~~~~~~~~~~~~~~~~~
+
+``make fdmt-full`` runs two tests of this testbench at full size, outside CI.
+``full_rows`` runs the ``full4`` build with ``+wrap=all``: beam 0 runs long
+enough that every ring of every pass wraps, with a stretch of full-scale input
+that saturates codes, and three short beams run beside it. ``load`` runs the
+``full`` build, the 32-beam instance, and measures the busy cycles of each
+FDMT stage and the memory beats per period once every ring has wrapped. You
+run it alone with::
+
+   FDMT_CONFIG=full dv/unit/fdmt/run.sh load 1
+
+The test first brings every ring to the state it has in continuous operation,
+through the ports alone. It commits three banks: pass 2 alone from the epoch,
+passes 1 and 2 from a later sample, and every pass from a later one still.
+The samples are chosen so that each pass runs 43 blocks in every beam, two
+more than the deepest ring (41 slots), and all three end together. Every beam
+is written as fast as the engines take its blocks, and the model runs every
+block, as in the other tests. The test then checks that every lane has run at
+least 41 blocks after its block with ``first`` set, so every slot of every
+ring has been written and overwritten, and every tile lag of the next block
+reaches ring data.
+
+The measured part paces the writer at one sample of every beam every 38,400
+cycles for 128 periods. Beam ``b`` starts ``4 * b`` samples later than beam 0,
+so that block ends spread over the periods. In 128 periods each beam finishes
+four pass-0 blocks, two pass-1 blocks and one pass-2 block, which is the mix
+of the compute budget. After the last period the test runs until every block
+that fell due is done, so every block is counted in full. ``+periods=N``
+changes the number of paced periods, and the mix is checked when ``N`` is a
+multiple of 128. The test prints one table of the stages and one of the
+passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - How it is counted
+   * - busy cycles of a stage
+     - cycles in which at least one block is inside the stage, divided by the
+       periods: the input reader from the scheduler's request to its last
+       beat to the on-chip engine, the on-chip engine from its first input
+       beat to its last row to the off-chip engine, the off-chip engine from
+       its first row to its done strobe
+   * - input read beats of a pass
+     - AXI4 read beats that fall in the input ring of the pass
+   * - ring beats of a pass
+     - client-2 beats of the blocks of the pass, which must equal the AXI4
+       beats of the FDMT region
+   * - GB/s
+     - beats per period times 64 bytes (``arsize`` and ``awsize`` of 6),
+       divided by 64 us
+
+The test fails when a block of the measured part reads other than the
+*FDMT formulation* figure of ring beats, when the block count of a pass
+differs from the mix, when a read falls outside the input rings and the FDMT
+region, when the writer is held back because the engines fell behind, when
+the busiest stage is above 30,720 cycles a period or when the FDMT traffic
+alone reaches 24 GB/s. The ring writer, the trial plane and the cut-out DMA
+are not in this testbench, so the traffic figure is the FDMT share of the
+instance limit.
+
+``FDMT_VIEW=macro`` builds any configuration with ``MFRB_ASAP7_MACROS`` and
+the macro models of ``rtl/macro`` into a folder of its own, so every RAM over
+4,096 bits, the history among them, runs on the macro models.
+
+No run of ``load`` with the wrapped start has finished, so its figures are
+not measured yet. Seed 1 was started on a shared machine with a load
+average near 30, where it got about a fifth of a core and simulated about
+2,100 cycles a CPU-second. Its blocks came at about one every 5,200 cycles in
+the first million cycles, so the whole test needs about 30 million cycles,
+about 4 hours on one free core. Every block done by then equalled the model.
+The *FDMT formulation* gives the ring beats that every measured block must
+read and write (section HBM rings), 11.42 GB/s of ring traffic at 32 beams.
+
 Back-end testbench
 ------------------
 

@@ -77,7 +77,7 @@ OpenROAD flow in `$FLOW_HOME`.
 | `make formal` | every SymbiYosys proof of `dv/formal`, through its test group |
 | `make coverage` | runs the simulation groups on coverage builds (`make test COVERAGE=1`), then judges every RTL file against 90 % of its lines and branches and every test plan cover point (`make coverage-report`) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.csv` on copies of the tree (`MUTANT_UNITS=mm,ctrl` limits it) |
-| `make fdmt-full` | runs the FDMT engines at full size: full-table rows with every ring wrapped, and the 32-beam load (about 20 minutes) |
+| `make fdmt-full` | runs the FDMT engines at full size with every ring wrapped: full-table rows in four beams, then the 32-beam load (about 30 million cycles, an estimated 4 hours on one core) |
 | `make top-full4` | runs the search end to end with four beams at the full channel and delay counts (over an hour) |
 | `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
@@ -120,7 +120,6 @@ Figures from the small configuration unless the row says otherwise.
 | input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
 | FDMT history macro bits used, full configuration | at least 75 % | 90.9 % (288 `fakeram7_256x256`, 804,384 um2) | `make test` (`fdmt_ref`) |
-| FDMT busy cycles per period at 32 beams, busiest stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,436, on-chip 13,381, reader 7,527 | `make fdmt-full` (`load`) |
 | trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 208, mean 144 over 12 pulses | `make test` (`search_trigger_latency`) |
 | trigger latency, a broadband pulse in every beam at once | at most 512 periods | worst 200, mean 140 | `make test` (`uc_cutouts`) |
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
@@ -184,13 +183,17 @@ warm-up. The surveys ran on the model only, whose records equal the RTL's in
 every top-level test, and the RTL part of `make fidelity-full` has not been
 run. The current row rules (a quantile scale with disturbed and gapped blocks
 kept out of its update) have been surveyed with 40 and 300 pulses only, for
-time.
+time. The FDMT rows come from the FDMT testbench alone, which holds the
+engines and the memory manager but no front end and no back end.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 20,736 cycles over 128 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=128`) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
+| FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | not measured, the run did not finish | `make fdmt-full` (`load`) |
+| FDMT memory beats per period at 32 beams with every ring wrapped, read and written by pass | under 24 GB/s with every client | not measured, the run did not finish | `make fdmt-full` (`load`) |
+| FDMT busy cycles per period at 32 beams from empty rings (at most 7 blocks a ring) | under 30,720 | off-chip 13,436, on-chip 13,381, reader 7,527 | `make fdmt-full` (`load`, the earlier test without the wrapped start) |
 | pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 95.0 % (38 of 40), 2,000 not run | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=40` |
 | the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.7 % (257 of 300), 98.0 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=300` |
 | the dense survey with the earlier row rules | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
