@@ -266,8 +266,12 @@ Weaknesses
        only the valid flag. The reader has not been placed since, and
        synthesis may merge the four copies into one flop.
    * - on-chip history macro view
-     - No simulation runs the history with the ASAP7 macro models. Lint
-       covers that view, and every test runs the flop-array model of
+     - Only the small configuration has run the history on the ASAP7 macro
+       models, in one ``basic`` run of the FDMT testbench built with
+       ``FDMT_VIEW=macro`` (32 ``fakeram7_256x256`` in the history). The
+       full history (288 macros) has not been simulated on them. No CI group
+       builds the macro view, which would add one more testbench build to
+       the CI time, and the top-level tests run the flop-array model of
        ``mfrb_ram_sp``.
    * - on-chip cycle table
      - The per-iteration cycle counts of the on-chip engine were measured

@@ -1748,7 +1748,16 @@ instance limit.
 
 ``FDMT_VIEW=macro`` builds any configuration with ``MFRB_ASAP7_MACROS`` and
 the macro models of ``rtl/macro`` into a folder of its own, so every RAM over
-4,096 bits, the history among them, runs on the macro models.
+4,096 bits, the history among them, runs on the macro models::
+
+   FDMT_VIEW=macro dv/unit/fdmt/run.sh basic 1
+
+In the small configuration the history then sits on 32 ``fakeram7_256x256``
+models. ``basic`` with seed 1 passed on that view with every row and ring byte
+equal to the model, and with the same 56,005 cycles and 662 busy cycles a
+block as the flop view of the same tree. ``check_track.py`` passed on its
+dump (largest track-sum error 251). The full configuration has not been run
+on the macro view.
 
 No run of ``load`` with the wrapped start has finished, so its figures are
 not measured yet. Seed 1 was started on a shared machine with a load
