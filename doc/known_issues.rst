@@ -267,8 +267,9 @@ Weaknesses
        synthesis may merge the four copies into one flop.
    * - on-chip history macro view
      - Only the small configuration has run the history on the ASAP7 macro
-       models, in one ``basic`` run of the FDMT testbench built with
-       ``FDMT_VIEW=macro`` (32 ``fakeram7_256x256`` in the history). The
+       models, in the ``basic`` and ``stream`` tests of the FDMT testbench
+       built with ``FDMT_VIEW=macro`` (32 ``fakeram7_256x256`` in the
+       history). The
        full history (288 macros) has not been simulated on them. No CI group
        builds the macro view, which would add one more testbench build to
        the CI time, and the top-level tests run the flop-array model of

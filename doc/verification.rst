@@ -1756,8 +1756,10 @@ In the small configuration the history then sits on 32 ``fakeram7_256x256``
 models. ``basic`` with seed 1 passed on that view with every row and ring byte
 equal to the model, and with the same 56,005 cycles and 662 busy cycles a
 block as the flop view of the same tree. ``check_track.py`` passed on its
-dump (largest track-sum error 251). The full configuration has not been run
-on the macro view.
+dump (largest track-sum error 251). ``stream`` with seed 1, in which every
+ring wraps in four beams, also passed on that view, with 1,152 blocks in the
+same 473,249 cycles as the flop view. The full configuration has not been
+run on the macro view.
 
 No run of ``load`` with the wrapped start has finished, so its figures are
 not measured yet. Seed 1 was started on a shared machine with a load
