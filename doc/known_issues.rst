@@ -71,9 +71,9 @@ Features not built or not measured
      - The ``load`` test of ``make fdmt-full`` now runs every lane 43 blocks
        before its paced periods, so that every ring has wrapped, but it has
        not finished a run. It simulates about 30 million cycles (an estimate
-       from the block rate of the first 3 million), and on the shared
-       machine the ``full`` FDMT testbench simulated about 2,000 cycles a
-       second. The busy cycles per stage and the memory beats per period with
+       from the block rate of its first 12 million), and on the shared
+       machine the ``full`` FDMT testbench simulated about 2,600 cycles a
+       second, so a run takes hours. The busy cycles per stage and the memory beats per period with
        full rings are therefore not measured. The last figures, from empty
        rings that held at most 7 blocks, were 13,436 busy cycles a period
        for the off-chip engine, and block times from the ``full4`` run with

@@ -1746,6 +1746,16 @@ alone reaches 24 GB/s. The ring writer, the trial plane and the cut-out DMA
 are not in this testbench, so the traffic figure is the FDMT share of the
 instance limit.
 
+No run of ``load`` with the wrapped start has finished, so its figures are
+not measured yet. Seed 1 ran on a shared machine at about 4,000 cycles a
+CPU-second and got about two thirds of a core. After 78 minutes it had
+simulated 12,250,000 cycles and finished 2,079 of the 4,192 blocks of its
+start, every one equal to the model and without an error. Its pass-0 blocks
+then came about every 7,000 cycles, so the whole test needs about 30 million
+cycles, about two hours of a free core. The *FDMT formulation* gives the ring
+beats that every measured block must read and write (section HBM rings) and
+11.42 GB/s of ring traffic at 32 beams (section On-chip and off-chip split).
+
 ``FDMT_VIEW=macro`` builds any configuration with ``MFRB_ASAP7_MACROS`` and
 the macro models of ``rtl/macro`` into a folder of its own, so every RAM over
 4,096 bits, the history among them, runs on the macro models::
@@ -1760,15 +1770,6 @@ dump (largest track-sum error 251). ``stream`` with seed 1, in which every
 ring wraps in four beams, also passed on that view, with 1,152 blocks in the
 same 473,249 cycles as the flop view. The full configuration has not been
 run on the macro view.
-
-No run of ``load`` with the wrapped start has finished, so its figures are
-not measured yet. Seed 1 was started on a shared machine with a load
-average near 30, where it got about a fifth of a core and simulated about
-2,100 cycles a CPU-second. Its blocks came at about one every 5,200 cycles in
-the first million cycles, so the whole test needs about 30 million cycles,
-about 4 hours on one free core. Every block done by then equalled the model.
-The *FDMT formulation* gives the ring beats that every measured block must
-read and write (section HBM rings), 11.42 GB/s of ring traffic at 32 beams.
 
 Back-end testbench
 ------------------

@@ -77,7 +77,7 @@ OpenROAD flow in `$FLOW_HOME`.
 | `make formal` | every SymbiYosys proof of `dv/formal`, through its test group |
 | `make coverage` | runs the simulation groups on coverage builds (`make test COVERAGE=1`), then judges every RTL file against 90 % of its lines and branches and every test plan cover point (`make coverage-report`) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.csv` on copies of the tree (`MUTANT_UNITS=mm,ctrl` limits it) |
-| `make fdmt-full` | runs the FDMT engines at full size with every ring wrapped: full-table rows in four beams, then the 32-beam load (about 30 million cycles, an estimated 4 hours on one core) |
+| `make fdmt-full` | runs the FDMT engines at full size with every ring wrapped: full-table rows in four beams, then the 32-beam load (about 30 million cycles, an estimated 2 hours on a free core) |
 | `make top-full4` | runs the search end to end with four beams at the full channel and delay counts (over an hour) |
 | `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
