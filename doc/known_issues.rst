@@ -80,6 +80,17 @@ Features not built or not measured
        the macro bits of the synthesized units with the SRAM budget of *FDMT
        formulation*. ``fdmt_ref`` checks the budget against its generator and
        the macro use of the FDMT history only.
+   * - 32-beam FDMT load with every ring wrapped
+     - The ``load`` test of ``make fdmt-full`` now runs every lane 43 blocks
+       before its paced periods, so that every ring has wrapped, but it has
+       not finished a run. It simulates about 30 million cycles (an estimate
+       from the block rate of its first 12 million), and on the shared
+       machine the ``full`` FDMT testbench simulated about 2,600 cycles a
+       second, so a run takes hours. The busy cycles per stage and the memory beats per period with
+       full rings are therefore not measured. The last figures, from empty
+       rings that held at most 7 blocks, were 13,436 busy cycles a period
+       for the off-chip engine, and block times from the ``full4`` run with
+       full rings projected about 15,700.
    * - CI time
      - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
        beside a placement and other builds, above the 30 minutes aimed at.
@@ -258,12 +269,6 @@ Weaknesses
      - A spectrum of 64 channels is one beat, and consecutive samples of a
        beam are not written back to back, so ring writes are single-beat
        bursts. The full configuration writes 16-beat bursts.
-   * - FDMT load test
-     - The 32-beam load test starts from empty rings, which held at most 7
-       blocks in the run, so the off-chip engine read fewer beats per block
-       than it does with full rings. Block times from the full-ring run
-       project to about 15,700 busy cycles per period for the off-chip
-       engine, still under the limit.
    * - off-chip lag-0 queue
      - The queue holds 1,024 beats where the engine needs up to 929.
    * - cut-out slot count
@@ -326,8 +331,13 @@ Weaknesses
        after it, each on the enable of its own slice. The reader has not been
        placed since.
    * - on-chip history macro view
-     - No simulation runs the history with the ASAP7 macro models. Lint
-       covers that view, and every test runs the flop-array model of
+     - Only the small configuration has run the history on the ASAP7 macro
+       models, in the ``basic`` and ``stream`` tests of the FDMT testbench
+       built with ``FDMT_VIEW=macro`` (32 ``fakeram7_256x256`` in the
+       history). The
+       full history (288 macros) has not been simulated on them. No CI group
+       builds the macro view, which would add one more testbench build to
+       the CI time, and the top-level tests run the flop-array model of
        ``mfrb_ram_sp``.
    * - on-chip cycle table
      - The per-iteration cycle counts of the on-chip engine were measured
