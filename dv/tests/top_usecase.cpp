@@ -725,7 +725,7 @@ using TapMap = std::map<std::pair<uint32_t, uint64_t>, Tap>;
 std::map<uint32_t, double> ideal_snr(TopHarness& h, Bench& bench, const TapMap& taps,
                                      bool zero_dm) {
   const uint32_t channels = h.model.sizes().num_channels;
-  std::string stem = binary_dir() + "/usecase_" + std::to_string(h.seed());
+  std::string stem = binary_dir() + "/" + h.test() + "_" + std::to_string(h.seed());
   {
     std::ofstream meta(stem + "_meta.csv");
     std::ofstream data(stem + "_data.bin", std::ios::binary);
