@@ -287,10 +287,13 @@ Weaknesses
        gaps are left out of the statistics where the rules update them
        (cover point ``c_gap_merge``). The gap tracking also assumes that the
        ring writer stays less than 2^15 samples ahead of the trial unit.
-   * - gap tests count clusters
-     - ``search_gap_one`` and ``search_gap_all`` bound the noise candidates
-       after a gap, so a flood of detections that clusters into a few
-       records passes. No test bounds the reported S/N of a pulse from above.
+   * - gap test ceiling
+     - ``search_gap_one`` and ``search_gap_all`` bound the reported S/N of
+       the pulse after the gap by 1.25 times its best boxcar plus a noise
+       allowance of 5.53, which for a pulse of S/N 20 lies near 1.5 times
+       its ideal. A row scale lowered by a quarter reads the pulse about 1.3
+       times high and passes this bound, so only the record comparison with
+       the model catches it.
    * - loss budget resolution
      - The loss budget of the verification document covers 40 clear-sky
        pulses and does not separate zero-DM from the rest of the front end,

@@ -333,9 +333,9 @@ the rings, counters and records of each test are compared with the model.
    * - ``search_gap_one``, ``search_gap_all``
      - a gap of 1,024 samples in beam 0 or in every beam, noise after it and a
        pulse just after it in each gapped beam, at the reset front-end
-       setting. Noise candidates after the gap must not exceed the Gaussian
-       count and every pulse must reach 80 % of its ideal (section Gap tests
-       below).
+       setting. Noise candidates and noise detections after the gap must not
+       exceed the Gaussian count, and every pulse must lie between 80 % of its
+       ideal and its ceiling (section Gap tests below).
      - *Back-end rules*: Update on a row block; *Interface specification*:
        Missing samples
    * - ``search_masked_beam``
@@ -1132,15 +1132,43 @@ A gap of 1,024 samples, the longest that ingest fills, is left in beam 0 or in
 every beam at sample 16,384 after the epoch, with noise before and after it.
 One pulse of width 8 and S/N 20 arrives in every gapped beam just after the
 gap, at sweeps of 6,000, 3,000, 2,000 and 1,500 samples in beams 0 to 3 (scaled
-with the delay count in the small configuration). The test passes when the
-gapped beams raise no more candidates from the gap start on than the Gaussian
-count allows, and every pulse reaches 80 % of its ideal. The Gaussian count
-takes every row, sample and grid width as one independent trial at the trial
-threshold of 8, and the allowed count is the smallest that a Poisson draw of
-that mean exceeds with a probability of 0.1 % or less. Candidates within 64
-samples of a pulse's first sample and 160 samples after its tail belong to the
-pulse. The driver also prints the mean row scale of beam 0 at four points after
-the gap, over its value before it. The model test is
+with the delay count in the small configuration). A sample within 80 samples
+before a pulse's first sample or 160 samples after its tail belongs to the
+pulse's window. From the gap start on, the gapped beams must stay within the
+Gaussian count in three ways:
+
+- candidates whose peak lies outside every pulse window;
+- detections, counted as the members of every candidate whose peak, first
+  sample or last sample lies outside every pulse window, so that a flood of
+  detections that clusters into a few records, or into the pulse's own record,
+  still counts;
+- the model's detections outside every pulse window.
+
+The Gaussian count takes every row, sample and grid width as one independent
+trial at the trial threshold of 8, and the allowed count is the smallest that a
+Poisson draw of that mean exceeds with a probability of 0.1 % or less. At these
+sizes the allowed count is 0.
+
+Every pulse must reach 80 % of its ideal and must not exceed its ceiling,
+``1.25 * B + A``. ``B`` is the best S/N of a boxcar of any width from 1 to
+256 samples at the true sweep (``dv/ref/snr_ideal.py --widest 256``). It is
+used in place of the ideal because smear within a channel can let a boxcar
+wider than the pulse collect more than one of its true width. ``A`` is the
+noise allowance, the S/N that noise alone exceeds with a probability of 0.1 %
+in the window in which a record counts for the pulse (32 samples before its
+arrival to 96 after its tail), with every row, sample and grid width of that
+window taken as one trial as in the Gaussian count. The test prints ``A``,
+``B``, the ceiling and the reported S/N of every pulse. For a pulse of width 8
+in the small configuration ``A`` is 5.53, so a pulse of S/N 20 has its
+ceiling near 1.5 times its ideal (30.66 against an ideal of 19.99 in
+``search_gap_one``). The ceiling therefore catches a gap that
+inflates the pulse by more than about half, as the trial unit in the table
+below that took the gap into its statistics did in beams 1 to 3 of
+``search_gap_all``, but not the inflation of 1.29 to 1.47 of the earlier row
+rule. Only the record comparison with the model catches that.
+
+The fidelity driver also prints the mean row scale of beam 0 at four points
+after the gap, over its value before it. The model test is
 ``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=gap --gap-beams=all``,
 and the top-level tests in the small configuration are ``search_gap_one`` and
 ``search_gap_all``, which compare every record with the model.
@@ -1221,8 +1249,7 @@ of the earlier rule placed the beam 2 pulse at a sweep of 600 samples.
 With the earlier rule the gap lowers the row scale by up to a quarter and the
 pulse after it reads high (1.47 of its ideal at a sweep of 600 samples in the
 model, 1.29 in ``search_gap_one``), but at these sizes the Gaussian count is
-not exceeded, so the tests pass on the earlier rule. Note that a test that
-counts candidates sees a flood of detections only as a few clusters. With the
+not exceeded, so the candidate count alone let the earlier rule pass. With the
 current rule the model holds the scale within 1 % through the gap. A trial
 unit that still takes the gap into its statistics fails the record
 comparison, and the trial unit that keeps gapped blocks out matches the model

@@ -15,7 +15,8 @@ def channel_delays(sweep, channels, band_low, band_high):
     return sweep * share
 
 
-def ideal_snr(injected, free, sweep, width, band_low, band_high):
+def ideal_snr(injected, free, sweep, width, band_low, band_high, widest=0):
+    """S/N of a boxcar of the true width, and the best over widths 1 to widest when asked."""
     samples, channels = injected.shape
     signal = injected.astype(np.float64) - free.astype(np.float64)
     noise = free.astype(np.float64) - free.mean(axis=0)
@@ -29,8 +30,17 @@ def ideal_snr(injected, free, sweep, width, band_low, band_high):
         series[s:] += signal[: samples - s, c] if s > 0 else signal[:, c]
 
     # Boxcar at the true width
-    box = np.convolve(series, np.ones(width), mode="valid")
-    return box.max() / (sigma * np.sqrt(channels * width))
+    def boxcar(length):
+        box = np.convolve(series, np.ones(length), mode="valid")
+        return box.max() / (sigma * np.sqrt(channels * length))
+
+    snr = boxcar(width)
+    if widest <= 0:
+        return snr, None
+
+    # Any width collects the smear within each channel, a bound for every search width
+    best = max(boxcar(length) for length in range(1, min(widest, samples) + 1))
+    return snr, best
 
 
 def main():
@@ -40,6 +50,8 @@ def main():
     parser.add_argument("--channels", type=int, required=True)
     parser.add_argument("--band-low", type=float, default=1200.0)
     parser.add_argument("--band-high", type=float, default=1600.0)
+    parser.add_argument("--widest", type=int, default=0,
+                        help="also print the best S/N over boxcar widths 1 to this")
     args = parser.parse_args()
 
     with open(args.meta, newline="") as handle:
@@ -57,9 +69,12 @@ def main():
         injected = data[offset : offset + size].reshape(window, args.channels)
         free = data[offset + size : offset + 2 * size].reshape(window, args.channels)
         offset += 2 * size
-        snr = ideal_snr(injected, free, float(pulse["sweep"]), int(pulse["width"]),
-                        args.band_low, args.band_high)
-        print(f"{pulse['pulse']} {snr:.4f}")
+        snr, best = ideal_snr(injected, free, float(pulse["sweep"]), int(pulse["width"]),
+                              args.band_low, args.band_high, args.widest)
+        if best is None:
+            print(f"{pulse['pulse']} {snr:.4f}")
+        else:
+            print(f"{pulse['pulse']} {snr:.4f} {best:.4f}")
     return 0
 
 

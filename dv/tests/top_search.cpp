@@ -32,6 +32,13 @@ constexpr uint32_t kSlots = 256;
 constexpr uint32_t kSlotPages = 16;
 constexpr uint32_t kLatencyLimit = 512;
 
+// Widest boxcar of the bank in full-rate samples (64 at pass 2)
+constexpr uint32_t kWidestBox = 256;
+
+// Highest S/N that a pulse after a gap may be reported at, as a gain on its best
+// boxcar of any width, plus the noise allowance of its record window
+constexpr double kCeilingGain = 1.25;
+
 // Front-end settings of the search tests
 constexpr uint32_t kSeedWord = 0x04004000;  // mean 64.0, scale 4.0
 
@@ -498,6 +505,9 @@ class SearchBench {
     return r.beam() == p.beam && from_arrival >= -32 && from_arrival <= int64_t(p.width) + 96;
   }
 
+  // Samples of the window that near() accepts
+  static uint64_t near_span(const Pulse& p) { return uint64_t(p.width) + 129; }
+
   static double snr_of(const Record& r) { return double(field(r.words[1], 32, 16)) / 256.0; }
 
   const Arrival* first_trigger(const Pulse& p) const {
@@ -720,7 +730,8 @@ void test_normal(TopHarness& h) {
 }
 
 // Ideal S/N of every pulse from the stimulus, by brute-force dedispersion in NumPy
-std::map<uint32_t, double> ideal_snr(TopHarness& h, SearchBench& bench, const std::string& tag) {
+std::map<uint32_t, double> ideal_snr(TopHarness& h, SearchBench& bench, const std::string& tag,
+                                     std::map<uint32_t, double>* ceiling = nullptr) {
   std::string stem = binary_dir() + "/" + tag + "_" + std::to_string(h.seed());
   {
     std::ofstream meta(stem + "_meta.csv");
@@ -734,15 +745,23 @@ std::map<uint32_t, double> ideal_snr(TopHarness& h, SearchBench& bench, const st
     }
   }
   std::string command = "python3 dv/ref/snr_ideal.py --channels " +
-                        std::to_string(h.model.sizes().num_channels) + " " + stem +
-                        "_meta.csv " + stem + "_data.bin";
+                        std::to_string(h.model.sizes().num_channels) +
+                        (ceiling ? " --widest " + std::to_string(kWidestBox) : std::string()) +
+                        " " + stem + "_meta.csv " + stem + "_data.bin";
   h.progress("running %s", command.c_str());
   std::map<uint32_t, double> ideal;
   FILE* pipe = popen(command.c_str(), "r");
   if (pipe) {
-    unsigned id = 0;
-    double value = 0;
-    while (std::fscanf(pipe, "%u %lf", &id, &value) == 2) ideal[id] = value;
+    char line[128];
+    while (std::fgets(line, sizeof line, pipe)) {
+      unsigned id = 0;
+      double value = 0;
+      double best = 0;
+      int fields = std::sscanf(line, "%u %lf %lf", &id, &value, &best);
+      if (fields < 2) continue;
+      ideal[id] = value;
+      if (ceiling && fields == 3) (*ceiling)[id] = best;
+    }
     int status = pclose(pipe);
     h.check(status == 0, "snr_ideal.py failed with status %d", status);
   }
@@ -901,6 +920,119 @@ void test_gap_sweep(TopHarness& h) {
           bench.sky.pulses().size());
 }
 
+// S/N that noise exceeds with probability 0.1 % over a stretch of samples, every
+// row, sample and grid width taken as one trial, as in the Gaussian count
+double noise_allowance(uint32_t delays, uint64_t samples) {
+  double low = 0.0;
+  double high = 20.0;
+  for (int step = 0; step < 60; step++) {
+    double middle = 0.5 * (low + high);
+    if (mfrb::gaussian_false_alarms(delays, samples, 1, middle) > 1e-3) {
+      low = middle;
+    } else {
+      high = middle;
+    }
+  }
+  return high;
+}
+
+// Noise and pulses after a gap. Detections are counted as well as records,
+// because a flood of detections can cluster into a few records.
+void check_after_gap(TopHarness& h, SearchBench& bench, const std::vector<bool>& gapped,
+                     uint64_t gap_start, std::map<uint32_t, double>& ideal,
+                     std::map<uint32_t, double>& ceiling) {
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t delays = h.model.sizes().num_delays;
+  auto owned = [&](uint32_t beam, uint64_t seq) {
+    for (const Pulse& p : bench.sky.pulses()) {
+      if (p.beam == beam && seq_diff(seq, p.first_sample()) >= -80 &&
+          seq_diff(seq, p.tail()) <= 160) {
+        return true;
+      }
+    }
+    return false;
+  };
+
+  // Count records and their members from the gap start on
+  uint32_t noise = 0;
+  uint64_t noise_members = 0;
+  uint32_t gapped_beams = 0;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    if (!gapped[beam]) continue;
+    gapped_beams++;
+    for (const Arrival* a : bench.taken(Record::kCandidate, beam)) {
+      const Record& r = a->record;
+      if (seq_diff(r.seq(), gap_start) < 0) continue;
+      uint64_t members = field(r.words[1], 16, 16);
+      uint64_t first = field(r.words[2], 0, 48);
+      uint64_t last = field(r.words[3], 0, 48);
+      if (owned(beam, r.seq()) && owned(beam, first) && owned(beam, last)) continue;
+      if (!owned(beam, r.seq())) noise++;
+      noise_members += members;
+      h.progress("beam %u: record %+lld samples from the gap, samples %+lld to %+lld, trial %llu, "
+                 "S/N %.2f, %llu members, outside the pulse windows",
+                 beam, (long long)seq_diff(r.seq(), gap_start),
+                 (long long)seq_diff(first, gap_start), (long long)seq_diff(last, gap_start),
+                 (unsigned long long)field(r.words[1], 52, 12), SearchBench::snr_of(r),
+                 (unsigned long long)members);
+    }
+  }
+
+  // Count the model's detections away from the pulses
+  uint64_t model_noise = 0;
+  for (const auto& d : bench.chain.backend().detections()) {
+    if (d.beam < beams && gapped[d.beam] && seq_diff(d.time, gap_start) >= 0 &&
+        !owned(d.beam, d.time)) {
+      model_noise++;
+    }
+  }
+
+  // Compare all three with the Gaussian count
+  double threshold = double(0x0800) / 256.0;
+  double expected =
+      mfrb::gaussian_false_alarms(delays, bench.next_seq - gap_start, gapped_beams, threshold);
+  uint32_t allowed = mfrb::poisson_limit(expected);
+  h.progress("after the gap start: %u noise candidates, %llu detections in records outside the "
+             "pulse windows, %llu model detections away from the pulses; Gaussian count %.3g, "
+             "at most %u allowed",
+             noise, (unsigned long long)noise_members, (unsigned long long)model_noise, expected,
+             allowed);
+  h.check(noise <= allowed, "%u noise candidates after the gap, at most %u allowed", noise,
+          allowed);
+  h.check(noise_members <= allowed, "%llu detections in records outside the pulse windows, at "
+          "most %u allowed", (unsigned long long)noise_members, allowed);
+  h.check(model_noise <= allowed, "%llu model detections away from the pulses, at most %u "
+          "allowed", (unsigned long long)model_noise, allowed);
+
+  // Bound every pulse after the gap from both sides. The ceiling starts from the best
+  // boxcar of any width, because smear within a channel lets a wider boxcar than the
+  // true width collect more, and the allowance covers the noise of the best trial.
+  for (const Pulse& p : bench.sky.pulses()) {
+    if (!gapped[p.beam]) continue;
+    const Arrival* best = bench.best_candidate(p);
+    double reported = best ? SearchBench::snr_of(best->record) : 0.0;
+    double target = ideal.count(p.id) ? ideal[p.id] : 0.0;
+    double top = ceiling.count(p.id) ? ceiling[p.id] : 0.0;
+    uint64_t span = SearchBench::near_span(p);
+    double allowance = noise_allowance(delays, span);
+    double upper = kCeilingGain * top + allowance;
+    h.progress("pulse %u beam %u sweep %.0f: noise allowance %.2f over the %llu samples of its "
+               "record window, ceiling %.2f * %.2f + %.2f = %.2f",
+               p.id, p.beam, p.sweep, allowance, (unsigned long long)span, kCeilingGain, top,
+               allowance, upper);
+    h.progress("pulse %u beam %u: ideal %.2f, any width %.2f, reported %.2f (%.2f of the ideal, "
+               "%.2f of the ceiling)",
+               p.id, p.beam, target, top, reported, target > 0 ? reported / target : 0.0,
+               upper > 0 ? reported / upper : 0.0);
+    h.check(target > 0 && reported >= 0.8 * target,
+            "pulse in beam %u after the gap at %.2f of its ideal", p.beam,
+            target > 0 ? reported / target : 0.0);
+    h.check(top > 0 && reported <= upper,
+            "pulse in beam %u after the gap reported at S/N %.2f, above %.2f", p.beam, reported,
+            upper);
+  }
+}
+
 // A gap of the longest filled length in one beam or in all of them, with noise
 // before and after it and a pulse just after it in every gapped beam
 void run_long_gap(TopHarness& h, bool every_beam) {
@@ -929,47 +1061,10 @@ void run_long_gap(TopHarness& h, bool every_beam) {
   bench.feed(gap_end + 4096 - bench.next_seq);
   bench.settle();
   bench.compare();
-  std::map<uint32_t, double> ideal = ideal_snr(h, bench, every_beam ? "gap_all" : "gap_one");
-
-  // Noise candidates that the design sent for the gapped beams from the gap start on
-  uint32_t noise = 0;
-  for (uint32_t beam = 0; beam < beams; beam++) {
-    if (!gapped[beam]) continue;
-    for (const Arrival* a : bench.taken(Record::kCandidate, beam)) {
-      const Record& r = a->record;
-      bool own = false;
-      for (const Pulse& p : bench.sky.pulses()) {
-        own |= p.beam == beam && seq_diff(r.seq(), p.first_sample()) >= -80 &&
-               seq_diff(r.seq(), p.tail()) <= 160;
-      }
-      if (own || seq_diff(r.seq(), gap_start) < 0) continue;
-      noise++;
-      h.progress("beam %u: noise candidate %+lld samples from the gap, trial %llu, S/N %.2f", beam,
-                 (long long)seq_diff(r.seq(), gap_start),
-                 (unsigned long long)field(r.words[1], 52, 12), SearchBench::snr_of(r));
-    }
-  }
-  uint32_t count = every_beam ? beams : 1;
-  double threshold = double(0x0800) / 256.0;
-  double expected =
-      mfrb::gaussian_false_alarms(delays, bench.next_seq - gap_start, count, threshold);
-  uint32_t allowed = mfrb::poisson_limit(expected);
-  h.progress("%u noise candidates after the gap start, Gaussian count %.3g, at most %u allowed",
-             noise, expected, allowed);
-  h.check(noise <= allowed, "%u noise candidates after the gap, at most %u allowed", noise,
-          allowed);
-
-  // Every pulse after the gap at 80 % of its ideal
-  for (const Pulse& p : bench.sky.pulses()) {
-    const Arrival* best = bench.best_candidate(p);
-    double reported = best ? SearchBench::snr_of(best->record) : 0.0;
-    double target = ideal.count(p.id) ? ideal[p.id] : 0.0;
-    h.progress("pulse %u beam %u sweep %.0f: ideal %.2f, reported %.2f", p.id, p.beam, p.sweep,
-               target, reported);
-    h.check(target > 0 && reported >= 0.8 * target,
-            "pulse in beam %u after the gap at %.2f of its ideal", p.beam,
-            target > 0 ? reported / target : 0.0);
-  }
+  std::map<uint32_t, double> ceiling;
+  std::map<uint32_t, double> ideal =
+      ideal_snr(h, bench, every_beam ? "gap_all" : "gap_one", &ceiling);
+  check_after_gap(h, bench, gapped, gap_start, ideal, ceiling);
 }
 
 void test_gap_one(TopHarness& h) { run_long_gap(h, false); }
