@@ -1245,6 +1245,21 @@ of the earlier rule placed the beam 2 pulse at a sweep of 600 samples.
      - 0 (5.9e-9)
      - not printed
      - not printed
+   * - ``search_gap_one`` with the detection counts and the ceiling, current
+       tree
+     - current
+     - pass, every record equal, no detection outside the pulse window,
+       ceiling 30.66
+     - 0 (1.5e-9)
+     - 0.90
+     - not printed
+   * - ``search_gap_all``, the same
+     - current
+     - pass, every record equal, no detection outside the pulse windows,
+       ceilings 30.53 to 30.82
+     - 0 (5.9e-9)
+     - 0.90, 1.00, 0.91, 0.87
+     - not printed
 
 With the earlier rule the gap lowers the row scale by up to a quarter and the
 pulse after it reads high (1.47 of its ideal at a sweep of 600 samples in the
