@@ -338,6 +338,15 @@ the rings, counters and records of each test are compared with the model.
        ideal and its ceiling (section Gap tests below).
      - *Back-end rules*: Update on a row block; *Interface specification*:
        Missing samples
+   * - ``search_gap_queue``
+     - six missing spectra in beam 0, 96 samples apart, sent while memory
+       reads are held, so that the trial unit meets more separate gaps at
+       once than its queue of four holds. Pulses at sweeps of 16, 40 and 80
+       samples follow in every beam, and every record is compared with the
+       model, which leaves out of the statistics exactly the row blocks whose
+       span holds a missing sample. The test fails and is listed among the
+       known issues.
+     - *Back-end rules*: Update on a row block
    * - ``search_masked_beam``
      - a beam masked automatically, no record from it and no hang
      - *Back-end rules*: Row statistics

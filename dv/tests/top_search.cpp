@@ -39,6 +39,9 @@ constexpr uint32_t kWidestBox = 256;
 // boxcar of any width, plus the noise allowance of its record window
 constexpr double kCeilingGain = 1.25;
 
+// Separate gaps in one beam, two more than the trial unit's queue of four
+constexpr uint64_t kGapQueueProbe = 6;
+
 // Front-end settings of the search tests
 constexpr uint32_t kSeedWord = 0x04004000;  // mean 64.0, scale 4.0
 
@@ -1071,6 +1074,56 @@ void test_gap_one(TopHarness& h) { run_long_gap(h, false); }
 
 void test_gap_all(TopHarness& h) { run_long_gap(h, true); }
 
+// Six separate gaps of one sample in beam 0 while memory reads are held, so
+// that the trial unit meets them all at once and its queue of four overflows
+void test_gap_queue(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure({});
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t idle =
+      MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE | MFRB_STATUS_MM_IDLE;
+
+  // Warm up and let the search catch up
+  h.progress("warm-up of %llu samples", (unsigned long long)(warm_up(h) + 512));
+  bench.feed(warm_up(h) + 512);
+  uint64_t from = h.cycle();
+  while ((bench.read(MFRB_STATUS) & idle) != idle && h.cycle() - from < 400000) bench.step(256);
+  h.check((bench.read(MFRB_STATUS) & idle) == idle, "search not idle before the reads were held");
+
+  // Gaps three blocks apart, far enough that a low row group sees at most one
+  const uint64_t hold_from = bench.next_seq;
+  std::vector<uint64_t> holes;
+  for (uint64_t k = 0; k < kGapQueueProbe; k++) holes.push_back(hold_from + 16 + 96 * k);
+  bench.skip = [&](uint32_t beam, uint64_t seq) {
+    return beam == 0 && std::find(holes.begin(), holes.end(), seq) != holes.end();
+  };
+  h.mem.hold_reads = true;
+  h.progress("reads held from sample %llu, beam 0 misses samples %llu to %llu every 96",
+             (unsigned long long)hold_from, (unsigned long long)holes.front(),
+             (unsigned long long)holes.back());
+  bench.feed(holes.back() + 64 - bench.next_seq);
+  h.check((bench.read(MFRB_STATUS) & MFRB_STATUS_SEARCH_IDLE) == 0,
+          "search idle with reads held, so the back end did not lag");
+  h.mem.hold_reads = false;
+  h.progress("reads released at sample %llu", (unsigned long long)bench.next_seq);
+
+  // Pulses at low trials after the gaps, whose rows saw the merged span
+  const double sweeps[] = {16, 40, 80};
+  uint64_t start = bench.next_seq + 64;
+  for (double sweep : sweeps) {
+    for (uint32_t beam = 0; beam < beams; beam++) {
+      bench.sky.add(beam, start + uint64_t(std::ceil(sweep)) + 8 * beam, 4, sweep, 15);
+    }
+    start += 200;
+  }
+  bench.feed(traffic_end(bench) - bench.next_seq);
+  bench.settle();
+  bench.compare();
+  uint32_t found = report_pulses(h, bench);
+  h.check(found == bench.sky.pulses().size(), "%u of %zu pulses found after the gaps", found,
+          bench.sky.pulses().size());
+}
+
 void test_masked_beam(TopHarness& h) {
   SearchBench bench(h);
   bench.configure({});
@@ -1240,6 +1293,8 @@ const std::vector<TestEntry>& search_test_list() {
       {"search_gap_sweep", "sequence gaps inside the sweeps of pulses", test_gap_sweep},
       {"search_gap_one", "a gap of 1,024 samples in one beam, noise after it", test_gap_one},
       {"search_gap_all", "a gap of 1,024 samples in every beam, noise after it", test_gap_all},
+      {"search_gap_queue", "more separate gaps in one beam than the trial unit queues",
+       test_gap_queue},
       {"search_masked_beam", "a beam with every channel masked", test_masked_beam},
       {"search_storm_flood", "RFI storm and candidate flood with the output held",
        test_storm_flood},
