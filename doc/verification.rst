@@ -514,9 +514,9 @@ The use-case tests gave these figures with seed 1.
        with reported over ideal from 0.86 to 1.27.
      - pass
    * - ``uc_reconfig_no_zdm``
-     - 19 of 20 injected pulses reach 80 % of the ideal S/N (95.0 %), the
-       same 19 in the model alone, with every record and ring byte equal to
-       the model.
+     - 20 of 20 injected pulses reach 80 % of the ideal S/N, the same 20 in
+       the model alone, with every record and ring byte equal to the model.
+       An earlier tree gave 19 of 20, and seed 2 also gives 19 of 20.
      - pass
    * - ``uc_cutouts``
      - The trigger latency is 140 periods on average and 200 at worst over 16

@@ -125,7 +125,7 @@ Figures from the small configuration unless the row says otherwise.
 | trigger latency, a broadband pulse in every beam at once | at most 512 periods | worst 200, mean 140 | `make test` (`uc_cutouts`) |
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
-| injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on, 95 % (19 of 20) with zero-DM off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
+| injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with zero-DM off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1039 read, 0.1036 written | `make test` (`regs_cutout_bandwidth`) |
 | lines and branches covered, every RTL file | 90 % each | 98.8 % and 98.3 % overall over 67 of the 70 counted groups before `search_bright`, which brings `mfrb_trial_box_lane` to 100 % of branches, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` |
