@@ -75,6 +75,11 @@ Features not built or not measured
        read burst of 14.96 beats. Those windows cover the start-up after the
        epoch, before pass 2 reports, so they are not steady-state figures,
        and no trigger latency exists at 32 beams.
+   * - other seeds
+     - The ``search_*`` and ``uc_*`` tests ran on seeds 2 and 3 except
+       ``search_fidelity``, ``search_gap_all`` and ``search_gap_queue`` on
+       seed 3, and none has run on seed 4 (verification document, section
+       Runs on other seeds).
    * - CI time
      - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
        beside a placement and other builds, above the 30 minutes aimed at.

@@ -131,6 +131,91 @@ A test prints its progress with the cycle number and ends with ``PASS name``
 or ``FAIL name``. The exit status is 0 for a pass, 1 for a failure and 2 when
 the harness does not build.
 
+Runs on other seeds
+~~~~~~~~~~~~~~~~~~~
+
+The groups of ``make test`` run the top-level tests on seed 1, apart from
+``fe_random_long_2`` and ``fe_normal_seed_5``. The seed sets the beamformer's
+noise, the sink's back-pressure, the stream gaps and the memory model, so
+another seed plays the same test against other data and other timing. You
+give the seed as the second argument of the runner::
+
+   dv/tests/run_top.sh search_normal 2
+
+The table gives the ``search_*`` and ``uc_*`` tests on seeds 2 and 3 on the
+current tree, two at a time on a shared machine. A test marked not run had
+not been reached when the sweep was stopped for lack of machine time, and no
+test has been run on seed 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed 2
+     - Seed 3
+   * - ``search_normal``
+     - pass
+     - pass
+   * - ``search_fidelity``
+     - pass
+     - not run
+   * - ``search_straddle``
+     - pass
+     - pass
+   * - ``search_wide``
+     - pass
+     - pass
+   * - ``search_gap_sweep``
+     - pass
+     - pass
+   * - ``search_gap_one``
+     - pass
+     - pass
+   * - ``search_gap_all``
+     - pass
+     - not run
+   * - ``search_gap_queue``
+     - fail
+     - not run
+   * - ``search_masked_beam``
+     - pass
+     - pass
+   * - ``search_storm_flood``
+     - pass
+     - pass
+   * - ``search_trigger_latency``
+     - pass
+     - pass
+   * - ``search_bright``
+     - pass
+     - pass
+   * - ``uc_bad_input``
+     - pass
+     - pass
+   * - ``uc_reconfig``
+     - pass
+     - pass
+   * - ``uc_reconfig_no_zdm``
+     - pass
+     - pass
+   * - ``uc_cutouts``
+     - pass
+     - pass
+   * - ``uc_reset_traffic``
+     - pass
+     - pass
+
+Every run ended with a verdict, and the one failure is
+``search_gap_queue`` on seed 2, with the symptom of seed 1 (the first
+candidate of beam 0 reads S/N 10.52 where the model gives 10.19), which the
+known issues list. On seed 2 ``search_fidelity`` has 23 of 24 pulses (95.8 %)
+at 80 % of the ideal, and ``uc_reconfig_no_zdm`` 19 of 20, the same pulses as
+the model alone. The worst trigger latency is 191 and 185 periods in
+``search_trigger_latency`` and 200 and 203 in ``uc_cutouts`` on seeds 2 and 3.
+The pulses of ``search_gap_one`` and ``search_gap_all`` read 0.88 to 1.01 of
+their ideal, at most 0.66 of their ceiling, with no noise candidate or
+detection after the gap.
+
 FDMT at the top level
 ~~~~~~~~~~~~~~~~~~~~~
 
