@@ -52,6 +52,14 @@ Failing tests
        closed. Both faults are fixed in the test. On the model, the fixed
        stimulus with pulses smeared within each channel and the current reset
        gives 13 of 16. The RTL has not run the test since.
+   * - ``search_gap_queue``
+     - On seed 1 the first candidate of beam 0 after six separate missing
+       spectra, sent while the back end lags, reads S/N 8.43 where the model
+       gives 8.21 (``0x086F`` against ``0x0836``). Every other record is
+       equal. The likely cause is the trial gap queue below, which merges a
+       fifth pending gap into the newest one, so blocks that are not gapped
+       are left out of the row statistics, against the update rule of
+       *Back-end rules*. The model leaves out only the gapped blocks.
 
 Features not built or not measured
 ----------------------------------
@@ -91,6 +99,11 @@ Features not built or not measured
        rings that held at most 7 blocks, were 13,436 busy cycles a period
        for the off-chip engine, and block times from the ``full4`` run with
        full rings projected about 15,700.
+   * - other seeds
+     - The ``search_*`` and ``uc_*`` tests ran on seeds 2 and 3 except
+       ``search_fidelity``, ``search_gap_all`` and ``search_gap_queue`` on
+       seed 3, and none has run on seed 4 (verification document, section
+       Runs on other seeds).
    * - CI time
      - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
        beside a placement and other builds, above the 30 minutes aimed at.
@@ -367,10 +380,13 @@ Weaknesses
        gaps are left out of the statistics where the rules update them
        (cover point ``c_gap_merge``). The gap tracking also assumes that the
        ring writer stays less than 2^15 samples ahead of the trial unit.
-   * - gap tests count clusters
-     - ``search_gap_one`` and ``search_gap_all`` bound the noise candidates
-       after a gap, so a flood of detections that clusters into a few
-       records passes. No test bounds the reported S/N of a pulse from above.
+   * - gap test ceiling
+     - ``search_gap_one`` and ``search_gap_all`` bound the reported S/N of
+       the pulse after the gap by 1.25 times its best boxcar plus a noise
+       allowance of 5.53, which for a pulse of S/N 20 lies near 1.5 times
+       its ideal. A row scale lowered by a quarter reads the pulse about 1.3
+       times high and passes this bound, so only the record comparison with
+       the model catches it.
    * - loss budget trial stage
      - The trial stage of the loss budget reads up to 2 % above the width
        grid, because it takes the best detection over every trial and width

@@ -131,6 +131,91 @@ A test prints its progress with the cycle number and ends with ``PASS name``
 or ``FAIL name``. The exit status is 0 for a pass, 1 for a failure and 2 when
 the harness does not build.
 
+Runs on other seeds
+~~~~~~~~~~~~~~~~~~~
+
+The groups of ``make test`` run the top-level tests on seed 1, apart from
+``fe_random_long_2`` and ``fe_normal_seed_5``. The seed sets the beamformer's
+noise, the sink's back-pressure, the stream gaps and the memory model, so
+another seed plays the same test against other data and other timing. You
+give the seed as the second argument of the runner::
+
+   dv/tests/run_top.sh search_normal 2
+
+The table gives the ``search_*`` and ``uc_*`` tests on seeds 2 and 3 on the
+current tree, two at a time on a shared machine. A test marked not run had
+not been reached when the sweep was stopped for lack of machine time, and no
+test has been run on seed 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed 2
+     - Seed 3
+   * - ``search_normal``
+     - pass
+     - pass
+   * - ``search_fidelity``
+     - pass
+     - not run
+   * - ``search_straddle``
+     - pass
+     - pass
+   * - ``search_wide``
+     - pass
+     - pass
+   * - ``search_gap_sweep``
+     - pass
+     - pass
+   * - ``search_gap_one``
+     - pass
+     - pass
+   * - ``search_gap_all``
+     - pass
+     - not run
+   * - ``search_gap_queue``
+     - fail
+     - not run
+   * - ``search_masked_beam``
+     - pass
+     - pass
+   * - ``search_storm_flood``
+     - pass
+     - pass
+   * - ``search_trigger_latency``
+     - pass
+     - pass
+   * - ``search_bright``
+     - pass
+     - pass
+   * - ``uc_bad_input``
+     - pass
+     - pass
+   * - ``uc_reconfig``
+     - pass
+     - pass
+   * - ``uc_reconfig_no_zdm``
+     - pass
+     - pass
+   * - ``uc_cutouts``
+     - pass
+     - pass
+   * - ``uc_reset_traffic``
+     - pass
+     - pass
+
+Every run ended with a verdict, and the one failure is
+``search_gap_queue`` on seed 2, with the symptom of seed 1 (the first
+candidate of beam 0 reads S/N 10.52 where the model gives 10.19), which the
+known issues list. On seed 2 ``search_fidelity`` has 23 of 24 pulses (95.8 %)
+at 80 % of the ideal, and ``uc_reconfig_no_zdm`` 19 of 20, the same pulses as
+the model alone. The worst trigger latency is 191 and 185 periods in
+``search_trigger_latency`` and 200 and 203 in ``uc_cutouts`` on seeds 2 and 3.
+The pulses of ``search_gap_one`` and ``search_gap_all`` read 0.88 to 1.01 of
+their ideal, at most 0.66 of their ceiling, with no noise candidate or
+detection after the gap.
+
 FDMT at the top level
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -333,11 +418,20 @@ the rings, counters and records of each test are compared with the model.
    * - ``search_gap_one``, ``search_gap_all``
      - a gap of 1,024 samples in beam 0 or in every beam, noise after it and a
        pulse just after it in each gapped beam, at the reset front-end
-       setting. Noise candidates after the gap must not exceed the Gaussian
-       count and every pulse must reach 80 % of its ideal (section Gap tests
-       below).
+       setting. Noise candidates and noise detections after the gap must not
+       exceed the Gaussian count, and every pulse must lie between 80 % of its
+       ideal and its ceiling (section Gap tests below).
      - *Back-end rules*: Update on a row block; *Interface specification*:
        Missing samples
+   * - ``search_gap_queue``
+     - six missing spectra in beam 0, 96 samples apart, sent while memory
+       reads are held, so that the trial unit meets more separate gaps at
+       once than its queue of four holds. Pulses at sweeps of 16, 40 and 80
+       samples follow in every beam, and every record is compared with the
+       model, which leaves out of the statistics exactly the row blocks whose
+       span holds a missing sample. The test fails and is listed among the
+       known issues.
+     - *Back-end rules*: Update on a row block
    * - ``search_masked_beam``
      - a beam masked automatically, no record from it and no hang
      - *Back-end rules*: Row statistics
@@ -518,6 +612,7 @@ The use-case tests gave these figures with seed 1.
    * - ``uc_reconfig_no_zdm``
      - 20 of 20 injected pulses reach 80 % of the ideal S/N, the same 20 in
        the model alone, with every record and ring byte equal to the model.
+       An earlier tree gave 19 of 20, and seed 2 also gives 19 of 20.
      - pass
    * - ``uc_cutouts``
      - The trigger latency is 141 periods on average and 201 at worst over 16
@@ -1244,15 +1339,43 @@ A gap of 1,024 samples, the longest that ingest fills, is left in beam 0 or in
 every beam at sample 16,384 after the epoch, with noise before and after it.
 One pulse of width 8 and S/N 20 arrives in every gapped beam just after the
 gap, at sweeps of 6,000, 3,000, 2,000 and 1,500 samples in beams 0 to 3 (scaled
-with the delay count in the small configuration). The test passes when the
-gapped beams raise no more candidates from the gap start on than the Gaussian
-count allows, and every pulse reaches 80 % of its ideal. The Gaussian count
-takes every row, sample and grid width as one independent trial at the trial
-threshold of 8, and the allowed count is the smallest that a Poisson draw of
-that mean exceeds with a probability of 0.1 % or less. Candidates within 64
-samples of a pulse's first sample and 160 samples after its tail belong to the
-pulse. The driver also prints the mean row scale of beam 0 at four points after
-the gap, over its value before it. The model test is
+with the delay count in the small configuration). A sample within 80 samples
+before a pulse's first sample or 160 samples after its tail belongs to the
+pulse's window. From the gap start on, the gapped beams must stay within the
+Gaussian count in three ways:
+
+- candidates whose peak lies outside every pulse window;
+- detections, counted as the members of every candidate whose peak, first
+  sample or last sample lies outside every pulse window, so that a flood of
+  detections that clusters into a few records, or into the pulse's own record,
+  still counts;
+- the model's detections outside every pulse window.
+
+The Gaussian count takes every row, sample and grid width as one independent
+trial at the trial threshold of 8, and the allowed count is the smallest that a
+Poisson draw of that mean exceeds with a probability of 0.1 % or less. At these
+sizes the allowed count is 0.
+
+Every pulse must reach 80 % of its ideal and must not exceed its ceiling,
+``1.25 * B + A``. ``B`` is the best S/N of a boxcar of any width from 1 to
+256 samples at the true sweep (``dv/ref/snr_ideal.py --widest 256``). It is
+used in place of the ideal because smear within a channel can let a boxcar
+wider than the pulse collect more than one of its true width. ``A`` is the
+noise allowance, the S/N that noise alone exceeds with a probability of 0.1 %
+in the window in which a record counts for the pulse (32 samples before its
+arrival to 96 after its tail), with every row, sample and grid width of that
+window taken as one trial as in the Gaussian count. The test prints ``A``,
+``B``, the ceiling and the reported S/N of every pulse. For a pulse of width 8
+in the small configuration ``A`` is 5.53, so a pulse of S/N 20 has its
+ceiling near 1.5 times its ideal (30.66 against an ideal of 19.99 in
+``search_gap_one``). The ceiling therefore catches a gap that
+inflates the pulse by more than about half, as the trial unit in the table
+below that took the gap into its statistics did in beams 1 to 3 of
+``search_gap_all``, but not the inflation of 1.29 to 1.47 of the earlier row
+rule. Only the record comparison with the model catches that.
+
+The fidelity driver also prints the mean row scale of beam 0 at four points
+after the gap, over its value before it. The model test is
 ``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=gap --gap-beams=all``,
 and the top-level tests in the small configuration are ``search_gap_one`` and
 ``search_gap_all``, which compare every record with the model.
@@ -1329,12 +1452,26 @@ of the earlier rule placed the beam 2 pulse at a sweep of 600 samples.
      - 0 (5.9e-9)
      - not printed
      - not printed
+   * - ``search_gap_one`` with the detection counts and the ceiling, current
+       tree
+     - current
+     - pass, every record equal, no detection outside the pulse window,
+       ceiling 30.66
+     - 0 (1.5e-9)
+     - 0.90
+     - not printed
+   * - ``search_gap_all``, the same
+     - current
+     - pass, every record equal, no detection outside the pulse windows,
+       ceilings 30.53 to 30.82
+     - 0 (5.9e-9)
+     - 0.90, 1.00, 0.91, 0.87
+     - not printed
 
 With the earlier rule the gap lowers the row scale by up to a quarter and the
 pulse after it reads high (1.47 of its ideal at a sweep of 600 samples in the
 model, 1.29 in ``search_gap_one``), but at these sizes the Gaussian count is
-not exceeded, so the tests pass on the earlier rule. Note that a test that
-counts candidates sees a flood of detections only as a few clusters. With the
+not exceeded, so the candidate count alone let the earlier rule pass. With the
 current rule the model holds the scale within 1 % through the gap. A trial
 unit that still takes the gap into its statistics fails the record
 comparison, and the trial unit that keeps gapped blocks out matches the model
