@@ -51,7 +51,9 @@ module mfrb_trial_ctx
   logic high_next_s1;
   logic [AGE_W-1:0] age_s1;
   logic [NUM_CTX-1:0][AGE_W-1:0] age_q;
-  logic [GAP_DIST_W-1:0] gap_dist_s2;
+  logic gap_busy;
+  logic gap_done;
+  logic [GAP_DIST_W-1:0] gap_dist;
   logic [NUM_CTX-1:0][GAP_DIST_W-1:0] gap_dist_q;
 
   // Store the fields of a committed set
@@ -170,7 +172,9 @@ module mfrb_trial_ctx
     .ctx_gap_valid   (in_ctx_alloc),
     .ctx_gap_beam    (in_ctx_blk.beam),
     .ctx_gap_end     (block_last_seq(in_ctx_blk.start, in_ctx_blk.pass)),
-    .gap_ctx_dist    (gap_dist_s2),
+    .gap_ctx_busy    (gap_busy),
+    .gap_ctx_done    (gap_done),
+    .gap_ctx_dist    (gap_dist),
     .gap_chk_merge   (ctx_chk_gap_merge)
   );
 
@@ -187,9 +191,12 @@ module mfrb_trial_ctx
       ((block_index[EPOCH_W-1:AGE_W] | epoch_high_inv_s1) << 1);
   assign age_s1 = (age_low_s1[AGE_W] ? high_next_s1 : high_same_s1) ? age_low_s1[AGE_W-1:0] : '1;
 
-  // Fill a context with its age, and its sample banks and gap distance one
-  // cycle later. The context is handed to the plane fetch only then, and no
-  // row of the block issues before its fetch.
+  // Fill a context with its age, its sample banks one cycle later and its gap
+  // distance when the lookup ends, at least one cycle after the banks. The
+  // context is handed to the plane fetch only then, and no row of the block
+  // issues before its fetch. Lookups run one at a time and contexts are
+  // allocated in order, so the lookup that ends belongs to the oldest
+  // context that is not yet ready.
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
     always_ff @(posedge clk) begin
       if (alloc_q[1] && (alloc_tag_q[1] == CTX_W'(ctx))) begin
@@ -212,7 +219,9 @@ module mfrb_trial_ctx
     always_ff @(posedge clk) begin
       if (alloc_q[2] && (alloc_tag_q[2] == CTX_W'(ctx))) begin
         sample_bank_q[ctx] <= sample_bank_s2;
-        gap_dist_q[ctx] <= gap_dist_s2;
+      end
+      if (gap_done && (ready_ptr_q[CTX_W-1:0] == CTX_W'(ctx))) begin
+        gap_dist_q[ctx] <= gap_dist;
       end
     end
 
@@ -238,7 +247,7 @@ module mfrb_trial_ctx
       if (in_ctx_alloc) begin
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
-      if (alloc_q[2]) begin
+      if (gap_done) begin
         ready_ptr_q <= ready_ptr_q + 1'b1;
       end
       if (out_ctx_free) begin
@@ -247,7 +256,7 @@ module mfrb_trial_ctx
     end
   end
 
-  assign ctx_in_room = (alloc_ptr_q - free_ptr_q) != (CTX_W + 1)'(NUM_CTX);
+  assign ctx_in_room = ((alloc_ptr_q - free_ptr_q) != (CTX_W + 1)'(NUM_CTX)) && !gap_busy;
   assign ctx_in_tag = alloc_ptr_q[CTX_W-1:0];
   assign ctx_fetch_ptr = ready_ptr_q;
   assign ctx_ctrl_busy = alloc_ptr_q != free_ptr_q;

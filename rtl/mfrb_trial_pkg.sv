@@ -5,6 +5,7 @@ package mfrb_trial_pkg;
   import mfrb_pkg::*;
   import mfrb_box_tab_pkg::SEED_WAIT_MAX;
   import mfrb_box_tab_pkg::GAP_SPAN_MAX;
+  import mfrb_box_tab_pkg::GAP_SPAN;
 
   // verilator lint_off UNUSEDPARAM
   // The checker and the submodules each use a part of these constants.
@@ -58,7 +59,27 @@ package mfrb_trial_pkg;
   // Full-rate samples from the last missing sample to a block end, saturated
   // above the longest span
   localparam int unsigned GAP_DIST_W = $clog2(GAP_SPAN_MAX + 1);
-  localparam int unsigned GAP_QUEUE = 4;
+
+  // Shortest span of any group. Two gaps with fewer samples than this between
+  // them make every group gapped at every block end in between, so joining
+  // them changes no block.
+  function automatic int unsigned gap_span_min();
+    int unsigned span = GAP_SPAN_MAX;
+    foreach (GAP_SPAN[group]) begin
+      if (GAP_SPAN[group] < span) begin
+        span = GAP_SPAN[group];
+      end
+    end
+    return span;
+  endfunction
+
+  localparam int unsigned GAP_SPAN_MIN = gap_span_min();
+
+  // Pending gaps a beam. Gaps kept apart start at least GAP_SPAN_MIN + 1
+  // samples apart, and the ring writer stays less than 2^15 samples ahead of
+  // the trial unit, so 2^15 / 64 entries hold every gap that can be pending.
+  localparam int unsigned GAP_DEPTH = (1 << 15) / (GAP_SPAN_MIN + 1);
+  localparam int unsigned GAP_PTR_W = $clog2(GAP_DEPTH);
 
   // Companded code and boxcar words
   localparam int unsigned CODE_W = 8;

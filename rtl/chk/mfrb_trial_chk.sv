@@ -26,6 +26,9 @@ module mfrb_trial_chk
   input det_t        trl_clu_det,
   input logic        clu_trl_ready,
   input logic        trl_ctrl_idle,
+  input logic        rw_trl_gap_valid,
+  input logic [BEAM_W-1:0] rw_trl_gap_beam,
+  input logic [SEQ_W-1:0] rw_trl_gap_next,
   input logic        ctx_chk_gap_merge
 );
 
@@ -337,10 +340,63 @@ module mfrb_trial_chk
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     trl_ctrl_idle && ctrl_all_halt |-> !trl_mm_wr_valid && !marks_owed && (rd_outstanding_q == 0));
 
-  // Count the gaps merged into a full queue. A merge widens the blocks that
-  // the statistics leave out, and upstream-flagged spectra can cause it, so
-  // it is covered rather than asserted.
-  c_gap_merge :
-  cover property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) ctx_chk_gap_merge);
+  // Track the newest gap and the last block looked up of every beam
+  logic [NUM_BEAMS-1:0] gap_seen_q;
+  logic [NUM_BEAMS-1:0][SEQ_W-1:0] gap_next_q;
+  logic [NUM_BEAMS-1:0] look_seen_q;
+  logic [NUM_BEAMS-1:0][SEQ_W-1:0] look_end_q;
+  logic look_take;
+  logic [BEAM_W-1:0] look_beam;
+  logic [SEQ_W-1:0] look_end;
+  logic signed [SEQ_W-1:0] look_ahead;
+  logic signed [SEQ_W-1:0] look_pending;
+  logic signed [SEQ_W-1:0] look_step;
+  logic look_near;
+
+  assign look_take = in_take && expect_first_q;
+  assign look_beam = fdmt_trl_row.blk.beam;
+  assign look_end = block_last_seq(fdmt_trl_row.blk.start, fdmt_trl_row.blk.pass);
+  assign look_ahead = gap_next_q[look_beam] - look_end;
+  assign look_pending = gap_next_q[look_beam] - look_end_q[look_beam] - 1'b1;
+  assign look_step = look_end - look_end_q[look_beam];
+  assign look_near = (!gap_seen_q[look_beam] || (look_ahead < SEQ_W'(1 << 15))) &&
+                     (!gap_seen_q[look_beam] || !look_seen_q[look_beam] || (look_pending <= 0) ||
+                      (look_step < SEQ_W'(1 << 15)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_seen_q  <= '0;
+      look_seen_q <= '0;
+    end else if (ctrl_all_clear) begin
+      gap_seen_q  <= '0;
+      look_seen_q <= '0;
+    end else begin
+      if (rw_trl_gap_valid) begin
+        gap_seen_q[rw_trl_gap_beam] <= 1'b1;
+      end
+      if (look_take) begin
+        look_seen_q[look_beam] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rw_trl_gap_valid) begin
+      gap_next_q[rw_trl_gap_beam] <= rw_trl_gap_next;
+    end
+    if (look_take) begin
+      look_end_q[look_beam] <= look_end;
+    end
+  end
+
+  // Pending gaps keep 16 bits of their samples, so while a beam has one, the
+  // ring writer must stay less than 2^15 samples ahead of the block looked
+  // up and of the beam's previous block
+  a_gap_near :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) look_take |-> look_near);
+
+  // The gap queue never fills, so no gap is merged into another
+  a_gap_no_merge :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) !ctx_chk_gap_merge);
 
 endmodule
