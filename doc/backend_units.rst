@@ -655,38 +655,96 @@ one when the low bits borrow, so no 43-bit carry chain is needed. The
 prefetcher sees a context from the cycle after it is complete, and no row of
 the block is issued earlier.
 
+Rows wait in a row FIFO of 64 entries (``mfrb_fifo_ram``) with the tag of their
+context. The FIFO lets the first row of the next block arrive, and its plane
+reads start, while the rows of the current block are still being processed.
+
+Gap tracking
+^^^^^^^^^^^^
+
 The ring writer reports every full-rate gap as it is accepted, with its beam,
 its first missing sample and the sample after it (``rw_trl_gap_valid``,
 ``rw_trl_gap_beam``, ``rw_trl_gap_seq``, ``rw_trl_gap_next``). A missing sample
 from a lag fill or an upstream flag reaches the ring writer as a gap as well.
-``mfrb_trial_gap`` queues up to ``GAP_QUEUE`` (4) gaps for each beam, keeping
-the low 16 bits of both samples, and records the last missing sample of the
-newest gap that a block has taken (48 bits). When the first row of a block
-arrives, the queue of its beam is copied into a register. In the next cycle the
-gaps that start at or before the block end ``E`` are taken, and both the
-distance ``E`` minus the last sample of the newest gap taken and ``E`` minus the
-recorded sample are formed. One cycle later the distance is chosen, set to 0
-when the gap reaches past ``E`` and saturated at ``2^GAP_DIST_W - 1``, the gaps
-taken leave the queue and the recorded sample is updated. The blocks of a beam
-arrive in key order, so a gap taken is never needed again in the queue. The ring
-writer runs at most about one ring depth (16,384 samples) ahead of the blocks in
-the trial unit, so a pending gap lies within 2^15 samples of the block that
-takes it. At issue the distance is compared with ``GAP_SPAN[g]``, the span
-``(32 + Dg) << p`` of the row's group in full-rate samples, and a smaller
-distance makes the row block gapped. ``GAP_SPAN`` is a table of ``mfrb_box_tab_pkg``.
+``mfrb_trial_gap`` keeps the pending gaps of each beam in order, as the low 16
+bits of both samples, and records the full last missing sample of the newest
+gap that a block has taken. A block takes every pending gap of its beam that
+starts at or before its end ``E``. Its distance is ``E`` minus the last missing
+sample of the newest gap taken, or ``E`` minus the recorded sample when it takes
+none. The distance is 0 when that gap reaches past ``E`` and saturates at
+``2^GAP_DIST_W - 1``, and it reads as saturated before the first gap of the
+beam. The blocks of a beam arrive in key order, so a gap taken is never needed
+again. At issue the distance is compared with ``GAP_SPAN[g]``, the span ``(32 +
+Dg) << p`` of the row's group in full-rate samples, and a smaller distance makes
+the row block gapped. ``GAP_SPAN`` is a table of ``mfrb_box_tab_pkg``.
 
-A gap that continues the newest entry of its beam extends that entry, so a lag
-fill, which arrives as one missing sample a period, takes one entry. An entry
-is not extended while a block of its beam is being looked up, because the
-lookup takes the entry's end from its copy. A gap that finds its beam's queue
-full is merged into the newest entry, which can only widen the blocks that are
-left out. Upstream-flagged spectra, each a gap of one sample, can fill the
-queue while the back end lags, so the checker covers the merge and does not
-fail on it.
+A new gap that starts less than ``GAP_SPAN_MIN`` samples after the end of the
+newest pending gap of its beam extends that gap instead of taking an entry.
+``GAP_SPAN_MIN`` is the smallest ``GAP_SPAN`` (63 in both configurations).
+Every block end between the two gaps then lies less than ``GAP_SPAN_MIN``
+samples after a missing sample, so its row blocks are gapped in every group
+either way, and the join changes no result. A lag fill, one missing sample a
+period, thus takes a single entry. The newest gap is not extended while a block
+of its beam is being looked up, because the lookup may already have read it.
 
-Rows wait in a row FIFO of 64 entries (``mfrb_fifo_ram``) with the tag of their
-context. The FIFO lets the first row of the next block arrive, and its plane
-reads start, while the rows of the current block are still being processed.
+The ring writer never waits for a reader (*Interface specification*, section
+Concurrent requests), so nothing bounds the pending gaps except the lag of the
+back end. Without an overrun, the pass-0 reader stays within ``HIST_DEPTH``
+(16,384) samples of the ring writer, and at most one block of each pass lies
+between the reader and the trial unit, so the ring writer is less than 2^15
+samples ahead of the last block that the trial unit has looked up. Gaps kept
+apart start at least ``GAP_SPAN_MIN + 1`` (64) samples apart, so a beam can have
+up to 2^15 / 64 = 512 pending gaps. Without the join, upstream flags on every
+other spectrum would leave 8,192 of them.
+
+The queues sit in one RAM (``mfrb_ram_1r1w``) of ``GAP_DEPTH`` (512) entries of
+32 bits for every beam, 16,384 words in the full configuration and 2,048 in the
+small one. Each beam keeps a head pointer, a count, and the newest gap in flops
+(its 16-bit first sample and its full end), so a gap is written to the RAM in
+the cycle that it arrives, or rewrites the newest entry when it extends it.
+Flops for all 512 entries of 32 beams would take 524,288 bits with a comparator
+on each. A bit map of missing samples over the lag window would need a search
+back over up to ``GAP_SPAN_MAX`` samples for every block. Back-pressure on the
+gap reports is not allowed, and stalling the trial unit's own row input does not
+shorten the lag. The RAM keeps exactly the state that the rule needs and is
+read only at the head.
+
+A lookup runs one block at a time. The trial unit opens no new context while a
+lookup runs, and a context is handed to the plane prefetcher only when its
+lookup has ended.
+
+==========  ======================================================================
+Step        Action
+==========  ======================================================================
+select      the count, the newest end and the recorded sample of the beam are
+            registered
+decide      with no pending gap, the recorded sample is used. When the newest gap
+            ends at or before ``E``, every pending gap is taken at once and the
+            newest end becomes the recorded sample. Otherwise the oldest entry is
+            read.
+compare     an entry that starts at or before ``E`` is taken, and the next entry
+            is read one cycle later. The first entry that starts after ``E``, or
+            an empty queue, ends the walk.
+finish      the full last missing sample of the newest gap taken is rebuilt from
+            ``E`` and recorded
+done        the distance is formed and stored in the context
+==========  ======================================================================
+
+A lookup that reads no entry ends 4 cycles after the first row of its block is
+taken. Reading one entry adds a cycle, and each further entry adds 2. A block
+whose previous block of the beam ended at most 128 samples earlier usually
+takes one entry or none, because gaps kept apart start at least 64 samples
+apart. A block after a pass was off, or after a restart of the beam,
+usually finds every pending gap before its end and takes them all in the decide
+step. A gap pushed during a lookup starts after ``E``, because the block's
+samples are durable, so it never ends a walk early.
+
+The 16-bit entries are correct while the ring writer stays less than 2^15
+samples ahead of the block that is looked up and, while a gap is pending, of
+the previous block of the beam. The checker asserts both (``a_gap_near``) and
+that no gap ever finds its queue full (``a_gap_no_merge``). A gap that did find
+it full would extend the newest entry, which can only widen the blocks that are
+left out.
 
 Plane prefetch
 ^^^^^^^^^^^^^^
@@ -852,7 +910,7 @@ is registered and waits one cycle when a read falls in the same cycle. Reads
 and writes keep their order through the part registers and the wrapper.
 
 The flags of current words and of written epoch indices (one each for every
-beam and pass), the gap queues and recorded samples, the four contexts, the
+beam and pass), the gap queue pointers and recorded samples, the four contexts, the
 sample ring of four rows, the record FIFO of 8 entries and the write FIFO of 4
 beats are flops. The sample ring is read until cycle 15 and a slot is written
 again no earlier than the end of cycle 16.
@@ -932,7 +990,10 @@ Checker
 * read beats owed never exceed the 128 beats of the read buffer, and read data
   arrives only when owed,
 * an idle unit outside a halt offers nothing, and a halted unit reports idle
-  only when it offers no write and owes no completion or read data.
+  only when it offers no write and owes no completion or read data,
+* no gap finds its beam's queue full, and while a gap is pending the ring
+  writer stays less than 2^15 samples ahead of each block that is looked up
+  and of the previous block of its beam.
 
 Pulse injector
 --------------

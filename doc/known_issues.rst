@@ -289,12 +289,21 @@ Weaknesses
        counts for a cut-out that the DMA has not started. No test fails on
        this.
    * - trial gap queue
-     - The trial unit holds four pending gaps a beam. A further gap that does
-       not continue the newest one, such as an upstream-flagged spectrum while
-       the back end lags, is merged into it, so the blocks between the two
-       gaps are left out of the statistics where the rules update them
-       (cover point ``c_gap_merge``). The gap tracking also assumes that the
-       ring writer stays less than 2^15 samples ahead of the trial unit.
+     - The pending gaps keep 16 bits of their samples. A beam whose passes
+       are all off for more than 2^15 samples while gaps arrive, and whose
+       next block then ends inside a pending gap, compares stale entries
+       wrongly. Such a run also fills its queue of 512 entries. The checker
+       asserts against both (``a_gap_near``, ``a_gap_no_merge``), and no test
+       turns every pass of a beam off. The gap tracking does not see a restart
+       of a beam, so after a restart that moves the beam backward its
+       recorded sample lies ahead of the new blocks, which read as gapped
+       until the beam passes it again. This follows from the reading of the
+       RTL and has not been run.
+   * - gap RAM macro use
+     - The gap RAM has 32-bit words and is tiled onto 64-bit register-file
+       macros, so half of every macro word is unused (128 macros in the full
+       configuration). Two entries a word would halve it, but the macros have
+       no write mask. The trial unit has not been synthesized with the RAM.
    * - gap test ceiling
      - ``search_gap_one`` and ``search_gap_all`` bound the reported S/N of
        the pulse after the gap by 1.25 times its best boxcar plus a noise
