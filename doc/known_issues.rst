@@ -44,14 +44,6 @@ Failing tests
        closed. Both faults are fixed in the test. On the model, the fixed
        stimulus with pulses smeared within each channel and the current reset
        gives 13 of 16. The RTL has not run the test since.
-   * - ``search_gap_queue``
-     - On seed 1 the first candidate of beam 0 after six separate missing
-       spectra, sent while the back end lags, reads S/N 8.43 where the model
-       gives 8.21 (``0x086F`` against ``0x0836``). Every other record is
-       equal. The likely cause is the trial gap queue below, which merges a
-       fifth pending gap into the newest one, so blocks that are not gapped
-       are left out of the row statistics, against the update rule of
-       *Back-end rules*. The model leaves out only the gapped blocks.
 
 Features not built or not measured
 ----------------------------------
