@@ -348,6 +348,8 @@ module mfrb_trial_chk
   logic look_take;
   logic [BEAM_W-1:0] look_beam;
   logic [SEQ_W-1:0] look_end;
+  logic look_push;
+  logic [SEQ_W-1:0] look_newest;
   logic signed [SEQ_W-1:0] look_ahead;
   logic signed [SEQ_W-1:0] look_pending;
   logic signed [SEQ_W-1:0] look_step;
@@ -356,12 +358,15 @@ module mfrb_trial_chk
   assign look_take = in_take && expect_first_q;
   assign look_beam = fdmt_trl_row.blk.beam;
   assign look_end = block_last_seq(fdmt_trl_row.blk.start, fdmt_trl_row.blk.pass);
-  assign look_ahead = gap_next_q[look_beam] - look_end;
-  assign look_pending = gap_next_q[look_beam] - look_end_q[look_beam] - 1'b1;
+  // A gap pushed in the cycle of the lookup is seen by the lookup
+  assign look_push = rw_trl_gap_valid && (rw_trl_gap_beam == look_beam);
+  assign look_newest = look_push ? rw_trl_gap_next : gap_next_q[look_beam];
+  assign look_ahead = look_newest - look_end;
+  assign look_pending = look_newest - look_end_q[look_beam] - 1'b1;
   assign look_step = look_end - look_end_q[look_beam];
-  assign look_near = (!gap_seen_q[look_beam] || (look_ahead < SEQ_W'(1 << 15))) &&
-                     (!gap_seen_q[look_beam] || !look_seen_q[look_beam] || (look_pending <= 0) ||
-                      (look_step < SEQ_W'(1 << 15)));
+  assign look_near = !(gap_seen_q[look_beam] || look_push) || (look_ahead <= 1) ||
+                     (look_seen_q[look_beam] && (look_pending <= 0)) ||
+                     ((look_ahead < (1 << 15)) && (!look_seen_q[look_beam] || (look_step < (1 << 15))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,9 +394,10 @@ module mfrb_trial_chk
     end
   end
 
-  // Pending gaps keep 16 bits of their samples, so while a beam has one, the
-  // ring writer must stay less than 2^15 samples ahead of the block looked
-  // up and of the beam's previous block
+  // Pending gaps keep 16 bits of their samples. A block that ends before the
+  // newest gap of its beam, while a gap ends after the beam's previous block,
+  // compares them, so the ring writer must then stay less than 2^15 samples
+  // ahead of the block and of the previous block.
   a_gap_near :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) look_take |-> look_near);
 
