@@ -125,18 +125,35 @@ fdmt-full:
 	bash dv/unit/fdmt/run_full.sh
 
 # Four beams at full size, pulses in every pass
+FULL4_DIR = $(BUILD)/top_full4$(if $(filter-out 0 1,$(TOP_VERIF_THREADS)),_t$(TOP_VERIF_THREADS))
+
 top-full4:
 	@$(call require,verilator)
-	bash dv/tests/run_full_top.sh full4 full_search 1
+	TOP_VERIF_DIR=$(FULL4_DIR) bash dv/tests/run_full_top.sh full4 full_search 1
 
 # Full-size fidelity: the model over 2,000 pulses of the clear and the dense sky,
-# then the RTL over the first periods of the dense sky, where pulses come early
+# then the RTL over the first periods of the dense sky, where pulses come early.
+# Every step runs even when an earlier one misses its target, and the target
+# fails if any of them did.
+FIDELITY_STEPS ?= clear dense rtl
+FIDELITY_TIMEOUT ?= 14400
+
 fidelity-full:
 	@$(call require,verilator)
-	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000
-	FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --sky=dense
-	FULL_TIMEOUT=4200 TOP_VERIF_DIR=$(BUILD)/top_full4 \
-	  bash dv/tests/run_full_top.sh full4 fidelity_full 1 +periods=3600 +dense=1
+	status=0; \
+	for step in $(FIDELITY_STEPS); do \
+	  echo "fidelity-full: step $$step"; \
+	  case $$step in \
+	    clear) FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 \
+	             --pulses=2000 || status=1 ;; \
+	    dense) FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 \
+	             --pulses=2000 --sky=dense || status=1 ;; \
+	    rtl) FULL_TIMEOUT=$(FIDELITY_TIMEOUT) TOP_VERIF_DIR=$(FULL4_DIR) \
+	           bash dv/tests/run_full_top.sh full4 fidelity_full 1 +periods=3600 +dense=1 || status=1 ;; \
+	    *) echo "fidelity-full: unknown step '$$step'"; status=1 ;; \
+	  esac; \
+	done; \
+	exit $$status
 
 # 32-beam acceptance: work per period, then the real-rate load
 accept:

@@ -734,7 +734,9 @@ stops it after ``FULL_TIMEOUT`` seconds (a day by default). With
 into ``build/top_full_tN`` (or ``build/top_full4_tN``), with the model still
 in lock step on the main thread and the assertions on. ``make top-full4``
 runs ``full_search`` and ``make accept`` runs both acceptance tests with their
-defaults.
+defaults. ``make top-full4`` and ``make fidelity-full`` build the ``full4``
+harness under ``BUILD`` and honour ``TOP_VERIF_THREADS``, so both use one
+build.
 
 .. list-table::
    :header-rows: 1
@@ -868,7 +870,11 @@ when 95 % of the pulses reach 80 % of the ideal S/N, 1 when they do not and 2
 on a set-up error. ``make fidelity-full`` runs 2,000 pulses of the clear sky,
 then of the dense sky, and then the first 3,600 periods of the dense sky
 through the ``full4`` RTL harness (test ``fidelity_full``, ``+dense=1``),
-comparing every record with the model.
+comparing every record with the model. Every step runs even if an earlier one
+misses its target, and the target fails if any step failed.
+``FIDELITY_STEPS`` selects steps (``clear``, ``dense``, ``rtl``), so
+``make fidelity-full FIDELITY_STEPS=rtl`` runs the RTL step alone, and
+``FIDELITY_TIMEOUT`` stops it (4 hours by default).
 
 =========================================  ===============  ==============================================
 Option                                     Default          Meaning
