@@ -556,9 +556,40 @@ class AcceptBench {
 
   void report_progress() {
     if (next_seq % progress_every != 0) return;
-    h_.progress("sample %llu sent, %zu model blocks, %llu blocks done, %zu records taken",
+    size_t equal = compare_so_far();
+    h_.progress("sample %llu sent, %zu model blocks, %llu blocks done, %zu records taken, %zu "
+                "equal to the model so far",
                 (unsigned long long)next_seq, chain.blocks().size(),
-                (unsigned long long)completed_blocks(), arrivals.size());
+                (unsigned long long)completed_blocks(), arrivals.size(), equal);
+  }
+
+  // Compare the records that both sides have produced, so that a run stopped
+  // at its time limit still shows how far the RTL followed the model
+  size_t compare_so_far() {
+    size_t equal = 0;
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      for (uint8_t kind : {Record::kCandidate, Record::kTrigger}) {
+        size_t modeled = kind == Record::kCandidate ? chain.candidates(beam) : chain.triggers(beam);
+        size_t k = 0;
+        for (const Arrival& a : arrivals) {
+          if (a.record.kind() != kind || a.record.beam() != beam) continue;
+          if (k >= modeled) break;
+          Record want = kind == Record::kCandidate ? chain.candidate(beam, k) : chain.trigger(beam, k);
+          if (!same(kind, want, a.record)) {
+            if (!early_mismatch_reported_) {
+              h_.check(false, "beam %u kind %u record %zu at cycle %llu: got %s, model %s", beam,
+                       kind, k, (unsigned long long)a.cycle, words_text(a.record).c_str(),
+                       words_text(want).c_str());
+              early_mismatch_reported_ = true;
+            }
+            break;
+          }
+          equal++;
+          k++;
+        }
+      }
+    }
+    return equal;
   }
 
   uint64_t progress_every = 64;
@@ -605,6 +636,7 @@ class AcceptBench {
   std::mt19937_64 rng_;
   std::normal_distribution<double> noise_;
   bool chain_error_reported_ = false;
+  bool early_mismatch_reported_ = false;
 };
 
 void start(TopHarness& h, AcceptBench& bench, uint64_t total_periods, uint64_t cycles_each) {
