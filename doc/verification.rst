@@ -777,6 +777,14 @@ the threaded speed the real-rate run of 4,096 periods after its warm-up needs
 about 9 hours and the throughput run about 5,
 and the harness has no save and restore yet, so neither has been run.
 
+The ``full4`` harness was timed on the first 256 periods of ``fidelity_full``
+(``+dense=1``) on a machine with a load average of 14 to 31 on 8 cores.
+Built with ``TOP_VERIF_THREADS=2`` it simulated between 280 and 1,320 cycles
+a second, falling as the load rose, because every cycle waits for both
+threads and the machine had more runnable jobs than cores. Built without
+threads it simulated 3,500 to 4,800 cycles a second over the same periods. On
+a loaded machine you should build the full-size harness without threads.
+
 The runs below used seed 1 on a shared machine, where the ``full4`` harness
 simulated 2,600 to 7,600 cycles a second and the ``full`` harness 1,400 to
 5,200. The runs of the table used the tree before the injector and the current
