@@ -23,8 +23,18 @@ Failing tests
        The dense sky reached 68.5 % of 2,000 with the earlier row rules. The
        largest remaining loss is in the FDMT rows (median 0.87 to 0.89 of
        the ideal after that stage, see the loss budget in the verification
-       document). The RTL part of the target (3,600 periods) has not been
-       run.
+       document). The RTL step (``make fidelity-full FIDELITY_STEPS=rtl``,
+       the first 3,600 periods of the dense sky) ran in full. Its 56 records
+       (22 candidates, 17 triggers, 17 completions), 784 blocks and
+       22,626,304 ring bytes equal the model, and 0 of its 6 pulses reach
+       80 % of the ideal (ratios 0.26, 0.69, 0.70 and 0.76, and two wide
+       pulses of beam 2 with no candidate). The dense sky places each beam's
+       pulses in order of readiness, so the only pulses whose clusters close
+       inside 3,600 periods are pass-0 pulses of sweep 36 to 52 samples and
+       widths of 3 to 47 samples. The step therefore checks the RTL against
+       the model over a window with only these low-DM pulses, and its score
+       is not a figure of the survey. The loss on these pulses has not been
+       analysed, and no run with zero-DM off has been made on them.
    * - row scale at each pulse's row (outside CI)
      - With pulses, the row scale at 104 of 300 dense-sky pulses lies more
        than 3 % from its value in the same noise without pulses

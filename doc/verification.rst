@@ -788,7 +788,8 @@ a loaded machine you should build the full-size harness without threads.
 The runs below used seed 1 on a shared machine, where the ``full4`` harness
 simulated 2,600 to 7,600 cycles a second and the ``full`` harness 1,400 to
 5,200. The runs of the table used the tree before the injector and the current
-row-statistics rules, apart from the second ``full_search`` row. The full
+row-statistics rules, apart from the second ``full_search`` row and the
+``fidelity_full`` row, which ran on the current tree. The full
 acceptance run, a sweep of warm-up and 4,096 periods of 32 beams, has not been
 run. At these speeds it needs an estimated 14 to 50 hours,
 so the 32-beam runs were shortened as the table gives. In every run the
@@ -816,6 +817,12 @@ checks passed.
        equal the model; 1 of 16 pulses at 80 % of the ideal S/N, ratios 0.15
        to 0.85; trigger latency mean 323.3 and worst 421 periods over 15
        pulses
+   * - ``fidelity_full``, ``full4``, current tree
+     - ``+periods=3600 +dense=1``, 10.2 million cycles, no threads
+     - fail (fidelity)
+     - 22 candidates, 17 triggers, 17 completions, 784 blocks and 22,626,304
+       ring bytes equal the model; 0 of the 6 pulses inside the window at
+       80 % of the ideal S/N, ratios 0 to 0.76
    * - ``accept_throughput``, ``full4``
      - ``+warmup=128 +window=1024 +windows=1``
      - pass

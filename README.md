@@ -180,11 +180,11 @@ The 32-beam figures come from shortened runs on the tree before the injector
 and the row-statistics rules of the last two changes, and none of them is the
 specified acceptance run. The four-beam full-size search ran with the earlier
 reset channel mean weight of 1/64 and before its stimulus waited out the row
-warm-up. The surveys ran on the model only, whose records equal the RTL's in
-every top-level test, and the RTL part of `make fidelity-full` has not been
-run. The current row rules (a quantile scale with disturbed and gapped blocks
-kept out of its update) have been surveyed with 40 and 300 pulses only, for
-time.
+warm-up. The 2,000-pulse surveys ran on the model only. The RTL step of
+`make fidelity-full` ran on the current tree, and every record equals the
+model, but its 3,600 periods hold only six pulses, all at low DM. The current
+row rules (a quantile scale with disturbed and gapped blocks kept out of its
+update) have been surveyed with 40 and 300 pulses only, for time.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -194,6 +194,7 @@ time.
 | pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 95.0 % (38 of 40), 2,000 not run | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=40` |
 | the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.7 % (257 of 300), 98.0 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=300` |
 | the dense survey with the earlier row rules | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
+| pulses reaching 80 % of the ideal, four beams at full size, RTL, first 3,600 periods of the dense sky (6 pulses, sweeps of 36 to 52 samples), reset front-end setting | at least 95 % | 0 % (0 of 6, ratios 0 to 0.76), missed, with 56 records, 784 blocks and 22,626,304 ring bytes equal to the model | `make fidelity-full FIDELITY_STEPS=rtl` |
 | row scale at each pulse's row within 3 % of its value without pulses, dense sky, 300 pulses | every pulse | 196 of 300 (medians per pass within 1.1 %), missed | `python3 dv/fidelity/compare_scale.py` |
 | row scale within 10 % of its settled value after a step of the noise, to twice and to half | 96 and 48 blocks (*Back-end rules*) | 71 and 32 blocks | `make test` (`be_model`) |
 | pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 6 % (1 of 16) with the row rules before the last change, 44 % (7 of 16) with the ones before them, missed | `make top-full4` (`full_search`) |
