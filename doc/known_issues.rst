@@ -53,7 +53,13 @@ Failing tests
        pulses inside the row warm-up and stopped before the pass-2 clusters
        closed. Both faults are fixed in the test. On the model, the fixed
        stimulus with pulses smeared within each channel and the current reset
-       gives 13 of 16. The RTL has not run the test since.
+       gives 13 of 16. The RTL run of the fixed test on the current tree
+       needs 8,600 periods (about 22 million cycles, about 80 minutes at
+       4,500 cycles a second). It was stopped after 3,392 periods
+       (8.9 million cycles), before any pass-1 or pass-2 pulse had been
+       reported, so it gives no fidelity or latency figure. Up to then the
+       17 candidate and trigger records compared equal the model and no
+       check had failed.
 
 Features not built or not measured
 ----------------------------------
