@@ -56,8 +56,8 @@ Failing tests
        gives 13 of 16. The RTL run of the fixed test on the current tree
        needs 8,600 periods (about 22 million cycles, about 80 minutes at
        4,500 cycles a second). It was stopped after 3,392 periods
-       (8.9 million cycles), before any pass-1 or pass-2 pulse had been
-       reported, so it gives no fidelity or latency figure. Up to then the
+       (8.9 million cycles), before the pass-2 pulses (arrivals near sample
+       10,170) had been fed, so it gives no fidelity or latency figure. Up to then the
        17 candidate and trigger records compared equal the model and no
        check had failed.
 
