@@ -28,8 +28,18 @@ Failing tests
        The clear sky ran in 12 parts queued three at a time. The target runs
        each sky in one process unless ``FIDELITY_PARTS`` is set, and the clear
        sky is 2.48 million periods, about 1.5 hours at the fastest rate seen
-       in the parts (449 periods a second). The RTL part of the target (3,600
-       periods) has not been run.
+       in the parts (449 periods a second). The RTL step (``make fidelity-full FIDELITY_STEPS=rtl``,
+       the first 3,600 periods of the dense sky) ran in full. Its 56 records
+       (22 candidates, 17 triggers, 17 completions), 784 blocks and
+       22,626,304 ring bytes equal the model, and 0 of its 6 pulses reach
+       80 % of the ideal (ratios 0.26, 0.69, 0.70 and 0.76, and two wide
+       pulses of beam 2 with no candidate). The dense sky places each beam's
+       pulses in order of readiness, so the only pulses whose clusters close
+       inside 3,600 periods are pass-0 pulses of sweep 36 to 52 samples and
+       widths of 3 to 47 samples. The step therefore checks the RTL against
+       the model over a window with only these low-DM pulses, and its score
+       is not a figure of the survey. The loss on these pulses has not been
+       analysed, and no run with zero-DM off has been made on them.
    * - row scale at each pulse's row (outside CI)
      - With pulses, the row scale at 825 of 2,000 dense-sky pulses lies more
        than 3 % from its value in the same noise without pulses
@@ -51,7 +61,13 @@ Failing tests
        pulses inside the row warm-up and stopped before the pass-2 clusters
        closed. Both faults are fixed in the test. On the model, the fixed
        stimulus with pulses smeared within each channel and the current reset
-       gives 13 of 16. The RTL has not run the test since.
+       gives 13 of 16. The RTL run of the fixed test on the current tree
+       needs 8,600 periods (about 22 million cycles, about 80 minutes at
+       4,500 cycles a second). It was stopped after 3,392 periods
+       (8.9 million cycles), before the pass-2 pulses (arrivals near sample
+       10,170) had been fed, so it gives no fidelity or latency figure. Up to then the
+       17 candidate and trigger records compared equal the model and no
+       check had failed.
 
 Features not built or not measured
 ----------------------------------

@@ -847,7 +847,9 @@ stops it after ``FULL_TIMEOUT`` seconds (a day by default). With
 into ``build/top_full_tN`` (or ``build/top_full4_tN``), with the model still
 in lock step on the main thread and the assertions on. ``make top-full4``
 runs ``full_search`` and ``make accept`` runs both acceptance tests with their
-defaults.
+defaults. ``make top-full4`` and ``make fidelity-full`` build the ``full4``
+harness under ``BUILD`` and honour ``TOP_VERIF_THREADS``, so both use one
+build.
 
 .. list-table::
    :header-rows: 1
@@ -888,10 +890,19 @@ the threaded speed the real-rate run of 4,096 periods after its warm-up needs
 about 9 hours and the throughput run about 5,
 and the harness has no save and restore yet, so neither has been run.
 
+The ``full4`` harness was timed on the first 256 periods of ``fidelity_full``
+(``+dense=1``) on a machine with a load average of 14 to 31 on 8 cores.
+Built with ``TOP_VERIF_THREADS=2`` it simulated between 280 and 1,320 cycles
+a second, falling as the load rose, because every cycle waits for both
+threads and the machine had more runnable jobs than cores. Built without
+threads it simulated 3,500 to 4,800 cycles a second over the same periods. On
+a loaded machine you should build the full-size harness without threads.
+
 The runs below used seed 1 on a shared machine, where the ``full4`` harness
 simulated 2,600 to 7,600 cycles a second and the ``full`` harness 1,400 to
 5,200. The runs of the table used the tree before the injector and the current
-row-statistics rules, apart from the second ``full_search`` row. The full
+row-statistics rules, apart from the second ``full_search`` row and the
+``fidelity_full`` row, which ran on the current tree. The full
 acceptance run, a sweep of warm-up and 4,096 periods of 32 beams, has not been
 run. At these speeds it needs an estimated 14 to 50 hours,
 so the 32-beam runs were shortened as the table gives. In every run the
@@ -919,6 +930,12 @@ checks passed.
        equal the model; 1 of 16 pulses at 80 % of the ideal S/N, ratios 0.15
        to 0.85; trigger latency mean 323.3 and worst 421 periods over 15
        pulses
+   * - ``fidelity_full``, ``full4``, current tree
+     - ``+periods=3600 +dense=1``, 10.2 million cycles, no threads
+     - fail (fidelity)
+     - 22 candidates, 17 triggers, 17 completions, 784 blocks and 22,626,304
+       ring bytes equal the model; 0 of the 6 pulses inside the window at
+       80 % of the ideal S/N, ratios 0 to 0.76
    * - ``accept_throughput``, ``full4``
      - ``+warmup=128 +window=1024 +windows=1``
      - pass
@@ -983,7 +1000,11 @@ when 95 % of the pulses reach 80 % of the ideal S/N, 1 when they do not and 2
 on a set-up error. ``make fidelity-full`` runs 2,000 pulses of the clear sky,
 then of the dense sky, and then the first 3,600 periods of the dense sky
 through the ``full4`` RTL harness (test ``fidelity_full``, ``+dense=1``),
-comparing every record with the model.
+comparing every record with the model. Every step runs even if an earlier one
+misses its target, and the target fails if any step failed.
+``FIDELITY_STEPS`` selects steps (``clear``, ``dense``, ``rtl``), so
+``make fidelity-full FIDELITY_STEPS=rtl`` runs the RTL step alone, and
+``FIDELITY_TIMEOUT`` stops it (4 hours by default).
 
 A survey can be split over several processes with ``--parts=N``. The script
 then runs N copies of the driver side by side, each with ``--part=K/N``. Every
