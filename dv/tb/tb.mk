@@ -28,7 +28,7 @@ $(TOP_VERIF_BIN): $(TOP_VERIF_DEPS)
 	mkdir -p $(TOP_VERIF_DIR)
 	verilator --cc --exe --build -j $(TOP_VERIF_JOBS) $(if $(filter-out 0 1,$(TOP_VERIF_THREADS)),--threads $(TOP_VERIF_THREADS)) --output-split 8000 --output-split-cfuncs 800 --quiet --assert --x-initial unique --x-assign unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module mfrb_top \
-	  --Mdir $(TOP_VERIF_DIR)/obj -o $(CURDIR)/$(TOP_VERIF_BIN) \
+	  --Mdir $(TOP_VERIF_DIR)/obj -o $(abspath $(TOP_VERIF_BIN)) \
 	  -CFLAGS "$(TOP_VERIF_CFLAGS)" \
 	  -f $(TOP_VERIF_LIST) -f $(TOP_VERIF_CHK) $(wildcard dv/tb/*.sv) \
 	  $(addprefix $(CURDIR)/,$(TOP_VERIF_CPP))
