@@ -209,19 +209,30 @@ GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/*RVT*.v) $(wildcard $(GATE_CELLS)/em
 GATE_PKGS := rtl/cfg/small/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_reg_pkg.sv
 GATE_SOURCES := $(filter %.sv,$(shell cat $(LIST_DIR)/small.f 2>/dev/null)) $(MACRO_MODELS)
 
+# Yosys runs with its address space capped and on few threads, so that a run
+# cannot take the shared machine. Run time and peak memory go to synth_time.txt.
+GATE_MEM_LIMIT ?= 8589934592
+GATE_THREADS ?= 2
+
 $(GATE_DIR)/mfrb_top_cells.v: $(GATE_SOURCES) syn/gate_netlist.tcl
 	@$(call require,yosys)
+	@$(call require,prlimit)
+	@$(call require_file,/usr/bin/time)
 	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
 	mkdir -p $(GATE_DIR)
-	MFRB_FILE_LIST=$(LIST_DIR)/small.f MFRB_GATE_DIR=$(GATE_DIR) \
+	rm -f $@ $(GATE_DIR)/asap7_cell_functions.v
+	MFRB_FILE_LIST=$(LIST_DIR)/small.f MFRB_GATE_DIR=$(GATE_DIR) MFRB_GATE_THREADS=$(GATE_THREADS) \
+	  YOSYS_MAX_THREADS=$(GATE_THREADS) TMPDIR=/tmp prlimit --as=$(GATE_MEM_LIMIT) /usr/bin/time -v -o $(GATE_DIR)/synth_time.txt \
 	  yosys -q -l $(GATE_DIR)/synth.log -c syn/gate_netlist.tcl
-	@test -s $(GATE_DIR)/mfrb_top_expanded.v || { echo "make: no expanded netlist" >&2; exit 1; }
+	@grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/synth_time.txt
+	@test -s $(GATE_DIR)/asap7_cell_functions.v || { echo "make: no cell functions" >&2; exit 1; }
 
 gate-netlist: $(GATE_DIR)/mfrb_top_cells.v
 
 gate-sim: $(GATE_DIR)/mfrb_top_cells.v
 	@$(call require,verilator)
-	printf '%s\n' $(GATE_PKGS) $(MACRO_MODELS) $(GATE_DIR)/mfrb_top_expanded.v > $(GATE_DIR)/gate.f
+	printf '%s\n' $(GATE_PKGS) $(MACRO_MODELS) $(GATE_DIR)/asap7_cell_functions.v \
+	  $(GATE_DIR)/mfrb_top_cells.v > $(GATE_DIR)/gate.f
 	: > $(GATE_DIR)/no_checkers.f
 	TOP_VERIF_DIR=$(GATE_DIR)/top_verif TOP_VERIF_LIST=$(GATE_DIR)/gate.f \
 	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=2 bash dv/tests/run_top.sh $(GATE_TEST) 1

@@ -1,7 +1,7 @@
 # Gate-level netlist of the top
 #
-# Run as: yosys -c syn/gate_netlist.tcl, with MFRB_FILE_LIST, MFRB_GATE_DIR and
-# FLOW_HOME set in the environment.
+# Run as: yosys -c syn/gate_netlist.tcl, with MFRB_FILE_LIST, MFRB_GATE_DIR,
+# MFRB_GATE_THREADS and FLOW_HOME set in the environment.
 
 set file_list $::env(MFRB_FILE_LIST)
 set work_dir $::env(MFRB_GATE_DIR)
@@ -52,16 +52,24 @@ set blackboxes {}
 foreach macro $macros {
   lappend blackboxes --blackboxed-module [file rootname [file tail $macro]]
 }
-yosys read_slang -DMFRB_ASAP7_MACROS --unroll-limit=1000000 -f $file_list {*}$macros {*}$blackboxes \
-  --top $top
+yosys read_slang -DMFRB_ASAP7_MACROS --keep-hierarchy --unroll-limit=1000000 \
+  --threads $::env(MFRB_GATE_THREADS) -f $file_list {*}$macros {*}$blackboxes --top $top
 yosys hierarchy -top $top
+yosys tee -q -o $work_dir/modules.txt ls
 stage "read"
 
-# Synthesize flat and map to cells. These are the steps of synth without its
-# check and share passes, which take over ten minutes each on the flat top. The
-# checks repeat what make elab does, and sharing only saves area.
+# Drop the initial values that slang gives variables, because the flops of the
+# netlist have none. Map the wide table selects to multiplexers before the
+# first optimization, as the unit flow does.
+yosys setattr -unset init
+yosys bmuxmap
+
+# Synthesize with the hierarchy kept, one module per instance as slang writes
+# it. A flat top spends most of an hour in the fine passes, because the FDMT
+# and boxcar tables get merged into the logic around every instance. The check
+# and share passes of synth are left out as well, because make elab runs the
+# checks on the RTL and sharing only saves area.
 yosys proc
-yosys flatten
 yosys opt_expr
 yosys opt_clean
 yosys opt -nodffe -nosdff
@@ -75,29 +83,75 @@ yosys opt
 yosys memory -nomap
 yosys opt_clean
 stage "synthesized coarse"
+
 yosys opt -fast -full
 yosys memory_map
 yosys opt -full
-yosys techmap
-yosys opt -fast
 stage "synthesized fine"
-yosys dfflibmap -liberty $seq_lib {*}$dont_use
-yosys opt -purge
-yosys abc {*}$lib_args {*}$dont_use
+
+# Map one module at a time. Mapping the whole design at once holds every
+# module in single-bit gates together and needs more than 3 GB.
+set module_file [open $work_dir/modules.txt]
+set modules {}
+foreach line [split [read $module_file] "\n"] {
+  set name [string trim $line]
+  if {$name ne "" && ![string match "*modules:" $name]} {
+    lappend modules $name
+  }
+}
+close $module_file
+set mapped 0
+foreach module $modules {
+  yosys cd $module
+  yosys techmap
+  yosys opt -fast
+  yosys dfflibmap -liberty $seq_lib {*}$dont_use
+  yosys opt -purge
+  yosys abc {*}$lib_args {*}$dont_use
+  yosys opt_clean -purge
+  yosys cd
+  incr mapped
+  if {$mapped % 50 == 0} {
+    stage "mapped $mapped of [llength $modules] modules"
+  }
+}
+stage "mapped logic"
+
+# Tie off constants
 yosys setundef -zero
 yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
 stage "mapped"
-yosys tee -o $work_dir/cells.txt stat {*}$lib_args
+
+# Check the netlist against the cell pin directions
+foreach lib $libs {
+  yosys read_liberty -lib -ignore_miss_func $lib
+}
+yosys tee -q -o $work_dir/check.txt check
+set check_file [open $work_dir/check.txt]
+set problems [lsearch -all -inline -glob [split [read $check_file] "\n"] "Warning:*"]
+close $check_file
+foreach problem $problems {
+  puts "gate: $problem"
+}
+if {[llength $problems] > 0} {
+  puts "gate: FAIL, [llength $problems] problems in the cell netlist"
+  exit 1
+}
+stage "checked"
+
+# Write the cell netlist with its area
+yosys tee -q -o $work_dir/cells.txt stat -top $top {*}$lib_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $work_dir/mfrb_top_cells.v
 stage "wrote the cell netlist"
 
-# Expand every cell into its liberty function, so that Verilator can read it
+# Write the liberty function of every cell as a module, so that Verilator can
+# read the cell netlist with it. The netlist keeps its hierarchy, and the
+# harness probes bound to inner modules find no target in it.
+yosys design -reset
 foreach lib $libs {
   yosys read_liberty -ignore_miss_func $lib
 }
-yosys flatten
-yosys opt_clean -purge
-yosys write_verilog -noattr $work_dir/mfrb_top_expanded.v
-stage "wrote the expanded netlist"
+yosys write_verilog -noattr $work_dir/asap7_cell_functions.v
+stage "wrote the cell functions"
