@@ -99,11 +99,13 @@ Features not built or not measured
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` only, which passes. No other
        unit has been routed, and no unit has been routed at the reduced sizes.
-       The gate-level targets (``make gate-netlist``, ``make gate-sim`` with
-       ``fe_normal``, ``make gate-reset``) exist but have not completed: the
-       flat synthesis of the small top had not reached cell mapping after 30
-       minutes on the shared machine, so no netlist has passed a top-level
-       test or been checked out of reset from X.
+       No gate-level target has completed, so no netlist has passed a
+       top-level test or been checked out of reset from X.
+       ``make gate-netlist`` now keeps the hierarchy and maps one module at
+       a time. On the loaded shared machine its coarse and fine passes took
+       29 minutes and it had mapped 150 of 411 modules after 55 minutes, at
+       a peak of 1.6 GB. ``make gate-sim`` (``fe_normal``) and
+       ``make gate-reset`` have not run.
 
 Timing and area
 ---------------

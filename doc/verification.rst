@@ -2175,13 +2175,34 @@ Gate-level checks
 
 Three make targets check a netlist of the small-configuration top outside CI.
 ``make gate-netlist`` reads ``rtl/small.f`` with the ASAP7 macro define, keeps
-the RAM macros as black boxes, synthesizes the top flat with Yosys and maps it
-to the typical-corner RVT cells of the ASAP7 platform in ``$FLOW_HOME``. It
-writes two netlists to ``build/gate``: ``mfrb_top_cells.v``, of standard cells
-and macros, and ``mfrb_top_expanded.v``, in which every cell is replaced by its
-liberty function so that Verilator can compile it. The synthesis leaves out
-the ``check`` and ``share`` passes of Yosys's ``synth``. ``make elab`` runs the
-checks on the RTL, and sharing only saves area.
+any RAM macro as a black box and synthesizes the top with Yosys to the
+typical-corner RVT cells of the ASAP7 platform in ``$FLOW_HOME``. The
+hierarchy is kept, with one module for each instance as ``read_slang`` writes
+it, and each module is mapped to cells on its own. A flat top spent over 30
+minutes in the fine passes without reaching cell mapping, and mapping every
+module at once did not fit in a 3 GiB address space. The synthesis leaves out the ``check``
+and ``share`` passes of Yosys's ``synth``, because ``make elab`` runs the
+checks on the RTL and sharing only saves area. The mapped netlist is then
+checked by ``check`` against the pin directions of the cells, and any warning
+fails the target. Yosys runs on 2 threads (``GATE_THREADS``) with its address
+space capped at 8 GiB (``GATE_MEM_LIMIT``).
+
+The target writes these files to ``build/gate``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``mfrb_top_cells.v``
+     - the cell netlist with its hierarchy
+   * - ``asap7_cell_functions.v``
+     - every cell of the libraries as a module built from its liberty
+       function, so that Verilator can compile the cell netlist
+   * - ``cells.txt``
+     - cells and area of each module and of the top
+   * - ``synth_time.txt``
+     - run time and peak memory of Yosys
 
 .. list-table::
    :header-rows: 1
@@ -2190,9 +2211,10 @@ checks on the RTL, and sharing only saves area.
      - What it runs
      - Passes when
    * - ``make gate-sim``
-     - the top-level harness of ``dv/tb/tb.mk``, built from the expanded
-       netlist, the macro models of ``rtl/macro`` and no checkers, running
-       ``GATE_TEST`` (``fe_normal`` unless given) with seed 1
+     - the top-level harness of ``dv/tb/tb.mk``, built from the cell netlist,
+       the cell functions, the macro models of ``rtl/macro`` and no
+       checkers, running ``GATE_TEST`` (``fe_normal`` unless given) with seed
+       1
      - the test passes, as in ``make test``
    * - ``make gate-reset``
      - ``dv/gate/tb_gate_reset.sv`` in Icarus Verilog on the cell netlist,
@@ -2203,23 +2225,57 @@ checks on the RTL, and sharing only saves area.
        valid and ``last``, ``pready``, ``pslverr`` and ``irq`` are 0 or 1 in
        the last reset cycle and in each of the 200 cycles after release
 
-The probes that ``dv/tb/tb_fdmt_bind.sv`` binds into ``mfrb_fdmt`` and
-``mfrb_mm`` find no such module in the flat netlist, so ``make gate-sim`` runs
-without them, and only tests that do not need them can run there.
+The modules of the netlist are named after their instance (for example
+``mfrb_fdmt$mfrb_top.u_fdmt``), so the probes that ``dv/tb/tb_fdmt_bind.sv``
+binds into ``mfrb_fdmt`` and ``mfrb_mm`` find no target there.
+``make gate-sim`` runs without them, and only tests that do not need them can
+run on the netlist. The probe on the ports of ``mfrb_top`` is bound as usual.
 
 Results
 ~~~~~~~
 
-None of the three targets has completed yet, so there is no gate-level result.
-On a shared and loaded 8-core machine, ``make gate-netlist`` needed about 12
-minutes to reach the end of the coarse synthesis and was still in the fine
-synthesis, before cell mapping, after 30 minutes. An
-earlier run that kept Yosys's ``synth`` spent over ten minutes in each of its
-``check`` passes and was stopped, which is why the script leaves them out.
-``make gate-sim`` and ``make gate-reset`` have therefore not run, and the
-Verilator build of the expanded netlist has not been tried. The testbench of
-``make gate-reset`` has been checked against the RTL top with Verilator lint
-only.
+The runs of the current script and of the one before it were made on a
+shared 8-core machine with a load average of 15 to 40, on which Yosys got
+about 40 % of one core (925 s of processor time in the 40 minutes of the run
+that ran out of address space).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Make target
+   * - flat synthesis, an earlier script
+     - still in the fine passes, before cell mapping, after 30 minutes, and
+       stopped
+     - ``make gate-netlist``
+   * - hierarchy kept, every module mapped at once, address space capped at
+       3 GiB
+     - coarse and fine passes done, then out of address space in
+       ``techmap`` after 40 minutes at 2.94 GB resident
+     - ``make gate-netlist GATE_MEM_LIMIT=3221225472``
+   * - hierarchy kept, mapped module by module, address space capped at
+       3 GiB
+     - 411 modules read in 21 s, coarse passes done at 1,103 s, fine passes
+       at 1,720 s, 100 of the 411 modules mapped at 2,532 s, 150 at 3,291 s,
+       peak resident memory 1.6 GB by then. The run was still mapping when
+       these results were recorded, so no cell count, area or total run time
+       has been measured
+     - ``make gate-netlist GATE_MEM_LIMIT=3221225472``
+   * - ``fe_normal`` on the RTL with the macro define and the macro models of
+       ``rtl/macro``, the view that the netlist is synthesized from
+     - passes. No RAM of the small configuration is large enough for a
+       macro, so its RAMs are flop arrays in this view as well
+     - ``TOP_VERIF_LIST`` set to a list of ``rtl/small.f``,
+       ``+define+MFRB_ASAP7_MACROS`` and ``rtl/macro/*.sv``, then
+       ``bash dv/tests/run_top.sh fe_normal 1``
+
+``make gate-sim`` and ``make gate-reset`` have not run, because no netlist
+has been completed, and the Verilator build of the cell netlist has not been
+tried. The testbench of ``make gate-reset`` compiles against the RTL top in
+Verilator lint (``verilator --lint-only`` on ``rtl/small.f`` and
+``dv/gate/tb_gate_reset.sv``, no warning but the missing timescale of the RTL
+files), and it has not been run in Icarus Verilog.
 
 Mutants
 -------

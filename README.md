@@ -66,8 +66,8 @@ adds the bound checkers.
 
 Every check runs from the repository root on a machine with Verilator 5,
 slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest. The
-gate-level targets also need Icarus Verilog and the ASAP7 platform of the
-OpenROAD flow in `$FLOW_HOME`.
+gate-level targets also need Icarus Verilog, `prlimit`, GNU `time` and the
+ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 
 | Command | What it does |
 |---|---|
@@ -85,8 +85,8 @@ OpenROAD flow in `$FLOW_HOME`.
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, then the RTL over its first 3,600 periods (hours) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
-| `make gate-netlist` | synthesizes the small-configuration top flat to ASAP7 cells with Yosys |
-| `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist in the Verilator harness |
+| `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy and mapping one module at a time |
+| `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist and the cells' liberty functions in the Verilator harness |
 | `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through and after reset |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
@@ -97,7 +97,13 @@ elaboration waits for the proofs and for the full4 FDMT test so that it never
 runs beside another large build. When the tests end, `make coverage-report`
 judges the coverage that they left. The run has every mutant row of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
-`make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI. A run of `.ci/run` on a fresh
+`make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
+Of the gate-level targets, only `make gate-netlist` has run with its current
+script, and it had not finished. On a loaded shared machine it finished its
+coarse and fine passes in 29 minutes and mapped 150 of the 411 modules in the
+next 26 minutes, so no cell count exists yet, and `make gate-sim` and
+`make gate-reset` have not run (see the verification document, section
+Gate-level checks). A run of `.ci/run` on a fresh
 clone with coverage in took 40 minutes on 8 cores (2,428 s) while a placement
 and other builds loaded the machine (tests 30 minutes, the two elaborations 30
 and 34 minutes, mutants ending at 40 minutes). The 30 minutes aimed at were not
