@@ -327,3 +327,10 @@ Weaknesses
    * - long groups without coverage
      - The 13 longest top-level groups run on the normal harness in CI to
        keep its time, so their coverage is not counted.
+   * - gate-level synthesis time
+     - ``read_slang`` writes one module for every instance, so the 411
+       modules of the small top include many copies of the same RAM, FIFO
+       and counter, and each copy is synthesized and mapped again. The first
+       166 modules alone held 685,719 single-bit gates before mapping, the
+       largest the on-chip history (107,642 without its columns), so the
+       netlist is large for a gate-level simulation.
