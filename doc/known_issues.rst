@@ -103,8 +103,8 @@ Features not built or not measured
        top-level test or been checked out of reset from X.
        ``make gate-netlist`` now keeps the hierarchy and maps one module at
        a time. On the loaded shared machine its coarse and fine passes took
-       29 minutes and it had mapped 350 of 411 modules after 86 minutes, at
-       2.6 GB resident. Memory grows as modules are mapped, so a cap of
+       29 minutes and it had mapped 400 of 411 modules after 93 minutes, at
+       2.75 GB resident. Memory grows as modules are mapped, so a cap of
        3 GiB may not be enough to finish. ``make gate-sim`` (``fe_normal``) and
        ``make gate-reset`` have not run.
 

@@ -2258,8 +2258,8 @@ that ran out of address space).
        3 GiB
      - 411 modules read in 21 s, coarse passes done at 1,103 s, fine passes
        at 1,720 s, 100 of the 411 modules mapped at 2,532 s, 200 at 3,988 s,
-       350 at 5,136 s. Resident memory grew while mapping, to 2.6 GB (2.8 GB
-       of address space) at 350 modules, close to the cap. The run was
+       400 at 5,604 s. Resident memory grew while mapping, to 2.75 GB
+       (2.93 GB of address space) at 400 modules, close to the cap. The run was
        still mapping when these results were recorded, so no cell count,
        area or total run time has been measured
      - ``make gate-netlist GATE_MEM_LIMIT=3221225472``

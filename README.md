@@ -100,8 +100,8 @@ judges the coverage that they left. The run has every mutant row of the table.
 `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
 Of the gate-level targets, only `make gate-netlist` has run with its current
 script, and it had not finished. On a loaded shared machine it finished its
-coarse and fine passes in 29 minutes and mapped 350 of the 411 modules in the
-next 57 minutes, so no cell count exists yet, and `make gate-sim` and
+coarse and fine passes in 29 minutes and mapped 400 of the 411 modules in the
+next 65 minutes, so no cell count exists yet, and `make gate-sim` and
 `make gate-reset` have not run (see the verification document, section
 Gate-level checks). A run of `.ci/run` on a fresh
 clone with coverage in took 40 minutes on 8 cores (2,428 s) while a placement
