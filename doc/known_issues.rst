@@ -157,11 +157,14 @@ Features not built or not measured
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` only, which passes. No other
        unit has been routed, and no unit has been routed at the reduced sizes.
-       The gate-level targets (``make gate-netlist``, ``make gate-sim`` with
-       ``fe_normal``, ``make gate-reset``) exist but have not completed: the
-       flat synthesis of the small top had not reached cell mapping after 30
-       minutes on the shared machine, so no netlist has passed a top-level
-       test or been checked out of reset from X.
+       No gate-level target has completed, so no netlist has passed a
+       top-level test or been checked out of reset from X.
+       ``make gate-netlist`` now keeps the hierarchy and maps one module at
+       a time. On the loaded shared machine its coarse and fine passes took
+       29 minutes and it had mapped 400 of 411 modules after 93 minutes, at
+       2.75 GB resident. Memory grows as modules are mapped, so a cap of
+       3 GiB may not be enough to finish. ``make gate-sim`` (``fe_normal``) and
+       ``make gate-reset`` have not run.
 
 Timing and area
 ---------------
@@ -450,3 +453,10 @@ Weaknesses
    * - long groups without coverage
      - The 14 longest top-level groups run on the normal harness in CI to
        keep its time, so their coverage is not counted.
+   * - gate-level synthesis time
+     - ``read_slang`` writes one module for every instance, so the 411
+       modules of the small top include many copies of the same RAM, FIFO
+       and counter, and each copy is synthesized and mapped again. The first
+       166 modules alone held 685,719 single-bit gates before mapping, the
+       largest the on-chip history (107,642 without its columns), so the
+       netlist is large for a gate-level simulation.
