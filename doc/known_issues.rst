@@ -186,31 +186,6 @@ Timing and area
        runs at a time on the machine (``make synth UNIT=mfrb_mm CONFIG=full``).
        ``mfrb_trial_stats``, which missed by 745.1 ps on the same kind of
        wire, meets timing with its statistics RAM on that wrapper (+52.0 ps).
-   * - RFI unit timing
-     - ``mfrb_rfi`` missed by 386.8 ps after placement, because the row
-       select register of its statistics RAM drove the row mux of every
-       column across about 18,000 um2 of macros. With both halves of that RAM
-       on the pipelined RAM wrapper it missed by 99.3 ps (98,569 cells with
-       140 macros, 53,313 um2, ``make synth UNIT=mfrb_rfi CONFIG=full``). The
-       limiting path ran from a group's read-row register of the wrapper
-       through about 20 repeaters to the group's read-data register, because
-       one register selected among the macros of a group across the whole
-       word. The pipelined wrapper now keeps a copy of that register, of the
-       group select and of their enables for every 32-bit slice of the word,
-       and the direct wrapper keeps a copy of its read row for every macro
-       column, which covers the zero-DM buffer RAM (four rows of three
-       macros). The input ready of the unit now comes from a skid register,
-       and the zero-DM buffer word is registered before the subtract. The
-       changed unit has not been synthesized or placed. The copies carry a
-       keep attribute, because Yosys merges equal registers without it. In a
-       stand-alone Yosys synthesis without ABC, a 4,096 by 128 pipelined
-       wrapper kept 2,456 flops against 2,372 without the attribute, and the
-       512 by 140 direct wrapper of the buffer kept its three copies of the
-       2-bit row (6 flops against 2). A flat Yosys synthesis of the full
-       ``mfrb_rfi`` with the macro views (``synth -flatten -noabc``, not the
-       flow of ``make synth``) kept every copy: 128 row-select flops and 64
-       enables in the statistics RAM groups, 24 group-select flops, and the 6
-       row flops of the buffer RAM.
    * - RAMs read directly on many macros
      - Only the RFI statistics, the reorder buffer and the trial row
        statistics use the pipelined RAM wrapper. At the full size the
@@ -432,8 +407,9 @@ Weaknesses
    * - RFI buffer read request
      - The read enable of the zero-DM buffer RAM comes from the room check of
        the output FIFO in the same cycle and reaches the read enables of its
-       twelve macros without a register. It has not been timed after
-       placement.
+       twelve macros without a register. The placed unit meets timing with
+       it (+10.6 ps), and its limiting path runs from a statistics RAM macro
+       to the read-data register of its group instead.
    * - harness rebuild during a run
      - Every top-level test rebuilds the shared harness if a source is newer.
        A source edited while ``make test`` runs can make a test start on a

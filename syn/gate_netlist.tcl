@@ -1,7 +1,4 @@
 # Gate-level netlist of the top
-#
-# Run as: yosys -c syn/gate_netlist.tcl, with MFRB_FILE_LIST, MFRB_GATE_DIR,
-# MFRB_GATE_THREADS and FLOW_HOME set in the environment.
 
 set file_list $::env(MFRB_FILE_LIST)
 set work_dir $::env(MFRB_GATE_DIR)
