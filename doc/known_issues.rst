@@ -113,28 +113,23 @@ Features not built or not measured
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
    * - CI time
-     - The one run of ``.ci/run`` with coverage in took 2,428 s on 8 cores
-       beside a placement and other builds, above the 30 minutes aimed at.
-       The elaborations took about 30 minutes of it. On the small build most
-       of the time was in the ``check`` pass on the asynchronous memory read
-       ports, and mapping those ports first cut ``make elab-small`` from 204
-       to 144 CPU seconds on a shared machine. ``make elab-full`` has not
-       been timed with the mapping. The two ``opt_clean`` runs of the
-       undriven check (44 CPU seconds on the small build) are unchanged. No
-       run of the whole of ``.ci/run`` has been made since, on 8 cores or on
-       2, so the 30 minutes and the 2-core figure of about 98 minutes in the
-       verification document are estimates from the stage work, not runs.
-       Eleven groups that the durations list lacked now have figures scaled
-       from a loaded machine, and eight (``uc_interferer``,
-       ``uc_reset_traffic``, ``fe_bank_fallback``, ``fe_search_reset_fill``,
-       ``regs_counters``, ``regs_irq``, ``regs_search_reset_fe``,
-       ``fe_normal_seed_5``) still count as 120 s.
+     - The last run of ``.ci/run`` on a fresh clone took 1,717 s on 8 cores
+       with a placement beside it, inside the 30 minutes aimed at. The tests
+       took 1,454 s and the mutants ended last. No run has been made on 2
+       cores, so the figure of about 98 minutes there is an estimate from the
+       stage work, not a run, and it leaves little room under 120 minutes.
+       Eight groups (``uc_interferer``, ``uc_reset_traffic``,
+       ``fe_bank_fallback``, ``fe_search_reset_fill``, ``regs_counters``,
+       ``regs_irq``, ``regs_search_reset_fe``, ``fe_normal_seed_5``) and the
+       new ``search_gap_queue`` still count as 120 s in the durations list. A
+       stage whose subshell is killed before it writes its end file leaves
+       the stages that wait on it polling until the CI time limit.
    * - coverage in CI
-     - ``make coverage`` runs in CI on the test builds. Before the last
-       changes, over 67 of the 70 counted groups it reached 98.8 % of lines
-       and 98.3 % of branches and all 40 test plan cover points.
-       ``search_bright`` brings ``mfrb_trial_box_lane`` to 9 of 9 branches.
-       The saturation arms and the code scale 0 arms of
+     - ``make coverage`` runs in CI on the test builds. In the last run, over
+       the 74 counted groups, it reached 98.9 % of lines and 98.4 % of
+       branches, every file at 90 % or more, and all 40 test plan cover
+       points. Nineteen long or model-only groups are not counted. The
+       saturation arms and the code scale 0 arms of
        ``mfrb_fdmt_off_code`` cannot be reached in the small configuration
        (its largest high-half word is 10,496 against a saturation threshold
        of 16,128, and no off-chip iteration has code scale 0), so they are

@@ -106,15 +106,12 @@ script, and it had not finished. On a loaded shared machine it finished its
 coarse and fine passes in 29 minutes and mapped 400 of the 411 modules in the
 next 65 minutes, so no cell count exists yet, and `make gate-sim` and
 `make gate-reset` have not run (see the verification document, section
-Gate-level checks). A run of `.ci/run` on a fresh
-clone with coverage in took 40 minutes on 8 cores (2,428 s) while a placement
-and other builds loaded the machine (tests 30 minutes, the two elaborations 30
-and 34 minutes, mutants ending at 40 minutes). Since then the loop check of
-`make elab` maps the asynchronous read ports first, which cut `make elab-small`
-from 204 to 144 CPU seconds. No whole run has been made since, so the 30
-minutes on 8 cores and about 98 minutes on 2 cores are estimates from the stage
-work, not runs (see the verification document, section Continuous
-integration).
+Gate-level checks). The last run of `.ci/run` on a fresh clone took 1,717 s
+(29 minutes) on 8 cores while a placement ran beside it: tests 1,454 s
+(7,581 CPU seconds), mutants 1,436 s from 281 s, `make elab-full` 458 s and
+`make elab-small` 355 s. No run has been made on 2 cores, so the figure of
+about 98 minutes there is an estimate from the stage work (see the
+verification document, section Continuous integration).
 
 ## Measured results
 
@@ -137,8 +134,8 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1054 read, 0.1050 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 98.8 % and 98.3 % overall over 67 of the 70 counted groups before `search_bright`, which brings `mfrb_trial_box_lane` to 100 % of branches, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
-| test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
+| test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
 
