@@ -80,30 +80,30 @@ a bank, so the retirement of a bank cannot change a result.
 Constants
 ---------
 
-=====================  ======  ================================================
-Name                   Value   Meaning
-=====================  ======  ================================================
-``TRIAL_MEAN_SHIFT``   4       mean update weight, 1/16 a block
-``TRIAL_MEAN_LIMIT``   4       largest mean step of a valid block, ``S / 16``
-``TRIAL_QUANT_SHIFT``  9       scale step of a valid block, ``S / 512`` a count
-``TRIAL_QUANT_TARGET`` 27      twice the count above ``S`` that holds ``S``
-``TRIAL_OUTLIERS``     2       samples beyond the clip limit that disturb a block
-``TRIAL_WIDE_SHIFT``   4       clipped sum beyond ``16 * S`` disturbs a block
-``TRIAL_HOLD_MAX``     15      disturbed blocks in a row before ``S`` follows
-``TRIAL_WARM_BLOCKS``  4       warm blocks of a group before it reports
-``TRIAL_CLIP``         4       clip limit in units of the scale
-``SCALE_FLOOR``        16      smallest scale, 1.0 word
-``SNR_GAIN``           817     ``4 / sqrt(pi / 2)`` in u2.8
-``CLUSTER_ENTRIES``    16      cluster table entries per beam
-``CAND_DEPTH``         256     candidate queue entries of 256 bits
-``TRIG_DEPTH``         16      trigger queue entries of 192 bits
-``CUT_MARGIN``         64      samples added on each side of a cut-out span
-``CUT_LAG``            2,048   samples that the ring writer may be ahead of the
-                               back end
-``CUT_BYTES``          65,536  bytes a period that cut-out admission counts on,
-                               shared by all beams
-``CUT_QUEUE_DEPTH``    256     admitted cut-outs waiting or being copied
-=====================  ======  ================================================
+======================  ======  ================================================
+Name                    Value   Meaning
+======================  ======  ================================================
+``TRIAL_MEAN_SHIFT``    4       mean update weight, 1/16 a block
+``TRIAL_MEAN_LIMIT``    4       largest mean step of a valid block, ``S / 16``
+``TRIAL_QUANT_SHIFT``   9       scale step of a valid block, ``S / 512`` a count
+``TRIAL_QUANT_TARGET``  27      twice the count above ``S`` that holds ``S``
+``TRIAL_OUTLIERS``      2       samples beyond the clip limit that disturb a block
+``TRIAL_WIDE_SHIFT``    4       clipped sum beyond ``16 * S`` disturbs a block
+``TRIAL_HOLD_MAX``      15      disturbed blocks in a row before ``S`` follows
+``TRIAL_WARM_BLOCKS``   4       warm blocks of a group before it reports
+``TRIAL_CLIP``          4       clip limit in units of the scale
+``SCALE_FLOOR``         16      smallest scale, 1.0 word
+``SNR_GAIN``            817     ``4 / sqrt(pi / 2)`` in u2.8
+``CLUSTER_ENTRIES``     16      cluster table entries per beam
+``CAND_DEPTH``          256     candidate queue entries of 256 bits
+``TRIG_DEPTH``          16      trigger queue entries of 192 bits
+``CUT_MARGIN``          64      samples added on each side of a cut-out span
+``CUT_LAG``             2,048   samples that the ring writer may be ahead of the
+                                back end
+``CUT_BYTES``           65,536  bytes a period that cut-out admission counts on,
+                                shared by all beams
+``CUT_QUEUE_DEPTH``     256     admitted cut-outs waiting or being copied
+======================  ======  ================================================
 
 Per-trial normalization
 -----------------------

@@ -610,26 +610,26 @@ Port                        Direction  Meaning
 Submodules
 ^^^^^^^^^^
 
-=======================  =========================================================
-Module                   Job
-=======================  =========================================================
-``mfrb_trial_ctx``       block contexts, bank choice per sample, stored bank
-                         fields, blocks since the epoch
-``mfrb_trial_gap``       pending gaps of each beam, distance from a block end
-                         back to the last missing sample
-``mfrb_trial_fetch``     plane prefetch, read buffer, slot counts, write
-                         completions
-``mfrb_trial_stats``     row modes, seed, reciprocal, update
-``mfrb_trial_stats_ram`` row statistics SRAM in four parts with registered
-                         requests and read data
-``mfrb_trial_snr``       ``Z``, companded code and decoded value ``v``
-``mfrb_trial_wr``        plane beats and write FIFO
-``mfrb_trial_box``       prefix sums and boxcar sums
-``mfrb_trial_box_lane``  product with ``BOX_SCALE``, rounding and clamp of one
-                         lane (eight instances)
-``mfrb_trial_peak``      thresholds and the best pair of each row block
-``mfrb_trial_pkg``       types, constants, code and decode functions
-=======================  =========================================================
+========================  =========================================================
+Module                    Job
+========================  =========================================================
+``mfrb_trial_ctx``        block contexts, bank choice per sample, stored bank
+                          fields, blocks since the epoch
+``mfrb_trial_gap``        pending gaps of each beam, distance from a block end
+                          back to the last missing sample
+``mfrb_trial_fetch``      plane prefetch, read buffer, slot counts, write
+                          completions
+``mfrb_trial_stats``      row modes, seed, reciprocal, update
+``mfrb_trial_stats_ram``  row statistics SRAM in four parts with registered
+                          requests and read data
+``mfrb_trial_snr``        ``Z``, companded code and decoded value ``v``
+``mfrb_trial_wr``         plane beats and write FIFO
+``mfrb_trial_box``        prefix sums and boxcar sums
+``mfrb_trial_box_lane``   product with ``BOX_SCALE``, rounding and clamp of one
+                          lane (eight instances)
+``mfrb_trial_peak``       thresholds and the best pair of each row block
+``mfrb_trial_pkg``        types, constants, code and decode functions
+========================  =========================================================
 
 Block contexts
 ^^^^^^^^^^^^^^
