@@ -118,12 +118,6 @@ Features not built or not measured
        took 1,454 s and the mutants ended last. No run has been made on 2
        cores, so the figure of about 98 minutes there is an estimate from the
        stage work, not a run, and it leaves little room under 120 minutes.
-       Eight groups (``uc_interferer``, ``uc_reset_traffic``,
-       ``fe_bank_fallback``, ``fe_search_reset_fill``, ``regs_counters``,
-       ``regs_irq``, ``regs_search_reset_fe``, ``fe_normal_seed_5``) and the
-       new ``search_gap_queue`` still count as 120 s in the durations list. A
-       stage whose subshell is killed before it writes its end file leaves
-       the stages that wait on it polling until the CI time limit.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
        the 74 counted groups, it reached 98.9 % of lines and 98.4 % of
