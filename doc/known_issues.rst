@@ -115,9 +115,12 @@ Features not built or not measured
    * - CI time
      - The last run of ``.ci/run`` on a fresh clone took 1,717 s on 8 cores
        with a placement beside it, inside the 30 minutes aimed at. The tests
-       took 1,454 s and the mutants ended last. No run has been made on 2
-       cores, so the figure of about 98 minutes there is an estimate from the
-       stage work, not a run, and it leaves little room under 120 minutes.
+       took 1,454 s and the mutants ended last. A run held to two cores of
+       the same machine passed in 5,214 s (87 minutes), which leaves about
+       33 minutes under the 120-minute limit. That run shared the machine's
+       memory with placements and other builds, and the full elaboration
+       (about 11 GB) was the largest process. A machine with less memory
+       than that has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
        the 74 counted groups, it reached 98.9 % of lines and 98.4 % of

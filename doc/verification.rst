@@ -2993,8 +2993,52 @@ core-seconds) and then the full elaboration run on one job beside them, and
 the mutants take 2 jobs once lint has ended. No chain is longer than the
 total work over two cores, so the run takes about 11,720 / 2 = 5,860 s or
 about 98 minutes, inside the 120-minute limit. The estimate assumes that the
-2-core machine runs a job as fast as one core of the 8-core machine, and it
-has not been checked by a run.
+2-core machine runs a job as fast as one core of the 8-core machine.
+
+A run of ``.ci/run`` on a fresh clone held to two cores of the shared
+machine (``taskset -c 6,7``, so ``nproc`` gave 2), while placements and
+other builds ran on the other six, passed in 5,214 s (87 minutes). The
+stages took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Began (s)
+     - Wall (s)
+     - CPU (s)
+   * - tests, 2 groups at once
+     - 0
+     - 5,211
+     - 6,937
+   * - lint
+     - 0
+     - 223
+     - 154
+   * - small elaboration
+     - 225
+     - 347
+     - 135
+   * - proofs
+     - 576
+     - 371
+     - 148
+   * - mutants, 2 jobs
+     - 225
+     - 2,898
+     - 2,645
+   * - full elaboration
+     - 3,075
+     - 656
+     - 345
+   * - coverage report
+     - 5,211
+     - 3
+     - 3
+
+The tests set the end. The CPU time of all stages is about 10,400 s, below
+the 11,720 s of the estimate above. The run does not show which stage took
+less.
 
 Earlier runs
 ~~~~~~~~~~~~

@@ -109,8 +109,10 @@ next 65 minutes, so no cell count exists yet, and `make gate-sim` and
 Gate-level checks). The last run of `.ci/run` on a fresh clone took 1,717 s
 (29 minutes) on 8 cores while a placement ran beside it: tests 1,454 s
 (7,581 CPU seconds), mutants 1,436 s from 281 s, `make elab-full` 458 s and
-`make elab-small` 355 s. No run has been made on 2 cores, so the figure of
-about 98 minutes there is an estimate from the stage work (see the
+`make elab-small` 355 s. A run on a fresh clone held to two cores of the
+same machine (`taskset -c 6,7`, so `nproc` gave 2) passed in 5,214 s
+(87 minutes): tests 5,211 s, mutants 2,898 s, `make elab-full` 656 s, with
+134 groups, proofs and mutant rows passing and 40 of 40 cover points hit (see the
 verification document, section Continuous integration).
 
 ## Measured results
