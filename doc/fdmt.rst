@@ -518,7 +518,7 @@ as well.
    ingest           resync queue               1 x 16 x 128     2,048       0.2      RTL
    rfi              channel statistics         2 x 4,096 x 128  1,048,576   128.0    RTL
    rfi              spectrum buffer            1 x 512 x 140    71,680      8.8      RTL
-   norm             decimator partials         2 x 8,192 x 32   524,288     64.0     RTL
+   norm             decimator partials         2 x 4,096 x 64   524,288     64.0     RTL
    injector         spectrum buffers           1 x 512 x 48     24,576      3.0      RTL
    ring writer      packer FIFOs               3 x 32 x 570     54,720      6.7      RTL
    ring writer      completion queue           1 x 64 x 57      3,648       0.4      RTL

@@ -17,11 +17,17 @@ module mfrb_decim_pass
   output logic      dec_ctrl_idle
 );
 
-  localparam int unsigned OUT_DEPTH = 5;
+  // Read latency of the pipelined RAM wrapper
+  localparam int unsigned READ_LATENCY = 4;
+  localparam int unsigned WAIT_STAGES = READ_LATENCY - 1;
+  localparam int unsigned STAGES = READ_LATENCY + 2;
+  localparam int unsigned OUT_DEPTH = STAGES + 2;
   localparam int unsigned LEVEL_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned RAM_DEPTH = NUM_BEAMS * FE_BEATS;
+  localparam int unsigned CREDIT_W = $clog2(2 * OUT_DEPTH + 1);
+  localparam int unsigned RAM_DEPTH = NUM_BEAMS * FE_BEATS / 2;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned WORD_W = FE_LANES * 8;
+  localparam int unsigned PAIR_W = 2 * WORD_W;
   localparam int unsigned PROD_W = 18;
   localparam int unsigned ROUND_SHIFT = 8;
   localparam logic signed [PROD_W-1:0] DEC_GAIN = PROD_W'(181);
@@ -44,6 +50,8 @@ module mfrb_decim_pass
     logic last;
     fe_desc_t desc;
     logic partner_zero;
+    logic uses_ram;
+    logic upper;
     logic [FE_LANES-1:0][7:0] sample;
   } work_t;
 
@@ -81,16 +89,23 @@ module mfrb_decim_pass
   logic      [     SEQ_W-1:0]      gap_out_seq;
   logic                            gap_leaves_partial;
 
+  logic                            store_low;
+  logic      [  FE_LANES-1:0][7:0] store_low_q;
   logic                            ram_we;
   logic      [RAM_ADDR_W-1:0]      ram_waddr;
+  logic      [    PAIR_W-1:0]      ram_wdata;
   logic                            ram_re;
   logic      [RAM_ADDR_W-1:0]      ram_raddr;
-  logic      [    WORD_W-1:0]      ram_rdata;
+  logic      [    PAIR_W-1:0]      ram_rdata;
+  logic      [    WORD_W-1:0]      ram_half;
   logic                            s1_load;
   logic                            s1_valid_q;
   work_t                           s1_work;
   work_t                           s1_work_q;
-  logic                            s1_uses_ram_q;
+  logic      [ WAIT_STAGES-1:0]    wait_valid_q;
+  work_t     [ WAIT_STAGES-1:0]    wait_work_q;
+  work_t                           read_work;
+  logic      [   LEVEL_W-1:0]      inflight_q;
   logic                            even_valid_q;
   work_t                           even_work_q;
   logic      [  FE_LANES-1:0][7:0] even_sample_q;
@@ -118,8 +133,7 @@ module mfrb_decim_pass
                        in_partial_live && !flush_done_q;
 
   // Reserve a FIFO entry for every beat that can leave the stage
-  assign credit_ok = (32'(fifo_level) + 32'(s1_valid_q) + 32'(even_valid_q) + 32'(s2_valid_q)) <
-      OUT_DEPTH;
+  assign credit_ok = (CREDIT_W'(fifo_level) + CREDIT_W'(inflight_q)) < CREDIT_W'(OUT_DEPTH);
 
   assign dec_src_ready = credit_ok && (mode_q != MODE_FLUSH) && !needs_flush;
   assign take = src_dec_valid && dec_src_ready;
@@ -237,15 +251,35 @@ module mfrb_decim_pass
     end
   end
 
-  // Store even samples and fetch them for the odd ones
-  assign ram_we = beat_step && (mode_q == MODE_STORE);
-  assign ram_waddr = RAM_ADDR_W'({beam_q, beat_q});
-  assign ram_re = (beat_step && (mode_q == MODE_COMBINE)) || (flush_step && flush_desc_sent_q);
-  assign ram_raddr = RAM_ADDR_W'({beam_q, beat_q});
+  // Check the beat count
+  if ((FE_BEATS < 4) || (FE_BEATS % 2 != 0)) begin : g_beats_check
+    $error("mfrb_decim_pass stores beats in pairs and needs an even count of at least four");
+  end
 
+  // Hold the even beat of each stored pair
+  // The macros have no write mask, so two beats of the even sample are
+  // written together as one 64-bit word, which halves the macro count.
+  assign store_low = beat_step && (mode_q == MODE_STORE) && !beat_q[0];
+
+  always_ff @(posedge clk) begin
+    if (store_low) begin
+      store_low_q <= src_dec_beat.sample;
+    end
+  end
+
+  // Store even samples and fetch them for the odd ones
+  assign ram_we = beat_step && (mode_q == MODE_STORE) && beat_q[0];
+  assign ram_waddr = RAM_ADDR_W'({beam_q, beat_q[FE_BEAT_W-1:1]});
+  assign ram_wdata = {src_dec_beat.sample, store_low_q};
+  assign ram_re = (beat_step && (mode_q == MODE_COMBINE)) || (flush_step && flush_desc_sent_q);
+  assign ram_raddr = RAM_ADDR_W'({beam_q, beat_q[FE_BEAT_W-1:1]});
+
+  // The pipelined wrapper keeps every select at eight ways or less, and its
+  // extra read latency is taken up by the wait stages below.
   mfrb_ram_1r1w #(
-    .DEPTH(RAM_DEPTH),
-    .WIDTH(WORD_W)
+    .DEPTH    (RAM_DEPTH),
+    .WIDTH    (PAIR_W),
+    .PIPELINED(1'b1)
   ) u_partial_ram (
     .clk  (clk),
     .re   (ram_re),
@@ -253,7 +287,7 @@ module mfrb_decim_pass
     .rdata(ram_rdata),
     .we   (ram_we),
     .waddr(ram_waddr),
-    .wdata(src_dec_beat.sample)
+    .wdata(ram_wdata)
   );
 
   // Form the beat that enters the arithmetic
@@ -265,6 +299,8 @@ module mfrb_decim_pass
       s1_work.is_desc = !flush_desc_sent_q;
       s1_work.last = flush_desc_sent_q && (beat_q == LAST_BEAT);
       s1_work.partner_zero = 1'b0;
+      s1_work.uses_ram = flush_desc_sent_q;
+      s1_work.upper = beat_q[0];
       if (!flush_desc_sent_q) begin
         s1_work.desc.kind  = FE_SPECTRUM;
         s1_work.desc.beam  = beam_q;
@@ -296,6 +332,8 @@ module mfrb_decim_pass
         s1_load = 1'b1;
         s1_work.last = src_dec_beat.last;
         s1_work.partner_zero = partner_zero_q;
+        s1_work.uses_ram = 1'b1;
+        s1_work.upper = beat_q[0];
         s1_work.sample = src_dec_beat.sample;
       end
     end
@@ -315,32 +353,70 @@ module mfrb_decim_pass
   always_ff @(posedge clk) begin
     if (s1_load) begin
       s1_work_q <= s1_work;
-      s1_uses_ram_q <= ram_re;
     end
   end
 
-  // Register the even sample straight from the RAM, because the row select
-  // over the partial-sample macros takes most of a cycle on its own
+  // Wait for the read data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      even_valid_q <= 1'b0;
+      wait_valid_q <= '0;
     end else if (ctrl_all_clear) begin
-      even_valid_q <= 1'b0;
-    end else if (even_valid_q || s1_valid_q) begin
-      even_valid_q <= s1_valid_q;
+      wait_valid_q <= '0;
+    end else if ((|wait_valid_q) || s1_valid_q) begin
+      wait_valid_q <= {wait_valid_q[WAIT_STAGES-2:0], s1_valid_q};
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      even_work_q   <= s1_work_q;
-      even_sample_q <= (s1_uses_ram_q && !s1_work_q.partner_zero) ? ram_rdata : '0;
+      wait_work_q[0] <= s1_work_q;
     end
   end
 
-  // The partner flag has done its work in the even stage
+  for (genvar stage = 1; stage < WAIT_STAGES; stage++) begin : g_wait
+    always_ff @(posedge clk) begin
+      if (wait_valid_q[stage-1]) begin
+        wait_work_q[stage] <= wait_work_q[stage-1];
+      end
+    end
+  end
+
+  assign read_work = wait_work_q[WAIT_STAGES-1];
+
+  // Count the beats between the input and the FIFO
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else if (ctrl_all_clear) begin
+      inflight_q <= '0;
+    end else if (s1_load || s2_valid_q) begin
+      inflight_q <= inflight_q + LEVEL_W'(s1_load) - LEVEL_W'(s2_valid_q);
+    end
+  end
+
+  // Register the even sample straight from the RAM
+  assign ram_half = read_work.upper ? ram_rdata[PAIR_W-1:WORD_W] : ram_rdata[WORD_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      even_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      even_valid_q <= 1'b0;
+    end else if (even_valid_q || wait_valid_q[WAIT_STAGES-1]) begin
+      even_valid_q <= wait_valid_q[WAIT_STAGES-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wait_valid_q[WAIT_STAGES-1]) begin
+      even_work_q   <= read_work;
+      even_sample_q <= (read_work.uses_ram && !read_work.partner_zero) ? ram_half : '0;
+    end
+  end
+
+  // The partner and RAM flags have done their work in the even stage
   logic even_unused;
-  assign even_unused = even_work_q.partner_zero;
+  assign even_unused = even_work_q.partner_zero || even_work_q.uses_ram || even_work_q.upper;
 
   // Add the pair and scale by 181
   always_comb begin
@@ -416,7 +492,6 @@ module mfrb_decim_pass
 
   // The credit count keeps the FIFO from filling, and the input pass is implied
   assign fifo_unused = fifo_in_ready || fifo_full || (|src_dec_beat.pass);
-  assign dec_ctrl_idle = fifo_empty && !s1_valid_q && !even_valid_q && !s2_valid_q &&
-                         (mode_q == MODE_DESC);
+  assign dec_ctrl_idle = fifo_empty && (inflight_q == '0) && (mode_q == MODE_DESC);
 
 endmodule

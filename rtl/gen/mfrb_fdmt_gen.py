@@ -56,7 +56,7 @@ RTL_SRAM = (
     ("ingest", "resync queue", 1, 16, 128),
     ("rfi", "channel statistics", 2, 4096, 128),
     ("rfi", "spectrum buffer", 1, 512, 140),
-    ("norm", "decimator partials", 2, 8192, 32),
+    ("norm", "decimator partials", 2, 4096, 64),
     ("injector", "spectrum buffers", 1, 512, 48),
     ("ring writer", "packer FIFOs", 3, 32, 570),
     ("ring writer", "completion queue", 1, 64, 57),
