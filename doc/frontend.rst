@@ -205,6 +205,41 @@ A gap that starts on an odd sample first completes the pending pair. When the
 even sample holds data, the pair is emitted as a spectrum ``dec(even, 0)``, and
 the rest of the gap goes on as a gap of the decimated pass.
 
+Each of the two decimators (``mfrb_decim_pass``) keeps the even sample of every
+beam in a partial RAM until the odd sample arrives. The macros have no write
+mask, so two beats of an even sample are written together as one 64-bit word
+when the second of them arrives, and the first waits in a register. The RAM
+holds ``NUM_BEAMS * NUM_CHANNELS / 8`` words (4,096 at the full size, on 32
+``fakeregfile_128x64`` macros in one column) and uses the pipelined RAM wrapper
+described in the section RFI pipeline above. Its read returns four cycles
+after it is issued, and its selects are an 8-way row select beside each of the
+four macro groups and a 4-way group select. Every beat of an odd sample reads
+the word of its pair as it is admitted, and so does every beat of a pair that a
+gap completes as it is formed. The beat takes its half of the word in stage 5:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Work
+   * - 1
+     - beat or descriptor registered, partial read issued as it is admitted
+   * - 2 to 4
+     - read in flight in the partial RAM
+   * - 5
+     - half of the read word registered as the even sample, or 0 for a
+       missing partner
+   * - 6
+     - ``181 * (a + b)``
+   * - output FIFO
+     - rounded, shifted and saturated on the way in
+
+A counter follows the beats in stages 1 to 6, and an item is admitted only
+while those beats and the eight-entry output FIFO leave a free entry. The
+stage therefore takes one beat a cycle while its output is taken, and the
+beats inside the pipeline move on every cycle.
+
 Ring writing
 ------------
 
