@@ -208,9 +208,10 @@ Timing and area
        critical path crosses all three sub-modules, so it must be placed
        whole, which took about 2.5 hours.
    * - units without a placed figure
-     - ``mfrb_decim`` failed detailed placement beside its 128 register-file
-       macros (DPL-0036). The shared configuration now gives it a 5 um macro
-       halo and a placement density of 0.50, but it has not been placed with
+     - ``mfrb_decim`` failed detailed placement beside the 128 register-file
+       macros of its earlier tiling (DPL-0036). It now holds 64, and the shared
+       configuration gives it a 5 um macro halo, a placement density of 0.50
+       and a core at 25 % utilization, but it has not been placed with
        them, so the fix is unproven. ``mfrb_ctrl`` (16,425 pins) and
        ``mfrb_cutout`` (17,460 pins at full size, 57,353 cells) do not fit
        their pins on a die sized for their cells. The shared configuration

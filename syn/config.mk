@@ -57,13 +57,14 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Macro-bound units
-# The decimators hold 128 register-file macros and few other cells. With a 2 um halo the
-# macro placer leaves channels a few sites wide between macro columns, global placement
-# fills them and detailed placement cannot legalize them (DPL-0036). A 5 um halo blocks
-# every channel narrower than 10 um, and the lower density spreads the remaining cells.
-# The macros with their halos take about 102,000 um2, more than a core at 40 %
-# utilization (97,000 um2), so the macro placer cannot fit them (MPL-0065). A core at
-# 25 % gives about 157,000 um2.
+# The decimators hold 64 register-file macros (32 fakeregfile_128x64 in each of two
+# RAMs) and few other cells. With 128 macros and a 2 um halo, the macro placer left
+# channels a few sites wide between macro columns, global placement filled them and
+# detailed placement could not legalize them (DPL-0036). A 5 um halo blocks every
+# channel narrower than 10 um, and the lower density spreads the remaining cells. The
+# macros with their halos take about 51,000 um2, nearly all of a core at 40 %
+# utilization (about 55,000 um2 with an estimated 4,000 um2 of cells), so the core is
+# sized at 25 % (about 88,000 um2), which leaves 42 % of it for cells and channels.
 ifeq ($(UNIT),mfrb_decim)
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.50
