@@ -160,8 +160,9 @@ module mfrb_ingest
   assign fifo_wr_entry = hdr_fifo_valid ? hdr_fifo_entry : seq_fifo_entry;
 
   mfrb_ingest_fifo #(
-      .WIDTH($bits(in_fifo_t)),
-      .DEPTH(IN_FIFO_DEPTH)
+      .WIDTH    ($bits(in_fifo_t)),
+      .DEPTH    (IN_FIFO_DEPTH),
+      .PIPELINED(1'b1)
   ) u_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
