@@ -25,6 +25,7 @@ COVERAGE_BENCHES = {
     "MUTKILL_VERIF_DIR": "mutkill",
     "COUNTER_VERIF_DIR": "counter",
     "PRIM_VERIF_DIR": "prim",
+    "INGEST_VERIF_DIR": "ingest",
 }
 UNLISTED_SECONDS = 120.0
 UNLISTED_BUILD = 60.0
