@@ -514,7 +514,7 @@ as well.
    fdmt off-chip    ring request queue         1 x 8 x 57       456         0.1      RTL
    fdmt off-chip    ring run queue             1 x 64 x 21      1,344       0.2      RTL
    fdmt reader      read buffer                1 x 256 x 512    131,072     16.0     RTL
-   ingest           input FIFO                 1 x 4,096 x 130  532,480     65.0     RTL
+   ingest           input FIFO                 2 x 2,048 x 130  532,480     65.0     RTL
    ingest           resync queue               1 x 16 x 128     2,048       0.2      RTL
    rfi              channel statistics         2 x 4,096 x 128  1,048,576   128.0    RTL
    rfi              spectrum buffer            1 x 512 x 140    71,680      8.8      RTL

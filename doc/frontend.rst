@@ -33,6 +33,58 @@ Ingest hands on three kinds of item: a spectrum, a gap of one or more missing
 samples, and a resync. Only a spectrum carries data. A missing sample never
 enters the statistics and is written to the rings as zero.
 
+Input FIFO
+----------
+
+The input FIFO (``mfrb_ingest_fifo``) holds checked packets, gap items and
+resync items until the RFI unit takes them. Ingest writes the entries of a
+packet as they arrive and commits them with its last beat, or rolls them back
+when the length check fails, and only committed entries are read. The level
+counts every entry written and not yet taken, committed or not, and ingest
+never lets it pass ``IN_FIFO_DEPTH``.
+
+The RAM uses the pipelined RAM wrapper, so a read returns four cycles after it
+is issued. Entries are read ahead into a six-entry flop stage, which drives
+``ing_rfi_valid`` and the item. A read is issued when committed entries wait
+in the RAM and the stage has room for the new read and every read in flight.
+The decision looks at registers only. In a steady stream four reads are in
+flight and one entry waits in the stage, so the claim stays below six, a read
+is issued every cycle and the RFI unit can take one item every cycle. Writes go through the same request registers as reads, so an entry
+committed in one cycle can be read in the next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Work
+   * - 0
+     - read decision and part decode, request registered beside every macro
+       group of the part
+   * - 1
+     - macro read
+   * - 2
+     - row select, word registered beside the group, one 32-bit slice at a
+       time
+   * - 3
+     - eight-way group select into the output register of the part
+   * - 4
+     - two-way part select, word written to the stage
+   * - 5
+     - item offered to the RFI unit
+
+A first entry written into an empty FIFO therefore reaches the RFI unit six
+cycles after its write, where a directly read RAM took three.
+
+At the full size the FIFO holds 4,096 entries of 130 bits. Each pipelined RAM
+can serve at most eight macro groups, so the FIFO is split by its top address
+bit into two parts of 2,048 words. A part is 16 rows of three 128 x 64
+register-file macros (48 macros, 96 in all), and the wrapper puts two rows in
+a group, so a part has eight groups of six macros. The widest select in one
+cycle is the eight-way group select, and no register drives more than one
+group. The small configuration (512 entries) has one part of 12 macros in two
+groups. The resync queue holds 16 entries in flops and is read directly.
+
 Channel statistics
 ------------------
 

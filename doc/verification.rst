@@ -1501,6 +1501,33 @@ earlier rule stopped on the harness watchdog before the harness let a period
 in which every beam is silent take no time, and it has not been run since on
 the earlier rule.
 
+Ingest FIFO testbench
+---------------------
+
+The input FIFO has a small testbench of its own
+(``dv/unit/ingest/mfrb_ingest_fifo_tb.sv``), because its read-ahead stage
+hides the RAM latency and the top-level tests rarely run it full or drain it
+at full rate. Three FIFOs run side by side against a queue model: 16 x 128
+read directly (the resync queue), and the pipelined input FIFO of the small
+(512 x 130) and of the full configuration (4,096 x 130, in two parts). The
+primitive checkers are bound to the RAMs, so every read is also compared with
+a shadow of the RAM at the wrapper's latency. ``ingest_fifo_flop`` runs the
+flop view and ``ingest_fifo_macro`` the ASAP7 macro models, 200,000 cycles
+each.
+
+The writer sends packets of 1 to 20 entries and commits each with its last
+entry or in a later cycle, and in the random segments rolls back about one
+packet in seven. Segments of random, streaming and burst traffic alternate,
+with rare search clears in the random segments and one asynchronous reset
+halfway. In a burst the writer fills the FIFO with at least 64 committed
+entries (all 16 of the small one) while nothing is read, and the reader then
+takes every entry. Every pop must return the model's oldest committed entry,
+and the level must equal the entries written and not yet taken in every
+cycle. Once a drain has started, a cycle without a pop while committed entries
+remain is an error, which checks the throughput of one entry a cycle. The run
+fails unless each FIFO has made at least 2,000 pops, four drains and 20
+rollbacks and at least one search clear has fallen.
+
 Memory manager testbench
 ------------------------
 
