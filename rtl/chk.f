@@ -10,6 +10,7 @@ rtl/chk/mfrb_fdmt_reader_chk.sv
 rtl/chk/mfrb_fdmt_sched_chk.sv
 rtl/chk/mfrb_fifo_chk.sv
 rtl/chk/mfrb_ingest_chk.sv
+rtl/chk/mfrb_ingest_fifo_chk.sv
 rtl/chk/mfrb_inj_chk.sv
 rtl/chk/mfrb_mm_chk.sv
 rtl/chk/mfrb_mm_wr_chk.sv

@@ -2,6 +2,11 @@
 
 bind mfrb_ctrl mfrb_ctrl_chk u_ctrl_chk (.*);
 bind mfrb_ingest mfrb_ingest_chk u_ingest_chk (.*);
+bind mfrb_ingest_fifo mfrb_ingest_fifo_chk #(
+  .WIDTH      (WIDTH),
+  .DEPTH      (DEPTH),
+  .STAGE_DEPTH(STAGE_DEPTH)
+) u_ingest_fifo_chk (.*);
 bind mfrb_rfi mfrb_rfi_chk u_rfi_chk (.*);
 bind mfrb_norm mfrb_norm_chk u_norm_chk (.*);
 bind mfrb_inj mfrb_inj_chk u_inj_chk (.*);

@@ -22,6 +22,13 @@ module mfrb_ingest_fifo_tb;
   int unsigned       cycle_count;
   int unsigned       clear_count;
 
+  // Bind the FIFO checker, as the top-level checkers bind it
+  bind mfrb_ingest_fifo mfrb_ingest_fifo_chk #(
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH),
+    .STAGE_DEPTH(STAGE_DEPTH)
+  ) u_ingest_fifo_chk (.*);
+
   // Clock
   initial begin
     clk = 1'b0;
