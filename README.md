@@ -125,7 +125,7 @@ Figures from the small configuration unless the row says otherwise.
 | cut-out DMA share while it has work | 0.052 beats a cycle (2 GB/s) | at least 0.0632 read and 0.0811 write | `make test` (`mm_share`) |
 | cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0735 read, 0.0549 write | `make test` (`mm_fill`) |
 | off-chip FDMT ring beats per pass-0 block | 77 read, 56 written (*FDMT formulation*) | equal on every block | `make test` (`fdmt_stream`) |
-| input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 311 | `make test` (`fe_common_gap`) |
+| input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
 | FDMT history macro bits used, full configuration | at least 75 % | 90.9 % (288 `fakeram7_256x256`, 804,384 um2) | `make test` (`fdmt_ref`) |
 | trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 210, mean 145 over 12 pulses | `make test` (`search_trigger_latency`) |
