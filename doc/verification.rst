@@ -1520,7 +1520,7 @@ entry or in a later cycle, and in the random segments rolls back about one
 packet in seven. Segments of random, streaming and burst traffic alternate,
 with rare search clears in the random segments and one asynchronous reset
 halfway. In a burst the writer fills the FIFO with at least 64 committed
-entries (all 16 of the small one) while nothing is read, and the reader then
+entries (all 16 in the resync-queue size) while nothing is read, and the reader then
 takes every entry. Every pop must return the model's oldest committed entry,
 and the level must equal the entries written and not yet taken in every
 cycle. Once a drain has started, a cycle without a pop while committed entries
