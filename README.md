@@ -133,7 +133,7 @@ Figures from the small configuration unless the row says otherwise.
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
-| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1054 read, 0.1050 written | `make test` (`regs_cutout_bandwidth`) |
+| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1096 read, 0.1094 written | `make test` (`regs_cutout_bandwidth`) |
 | lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
