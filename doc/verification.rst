@@ -700,10 +700,10 @@ The register and reset tests gave these figures with seed 1.
      - about 2.1 million cycles with no error
      - pass
    * - ``regs_cutout_bandwidth``
-     - 1,128 beats read and 1,124 written by the DMA in 11,008 cycles of the
-       fill (0.1054 and 0.1050 a cycle, about twice 2 GB/s) with cut-outs
-       queued throughout, 5,497 beats written by the ring writer, no input
-       stall and a FIFO high-water mark of 53 with a period every 1,600
+     - 1,207 beats read and 1,204 written by the DMA in 11,008 cycles of the
+       fill (0.1096 and 0.1094 a cycle, about twice 2 GB/s) with cut-outs
+       queued throughout, 5,535 beats written by the ring writer, no input
+       stall and a FIFO high-water mark of 76 with a period every 1,600
        cycles
      - pass
 
@@ -1500,6 +1500,33 @@ in both tests. ``search_gap_all`` with the
 earlier rule stopped on the harness watchdog before the harness let a period
 in which every beam is silent take no time, and it has not been run since on
 the earlier rule.
+
+Ingest FIFO testbench
+---------------------
+
+The input FIFO has a small testbench of its own
+(``dv/unit/ingest/mfrb_ingest_fifo_tb.sv``), because its read-ahead stage
+hides the RAM latency and the top-level tests rarely run it full or drain it
+at full rate. Three FIFOs run side by side against a queue model: 16 x 128
+read directly (the resync queue), and the pipelined input FIFO of the small
+(512 x 130) and of the full configuration (4,096 x 130, in two parts). The
+primitive checkers are bound to the RAMs, so every read is also compared with
+a shadow of the RAM at the wrapper's latency. ``ingest_fifo_flop`` runs the
+flop view and ``ingest_fifo_macro`` the ASAP7 macro models, 200,000 cycles
+each.
+
+The writer sends packets of 1 to 20 entries and commits each with its last
+entry or in a later cycle, and in the random segments rolls back about one
+packet in seven. Segments of random, streaming and burst traffic alternate,
+with rare search clears in the random segments and one asynchronous reset
+halfway. In a burst the writer fills the FIFO with at least 64 committed
+entries (all 16 in the resync-queue size) while nothing is read, and the reader then
+takes every entry. Every pop must return the model's oldest committed entry,
+and the level must equal the entries written and not yet taken in every
+cycle. Once a drain has started, a cycle without a pop while committed entries
+remain is an error, which checks the throughput of one entry a cycle. The run
+fails unless each FIFO has made at least 2,000 pops, four drains and 20
+rollbacks and at least one search clear has fallen.
 
 Memory manager testbench
 ------------------------

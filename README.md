@@ -127,7 +127,7 @@ Figures from the small configuration unless the row says otherwise.
 | cut-out DMA share while it has work | 0.052 beats a cycle (2 GB/s) | at least 0.0632 read and 0.0811 write | `make test` (`mm_share`) |
 | cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0735 read, 0.0549 write | `make test` (`mm_fill`) |
 | off-chip FDMT ring beats per pass-0 block | 77 read, 56 written (*FDMT formulation*) | equal on every block | `make test` (`fdmt_stream`) |
-| input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 311 | `make test` (`fe_common_gap`) |
+| input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
 | FDMT history macro bits used, full configuration | at least 75 % | 90.9 % (288 `fakeram7_256x256`, 804,384 um2) | `make test` (`fdmt_ref`) |
 | trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 210, mean 145 over 12 pulses | `make test` (`search_trigger_latency`) |
@@ -135,7 +135,7 @@ Figures from the small configuration unless the row says otherwise.
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
-| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1054 read, 0.1050 written | `make test` (`regs_cutout_bandwidth`) |
+| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1096 read, 0.1094 written | `make test` (`regs_cutout_bandwidth`) |
 | lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
