@@ -123,18 +123,26 @@ module mfrb_fdmt_off_code
     if (valid_s1_q) begin
       for (int w = 0; w < WORDS; w++) begin
         logic [SHIFT_W-1:0] shift;
+        logic [LEVEL_W-1:0] half_level;
+        logic [  MAG_W-1:0] below_half;
+        logic               round_up;
         logic [LEVEL_W-1:0] level;
         logic [  EXP_W-1:0] exp_code;
         logic [ MANT_W-1:0] mant;
 
-        // Round as ((a >> (s - 1)) + 1) >> 1, which equals (a + 2^(s-1)) >> s.
-        // The chosen exponent keeps a >> (s - 1) below 63, so six bits hold
-        // every level that is used.
+        // Round to the nearest level and a tie to the even one. Rounding ties
+        // up would move every word away from zero by half a word on average,
+        // which raises the row noise more than a bright pulse. The chosen
+        // exponent keeps a >> (s - 1) below 63, so six bits hold every level
+        // that is used.
         shift = SHIFT_W'(scale_s1_q) + SHIFT_W'(exp_s1_q[w]) - 1'b1;
+        half_level = LEVEL_W'(mag_s1_q[w] >> (shift - 1'b1));
+        below_half = mag_s1_q[w] & ((MAG_W'(1) << (shift - 1'b1)) - 1'b1);
+        round_up = half_level[0] && (below_half != '0 || half_level[1]);
         if (shift == '0) begin
           level = LEVEL_W'(mag_s1_q[w]);
         end else begin
-          level = (LEVEL_W'(mag_s1_q[w] >> (shift - 1'b1)) + 1'b1) >> 1;
+          level = (half_level >> 1) + LEVEL_W'(round_up);
         end
         if (sat_s1_q[w]) begin
           exp_code = EXP_SAT;

@@ -120,6 +120,8 @@ def encode(y, g):
     for e in range(1, 8):
         sh = g + e - 1
         q = (mag + ((1 << sh) >> 1)) >> sh
+        tie = (mag & ((1 << sh) - 1)) == ((1 << sh) >> 1)
+        q = np.where(tie & (sh > 0), q & ~1, q)
         take = ~done & (q < 32)
         exp[take] = e
         q_sel[take] = q[take]

@@ -283,6 +283,23 @@ def test_code_steps():
     assert ref.decode(0xFF, 2) == -1984 * 4
 
 
+def test_code_unbiased():
+    for g in (1, 2, 3):
+        for e in (1, 3):
+            # Cover whole periods of the level step at exponent e
+            step = 2**(g + e)
+            low = (16 << (g + e - 1)) if e > 1 else 0
+            values = np.arange(low, low + 4 * step)
+            values = values[np.abs(values) < 2016 * 2**g]
+            values = np.concatenate([values, -values])
+            byte, _ = ref.encode(values, g)
+            error = ref.decode(byte, g) - values
+            print(f"code scale {g}, exponent {e}: mean error {error.mean():.4f}, "
+                  f"mean error away from zero {(error * np.sign(values)).mean():.4f}")
+            assert error.sum() == 0
+            assert (error * np.sign(values)).sum() == 0
+
+
 # Documentation figures
 
 

@@ -14,8 +14,11 @@ uint8_t encode(int32_t word, uint32_t code_scale) {
   uint32_t exponent = kCodeExpMax;
   uint32_t mantissa = 15;
   for (uint32_t e = 1; e <= kCodeExpMax; ++e) {
+    // Round a tie to the even level. Rounding ties up would move every word
+    // away from zero by half a word on average, which raises the row noise
+    // more than a bright pulse.
     const uint32_t shift = code_scale + e - 1;
-    const uint64_t round = shift ? (uint64_t{1} << (shift - 1)) : 0;
+    const uint64_t round = shift ? (uint64_t{1} << (shift - 1)) - 1 + ((magnitude >> shift) & 1) : 0;
     const uint64_t q = (magnitude + round) >> shift;
     if (q < 32) {
       exponent = (e == 1 && q < 16) ? 0 : e;
