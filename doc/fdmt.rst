@@ -235,14 +235,31 @@ Codes 0 to 31 are linear with a step of ``2^G``. Above that, each exponent
 doubles the step, so the relative step is at most 2/34, about 5.9%. The largest
 magnitude is 1,984 code LSB, or about 660 times the noise at 3 code LSB.
 
-Encoding rounds the magnitude ``a = |y|`` to the nearest level, rounding a
-tie up. For ``e = 1 .. 7`` in turn it forms ``q(e) = (a + 2^(G+e-2)) >> (G+e-1)``
-(no rounding term when ``G+e-1 = 0``) and stops at the first ``e`` with
-``q(e) < 32``. If that is ``e = 1`` and ``q(1) < 16``, the code is ``e = 0,
-m = q(1)``. Otherwise it is ``e, m = q(e) - 16``. When no ``e`` up to 7
+Encoding rounds the magnitude ``a = |y|`` to the nearest level, and a tie to
+the even level. For ``e = 1 .. 7`` in turn it forms, with ``k = G+e-1``::
+
+    q(e) = (a + 2^(k-1) - 1 + ((a >> k) & 1)) >> k    if k >= 1
+    q(e) = a                                           if k = 0
+
+and stops at the first ``e`` with ``q(e) < 32``. If that is ``e = 1`` and
+``q(1) < 16``, the code is ``e = 0, m = q(1)``. Otherwise it is ``e, m = q(e) - 16``. When no ``e`` up to 7
 qualifies, that is for ``a >= 2016 * 2^G``, the code saturates at ``e = 7,
 m = 15``. The sign bit is set when ``y`` is negative and the magnitude code is
 not zero.
+
+Ties must not be rounded up. A word is an integer, so with ``k >= 1`` one
+magnitude in ``2^k`` is a tie, and rounding each of them up moves the stored
+word away from zero by half a word on average, whatever the code scale. Every
+coded node then adds a term that follows the sign of its noise but hardly
+grows with a bright pulse, so it costs S/N several times over what the
+rounding itself costs. Rounded to even, the code error has no bias and is
+close to uniform over one step, with a variance of ``2^(2G)/12`` in the
+iteration's word. Iteration ``i`` codes half of the terms of a row, so it
+raises the noise variance of the row by a share of about ``1/(24*c(i)^2)``,
+where ``c(i)`` is its code sigma. With the code sigma near 3, the six
+off-chip iterations of pass 0 (full configuration) add about 2.7 % to the
+variance, or 1.3 % of S/N. The loss budget in *Verification*, section Loss
+budget, gives the figures that the survey measures.
 
 Noise and pulses up to several hundred sigma stay below saturation. Only a
 track that is full scale over much of its length, such as saturated broadband
@@ -303,8 +320,9 @@ Both are zero up to the last on-chip iteration.
 
 The reference FDMT confirms the bounds. With noise at the normalized level it
 keeps every code in the linear range, and its largest error stays within the
-linear bound. In the test runs the largest error was 12 (small, pass 0, every
-row), so that bound is tight, and 158 (full, pass 0, 43 sampled rows). A pulse
+linear bound. In the runs of ``python3 -m pytest dv/ref`` (the ``fdmt_ref``
+group of ``make test``) the largest error was 12 (small, pass 0, every
+row), so that bound is tight, and 159 (full, pass 0, 43 sampled rows). A pulse
 of S/N about 200 at delay 1,500 (full, pass 0) gave a largest error of 428,
 against 2,752 from the stored codes and 2,912 from exact sums. With full-scale
 random input in the small configuration, the error stays within the formula,
