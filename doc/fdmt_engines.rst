@@ -516,8 +516,11 @@ Stage      Work
 The encoder (``mfrb_fdmt_off_code``) first registers its 64 words, because
 the rows of the input stream reach it straight from the input port. The second
 stage compares the magnitude with the seven level limits ``63 << (G + e - 2)``
-at once and takes the first exponent that fits. The third stage rounds the
-magnitude at that exponent and forms the byte.
+at once and takes the first exponent that fits. The limits hold for the tie
+rule too, because a magnitude of exactly 31.5 or 15.5 levels rounds to the
+even level 32 or 16 either way. The third stage rounds the magnitude at that
+exponent, adding one to the truncated level when the half bit is set and
+either a lower bit or the level's own low bit is set, and forms the byte.
 
 Ring writes
 ^^^^^^^^^^^
