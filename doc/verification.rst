@@ -1144,13 +1144,36 @@ track stages, which leaves its records unchanged.
      - 1,705 (85.2 %)
      - 1,943 (97.2 %)
      - 855 of 1,006 (0.908), 513 of 532 (0.921), 337 of 462 (0.845)
+   * - clear, current rule, parts 0 to 2 of the row above
+     - reset
+     - 504
+     - 464 (92.1 %)
+     - 495 (98.2 %)
+     - 224 of 256 (0.909), 124 of 128 (0.932), 116 of 120 (0.924)
+   * - clear, current rule, ring ties to even, parts 0 to 2
+     - reset
+     - 504
+     - 483 (95.8 %)
+     - 497 (98.6 %)
+     - 237 of 256 (0.948), 127 of 128 (0.975), 119 of 120 (0.973)
 
-The clear sky of 2,000 pulses misses the target, at 90.5 %. The 95.0 % of
+The surveys of 2,000 pulses ran with the earlier tie rule of the ring code,
+which rounded a tie up in magnitude (*FDMT formulation*, section Companded
+ring code). The clear sky of 2,000 pulses misses the target, at 90.5 %. The 95.0 % of
 the 40-pulse run lay within its sampling error (about 4.6 %) of this figure. Pass 0 limits the score. Its pulses of one or
 two samples reach 80 % of the ideal in 154 of 223 cases, and they lose most at the FDMT
 tracks (budget below). Wide pulses at low DM lose most at zero-DM. Every run
 writes its misses to ``STEM_misses.csv``, with the beam, pass, true trial,
 width, ideal and reported S/N of each.
+
+With ties rounded to even, parts 0 to 2 of the clear sky (504 pulses, run
+with the same command and ``--part=K/12`` for K from 0 to 2, scored with
+``python3 dv/fidelity/merge_survey.py STEM --parts=12 --first=3``) reach
+95.8 %, against 92.1 % for the same pulses with the earlier tie rule. The
+other nine parts have not been rerun, so no score of the whole survey exists
+for the current code. Parts 0 to 2 scored 1.6 points above the whole survey
+with the earlier rule, so they do not show that the whole survey meets the
+target.
 
 The dense sky of the current rule also stays below the target. Its pass-2
 pulses fall furthest behind, because the survey places them last and back to
@@ -1227,9 +1250,9 @@ noise stretch can hold another pulse.
 The clear-sky run of 2,000 pulses above gives the budget below
 (``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12``
 for K from 0 to 11, then ``python3 dv/fidelity/merge_survey.py`` with
-``--parts=12``). Each figure is the S/N after the stage over the ideal, as
-median and 5th percentile. In every part the recomputed tracks equalled the
-chain's rows at every sample.
+``--parts=12``), with the earlier tie rule of the ring code. Each figure is
+the S/N after the stage over the ideal, as median and 5th percentile. In every
+part the recomputed tracks equalled the chain's rows at every sample.
 
 .. list-table::
    :header-rows: 1
@@ -1281,10 +1304,11 @@ about 2 % at the median of pass 0 and takes its 5th percentile from 0.849 to
 take it into account). Decimation costs 1 to 2 % in passes 1 and 2. The FDMT
 tracks are the largest step in pass 0 (5 % at the median, 11 % for pulses of
 one or two samples) and cost about 1.5 % in passes 1 and 2. The intermediate
-rounding costs nothing measurable. The companded off-chip code costs 4 to 5 %
-at the median of every pass (3 to 6 % by width), so it is the largest loss
-that every pulse pays. The width grid costs under 1 %. The trial stage reads
-up to 2 % above the width grid. It takes the best detection over every trial
+rounding costs nothing measurable. With the earlier tie rule the companded
+off-chip code costs 4 to 5 % at the median of every pass (3 to 6 % by width),
+so it is the largest loss that every pulse pays. The rounding of ties up in
+magnitude causes most of it (second table below). The width grid costs under
+1 %. The trial stage reads up to 2 % above the width grid. It takes the best detection over every trial
 and width near the pulse and measures the noise by the row scale instead of
 the noise stretch, and the run does not separate the two. Peak and cluster
 choice cost nothing on the clear sky.
@@ -1294,6 +1318,62 @@ front end before zero-DM, 15 at decimation, 6 at the trial stage and 1 at
 the companded code. By width, 79 are one or two samples wide, 51 three to
 eight and 61 wider. Pass-0 pulses of one or two samples reach 80 % in 154 of
 223 cases, against 697 of 783 for the wider pass-0 pulses.
+
+The table below compares the two tie rules on parts 0 to 2 of the clear sky
+(504 pulses), run as above with ``--part=K/12`` for K from 0 to 2. The
+stages before the code are the same in both runs, and in every part the
+recomputed tracks equalled the chain's rows at every sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage and tie rule
+     - Pass 0 (256 pulses)
+     - Pass 1 (128 pulses)
+     - Pass 2 (120 pulses)
+   * - rounding, both rules
+     - 0.928, 0.714
+     - 0.964, 0.834
+     - 0.986, 0.822
+   * - FDMT rows, ties up
+     - 0.889, 0.678
+     - 0.921, 0.787
+     - 0.935, 0.791
+   * - FDMT rows, ties to even
+     - 0.922, 0.697
+     - 0.956, 0.830
+     - 0.973, 0.827
+   * - width grid, ties up
+     - 0.883, 0.689
+     - 0.918, 0.783
+     - 0.932, 0.782
+   * - width grid, ties to even
+     - 0.917, 0.714
+     - 0.956, 0.827
+     - 0.979, 0.811
+   * - trial, ties up
+     - 0.909, 0.743
+     - 0.932, 0.827
+     - 0.924, 0.812
+   * - trial, ties to even
+     - 0.948, 0.783
+     - 0.975, 0.878
+     - 0.973, 0.857
+   * - reported, ties up
+     - 0.909, 0.743
+     - 0.932, 0.827
+     - 0.924, 0.812
+   * - reported, ties to even
+     - 0.948, 0.783
+     - 0.975, 0.878
+     - 0.973, 0.857
+
+With ties rounded to even, the code costs 0.6 %, 0.8 % and 1.3 % at the
+median of passes 0, 1 and 2, close to the 1.3 % that the code noise gives in
+theory for pass 0 (*FDMT formulation*, section Companded ring code), against
+3.9 %, 4.3 % and 5.1 % with ties rounded up. Pass-0 pulses of one or two
+samples reach 80 % of the ideal in 48 of 60 cases, against 39 of 60 with ties
+rounded up. They still lose most at the FDMT tracks.
 
 Row scale with pulses
 ~~~~~~~~~~~~~~~~~~~~~
