@@ -1144,18 +1144,18 @@ track stages, which leaves its records unchanged.
      - 1,705 (85.2 %)
      - 1,943 (97.2 %)
      - 855 of 1,006 (0.908), 513 of 532 (0.921), 337 of 462 (0.845)
-   * - clear, current rule, parts 0 to 2 of the row above
+   * - clear, current rule, parts 0 to 5 of the row above
      - reset
-     - 504
-     - 464 (92.1 %)
-     - 495 (98.2 %)
-     - 224 of 256 (0.909), 124 of 128 (0.932), 116 of 120 (0.924)
-   * - clear, current rule, ring ties to even, parts 0 to 2
+     - 1,008
+     - 912 (90.5 %)
+     - 986 (97.8 %)
+     - 430 of 508 (0.908), 250 of 257 (0.926), 232 of 243 (0.920)
+   * - clear, current rule, ring ties to even, parts 0 to 5
      - reset
-     - 504
-     - 483 (95.8 %)
-     - 497 (98.6 %)
-     - 237 of 256 (0.948), 127 of 128 (0.975), 119 of 120 (0.973)
+     - 1,008
+     - 956 (94.8 %)
+     - 990 (98.2 %)
+     - 462 of 508 (0.943), 255 of 257 (0.971), 239 of 243 (0.967)
 
 The surveys of 2,000 pulses ran with the earlier tie rule of the ring code,
 which rounded a tie up in magnitude (*FDMT formulation*, section Companded
@@ -1166,14 +1166,16 @@ tracks (budget below). Wide pulses at low DM lose most at zero-DM. Every run
 writes its misses to ``STEM_misses.csv``, with the beam, pass, true trial,
 width, ideal and reported S/N of each.
 
-With ties rounded to even, parts 0 to 2 of the clear sky (504 pulses, run
-with the same command and ``--part=K/12`` for K from 0 to 2, scored with
-``python3 dv/fidelity/merge_survey.py STEM --parts=12 --first=3``) reach
-95.8 %, against 92.1 % for the same pulses with the earlier tie rule. The
-other nine parts have not been rerun, so no score of the whole survey exists
-for the current code. Parts 0 to 2 scored 1.6 points above the whole survey
-with the earlier rule, so they do not show that the whole survey meets the
-target.
+With ties rounded to even, parts 0 to 5 of the clear sky (1,008 pulses, run
+with the same command and ``--part=K/12`` for K from 0 to 5, scored with
+``python3 dv/fidelity/merge_survey.py STEM --parts=12 --first=6``) reach
+94.8 %, against 90.5 % for the same pulses with the earlier tie rule, still
+short of the target. The other six parts have not been rerun, so no score of
+the whole survey exists for the current code. With the earlier rule these
+six parts scored the same 90.5 % as the whole survey. Of the 52 misses, 27
+lose most at the FDMT tracks, 15 at zero-DM, 4 at decimation, 3 in the front
+end before zero-DM and 3 at the trial stage, and 24 are one or two samples
+wide.
 
 The dense sky of the current rule also stays below the target. Its pass-2
 pulses fall furthest behind, because the survey places them last and back to
@@ -1319,8 +1321,8 @@ the companded code. By width, 79 are one or two samples wide, 51 three to
 eight and 61 wider. Pass-0 pulses of one or two samples reach 80 % in 154 of
 223 cases, against 697 of 783 for the wider pass-0 pulses.
 
-The table below compares the two tie rules on parts 0 to 2 of the clear sky
-(504 pulses), run as above with ``--part=K/12`` for K from 0 to 2. The
+The table below compares the two tie rules on parts 0 to 5 of the clear sky
+(1,008 pulses), run as above with ``--part=K/12`` for K from 0 to 5. The
 stages before the code are the same in both runs, and in every part the
 recomputed tracks equalled the chain's rows at every sample.
 
@@ -1328,52 +1330,52 @@ recomputed tracks equalled the chain's rows at every sample.
    :header-rows: 1
 
    * - Stage and tie rule
-     - Pass 0 (256 pulses)
-     - Pass 1 (128 pulses)
-     - Pass 2 (120 pulses)
+     - Pass 0 (508 pulses)
+     - Pass 1 (257 pulses)
+     - Pass 2 (243 pulses)
    * - rounding, both rules
-     - 0.928, 0.714
-     - 0.964, 0.834
-     - 0.986, 0.822
+     - 0.926, 0.693
+     - 0.964, 0.827
+     - 0.966, 0.823
    * - FDMT rows, ties up
-     - 0.889, 0.678
-     - 0.921, 0.787
-     - 0.935, 0.791
+     - 0.890, 0.661
+     - 0.918, 0.778
+     - 0.922, 0.778
    * - FDMT rows, ties to even
-     - 0.922, 0.697
-     - 0.956, 0.830
-     - 0.973, 0.827
+     - 0.921, 0.690
+     - 0.954, 0.821
+     - 0.955, 0.815
    * - width grid, ties up
-     - 0.883, 0.689
-     - 0.918, 0.783
-     - 0.932, 0.782
+     - 0.883, 0.665
+     - 0.915, 0.778
+     - 0.919, 0.777
    * - width grid, ties to even
-     - 0.917, 0.714
-     - 0.956, 0.827
-     - 0.979, 0.811
+     - 0.915, 0.683
+     - 0.953, 0.817
+     - 0.955, 0.812
    * - trial, ties up
-     - 0.909, 0.743
-     - 0.932, 0.827
-     - 0.924, 0.812
+     - 0.908, 0.713
+     - 0.926, 0.827
+     - 0.920, 0.809
    * - trial, ties to even
-     - 0.948, 0.783
-     - 0.975, 0.878
-     - 0.973, 0.857
+     - 0.943, 0.742
+     - 0.971, 0.859
+     - 0.967, 0.841
    * - reported, ties up
-     - 0.909, 0.743
-     - 0.932, 0.827
-     - 0.924, 0.812
+     - 0.908, 0.713
+     - 0.926, 0.827
+     - 0.920, 0.809
    * - reported, ties to even
-     - 0.948, 0.783
-     - 0.975, 0.878
-     - 0.973, 0.857
+     - 0.943, 0.742
+     - 0.971, 0.859
+     - 0.967, 0.841
 
-With ties rounded to even, the code costs 0.6 %, 0.8 % and 1.3 % at the
+With ties rounded to even, the code costs 0.5 %, 1.0 % and 1.1 % at the
 median of passes 0, 1 and 2, close to the 1.3 % that the code noise gives in
 theory for pass 0 (*FDMT formulation*, section Companded ring code), against
-3.9 %, 4.3 % and 5.1 % with ties rounded up. Pass-0 pulses of one or two
-samples reach 80 % of the ideal in 48 of 60 cases, against 39 of 60 with ties
-rounded up. They still lose most at the FDMT tracks.
+3.6 %, 4.6 % and 4.4 % with ties rounded up. Pass-0 pulses of one or two
+samples reach 80 % of the ideal in 97 of 120 cases, against 82 of 120 with
+ties rounded up. They still lose most at the FDMT tracks.
 
 Row scale with pulses
 ~~~~~~~~~~~~~~~~~~~~~
