@@ -1172,10 +1172,8 @@ with the same command and ``--part=K/12`` for K from 0 to 5, scored with
 94.8 %, against 90.5 % for the same pulses with the earlier tie rule, still
 short of the target. The other six parts have not been rerun, so no score of
 the whole survey exists for the current code. With the earlier rule these
-six parts scored the same 90.5 % as the whole survey. Of the 52 misses, 27
-lose most at the FDMT tracks, 15 at zero-DM, 4 at decimation, 3 in the front
-end before zero-DM and 3 at the trial stage, and 24 are one or two samples
-wide.
+six parts scored the same 90.5 % as the whole survey. Of the 52 misses in
+``STEM_misses.csv``, 24 are one or two samples wide.
 
 The dense sky of the current rule also stays below the target. Its pass-2
 pulses fall furthest behind, because the survey places them last and back to
