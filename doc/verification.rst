@@ -1144,13 +1144,36 @@ track stages, which leaves its records unchanged.
      - 1,705 (85.2 %)
      - 1,943 (97.2 %)
      - 855 of 1,006 (0.908), 513 of 532 (0.921), 337 of 462 (0.845)
+   * - clear, current rule, parts 0 to 5 of the row above
+     - reset
+     - 1,008
+     - 912 (90.5 %)
+     - 986 (97.8 %)
+     - 430 of 508 (0.908), 250 of 257 (0.926), 232 of 243 (0.920)
+   * - clear, current rule, ring ties to even, parts 0 to 5
+     - reset
+     - 1,008
+     - 956 (94.8 %)
+     - 990 (98.2 %)
+     - 462 of 508 (0.943), 255 of 257 (0.971), 239 of 243 (0.967)
 
-The clear sky of 2,000 pulses misses the target, at 90.5 %. The 95.0 % of
+The surveys of 2,000 pulses ran with the earlier tie rule of the ring code,
+which rounded a tie up in magnitude (*FDMT formulation*, section Companded
+ring code). The clear sky of 2,000 pulses misses the target, at 90.5 %. The 95.0 % of
 the 40-pulse run lay within its sampling error (about 4.6 %) of this figure. Pass 0 limits the score. Its pulses of one or
 two samples reach 80 % of the ideal in 154 of 223 cases, and they lose most at the FDMT
 tracks (budget below). Wide pulses at low DM lose most at zero-DM. Every run
 writes its misses to ``STEM_misses.csv``, with the beam, pass, true trial,
 width, ideal and reported S/N of each.
+
+With ties rounded to even, parts 0 to 5 of the clear sky (1,008 pulses, run
+with the same command and ``--part=K/12`` for K from 0 to 5, scored with
+``python3 dv/fidelity/merge_survey.py STEM --parts=12 --first=6``) reach
+94.8 %, against 90.5 % for the same pulses with the earlier tie rule, still
+short of the target. The other six parts have not been rerun, so no score of
+the whole survey exists for the current code. With the earlier rule these
+six parts scored the same 90.5 % as the whole survey. Of the 52 misses in
+``STEM_misses.csv``, 24 are one or two samples wide.
 
 The dense sky of the current rule also stays below the target. Its pass-2
 pulses fall furthest behind, because the survey places them last and back to
@@ -1227,9 +1250,9 @@ noise stretch can hold another pulse.
 The clear-sky run of 2,000 pulses above gives the budget below
 (``bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12``
 for K from 0 to 11, then ``python3 dv/fidelity/merge_survey.py`` with
-``--parts=12``). Each figure is the S/N after the stage over the ideal, as
-median and 5th percentile. In every part the recomputed tracks equalled the
-chain's rows at every sample.
+``--parts=12``), with the earlier tie rule of the ring code. Each figure is
+the S/N after the stage over the ideal, as median and 5th percentile. In every
+part the recomputed tracks equalled the chain's rows at every sample.
 
 .. list-table::
    :header-rows: 1
@@ -1281,10 +1304,11 @@ about 2 % at the median of pass 0 and takes its 5th percentile from 0.849 to
 take it into account). Decimation costs 1 to 2 % in passes 1 and 2. The FDMT
 tracks are the largest step in pass 0 (5 % at the median, 11 % for pulses of
 one or two samples) and cost about 1.5 % in passes 1 and 2. The intermediate
-rounding costs nothing measurable. The companded off-chip code costs 4 to 5 %
-at the median of every pass (3 to 6 % by width), so it is the largest loss
-that every pulse pays. The width grid costs under 1 %. The trial stage reads
-up to 2 % above the width grid. It takes the best detection over every trial
+rounding costs nothing measurable. With the earlier tie rule the companded
+off-chip code costs 4 to 5 % at the median of every pass (3 to 6 % by width),
+so it is the largest loss that every pulse pays. The rounding of ties up in
+magnitude causes most of it (second table below). The width grid costs under
+1 %. The trial stage reads up to 2 % above the width grid. It takes the best detection over every trial
 and width near the pulse and measures the noise by the row scale instead of
 the noise stretch, and the run does not separate the two. Peak and cluster
 choice cost nothing on the clear sky.
@@ -1294,6 +1318,62 @@ front end before zero-DM, 15 at decimation, 6 at the trial stage and 1 at
 the companded code. By width, 79 are one or two samples wide, 51 three to
 eight and 61 wider. Pass-0 pulses of one or two samples reach 80 % in 154 of
 223 cases, against 697 of 783 for the wider pass-0 pulses.
+
+The table below compares the two tie rules on parts 0 to 5 of the clear sky
+(1,008 pulses), run as above with ``--part=K/12`` for K from 0 to 5. The
+stages before the code are the same in both runs, and in every part the
+recomputed tracks equalled the chain's rows at every sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage and tie rule
+     - Pass 0 (508 pulses)
+     - Pass 1 (257 pulses)
+     - Pass 2 (243 pulses)
+   * - rounding, both rules
+     - 0.926, 0.693
+     - 0.964, 0.827
+     - 0.966, 0.823
+   * - FDMT rows, ties up
+     - 0.890, 0.661
+     - 0.918, 0.778
+     - 0.922, 0.778
+   * - FDMT rows, ties to even
+     - 0.921, 0.690
+     - 0.954, 0.821
+     - 0.955, 0.815
+   * - width grid, ties up
+     - 0.883, 0.665
+     - 0.915, 0.778
+     - 0.919, 0.777
+   * - width grid, ties to even
+     - 0.915, 0.683
+     - 0.953, 0.817
+     - 0.955, 0.812
+   * - trial, ties up
+     - 0.908, 0.713
+     - 0.926, 0.827
+     - 0.920, 0.809
+   * - trial, ties to even
+     - 0.943, 0.742
+     - 0.971, 0.859
+     - 0.967, 0.841
+   * - reported, ties up
+     - 0.908, 0.713
+     - 0.926, 0.827
+     - 0.920, 0.809
+   * - reported, ties to even
+     - 0.943, 0.742
+     - 0.971, 0.859
+     - 0.967, 0.841
+
+With ties rounded to even, the code costs 0.5 %, 1.0 % and 1.1 % at the
+median of passes 0, 1 and 2, close to the 1.3 % that the code noise gives in
+theory for pass 0 (*FDMT formulation*, section Companded ring code), against
+3.6 %, 4.6 % and 4.4 % with ties rounded up. Pass-0 pulses of one or two
+samples reach 80 % of the ideal in 97 of 120 cases, against 82 of 120 with
+ties rounded up. They still lose most at the FDMT tracks.
 
 Row scale with pulses
 ~~~~~~~~~~~~~~~~~~~~~
