@@ -506,7 +506,6 @@ as well.
    fdmt off-chip    iteration buffers          4 x 1,056 x 512  2,162,688   264.0    tables
    fdmt off-chip    prefetch tiles             6 x 256 x 256    393,216     48.0     RTL
    fdmt off-chip    prefetch pair tables       2 x 256 x 25     12,800      1.6      RTL
-   fdmt off-chip    prefetch record queue      1 x 4 x 2,061    8,244       1.0      RTL
    fdmt off-chip    lag-0 queue                1 x 1,024 x 512  524,288     64.0     RTL
    fdmt off-chip    write queue                1 x 64 x 541     34,624      4.2      RTL
    fdmt off-chip    output queue               1 x 16 x 1,053   16,848      2.1      RTL
@@ -532,7 +531,7 @@ as well.
    candidate queue  trigger FIFO               1 x 16 x 192     3,072       0.4      RTL
    cut-out          request queue              1 x 256 x 127    32,512      4.0      RTL
    cut-out          copy buffer                1 x 32 x 512     16,384      2.0      RTL
-   total                                                        33,646,744  4,107.3
+   total                                                        33,638,500  4,106.3
    ===============  =========================  ===============  ==========  =======  ======
 
 The FDMT history holds 2.05 MiB of words in 2.25 MiB of macros, inside the

@@ -510,8 +510,9 @@ module mfrb_fdmt_off
   end
 
   mfrb_fdmt_off_fifo #(
-    .WIDTH($bits(out_entry_t)),
-    .DEPTH(OUT_DEPTH)
+    .WIDTH    ($bits(out_entry_t)),
+    .DEPTH    (OUT_DEPTH),
+    .PIPELINED(1'b1)
   ) u_out_fifo (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -3,6 +3,7 @@
 module mfrb_fdmt_off_fifo #(
   parameter  int unsigned WIDTH       = 8,
   parameter  int unsigned DEPTH       = 64,
+  parameter  bit          PIPELINED   = 1'b0,
   localparam int unsigned LEVEL_WIDTH = $clog2(DEPTH + 1)
 ) (
   input  logic                   clk,
@@ -17,113 +18,142 @@ module mfrb_fdmt_off_fifo #(
   output logic [LEVEL_WIDTH-1:0] level
 );
 
-  // The RAM feeds a three-entry flop stage, which covers the read latency at
-  // one pop a cycle while the read decision uses registered counts only.
+  // The RAM feeds a flop stage of two entries more than its read latency,
+  // which keeps one pop a cycle while the read decision uses registered counts
+  // only. A FIFO no deeper than that stage keeps its entries in the stage and
+  // has no RAM.
 
-  localparam int unsigned STAGE_DEPTH = 3;
-  localparam int unsigned STAGE_W = 2;
-  localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam logic [ADDR_WIDTH-1:0] ADDR_LAST = ADDR_WIDTH'(DEPTH - 1);
-  localparam logic [STAGE_W-1:0] STAGE_LAST = STAGE_W'(STAGE_DEPTH - 1);
+  localparam int unsigned READ_LATENCY = PIPELINED ? 4 : 1;
+  localparam int unsigned STAGE_LIMIT = READ_LATENCY + 2;
+  localparam bit USE_RAM = DEPTH > STAGE_LIMIT;
+  localparam int unsigned STAGE_DEPTH = USE_RAM ? STAGE_LIMIT : DEPTH;
+  localparam int unsigned STAGE_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned HEAD_W = (STAGE_DEPTH > 1) ? $clog2(STAGE_DEPTH) : 1;
+  localparam logic [HEAD_W-1:0] HEAD_LAST = HEAD_W'(STAGE_DEPTH - 1);
   localparam logic [STAGE_W-1:0] STAGE_FULL = STAGE_W'(STAGE_DEPTH);
 
   logic                              push;
   logic                              pop;
-  logic                              ram_empty;
-  logic [    STAGE_W-1:0]            claimed;
-  logic                              bypass;
-  logic                              ram_write;
-  logic                              ram_read;
-  logic [      WIDTH-1:0]            ram_rdata;
   logic                              stage_push;
   logic [      WIDTH-1:0]            stage_in;
-  logic [    STAGE_W-1:0]            stage_tail;
+  logic [     HEAD_W-1:0]            stage_tail;
   logic [LEVEL_WIDTH-1:0]            level_next;
 
-  logic [ ADDR_WIDTH-1:0]            write_ptr_q;
-  logic [ ADDR_WIDTH-1:0]            read_ptr_q;
-  logic [LEVEL_WIDTH-1:0]            ram_count_q;
-  logic                              read_pending_q;
   logic [STAGE_DEPTH-1:0][WIDTH-1:0] stage_q;
-  logic [    STAGE_W-1:0]            stage_head_q;
+  logic [     HEAD_W-1:0]            stage_head_q;
   logic [    STAGE_W-1:0]            stage_count_q;
   logic [LEVEL_WIDTH-1:0]            level_q;
   logic                              in_ready_q;
 
   // Decode the handshakes
   assign push = in_valid && in_ready_q;
-  assign pop = out_valid && out_ready;
+  assign pop  = out_valid && out_ready;
 
-  // Choose between bypass, RAM write and RAM read
-  assign ram_empty = ram_count_q == '0;
-  assign claimed = stage_count_q + STAGE_W'(read_pending_q);
-  assign bypass = push && ram_empty && !read_pending_q && (claimed != STAGE_FULL);
-  assign ram_write = push && !bypass;
-  assign ram_read = !ram_empty && (claimed != STAGE_FULL);
+  if (USE_RAM) begin : g_ram
+    localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam logic [ADDR_WIDTH-1:0] ADDR_LAST = ADDR_WIDTH'(DEPTH - 1);
 
-  // Advance the RAM pointers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_ptr_q <= '0;
-    end else if (clear) begin
-      write_ptr_q <= '0;
-    end else if (ram_write) begin
-      write_ptr_q <= (write_ptr_q == ADDR_LAST) ? '0 : write_ptr_q + 1'b1;
+    logic                    ram_empty;
+    logic [     STAGE_W-1:0] in_flight;
+    logic [     STAGE_W-1:0] claimed;
+    logic                    bypass;
+    logic                    ram_write;
+    logic                    ram_read;
+    logic [       WIDTH-1:0] ram_rdata;
+
+    logic [  ADDR_WIDTH-1:0] write_ptr_q;
+    logic [  ADDR_WIDTH-1:0] read_ptr_q;
+    logic [ LEVEL_WIDTH-1:0] ram_count_q;
+    logic [READ_LATENCY-1:0] read_pending_q;
+
+    // Count stage entries present or on their way
+    always_comb begin
+      in_flight = '0;
+      for (int stage = 0; stage < READ_LATENCY; stage++) begin
+        in_flight += STAGE_W'(read_pending_q[stage]);
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_ptr_q <= '0;
-    end else if (clear) begin
-      read_ptr_q <= '0;
-    end else if (ram_read) begin
-      read_ptr_q <= (read_ptr_q == ADDR_LAST) ? '0 : read_ptr_q + 1'b1;
+    assign claimed = stage_count_q + in_flight;
+
+    // Choose between bypass, RAM write and RAM read
+    assign ram_empty = ram_count_q == '0;
+    assign bypass = push && ram_empty && (read_pending_q == '0) && (claimed != STAGE_FULL);
+    assign ram_write = push && !bypass;
+    assign ram_read = !ram_empty && (claimed != STAGE_FULL);
+
+    // Advance the RAM pointers
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_ptr_q <= '0;
+      end else if (clear) begin
+        write_ptr_q <= '0;
+      end else if (ram_write) begin
+        write_ptr_q <= (write_ptr_q == ADDR_LAST) ? '0 : write_ptr_q + 1'b1;
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_count_q <= '0;
-    end else if (clear) begin
-      ram_count_q <= '0;
-    end else if (ram_write != ram_read) begin
-      ram_count_q <= ram_write ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_ptr_q <= '0;
+      end else if (clear) begin
+        read_ptr_q <= '0;
+      end else if (ram_read) begin
+        read_ptr_q <= (read_ptr_q == ADDR_LAST) ? '0 : read_ptr_q + 1'b1;
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_pending_q <= 1'b0;
-    end else if (clear) begin
-      read_pending_q <= 1'b0;
-    end else if (ram_read || read_pending_q) begin
-      read_pending_q <= ram_read;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ram_count_q <= '0;
+      end else if (clear) begin
+        ram_count_q <= '0;
+      end else if (ram_write != ram_read) begin
+        ram_count_q <= ram_write ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
+      end
     end
-  end
 
-  // Store the entries
-  mfrb_ram_1r1w #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
-  ) u_ram (
-    .clk  (clk),
-    .re   (ram_read),
-    .raddr(read_ptr_q),
-    .rdata(ram_rdata),
-    .we   (ram_write),
-    .waddr(write_ptr_q),
-    .wdata(in_data)
-  );
+    // Follow each read to its data
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_pending_q <= '0;
+      end else if (clear) begin
+        read_pending_q <= '0;
+      end else if (ram_read || (read_pending_q != '0)) begin
+        read_pending_q <= READ_LATENCY'({read_pending_q, ram_read});
+      end
+    end
+
+    // Store the entries
+    // The pointers meet only when the RAM is empty or full, so a read and a
+    // write never share an address.
+    mfrb_ram_1r1w #(
+      .DEPTH    (DEPTH),
+      .WIDTH    (WIDTH),
+      .PIPELINED(PIPELINED)
+    ) u_ram (
+      .clk  (clk),
+      .re   (ram_read),
+      .raddr(read_ptr_q),
+      .rdata(ram_rdata),
+      .we   (ram_write),
+      .waddr(write_ptr_q),
+      .wdata(in_data)
+    );
+
+    assign stage_push = read_pending_q[READ_LATENCY-1] || bypass;
+    assign stage_in   = read_pending_q[READ_LATENCY-1] ? ram_rdata : in_data;
+  end else begin : g_stage_only
+    assign stage_push = push;
+    assign stage_in   = in_data;
+  end
 
   // Fill the output stage
-  assign stage_push = read_pending_q || bypass;
-  assign stage_in   = read_pending_q ? ram_rdata : in_data;
   always_comb begin
-    logic [STAGE_W:0] sum;
+    logic [HEAD_W:0] sum;
 
-    sum = {1'b0, stage_head_q} + {1'b0, stage_count_q};
-    stage_tail = (sum > {1'b0, STAGE_LAST}) ? STAGE_W'(sum - {1'b0, STAGE_FULL}) : STAGE_W'(sum);
+    sum = {1'b0, stage_head_q} + (HEAD_W + 1)'(stage_count_q);
+    stage_tail = (sum > {1'b0, HEAD_LAST}) ? HEAD_W'(sum - (HEAD_W + 1)'(STAGE_DEPTH)) : HEAD_W'(sum);
   end
 
   always_ff @(posedge clk) begin
@@ -138,7 +168,7 @@ module mfrb_fdmt_off_fifo #(
     end else if (clear) begin
       stage_head_q <= '0;
     end else if (pop) begin
-      stage_head_q <= (stage_head_q == STAGE_LAST) ? '0 : stage_head_q + 1'b1;
+      stage_head_q <= (stage_head_q == HEAD_LAST) ? '0 : stage_head_q + 1'b1;
     end
   end
 

@@ -234,9 +234,12 @@ module mfrb_fdmt_off_prefetch
   assign data_unused = mm_off_rd_data.err || mm_off_rd_data.last || run_valid || rec_ready_in ||
       data_info.last || (|load_info_q.final_lag);
 
+  // On the pipelined read the output stage holds six entries, more than the
+  // queue, so the queue sits in flops and has no RAM.
   mfrb_fdmt_off_fifo #(
-    .WIDTH($bits(off_rec_t)),
-    .DEPTH(REC_DEPTH)
+    .WIDTH    ($bits(off_rec_t)),
+    .DEPTH    (REC_DEPTH),
+    .PIPELINED(1'b1)
   ) u_rec_fifo (
     .clk      (clk),
     .rst_n    (rst_n),

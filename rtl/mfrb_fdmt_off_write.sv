@@ -184,8 +184,9 @@ module mfrb_fdmt_off_write
   );
 
   mfrb_fdmt_off_fifo #(
-    .WIDTH(AXI_DATA_W),
-    .DEPTH(CODE_DEPTH)
+    .WIDTH    (AXI_DATA_W),
+    .DEPTH    (CODE_DEPTH),
+    .PIPELINED(1'b1)
   ) u_code_fifo (
     .clk      (clk),
     .rst_n    (rst_n),

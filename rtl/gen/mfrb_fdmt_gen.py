@@ -44,7 +44,6 @@ OFFCHIP_BANKS = 4
 RTL_SRAM = (
     ("fdmt off-chip", "prefetch tiles", 6, 256, 256),
     ("fdmt off-chip", "prefetch pair tables", 2, 256, 25),
-    ("fdmt off-chip", "prefetch record queue", 1, 4, 2061),
     ("fdmt off-chip", "lag-0 queue", 1, 1024, 512),
     ("fdmt off-chip", "write queue", 1, 64, 541),
     ("fdmt off-chip", "output queue", 1, 16, 1053),
