@@ -352,6 +352,7 @@ module mfrb_fdmt_off
 
   mfrb_fdmt_off_buf u_buf (
     .clk    (clk),
+    .rst_n  (rst_n),
     .rd_en  (buf_rd_en),
     .rd_half(buf_rd_half),
     .rd_addr(buf_rd_addr),

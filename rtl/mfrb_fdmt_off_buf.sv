@@ -5,6 +5,7 @@ module mfrb_fdmt_off_buf
   import mfrb_fdmt_off_pkg::*;
 (
   input  logic                              clk,
+  input  logic                              rst_n,
   input  logic                              rd_en,
   input  logic                              rd_half,
   input  logic [LANES-1:0][BANK_ADDR_W-1:0] rd_addr,
@@ -16,36 +17,89 @@ module mfrb_fdmt_off_buf
 );
 
   localparam int unsigned HALVES = 2;
+  localparam int unsigned PARTS = 2;
+  localparam int unsigned READ_LATENCY = 4;
 
-  logic [HALVES-1:0][LANES-1:0][ROW_DATA_W-1:0] half_rdata;
-  logic                                         rd_half_q;
+  // Split each bank at its top power of two. In the full configuration the
+  // lower part is eight rows of macros, the most that the pipelined wrapper
+  // selects in one step, and the upper part is one row of small macros.
+  localparam int unsigned LOW_ADDR_W = BANK_ADDR_W - 1;
+  localparam int unsigned LOW_DEPTH = 1 << LOW_ADDR_W;
+  localparam int unsigned HIGH_DEPTH = BANK_DEPTH - LOW_DEPTH;
+  localparam int unsigned HIGH_ADDR_W = (HIGH_DEPTH > 1) ? $clog2(HIGH_DEPTH) : 1;
+
+  typedef struct packed {
+    logic             half;
+    logic [LANES-1:0] upper;
+  } select_t;
+
+  logic    [      HALVES-1:0][LANES-1:0][PARTS-1:0][ROW_DATA_W-1:0] part_rdata;
+  logic    [       LANES-1:0]                                       rd_upper;
+  logic    [       LANES-1:0]                                       wr_upper;
+  logic    [READ_LATENCY-1:0]                                       read_valid_q;
+  select_t [READ_LATENCY-1:0]                                       select_q;
+
+  for (genvar b = 0; b < LANES; b++) begin : g_upper
+    assign rd_upper[b] = rd_addr[b][BANK_ADDR_W-1];
+    assign wr_upper[b] = wr_addr[b][BANK_ADDR_W-1];
+  end
 
   // Each half holds one iteration, rows alternate between two banks by
   // their index so that two neighboring rows read or write in one cycle
   for (genvar h = 0; h < HALVES; h++) begin : g_half
     for (genvar b = 0; b < LANES; b++) begin : g_bank
       mfrb_ram_1r1w #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(ROW_DATA_W)
-      ) u_ram (
+        .DEPTH    (LOW_DEPTH),
+        .WIDTH    (ROW_DATA_W),
+        .PIPELINED(1'b1)
+      ) u_ram_low (
         .clk  (clk),
-        .re   (rd_en && (rd_half == h[0])),
-        .raddr(rd_addr[b]),
-        .rdata(half_rdata[h][b]),
-        .we   (wr_en[b] && (wr_half == h[0])),
-        .waddr(wr_addr[b]),
+        .re   (rd_en && (rd_half == h[0]) && !rd_upper[b]),
+        .raddr(rd_addr[b][LOW_ADDR_W-1:0]),
+        .rdata(part_rdata[h][b][0]),
+        .we   (wr_en[b] && (wr_half == h[0]) && !wr_upper[b]),
+        .waddr(wr_addr[b][LOW_ADDR_W-1:0]),
+        .wdata(wr_data[b])
+      );
+
+      mfrb_ram_1r1w #(
+        .DEPTH    (HIGH_DEPTH),
+        .WIDTH    (ROW_DATA_W),
+        .PIPELINED(1'b1)
+      ) u_ram_high (
+        .clk  (clk),
+        .re   (rd_en && (rd_half == h[0]) && rd_upper[b]),
+        .raddr(HIGH_ADDR_W'(rd_addr[b][LOW_ADDR_W-1:0])),
+        .rdata(part_rdata[h][b][1]),
+        .we   (wr_en[b] && (wr_half == h[0]) && wr_upper[b]),
+        .waddr(HIGH_ADDR_W'(wr_addr[b][LOW_ADDR_W-1:0])),
         .wdata(wr_data[b])
       );
     end
   end
 
-  // Remember the half of the read
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      rd_half_q <= rd_half;
+  // Follow the half and part of each read to its data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= '0;
+    end else if (rd_en || (read_valid_q != '0)) begin
+      read_valid_q <= READ_LATENCY'({read_valid_q, rd_en});
     end
   end
 
-  assign rd_data = half_rdata[rd_half_q];
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      select_q[0] <= '{half: rd_half, upper: rd_upper};
+    end
+    for (int stage = 1; stage < READ_LATENCY; stage++) begin
+      if (read_valid_q[stage-1]) begin
+        select_q[stage] <= select_q[stage-1];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < LANES; b++) begin : g_select
+    assign rd_data[b] = part_rdata[select_q[READ_LATENCY-1].half][b][select_q[READ_LATENCY-1].upper[b]];
+  end
 
 endmodule

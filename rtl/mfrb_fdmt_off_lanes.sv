@@ -30,7 +30,9 @@ module mfrb_fdmt_off_lanes
   localparam int unsigned MAG_W = 11;
   localparam int unsigned TILE_BYTES_W = $clog2(BLOCK_LEN);
   localparam int unsigned WIN_W = 2 * TILE_W;
-  localparam int unsigned STAGES = 4;
+  localparam int unsigned BUF_LATENCY = 4;
+  localparam int unsigned LOW_STAGE = BUF_LATENCY + 1;
+  localparam int unsigned STAGES = LOW_STAGE + 2;
 
   // Result metadata carried down the stages
   typedef struct packed {
@@ -45,41 +47,42 @@ module mfrb_fdmt_off_lanes
     logic [LANES-1:0] valid;
     logic [LANES-1:0][ROW_IDX_W-1:0] out;
     logic [LANES-1:0][DELAY_W-1:0] delay;
+    logic [LANES-1:0] bank;
     logic [SCALE_W-1:0] scale;
     logic shift;
   } meta_t;
 
-  off_op_t  [       1:0]                            hold_op_q;
-  logic     [       1:0]                            hold_valid_q;
-  off_op_t                                          head;
-  logic                                             take;
-  logic     [       1:0]                            hold_count;
-  logic     [       1:0]                            hold_count_next;
+  off_op_t  [        1:0]                             hold_op_q;
+  logic     [        1:0]                             hold_valid_q;
+  off_op_t                                            head;
+  logic                                               take;
+  logic     [        1:0]                             hold_count;
+  logic     [        1:0]                             hold_count_next;
 
-  off_rec_t [       1:0]                            win_q;
-  logic     [       1:0]                            win_valid_q;
-  logic     [PAIR_W-1:0]                            base_q;
-  logic                                             flush_q;
+  off_rec_t [        1:0]                             win_q;
+  logic     [        1:0]                             win_valid_q;
+  logic     [ PAIR_W-1:0]                             base_q;
+  logic                                               flush_q;
 
-  logic     [HIGH_W-1:0]                            high_max;
-  logic                                             need_second;
-  logic                                             accept;
-  logic                                             shift;
-  logic                                             flush_pop;
-  logic                                             pop;
-  logic     [       1:0]                            valid_after_pop;
-  logic                                             push;
-  meta_t                                            meta_in;
+  logic     [ HIGH_W-1:0]                             high_max;
+  logic                                               need_second;
+  logic                                               accept;
+  logic                                               shift;
+  logic                                               flush_pop;
+  logic                                               pop;
+  logic     [        1:0]                             valid_after_pop;
+  logic                                               push;
+  meta_t                                              meta_in;
 
-  logic     [  STAGES:1]                            stage_valid_q;
-  meta_t    [  STAGES:1]                            meta_q;
-  logic     [ LANES-1:0][     WIN_W-1:0]            win_s1_q;
-  logic     [ LANES-1:0][TILE_BYTES_W:0]            skip_s1_q;
-  logic     [ LANES-1:0]                            bank_s1_q;
-  logic     [ LANES-1:0][    TILE_W-1:0]            code_s2_q;
-  logic     [ LANES-1:0][ROW_DATA_W-1:0]            low_s2_q;
-  logic     [ LANES-1:0][ BLOCK_LEN-1:0][SUM_W-1:0] sum_s3_q;
-  logic     [ LANES-1:0][ROW_DATA_W-1:0]            out_s4_q;
+  logic     [   STAGES:1]                             stage_valid_q;
+  meta_t    [   STAGES:1]                             meta_q;
+  logic     [  LANES-1:0][     WIN_W-1:0]             win_s1_q;
+  logic     [  LANES-1:0][TILE_BYTES_W:0]             skip_s1_q;
+  logic     [  LANES-1:0][    TILE_W-1:0]             code_s2_q;
+  logic     [LOW_STAGE:3][     LANES-1:0][TILE_W-1:0] code_carry_q;
+  logic     [  LANES-1:0][ROW_DATA_W-1:0]             low_s5_q;
+  logic     [  LANES-1:0][ BLOCK_LEN-1:0][ SUM_W-1:0] sum_s6_q;
+  logic     [  LANES-1:0][ROW_DATA_W-1:0]             out_s7_q;
 
   // Hold up to two operations ahead of the window
   // The operation is registered here so that op_ready comes from a flop and never
@@ -188,6 +191,7 @@ module mfrb_fdmt_off_lanes
       meta_in.valid[l] = head.lane[l].valid;
       meta_in.out[l]   = head.lane[l].out;
       meta_in.delay[l] = head.lane[l].delay;
+      meta_in.bank[l]  = head.lane[l].low[0];
     end
   end
 
@@ -231,7 +235,6 @@ module mfrb_fdmt_off_lanes
         win_s1_q[l] <= {pick_tile(source, row, near), pick_tile(source, row, far)};
         skip_s1_q[l] <= (TILE_BYTES_W + 1)'(BLOCK_LEN) -
             (TILE_BYTES_W + 1)'(head.lane[l].lag[TILE_BYTES_W-1:0]);
-        bank_s1_q[l] <= head.lane[l].low[0];
       end
     end
   end
@@ -251,28 +254,48 @@ module mfrb_fdmt_off_lanes
     return '0;
   endfunction
 
-  // Stage 2, align the codes to the block and take the low rows
+  // Stage 2, align the codes to the block
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
       for (int l = 0; l < LANES; l++) begin
         code_s2_q[l] <= TILE_W'(win_s1_q[l] >> (CODE_W * int'(skip_s1_q[l])));
-        low_s2_q[l]  <= buf_rd_data[bank_s1_q[l]];
       end
     end
   end
 
-  // Stage 3, decode the high half and add or subtract its magnitude, so the
-  // sign costs no second carry chain
+  // Carry the codes while the buffer read completes
   always_ff @(posedge clk) begin
     if (stage_valid_q[2]) begin
+      code_carry_q[3] <= code_s2_q;
+    end
+    for (int s = 4; s <= LOW_STAGE; s++) begin
+      if (stage_valid_q[s-1]) begin
+        code_carry_q[s] <= code_carry_q[s-1];
+      end
+    end
+  end
+
+  // Take the low rows as the pipelined buffer returns them
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[LOW_STAGE-1]) begin
+      for (int l = 0; l < LANES; l++) begin
+        low_s5_q[l] <= buf_rd_data[meta_q[LOW_STAGE-1].bank[l]];
+      end
+    end
+  end
+
+  // Decode the high half and add or subtract its magnitude, so the sign
+  // costs no second carry chain
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[LOW_STAGE]) begin
       for (int l = 0; l < LANES; l++) begin
         for (int t = 0; t < BLOCK_LEN; t++) begin
           logic [SUM_W-1:0] low;
           logic [SUM_W-1:0] high;
 
-          low  = SUM_W'($signed(low_s2_q[l][t*FDMT_WORD_W+:FDMT_WORD_W]));
-          high = magnitude(code_s2_q[l][t*CODE_W+:CODE_W-1], meta_q[2].scale);
-          sum_s3_q[l][t] <= code_s2_q[l][t*CODE_W+CODE_W-1] ? low - high : low + high;
+          low = SUM_W'($signed(low_s5_q[l][t*FDMT_WORD_W+:FDMT_WORD_W]));
+          high = magnitude(code_carry_q[LOW_STAGE][l][t*CODE_W+:CODE_W-1], meta_q[LOW_STAGE].scale);
+          sum_s6_q[l][t] <= code_carry_q[LOW_STAGE][l][t*CODE_W+CODE_W-1] ? low - high : low + high;
         end
       end
     end
@@ -290,15 +313,15 @@ module mfrb_fdmt_off_lanes
     return SUM_W'(mag) << scale;
   endfunction
 
-  // Stage 4, round the sum back to a 16-bit word
+  // Round the sum back to a 16-bit word
   always_ff @(posedge clk) begin
-    if (stage_valid_q[3]) begin
+    if (stage_valid_q[STAGES-1]) begin
       for (int l = 0; l < LANES; l++) begin
         for (int t = 0; t < BLOCK_LEN; t++) begin
           // The scale keeps every word below 2^15, so the dropped top bits
           // carry sign only
-          out_s4_q[l][t*FDMT_WORD_W+:FDMT_WORD_W] <= meta_q[3].shift ?
-              FDMT_WORD_W'((sum_s3_q[l][t] + SUM_W'(1)) >> 1) : FDMT_WORD_W'(sum_s3_q[l][t]);
+          out_s7_q[l][t*FDMT_WORD_W+:FDMT_WORD_W] <= meta_q[STAGES-1].shift ?
+              FDMT_WORD_W'((sum_s6_q[l][t] + SUM_W'(1)) >> 1) : FDMT_WORD_W'(sum_s6_q[l][t]);
         end
       end
     end
@@ -316,7 +339,7 @@ module mfrb_fdmt_off_lanes
     res.valid = meta_q[STAGES].valid;
     res.out = meta_q[STAGES].out;
     res.delay = meta_q[STAGES].delay;
-    res.data = out_s4_q;
+    res.data = out_s7_q;
   end
 
   assign res_valid = stage_valid_q[STAGES];
