@@ -493,6 +493,24 @@ rows of an operation, which are equal or consecutive, are read in one cycle,
 and the two output rows are written in one cycle. In the full configuration a
 bank is 1,056 words of 512 bits.
 
+Every bank is split at its top power of two into a lower and an upper RAM, and
+both use the pipelined form of the RAM wrapper, so a read returns four cycles
+after its request. In the full configuration the lower RAM (1,024 words) is
+eight rows of eight ``fakeregfile_128x64`` macros and the upper RAM (32 words)
+one row of twelve ``fakeregfile_32x46`` macros, 76 macros a bank and 304 for
+the buffer. Without the split the bank would take nine rows of 128-word
+macros, more than the eight groups that the wrapper selects in one step, and
+about 1,020 um2 more macro area by the macro sizes in the wrapper. The buffer
+carries the half and the part of each read alongside it and selects the row
+when the data returns, so the lanes see one RAM with a latency of four.
+
+A read never overtakes a write to the same row. The lanes write a row of the
+next iteration seven cycles after its operation is taken, and an operation of
+the next iteration that reads it waits for a tile record that passes the
+encoder, the write unit and the prefetch loader after that write. A new
+block's rows are loaded into a half only when no operation that reads or
+writes that half is in the lanes.
+
 The lanes (``mfrb_fdmt_off_lanes``) first register each operation in one of
 two hold places, so ``op_ready`` comes from a flop and the sequencer still
 issues one operation a cycle. They keep a window of two tile records, which
@@ -506,12 +524,23 @@ dropped.
 Stage      Work
 =========  ===================================================================
 0          hold places, window check of the head operation
-1          window select of the two tiles around each lag, low row read
-2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, low row taken
-3          decode of the high half and the 18-bit add
-4          rounding shift when ``K = 1``
-5 to 7     encoder, for rows of odd sub-bands
+1          window select of the two tiles around each lag, low row request
+           registered beside each macro group
+2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, macro read
+3          buffer read data registered beside each group
+4          buffer group selected
+5          low row taken from its half, part and bank
+6          decode of the high half and the 18-bit add
+7          rounding shift when ``K = 1``
+8 to 10    encoder, for rows of odd sub-bands
 =========  ===================================================================
+
+The codes are carried from stage 2 to stage 5 while the buffer read completes.
+The lanes still take one operation a cycle, and the longer pipeline adds three
+cycles to the time an operation spends in the lanes, not to the issue rate.
+The output queue keeps room for every reported row in the lanes, at most eight
+beyond a level of seven, and the write unit keeps 16 beats of room for the
+rows in the lanes and the encoder.
 
 The encoder (``mfrb_fdmt_off_code``) first registers its 64 words, because
 the rows of the input stream reach it straight from the input port. The second
@@ -569,6 +598,7 @@ The sizes are those of the full configuration.
 Memory               Organization                      Bits
 ===================  ================================  ==========
 iteration buffer     2 halves x 2 banks x 1,056 x 512  2,162,688
+prefetch records     4 x 2,061, in flops               8,244
 prefetch tiles       6 x 256 x 256                     393,216
 prefetch pair table  2 x 256 x 25                      12,800
 lag-0 queue          1,024 x 512                       524,288
@@ -580,6 +610,19 @@ The lag-0 queue holds the tiles of one iteration, up to 525 beats, while the
 next iteration's tiles come in, and the next block's first iteration while the
 current block finishes, up to 929 beats in all. The other RAMs of the engine
 are listed in *FDMT formulation*, section SRAM budget.
+
+The engine's FIFOs (``mfrb_fdmt_off_fifo``) keep their entries in a RAM and
+read them ahead into a flop stage of two entries more than the RAM's read
+latency, so a FIFO pops once a cycle while its read decision uses registered
+counts only. The lag-0 queue and the output queue read their RAM through the
+pipelined wrapper (latency four, a stage of six entries). In the full
+configuration the lag-0 queue is eight rows of eight ``fakeregfile_128x64``
+macros, and its rows are selected among eight groups in the wrapper's second
+read register. The output queue is one row of 23 ``fakeregfile_32x46``
+macros, whose address and enables come from one register beside the row. The
+prefetch record queue holds four records, fewer than a pipelined stage, so it
+has no RAM and keeps its records in the stage. The other queues of the engine
+read their RAM directly, with a stage of three entries.
 
 Halt, clear and idle
 ^^^^^^^^^^^^^^^^^^^^

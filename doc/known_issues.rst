@@ -265,6 +265,14 @@ Weaknesses
        bursts. The full configuration writes 16-beat bursts.
    * - off-chip lag-0 queue
      - The queue holds 1,024 beats where the engine needs up to 929.
+   * - off-chip RAMs read directly
+     - In the off-chip engine the write queue (64 x 541, nine
+       ``fakeregfile_64x64`` in one row at full size) and the six prefetch
+       tile RAMs (eight ``fakeregfile_128x64`` each, two rows of four) are
+       still read directly, with the read enable from logic. The output
+       queue is on the pipelined wrapper, but its 23 macros in one row take
+       their address and enables from one register. None of these RAMs has a
+       placed figure.
    * - cut-out slot count
      - When ``CUTOUT_SLOTS`` does not divide 256, the slot index rule of the
        interface specification jumps at the wrap of ``CUTOUT_FILL``. The DMA
