@@ -667,6 +667,22 @@ and overlaps the next block's load. A full pass-1 run reached a period of 4,829
 cycles, but its rings were not yet full when it ended, so that figure is not
 in the table.
 
+The table was measured before the iteration buffer and the queues moved to the
+pipelined RAM wrapper. The small configuration was measured again after the
+move with ``make test TESTS=fdmt_throughput``, on the same seed.
+
+================================================  ======  =====
+Figure of ``fdmt_throughput``                     Before  After
+================================================  ======  =====
+busy cycles per block (``busy_per_block``)        406     406
+mean cycles between done strobes, second half     403.5   403.5
+mean cycles of a block in the off-chip engine     463.0   466.7
+================================================  ======  =====
+
+The last two rows are taken from the block and stage files that the test
+writes. A block stays about three cycles longer in the engine, which is the
+added lane stages, and the engine's rate is unchanged.
+
 Checks
 ^^^^^^
 
