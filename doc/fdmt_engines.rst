@@ -668,20 +668,28 @@ cycles, but its rings were not yet full when it ended, so that figure is not
 in the table.
 
 The table was measured before the iteration buffer and the queues moved to the
-pipelined RAM wrapper. The small configuration was measured again after the
-move with ``make test TESTS=fdmt_throughput``, on the same seed.
+pipelined RAM wrapper. Two tests were run before and after the move on the same
+seed: ``fdmt_throughput`` in the small configuration and ``fdmt_full_rows`` in
+the four-beam full-size configuration (``make test
+TESTS=fdmt_throughput,fdmt_full_rows``).
 
-================================================  ======  =====
-Figure of ``fdmt_throughput``                     Before  After
-================================================  ======  =====
-busy cycles per block (``busy_per_block``)        406     406
-mean cycles between done strobes, second half     403.5   403.5
-mean cycles of a block in the off-chip engine     463.0   466.7
-================================================  ======  =====
+=============  =====================================  ========  ========
+Test           Figure                                 Before    After
+=============  =====================================  ========  ========
+throughput     busy cycles per block                  406       406
+throughput     cycles between done strobes            403.5     403.5
+throughput     cycles of a block in the engine        463.0     466.7
+full rows      busy cycles per block                  8,915     8,915
+full rows      cycles between done strobes            9,833.9   9,818.4
+full rows      cycles of a pass-0 block in the engine 11,228.3  11,239.8
+=============  =====================================  ========  ========
 
-The last two rows are taken from the block and stage files that the test
-writes. A block stays about three cycles longer in the engine, which is the
-added lane stages, and the engine's rate is unchanged.
+The busy cycles are the test's ``busy_per_block``. The time between done
+strobes is the mean over the second half of the run, and the time in the
+engine is the mean from a block's first input row to its done strobe, both
+taken from the block and stage files that the test writes. A block stays a
+few cycles longer in the engine, because of the added lane stages, and the
+engine's rate is unchanged.
 
 Checks
 ^^^^^^
