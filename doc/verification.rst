@@ -2033,13 +2033,14 @@ the macro models of ``rtl/macro`` into a folder of its own, so every RAM over
    FDMT_VIEW=macro dv/unit/fdmt/run.sh basic 1
 
 In the small configuration the history then sits on 32 ``fakeram7_256x256``
-models. ``basic`` with seed 1 passed on that view with every row and ring byte
-equal to the model, and with the same 56,005 cycles and 662 busy cycles a
-block as the flop view of the same tree. ``check_track.py`` passed on its
-dump (largest track-sum error 251). ``stream`` with seed 1, in which every
-ring wraps in four beams, also passed on that view, with 1,152 blocks in the
-same 473,249 cycles as the flop view. The full configuration has not been
-run on the macro view.
+models, and the off-chip iteration buffer, lag-0 queue and output queue run on
+the register-file models through the pipelined wrapper. ``basic`` with seed 1
+passed on that view with every row and ring byte equal to the model, and with
+the same 56,121 cycles and 663 busy cycles a block as the flop view of the
+same tree. ``check_track.py`` passed on its dump (largest track-sum error
+251). ``stream`` with seed 1, in which every ring wraps in four beams, also
+passed on that view, with 1,152 blocks in the same 472,283 cycles as the flop
+view. The full configuration has not been run on the macro view.
 
 Back-end testbench
 ------------------
