@@ -51,7 +51,7 @@ RTL_SRAM = (
     ("fdmt off-chip", "ring request queue", 1, 8, 57),
     ("fdmt off-chip", "ring run queue", 1, 64, 21),
     ("fdmt reader", "read buffer", 1, 256, 512),
-    ("ingest", "input FIFO", 1, 4096, 130),
+    ("ingest", "input FIFO", 2, 2048, 130),
     ("ingest", "resync queue", 1, 16, 128),
     ("rfi", "channel statistics", 2, 4096, 128),
     ("rfi", "spectrum buffer", 1, 512, 140),
