@@ -179,22 +179,18 @@ Timing and area
        ``mfrb_trial_stats``, which missed by 745.1 ps on the same kind of
        wire, meets timing with its statistics RAM on that wrapper (+52.0 ps).
    * - RAMs read directly on many macros
-     - Only the RFI statistics, the reorder buffer and the trial row
-       statistics use the pipelined RAM wrapper. At the full size the
-       wrapper's tiling puts these RAMs that are read directly on large
-       macro arrays: the ingest input FIFO (96 macros, 32 rows of three), the
-       off-chip iteration buffers (72 each, nine rows of eight), the off-chip
-       lag-0 queue (64, eight by eight), the decimator partials (64 each in
-       one column), the on-chip block buffers (49 each, seven by seven), the
-       cluster table (86 in one row), the prefetch record queue (45 in one
-       row), the off-chip output queue (23 in one row) and the reader buffer
-       (16, two rows of eight). Their read enables and addresses reach every
-       macro from one register or from logic, and the rows of the deeper ones
-       are selected in one step. The counts follow from the tiling rule and
-       the SRAM budget of *FDMT formulation*. ``mfrb_fdmt_reader`` met
-       timing with its buffer at the four-beam size, and the old
-       ``mfrb_cluster`` missed on another path. The other units have no
-       placed figure.
+     - The RFI statistics, the reorder buffer, the trial row statistics, the
+       ingest input FIFO, the decimator partials and the off-chip iteration
+       buffers, lag-0 queue and output queue use the pipelined RAM wrapper,
+       and the off-chip prefetch record queue is held in flops. At the full
+       size the wrapper's tiling still puts these RAMs that are read directly
+       on large macro arrays: the on-chip block buffers (49 each, seven by
+       seven), the cluster table (86 in one row) and the reader buffer (16,
+       two rows of eight). Their read enables and addresses reach every macro
+       from one register or from logic, and the rows of the deeper ones are
+       selected in one step. The counts follow from the tiling rule and the
+       SRAM budget of *FDMT formulation*. ``mfrb_fdmt_reader`` met timing
+       with its buffer at the four-beam size.
    * - clustering unit
      - The old ``mfrb_cluster`` missed by 67.2 ps after placement, on a write
        decision with a fanout in the thousands. The decision is now one-hot
