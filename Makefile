@@ -232,7 +232,7 @@ GATE_SOURCES := $(filter %.sv,$(shell cat $(LIST_DIR)/small.f 2>/dev/null)) $(MA
 GATE_MEM_LIMIT ?= 8589934592
 GATE_THREADS ?= 2
 
-$(GATE_DIR)/mfrb_top_cells.v: $(GATE_SOURCES) syn/gate_netlist.tcl
+$(GATE_DIR)/mfrb_top_cells.v: $(GATE_SOURCES) syn/gate_netlist.tcl syn/gate_dedup.py
 	@$(call require,yosys)
 	@$(call require,prlimit)
 	@$(call require_file,/usr/bin/time)

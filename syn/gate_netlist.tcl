@@ -52,8 +52,24 @@ foreach macro $macros {
 yosys read_slang -DMFRB_ASAP7_MACROS --keep-hierarchy --unroll-limit=1000000 \
   --threads $::env(MFRB_GATE_THREADS) -f $file_list {*}$macros {*}$blackboxes --top $top
 yosys hierarchy -top $top
-yosys tee -q -o $work_dir/modules.txt ls
 stage "read"
+
+# Keep one module of each set of identical instance copies. The copies differ
+# only in the numbers of their private names, so each is replaced by the first
+# one before synthesis.
+yosys write_rtlil $work_dir/read.il
+set copy_list [exec python3 syn/gate_dedup.py $work_dir/read.il 2>@ stdout]
+file delete $work_dir/read.il
+set copies 0
+foreach line [split $copy_list "\n"] {
+  if {[llength $line] == 2} {
+    yosys chtype -map [lindex $line 0] [lindex $line 1]
+    incr copies
+  }
+}
+yosys hierarchy -top $top
+yosys tee -q -o $work_dir/modules.txt ls
+stage "replaced $copies module copies"
 
 # Drop the initial values that slang gives variables, because the flops of the
 # netlist have none. Map the wide table selects to multiplexers before the
@@ -121,6 +137,12 @@ yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t
 yosys opt_clean -purge
 stage "mapped"
 
+# Write the cell netlist with its area. It keeps the name of an unchecked
+# netlist until the check below passes, so that a failed check can be read.
+yosys tee -q -o $work_dir/cells.txt stat -top $top {*}$lib_args
+yosys write_verilog -noattr -noexpr -nohex -nodec $work_dir/mfrb_top_cells_unchecked.v
+stage "wrote the cell netlist"
+
 # Check the netlist against the cell pin directions
 foreach lib $libs {
   yosys read_liberty -lib -ignore_miss_func $lib
@@ -136,12 +158,8 @@ if {[llength $problems] > 0} {
   puts "gate: FAIL, [llength $problems] problems in the cell netlist"
   exit 1
 }
+file rename -force $work_dir/mfrb_top_cells_unchecked.v $work_dir/mfrb_top_cells.v
 stage "checked"
-
-# Write the cell netlist with its area
-yosys tee -q -o $work_dir/cells.txt stat -top $top {*}$lib_args
-yosys write_verilog -noattr -noexpr -nohex -nodec $work_dir/mfrb_top_cells.v
-stage "wrote the cell netlist"
 
 # Write the liberty function of every cell as a module, so that Verilator can
 # read the cell netlist with it. The netlist keeps its hierarchy, and the
