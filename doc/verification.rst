@@ -2538,15 +2538,27 @@ Three make targets check a netlist of the small-configuration top outside CI.
 ``make gate-netlist`` reads ``rtl/small.f`` with the ASAP7 macro define, keeps
 any RAM macro as a black box and synthesizes the top with Yosys to the
 typical-corner RVT cells of the ASAP7 platform in ``$FLOW_HOME``. The
-hierarchy is kept, with one module for each instance as ``read_slang`` writes
-it, and each module is mapped to cells on its own. A flat top spent over 30
-minutes in the fine passes without reaching cell mapping, and mapping every
-module at once did not fit in a 3 GiB address space. The synthesis leaves out the ``check``
-and ``share`` passes of Yosys's ``synth``, because ``make elab`` runs the
-checks on the RTL and sharing only saves area. The mapped netlist is then
-checked by ``check`` against the pin directions of the cells, and any warning
-fails the target. Yosys runs on 2 threads (``GATE_THREADS``) with its address
-space capped at 8 GiB (``GATE_MEM_LIMIT``).
+hierarchy is kept, and each module is mapped to cells on its own. A flat top
+spent over 30 minutes in the fine passes without reaching cell mapping, and
+mapping every module at once did not fit in a 3 GiB address space.
+
+``read_slang`` writes one module for every instance, so the small top arrives
+as 411 modules, many of them copies of the same RAM, FIFO, bank select or
+counter. Before any pass runs, ``syn/gate_dedup.py`` compares the modules of
+each source module in their RTLIL form, with the private names that Yosys
+numbers across the whole design renumbered in order of appearance. Copies
+that are then identical are replaced by the first one with ``chtype``,
+bottom up, so that a parent whose children have merged can merge in turn.
+The comparison covers every cell, connection and parameter, so only modules
+that elaborated to the same logic are merged. The small top keeps 168
+modules, and each of them is synthesized once.
+
+The synthesis leaves out the ``check`` and ``share`` passes of Yosys's
+``synth``, because ``make elab`` runs the checks on the RTL and sharing only
+saves area. The mapped netlist is then checked by ``check`` against the pin
+directions of the cells, and any warning fails the target. Yosys runs on 2
+threads (``GATE_THREADS``) with its address space capped at 8 GiB
+(``GATE_MEM_LIMIT``).
 
 The target writes these files to ``build/gate``:
 
@@ -2556,12 +2568,19 @@ The target writes these files to ``build/gate``:
    * - File
      - Contents
    * - ``mfrb_top_cells.v``
-     - the cell netlist with its hierarchy
+     - the cell netlist with its hierarchy, written once the pin check
+       passes
+   * - ``mfrb_top_cells_unchecked.v``
+     - the same netlist, left under this name when the pin check fails
    * - ``asap7_cell_functions.v``
      - every cell of the libraries as a module built from its liberty
        function, so that Verilator can compile the cell netlist
+   * - ``modules.txt``
+     - the modules that are synthesized, after the copies are merged
    * - ``cells.txt``
      - cells and area of each module and of the top
+   * - ``check.txt``
+     - the report of the pin check
    * - ``synth_time.txt``
      - run time and peak memory of Yosys
 
@@ -2587,8 +2606,9 @@ The target writes these files to ``build/gate``:
        the last reset cycle and in each of the 200 cycles after release
 
 The modules of the netlist are named after their instance (for example
-``mfrb_fdmt$mfrb_top.u_fdmt``), so the probes that ``dv/tb/tb_fdmt_bind.sv``
-binds into ``mfrb_fdmt`` and ``mfrb_mm`` find no target there.
+``mfrb_fdmt$mfrb_top.u_fdmt``), and a merged module keeps the name of the
+first of its copies. The probes that ``dv/tb/tb_fdmt_bind.sv`` binds into
+``mfrb_fdmt`` and ``mfrb_mm`` therefore find no target there.
 ``make gate-sim`` runs without them, and only tests that do not need them can
 run on the netlist. The probe on the ports of ``mfrb_top`` is bound as usual.
 
