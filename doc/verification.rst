@@ -2615,10 +2615,11 @@ run on the netlist. The probe on the ports of ``mfrb_top`` is bound as usual.
 Results
 ~~~~~~~
 
-The runs of the current script and of the one before it were made on a
-shared 8-core machine with a load average of 15 to 40, on which Yosys got
-about 40 % of one core (925 s of processor time in the 40 minutes of the run
-that ran out of address space).
+Every run of the table was made on a shared 8-core machine. The earlier
+runs saw a load average of 15 to 40, on which Yosys got about 40 % of one
+core (925 s of processor time in the 40 minutes of the run that ran out of
+address space). The run with merged copies saw a load average of 22 to 47
+and got 29 % of one core over its 2 hours.
 
 .. list-table::
    :header-rows: 1
@@ -2644,20 +2645,35 @@ that ran out of address space).
        still mapping when these results were recorded, so no cell count,
        area or total run time has been measured
      - ``make gate-netlist GATE_MEM_LIMIT=3221225472``
+   * - identical copies merged, mapped module by module, address space capped
+       at 8 GiB
+     - passes. 411 modules read in 31 s, 244 copies merged into the first
+       of each set by 95 s, leaving 168 modules. Coarse passes done at
+       3,386 s, fine passes at 4,249 s, all 168 modules mapped at 7,338 s,
+       pin check passed with no problem, done at 7,435 s (2 hours 4 minutes,
+       2,182 s of processor time, 2.24 GB peak resident). The netlist holds
+       1,801,224 standard cells (307,400 of them flops, 22,075 with an
+       asynchronous reset) and 613 RAM macros, with 261,399 um2 of cell area
+       outside the macros
+     - ``make gate-netlist``
    * - ``fe_normal`` on the RTL with the macro define and the macro models of
        ``rtl/macro``, the view that the netlist is synthesized from
-     - passes. No RAM of the small configuration is large enough for a
-       macro, so its RAMs are flop arrays in this view as well
+     - passes. In this view every RAM over 4,096 bits sits on the
+       register-file macro models (the input FIFO of ingest on 12
+       ``fakeregfile_128x64``, for example)
      - ``TOP_VERIF_LIST`` set to a list of ``rtl/small.f``,
        ``+define+MFRB_ASAP7_MACROS`` and ``rtl/macro/*.sv``, then
        ``bash dv/tests/run_top.sh fe_normal 1``
 
-``make gate-sim`` and ``make gate-reset`` have not run, because no netlist
-has been completed, and the Verilator build of the cell netlist has not been
-tried. The testbench of ``make gate-reset`` compiles against the RTL top in
-Verilator lint (``verilator --lint-only`` on ``rtl/small.f`` and
-``dv/gate/tb_gate_reset.sv``, no warning but the missing timescale of the RTL
-files), and it has not been run in Icarus Verilog.
+``make gate-reset`` has not passed or failed. On the netlist above, Icarus
+Verilog elaborated the cell netlist with the platform's cell models at about
+100 MB a second and passed 10 GB of resident memory two minutes in, still
+growing, so it was stopped before it could exhaust the shared machine. The
+testbench itself compiles and runs in Icarus Verilog against a top with the
+same ports and no logic, and it fails there on the unknown control outputs.
+``make gate-sim`` has not run. Its Verilator build of 1.8 million cells is
+expected to need more memory than the shared machine has free, so it was not
+started.
 
 Mutants
 -------
