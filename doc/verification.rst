@@ -2668,8 +2668,11 @@ and got 29 % of one core over its 2 hours.
 ``make gate-reset`` has not passed or failed. On the netlist above, Icarus
 Verilog elaborated the cell netlist with the platform's cell models at about
 100 MB a second and passed 10 GB of resident memory two minutes in, still
-growing, so it was stopped before it could exhaust the shared machine. The
-testbench itself compiles and runs in Icarus Verilog against a top with the
+growing, so it was stopped before it could exhaust the shared machine. With
+the cell functions of ``asap7_cell_functions.v`` in place of the platform's
+models, which carry no timing checks, the elaboration grew more slowly but
+ran out of a 7 GiB address space after 90 s. The reset check therefore needs
+a machine with well over 10 GB free. The testbench itself compiles and runs in Icarus Verilog against a top with the
 same ports and no logic, and it fails there on the unknown control outputs.
 ``make gate-sim`` has not run. Its Verilator build of 1.8 million cells is
 expected to need more memory than the shared machine has free, so it was not
