@@ -2646,15 +2646,27 @@ Three make targets check a netlist of the small-configuration top outside CI.
 ``make gate-netlist`` reads ``rtl/small.f`` with the ASAP7 macro define, keeps
 any RAM macro as a black box and synthesizes the top with Yosys to the
 typical-corner RVT cells of the ASAP7 platform in ``$FLOW_HOME``. The
-hierarchy is kept, with one module for each instance as ``read_slang`` writes
-it, and each module is mapped to cells on its own. A flat top spent over 30
-minutes in the fine passes without reaching cell mapping, and mapping every
-module at once did not fit in a 3 GiB address space. The synthesis leaves out the ``check``
-and ``share`` passes of Yosys's ``synth``, because ``make elab`` runs the
-checks on the RTL and sharing only saves area. The mapped netlist is then
-checked by ``check`` against the pin directions of the cells, and any warning
-fails the target. Yosys runs on 2 threads (``GATE_THREADS``) with its address
-space capped at 8 GiB (``GATE_MEM_LIMIT``).
+hierarchy is kept, and each module is mapped to cells on its own. A flat top
+spent over 30 minutes in the fine passes without reaching cell mapping, and
+mapping every module at once did not fit in a 3 GiB address space.
+
+``read_slang`` writes one module for every instance, so the small top arrives
+as 411 modules, many of them copies of the same RAM, FIFO, bank select or
+counter. Before any pass runs, ``syn/gate_dedup.py`` compares the modules of
+each source module in their RTLIL form, with the private names that Yosys
+numbers across the whole design renumbered in order of appearance. Copies
+that are then identical are replaced by the first one with ``chtype``,
+bottom up, so that a parent whose children have merged can merge in turn.
+The comparison covers every cell, connection and parameter, so only modules
+that elaborated to the same logic are merged. The small top keeps 168
+modules, and each of them is synthesized once.
+
+The synthesis leaves out the ``check`` and ``share`` passes of Yosys's
+``synth``, because ``make elab`` runs the checks on the RTL and sharing only
+saves area. The mapped netlist is then checked by ``check`` against the pin
+directions of the cells, and any warning fails the target. Yosys runs on 2
+threads (``GATE_THREADS``) with its address space capped at 8 GiB
+(``GATE_MEM_LIMIT``).
 
 The target writes these files to ``build/gate``:
 
@@ -2664,12 +2676,19 @@ The target writes these files to ``build/gate``:
    * - File
      - Contents
    * - ``mfrb_top_cells.v``
-     - the cell netlist with its hierarchy
+     - the cell netlist with its hierarchy, written once the pin check
+       passes
+   * - ``mfrb_top_cells_unchecked.v``
+     - the same netlist, left under this name when the pin check fails
    * - ``asap7_cell_functions.v``
      - every cell of the libraries as a module built from its liberty
        function, so that Verilator can compile the cell netlist
+   * - ``modules.txt``
+     - the modules that are synthesized, after the copies are merged
    * - ``cells.txt``
      - cells and area of each module and of the top
+   * - ``check.txt``
+     - the report of the pin check
    * - ``synth_time.txt``
      - run time and peak memory of Yosys
 
@@ -2695,18 +2714,20 @@ The target writes these files to ``build/gate``:
        the last reset cycle and in each of the 200 cycles after release
 
 The modules of the netlist are named after their instance (for example
-``mfrb_fdmt$mfrb_top.u_fdmt``), so the probes that ``dv/tb/tb_fdmt_bind.sv``
-binds into ``mfrb_fdmt`` and ``mfrb_mm`` find no target there.
+``mfrb_fdmt$mfrb_top.u_fdmt``), and a merged module keeps the name of the
+first of its copies. The probes that ``dv/tb/tb_fdmt_bind.sv`` binds into
+``mfrb_fdmt`` and ``mfrb_mm`` therefore find no target there.
 ``make gate-sim`` runs without them, and only tests that do not need them can
 run on the netlist. The probe on the ports of ``mfrb_top`` is bound as usual.
 
 Results
 ~~~~~~~
 
-The runs of the current script and of the one before it were made on a
-shared 8-core machine with a load average of 15 to 40, on which Yosys got
-about 40 % of one core (925 s of processor time in the 40 minutes of the run
-that ran out of address space).
+Every run of the table was made on a shared 8-core machine. The earlier
+runs saw a load average of 15 to 40, on which Yosys got about 40 % of one
+core (925 s of processor time in the 40 minutes of the run that ran out of
+address space). The run with merged copies saw a load average of 22 to 47
+and got 29 % of one core over its 2 hours.
 
 .. list-table::
    :header-rows: 1
@@ -2732,20 +2753,38 @@ that ran out of address space).
        still mapping when these results were recorded, so no cell count,
        area or total run time has been measured
      - ``make gate-netlist GATE_MEM_LIMIT=3221225472``
+   * - identical copies merged, mapped module by module, address space capped
+       at 8 GiB
+     - passes. 411 modules read in 31 s, 244 copies merged into the first
+       of each set by 95 s, leaving 168 modules. Coarse passes done at
+       3,386 s, fine passes at 4,249 s, all 168 modules mapped at 7,338 s,
+       pin check passed with no problem, done at 7,435 s (2 hours 4 minutes,
+       2,182 s of processor time, 2.24 GB peak resident). The netlist holds
+       1,801,224 standard cells (307,400 of them flops, 22,075 with an
+       asynchronous reset) and 613 RAM macros, with 261,399 um2 of cell area
+       outside the macros
+     - ``make gate-netlist``
    * - ``fe_normal`` on the RTL with the macro define and the macro models of
        ``rtl/macro``, the view that the netlist is synthesized from
-     - passes. No RAM of the small configuration is large enough for a
-       macro, so its RAMs are flop arrays in this view as well
+     - passes. In this view every RAM over 4,096 bits sits on the
+       register-file macro models (the input FIFO of ingest on 12
+       ``fakeregfile_128x64``, for example)
      - ``TOP_VERIF_LIST`` set to a list of ``rtl/small.f``,
        ``+define+MFRB_ASAP7_MACROS`` and ``rtl/macro/*.sv``, then
        ``bash dv/tests/run_top.sh fe_normal 1``
 
-``make gate-sim`` and ``make gate-reset`` have not run, because no netlist
-has been completed, and the Verilator build of the cell netlist has not been
-tried. The testbench of ``make gate-reset`` compiles against the RTL top in
-Verilator lint (``verilator --lint-only`` on ``rtl/small.f`` and
-``dv/gate/tb_gate_reset.sv``, no warning but the missing timescale of the RTL
-files), and it has not been run in Icarus Verilog.
+``make gate-reset`` has not passed or failed. On the netlist above, Icarus
+Verilog elaborated the cell netlist with the platform's cell models at about
+100 MB a second and passed 10 GB of resident memory two minutes in, still
+growing, so it was stopped before it could exhaust the shared machine. With
+the cell functions of ``asap7_cell_functions.v`` in place of the platform's
+models, which carry no timing checks, the elaboration grew more slowly but
+ran out of a 7 GiB address space after 90 s. The reset check therefore needs
+a machine with well over 10 GB free. The testbench itself compiles and runs in Icarus Verilog against a top with the
+same ports and no logic, and it fails there on the unknown control outputs.
+``make gate-sim`` has not run. Its Verilator build of 1.8 million cells is
+expected to need more memory than the shared machine has free, so it was not
+started.
 
 Mutants
 -------
