@@ -149,14 +149,15 @@ Features not built or not measured
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` only, which passes. No other
        unit has been routed, and no unit has been routed at the reduced sizes.
-       No gate-level target has completed, so no netlist has passed a
-       top-level test or been checked out of reset from X.
-       ``make gate-netlist`` now keeps the hierarchy and maps one module at
-       a time. On the loaded shared machine its coarse and fine passes took
-       29 minutes and it had mapped 400 of 411 modules after 93 minutes, at
-       2.75 GB resident. Memory grows as modules are mapped, so a cap of
-       3 GiB may not be enough to finish. ``make gate-sim`` (``fe_normal``) and
-       ``make gate-reset`` have not run.
+       ``make gate-netlist`` completes in about 2 hours on a loaded machine
+       at 2.24 GB resident and gives 1.8 million cells (307,400 flops) and
+       613 macros for the small top, most of them the flops of RAMs below
+       the macro threshold. No netlist has passed a top-level test or been
+       checked out of reset from X. Icarus passed 10 GB while elaborating the
+       netlist with the platform cell models and ran out of a 7 GiB cap with
+       the cell-function file, and Verilator is expected to need more, so
+       ``make gate-sim`` and ``make gate-reset`` need a larger machine or a
+       smaller netlist (for example the small RAMs on macros as well).
 
 Timing and area
 ---------------
@@ -427,9 +428,11 @@ Weaknesses
      - The 14 longest top-level groups run on the normal harness in CI to
        keep its time, so their coverage is not counted.
    * - gate-level synthesis time
-     - ``read_slang`` writes one module for every instance, so the 411
-       modules of the small top include many copies of the same RAM, FIFO
-       and counter, and each copy is synthesized and mapped again. The first
-       166 modules alone held 685,719 single-bit gates before mapping, the
-       largest the on-chip history (107,642 without its columns), so the
-       netlist is large for a gate-level simulation.
+     - ``read_slang`` writes one module for every instance. The netlist
+       script merges identical copies after the read (168 of 411 modules
+       remain), but that barely shortened the coarse passes, so on a loaded
+       machine the run still takes about 2 hours. Some datapath registers in
+       blocks with an asynchronous reset have no reset value (in
+       ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_lanes`` and
+       ``mfrb_fdmt_sched``), which Yosys maps as plain enable flops with a
+       warning.

@@ -101,12 +101,11 @@ each stage's begin, end, wall time and CPU seconds. The run has every mutant row
 of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
 `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
-Of the gate-level targets, only `make gate-netlist` has run with its current
-script, and it had not finished. On a loaded shared machine it finished its
-coarse and fine passes in 29 minutes and mapped 400 of the 411 modules in the
-next 65 minutes, so no cell count exists yet, and `make gate-sim` and
-`make gate-reset` have not run (see the verification document, section
-Gate-level checks). The last run of `.ci/run` on a fresh clone took 1,717 s
+Of the gate-level targets, only `make gate-netlist` has completed. It took
+2 hours 4 minutes on a loaded machine at 2.24 GB and gives 1.8 million cells
+and 613 macros. `make gate-sim` and `make gate-reset` need more memory than
+the shared machine has free and have not run (see the verification document,
+section Gate-level checks). The last run of `.ci/run` on a fresh clone took 1,717 s
 (29 minutes) on 8 cores while a placement ran beside it: tests 1,454 s
 (7,581 CPU seconds), mutants 1,436 s from 281 s, `make elab-full` 458 s and
 `make elab-small` 355 s. A run on a fresh clone held to two cores of the
