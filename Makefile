@@ -132,10 +132,11 @@ top-full4:
 	TOP_VERIF_DIR=$(FULL4_DIR) bash dv/tests/run_full_top.sh full4 full_search 1
 
 # Full-size fidelity: the model over 2,000 pulses of the clear and the dense sky,
-# then the RTL over the first periods of the dense sky, where pulses come early.
+# the model through a 1,024-sample gap in one beam and in every beam, then the
+# RTL over the first periods of the dense sky, where pulses come early.
 # Every step runs even when an earlier one misses its target, and the target
 # fails if any of them did.
-FIDELITY_STEPS ?= clear dense rtl
+FIDELITY_STEPS ?= clear dense gap rtl
 FIDELITY_PARTS ?= 1
 FIDELITY_TIMEOUT ?= 14400
 
@@ -149,6 +150,10 @@ fidelity-full:
 	             --pulses=2000 --parts=$(FIDELITY_PARTS) || status=1 ;; \
 	    dense) FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 \
 	             --pulses=2000 --sky=dense --parts=$(FIDELITY_PARTS) || status=1 ;; \
+	    gap) for beams in one all; do \
+	           FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 \
+	             --plan=gap --gap-beams=$$beams || status=1; \
+	         done ;; \
 	    rtl) FULL_TIMEOUT=$(FIDELITY_TIMEOUT) TOP_VERIF_DIR=$(FULL4_DIR) \
 	           bash dv/tests/run_full_top.sh full4 fidelity_full 1 +periods=3600 +dense=1 || status=1 ;; \
 	    *) echo "fidelity-full: unknown step '$$step'"; status=1 ;; \

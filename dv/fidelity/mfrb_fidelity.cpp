@@ -250,6 +250,36 @@ int main(int argc, char** argv) {
   }
   sky.scale_amplitudes(o.gain);
   uint64_t end = gap ? gap_end + o.gap_after : sky.last_tail() + o.tail;
+
+  // Check that the last group of every pass reports before the gap and leaves it well before the end
+  if (gap) {
+    const mfrb::be::Dims& dims = chain.backend().dims();
+    const mfrb::be::Tables& tables = chain.backend().tables();
+    uint64_t clear_last = 0;
+    bool ready = true;
+    for (uint32_t pass = 0; pass < 3; pass++) {
+      uint32_t group = (mfrb::be::first_row(dims, pass) + mfrb::be::row_count(dims, pass)) / 32 - 1;
+      uint64_t block = uint64_t(32) << pass;
+      uint64_t reports =
+          kEpoch + (tables.seed_wait(group) + mfrb::be::kTrialWarmBlocks + 1) * block;
+      uint64_t reach = gap_end + (uint64_t(tables.group_delay(group)) << pass);
+      uint64_t clear = (reach + block - 1) / block * block;
+      clear_last = std::max(clear_last, clear);
+      ready = ready && reports <= gap_start;
+      std::printf("mfrb_fidelity: pass %u, last group %u: reports from sample %llu, its blocks "
+                  "are free of the gap from sample %llu\n",
+                  pass, group, (unsigned long long)reports, (unsigned long long)clear);
+    }
+    std::printf("mfrb_fidelity: %llu samples of noise before the gap, %llu after every group "
+                "has left it\n",
+                (unsigned long long)(gap_start - kEpoch),
+                (unsigned long long)(end > clear_last ? end - clear_last : 0));
+    if (!ready || clear_last + 4096 > end) {
+      std::printf("FAIL mfrb_fidelity (the gap plan needs every pass warm before the gap and 4,096 "
+                  "samples after its last gapped block)\n");
+      return 2;
+    }
+  }
   chain.collect_noise_from(kEpoch + o.noise_from);
   std::printf("mfrb_fidelity: %zu pulses, %llu periods\n", sky.pulses().size(),
               (unsigned long long)(end - kEpoch));
@@ -461,46 +491,104 @@ int main(int argc, char** argv) {
     }
   }
 
-  // Noise candidates after the gap against the Gaussian count
+  // Noise after the gap against the Gaussian count
   if (gap) {
+    auto owned = [&](uint32_t beam, uint64_t seq) {
+      for (const mfrb::SkyPulse& p : sky.pulses()) {
+        if (p.beam == beam && mfrb::seq_diff(seq, p.window_start()) >= -64 &&
+            mfrb::seq_diff(seq, p.arrival + p.width) <= 160) {
+          return true;
+        }
+      }
+      return false;
+    };
+
+    // Count records and their members in every beam
     uint32_t beams = 0;
     uint32_t after = 0;
+    uint64_t after_members = 0;
     uint32_t before = 0;
     uint32_t control = 0;
     for (uint32_t beam = 0; beam < sizes.num_beams; beam++) {
-      const mfrb::SkyPulse* own = nullptr;
-      for (const mfrb::SkyPulse& p : sky.pulses()) {
-        if (p.beam == beam) own = &p;
-      }
       beams += gapped[beam];
       for (size_t i = 0; i < chain.candidates(beam); i++) {
         Record r = chain.candidate(beam, i);
         int64_t from_gap = mfrb::seq_diff(r.seq(), gap_start);
-        if (own && mfrb::seq_diff(r.seq(), own->window_start()) >= -64 &&
-            mfrb::seq_diff(r.seq(), own->arrival + own->width) <= 160) {
+        uint64_t members = field(r.words[1], 16, 16);
+        uint64_t first = field(r.words[2], 0, 48);
+        uint64_t last = field(r.words[3], 0, 48);
+        bool inside = owned(beam, r.seq()) && owned(beam, first) && owned(beam, last);
+        if (inside) continue;
+        if (!gapped[beam]) {
+          control += !owned(beam, r.seq());
           continue;
         }
-        if (!gapped[beam]) {
-          control++;
-        } else if (from_gap >= 0) {
-          after++;
-          std::printf("mfrb_fidelity: beam %u candidate %+lld samples from the gap, trial %d, "
-                      "width %d, S/N %.2f\n",
-                      beam, (long long)from_gap, int(field(r.words[1], 52, 12)),
-                      int(field(r.words[1], 48, 4)), snr_of(r));
-        } else {
-          before++;
+        if (from_gap < 0) {
+          before += !owned(beam, r.seq());
+          continue;
         }
+        after += !owned(beam, r.seq());
+        after_members += members;
+        std::printf("mfrb_fidelity: beam %u record %+lld samples from the gap, samples %+lld to "
+                    "%+lld, trial %d, width %d, S/N %.2f, %llu members, outside the pulse window\n",
+                    beam, (long long)from_gap, (long long)mfrb::seq_diff(first, gap_start),
+                    (long long)mfrb::seq_diff(last, gap_start), int(field(r.words[1], 52, 12)),
+                    int(field(r.words[1], 48, 4)), snr_of(r), (unsigned long long)members);
       }
     }
-    double expected =
-        mfrb::gaussian_false_alarms(sizes.num_delays, end - gap_start, beams, kTrialThreshold);
+
+    // Count the model's detections away from the pulses
+    uint64_t detections = 0;
+    for (const mfrb::be::Detection& d : chain.backend().detections()) {
+      if (d.beam < sizes.num_beams && gapped[d.beam] && mfrb::seq_diff(d.time, gap_start) >= 0 &&
+          !owned(d.beam, d.time)) {
+        detections++;
+      }
+    }
+
+    // Work out the Gaussian count term by term
+    const uint32_t widths[] = {1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64};
+    double inverse_widths = 0;
+    for (uint32_t width : widths) inverse_widths += 1.0 / width;
+    double tail = 0.5 * std::erfc(kTrialThreshold / std::sqrt(2.0));
+    uint64_t searched = end - gap_start;
+    std::printf("mfrb_fidelity: Gaussian count over %llu full-rate samples from the gap start, "
+                "threshold %.1f, one-sided tail %.4g, 12 widths with a sum of 1/width of %.4f\n",
+                (unsigned long long)searched, kTrialThreshold, tail, inverse_widths);
+    double trials = 0;
+    for (uint32_t pass = 0; pass < 3; pass++) {
+      uint32_t rows = pass == 0 ? sizes.num_delays : sizes.num_delays / 2;
+      uint64_t samples = searched >> pass;
+      double pass_trials = double(rows) * double(samples) * inverse_widths;
+      std::printf("mfrb_fidelity:   pass %u: %u rows x %llu samples x %.4f = %.4g trials\n", pass,
+                  rows, (unsigned long long)samples, inverse_widths, pass_trials);
+      trials += pass_trials;
+    }
+    double expected = trials * tail * beams;
     uint32_t allowed = mfrb::poisson_limit(expected);
-    std::printf("mfrb_fidelity: gap beams %u: %u noise candidates after the gap start, %u before "
-                "it, %u in the other beams; Gaussian count %.3g, at most %u allowed\n",
-                beams, after, before, control, expected, allowed);
-    bool quiet = after <= allowed;
+    std::printf("mfrb_fidelity:   %.4g trials a beam x %u gapped beams x %.4g = %.3g expected, "
+                "at most %u allowed (Poisson tail of 0.1 %%)\n",
+                trials, beams, tail, expected, allowed);
+    double shared = mfrb::gaussian_false_alarms(sizes.num_delays, searched, beams, kTrialThreshold);
+    if (std::fabs(shared - expected) > 1e-9 * expected) {
+      std::printf("FAIL mfrb_fidelity (Gaussian count %.6g differs from the model's %.6g)\n",
+                  expected, shared);
+      return 2;
+    }
+
+    std::printf("mfrb_fidelity: gapped beams %u: from the gap start %u noise candidates, %llu "
+                "detections in records outside the pulse windows, %llu model detections away "
+                "from the pulses; before it %u noise candidates, in the other beams %u\n",
+                beams, after, (unsigned long long)after_members, (unsigned long long)detections,
+                before, control);
+    bool quiet = after <= allowed && after_members <= allowed && detections <= allowed;
     bool found = good == sky.pulses().size();
+    for (const mfrb::SkyPulse& p : sky.pulses()) {
+      std::printf("mfrb_fidelity: pulse after the gap, beam %u, sweep %.0f, arrival %+lld from "
+                  "the gap end: ideal %.2f, reported %.2f (%.2f)\n",
+                  p.beam, p.sweep, (long long)mfrb::seq_diff(p.arrival, gap_end), ideal[p.id],
+                  reported_of[p.id], reported_of[p.id] / ideal[p.id]);
+    }
     std::printf("mfrb_fidelity: gap test: noise %s, pulses after the gap %s\n",
                 quiet ? "pass" : "fail", found ? "pass" : "fail");
     pass = quiet && found;
