@@ -152,7 +152,7 @@ fidelity-full:
 	             --pulses=2000 --sky=dense --parts=$(FIDELITY_PARTS) || status=1 ;; \
 	    gap) for beams in one all; do \
 	           FIDELITY_DIR=$(BUILD)/fidelity bash dv/fidelity/run_fidelity.sh --config=full4 \
-	             --plan=gap --gap-beams=$$beams || status=1; \
+	             --plan=gap --gap-beams=$$beams --noise-from=16384 || status=1; \
 	         done ;; \
 	    rtl) FULL_TIMEOUT=$(FIDELITY_TIMEOUT) TOP_VERIF_DIR=$(FULL4_DIR) \
 	           bash dv/tests/run_full_top.sh full4 fidelity_full 1 +periods=3600 +dense=1 || status=1 ;; \

@@ -998,11 +998,12 @@ trial, width, ideal and reported S/N of every pulse below 80 % of the ideal)
 and ``survey_full4_1_budget.csv``. It exits with 0
 when 95 % of the pulses reach 80 % of the ideal S/N, 1 when they do not and 2
 on a set-up error. ``make fidelity-full`` runs 2,000 pulses of the clear sky,
-then of the dense sky, and then the first 3,600 periods of the dense sky
+then of the dense sky, then the two full-size gap runs (section Gap tests),
+and then the first 3,600 periods of the dense sky
 through the ``full4`` RTL harness (test ``fidelity_full``, ``+dense=1``),
 comparing every record with the model. Every step runs even if an earlier one
 misses its target, and the target fails if any step failed.
-``FIDELITY_STEPS`` selects steps (``clear``, ``dense``, ``rtl``), so
+``FIDELITY_STEPS`` selects steps (``clear``, ``dense``, ``gap``, ``rtl``), so
 ``make fidelity-full FIDELITY_STEPS=rtl`` runs the RTL step alone, and
 ``FIDELITY_TIMEOUT`` stops it (4 hours by default).
 
@@ -1372,10 +1373,11 @@ Gaussian count in three ways:
   still counts;
 - the model's detections outside every pulse window.
 
-The Gaussian count takes every row, sample and grid width as one independent
-trial at the trial threshold of 8, and the allowed count is the smallest that a
-Poisson draw of that mean exceeds with a probability of 0.1 % or less. At these
-sizes the allowed count is 0.
+The Gaussian count takes each row and grid width, at every start a whole
+boxcar apart (the samples of the pass divided by the width), as one
+independent trial at the trial threshold of 8, and the allowed count is the
+smallest that a Poisson draw of that mean exceeds with a probability of 0.1 %
+or less. At these sizes the allowed count is 0.
 
 Every pulse must reach 80 % of its ideal and must not exceed its ceiling,
 ``1.25 * B + A``. ``B`` is the best S/N of a boxcar of any width from 1 to
@@ -1395,11 +1397,72 @@ below that took the gap into its statistics did in beams 1 to 3 of
 ``search_gap_all``, but not the inflation of 1.29 to 1.47 of the earlier row
 rule. Only the record comparison with the model catches that.
 
-The fidelity driver also prints the mean row scale of beam 0 at four points
-after the gap, over its value before it. The model test is
-``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=gap --gap-beams=all``,
-and the top-level tests in the small configuration are ``search_gap_one`` and
+The top-level tests in the small configuration are ``search_gap_one`` and
 ``search_gap_all``, which compare every record with the model.
+
+At full size the same plan runs on the model alone, with four beams at the
+full channel and delay counts (``full4``), as the ``gap`` step of
+``make fidelity-full``::
+
+   make fidelity-full FIDELITY_STEPS=gap
+
+The step runs the fidelity driver with ``--plan=gap --gap-beams=one`` and then
+with ``--gap-beams=all``, and fails if either run fails. A run feeds 33,792
+periods: 16,384 of noise, the gap and 16,384 after it. Before it feeds, the
+driver prints for the last row group of each pass the sample from which it
+reports (*Back-end rules*, section Update on a row block) and the sample from
+which its row blocks no longer span a gapped sample. It stops with a set-up
+error unless every pass reports before the gap and 4,096 samples or more
+follow the last gapped block. At full size pass 2 reports from 8,832 samples
+after the epoch and its last group leaves the gap 8,192 samples after the gap
+end, so 8,192 samples of settled rows remain.
+
+The driver applies the three counts above to the model's records and
+detections with the same pulse windows. It prints the Gaussian count term by
+term, as the one-sided tail beyond the threshold, the rows, samples and sum of
+``1/width`` over the 12 widths of each pass, and the gapped beams, and checks
+the product against the count that the top-level tests use. The pulse after
+the gap must reach 80 % of its ideal from ``dv/fidelity/fidelity_ideal.py``.
+The model run has no ceiling. The driver also prints the reported S/N over
+the ideal of each pulse, the mean row scale of beam 0 at four points after
+the gap, over its value before it, and the spread of the boxcar S/N of every
+beam, row and width from the gap start on (the step passes ``--noise-from=16384``).
+
+Both runs of the step passed on the current tree, at the reset front-end
+setting, with seed 1. A run took about 5 minutes on a loaded machine.
+
+.. list-table:: Full-size gap runs, ``make fidelity-full FIDELITY_STEPS=gap``
+   :header-rows: 1
+
+   * - Run
+     - Noise candidates, detections in records and model detections from the
+       gap start (Gaussian count)
+     - Reported over ideal, beams 0 to 3
+     - Mean row scale of beam 0 over its value before the gap, passes 0, 1
+       and 2
+     - Boxcar S/N sigma from the gap start, widths 1 and 64
+   * - ``--gap-beams=one``
+     - 0, 0 and 0 (8.0e-8, 0 allowed)
+     - 0.90
+     - 1.000, 1.000, 1.000 after 1,024 samples, 1.000, 0.992, 0.999 after
+       8,192 and 1.005, 0.989, 1.003 after 16,384
+     - 1.01 and 0.95
+   * - ``--gap-beams=all``
+     - 0, 0 and 0 (3.2e-7, 0 allowed)
+     - 0.90, 0.97, 0.88, 0.90
+     - as above
+     - 0.99 and 0.95
+
+The Gaussian count of a gapped beam is 1.289e8 trials (pass 0 2,048 rows,
+pass 1 and pass 2 1,024 rows each, over 17,408, 8,704 and 4,352 samples, times
+2.6302) at a tail of 6.221e-16 beyond 8 sigma. The model detects 30 times in
+the run with one gapped beam and 373 times with four, and the pulses' own
+clusters are the only candidates. Note that the noise count is a coarse
+measure at full size. If every row scale of a beam fell to 0.75 of its value
+after the gap, noise would reach the threshold at 6 sigma and the expected
+count would still be only 0.13, so the earlier rule passed it (table below).
+The row scale and the S/N spread are the finer measures, and neither has a
+bound of its own.
 
 The model runs below used the reset front-end setting (``SH_RFI_CLIP``
 ``0x00076A50``, zero-DM on). The earlier row rule is that of ``S / 64`` rises

@@ -82,7 +82,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
-| `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, then the RTL over its first 3,600 periods (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
+| `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
 | `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy and mapping one module at a time |
@@ -209,5 +209,6 @@ engines and the memory manager but no front end and no back end.
 | pulses reaching 80 % of the ideal, four beams at full size, RTL, first 3,600 periods of the dense sky (6 pulses, sweeps of 36 to 52 samples), reset front-end setting | at least 95 % | 0 % (0 of 6, ratios 0 to 0.76), missed, with 56 records, 784 blocks and 22,626,304 ring bytes equal to the model | `make fidelity-full FIDELITY_STEPS=rtl` |
 | row scale at each pulse's row within 3 % of its value without pulses, dense sky, 2,000 pulses | every pulse | 1,175 of 2,000 (medians per pass 1.000, 1.006 and 1.072), missed | `python3 dv/fidelity/compare_scale.py` on the dense survey and its `--gain=0` run |
 | row scale within 10 % of its settled value after a step of the noise, to twice and to half | 96 and 48 blocks (*Back-end rules*) | 71 and 32 blocks | `make test` (`be_model`) |
+| noise candidates and detections after a 1,024-sample gap, and the pulse after it, four beams at full size, model, one beam and then every beam gapped | at most the Gaussian count allows (0), pulse at 80 % of the ideal | 0 and 0, pulses at 0.88 to 0.97 of the ideal | `make fidelity-full FIDELITY_STEPS=gap` |
 | pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 6 % (1 of 16) with the row rules before the last change, 44 % (7 of 16) with the ones before them, missed | `make top-full4` (`full_search`) |
 | trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 421, mean 323 over 15 pulses, one pulse without a trigger | `make top-full4` (`full_search`) |
