@@ -281,6 +281,16 @@ Weaknesses
    * - pass-2 row scale
      - With pulses about 900 samples apart, the pass-2 row scale still sits
        about 9 % above its noise value in ``search_fidelity``.
+   * - noise count after a gap at full size
+     - The gap step of ``make fidelity-full`` passes, but its noise count at
+       the threshold of 8 would still expect only 0.13 candidates if every
+       row scale of a beam fell to 0.75 of its value after the gap, so it
+       misses a moderate drop. The mean row scale and the boxcar S/N spread
+       after the gap are printed without a bound, and the full-size gap has
+       run on the model only, not on the ``full4`` RTL. ``search_gap_one``
+       and ``search_gap_all`` still count a record for a pulse from 80
+       samples before its first sample, a window that covers part of the
+       samples in which the rows recover from the gap.
    * - ideal S/N of smeared pulses
      - The ideal uses a boxcar of the true width on a pulse smeared within
        each channel, so narrow pass-2 pulses are reported at up to 1.57 of it.

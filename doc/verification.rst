@@ -1418,7 +1418,13 @@ after the epoch and its last group leaves the gap 8,192 samples after the gap
 end, so 8,192 samples of settled rows remain.
 
 The driver applies the three counts above to the model's records and
-detections with the same pulse windows. It prints the Gaussian count term by
+detections, but with a narrower pulse window, from 256 samples before the
+pulse's arrival at the bottom of the band to 256 samples after its tail. At
+full size the sweeps reach 6,000 samples, and a window that starts at the
+pulse's first sample would cover the samples in which the rows of passes 0
+and 1 recover from the gap. The pulse's own detections lie near its arrival,
+because a row whose delay is 256 samples off the sweep spreads a pulse of
+width 8 and S/N 20 to about 3.5. It prints the Gaussian count term by
 term, as the one-sided tail beyond the threshold, the rows, samples and sum of
 ``1/width`` over the 12 widths of each pass, and the gapped beams, and checks
 the product against the count that the top-level tests use. The pulse after
@@ -1457,12 +1463,22 @@ The Gaussian count of a gapped beam is 1.289e8 trials (pass 0 2,048 rows,
 pass 1 and pass 2 1,024 rows each, over 17,408, 8,704 and 4,352 samples, times
 2.6302) at a tail of 6.221e-16 beyond 8 sigma. The model detects 30 times in
 the run with one gapped beam and 373 times with four, and the pulses' own
-clusters are the only candidates. Note that the noise count is a coarse
-measure at full size. If every row scale of a beam fell to 0.75 of its value
-after the gap, noise would reach the threshold at 6 sigma and the expected
-count would still be only 0.13, so the earlier rule passed it (table below).
-The row scale and the S/N spread are the finer measures, and neither has a
-bound of its own.
+clusters are the only candidates.
+
+To see that the run catches a gap taken into the statistics, the driver was
+built from a copy of the model in which no row block counts as gapped, and
+run as the first run of the step (``--gap-beams=one --noise-from=16384``).
+The mean row scale of beam 0 then falls to 0.591, 0.883 and 0.973 in passes
+0, 1 and 2 1,024 samples after the gap end, and the run fails with 29 noise
+candidates, 7,990 detections in records outside the pulse window and 7,990
+model detections away from the pulse. With the window from the pulse's first
+sample the same copy passed, because every one of these lay inside it.
+
+The noise count still misses a moderate drop. If every row scale of a beam
+fell to 0.75 of its value after the gap, noise would reach the threshold at
+6 sigma and the expected count would be only 0.13, and the earlier rule
+passed for that reason (table below). The row scale and the S/N spread are
+printed without a bound of their own.
 
 The model runs below used the reset front-end setting (``SH_RFI_CLIP``
 ``0x00076A50``, zero-DM on). The earlier row rule is that of ``S / 64`` rises

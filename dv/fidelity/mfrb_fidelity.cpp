@@ -42,6 +42,11 @@ constexpr double kGapSweeps[4] = {6000.0, 3000.0, 2000.0, 1500.0};
 constexpr uint32_t kGapWidth = 8;
 constexpr double kGapSnr = 20.0;
 
+// Records and detections count for a pulse only near its arrival at the bottom
+// of the band. A window over the whole sweep would hide the thousands of
+// samples after the gap in which the rows of the lower passes recover.
+constexpr int64_t kGapOwned = 256;
+
 struct Options {
   std::string config = "full4";
   std::string plan = "survey";
@@ -495,8 +500,8 @@ int main(int argc, char** argv) {
   if (gap) {
     auto owned = [&](uint32_t beam, uint64_t seq) {
       for (const mfrb::SkyPulse& p : sky.pulses()) {
-        if (p.beam == beam && mfrb::seq_diff(seq, p.window_start()) >= -64 &&
-            mfrb::seq_diff(seq, p.arrival + p.width) <= 160) {
+        if (p.beam == beam && mfrb::seq_diff(seq, p.arrival) >= -kGapOwned &&
+            mfrb::seq_diff(seq, p.arrival + p.width - 1) <= kGapOwned) {
           return true;
         }
       }
