@@ -552,14 +552,14 @@ int main(int argc, char** argv) {
     }
 
     // Work out the Gaussian count term by term
-    const uint32_t widths[] = {1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64};
     double inverse_widths = 0;
-    for (uint32_t width : widths) inverse_widths += 1.0 / width;
+    for (uint32_t width : mfrb::be::kWidth) inverse_widths += 1.0 / width;
     double tail = 0.5 * std::erfc(kTrialThreshold / std::sqrt(2.0));
     uint64_t searched = end - gap_start;
     std::printf("mfrb_fidelity: Gaussian count over %llu full-rate samples from the gap start, "
-                "threshold %.1f, one-sided tail %.4g, 12 widths with a sum of 1/width of %.4f\n",
-                (unsigned long long)searched, kTrialThreshold, tail, inverse_widths);
+                "threshold %.1f, one-sided tail %.4g, %u widths with a sum of 1/width of %.4f\n",
+                (unsigned long long)searched, kTrialThreshold, tail, mfrb::be::kWidths,
+                inverse_widths);
     double trials = 0;
     for (uint32_t pass = 0; pass < 3; pass++) {
       uint32_t rows = pass == 0 ? sizes.num_delays : sizes.num_delays / 2;
