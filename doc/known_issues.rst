@@ -54,20 +54,24 @@ Failing tests
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
    * - ``full_search`` (``make top-full4``, outside CI)
-     - Four beams at full size, 16 pulses: every record and 30,408,704 ring
-       bytes equal the model, but only 1 of 16 pulses reaches 80 % of the
-       ideal (7 of 16 with the earlier row rules). This ran with the earlier
-       reset channel mean weight of 1/64 and a stimulus that placed two
-       pulses inside the row warm-up and stopped before the pass-2 clusters
-       closed. Both faults are fixed in the test. On the model, the fixed
-       stimulus with pulses smeared within each channel and the current reset
-       gives 13 of 16. The RTL run of the fixed test on the current tree
-       needs 8,600 periods (about 22 million cycles, about 80 minutes at
-       4,500 cycles a second). It was stopped after 3,392 periods
-       (8.9 million cycles), before the pass-2 pulses (arrivals near sample
-       10,170) had been fed, so it gives no fidelity or latency figure. Up to then the
-       17 candidate and trigger records compared equal the model and no
-       check had failed.
+     - Four beams at full size, 16 pulses. The last run that finished had
+       every record and 30,408,704 ring bytes equal to the model, but only 1
+       of 16 pulses reached 80 % of the ideal (7 of 16 with the earlier row
+       rules). It ran with the earlier reset channel mean weight of 1/64 and
+       a stimulus that placed two pulses inside the row warm-up and stopped
+       before the pass-2 clusters closed. Both faults are fixed in the test,
+       which needs 8,600 periods (about 22 million cycles). A rerun on the
+       current tree simulated 950 to 3,600 cycles a second beside other jobs
+       (load average 24 to 47 on 8 cores) and had fed 5,568 of the 8,600
+       periods (15.1 million cycles) after 2 hours and 7 minutes, before the pass-2
+       pulses (arrivals near sample 10,170). Up to then its 25 candidate and
+       trigger records compared equal the model and no check had failed, but
+       it gives no fidelity or latency figure yet. On the model, with its own
+       noise, 10 of the same 16 pulses reach 80 % of the ideal, and 14 of 16
+       when each channel is cut into 16 sub-bands
+       (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
+       with ``--subbands=16``), so the target of 95 % is missed on the model
+       as well.
 
 Features not built or not measured
 ----------------------------------

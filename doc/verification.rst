@@ -977,8 +977,13 @@ Both ``full_search`` rows ran with the earlier reset channel mean weight of
 1/64 and with pulses placed 4 blocks after the seed of their row group, so
 the first pulses fell inside the row warm-up, and with 300 samples after the
 last pulse, before pass-2 clusters closed. The test now waits 12 blocks after
-the seed and runs 2,500 samples past the last pulse, and it has not been run
-on the RTL since.
+the seed and runs 2,500 samples past the last pulse. A rerun on the current
+tree had fed 5,568 of its 8,600 periods (15.1 million cycles) with every
+record compared so far equal to the model, and it has given no figure yet
+(see the known issues). With its own noise the model reaches 80 % of the
+ideal on 10 of the 16 pulses of the test
+(``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``) and
+on 14 of 16 with each channel cut into 16 sub-bands (``--subbands=16``).
 
 Model-only fidelity runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
