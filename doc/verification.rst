@@ -977,8 +977,13 @@ Both ``full_search`` rows ran with the earlier reset channel mean weight of
 1/64 and with pulses placed 4 blocks after the seed of their row group, so
 the first pulses fell inside the row warm-up, and with 300 samples after the
 last pulse, before pass-2 clusters closed. The test now waits 12 blocks after
-the seed and runs 2,500 samples past the last pulse, and it has not been run
-on the RTL since.
+the seed and runs 2,500 samples past the last pulse. A rerun on the current
+tree had fed 5,568 of its 8,600 periods (15.1 million cycles) with every
+record compared so far equal to the model, and it has given no figure yet
+(see the known issues). With its own noise the model reaches 80 % of the
+ideal on 10 of the 16 pulses of the test
+(``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``) and
+on 14 of 16 with each channel cut into 16 sub-bands (``--subbands=16``).
 
 Model-only fidelity runs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -998,11 +1003,12 @@ trial, width, ideal and reported S/N of every pulse below 80 % of the ideal)
 and ``survey_full4_1_budget.csv``. It exits with 0
 when 95 % of the pulses reach 80 % of the ideal S/N, 1 when they do not and 2
 on a set-up error. ``make fidelity-full`` runs 2,000 pulses of the clear sky,
-then of the dense sky, and then the first 3,600 periods of the dense sky
+then of the dense sky, then the two full-size gap runs (section Gap tests),
+and then the first 3,600 periods of the dense sky
 through the ``full4`` RTL harness (test ``fidelity_full``, ``+dense=1``),
 comparing every record with the model. Every step runs even if an earlier one
 misses its target, and the target fails if any step failed.
-``FIDELITY_STEPS`` selects steps (``clear``, ``dense``, ``rtl``), so
+``FIDELITY_STEPS`` selects steps (``clear``, ``dense``, ``gap``, ``rtl``), so
 ``make fidelity-full FIDELITY_STEPS=rtl`` runs the RTL step alone, and
 ``FIDELITY_TIMEOUT`` stops it (4 hours by default).
 
@@ -1452,10 +1458,11 @@ Gaussian count in three ways:
   still counts;
 - the model's detections outside every pulse window.
 
-The Gaussian count takes every row, sample and grid width as one independent
-trial at the trial threshold of 8, and the allowed count is the smallest that a
-Poisson draw of that mean exceeds with a probability of 0.1 % or less. At these
-sizes the allowed count is 0.
+The Gaussian count takes each row and grid width, at every start a whole
+boxcar apart (the samples of the pass divided by the width), as one
+independent trial at the trial threshold of 8, and the allowed count is the
+smallest that a Poisson draw of that mean exceeds with a probability of 0.1 %
+or less. At these sizes the allowed count is 0.
 
 Every pulse must reach 80 % of its ideal and must not exceed its ceiling,
 ``1.25 * B + A``. ``B`` is the best S/N of a boxcar of any width from 1 to
@@ -1475,11 +1482,88 @@ below that took the gap into its statistics did in beams 1 to 3 of
 ``search_gap_all``, but not the inflation of 1.29 to 1.47 of the earlier row
 rule. Only the record comparison with the model catches that.
 
-The fidelity driver also prints the mean row scale of beam 0 at four points
-after the gap, over its value before it. The model test is
-``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=gap --gap-beams=all``,
-and the top-level tests in the small configuration are ``search_gap_one`` and
+The top-level tests in the small configuration are ``search_gap_one`` and
 ``search_gap_all``, which compare every record with the model.
+
+At full size the same plan runs on the model alone, with four beams at the
+full channel and delay counts (``full4``), as the ``gap`` step of
+``make fidelity-full``::
+
+   make fidelity-full FIDELITY_STEPS=gap
+
+The step runs the fidelity driver with ``--plan=gap --gap-beams=one`` and then
+with ``--gap-beams=all``, and fails if either run fails. A run feeds 33,792
+periods: 16,384 of noise, the gap and 16,384 after it. Before it feeds, the
+driver prints for the last row group of each pass the sample from which it
+reports (*Back-end rules*, section Update on a row block) and the sample from
+which its row blocks no longer span a gapped sample. It stops with a set-up
+error unless every pass reports before the gap and 4,096 samples or more
+follow the last gapped block. At full size pass 2 reports from 8,832 samples
+after the epoch and its last group leaves the gap 8,192 samples after the gap
+end, so 8,192 samples of settled rows remain.
+
+The driver applies the three counts above to the model's records and
+detections, but with a narrower pulse window, from 256 samples before the
+pulse's arrival at the bottom of the band to 256 samples after its tail. At
+full size the sweeps reach 6,000 samples, and a window that starts at the
+pulse's first sample would cover the samples in which the rows of passes 0
+and 1 recover from the gap. The pulse's own detections lie near its arrival,
+because a row whose delay is 256 samples off the sweep spreads a pulse of
+width 8 and S/N 20 to about 3.5. It prints the Gaussian count term by
+term, as the one-sided tail beyond the threshold, the rows, samples and sum of
+``1/width`` over the 12 widths of each pass, and the gapped beams, and checks
+the product against the count that the top-level tests use. The pulse after
+the gap must reach 80 % of its ideal from ``dv/fidelity/fidelity_ideal.py``.
+The model run has no ceiling. The driver also prints the reported S/N over
+the ideal of each pulse, the mean row scale of beam 0 at four points after
+the gap, over its value before it, and the spread of the boxcar S/N of every
+beam, row and width from the gap start on (the step passes ``--noise-from=16384``).
+
+Both runs of the step passed on the current tree, at the reset front-end
+setting, with seed 1. A run took about 5 minutes on a loaded machine.
+
+.. list-table:: Full-size gap runs, ``make fidelity-full FIDELITY_STEPS=gap``
+   :header-rows: 1
+
+   * - Run
+     - Noise candidates, detections in records and model detections from the
+       gap start (Gaussian count)
+     - Reported over ideal, beams 0 to 3
+     - Mean row scale of beam 0 over its value before the gap, passes 0, 1
+       and 2
+     - Boxcar S/N sigma from the gap start, widths 1 and 64
+   * - ``--gap-beams=one``
+     - 0, 0 and 0 (8.0e-8, 0 allowed)
+     - 0.90
+     - 1.000, 1.000, 1.000 after 1,024 samples, 1.000, 0.992, 0.999 after
+       8,192 and 1.005, 0.989, 1.003 after 16,384
+     - 1.01 and 0.95
+   * - ``--gap-beams=all``
+     - 0, 0 and 0 (3.2e-7, 0 allowed)
+     - 0.90, 0.97, 0.88, 0.90
+     - as above
+     - 0.99 and 0.95
+
+The Gaussian count of a gapped beam is 1.289e8 trials (pass 0 2,048 rows,
+pass 1 and pass 2 1,024 rows each, over 17,408, 8,704 and 4,352 samples, times
+2.6302) at a tail of 6.221e-16 beyond 8 sigma. The model detects 30 times in
+the run with one gapped beam and 373 times with four, and the pulses' own
+clusters are the only candidates.
+
+To see that the run catches a gap taken into the statistics, the driver was
+built from a copy of the model in which no row block counts as gapped, and
+run as the first run of the step (``--gap-beams=one --noise-from=16384``).
+The mean row scale of beam 0 then falls to 0.591, 0.883 and 0.973 in passes
+0, 1 and 2 1,024 samples after the gap end, and the run fails with 29 noise
+candidates, 7,990 detections in records outside the pulse window and 7,990
+model detections away from the pulse. With the window from the pulse's first
+sample the same copy passed, because every one of these lay inside it.
+
+The noise count still misses a moderate drop. If every row scale of a beam
+fell to 0.75 of its value after the gap, noise would reach the threshold at
+6 sigma and the expected count would be only 0.13, and the earlier rule
+passed for that reason (table below). The row scale and the S/N spread are
+printed without a bound of their own.
 
 The model runs below used the reset front-end setting (``SH_RFI_CLIP``
 ``0x00076A50``, zero-DM on). The earlier row rule is that of ``S / 64`` rises
