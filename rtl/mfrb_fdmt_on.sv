@@ -149,20 +149,22 @@ module mfrb_fdmt_on
   );
 
   mfrb_fdmt_on_lanes u_lanes (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ctrl_all_clear   (ctrl_all_clear),
-    .seq_lan_start    (seq_lan_start),
-    .seq_lan_valid_s1 (hist_lan_valid_s1),
-    .seq_lan_pair_s1  (hist_lan_pair_s1),
-    .lan_buf_rd       (lan_buf_rd),
-    .buf_lan_rdata    (buf_lan_rdata),
-    .hist_lan_field_s6(hist_lan_field_s6),
-    .hist_lan_lag_s6  (hist_lan_lag_s6),
-    .lan_hist_row_s6  (lan_hist_row_s6),
-    .lan_buf_wr       (lan_buf_wr),
-    .lan_out_written  (lan_out_written),
-    .lan_seq_busy     (lan_seq_busy)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ctrl_all_clear       (ctrl_all_clear),
+    .seq_lan_start        (seq_lan_start),
+    .seq_lan_lead_valid_s1(seq_lan_valid_s1),
+    .seq_lan_lead_pair_s1 (seq_lan_pair_s1),
+    .seq_lan_valid_s1     (hist_lan_valid_s1),
+    .seq_lan_pair_s1      (hist_lan_pair_s1),
+    .lan_buf_rd           (lan_buf_rd),
+    .buf_lan_rdata        (buf_lan_rdata),
+    .hist_lan_field_s6    (hist_lan_field_s6),
+    .hist_lan_lag_s6      (hist_lan_lag_s6),
+    .lan_hist_row_s6      (lan_hist_row_s6),
+    .lan_buf_wr           (lan_buf_wr),
+    .lan_out_written      (lan_out_written),
+    .lan_seq_busy         (lan_seq_busy)
   );
 
   mfrb_fdmt_on_hist u_hist (

@@ -18,17 +18,12 @@ module mfrb_fdmt_on_buf
   // The iteration reads one half and the output reader the other, so every
   // RAM has exactly one reader at a time.
 
-  logic rd_half_q;
-  row_t [1:0][BUF_PORTS-1:0] half_rdata;
-  buf_wr_t [BUF_PORTS-1:0] write_port;
+  row_t    [          1:0][BUF_PORTS-1:0] half_rdata;
+  buf_wr_t [BUF_PORTS-1:0]                write_port;
 
   // Merge the writers, only one of which runs at a time
   for (genvar port = 0; port < BUF_PORTS; port++) begin : g_merge
     assign write_port[port] = ini_buf_wr[port].we ? ini_buf_wr[port] : lan_buf_wr[port];
-  end
-
-  always_ff @(posedge clk) begin
-    rd_half_q <= seq_buf_rd_half;
   end
 
   for (genvar half = 0; half < 2; half++) begin : g_half
@@ -42,8 +37,9 @@ module mfrb_fdmt_on_buf
       assign write_enable = (seq_buf_wr_half == 1'(half)) && write_port[port].we;
 
       mfrb_ram_1r1w #(
-        .DEPTH(BUF_BANK_DEPTH),
-        .WIDTH(ROW_BITS)
+        .DEPTH    (BUF_BANK_DEPTH),
+        .WIDTH    (ROW_BITS),
+        .PIPELINED(1'b1)
       ) u_ram (
         .clk  (clk),
         .re   (read_enable),
@@ -56,7 +52,19 @@ module mfrb_fdmt_on_buf
     end
   end
 
-  assign buf_lan_rdata = half_rdata[rd_half_q];
-  assign buf_out_rdata = half_rdata[!rd_half_q];
+  // Steer the read data by the half of the read that returns
+  for (genvar port = 0; port < BUF_PORTS; port++) begin : g_steer
+    logic [BUF_READ_LATENCY-1:0] rd_half_q;
+
+    // Keep one copy per port. Synthesis would merge the equal copies into
+    // one register that drives the half select of every port.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      rd_half_q <= {rd_half_q[BUF_READ_LATENCY-2:0], seq_buf_rd_half};
+    end
+
+    assign buf_lan_rdata[port] = half_rdata[rd_half_q[BUF_READ_LATENCY-1]][port];
+    assign buf_out_rdata[port] = half_rdata[!rd_half_q[BUF_READ_LATENCY-1]][port];
+  end
 
 endmodule

@@ -8,6 +8,8 @@ module mfrb_fdmt_on_lanes
   input  logic                               rst_n,
   input  logic                               ctrl_all_clear,
   input  logic                               seq_lan_start,
+  input  logic                               seq_lan_lead_valid_s1,
+  input  pair_t                              seq_lan_lead_pair_s1,
   input  logic                               seq_lan_valid_s1,
   input  pair_t                              seq_lan_pair_s1,
   output buf_rd_t [BUF_PORTS-1:0]            lan_buf_rd,
@@ -23,6 +25,20 @@ module mfrb_fdmt_on_lanes
   localparam int unsigned LAST_STAGE = 9;
   localparam int unsigned LOW_GROUP = 0;
   localparam int unsigned HIGH_GROUP = 1;
+
+  // The buffer read data is taken in lane stage 4. The read is issued early
+  // enough for that from the pair that the history has not yet delayed, whose
+  // stage 1 is HIST_LEAD stages ahead of the lanes' own stage 1.
+  localparam int unsigned DATA_STAGE = 4;
+  localparam int unsigned ADDR_STAGE = HIST_LEAD + DATA_STAGE - BUF_READ_LATENCY - 1;
+
+  // Stream positions that the buffer reads need
+  typedef struct packed {
+    logic [POS_W-1:0] low_pos;
+    logic [POS_W-1:0] high_pos;
+    logic [1:0]       low_new;
+    logic [1:0]       high_new;
+  } stream_t;
 
   // High operand with its history and lag window
   typedef struct packed {
@@ -41,6 +57,10 @@ module mfrb_fdmt_on_lanes
   logic     [ LAST_STAGE:2]            stage_valid_q;
   pair_t                               pair_q        [LAST_STAGE+1];
 
+  stream_t                             lead_stream;
+  logic     [ ADDR_STAGE:2]            lead_valid_q;
+  stream_t                             lead_stream_q [2:ADDR_STAGE];
+  logic                                lead_unused;
   buf_rd_t  [BUF_PORTS-1:0]            read_q;
   row_t     [          1:0]            low_new_q;
   row_t     [          1:0]            high_new_q;
@@ -82,6 +102,44 @@ module mfrb_fdmt_on_lanes
     end
   end
 
+  // Carry the stream positions of the early pair to the read stage
+  if (ADDR_STAGE < 3) begin : g_lead_check
+    $error("mfrb_fdmt_on_lanes: the history lead is too short for the buffer read latency");
+  end
+
+  assign lead_stream.low_pos = seq_lan_lead_pair_s1.low_pos;
+  assign lead_stream.high_pos = seq_lan_lead_pair_s1.high_pos;
+  assign lead_stream.low_new = seq_lan_lead_pair_s1.low_new;
+  assign lead_stream.high_new = seq_lan_lead_pair_s1.high_new;
+  assign lead_unused = ^{seq_lan_lead_pair_s1.out_valid, seq_lan_lead_pair_s1.d_lo,
+                        seq_lan_lead_pair_s1.low_sel, seq_lan_lead_pair_s1.high_sel,
+                        seq_lan_lead_pair_s1.hist_entry, seq_lan_lead_pair_s1.wr_group,
+                        seq_lan_lead_pair_s1.wr_pos};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_valid_q <= '0;
+    end else if (ctrl_all_clear) begin
+      lead_valid_q <= '0;
+    end else begin
+      lead_valid_q <= {lead_valid_q[ADDR_STAGE-1:2], seq_lan_lead_valid_s1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_lan_lead_valid_s1) begin
+      lead_stream_q[2] <= lead_stream;
+    end
+  end
+
+  for (genvar stage = 3; stage <= ADDR_STAGE; stage++) begin : g_lead
+    always_ff @(posedge clk) begin
+      if (lead_valid_q[stage-1]) begin
+        lead_stream_q[stage] <= lead_stream_q[stage-1];
+      end
+    end
+  end
+
   // Address the next two rows of each stream
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,13 +151,17 @@ module mfrb_fdmt_on_lanes
         logic [POS_W-1:0] pos;
         logic [      1:0] count;
 
-        pos   = (group == LOW_GROUP) ? pair_q[2].low_pos : pair_q[2].high_pos;
-        count = (group == LOW_GROUP) ? pair_q[2].low_new : pair_q[2].high_new;
+        pos = (group == LOW_GROUP) ? lead_stream_q[ADDR_STAGE].low_pos :
+            lead_stream_q[ADDR_STAGE].high_pos;
+        count = (group == LOW_GROUP) ? lead_stream_q[ADDR_STAGE].low_new :
+            lead_stream_q[ADDR_STAGE].high_new;
         for (int k = 0; k < 2; k++) begin
           logic [POS_W-1:0] row_pos;
 
           row_pos = pos + POS_W'(k);
-          read_q[buf_port(group, 32'(row_pos[0]))].re   <= stage_valid_q[2] && (32'(count) > k);
+          read_q[buf_port(
+              group, 32'(row_pos[0])
+          )].re <= lead_valid_q[ADDR_STAGE] && (32'(count) > k);
           read_q[buf_port(group, 32'(row_pos[0]))].addr <= BUF_ADDR_W'(row_pos >> 1);
         end
       end
@@ -110,13 +172,13 @@ module mfrb_fdmt_on_lanes
 
   // Put the two rows of each stream in order
   always_ff @(posedge clk) begin
-    if (stage_valid_q[4]) begin
+    if (stage_valid_q[DATA_STAGE]) begin
       for (int k = 0; k < 2; k++) begin
         logic low_bank;
         logic high_bank;
 
-        low_bank  = pair_q[4].low_pos[0] ^ 1'(k);
-        high_bank = pair_q[4].high_pos[0] ^ 1'(k);
+        low_bank  = pair_q[DATA_STAGE].low_pos[0] ^ 1'(k);
+        high_bank = pair_q[DATA_STAGE].high_pos[0] ^ 1'(k);
         low_new_q[k]  <= buf_lan_rdata[buf_port(LOW_GROUP, 32'(low_bank))];
         high_new_q[k] <= buf_lan_rdata[buf_port(HIGH_GROUP, 32'(high_bank))];
       end
@@ -232,6 +294,6 @@ module mfrb_fdmt_on_lanes
   end
 
   assign lan_out_written = written_q;
-  assign lan_seq_busy = stage_valid_q != '0;
+  assign lan_seq_busy = (stage_valid_q != '0) || (lead_valid_q != '0);
 
 endmodule

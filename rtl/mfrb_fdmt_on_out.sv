@@ -20,7 +20,10 @@ module mfrb_fdmt_on_out
   output logic                                 out_seq_busy
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
+  // Deep enough for every read in flight plus the row being sent, so the
+  // reader keeps one row a cycle.
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned FLIGHT_W = $clog2(BUF_READ_LATENCY + 1);
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -32,37 +35,38 @@ module mfrb_fdmt_on_out
     logic             bank;
   } read_t;
 
-  logic                                     active_q;
-  logic                                     complete_q;
-  fdmt_blk_t                                blk_q;
-  logic      [        ROW_W-1:0]            row_q;
-  logic      [        ROW_W-1:0]            row_last_q;
-  logic      [      COUNT_W-1:0]            left_q;
-  logic                                     group_q;
-  logic                                     have_sub_q;
-  logic      [              1:0][POS_W-1:0] read_pos_q;
+  logic                                        active_q;
+  logic                                        complete_q;
+  fdmt_blk_t                                   blk_q;
+  logic      [           ROW_W-1:0]            row_q;
+  logic      [           ROW_W-1:0]            row_last_q;
+  logic      [         COUNT_W-1:0]            left_q;
+  logic                                        group_q;
+  logic                                        have_sub_q;
+  logic      [                 1:0][POS_W-1:0] read_pos_q;
 
-  logic                                     subq_valid;
-  sub_rec_t                                 subq_rec;
-  logic                                     subq_pop;
-  logic                                     subq_done;
-  logic      [    SUB_IDX_W-1:0]            subq_base;
-  logic      [    SUB_IDX_W-1:0]            subq_entries;
+  logic                                        subq_valid;
+  sub_rec_t                                    subq_rec;
+  logic                                        subq_pop;
+  logic                                        subq_done;
+  logic      [       SUB_IDX_W-1:0]            subq_base;
+  logic      [       SUB_IDX_W-1:0]            subq_entries;
 
-  logic                                     row_ready;
-  logic                                     issue;
-  logic                                     read_valid_q;
-  read_t                                    read_q;
+  logic                                        row_ready;
+  logic                                        issue;
+  logic      [BUF_READ_LATENCY-1:0]            read_valid_q;
+  read_t                                       read_q        [BUF_READ_LATENCY];
+  logic      [        FLIGHT_W-1:0]            in_flight;
 
-  fdmt_row_t                                queue_mem_q   [QUEUE_DEPTH];
-  logic      [  QUEUE_PTR_W-1:0]            queue_wr_q;
-  logic      [  QUEUE_PTR_W-1:0]            queue_rd_q;
-  logic      [QUEUE_LEVEL_W-1:0]            queue_level_q;
-  logic                                     queue_push;
-  logic                                     queue_pop;
-  fdmt_row_t                                queue_in;
-  row_t                                     read_row;
-  logic                                     rec_unused;
+  fdmt_row_t                                   queue_mem_q   [     QUEUE_DEPTH];
+  logic      [     QUEUE_PTR_W-1:0]            queue_wr_q;
+  logic      [     QUEUE_PTR_W-1:0]            queue_rd_q;
+  logic      [   QUEUE_LEVEL_W-1:0]            queue_level_q;
+  logic                                        queue_push;
+  logic                                        queue_pop;
+  fdmt_row_t                                   queue_in;
+  row_t                                        read_row;
+  logic                                        rec_unused;
 
   // Walk the sub-bands of the last on-chip iteration
   assign subq_base = SUB_IDX_W'(SUB_BASE[seq_out_blk.pass][ONCHIP_LAST[seq_out_blk.pass]]);
@@ -92,8 +96,18 @@ module mfrb_fdmt_on_out
 
   // Read a row once it is written and the queue has room for it
   assign row_ready = complete_q || (read_pos_q[group_q] < lan_out_written[group_q]);
+
+  // Count the reads in flight
+  always_comb begin
+    in_flight = '0;
+    for (int stage = 0; stage < BUF_READ_LATENCY; stage++) begin
+      in_flight = in_flight + FLIGHT_W'(read_valid_q[stage]);
+    end
+  end
+
   assign issue = active_q && have_sub_q && row_ready &&
-                 ((queue_level_q + QUEUE_LEVEL_W'(read_valid_q)) < QUEUE_LEVEL_W'(QUEUE_DEPTH - 1));
+                 ((queue_level_q + QUEUE_LEVEL_W'(in_flight)) <
+                  QUEUE_LEVEL_W'(QUEUE_DEPTH - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,39 +173,50 @@ module mfrb_fdmt_on_out
         BUF_ADDR_W'(read_pos_q[group_q] >> 1);
   end
 
+  // Follow each read until its data returns
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
+      read_valid_q <= '0;
     end else if (ctrl_all_clear) begin
-      read_valid_q <= 1'b0;
+      read_valid_q <= '0;
     end else begin
-      read_valid_q <= issue;
+      read_valid_q <= {read_valid_q[BUF_READ_LATENCY-2:0], issue};
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      read_q.row   <= row_q;
-      read_q.last  <= row_q == row_last_q;
-      read_q.group <= group_q;
-      read_q.bank  <= read_pos_q[group_q][0];
+      read_q[0].row   <= row_q;
+      read_q[0].last  <= row_q == row_last_q;
+      read_q[0].group <= group_q;
+      read_q[0].bank  <= read_pos_q[group_q][0];
+    end
+  end
+
+  for (genvar stage = 1; stage < BUF_READ_LATENCY; stage++) begin : g_read
+    always_ff @(posedge clk) begin
+      if (read_valid_q[stage-1]) begin
+        read_q[stage] <= read_q[stage-1];
+      end
     end
   end
 
   // Sign-extend the samples to 16 bits
-  assign read_row = buf_out_rdata[buf_port(32'(read_q.group), 32'(read_q.bank))];
+  assign read_row = buf_out_rdata[buf_port(
+      32'(read_q[BUF_READ_LATENCY-1].group), 32'(read_q[BUF_READ_LATENCY-1].bank)
+  )];
 
   always_comb begin
     queue_in.blk  = blk_q;
-    queue_in.row  = read_q.row;
-    queue_in.last = read_q.last;
+    queue_in.row  = read_q[BUF_READ_LATENCY-1].row;
+    queue_in.last = read_q[BUF_READ_LATENCY-1].last;
     for (int t = 0; t < BLOCK_LEN; t++) begin
       queue_in.sample[t] = FDMT_WORD_W'(signed'(read_row[t]));
     end
   end
 
   // Queue rows for the off-chip engine
-  assign queue_push = read_valid_q;
+  assign queue_push = read_valid_q[BUF_READ_LATENCY-1];
   assign queue_pop  = on_off_valid && off_on_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,6 +245,6 @@ module mfrb_fdmt_on_out
 
   assign on_off_valid = queue_level_q != '0;
   assign on_off_row   = queue_mem_q[queue_rd_q];
-  assign out_seq_busy = active_q || read_valid_q || (queue_level_q != '0) || !subq_done;
+  assign out_seq_busy = active_q || (read_valid_q != '0) || (queue_level_q != '0) || !subq_done;
 
 endmodule

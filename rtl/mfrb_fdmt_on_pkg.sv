@@ -38,6 +38,9 @@ package mfrb_fdmt_on_pkg;
   localparam int unsigned POS_W = $clog2(BUF_GROUP_ROWS + 2);
   localparam int unsigned BUF_PORTS = 4;
 
+  // Read latency of the pipelined RAM wrapper, on which both buffers sit
+  localparam int unsigned BUF_READ_LATENCY = 4;
+
   // Delay split and lags
   localparam int unsigned SPLIT_W = 31;
   localparam int unsigned DLO_W = SPLIT_W - SPLIT_FRAC_W;
