@@ -131,8 +131,9 @@ module mfrb_fdmt_on_inbuf
 
   for (genvar sample = 0; sample < IN_SAMPLES; sample ++) begin : g_bank
     mfrb_ram_1r1w #(
-      .DEPTH(IN_DEPTH),
-      .WIDTH(AXI_DATA_W)
+      .DEPTH    (IN_DEPTH),
+      .WIDTH    (AXI_DATA_W),
+      .PIPELINED(1'b1)
     ) u_ram (
       .clk  (clk),
       .re   (ini_inb_re),

@@ -17,7 +17,8 @@ module mfrb_fdmt_on_init
   output buf_wr_t [ BUF_PORTS-1:0]                 ini_buf_wr
 );
 
-  localparam int unsigned CHAIN_FIRST = 1;
+  // The chain starts in the stage where the input buffer read returns
+  localparam int unsigned CHAIN_FIRST = BUF_READ_LATENCY;
   localparam int unsigned CHAIN_LAST = CHAIN_FIRST + INPUT_OVERLAP;
   localparam int unsigned SELECT_STAGE = CHAIN_LAST + 1;
   localparam int unsigned STAGES = SELECT_STAGE + 1;
@@ -55,9 +56,9 @@ module mfrb_fdmt_on_init
   logic                                      cmd_unused;
 
   logic      [   STAGES-1:0]                 stage_valid_q;
-  init_cmd_t                                 stage_cmd_q   [      STAGES];
-  channel_t  [          1:0]                 channel_q     [CHAIN_LAST+1];
-  chain_t    [          1:0]                 chain_q       [CHAIN_LAST+1];
+  init_cmd_t                                 stage_cmd_q   [                STAGES];
+  channel_t  [          1:0]                 channel_q     [CHAIN_FIRST:CHAIN_LAST];
+  chain_t    [          1:0]                 chain_q       [CHAIN_FIRST:CHAIN_LAST];
   row_t      [          1:0][           1:0] select_q;
 
   // Walk the channel pairs of the pass
@@ -150,15 +151,15 @@ module mfrb_fdmt_on_init
 
   // Pick the pair's two channels and start each chain with the newest sample
   always_ff @(posedge clk) begin
-    if (stage_valid_q[0]) begin
+    if (stage_valid_q[CHAIN_FIRST-1]) begin
       for (int ch = 0; ch < 2; ch++) begin
         for (int sample = 0; sample < IN_SAMPLES; sample ++) begin
-          channel_q[CHAIN_FIRST][ch][sample] <=
-              inb_ini_rdata[sample][stage_cmd_q[0].lane*PAIR_W+ch*IN_SAMPLE_W+:IN_SAMPLE_W];
+          channel_q[CHAIN_FIRST][ch][sample] <= inb_ini_rdata[sample][
+              stage_cmd_q[CHAIN_FIRST-1].lane*PAIR_W+ch*IN_SAMPLE_W+:IN_SAMPLE_W];
         end
         for (int t = 0; t < BLOCK_LEN; t++) begin
-          chain_q[CHAIN_FIRST][ch][0][t] <= sum_t'(signed'(
-              inb_ini_rdata[t+INPUT_OVERLAP][stage_cmd_q[0].lane*PAIR_W+ch*IN_SAMPLE_W+:IN_SAMPLE_W]));
+          chain_q[CHAIN_FIRST][ch][0][t] <= sum_t'(signed'(inb_ini_rdata[t+INPUT_OVERLAP][
+              stage_cmd_q[CHAIN_FIRST-1].lane*PAIR_W+ch*IN_SAMPLE_W+:IN_SAMPLE_W]));
         end
       end
     end
