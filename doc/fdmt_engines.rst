@@ -48,12 +48,16 @@ Input beats are written to a transpose buffer of two halves, one bank per
 sample (35 banks of ``2 * SPEC_BEATS`` words of 512 bits). One read returns all
 35 samples of 64 channels. While one half feeds the current block, the next
 block fills the other half, so the reader is stalled only when two blocks are
-waiting.
+waiting. Every bank sits on the pipelined RAM wrapper, which returns a read
+``BUF_READ_LATENCY`` (4) cycles after it is issued. In the full configuration a
+bank is one row of twelve ``fakeregfile_32x46`` macros (420 for the 35 banks),
+with its address and read data registered beside the row.
 
 Iteration 0 takes one channel pair per cycle. It picks the two channels from
-the read, builds the running sums of each channel as a chain, one add per
-stage, and writes up to two rows of each channel per cycle. A pair whose
-channels have three or four rows takes two cycles.
+the read in the stage where the read returns, builds the running sums of each
+channel as a chain, one add per stage, and writes up to two rows of each
+channel per cycle. A pair whose channels have three or four rows takes two
+cycles.
 
 Iterations 1 and later run on 64 lanes. Lanes 0 to 31 form one output row and
 lanes 32 to 63 the next row in table order, which may belong to the next
@@ -78,9 +82,12 @@ with their own pipeline stage. Words are kept at ``BUF_W`` bits, the widest
 on-chip iteration (14 in both configurations), and the sums are exact.
 
 The history needs more stages than the lanes to return its words, so it
-passes every pair on to the lanes ``HIST_LEAD`` (6) cycles late. Stages 1 to 3
-below belong to the sequencer and the history, and a lane stage ``n`` of the
-table runs in history stage ``n + 6``.
+passes every pair on to the lanes ``HIST_LEAD`` (6) cycles late. Stages 1 to 5
+below belong to the sequencer, the history and the buffer read, and a lane
+stage ``n`` of the table runs in history stage ``n + 6``. The lanes take the
+stream positions of each pair from the sequencer as well, before the history
+delays it, and issue the buffer reads from them. The reads therefore return in
+lane stage 4, and the buffer latency adds no cycle to an iteration.
 
 ==========  ==================================================================
 Stage       Work
@@ -90,9 +97,12 @@ issue       sub-band records, accumulators, stream selects, write positions,
 1           pair registered, history table lookup
 2           history word address
 3           history column requests
-lane 2      buffer read addresses
-lane 3      buffer RAM reads
-lane 4      buffer banks put in order
+5           buffer read addresses registered
+lane 0      buffer read requests registered beside each macro row
+lane 1      buffer macro read
+lane 2      buffer read data registered beside each macro row
+lane 3      buffer macro row selected
+lane 4      buffer halves and banks put in order
 lane 6      operand select, stream registers updated, new tails taken
 lane 7      ``d_lo`` and history shifts, tails packed
 lane 8      lane adds, tails shifted within eight words
@@ -108,6 +118,23 @@ two streams each read two consecutive rows and the lanes write two rows in every
 cycle without a conflict. A RAM has ``ONCHIP_BANK_WORDS`` words, enough for
 the larger sub-band parity of the largest on-chip iteration. In the full
 configuration that is 840 words of 448 bits, 3.01 Mbit for the eight RAMs.
+
+Every RAM sits on the pipelined RAM wrapper and returns a read
+``BUF_READ_LATENCY`` (4) cycles after it is issued. In the full configuration
+a RAM is seven rows of seven ``fakeregfile_128x64`` macros (392 for the eight
+RAMs). The wrapper registers the address, the enables and the write data
+beside each macro row, registers the read data beside each row and selects
+the row in a second register, with a copy of the select for every 32-bit
+slice of the word. No register drives more than one row of seven macros, and
+no select is wider than seven ways. The buffer delays the half of every read
+by the read latency, with one copy per port, and steers the returning data to
+the reader that issued it. Writes pass the same input registers as reads, so
+a read issued in the cycle after a write of the same word returns the new
+word.
+
+The output reader keeps up to four reads in flight and queues their rows in
+an 8-entry queue. It issues a read only while the queue can take every row in
+flight, so it sends one row a cycle while the off-chip engine is ready.
 
 Iteration ``i`` of a block writes the half ``h0 ^ (i & 1)``, where ``h0`` is
 the half that the previous block's last iteration did not write. The output
@@ -178,7 +205,10 @@ before the history moved to macros. A block runs from the cycle it is taken to
 the end of its last iteration. Each iteration costs about 13 cycles of
 pipeline drain, and the six stages that the history now adds ahead of the
 lanes make that 19 for iterations 1 and later. They add 24 cycles to a pass-0
-block and 18 to a pass-1 or pass-2 block, which the table does not include. The rows of the last
+block and 18 to a pass-1 or pass-2 block, which the table does not include.
+The four-cycle read of the input buffer adds three cycles to iteration 0 of
+every block, and that of the block buffers delays the output stream by three
+cycles, which the table does not include either. The rows of the last
 iteration leave at one row per cycle, so the output stream ends about
 ``ROW_TOTAL / 2`` cycles after the block. A pass-1 or pass-2 block that follows
 a pass-0 block waits for that output before its iteration 1, which is the
@@ -194,8 +224,9 @@ full    1 and 2  630          782 to 1,208  654          590                    
 ======  =======  ===========  ============  ===========  ===========  ===========  ==============
 
 In 32 periods of the full configuration an instance has 32 pass-0, 16 pass-1
-and 8 pass-2 blocks. They take at most 254,544 cycles by the table, or 255,744
-with the added history stages, 21% of the 1,228,800 cycles of those periods.
+and 8 pass-2 blocks. They take at most 254,544 cycles by the table, or 256,080
+with the added history stages and at most six cycles a block for the buffer
+reads, 21% of the 1,228,800 cycles of those periods.
 
 Block scheduler and input reader
 --------------------------------
