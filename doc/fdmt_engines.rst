@@ -126,15 +126,22 @@ RAMs). The wrapper registers the address, the enables and the write data
 beside each macro row, registers the read data beside each row and selects
 the row in a second register, with a copy of the select for every 32-bit
 slice of the word. No register drives more than one row of seven macros, and
-no select is wider than seven ways. The buffer delays the half of every read
-by the read latency, with one copy per port, and steers the returning data to
-the reader that issued it. Writes pass the same input registers as reads, so
-a read issued in the cycle after a write of the same word returns the new
-word.
+no select is wider than seven ways. Writes pass the same input registers as
+reads, so a read issued in the cycle after a write of the same word returns
+the new word.
 
-The output reader keeps up to four reads in flight and queues their rows in
-an 8-entry queue. It issues a read only while the queue can take every row in
-flight, so it sends one row a cycle while the off-chip engine is ready.
+The buffer registers ``seq_buf_rd_half`` once per port before it chooses the
+reader of each RAM, and delays that copy by the read latency to steer the
+returning data to the reader that issued it. The half changes only between
+two iterations, when nothing reads, and the bound checker asserts that no read
+comes in the cycle after a change. The lanes and the output reader present
+their reads from registers, so every RAM input comes from a register through
+one two-way select.
+
+The output reader registers each read, keeps up to five reads in flight and
+queues their rows in an 8-entry queue. It issues a read only while the queue
+can take every row in flight, so it sends one row a cycle while the off-chip
+engine is ready.
 
 Iteration ``i`` of a block writes the half ``h0 ^ (i & 1)``, where ``h0`` is
 the half that the previous block's last iteration did not write. The output
@@ -207,9 +214,9 @@ pipeline drain, and the six stages that the history now adds ahead of the
 lanes make that 19 for iterations 1 and later. They add 24 cycles to a pass-0
 block and 18 to a pass-1 or pass-2 block, which the table does not include.
 The four-cycle read of the input buffer adds three cycles to iteration 0 of
-every block, and that of the block buffers delays the output stream by three
-cycles, which the table does not include either. The rows of the last
-iteration leave at one row per cycle, so the output stream ends about
+every block, and the registered read of the block buffers delays the output
+stream by four cycles, which the table does not include either. The rows of
+the last iteration leave at one row per cycle, so the output stream ends about
 ``ROW_TOTAL / 2`` cycles after the block. A pass-1 or pass-2 block that follows
 a pass-0 block waits for that output before its iteration 1, which is the
 larger figure in the table.
@@ -224,8 +231,8 @@ full    1 and 2  630          782 to 1,208  654          590                    
 ======  =======  ===========  ============  ===========  ===========  ===========  ==============
 
 In 32 periods of the full configuration an instance has 32 pass-0, 16 pass-1
-and 8 pass-2 blocks. They take at most 254,544 cycles by the table, or 256,080
-with the added history stages and at most six cycles a block for the buffer
+and 8 pass-2 blocks. They take at most 254,544 cycles by the table, or 256,136
+with the added history stages and at most seven cycles a block for the buffer
 reads, 21% of the 1,228,800 cycles of those periods.
 
 Block scheduler and input reader

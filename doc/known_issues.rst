@@ -228,12 +228,10 @@ Timing and area
        through the pipelined RAM wrapper. Counted from the wrapper's RTL, its
        registers add about 56,000 flops to the eight block buffer RAMs and
        about 60,000 to the 35 input buffer banks at the full size, beside
-       153,000 um2 of their macros. Most of the input buffer's share holds write data,
-       because every bank registers the incoming beat although only one bank
-       takes it. The block buffers still choose the reader of each RAM from
-       ``seq_buf_rd_half``, which the sequencer forms from its state, ahead of
-       the input registers of all 56 macro rows. Neither buffer has been
-       placed (``make synth UNIT=mfrb_fdmt_on_buf CONFIG=full`` and
+       153,000 um2 of their macros. Most of the input buffer's share holds
+       write data, because every bank registers the incoming beat although
+       only one bank takes it. Neither buffer has been placed
+       (``make synth UNIT=mfrb_fdmt_on_buf CONFIG=full`` and
        ``UNIT=mfrb_fdmt_on_inbuf``), so their slack is unknown.
    * - pulse injector
      - Timed before placement only: worst slack +192 ps, the 13 by 11

@@ -26,14 +26,31 @@ module mfrb_fdmt_on_buf
     assign write_port[port] = ini_buf_wr[port].we ? ini_buf_wr[port] : lan_buf_wr[port];
   end
 
-  for (genvar half = 0; half < 2; half++) begin : g_half
-    for (genvar port = 0; port < BUF_PORTS; port++) begin : g_port
+  for (genvar port = 0; port < BUF_PORTS; port++) begin : g_port
+    logic                        rd_half_q;
+    logic [BUF_READ_LATENCY-1:0] steer_half_q;
+
+    // Register the read half, one copy per port. It changes only between
+    // iterations, when nothing reads, and the checker asserts that no read
+    // comes in the cycle after a change.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      rd_half_q <= seq_buf_rd_half;
+    end
+
+    // Delay it to the returning data, kept per port for the same fanout
+    (* keep *)
+    always_ff @(posedge clk) begin
+      steer_half_q <= {steer_half_q[BUF_READ_LATENCY-2:0], rd_half_q};
+    end
+
+    for (genvar half = 0; half < 2; half++) begin : g_half
       logic                  read_enable;
       logic [BUF_ADDR_W-1:0] read_addr;
       logic                  write_enable;
 
-      assign read_enable = (seq_buf_rd_half == 1'(half)) ? lan_buf_rd[port].re : out_buf_rd[port].re;
-      assign read_addr = (seq_buf_rd_half == 1'(half)) ? lan_buf_rd[port].addr : out_buf_rd[port].addr;
+      assign read_enable = (rd_half_q == 1'(half)) ? lan_buf_rd[port].re : out_buf_rd[port].re;
+      assign read_addr = (rd_half_q == 1'(half)) ? lan_buf_rd[port].addr : out_buf_rd[port].addr;
       assign write_enable = (seq_buf_wr_half == 1'(half)) && write_port[port].we;
 
       mfrb_ram_1r1w #(
@@ -50,21 +67,10 @@ module mfrb_fdmt_on_buf
         .wdata(write_port[port].data)
       );
     end
-  end
 
-  // Steer the read data by the half of the read that returns
-  for (genvar port = 0; port < BUF_PORTS; port++) begin : g_steer
-    logic [BUF_READ_LATENCY-1:0] rd_half_q;
-
-    // Keep one copy per port. Synthesis would merge the equal copies into
-    // one register that drives the half select of every port.
-    (* keep *)
-    always_ff @(posedge clk) begin
-      rd_half_q <= {rd_half_q[BUF_READ_LATENCY-2:0], seq_buf_rd_half};
-    end
-
-    assign buf_lan_rdata[port] = half_rdata[rd_half_q[BUF_READ_LATENCY-1]][port];
-    assign buf_out_rdata[port] = half_rdata[!rd_half_q[BUF_READ_LATENCY-1]][port];
+    // Steer the read data to the reader of each half
+    assign buf_lan_rdata[port] = half_rdata[steer_half_q[BUF_READ_LATENCY-1]][port];
+    assign buf_out_rdata[port] = half_rdata[!steer_half_q[BUF_READ_LATENCY-1]][port];
   end
 
 endmodule

@@ -20,10 +20,12 @@ module mfrb_fdmt_on_out
   output logic                                 out_seq_busy
 );
 
-  // Deep enough for every read in flight plus the row being sent, so the
-  // reader keeps one row a cycle.
+  // A read is registered once before the buffer. The queue is deep enough for
+  // every read in flight plus the row being sent, so the reader keeps one row
+  // a cycle.
+  localparam int unsigned READ_DELAY = BUF_READ_LATENCY + 1;
   localparam int unsigned QUEUE_DEPTH = 8;
-  localparam int unsigned FLIGHT_W = $clog2(BUF_READ_LATENCY + 1);
+  localparam int unsigned FLIGHT_W = $clog2(READ_DELAY + 1);
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
 
@@ -35,38 +37,39 @@ module mfrb_fdmt_on_out
     logic             bank;
   } read_t;
 
-  logic                                        active_q;
-  logic                                        complete_q;
-  fdmt_blk_t                                   blk_q;
-  logic      [           ROW_W-1:0]            row_q;
-  logic      [           ROW_W-1:0]            row_last_q;
-  logic      [         COUNT_W-1:0]            left_q;
-  logic                                        group_q;
-  logic                                        have_sub_q;
-  logic      [                 1:0][POS_W-1:0] read_pos_q;
+  logic                                     active_q;
+  logic                                     complete_q;
+  fdmt_blk_t                                blk_q;
+  logic      [        ROW_W-1:0]            row_q;
+  logic      [        ROW_W-1:0]            row_last_q;
+  logic      [      COUNT_W-1:0]            left_q;
+  logic                                     group_q;
+  logic                                     have_sub_q;
+  logic      [              1:0][POS_W-1:0] read_pos_q;
 
-  logic                                        subq_valid;
-  sub_rec_t                                    subq_rec;
-  logic                                        subq_pop;
-  logic                                        subq_done;
-  logic      [       SUB_IDX_W-1:0]            subq_base;
-  logic      [       SUB_IDX_W-1:0]            subq_entries;
+  logic                                     subq_valid;
+  sub_rec_t                                 subq_rec;
+  logic                                     subq_pop;
+  logic                                     subq_done;
+  logic      [    SUB_IDX_W-1:0]            subq_base;
+  logic      [    SUB_IDX_W-1:0]            subq_entries;
 
-  logic                                        row_ready;
-  logic                                        issue;
-  logic      [BUF_READ_LATENCY-1:0]            read_valid_q;
-  read_t                                       read_q        [BUF_READ_LATENCY];
-  logic      [        FLIGHT_W-1:0]            in_flight;
+  logic                                     row_ready;
+  logic                                     issue;
+  logic      [   READ_DELAY-1:0]            read_valid_q;
+  read_t                                    read_q        [ READ_DELAY];
+  buf_rd_t   [    BUF_PORTS-1:0]            request_q;
+  logic      [     FLIGHT_W-1:0]            in_flight;
 
-  fdmt_row_t                                   queue_mem_q   [     QUEUE_DEPTH];
-  logic      [     QUEUE_PTR_W-1:0]            queue_wr_q;
-  logic      [     QUEUE_PTR_W-1:0]            queue_rd_q;
-  logic      [   QUEUE_LEVEL_W-1:0]            queue_level_q;
-  logic                                        queue_push;
-  logic                                        queue_pop;
-  fdmt_row_t                                   queue_in;
-  row_t                                        read_row;
-  logic                                        rec_unused;
+  fdmt_row_t                                queue_mem_q   [QUEUE_DEPTH];
+  logic      [  QUEUE_PTR_W-1:0]            queue_wr_q;
+  logic      [  QUEUE_PTR_W-1:0]            queue_rd_q;
+  logic      [QUEUE_LEVEL_W-1:0]            queue_level_q;
+  logic                                     queue_push;
+  logic                                     queue_pop;
+  fdmt_row_t                                queue_in;
+  row_t                                     read_row;
+  logic                                     rec_unused;
 
   // Walk the sub-bands of the last on-chip iteration
   assign subq_base = SUB_IDX_W'(SUB_BASE[seq_out_blk.pass][ONCHIP_LAST[seq_out_blk.pass]]);
@@ -100,7 +103,7 @@ module mfrb_fdmt_on_out
   // Count the reads in flight
   always_comb begin
     in_flight = '0;
-    for (int stage = 0; stage < BUF_READ_LATENCY; stage++) begin
+    for (int stage = 0; stage < READ_DELAY; stage++) begin
       in_flight = in_flight + FLIGHT_W'(read_valid_q[stage]);
     end
   end
@@ -166,12 +169,24 @@ module mfrb_fdmt_on_out
   end
 
   // Read the row from its parity and bank
-  always_comb begin
-    out_buf_rd = '0;
-    out_buf_rd[buf_port(32'(group_q), 32'(read_pos_q[group_q][0]))].re = issue;
-    out_buf_rd[buf_port(32'(group_q), 32'(read_pos_q[group_q][0]))].addr =
-        BUF_ADDR_W'(read_pos_q[group_q] >> 1);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else if (ctrl_all_clear) begin
+      request_q <= '0;
+    end else begin
+      for (int port = 0; port < BUF_PORTS; port++) begin
+        request_q[port].re <= issue && (port == buf_port(
+            32'(group_q), 32'(read_pos_q[group_q][0])
+        ));
+        if (issue) begin
+          request_q[port].addr <= BUF_ADDR_W'(read_pos_q[group_q] >> 1);
+        end
+      end
+    end
   end
+
+  assign out_buf_rd = request_q;
 
   // Follow each read until its data returns
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,7 +195,7 @@ module mfrb_fdmt_on_out
     end else if (ctrl_all_clear) begin
       read_valid_q <= '0;
     end else begin
-      read_valid_q <= {read_valid_q[BUF_READ_LATENCY-2:0], issue};
+      read_valid_q <= {read_valid_q[READ_DELAY-2:0], issue};
     end
   end
 
@@ -193,7 +208,7 @@ module mfrb_fdmt_on_out
     end
   end
 
-  for (genvar stage = 1; stage < BUF_READ_LATENCY; stage++) begin : g_read
+  for (genvar stage = 1; stage < READ_DELAY; stage++) begin : g_read
     always_ff @(posedge clk) begin
       if (read_valid_q[stage-1]) begin
         read_q[stage] <= read_q[stage-1];
@@ -203,20 +218,20 @@ module mfrb_fdmt_on_out
 
   // Sign-extend the samples to 16 bits
   assign read_row = buf_out_rdata[buf_port(
-      32'(read_q[BUF_READ_LATENCY-1].group), 32'(read_q[BUF_READ_LATENCY-1].bank)
+      32'(read_q[READ_DELAY-1].group), 32'(read_q[READ_DELAY-1].bank)
   )];
 
   always_comb begin
     queue_in.blk  = blk_q;
-    queue_in.row  = read_q[BUF_READ_LATENCY-1].row;
-    queue_in.last = read_q[BUF_READ_LATENCY-1].last;
+    queue_in.row  = read_q[READ_DELAY-1].row;
+    queue_in.last = read_q[READ_DELAY-1].last;
     for (int t = 0; t < BLOCK_LEN; t++) begin
       queue_in.sample[t] = FDMT_WORD_W'(signed'(read_row[t]));
     end
   end
 
   // Queue rows for the off-chip engine
-  assign queue_push = read_valid_q[BUF_READ_LATENCY-1];
+  assign queue_push = read_valid_q[READ_DELAY-1];
   assign queue_pop  = on_off_valid && off_on_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

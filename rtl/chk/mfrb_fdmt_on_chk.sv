@@ -41,6 +41,7 @@ module mfrb_fdmt_on_chk
   fdmt_blk_t   out_blk_q;
   int unsigned out_expected;
   logic        lan_reading;
+  logic        out_reading;
 
   // Shadows of written history words and buffer rows
   bit          hist_written [int unsigned];
@@ -157,6 +158,15 @@ module mfrb_fdmt_on_chk
   a_pingpong :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     lan_reading |-> seq_buf_rd_half != seq_buf_wr_half);
+
+  // The buffer registers the read half, so no read follows a change of it at once
+  assign out_reading = (out_buf_rd[0].re || out_buf_rd[1].re || out_buf_rd[2].re || out_buf_rd[3].re);
+
+  a_half_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    lan_reading || out_reading |-> $stable(
+      seq_buf_rd_half
+  ));
 
   a_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
