@@ -135,8 +135,8 @@ reader of each RAM, and delays that copy by the read latency to steer the
 returning data to the reader that issued it. The half changes only between
 two iterations, when nothing reads, and the bound checker asserts that no read
 comes in the cycle after a change. The lanes and the output reader present
-their reads from registers, so every RAM input comes from a register through
-one two-way select.
+their reads from registers, so every read request reaches the RAM from a
+register through one two-way select.
 
 The output reader registers each read, keeps up to five reads in flight and
 queues their rows in an 8-entry queue. It issues a read only while the queue
