@@ -186,12 +186,12 @@ Timing and area
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
        ingest input FIFO, the decimator partials and the off-chip iteration
-       buffers, lag-0 queue and output queue use the pipelined RAM wrapper,
-       and the off-chip prefetch record queue is held in flops. At the full
-       size the wrapper's tiling still puts these RAMs that are read directly
-       on large macro arrays: the on-chip block buffers (49 each, seven by
-       seven), the cluster table (86 in one row) and the reader buffer (16,
-       two rows of eight). Their read enables and addresses reach every macro
+       buffers, lag-0 queue and output queue, and the on-chip block and input
+       buffers use the pipelined RAM wrapper, and the off-chip prefetch
+       record queue is held in flops. At the full size the wrapper's tiling
+       still puts two RAMs that are read directly on large macro arrays: the
+       cluster table (86 in one row) and the reader buffer (16, two rows of
+       eight). Their read enables and addresses reach every macro
        from one register or from logic, and the rows of the deeper ones are
        selected in one step. The counts follow from the tiling rule and the
        SRAM budget of *FDMT formulation*. ``mfrb_fdmt_reader`` met timing
