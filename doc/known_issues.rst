@@ -460,3 +460,46 @@ Weaknesses
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_lanes`` and
        ``mfrb_fdmt_sched``), which Yosys maps as plain enable flops with a
        warning.
+   * - pipelined read latency copies
+     - ``mfrb_decim_pass`` keeps its own copy of the wrapper's read latency
+       of 4. Nothing checks at elaboration that the two agree, so only the
+       tests would find a mismatch.
+   * - ingest FIFO parts
+     - The input FIFO is split into parts of 2,048 words because the
+       wrapper refuses more than 8 groups. The part size is worked out for
+       130-bit words. The wrapper's own check stops another width that would
+       need more groups.
+   * - ingest beam state selects
+     - ``mfrb_ingest_seq`` selects about 98 bits of beam state out of 32
+       beams in one cycle from a registered beam index. The unit has not
+       been placed, so these selects are untimed.
+   * - off-chip buffer read request
+     - The off-chip iteration buffer's read request (the accept logic with
+       the output room and the write unit's room) feeds 36 group registers
+       across the four banks without a register of its own. If placement
+       fails there, a request register (read latency 5) is the next step.
+   * - on-chip buffer write data
+     - Write data of the on-chip block buffers still reaches the wrapper's
+       input registers through the port decode and the merge of the two
+       writers. In ``fdmt_top_normal`` the input FIFO peaks at 510 of its
+       512 entries. The test passes, and the peak has not been compared
+       with the tree before the buffers moved to the pipelined wrapper.
+   * - plane code tie rule
+     - The ring code rounds ties to the even level, but the code of the
+       DM-time plane still rounds ties up. Its ties only occur above S/N 8,
+       where the half-step bias is negligible, but the two codes follow two
+       rules. No committed test runs the ring encoder over every word; the
+       unit and top tests compare it with the model on their own data.
+   * - absolute build folders
+     - ``mfrb_mutants.py`` passes ``BUILD`` on to the mutant copies, so with
+       an absolute ``BUILD`` the mutants' shared build lands in the normal
+       ``top_verif`` folder and replaces the harness there.
+       ``dv/unit/counter/run.sh`` puts the repository root in front of
+       ``BUILD`` and fails with an absolute path. CI uses the default
+       relative folder.
+   * - small elaboration memory
+     - ``make elab-small`` peaks at about 3.3 GB, which matters when it runs
+       beside other builds.
+   * - pulse placement copies
+     - ``place_by_pass`` exists twice, in ``dv/tests/top_accept.cpp`` and in
+       ``dv/model/mfrb_model_sky.cpp``.
