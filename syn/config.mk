@@ -72,10 +72,10 @@ export CORE_UTILIZATION = 25
 endif
 
 # Flop arrays of the on-chip history
-# The history's window, carry and select stages are arrays of a few wide lines written
-# at a variable index. Yosys collects them as memories of up to 9,216 bits, which the
+# The history's window, carry and select stages, and the initializer's line buffers,
+# are arrays of a few wide lines written at a variable index. Yosys collects them as memories of up to 9,216 bits, which the
 # flow's memory size check refuses, although they must stay in flops to be read whole.
-ifeq ($(UNIT),mfrb_fdmt_on_hist)
+ifneq ($(filter $(UNIT),mfrb_fdmt_on_hist mfrb_fdmt_on_init),)
 export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
@@ -86,6 +86,7 @@ endif
 # leave room for the corner keep-outs and the power straps.
 MFRB_PORT_PINS.mfrb_ctrl.full := 16425
 MFRB_PORT_PINS.mfrb_cutout.full := 17460
+MFRB_PORT_PINS.mfrb_trial_peak.full := 3064
 MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
 MFRB_PINS_PER_UM := 146
 MFRB_CORE_MARGIN := 2.16
