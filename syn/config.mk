@@ -72,9 +72,10 @@ export CORE_UTILIZATION = 25
 endif
 
 # Flop arrays of the on-chip history
-# The history's window, carry and select stages, and the initializer's line buffers,
-# are arrays of a few wide lines written at a variable index. Yosys collects them as memories of up to 9,216 bits, which the
-# flow's memory size check refuses, although they must stay in flops to be read whole.
+# The history's window, carry and select stages and the initializer's line buffers
+# are arrays of a few wide lines written at a variable index. Yosys collects them as
+# memories of up to 9,216 bits, which the flow's memory size check refuses, although
+# they must stay in flops to be read whole.
 ifneq ($(filter $(UNIT),mfrb_fdmt_on_hist mfrb_fdmt_on_init),)
 export SYNTH_MEMORY_MAX_BITS = 16384
 endif
