@@ -152,20 +152,24 @@ sub-module. The target is no negative slack.
 |---|---|---|---|---|---|
 | `mfrb_norm` | whole, full | 27,431 | 3,514 | +114.3 ps | `make synth UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_out` | whole, full | 2,095 | 268 | +256.9 ps | `make synth UNIT=mfrb_out CONFIG=full` |
-| `mfrb_cq` | whole, full, before the last rate-window change | 51,838 | 9,979 | +241.2 ps | `make synth UNIT=mfrb_cq CONFIG=full` |
+| `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps (+241.2 ps before the last rate-window change) | `make synth UNIT=mfrb_cq CONFIG=full` |
 | `mfrb_rfi` | whole, full, statistics RAM on the pipelined wrapper with read selects per 32-bit slice, registered input ready and buffer word | 99,334 (140 macros) | 53,149 | +10.6 ps (was -386.8 ps, then -99.3 ps, before the changes) | `make synth UNIT=mfrb_rfi CONFIG=full` |
 | `mfrb_mm` | whole, full, before the reorder buffer RAM was pipelined | 118,657 | 47,058 | -261.1 ps, missed | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 37,971 | 4,548 | +377 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
 | `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
+| `mfrb_trial_snr` | sub-module, full | 28,991 | 3,538 | +31.2 ps | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
+| `mfrb_decim` | whole, full, partials on the pipelined wrapper, 5 um macro halo, 25 % utilization | 38,127 (64 macros) | 23,150 | +106.2 ps | `make synth UNIT=mfrb_decim CONFIG=full` |
+| `mfrb_cluster` | whole, full4 | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | `make synth UNIT=mfrb_cluster CONFIG=full4` |
 
-The rows of `mfrb_cq` and `mfrb_fdmt_off_code`
-were run with the same flow steps, configuration and timing script before
-`make synth` ran them end to end. The other units have no placed figure yet
-(see the known issues). The rows other than `mfrb_trial_stats` and `mfrb_rfi` were placed
+The `mfrb_fdmt_off_code` row was run with the same flow steps, configuration
+and timing script before `make synth` ran them end to end, and before the
+ring code rounded ties to the even level. The rows of `mfrb_norm`, `mfrb_out`,
+`mfrb_fdmt_reader`, `mfrb_fdmt_on_iter` and `mfrb_fdmt_off_code` were placed
 before the shared configuration gained the decimator halo, the pin-sized dies
-and the hold margin, none of which applies to the units in the table.
+and the hold margin, none of which applies to them. Units and sub-modules
+without a row have no placed figure (see the known issues).
 
 `make pnr` runs the same flow steps as `make synth`, continues from its
 placement where one exists, goes on through clock tree synthesis, routing and
