@@ -173,16 +173,14 @@ Timing and area
    * - Item
      - State
    * - units that miss timing
-     - After placement at the slow corner (``make synth``), the earlier
-       ``mfrb_mm`` missed by 261.1 ps on wires from one register to many RAM
-       macros. Its reorder buffer now sits behind a registered read request on
-       the pipelined RAM wrapper (inputs registered per group of up to eight
-       macros, read data registered beside each group and selected in a
-       second register, read selects copied per 32-bit slice of the word), and each client's write beat is registered before
-       its combiner. The changed unit has not been placed, because one layout
-       runs at a time on the machine (``make synth UNIT=mfrb_mm CONFIG=full``).
-       ``mfrb_trial_stats``, which missed by 745.1 ps on the same kind of
-       wire, meets timing with its statistics RAM on that wrapper (+52.0 ps).
+     - After placement at the slow corner (``make synth``), ``mfrb_mm``
+       misses by 49.2 ps (174,746 cells with 117 macros, 56,047 um2, was
+       -261.1 ps before its reorder buffer moved to the pipelined wrapper
+       and its write pull was registered). The limiting path runs from the
+       input port ``ctrl_mm_weight`` (500 ps input delay) through the write
+       arbiter's weight compare into a combiner's descriptor ring. Registering
+       the weight inside the unit is the next step and has not been made.
+       ``mfrb_cluster`` misses at the four-beam size (next entry).
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
        ingest input FIFO, the decimator partials and the off-chip iteration
@@ -197,14 +195,17 @@ Timing and area
        SRAM budget of *FDMT formulation*. ``mfrb_fdmt_reader`` met timing
        with its buffer at the four-beam size.
    * - clustering unit
-     - The old ``mfrb_cluster`` missed by 67.2 ps after placement, on a write
-       decision with a fanout in the thousands. The decision is now one-hot
-       per entry and forwarding is applied a stage earlier, with the same
-       results and cycles. The changed unit synthesizes flat to 102,245 cells
-       and 20,030 um2 and has not been placed. It cannot be split, because
-       the table's 8,766 pins do not fit a die sized for its cells and the
-       critical path crosses all three sub-modules, so it must be placed
-       whole, which took about 2.5 hours.
+     - The old ``mfrb_cluster`` missed by 67.2 ps after placement at the full
+       size, on a write decision with a fanout in the thousands. The decision
+       was then made one-hot per entry and forwarding moved a stage earlier.
+       That unit, placed whole at the four-beam size (85,520 cells with 86
+       macros, 154 minutes on the loaded machine), misses by 1,646.5 ps with
+       a total negative slack of 4,102 ns. The limiting path runs from an
+       entry's valid flag through about 1.3 ns of the sequencer's place logic
+       and a buffer tree to the write data of a table entry register. The
+       best figure after two placements is the old unit's -67.2 ps. The fix
+       (register the place decision before the table write and absorb the
+       cycle in the sequencer) has not been made.
    * - units without a placed figure
      - ``mfrb_decim`` failed detailed placement beside the 128 register-file
        macros of its earlier tiling (DPL-0036). It now holds 64, and the shared
