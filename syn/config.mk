@@ -71,6 +71,12 @@ export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
 endif
 
+# The peak finder's die at 40 % utilization has about 3,020 pin sites for its 3,064
+# ports, so its core is sized at 35 % instead.
+ifeq ($(UNIT),mfrb_trial_peak)
+export CORE_UTILIZATION = 35
+endif
+
 # Flop arrays of the on-chip history
 # The history's window, carry and select stages and the initializer's line buffers
 # are arrays of a few wide lines written at a variable index. Yosys collects them as
@@ -87,7 +93,6 @@ endif
 # leave room for the corner keep-outs and the power straps.
 MFRB_PORT_PINS.mfrb_ctrl.full := 16425
 MFRB_PORT_PINS.mfrb_cutout.full := 17460
-MFRB_PORT_PINS.mfrb_trial_peak.full := 3064
 MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
 MFRB_PINS_PER_UM := 146
 MFRB_CORE_MARGIN := 2.16
