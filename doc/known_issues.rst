@@ -61,10 +61,11 @@ Failing tests
        a stimulus that placed two pulses inside the row warm-up and stopped
        before the pass-2 clusters closed. Both faults are fixed in the test,
        which needs 8,600 periods (about 22 million cycles). A rerun on the
-       current tree simulated 950 to 3,600 cycles a second beside other jobs
-       (load average 24 to 47 on 8 cores) and had fed 5,568 of the 8,600
-       periods (15.1 million cycles) after 2 hours and 7 minutes, before the pass-2
-       pulses (arrivals near sample 10,170). Up to then its 25 candidate and
+       tree before the ring code's tie rule changed simulated 950 to 3,600
+       cycles a second beside other jobs (load average 24 to 47 on 8 cores)
+       and was stopped after 2 hours and 7 minutes, having fed 5,568 of the
+       8,600 periods (15.1 million cycles), before the pass-2 pulses
+       (arrivals near sample 10,170). Up to then its 25 candidate and
        trigger records compared equal the model and no check had failed, but
        it gives no fidelity or latency figure yet. On the model, with its own
        noise, 10 of the same 16 pulses reach 80 % of the ideal, and 14 of 16

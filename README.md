@@ -215,6 +215,6 @@ engines and the memory manager but no front end and no back end.
 | row scale at each pulse's row within 3 % of its value without pulses, dense sky, 2,000 pulses | every pulse | 1,175 of 2,000 (medians per pass 1.000, 1.006 and 1.072), missed | `python3 dv/fidelity/compare_scale.py` on the dense survey and its `--gain=0` run |
 | row scale within 10 % of its settled value after a step of the noise, to twice and to half | 96 and 48 blocks (*Back-end rules*) | 71 and 32 blocks | `make test` (`be_model`) |
 | noise candidates and detections after a 1,024-sample gap, and the pulse after it, four beams at full size, model, one beam and then every beam gapped | at most the Gaussian count allows (0), pulse at 80 % of the ideal | 0 and 0, pulses at 0.88 to 0.97 of the ideal | `make fidelity-full FIDELITY_STEPS=gap` |
-| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 6 % (1 of 16) with the row rules before the last change, 44 % (7 of 16) with the ones before them, missed; no figure on the current tree yet (a rerun had fed 5,568 of 8,600 periods with its 25 candidate and trigger records equal to the model) | `make top-full4` (`full_search`) |
+| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 6 % (1 of 16) with the row rules before the last change, 44 % (7 of 16) with the ones before them, missed; no figure on the current tree (a rerun, stopped after 5,568 of 8,600 periods, had its 25 candidate and trigger records equal to the model) | `make top-full4` (`full_search`) |
 | the same 16 pulses on the model, with its own noise | at least 95 % | 62.5 % (10 of 16), 87.5 % (14 of 16) with 16 sub-bands a channel, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search` (`--subbands=16`) |
 | trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 421, mean 323 over 15 pulses, one pulse without a trigger, with the row rules before the last change and not measured on the current tree | `make top-full4` (`full_search`) |
