@@ -16,30 +16,32 @@ Failing tests
      - Reason
    * - ``make fidelity-full`` (outside CI)
      - Missed on the model. At the reset front-end setting (zero-DM on),
-       1,809 of 2,000 pulses of the clear sky (90.5 %, 97.8 % at 70 %) and
-       1,705 of 2,000 of the dense sky (85.2 %, 97.2 % at 70 %) reach 80 % of
-       the ideal S/N, against a target of 95 %. Pass 0 limits the clear sky
-       (851 of 1,006). Its pulses of one or two samples reach 80 % in only
-       154 of 223 cases, and they lose most at the FDMT tracks (11 % at the
-       median). The companded off-chip code costs 4 to 5 % at the median of
-       every pass, and zero-DM costs most for wide pulses at low DM (see the
-       loss budget in the verification document). The dense sky loses most in
-       pass 2 (337 of 462), where the row scale sits 7 % high (next entry).
-       The clear sky ran in 12 parts queued three at a time. The target runs
-       each sky in one process unless ``FIDELITY_PARTS`` is set, and the clear
-       sky is 2.48 million periods, about 1.5 hours at the fastest rate seen
-       in the parts (449 periods a second). The RTL step (``make fidelity-full FIDELITY_STEPS=rtl``,
-       the first 3,600 periods of the dense sky) ran in full. Its 56 records
-       (22 candidates, 17 triggers, 17 completions), 784 blocks and
-       22,626,304 ring bytes equal the model, and 0 of its 6 pulses reach
-       80 % of the ideal (ratios 0.26, 0.69, 0.70 and 0.76, and two wide
-       pulses of beam 2 with no candidate). The dense sky places each beam's
-       pulses in order of readiness, so the only pulses whose clusters close
-       inside 3,600 periods are pass-0 pulses of sweep 36 to 52 samples and
-       widths of 3 to 47 samples. The step therefore checks the RTL against
-       the model over a window with only these low-DM pulses, and its score
-       is not a figure of the survey. The loss on these pulses has not been
-       analysed, and no run with zero-DM off has been made on them.
+       1,890 of 2,000 pulses of the clear sky (94.5 %, 98.5 % at 70 %) reach
+       80 % of the ideal S/N, against a target of 95 %. Pass 0 limits the
+       score (909 of 1,006, against 527 of 532 and 454 of 462 in passes 1
+       and 2). Of the 110 misses, 97 are pass-0 pulses and 49 are one or two
+       samples wide. The limiting stage is the FDMT tracks (pass-0 median
+       0.926 of the ideal, 5th percentile 0.699), whose integer split of
+       every sub-band's delay leaves channel start lags about 0.8 samples
+       rms from the exact sweep, about 7 % more than a direct sum along the
+       nearest integer delays loses for narrow pulses. Zero-DM takes the
+       pass-0 5th percentile from 0.849 to 0.763, because it removes part of
+       wide pulses at low DM. The loss budget by stage is in the
+       verification document. The figure was 90.5 % before the ring code
+       rounded ties to the even level, which took the code's loss from 4 to
+       5 % to about 1 % in every pass. The dense sky (85.2 %) and the RTL
+       step have not run since that change. The clear sky ran in 12 parts
+       (``FIDELITY_PARTS``), each taking 55 to 70 minutes at 50 to 70
+       periods a second on the loaded machine. The RTL step (``make fidelity-full
+       FIDELITY_STEPS=rtl``, the first 3,600 periods of the dense sky) ran in
+       full before the tie change. Its 56 records (22 candidates, 17
+       triggers, 17 completions), 784 blocks and 22,626,304 ring bytes equal
+       the model, and 0 of its 6 pulses reach 80 % of the ideal (ratios
+       0.26, 0.69, 0.70 and 0.76, and two wide pulses of beam 2 with no
+       candidate). The only pulses whose clusters close inside 3,600 periods
+       are pass-0 pulses of sweep 36 to 52 samples and widths of 3 to 47
+       samples, so the step checks the RTL against the model and its score
+       is not a figure of the survey.
    * - row scale at each pulse's row (outside CI)
      - With pulses, the row scale at 825 of 2,000 dense-sky pulses lies more
        than 3 % from its value in the same noise without pulses

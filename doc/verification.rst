@@ -1162,8 +1162,14 @@ track stages, which leaves its records unchanged.
      - 956 (94.8 %)
      - 990 (98.2 %)
      - 462 of 508 (0.943), 255 of 257 (0.971), 239 of 243 (0.967)
+   * - clear, current rule, ring ties to even
+     - reset
+     - 2,000 (12 parts)
+     - 1,890 (94.5 %)
+     - 1,969 (98.5 %)
+     - 909 of 1,006 (0.941), 527 of 532 (0.965), 454 of 462 (0.970)
 
-The surveys of 2,000 pulses ran with the earlier tie rule of the ring code,
+The surveys of 2,000 pulses above the last row ran with the earlier tie rule of the ring code,
 which rounded a tie up in magnitude (*FDMT formulation*, section Companded
 ring code). The clear sky of 2,000 pulses misses the target, at 90.5 %. The 95.0 % of
 the 40-pulse run lay within its sampling error (about 4.6 %) of this figure. Pass 0 limits the score. Its pulses of one or
@@ -1175,11 +1181,14 @@ width, ideal and reported S/N of each.
 With ties rounded to even, parts 0 to 5 of the clear sky (1,008 pulses, run
 with the same command and ``--part=K/12`` for K from 0 to 5, scored with
 ``python3 dv/fidelity/merge_survey.py STEM --parts=12 --first=6``) reach
-94.8 %, against 90.5 % for the same pulses with the earlier tie rule, still
-short of the target. The other six parts have not been rerun, so no score of
-the whole survey exists for the current code. With the earlier rule these
-six parts scored the same 90.5 % as the whole survey. Of the 52 misses in
-``STEM_misses.csv``, 24 are one or two samples wide.
+94.8 %, against 90.5 % for the same pulses with the earlier tie rule. All
+12 parts with ties to even (``python3 dv/fidelity/merge_survey.py STEM
+--parts=12``) reach 94.5 % (1,890 of 2,000), 98.5 % at 70 %, still short of
+the target. Pass 0 limits the score at 909 of 1,006. Of the 110 misses, 97
+are pass-0 pulses, and 49 are one or two samples wide. After the change the
+FDMT tracks are the largest loss (pass 0 median 0.926, 5th percentile
+0.699), and zero-DM takes the pass-0 5th percentile from 0.849 to 0.763. The
+dense sky has not been rerun with ties to even.
 
 The dense sky of the current rule also stays below the target. Its pass-2
 pulses fall furthest behind, because the survey places them last and back to

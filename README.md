@@ -195,9 +195,10 @@ reset channel mean weight of 1/64 and before its stimulus waited out the row
 warm-up. The 2,000-pulse surveys of each sky ran on the model only, the
 clear sky in 12 parts merged into one score, on the current row rules (a
 quantile scale with disturbed and gapped blocks kept out of its update).
-The RTL step of `make fidelity-full` ran on the current tree, and every
-record equals the model, but its 3,600 periods hold only six pulses, all at
-low DM. The FDMT rows come from the FDMT testbench alone, which holds the
+The clear sky ran again with the ring code rounding ties to the even level,
+and the dense sky only before that change. The RTL step of
+`make fidelity-full` ran before that change, and every record equalled the
+model, but its 3,600 periods hold only six pulses, all at low DM. The FDMT rows come from the FDMT testbench alone, which holds the
 engines and the memory manager but no front end and no back end.
 
 | Figure | Target | Measured | Make target |
@@ -208,7 +209,7 @@ engines and the memory manager but no front end and no back end.
 | FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | not measured, the run did not finish | `make fdmt-full` (`load`) |
 | FDMT memory beats per period at 32 beams with every ring wrapped, read and written by pass | under 24 GB/s with every client | not measured, the run did not finish | `make fdmt-full` (`load`) |
 | FDMT busy cycles per period at 32 beams from empty rings (at most 7 blocks a ring) | under 30,720 | off-chip 13,436, on-chip 13,381, reader 7,527 | `make fdmt-full` (`load`, the earlier test without the wrapped start) |
-| pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 90.5 % (1,809 of 2,000), by pass 84.6 %, 97.6 % and 95.0 %, 97.8 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12` for K = 0 to 11, then `python3 dv/fidelity/merge_survey.py STEM --parts=12` |
+| pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 94.5 % (1,890 of 2,000), by pass 90.4 %, 99.1 % and 98.3 %, 98.5 % at 70 %, missed (90.5 % before the ring code rounded ties to the even level) | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12` for K = 0 to 11, then `python3 dv/fidelity/merge_survey.py STEM --parts=12` |
 | the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.2 % (1,705 of 2,000), by pass 85.0 %, 96.4 % and 72.9 %, 97.2 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=2000` |
 | the dense survey with the earlier row rules | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
 | pulses reaching 80 % of the ideal, four beams at full size, RTL, first 3,600 periods of the dense sky (6 pulses, sweeps of 36 to 52 samples), reset front-end setting | at least 95 % | 0 % (0 of 6, ratios 0 to 0.76), missed, with 56 records, 784 blocks and 22,626,304 ring bytes equal to the model | `make fidelity-full FIDELITY_STEPS=rtl` |
