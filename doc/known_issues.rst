@@ -210,22 +210,26 @@ Timing and area
        (register the place decision before the table write and absorb the
        cycle in the sequencer) has not been made.
    * - units without a placed figure
-     - ``mfrb_decim`` failed detailed placement beside the 128 register-file
-       macros of its earlier tiling (DPL-0036). It now holds 64, and the shared
-       configuration gives it a 5 um macro halo, a placement density of 0.50
-       and a core at 25 % utilization, but it has not been placed with
-       them, so the fix is unproven. ``mfrb_ctrl`` (16,425 pins) and
-       ``mfrb_cutout`` (17,460 pins at full size, 57,353 cells) do not fit
-       their pins on a die sized for their cells. The shared configuration
-       now sizes their die from the pin count (168.75 um and 179.38 um a
-       side, pins on M4 to M7), and neither has been placed with it.
-       ``mfrb_ingest``,
-       ``mfrb_inj`` (65,320 cells), ``mfrb_ring_writer``,
-       ``mfrb_fdmt_sched`` (four-beam size), the history
-       ``mfrb_fdmt_on_hist`` (four-beam size, 64 macros, queued for layout but
-       not reached), the other sub-modules of both FDMT engines and of the
-       trial unit were not placed. ``mfrb_cq`` was placed before its last
-       rate-window change.
+     - ``mfrb_ctrl`` (16,425 pins) and ``mfrb_cutout`` (17,460 pins at full
+       size, 57,353 cells) do not fit their pins on a die sized for their
+       cells. The shared configuration sizes their die from the pin count
+       (168.75 um and 179.38 um a side, pins on M4 to M7), and neither has
+       been placed with it (a placement of ``mfrb_cutout`` was started and
+       stopped for time). ``mfrb_fdmt_on_init`` has 19,768 pins and stopped
+       at pin placement on a die sized for its cells. It now has a pin-sized
+       die in the shared configuration, not yet run. ``mfrb_trial_peak``
+       (3,064 pins) stopped at pin placement on a die 1.5 % too small, and
+       then at global placement on a pin-sized die at 321 % utilization. The
+       configuration now gives it a core at 35 % utilization instead, not
+       yet run. The history ``mfrb_fdmt_on_hist`` at the four-beam size
+       synthesized in 65 minutes to 315,764 instances with 64 macros
+       (178,752 um2 of macros, 219,209 um2 in all), and its macro placement
+       took 42 minutes. Its placement was stopped in global placement after
+       2 hours 20 minutes, so it has no slack figure. ``mfrb_inj`` (65,320
+       cells, started and stopped for time), ``mfrb_ring_writer``,
+       ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
+       engines and of the trial unit other than those in the README timing
+       table have not been placed.
    * - on-chip FDMT buffers
      - The block buffers and the input buffer of the on-chip engine read
        through the pipelined RAM wrapper. Counted from the wrapper's RTL, its
