@@ -395,13 +395,15 @@ void test_commit_live(TopHarness& h) {
       accepted++;
     }
 
-    // A refusal while every bank was valid, then an acceptance, brackets a retirement
+    // A refusal while every bank was valid, then an acceptance with only refusals
+    // between them, brackets a retirement
     if (last_full && !seen.refused) {
       brackets++;
       h.progress("bank freed between the commits at edges %llu and %llu, taken as bank %u",
                  (unsigned long long)last_edge, (unsigned long long)seen.access_edge, seen.bank);
     }
-    last_full = seen.refused && (seen.reason == 3 || seen.valid_before == 0xF);
+    bool full_now = seen.reason == 3 || seen.valid_before == 0xF || (seen.predicted_reasons & 8) != 0;
+    last_full = seen.refused && (full_now || last_full);
     last_edge = seen.access_edge;
     if (i % 80 == 79) {
       h.progress("%u commits: %u accepted, refused %u/%u/%u by reason 1/2/3, %u in a retirement window", i + 1,
