@@ -127,7 +127,15 @@ Features not built or not measured
        33 minutes under the 120-minute limit. That run shared the machine's
        memory with placements and other builds, and the full elaboration
        (about 11 GB) was the largest process. A machine with less memory
-       than that has not been tried.
+       than that has not been tried. The last run on a fresh clone, with six
+       cores and placements and survey runs beside it, took 3,456 s. Its
+       coverage was 98.9 % of lines and 98.4 % of branches with 40 of 40
+       cover points. ``fe_commit_live`` failed there on its retirement check,
+       which counted a bracket only when no other refusal fell between the
+       full refusal and the acceptance (fixed in the test, then passing
+       alone), and the full elaboration was killed for memory by the jobs
+       beside it, then passed alone in 531 s. The whole run has not been
+       repeated after the fix.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
        the 74 counted groups, it reached 98.9 % of lines and 98.4 % of
