@@ -120,8 +120,9 @@ Features not built or not measured
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
    * - CI time
-     - The last run of ``.ci/run`` on a fresh clone took 1,717 s on 8 cores
-       with a placement beside it, inside the 30 minutes aimed at. The tests
+     - The last fully passing run of ``.ci/run`` on 8 cores, on a fresh
+       clone, took 1,717 s with a placement beside it, inside the 30 minutes
+       aimed at. The tests
        took 1,454 s and the mutants ended last. A run held to two cores of
        the same machine passed in 5,214 s (87 minutes), which leaves about
        33 minutes under the 120-minute limit. That run shared the machine's
