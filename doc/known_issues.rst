@@ -165,6 +165,8 @@ Features not built or not measured
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` only, which passes. No other
        unit has been routed, and no unit has been routed at the reduced sizes.
+       A routing of ``mfrb_fdmt_on_iter`` was stopped for time in detailed
+       routing, with 1,534 violations left after the first iteration.
        ``make gate-netlist`` completes in about 2 hours on a loaded machine
        at 2.24 GB resident and gives 1.8 million cells (307,400 flops) and
        613 macros for the small top, most of them the flops of RAMs below
