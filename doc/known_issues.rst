@@ -138,8 +138,7 @@ Features not built or not measured
        beside it, then passed alone in 531 s. A repeat on a fresh clone
        after the fix, on the idle machine, passed the 95 test groups in
        1,084 s, the coverage check, lint, both elaborations (the full one in
-       357 s) and the proofs. Its mutant stage had killed the first 17 rows
-       when these figures were taken.
+       357 s), the proofs and the 36 mutant rows, in 1,139 s in all.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
        the 74 counted groups, it reached 98.9 % of lines and 98.4 % of
