@@ -105,7 +105,7 @@ Of the gate-level targets, only `make gate-netlist` has completed. It took
 2 hours 4 minutes on a loaded machine at 2.24 GB and gives 1.8 million cells
 and 613 macros. `make gate-sim` and `make gate-reset` need more memory than
 the shared machine has free and have not run (see the verification document,
-section Gate-level checks). A run of `.ci/run` on a fresh clone of the current tree passed in 1,139 s on the idle 8-core machine. An earlier run on 8 cores took 1,717 s
+section Gate-level checks). A run of `.ci/run` on a fresh clone of the current tree passed in 1,139 s on the idle 8-core machine. An earlier run took 1,717 s
 (29 minutes) on 8 cores while a placement ran beside it: tests 1,454 s
 (7,581 CPU seconds), mutants 1,436 s from 281 s, `make elab-full` 458 s and
 `make elab-small` 355 s. A run on a fresh clone held to two cores of the
