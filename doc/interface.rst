@@ -679,9 +679,10 @@ Memory registers
 ~~~~~~~~~~~~~~~~
 
 A base register holds address bits 33:12 in its bits 21:0, so every region
-starts on a 4 KiB boundary. These registers, ``LAG_LIMIT`` and ``MM_WEIGHT``
-take effect at once. Change the bases and the cut-out slot setup only while
-``CONTROL.ENABLE`` is 0, after a search reset.
+starts on a 4 KiB boundary. These registers and ``LAG_LIMIT`` take effect at
+once. ``MM_WEIGHT`` takes effect one cycle later than them, because the memory
+manager registers it where it enters. Change the bases and the cut-out slot
+setup only while ``CONTROL.ENABLE`` is 0, after a search reset.
 
 .. list-table::
    :header-rows: 1

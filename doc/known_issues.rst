@@ -192,10 +192,12 @@ Timing and area
      - After placement at the slow corner (``make synth``), ``mfrb_mm``
        misses by 49.2 ps (174,746 cells with 117 macros, 56,047 um2, was
        -261.1 ps before its reorder buffer moved to the pipelined wrapper
-       and its write pull was registered). The limiting path runs from the
+       and its write pull was registered). The limiting path ran from the
        input port ``ctrl_mm_weight`` (500 ps input delay) through the write
-       arbiter's weight compare into a combiner's descriptor ring. Registering
-       the weight inside the unit is the next step and has not been made.
+       arbiter's weight compare into a combiner's descriptor ring. The weight
+       and the halt are now registered where they enter the unit, which takes
+       the input delay off that path, and the changed unit has not been
+       placed yet.
        ``mfrb_cluster`` misses at the four-beam size (next entry).
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the

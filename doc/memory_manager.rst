@@ -44,6 +44,10 @@ of ``cli_mm_rd_req``, ``mm_cli_rd_data`` or ``cli_mm_wr_beat`` and bit ``c`` of
 each valid, ready and done belong to client ``c``. ``ctrl_mm_weight[k]`` is the
 weight of client ``k + 1``. Addresses on the client port count 64-byte beats.
 
+``ctrl_mm_weight`` and ``ctrl_all_halt`` are registered where they enter the
+memory manager, so each acts one cycle after it changes. Reset loads the
+reset value of ``MM_WEIGHT`` and a low halt.
+
 The ring writer also drives ``rw_mm_wr_fill`` with each beat. It is high for a
 beat of a gap fill (a zero sample written below the live spectra of its beam)
 and low for a live sample. A burst never mixes the two kinds.
@@ -76,8 +80,8 @@ client whose turn it is keeps the turn while it has a burst waiting and has
 issued fewer than ``16 * weight`` beats in this turn, where a weight of 0 counts
 as 1. The last burst of a turn may overrun the quantum. When the turn ends, or
 the client has nothing waiting, the turn passes to the next client in index
-order that has a burst waiting, and its beat count starts again. The weights
-take effect at once.
+order that has a burst waiting, and its beat count starts again. A weight
+takes effect in the cycle after it changes on ``ctrl_mm_weight``.
 
 A read burst is granted only when a read ID is free and the read-address queue
 has room. A write burst is granted only when the write-address queue has room
@@ -264,10 +268,17 @@ Status, halt and idle
 While ``ctrl_all_halt`` is high, the memory manager keeps taking requests and
 beats, because a client cannot withdraw a valid it has raised. The clients stop
 by themselves: each finishes the work it has started and raises nothing new.
-Open write bursts are closed at once. Every accepted request, beat and burst is
-completed, and every response is taken. ``idle`` is registered. It is 0 in the
-cycle after a request is accepted, and it rises one cycle after the last data
-beat or completion pulse has been delivered.
+Open write bursts are closed in the cycle after ``ctrl_all_halt`` rises. Every
+accepted request, beat and burst is completed, and every response is taken.
+``idle`` is registered. It is 0 in the cycle after a request is accepted, and
+it rises one cycle after the last data beat or completion pulse has been
+delivered.
+
+The halt is a level and has no acknowledge of its own. Control waits for
+``idle``, which is 0 while a burst is open, so the registered halt cannot let a
+search reset clear the search state ahead of a burst that the halt closes.
+When the halt falls, the combiners see it for one more cycle, which can only
+close a burst whose beats arrived under the halt.
 
 Hard reset
 ----------

@@ -2,6 +2,7 @@
 
 module mfrb_mm
   import mfrb_pkg::*;
+  import mfrb_reg_pkg::MM_WEIGHT_RESET;
 (
   input  logic                                          clk,
   input  logic                                          rst_n,
@@ -65,14 +66,36 @@ module mfrb_mm
   localparam logic [2:0] AXI_SIZE = 3'(MEM_BEAT_SHIFT);
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
-  logic [RD_COUNT_W-1:0] reads_outstanding;
-  logic [WR_COUNT_W-1:0] writes_outstanding;
-  logic                  rd_busy;
-  logic                  wr_busy;
-  logic                  accept;
-  logic                  busy;
+  logic [RD_COUNT_W-1:0]                  reads_outstanding;
+  logic [WR_COUNT_W-1:0]                  writes_outstanding;
+  logic                                   rd_busy;
+  logic                                   wr_busy;
+  logic                                   accept;
+  logic                                   busy;
 
-  logic                  idle_q;
+  logic                                   idle_q;
+
+  logic [MM_CLIENTS-2:0][MM_WEIGHT_W-1:0] weight_q;
+  logic                                   halt_q;
+
+  // Register the configuration inputs. The combiners see a halt one cycle
+  // late, which only delays the closing of an open burst, and idle stays low
+  // while a burst is open, so a search reset still waits for that burst.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q <= MM_WEIGHT_RESET;
+    end else if (weight_q != ctrl_mm_weight) begin
+      weight_q <= ctrl_mm_weight;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_q <= 1'b0;
+    end else if (halt_q != ctrl_all_halt) begin
+      halt_q <= ctrl_all_halt;
+    end
+  end
 
   // Read path
   mfrb_mm_rd #(
@@ -83,7 +106,7 @@ module mfrb_mm
   ) u_rd (
     .clk              (clk),
     .rst_n            (rst_n),
-    .weight           (ctrl_mm_weight),
+    .weight           (weight_q),
     .cli_mm_rd_valid  (cli_mm_rd_valid),
     .cli_mm_rd_req    (cli_mm_rd_req),
     .mm_cli_rd_ready  (mm_cli_rd_ready),
@@ -118,8 +141,8 @@ module mfrb_mm
   ) u_wr (
     .clk               (clk),
     .rst_n             (rst_n),
-    .halt              (ctrl_all_halt),
-    .weight            (ctrl_mm_weight),
+    .halt              (halt_q),
+    .weight            (weight_q),
     .cli_mm_wr_valid   (cli_mm_wr_valid),
     .cli_mm_wr_beat    (cli_mm_wr_beat),
     .rw_mm_wr_fill     (rw_mm_wr_fill),

@@ -21,6 +21,7 @@ mkdir -p "$build"
     -CFLAGS "-std=c++17 -O2 -I$root/dv/tb" \
     "$root/rtl/cfg/small/mfrb_cfg_pkg.sv" \
     "$root/rtl/mfrb_pkg.sv" \
+    "$root/rtl/mfrb_reg_pkg.sv" \
     "$root"/rtl/mfrb_ram_*.sv \
     "$root"/rtl/mfrb_fifo*.sv \
     "$root"/rtl/mfrb_mm*.sv \
