@@ -439,16 +439,16 @@ Weaknesses
        pulses back to back.
    * - memory manager write-data path
      - ``mfrb_mm_wr`` pulls write beats from the five combiners with a
-       registered one-hot pull and selects their data with a registered
-       one-hot client, so the data valid and the pop no longer make a round
-       trip between the send logic and a combiner in one cycle. The change
-       has not been placed (``make synth UNIT=mfrb_mm CONFIG=full``). Two
-       paths that cross the unit in one cycle remain. A combiner's registered
-       data valid reaches the push of the 577-bit write-data queue through the
-       five-way select, and the arbiter's grant returns to each combiner's
-       burst queue in the cycle in which that queue's valid reaches the
-       arbiter, where it loads a 34-bit head register. Which path limits the
-       unit after placement is not known.
+       registered one-hot pull, selects their data with a registered one-hot
+       client and stages the selected beat in a register before the
+       write-data queue. Each combiner keeps its two oldest closed bursts in
+       head registers that fill from registered state, so a grant changes
+       only their pointer and count. These changes have not been placed
+       (``make synth UNIT=mfrb_mm CONFIG=full``), so which path limits the
+       unit now is not known. The read path keeps the same shape as the
+       burst queues had. A read grant returns to the client's burst splitter
+       in the cycle in which the splitter's valid reaches the arbiter, where
+       it loads the next burst's address, length and count (about 45 bits).
    * - RFI buffer read request
      - The read enable of the zero-DM buffer RAM comes from the room check of
        the output FIFO in the same cycle and reaches the read enables of its

@@ -212,6 +212,14 @@ The idle count starts when the beat leaves the input queue. A lone beat is
 therefore queued as a burst of its own 10 cycles after it was accepted on the
 client port.
 
+The two oldest closed bursts of a client wait in head registers in front of
+the arbiter, and the rest of the queue is a six-entry FIFO behind them. A burst
+moves into a head register whenever one is free at the start of the cycle, so
+the move never depends on a grant in the same cycle, and a grant changes only
+the head pointer and count. A closed burst reaches the arbiter two cycles
+after it was queued, and one client can still be granted a burst in every
+cycle.
+
 Write issue
 ~~~~~~~~~~~
 
@@ -222,17 +230,24 @@ bursts follows the order of their addresses, and bursts are not interleaved.
 Back-to-back bursts are sent without a gap when their data is in the buffers.
 
 The send logic pulls each beat from the combiner of the burst in progress.
-The pull is a one-hot register, one bit per combiner, and it is decided one
-cycle ahead from the beats of the burst still to send, the beat taken in the
-current cycle and the level that the write-data queue will have in the next
-cycle. A combiner pops its data buffer on the pull alone. A beat is sent in a
-cycle in which the pull and the buffer's registered output valid are both
-high, and a pull that finds the buffer's output stage empty is repeated in the
-next cycle. The write data of the five combiners is selected by a second
-one-hot register that holds the client of the burst in progress. No signal
-therefore leaves a combiner and returns to it in the same cycle. The
-three-entry output stage of each data buffer acts as the skid stage, so a
-burst whose beats are in the buffer is still sent at one beat a cycle.
+The pull is a one-hot register, one bit per combiner. A combiner pops its data
+buffer on the pull alone. A beat is taken in a cycle in which the pull and the
+buffer's registered output valid are both high, and a pull that finds the
+buffer's output stage empty is repeated in the next cycle. The write data of
+the five combiners is selected by a second one-hot register that holds the
+client of the burst in progress. No signal therefore leaves a combiner and
+returns to it in the same cycle.
+
+The selected beat is registered in a staging register, which loads on the
+pull, and is pushed into the three-entry write-data queue in the next cycle.
+A combiner's valid therefore reaches neither the push nor the wide enables of
+that queue. The pull is decided one cycle ahead from the beats of the burst
+still to send and the room in the write-data queue, counting the queue's level
+in the next cycle, the staged beat and the beat taken in the current cycle, so
+a staged beat always finds room. The three-entry output stage of each data
+buffer acts as the skid stage, and the three entries of the write-data queue
+cover the two cycles between a pull and its push, so the beats of a burst leave
+back to back while ``wready`` is high.
 
 Completion
 ~~~~~~~~~~
@@ -324,8 +339,10 @@ answered, so the latency needs no bypass. The write data buffers use the
 direct form, because each spans only nine macros.
 
 The ID free list (64 by 6), the per-client burst queues of the reorder buffer
-(64 by 11 each), the per-client response queues (32 by 1 each) and the input
-queues of the combiners (2 by 606 each) are flop FIFOs.
+(64 by 11 each), the per-client response queues (32 by 1 each), the input
+queues of the combiners (2 by 606 each), the burst queues of the combiners (6
+by 34 each, behind two head registers) and the write-data queue (3 by 577,
+behind its staging register) are flop FIFOs.
 
 Verification
 ------------
@@ -336,8 +353,10 @@ of write data behind its address, the ``last`` flags of client read data, write
 completions against the responses of every earlier beat, the halt intake rule
 and the meaning of ``idle``. The checker ``mfrb_mm_wr_chk`` is bound to
 ``mfrb_mm_wr`` and checks that a pull goes to one combiner at a time, only to
-the client of the burst in progress, and always finds room in the write-data
-queue.
+the client of the burst in progress, and that every staged beat finds room in
+the write-data queue. ``mfrb_mm_chk`` also checks that the beats of a burst
+leave back to back, with ``wvalid`` high in the cycle after every beat but the
+last that was taken.
 
 The read tracker is proved with SymbiYosys at 4 IDs by property-directed
 reachability (``abc pdr``), which is a full proof at that size and takes a few

@@ -45,7 +45,7 @@ module mfrb_mm_wr
   localparam int unsigned DATA_W = AXI_DATA_W + AXI_STRB_W;
   localparam int unsigned AW_DEPTH = 2;
   localparam int unsigned ORDER_DEPTH = 4;
-  localparam int unsigned W_DEPTH = 2;
+  localparam int unsigned W_DEPTH = 3;
   localparam int unsigned AW_LEVEL_W = $clog2(AW_DEPTH + 1);
   localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned W_LEVEL_W = $clog2(W_DEPTH + 1);
@@ -111,7 +111,8 @@ module mfrb_mm_wr
   logic      [   MM_CLIENTS-1:0]                 send_sel_next;
   logic      [   MM_CLIENTS-1:0]                 pull_next;
   logic                                          w_in_ready;
-  w_entry_t                                      w_in;
+  w_entry_t                                      w_select;
+  logic      [      W_LEVEL_W:0]                 w_claimed;
   w_entry_t                                      w_out;
   logic      [    W_LEVEL_W-1:0]                 w_level;
   logic                                          w_full;
@@ -126,6 +127,8 @@ module mfrb_mm_wr
   logic      [      BURST_W-1:0]                 send_beat_q;
   logic      [      AHEAD_W-1:0]                 aw_ahead_q;
   logic      [    BACKLOG_W-1:0]                 backlog_q;
+  logic                                          staged_valid_q;
+  w_entry_t                                      staged_q;
 
   // Only the ring writer sends gap-fill beats
   always_comb begin
@@ -292,15 +295,17 @@ module mfrb_mm_wr
     end
   end
 
-  // Decide the pull of the next cycle now. The data queue's ready in the next
-  // cycle is its level after this cycle's push and pop, so a pulled beat always
-  // finds room. The combiner pops on the pull alone, so the send logic never
-  // returns a pop in the cycle that it sees the valid.
+  // Decide the pull of the next cycle now. A beat pulled in the next cycle is
+  // staged one cycle later and pushed into the data queue then, so the room is
+  // counted with the staged beat and the beat sent in this cycle, and a pulled
+  // beat always finds room. The combiner pops on the pull alone, so the send
+  // logic never returns a pop in the cycle that it sees the valid.
   assign w_sent = m_axi_wvalid && m_axi_wready;
-  assign w_level_next = w_level + W_LEVEL_W'(send_beat) - W_LEVEL_W'(w_sent);
+  assign w_level_next = w_level + W_LEVEL_W'(staged_valid_q) - W_LEVEL_W'(w_sent);
+  assign w_claimed = (W_LEVEL_W + 1)'(w_level_next) + (W_LEVEL_W + 1)'(send_beat);
   assign send_next = start || (send_q && !send_end);
   assign send_sel_next = start ? order_head.client : send_sel_q;
-  assign pull_next = (send_next && (w_level_next != W_FULL)) ? send_sel_next : '0;
+  assign pull_next = (send_next && (w_claimed < (W_LEVEL_W + 1)'(W_FULL))) ? send_sel_next : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,26 +317,43 @@ module mfrb_mm_wr
 
   assign data_take = pull_q;
 
-  // Queue the data beats, selected by the one-hot burst client
+  // Select the beat by the one-hot burst client
   always_comb begin
-    w_in = '0;
+    w_select = '0;
     for (int unsigned c = 0; c < MM_CLIENTS; c++) begin
       if (send_sel_q[c]) begin
-        {w_in.data, w_in.strb} = {w_in.data, w_in.strb} | data[c];
+        {w_select.data, w_select.strb} = {w_select.data, w_select.strb} | data[c];
       end
     end
-    w_in.last = send_beat_q == send_len_q;
+    w_select.last = send_beat_q == send_len_q;
   end
 
+  // Stage the beat before the data queue. The data register loads on the
+  // registered pull, so no combiner valid reaches the wide enables.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_valid_q <= 1'b0;
+    end else if (staged_valid_q != send_beat) begin
+      staged_valid_q <= send_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pull_q != '0) begin
+      staged_q <= w_select;
+    end
+  end
+
+  // Queue the data beats
   mfrb_fifo #(
     .WIDTH($bits(w_entry_t)),
     .DEPTH(W_DEPTH)
   ) u_w_queue (
     .clk      (clk),
     .rst_n    (rst_n),
-    .in_valid (send_beat),
+    .in_valid (staged_valid_q),
     .in_ready (w_in_ready),
-    .in_data  (w_in),
+    .in_data  (staged_q),
     .out_valid(m_axi_wvalid),
     .out_ready(m_axi_wready),
     .out_data (w_out),
@@ -365,7 +387,8 @@ module mfrb_mm_wr
     .busy              (done_busy)
   );
 
-  assign busy = (|comb_busy) || !aw_empty || !order_empty || send_q || !w_empty || done_busy;
+  assign busy = (|comb_busy) || !aw_empty || !order_empty || send_q || staged_valid_q || !w_empty ||
+      done_busy;
 
   // The pull looks ahead at the data queue's room, so its ready is left to the checker
   logic unused_status;

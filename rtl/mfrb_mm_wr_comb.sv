@@ -32,7 +32,12 @@ module mfrb_mm_wr_comb
   localparam int unsigned IDLE_W = $clog2(IDLE_CLOSE + 1);
   localparam int unsigned DATA_W = AXI_DATA_W + AXI_STRB_W;
   localparam int unsigned DATA_LEVEL_W = $clog2(DATA_DEPTH + 1);
-  localparam int unsigned DESC_LEVEL_W = $clog2(DESC_DEPTH + 1);
+  localparam int unsigned HEAD_DEPTH = 2;
+  localparam int unsigned QUEUE_DEPTH = DESC_DEPTH - HEAD_DEPTH;
+  localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned HEAD_COUNT_W = $clog2(HEAD_DEPTH + 1);
+  localparam logic [HEAD_COUNT_W-1:0] HEAD_FULL = HEAD_COUNT_W'(HEAD_DEPTH);
+  localparam logic [HEAD_COUNT_W-1:0] HEAD_ONE = HEAD_COUNT_W'(1);
   localparam int unsigned PORT_DEPTH = 2;
   localparam int unsigned PORT_LEVEL_W = $clog2(PORT_DEPTH + 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(MEM_MAX_BURST);
@@ -51,38 +56,52 @@ module mfrb_mm_wr_comb
     logic                  fill;
   } desc_t;
 
-  logic                           port_valid;
-  port_entry_t                    port_out;
-  mm_wr_beat_t                    port_beat;
-  logic                           port_fill;
-  logic        [PORT_LEVEL_W-1:0] port_level;
-  logic                           port_full;
-  logic                           port_empty;
-  logic                           data_in_ready;
-  logic        [DATA_LEVEL_W-1:0] data_level;
-  logic                           data_full;
-  logic                           data_empty;
-  logic                           desc_in_ready;
-  desc_t                          desc_in;
-  desc_t                          desc_out;
-  logic        [DESC_LEVEL_W-1:0] desc_level;
-  logic                           desc_full;
-  logic                           desc_empty;
-  logic                           accept;
-  logic                           force_close;
-  logic                           joinable;
-  logic                           close;
-  logic                           beat_closes;
-  logic        [     COUNT_W-1:0] count_next;
+  logic                            port_valid;
+  port_entry_t                     port_out;
+  mm_wr_beat_t                     port_beat;
+  logic                            port_fill;
+  logic        [ PORT_LEVEL_W-1:0] port_level;
+  logic                            port_full;
+  logic                            port_empty;
+  logic                            data_in_ready;
+  logic        [ DATA_LEVEL_W-1:0] data_level;
+  logic                            data_full;
+  logic                            data_empty;
+  logic                            desc_in_ready;
+  desc_t                           desc_in;
+  logic                            queue_valid;
+  desc_t                           queue_out;
+  logic                            queue_pop;
+  logic        [QUEUE_LEVEL_W-1:0] queue_level;
+  logic                            queue_full;
+  logic                            queue_empty;
+  logic                            head_write;
+  logic        [   HEAD_DEPTH-1:0] head_load;
+  desc_t                           desc_out;
+  logic                            accept;
+  logic                            force_close;
+  logic                            joinable;
+  logic                            close;
+  logic                            beat_closes;
+  logic        [      COUNT_W-1:0] count_next;
 
-  logic                           open_q;
-  logic        [  MEM_ADDR_W-1:0] start_q;
-  logic        [  MEM_ADDR_W-1:0] expect_q;
-  logic        [     COUNT_W-1:0] count_q;
-  logic                           full_q;
-  logic                           mark_q;
-  logic                           fill_q;
-  logic        [      IDLE_W-1:0] idle_q;
+  logic                            open_q;
+  logic        [   MEM_ADDR_W-1:0] start_q;
+  logic        [   MEM_ADDR_W-1:0] expect_q;
+  logic        [      COUNT_W-1:0] count_q;
+  logic                            full_q;
+  logic                            mark_q;
+  logic                            fill_q;
+  logic        [       IDLE_W-1:0] idle_q;
+  desc_t       [   HEAD_DEPTH-1:0] head_q;
+  logic                            head_read_q;
+  logic        [ HEAD_COUNT_W-1:0] head_count_q;
+  logic                            head_valid_q;
+
+  // Check the queue depth
+  if (DESC_DEPTH <= HEAD_DEPTH) begin : g_depth_check
+    $error("mfrb_mm_wr_comb needs more burst queue entries than head registers");
+  end
 
   // Register the client beat
   // The data buffer sits on RAM macros, and a port valid would otherwise reach
@@ -182,30 +201,67 @@ module mfrb_mm_wr_comb
 
   mfrb_fifo #(
     .WIDTH($bits(desc_t)),
-    .DEPTH(DESC_DEPTH)
+    .DEPTH(QUEUE_DEPTH)
   ) u_desc (
     .clk      (clk),
     .rst_n    (rst_n),
     .in_valid (close),
     .in_ready (desc_in_ready),
     .in_data  (desc_in),
-    .out_valid(desc_valid),
-    .out_ready(desc_take),
-    .out_data (desc_out),
-    .level    (desc_level),
-    .full     (desc_full),
-    .empty    (desc_empty)
+    .out_valid(queue_valid),
+    .out_ready(queue_pop),
+    .out_data (queue_out),
+    .level    (queue_level),
+    .full     (queue_full),
+    .empty    (queue_empty)
   );
 
+  // Move the oldest bursts into two head registers. The move is decided from
+  // registered state only, so the arbiter's grant, which depends on the head,
+  // changes no more than the head pointer and count in the same cycle.
+  assign queue_pop  = queue_valid && (head_count_q != HEAD_FULL);
+
+  assign head_write = head_read_q ^ head_count_q[0];
+
+  for (genvar slot = 0; slot < HEAD_DEPTH; slot++) begin : g_head
+    assign head_load[slot] = queue_pop && (head_write == 1'(slot));
+
+    always_ff @(posedge clk) begin
+      if (head_load[slot]) begin
+        head_q[slot] <= queue_out;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_read_q <= 1'b0;
+    end else if (desc_take) begin
+      head_read_q <= !head_read_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_count_q <= '0;
+      head_valid_q <= 1'b0;
+    end else if (queue_pop != desc_take) begin
+      head_count_q <= queue_pop ? head_count_q + 1'b1 : head_count_q - 1'b1;
+      head_valid_q <= queue_pop || (head_count_q != HEAD_ONE);
+    end
+  end
+
+  assign desc_out = head_q[head_read_q];
+  assign desc_valid = head_valid_q;
   assign desc_addr = desc_out.addr;
   assign desc_len = desc_out.len;
   assign desc_mark = desc_out.mark;
   assign desc_fill = desc_out.fill;
 
-  assign busy = !port_empty || open_q || !data_empty || !desc_empty;
+  assign busy = !port_empty || open_q || !data_empty || !queue_empty || head_valid_q;
 
   logic unused_status;
-  assign unused_status = port_full ^ data_full ^ desc_full ^ (^port_level) ^ (^data_level) ^
-      (^desc_level);
+  assign unused_status = port_full ^ data_full ^ queue_full ^ (^port_level) ^ (^data_level) ^
+      (^queue_level);
 
 endmodule

@@ -98,6 +98,11 @@ module mfrb_mm_chk
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
+  // Send the beats of a burst back to back, because its data is in the buffer
+  a_w_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_wvalid && m_axi_wready && !m_axi_wlast |=> m_axi_wvalid);
+
   // Burst shape, at most 16 beats inside one 4 KiB page
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)

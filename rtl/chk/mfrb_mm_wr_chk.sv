@@ -10,6 +10,7 @@ module mfrb_mm_wr_chk
   input logic [MM_CLIENTS-1:0] pull_q,
   input logic [MM_CLIENTS-1:0] data_valid,
   input logic                  send_beat,
+  input logic                  staged_valid_q,
   input logic                  w_in_ready
 );
 
@@ -24,9 +25,12 @@ module mfrb_mm_wr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    (pull_q != '0) |-> send_q && ((pull_q & ~send_sel_q) == '0));
 
-  // A pulled beat always finds room in the data queue
-  a_pull_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (pull_q != '0) |-> w_in_ready);
+  // A staged beat always finds room in the data queue
+  a_staged_room :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_valid_q |-> w_in_ready);
+
+  a_staged_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) send_beat |=> staged_valid_q);
 
   a_beat_pulled :
   assert property (@(posedge clk) disable iff (!rst_n) send_beat |-> ((pull_q & data_valid) != '0));
