@@ -441,14 +441,11 @@ Weaknesses
      - ``mfrb_mm_wr`` pulls write beats from the five combiners with a
        registered one-hot pull, selects their data with a registered one-hot
        client and stages the selected beat in a register before the
-       write-data queue. Each combiner keeps its two oldest closed bursts in
-       head registers that fill from registered state, so a grant changes
-       only their pointer and count. These changes have not been placed
-       (``make synth UNIT=mfrb_mm CONFIG=full``), so which path limits the
-       unit now is not known. The read path keeps the same shape as the
-       burst queues had. A read grant returns to the client's burst splitter
-       in the cycle in which the splitter's valid reaches the arbiter, where
-       it loads the next burst's address, length and count (about 45 bits).
+       write-data queue. Each combiner and each read splitter keeps its two
+       oldest bursts in head registers that fill from registered state, so a
+       grant changes only their pointer and count. These changes have not
+       been placed (``make synth UNIT=mfrb_mm CONFIG=full``), so which path
+       limits the unit now is not known.
    * - RFI buffer read request
      - The read enable of the zero-DM buffer RAM comes from the room check of
        the output FIFO in the same cycle and reaches the read enables of its

@@ -140,8 +140,16 @@ A read request of up to 256 beats waits in a two-entry queue of its client and
 is then cut into bursts. Each burst is as long as the shortest of 16 beats, the
 rest of the 4 KiB page and the rest of the request. A request that starts in the
 middle of a page therefore ends its first burst early only when the page ends
-within 16 beats. The next request of a client starts in the cycle after the
-last burst of the previous one is granted.
+within 16 beats.
+
+The splitter cuts one burst a cycle into two head registers in front of the
+arbiter, whenever one of them is free at the start of the cycle. It loads the
+next request in the cycle in which it cuts the last burst of the previous one
+and cuts the first burst of that request in the next cycle. The cut never
+depends on a grant in the same cycle, so a grant changes only the head pointer
+and count, and one client can still be granted a burst in every cycle. A
+request reaches the arbiter three cycles after it was accepted on the client
+port.
 
 ID allocation
 ~~~~~~~~~~~~~
