@@ -700,9 +700,9 @@ The register and reset tests gave these figures with seed 1.
      - about 2.1 million cycles with no error
      - pass
    * - ``regs_cutout_bandwidth``
-     - 1,207 beats read and 1,204 written by the DMA in 11,008 cycles of the
-       fill (0.1096 and 0.1094 a cycle, about twice 2 GB/s) with cut-outs
-       queued throughout, 5,535 beats written by the ring writer, no input
+     - 1,010 beats read and 1,016 written by the DMA in 11,008 cycles of the
+       fill (0.0918 and 0.0923 a cycle, about 1.8 times 2 GB/s) with cut-outs
+       queued throughout, 5,450 beats written by the ring writer, no input
        stall and a FIFO high-water mark of 76 with a period every 1,600
        cycles
      - pass

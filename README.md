@@ -121,10 +121,10 @@ Figures from the small configuration unless the row says otherwise.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | reads outstanding on the memory port | 64 | 64 | `make test` (`mm_outstanding`) |
-| mean read burst, memory manager under random traffic | at least 8 beats | 14.47 beats | `make test` (`mm_bursts`) |
+| mean read burst, memory manager under random traffic | at least 8 beats | 14.39 beats | `make test` (`mm_bursts`) |
 | mean read burst of the FDMT region at the top level | at least 8 beats | 9.73 beats | `make test` (`fdmt_top_normal`) |
-| cut-out DMA share while it has work | 0.052 beats a cycle (2 GB/s) | at least 0.0632 read and 0.0811 write | `make test` (`mm_share`) |
-| cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0735 read, 0.0549 write | `make test` (`mm_fill`) |
+| cut-out DMA share while it has work | 0.052 beats a cycle (2 GB/s) | at least 0.0603 read and 0.0818 write | `make test` (`mm_share`) |
+| cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0722 read, 0.0548 write | `make test` (`mm_fill`) |
 | off-chip FDMT ring beats per pass-0 block | 77 read, 56 written (*FDMT formulation*) | equal on every block | `make test` (`fdmt_stream`) |
 | input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
@@ -134,7 +134,7 @@ Figures from the small configuration unless the row says otherwise.
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
-| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1096 read, 0.1094 written | `make test` (`regs_cutout_bandwidth`) |
+| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
 | lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
