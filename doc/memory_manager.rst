@@ -364,7 +364,11 @@ and the meaning of ``idle``. The checker ``mfrb_mm_wr_chk`` is bound to
 the client of the burst in progress, and that every staged beat finds room in
 the write-data queue. ``mfrb_mm_chk`` also checks that the beats of a burst
 leave back to back, with ``wvalid`` high in the cycle after every beat but the
-last that was taken.
+last that was taken. The checker ``mfrb_mm_head_chk`` is bound to the head
+registers of every combiner and read splitter and checks their count, that a
+burst moves in only when a register is free and that a grant takes only a held
+burst. Its bind lines sit in its own file, which only the memory manager
+testbench reads.
 
 The read tracker is proved with SymbiYosys at 4 IDs by property-directed
 reachability (``abc pdr``), which is a full proof at that size and takes a few

@@ -1706,8 +1706,9 @@ Memory manager testbench
 
 The memory manager has a testbench of its own. A thin top
 (``dv/unit/mm/mfrb_mm_tb.sv``) wraps ``mfrb_mm`` of the small configuration
-and binds ``mfrb_mm_chk`` to it and ``mfrb_mm_wr_chk`` to its write path, and
-the primitive checkers are bound to its FIFOs and RAMs. Verilator builds
+and binds ``mfrb_mm_chk`` to it, ``mfrb_mm_wr_chk`` to its write path and
+``mfrb_mm_head_chk`` to the head registers of its burst queues, and the
+primitive checkers are bound to its FIFOs and RAMs. Verilator builds
 it with ``--assert`` and ``--x-initial unique``, and every run starts with
 ``+verilator+rand+reset+2``. A C++ harness (``dv/unit/mm/mm_tb.cpp``) plays
 the five clients and serves the AXI4 port from the shared memory model. The
