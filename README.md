@@ -154,7 +154,7 @@ sub-module. The target is no negative slack.
 | `mfrb_out` | whole, full | 2,095 | 268 | +256.9 ps | `make synth UNIT=mfrb_out CONFIG=full` |
 | `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps (+241.2 ps before the last rate-window change) | `make synth UNIT=mfrb_cq CONFIG=full` |
 | `mfrb_rfi` | whole, full, statistics RAM on the pipelined wrapper with read selects per 32-bit slice, registered input ready and buffer word | 99,334 (140 macros) | 53,149 | +10.6 ps (was -386.8 ps, then -99.3 ps, before the changes) | `make synth UNIT=mfrb_rfi CONFIG=full` |
-| `mfrb_mm` | whole, full, reorder buffer on the pipelined wrapper, registered write pull | 174,746 (117 macros) | 56,047 | -49.2 ps, missed, before its configuration inputs were registered (was -261.1 ps before the earlier changes) | `make synth UNIT=mfrb_mm CONFIG=full` |
+| `mfrb_mm` | whole, full, reorder buffer on the pipelined wrapper, registered write pull | 174,746 (117 macros) | 56,047 | -49.2 ps, missed, measured before its configuration inputs were registered and its burst heads and write data staged (was -261.1 ps before the earlier changes) | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 37,971 | 4,548 | +377 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
