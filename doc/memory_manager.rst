@@ -250,9 +250,9 @@ The selected beat is registered in a staging register, which loads on the
 pull, and is pushed into the three-entry write-data queue in the next cycle.
 A combiner's valid therefore reaches neither the push nor the wide enables of
 that queue. The pull is decided one cycle ahead from the beats of the burst
-still to send and the room in the write-data queue, counting the queue's level
-in the next cycle, the staged beat and the beat taken in the current cycle, so
-a staged beat always finds room. The three-entry output stage of each data
+still to send and the room in the write-data queue. The room counts the
+queue's level in the next cycle, which includes the staged beat, and the beat
+taken in the current cycle, so a staged beat always finds room. The three-entry output stage of each data
 buffer acts as the skid stage, and the three entries of the write-data queue
 cover the two cycles between a pull and its push, so the beats of a burst leave
 back to back while ``wready`` is high.
