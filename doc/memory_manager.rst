@@ -358,8 +358,10 @@ Verification
 The checker ``mfrb_mm_chk`` is bound to ``mfrb_mm`` and checks the AXI4 manager
 rules on every channel, the burst shape, the read ID use, ``wlast``, the order
 of write data behind its address, the ``last`` flags of client read data, write
-completions against the responses of every earlier beat, the halt intake rule
-and the meaning of ``idle``. The checker ``mfrb_mm_wr_chk`` is bound to
+completions against the responses of every earlier beat and the meaning of
+``idle``. It has no property for the halt intake rule, which the ``mm_halt``
+test checks instead. There every read that a client raised must return and
+every write group it started must complete within 30,000 cycles of the halt. The checker ``mfrb_mm_wr_chk`` is bound to
 ``mfrb_mm_wr`` and checks that a pull goes to one combiner at a time, only to
 the client of the burst in progress, and that every staged beat finds room in
 the write-data queue. ``mfrb_mm_chk`` also checks that the beats of a burst
