@@ -129,7 +129,7 @@ Figures from the small configuration unless the row says otherwise.
 | input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
 | FDMT history macro bits used, full configuration | at least 75 % | 90.9 % (288 `fakeram7_256x256`, 804,384 um2) | `make test` (`fdmt_ref`) |
-| trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 210, mean 145 over 12 pulses | `make test` (`search_trigger_latency`) |
+| trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 205, mean 144 over 12 pulses | `make test` (`search_trigger_latency`) |
 | trigger latency, a broadband pulse in every beam at once | at most 512 periods | worst 201, mean 141 over 16 pulses | `make test` (`uc_cutouts`) |
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
