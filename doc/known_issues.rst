@@ -192,10 +192,12 @@ Timing and area
      - After placement at the slow corner (``make synth``), ``mfrb_mm``
        misses by 49.2 ps (174,746 cells with 117 macros, 56,047 um2, was
        -261.1 ps before its reorder buffer moved to the pipelined wrapper
-       and its write pull was registered). The limiting path runs from the
+       and its write pull was registered). The limiting path ran from the
        input port ``ctrl_mm_weight`` (500 ps input delay) through the write
-       arbiter's weight compare into a combiner's descriptor ring. Registering
-       the weight inside the unit is the next step and has not been made.
+       arbiter's weight compare into a combiner's descriptor ring. The weight
+       and the halt are now registered where they enter the unit, which takes
+       the input delay off that path, and the changed unit has not been
+       placed yet.
        ``mfrb_cluster`` misses at the four-beam size (next entry).
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
@@ -437,16 +439,15 @@ Weaknesses
        pulses back to back.
    * - memory manager write-data path
      - ``mfrb_mm_wr`` pulls write beats from the five combiners with a
-       registered one-hot pull and selects their data with a registered
-       one-hot client, so the data valid and the pop no longer make a round
-       trip between the send logic and a combiner in one cycle. The change
-       has not been placed (``make synth UNIT=mfrb_mm CONFIG=full``). Two
-       paths that cross the unit in one cycle remain. A combiner's registered
-       data valid reaches the push of the 577-bit write-data queue through the
-       five-way select, and the arbiter's grant returns to each combiner's
-       burst queue in the cycle in which that queue's valid reaches the
-       arbiter, where it loads a 34-bit head register. Which path limits the
-       unit after placement is not known.
+       registered one-hot pull, selects their data with a registered one-hot
+       client and stages the selected beat in a register before the
+       write-data queue. Each combiner and each read splitter keeps its two
+       oldest bursts in head registers that fill from registered state, so a
+       grant changes only their pointer and count. These changes have not
+       been placed (``make synth UNIT=mfrb_mm CONFIG=full``), so which path
+       limits the unit now is not known. The checker of the head registers,
+       ``mfrb_mm_head_chk``, is not in ``rtl/chk.f``, so only the memory
+       manager testbench runs it and ``make lint`` does not read it.
    * - RFI buffer read request
      - The read enable of the zero-DM buffer RAM comes from the room check of
        the output FIFO in the same cycle and reaches the read enables of its

@@ -44,6 +44,10 @@ of ``cli_mm_rd_req``, ``mm_cli_rd_data`` or ``cli_mm_wr_beat`` and bit ``c`` of
 each valid, ready and done belong to client ``c``. ``ctrl_mm_weight[k]`` is the
 weight of client ``k + 1``. Addresses on the client port count 64-byte beats.
 
+``ctrl_mm_weight`` and ``ctrl_all_halt`` are registered where they enter the
+memory manager, so each acts one cycle after it changes. Reset loads the
+reset value of ``MM_WEIGHT`` and a low halt.
+
 The ring writer also drives ``rw_mm_wr_fill`` with each beat. It is high for a
 beat of a gap fill (a zero sample written below the live spectra of its beam)
 and low for a live sample. A burst never mixes the two kinds.
@@ -76,8 +80,8 @@ client whose turn it is keeps the turn while it has a burst waiting and has
 issued fewer than ``16 * weight`` beats in this turn, where a weight of 0 counts
 as 1. The last burst of a turn may overrun the quantum. When the turn ends, or
 the client has nothing waiting, the turn passes to the next client in index
-order that has a burst waiting, and its beat count starts again. The weights
-take effect at once.
+order that has a burst waiting, and its beat count starts again. A weight
+takes effect in the cycle after it changes on ``ctrl_mm_weight``.
 
 A read burst is granted only when a read ID is free and the read-address queue
 has room. A write burst is granted only when the write-address queue has room
@@ -136,8 +140,16 @@ A read request of up to 256 beats waits in a two-entry queue of its client and
 is then cut into bursts. Each burst is as long as the shortest of 16 beats, the
 rest of the 4 KiB page and the rest of the request. A request that starts in the
 middle of a page therefore ends its first burst early only when the page ends
-within 16 beats. The next request of a client starts in the cycle after the
-last burst of the previous one is granted.
+within 16 beats.
+
+The splitter cuts one burst a cycle into two head registers in front of the
+arbiter, whenever one of them is free at the start of the cycle. It loads the
+next request in the cycle in which it cuts the last burst of the previous one
+and cuts the first burst of that request in the next cycle. The cut never
+depends on a grant in the same cycle, so a grant changes only the head pointer
+and count, and one client can still be granted a burst in every cycle. A
+request reaches the arbiter three cycles after it was accepted on the client
+port.
 
 ID allocation
 ~~~~~~~~~~~~~
@@ -208,6 +220,14 @@ The idle count starts when the beat leaves the input queue. A lone beat is
 therefore queued as a burst of its own 10 cycles after it was accepted on the
 client port.
 
+The two oldest closed bursts of a client wait in head registers in front of
+the arbiter, and the rest of the queue is a six-entry FIFO behind them. A burst
+moves into a head register whenever one is free at the start of the cycle, so
+the move never depends on a grant in the same cycle, and a grant changes only
+the head pointer and count. A closed burst reaches the arbiter two cycles
+after it was queued, and one client can still be granted a burst in every
+cycle.
+
 Write issue
 ~~~~~~~~~~~
 
@@ -218,17 +238,24 @@ bursts follows the order of their addresses, and bursts are not interleaved.
 Back-to-back bursts are sent without a gap when their data is in the buffers.
 
 The send logic pulls each beat from the combiner of the burst in progress.
-The pull is a one-hot register, one bit per combiner, and it is decided one
-cycle ahead from the beats of the burst still to send, the beat taken in the
-current cycle and the level that the write-data queue will have in the next
-cycle. A combiner pops its data buffer on the pull alone. A beat is sent in a
-cycle in which the pull and the buffer's registered output valid are both
-high, and a pull that finds the buffer's output stage empty is repeated in the
-next cycle. The write data of the five combiners is selected by a second
-one-hot register that holds the client of the burst in progress. No signal
-therefore leaves a combiner and returns to it in the same cycle. The
-three-entry output stage of each data buffer acts as the skid stage, so a
-burst whose beats are in the buffer is still sent at one beat a cycle.
+The pull is a one-hot register, one bit per combiner. A combiner pops its data
+buffer on the pull alone. A beat is taken in a cycle in which the pull and the
+buffer's registered output valid are both high, and a pull that finds the
+buffer's output stage empty is repeated in the next cycle. The write data of
+the five combiners is selected by a second one-hot register that holds the
+client of the burst in progress. No signal therefore leaves a combiner and
+returns to it in the same cycle.
+
+The selected beat is registered in a staging register, which loads on the
+pull, and is pushed into the three-entry write-data queue in the next cycle.
+A combiner's valid therefore reaches neither the push nor the wide enables of
+that queue. The pull is decided one cycle ahead from the beats of the burst
+still to send and the room in the write-data queue. The room counts the
+queue's level in the next cycle, which includes the staged beat, and the beat
+taken in the current cycle, so a staged beat always finds room. The three-entry output stage of each data
+buffer acts as the skid stage, and the three entries of the write-data queue
+cover the two cycles between a pull and its push, so the beats of a burst leave
+back to back while ``wready`` is high.
 
 Completion
 ~~~~~~~~~~
@@ -264,10 +291,17 @@ Status, halt and idle
 While ``ctrl_all_halt`` is high, the memory manager keeps taking requests and
 beats, because a client cannot withdraw a valid it has raised. The clients stop
 by themselves: each finishes the work it has started and raises nothing new.
-Open write bursts are closed at once. Every accepted request, beat and burst is
-completed, and every response is taken. ``idle`` is registered. It is 0 in the
-cycle after a request is accepted, and it rises one cycle after the last data
-beat or completion pulse has been delivered.
+Open write bursts are closed in the cycle after ``ctrl_all_halt`` rises. Every
+accepted request, beat and burst is completed, and every response is taken.
+``idle`` is registered. It is 0 in the cycle after a request is accepted, and
+it rises one cycle after the last data beat or completion pulse has been
+delivered.
+
+The halt is a level and has no acknowledge of its own. Control waits for
+``idle``, which is 0 while a burst is open, so the registered halt cannot let a
+search reset clear the search state ahead of a burst that the halt closes.
+When the halt falls, the combiners see it for one more cycle, which can only
+close a burst whose beats arrived under the halt.
 
 Hard reset
 ----------
@@ -313,8 +347,10 @@ answered, so the latency needs no bypass. The write data buffers use the
 direct form, because each spans only nine macros.
 
 The ID free list (64 by 6), the per-client burst queues of the reorder buffer
-(64 by 11 each), the per-client response queues (32 by 1 each) and the input
-queues of the combiners (2 by 606 each) are flop FIFOs.
+(64 by 11 each), the per-client response queues (32 by 1 each), the input
+queues of the combiners (2 by 606 each), the burst queues of the combiners (6
+by 34 each, behind two head registers) and the write-data queue (3 by 577,
+behind its staging register) are flop FIFOs.
 
 Verification
 ------------
@@ -322,11 +358,19 @@ Verification
 The checker ``mfrb_mm_chk`` is bound to ``mfrb_mm`` and checks the AXI4 manager
 rules on every channel, the burst shape, the read ID use, ``wlast``, the order
 of write data behind its address, the ``last`` flags of client read data, write
-completions against the responses of every earlier beat, the halt intake rule
-and the meaning of ``idle``. The checker ``mfrb_mm_wr_chk`` is bound to
+completions against the responses of every earlier beat and the meaning of
+``idle``. It has no property for the halt intake rule, which the ``mm_halt``
+test checks instead. There every read that a client raised must return and
+every write group it started must complete within 30,000 cycles of the halt. The checker ``mfrb_mm_wr_chk`` is bound to
 ``mfrb_mm_wr`` and checks that a pull goes to one combiner at a time, only to
-the client of the burst in progress, and always finds room in the write-data
-queue.
+the client of the burst in progress, and that every staged beat finds room in
+the write-data queue. ``mfrb_mm_chk`` also checks that the beats of a burst
+leave back to back, with ``wvalid`` high in the cycle after every beat but the
+last that was taken. The checker ``mfrb_mm_head_chk`` is bound to the head
+registers of every combiner and read splitter and checks their count, that a
+burst moves in only when a register is free and that a grant takes only a held
+burst. Its bind lines sit in its own file, which only the memory manager
+testbench reads.
 
 The read tracker is proved with SymbiYosys at 4 IDs by property-directed
 reachability (``abc pdr``), which is a full proof at that size and takes a few

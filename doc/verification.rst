@@ -700,9 +700,9 @@ The register and reset tests gave these figures with seed 1.
      - about 2.1 million cycles with no error
      - pass
    * - ``regs_cutout_bandwidth``
-     - 1,207 beats read and 1,204 written by the DMA in 11,008 cycles of the
-       fill (0.1096 and 0.1094 a cycle, about twice 2 GB/s) with cut-outs
-       queued throughout, 5,535 beats written by the ring writer, no input
+     - 1,010 beats read and 1,016 written by the DMA in 11,008 cycles of the
+       fill (0.0918 and 0.0923 a cycle, about 1.8 times 2 GB/s) with cut-outs
+       queued throughout, 5,450 beats written by the ring writer, no input
        stall and a FIFO high-water mark of 76 with a period every 1,600
        cycles
      - pass
@@ -1706,8 +1706,9 @@ Memory manager testbench
 
 The memory manager has a testbench of its own. A thin top
 (``dv/unit/mm/mfrb_mm_tb.sv``) wraps ``mfrb_mm`` of the small configuration
-and binds ``mfrb_mm_chk`` to it and ``mfrb_mm_wr_chk`` to its write path, and
-the primitive checkers are bound to its FIFOs and RAMs. Verilator builds
+and binds ``mfrb_mm_chk`` to it, ``mfrb_mm_wr_chk`` to its write path and
+``mfrb_mm_head_chk`` to the head registers of its burst queues, and the
+primitive checkers are bound to its FIFOs and RAMs. Verilator builds
 it with ``--assert`` and ``--x-initial unique``, and every run starts with
 ``+verilator+rand+reset+2``. A C++ harness (``dv/unit/mm/mm_tb.cpp``) plays
 the five clients and serves the AXI4 port from the shared memory model. The

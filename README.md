@@ -121,20 +121,20 @@ Figures from the small configuration unless the row says otherwise.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | reads outstanding on the memory port | 64 | 64 | `make test` (`mm_outstanding`) |
-| mean read burst, memory manager under random traffic | at least 8 beats | 14.47 beats | `make test` (`mm_bursts`) |
+| mean read burst, memory manager under random traffic | at least 8 beats | 14.39 beats | `make test` (`mm_bursts`) |
 | mean read burst of the FDMT region at the top level | at least 8 beats | 9.73 beats | `make test` (`fdmt_top_normal`) |
-| cut-out DMA share while it has work | 0.052 beats a cycle (2 GB/s) | at least 0.0632 read and 0.0811 write | `make test` (`mm_share`) |
-| cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0735 read, 0.0549 write | `make test` (`mm_fill`) |
+| cut-out DMA share while it has work | 0.052 beats a cycle (2 GB/s) | at least 0.0603 read and 0.0818 write | `make test` (`mm_share`) |
+| cut-out DMA share during a 2,048-sample gap fill | 0.052 beats a cycle | 0.0722 read, 0.0548 write | `make test` (`mm_fill`) |
 | off-chip FDMT ring beats per pass-0 block | 77 read, 56 written (*FDMT formulation*) | equal on every block | `make test` (`fdmt_stream`) |
 | input FIFO high-water mark, 1,000-sample gap in every beam | below 512 entries | 312 | `make test` (`fe_common_gap`) |
 | FDMT history SRAM, full configuration | at most 4 MiB | 2.05 MiB of words in 2.25 MiB of macros (all RAMs of the block 4.01 MiB) | `make test` (`fdmt_ref`) |
 | FDMT history macro bits used, full configuration | at least 75 % | 90.9 % (288 `fakeram7_256x256`, 804,384 um2) | `make test` (`fdmt_ref`) |
-| trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 210, mean 145 over 12 pulses | `make test` (`search_trigger_latency`) |
+| trigger latency from the pulse tail at the bottom of the band | at most 512 periods | worst 205, mean 144 over 12 pulses | `make test` (`search_trigger_latency`) |
 | trigger latency, a broadband pulse in every beam at once | at most 512 periods | worst 201, mean 141 over 16 pulses | `make test` (`uc_cutouts`) |
 | pulses reaching 80 % of the ideal S/N | at least 95 % | 100 % (24 of 24) | `make test` (`search_fidelity`) |
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
-| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1096 read, 0.1094 written | `make test` (`regs_cutout_bandwidth`) |
+| cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
 | lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
@@ -154,7 +154,7 @@ sub-module. The target is no negative slack.
 | `mfrb_out` | whole, full | 2,095 | 268 | +256.9 ps | `make synth UNIT=mfrb_out CONFIG=full` |
 | `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps (+241.2 ps before the last rate-window change) | `make synth UNIT=mfrb_cq CONFIG=full` |
 | `mfrb_rfi` | whole, full, statistics RAM on the pipelined wrapper with read selects per 32-bit slice, registered input ready and buffer word | 99,334 (140 macros) | 53,149 | +10.6 ps (was -386.8 ps, then -99.3 ps, before the changes) | `make synth UNIT=mfrb_rfi CONFIG=full` |
-| `mfrb_mm` | whole, full, reorder buffer on the pipelined wrapper, registered write pull | 174,746 (117 macros) | 56,047 | -49.2 ps, missed (was -261.1 ps before the changes) | `make synth UNIT=mfrb_mm CONFIG=full` |
+| `mfrb_mm` | whole, full, reorder buffer on the pipelined wrapper, registered write pull | 174,746 (117 macros) | 56,047 | -49.2 ps, missed, measured before its configuration inputs were registered and its burst heads and write data staged (was -261.1 ps before the earlier changes) | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 37,971 | 4,548 | +377 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
