@@ -24,11 +24,17 @@ def ideal_snr(offsets, channels, values, pulse, sigma, args):
     series = np.bincount(moved, weights=values.astype(np.float64))
 
     # Boxcar of the true width
-    if series.size < width:
-        series = np.pad(series, (0, width - series.size))
+    longest = 4 * width + int(np.ceil(sweep / args.channels)) + 64
+    if series.size < longest:
+        series = np.pad(series, (0, longest - series.size))
     total = np.concatenate(([0.0], np.cumsum(series)))
-    peak = (total[width:] - total[:-width]).max()
-    return peak / (sigma * np.sqrt(args.channels * width))
+    scale = sigma * np.sqrt(args.channels)
+    ideal = (total[width:] - total[:-width]).max() / (scale * np.sqrt(width))
+
+    # Best boxcar of any width up to the longest the smeared pulse can fill
+    matched = max((total[span:] - total[:-span]).max() / (scale * np.sqrt(span))
+                  for span in range(1, longest + 1))
+    return ideal, matched
 
 
 def main():
@@ -67,8 +73,10 @@ def main():
         channels = block[2 * count : 4 * count].view(np.uint16)
         values = block[4 * count :].view(np.int8)
         offset += size
-        snr = ideal_snr(offsets, channels, values, pulse, sigma[int(pulse["beam"])], args)
-        print(f"{pulse['pulse']} {snr:.4f}")
+        ideal, matched = ideal_snr(offsets, channels, values, pulse, sigma[int(pulse["beam"])], args)
+
+        # Print the ideal and the matched-filter S/N
+        print(f"{pulse['pulse']} {ideal:.4f} {matched:.4f}")
     return 0
 
 

@@ -143,6 +143,14 @@ def main():
     print(f"merge_survey: {good} of {total} pulses at 80% of the ideal S/N or above "
           f"({100 * share:.1f}%, target {100 * args.target:.0f}%), {fair} at 70% "
           f"({100 * fair / max(1, total):.1f}%)")
+
+    # Score against the matched filter of the smeared pulse, where the parts have it
+    if all("matched_ratio" in p for p in pulses):
+        matched = sum(float(p["matched_ratio"]) >= args.fraction for p in pulses)
+        print(f"merge_survey: {matched} of {total} pulses at 80% of the matched-filter S/N or above "
+              f"({100 * matched / max(1, total):.1f}%), the best boxcar of any width at the true sweep")
+    else:
+        print("merge_survey: no matched-filter S/N in the parts, which ran before it was scored")
     if used < args.parts:
         print(f"FAIL merge_survey (parts 0 to {used - 1} of {args.parts} only)")
         return 1

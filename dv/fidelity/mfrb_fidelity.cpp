@@ -384,11 +384,16 @@ int main(int argc, char** argv) {
                         std::to_string(sizes.num_beams) + " " + stem;
   std::printf("mfrb_fidelity: running %s\n", command.c_str());
   std::map<uint32_t, double> ideal;
+  std::map<uint32_t, double> matched;
   FILE* pipe = popen(command.c_str(), "r");
   if (pipe) {
     unsigned id = 0;
     double value = 0;
-    while (std::fscanf(pipe, "%u %lf", &id, &value) == 2) ideal[id] = value;
+    double best_boxcar = 0;
+    while (std::fscanf(pipe, "%u %lf %lf", &id, &value, &best_boxcar) == 3) {
+      ideal[id] = value;
+      matched[id] = best_boxcar;
+    }
     if (pclose(pipe) != 0) ideal.clear();
   }
   if (ideal.size() != sky.pulses().size()) {
@@ -400,10 +405,11 @@ int main(int argc, char** argv) {
   // Best model candidate near every pulse
   std::ofstream table(stem + "_result.csv");
   table << "pulse,beam,arrival,width,sweep,snr,ideal,reported,ratio,trial,width_index,row_scale,"
-           "row_mean\n";
+           "row_mean,matched,matched_ratio\n";
   std::ofstream miss_table(stem + "_misses.csv");
   miss_table << "pulse,beam,pass,trial,width,ideal,reported,ratio,found_trial\n";
   uint32_t good = 0;
+  uint32_t good_matched = 0;
   std::vector<std::string> misses;
   std::vector<double> reported_of(sky.pulses().size(), 0.0);
   for (const mfrb::SkyPulse& p : sky.pulses()) {
@@ -425,12 +431,15 @@ int main(int argc, char** argv) {
     }
     double reported = best ? snr_of(*best) : 0.0;
     double ratio = reported / ideal[p.id];
+    double matched_ratio = reported / matched[p.id];
+    if (matched_ratio >= kFraction) good_matched++;
     reported_of[p.id] = reported;
     int trial = best ? int(field(best->words[1], 52, 12)) : -1;
     int width = best ? int(field(best->words[1], 48, 4)) : -1;
     table << p.id << "," << p.beam << "," << p.arrival << "," << p.width << "," << p.sweep << ","
           << p.snr << "," << ideal[p.id] << "," << reported << "," << ratio << "," << trial << ","
-          << width << "," << row_stats[p.id].first << "," << row_stats[p.id].second << "\n";
+          << width << "," << row_stats[p.id].first << "," << row_stats[p.id].second << ","
+          << matched[p.id] << "," << matched_ratio << "\n";
     if (ratio >= kFraction) {
       good++;
       continue;
@@ -476,6 +485,10 @@ int main(int argc, char** argv) {
   std::printf("mfrb_fidelity: %u of %zu pulses at 80%% of the ideal S/N or above (%.1f%%, target "
               "95%%), table in %s_result.csv, misses in %s_misses.csv\n",
               good, sky.pulses().size(), 100.0 * fraction, stem.c_str(), stem.c_str());
+  std::printf("mfrb_fidelity: %u of %zu pulses at 80%% of the matched-filter S/N or above "
+              "(%.1f%%), the best boxcar of any width at the true sweep\n",
+              good_matched, sky.pulses().size(),
+              100.0 * double(good_matched) / double(std::max<size_t>(1, sky.pulses().size())));
   if (!miss_table) {
     std::printf("FAIL mfrb_fidelity (could not write %s_misses.csv)\n", stem.c_str());
     return 2;

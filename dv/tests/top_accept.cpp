@@ -907,18 +907,24 @@ void test_fidelity_full(TopHarness& h) {
                         std::to_string(sizes.num_beams) + " " + stem;
   h.progress("running %s", command.c_str());
   std::vector<double> ideal(sky.pulses().size(), 0.0);
+  std::vector<double> matched(sky.pulses().size(), 0.0);
   FILE* pipe = popen(command.c_str(), "r");
   if (pipe) {
     unsigned id = 0;
     double value = 0;
-    while (std::fscanf(pipe, "%u %lf", &id, &value) == 2) {
-      if (id < ideal.size()) ideal[id] = value;
+    double best_boxcar = 0;
+    while (std::fscanf(pipe, "%u %lf %lf", &id, &value, &best_boxcar) == 3) {
+      if (id < ideal.size()) {
+        ideal[id] = value;
+        matched[id] = best_boxcar;
+      }
     }
     h.check(pclose(pipe) == 0, "fidelity_ideal.py failed");
   }
 
   // Best RTL candidate near each covered pulse against its ideal
   uint32_t good = 0;
+  uint32_t good_matched = 0;
   std::vector<std::string> misses;
   for (const mfrb::SkyPulse* p : covered) {
     const Arrival* best = nullptr;
@@ -930,12 +936,14 @@ void test_fidelity_full(TopHarness& h) {
     }
     double reported = best ? snr_of(best->record) : 0.0;
     double ratio = ideal[p->id] > 0 ? reported / ideal[p->id] : 0.0;
-    char line[200];
+    double matched_ratio = matched[p->id] > 0 ? reported / matched[p->id] : 0.0;
+    if (matched_ratio >= 0.8) good_matched++;
+    char line[240];
     std::snprintf(line, sizeof line,
                   "pulse %u beam %u arrival %llu width %u sweep %.1f: ideal %.1f, reported %.2f "
-                  "(%.2f) at trial %d",
+                  "(%.2f, %.2f of the matched filter) at trial %d",
                   p->id, p->beam, (unsigned long long)p->arrival, p->width, p->sweep,
-                  ideal[p->id], reported, ratio,
+                  ideal[p->id], reported, ratio, matched_ratio,
                   best ? int(field(best->record.words[1], 52, 12)) : -1);
     h.progress("%s", line);
     if (ratio >= 0.8) {
@@ -950,6 +958,8 @@ void test_fidelity_full(TopHarness& h) {
   h.progress("fidelity: %u of %zu covered pulses at 80%% of the ideal S/N or above (%.1f%%, "
              "target 95%%)",
              good, covered.size(), 100.0 * fraction);
+  h.progress("fidelity: %u of %zu covered pulses at 80%% of the matched-filter S/N or above",
+             good_matched, covered.size());
   h.check(fraction >= 0.95, "fidelity %.1f%% below 95%%", 100.0 * fraction);
 }
 
