@@ -702,8 +702,9 @@ raised. Then::
 The trigger is refused with flag bit 1 when ``finish + CUT_LAG > first +
 HIST_DEPTH`` (signed). Otherwise it is refused with flag bit 2 when
 ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) is not below ``CUTOUT_SLOTS``.
-Otherwise it is admitted. ``Fb`` becomes ``finish``, the cut-out takes slot
-``CUTOUT_FILL mod CUTOUT_SLOTS`` and ``CUTOUT_FILL`` grows by 1. A refusal
+Otherwise it is admitted. ``Fb`` becomes ``finish``, the cut-out takes the slot
+under the slot pointer of *Interface specification*, section DM-time plane and
+cut-out slots, and ``CUTOUT_FILL`` grows by 1. A refusal
 changes nothing and counts in ``CNT_CUTOUT_REFUSED`` with ``CUTOUT_REFUSED``.
 
 Each beam is credited ``CUT_BYTES / NUM_BEAMS`` bytes a period, 2,048 in the

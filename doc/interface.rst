@@ -294,7 +294,7 @@ number is resynchronized by its second packet, at the cost of the first.
 
 A spectrum whose upstream flag bit 0 is set is accepted as a missing sample:
 its sequence number is consumed and its data is discarded. It counts in
-``CNT_FLAGGED``.
+``CNT_FLAGGED`` and sets ``FLAGGED``.
 
 Lag fill
 ~~~~~~~~
@@ -318,6 +318,13 @@ through the statistics. It is written to every ring as zero, exactly as a
 normalized spectrum of zeros would be, and it changes no RFI statistic. Gaps
 travel through the front end as one item per gap, so a long gap costs the
 front end one cycle, and the ring writer fills the ring in the background.
+
+A missing sample belongs to the epoch of its beam in which it was inserted. A
+start or resynchronization begins a new epoch, and the missing samples of
+earlier epochs no longer make a block gapped (*Back-end rules*, section Update
+on a row block). This matters after a resynchronization to an earlier sequence
+number, when the beam delivers sequence numbers again that were missing
+before. They now carry data, and the blocks that hold them are not gapped.
 
 Flow control and the input FIFO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -594,7 +601,11 @@ cycle later. An event sets its bit at the end of the cycle in which it happens,
 and ``irq`` rises one cycle after that. A write to ``EVENT`` or ``IRQ_ENABLE``
 that removes the last enabled bit lowers ``irq`` one cycle after the write takes
 effect. The bits are level flags, so an event that repeats while its bit is set
-changes nothing. Bits 14, 15 and 26 to 31 read 0 in both registers.
+changes nothing. Bits 15 and 26 to 31 read 0 in both registers.
+
+Every source of missing samples has an event bit (``GAP``, ``LAG_FILL`` and
+``FLAGGED``), as every kind of dropped packet has one. The counters of normal
+progress (``CNT_SPECTRA``, ``CNT_BLOCKS``) and ``CNT_IN_STALL`` have none.
 
 .. list-table:: Event bits
    :header-rows: 1
@@ -644,6 +655,9 @@ changes nothing. Bits 14, 15 and 26 to 31 read 0 in both registers.
    * - 13
      - ``SEARCH_RESET_DONE``
      - a search reset finished
+   * - 14
+     - ``FLAGGED``
+     - a spectrum accepted as missing for upstream flag bit 0
    * - 16
      - ``CANDIDATE``
      - a candidate record handed to the output
@@ -681,7 +695,8 @@ Memory registers
 A base register holds address bits 33:12 in its bits 21:0, so every region
 starts on a 4 KiB boundary. These registers, ``LAG_LIMIT`` and ``MM_WEIGHT``
 take effect at once. Change the bases and the cut-out slot setup only while
-``CONTROL.ENABLE`` is 0, after a search reset.
+``CONTROL.ENABLE`` is 0, after a search reset, and only when every cut-out slot
+has been released (``CUTOUT_RELEASE`` equal to ``CUTOUT_FILL``).
 
 .. list-table::
    :header-rows: 1
@@ -808,8 +823,9 @@ the older set.
      - RO
      - 0x100
      - 0 last commit refused, 2:1 reason (1 not beyond the newest ingested
-       sample, 2 not beyond the newest set, 3 no free bank), 3 commit being
-       decided, 5:4 bank of the last accepted commit, 11:8 valid banks
+       sample, 2 not beyond the newest set, 3 no free bank), meaningful while
+       bit 0 is set, 3 commit being decided, 5:4 bank of the last accepted
+       commit, 11:8 valid banks
    * - 0x090 + 8k
      - ``BANK_EFF_LO[k]``
      - RO
@@ -1098,13 +1114,24 @@ Block ``n`` of a pass uses slot ``n mod 4``.
 
 Cut-out slots form a ring of ``CUTOUT_SLOTS`` buffers of ``CUTOUT_SLOT_SIZE``
 pages from ``CUTOUT_BASE``. A cut-out holds the pass-0 spectra of its span,
-sample after sample, as they are in the history ring. The DMA takes slot
-``CUTOUT_FILL mod CUTOUT_SLOTS`` for each admitted cut-out and increments
-``CUTOUT_FILL``. Software reads a slot after its completion record and then
-increments ``CUTOUT_RELEASE``. A cut-out is admitted only when ``CUTOUT_FILL -
+sample after sample, as they are in the history ring. The DMA keeps a slot
+pointer. Each admitted cut-out takes the slot under the pointer, increments
+``CUTOUT_FILL`` and moves the pointer to the next slot, or back to slot 0 after
+slot ``CUTOUT_SLOTS - 1``. Software reads a slot after its completion record
+and then increments ``CUTOUT_RELEASE``, so slots are released in the order in
+which they were taken. A cut-out is admitted only when ``CUTOUT_FILL -
 CUTOUT_RELEASE`` (modulo 256) is below ``CUTOUT_SLOTS``. Otherwise it is refused
 with trigger flag bit 2 and counted, so the DMA never overwrites a slot that
 software has not released.
+
+The pointer wraps with the ring of slots and not with ``CUTOUT_FILL``. Where
+``CUTOUT_SLOTS`` does not divide 256, ``CUTOUT_FILL mod CUTOUT_SLOTS`` would jump
+back to slot 0 when ``CUTOUT_FILL`` wraps and could land on a slot that is still
+taken. A hard reset sets the pointer to slot 0. A search reset keeps it, as it
+keeps ``CUTOUT_FILL``, because the slots taken before the reset stay taken until
+software releases them. A write that changes ``CUTOUT_SLOTS`` returns the
+pointer to slot 0, so a new ring of slots starts at its first slot. The trigger
+and completion records give the slot of every cut-out.
 
 Resets
 ------
@@ -1127,6 +1154,11 @@ so that an APB access during reset completes, but it reads zero and writes
 nothing. The first cycle after the synchronized release accepts transfers on
 every port that is enabled. ``s_axis`` takes its first beat in the cycle after
 a write sets ``CONTROL.ENABLE``, because the register resets to 0.
+
+An APB transfer is taken in its access cycle. A write whose setup cycle falls
+in reset and whose access cycle is the first cycle after the release is
+therefore taken, by every register alike, ``CUTOUT_RELEASE`` included. A write
+whose access cycle falls in reset writes nothing.
 
 Search reset
 ~~~~~~~~~~~~
@@ -1151,10 +1183,19 @@ statistics valid bits and plane slot counts, the cluster tables, floors and rate
 windows, the cut-out finish times, and the resync, candidate, trigger and
 cut-out queues. Records still in a queue are dropped. Cut-outs queued or being
 copied are dropped without a completion record, their slots stay taken until
-software releases them, and ``CUTOUT_FILL`` keeps its value. Bank 0 is then
-loaded from the shadow set with effective sequence number 0. ``SEARCH_RESET``
-reads 0 again, ``SEARCH_RESET_DONE`` is set, and intake resumes in the next
-cycle if ``CONTROL.ENABLE`` is 1.
+software releases them, and ``CUTOUT_FILL`` and the slot pointer keep their
+values. Bank 0 is then loaded from the shadow set with effective sequence
+number 0. ``SEARCH_RESET`` reads 0 again, ``SEARCH_RESET_DONE`` is set, and
+intake resumes in the next cycle if ``CONTROL.ENABLE`` is 1.
+
+A search reset returns ``COMMIT_STATUS`` to its reset value 0x100. Loading bank
+0 from the shadow set acts as a commit into bank 0, and the other banks are
+free, so the register reads as it does after a hard reset: no refusal, bank 0
+as the last bank taken and bank 0 alone valid. ``BANK_EFF_LO[0]`` and
+``BANK_EFF_HI[0]`` read 0. The record of earlier refusals stays in
+``COMMIT_REFUSED`` and ``CNT_COMMIT_REFUSED``, as with every other event and
+counter, while ``COMMIT_STATUS``, like ``STATUS``, shows the state as it
+stands.
 
 Concurrent requests
 -------------------
