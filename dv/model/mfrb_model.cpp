@@ -52,6 +52,9 @@ void MfrbModel::search_reset() {
   ingest_.reset();
   frontend_.reset();
   banks_.reset(shadow_);
+  last_commit_bank_ = 0;
+  last_refused_ = false;
+  last_reason_ = 0;
   for (auto& queue : records_) queue.clear();
   status_.raise(ev::kSearchResetDone);
 }

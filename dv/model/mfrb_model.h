@@ -51,7 +51,8 @@ class MfrbModel {
   // Expected register values
   uint32_t counter(uint32_t offset) const { return status_.counter(offset); }
   bool counter_modeled(uint32_t offset) const;
-  uint32_t events() const { return status_.events(); }
+  uint32_t events() const { return status_.events() & ev::kFrontEndMask; }
+  uint32_t all_events() const { return status_.events(); }
   uint32_t event_mask() const { return ev::kFrontEndMask; }
   uint32_t irq_enable() const { return irq_enable_; }
   uint32_t lag_limit() const { return lag_limit_; }
@@ -59,6 +60,11 @@ class MfrbModel {
   uint32_t last_commit_bank() const { return last_commit_bank_; }
   bool last_commit_refused() const { return last_refused_; }
   uint32_t last_refuse_reason() const { return last_reason_; }
+  // COMMIT_STATUS once no commit is being decided, reason bits only after a refusal
+  uint32_t commit_status() const {
+    return (last_refused_ ? 1u | (last_reason_ << 1) : 0u) | (last_commit_bank_ << 4) |
+           (banks_.valid_mask() << 8);
+  }
 
   const IngestModel& ingest() const { return ingest_; }
   const FrontEndModel& frontend() const { return frontend_; }

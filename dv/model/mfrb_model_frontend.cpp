@@ -131,6 +131,8 @@ void RingImage::mark_gap(uint32_t beam, uint64_t first, uint64_t count) {
 }
 
 void RingImage::start(uint32_t beam, uint64_t seq) {
+  // Missing samples belong to the epoch that inserted them
+  gaps_[beam].clear();
   for (unsigned pass = 0; pass < kNumPasses; pass++) {
     RingTrack& t = tracks_[beam * kNumPasses + pass];
     if (t.bytes.empty()) {

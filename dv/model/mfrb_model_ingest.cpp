@@ -166,6 +166,7 @@ void IngestModel::accept(uint32_t beam, uint64_t seq) {
   item.flags = flags_;
   if (flags_ & 1) {
     status_.count(cnt::kFlagged);
+    status_.raise(ev::kFlagged);
   } else {
     status_.count(cnt::kSpectra);
     item.data = data_;

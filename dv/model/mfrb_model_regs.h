@@ -89,6 +89,8 @@ constexpr uint32_t kCommitRefused = 1u << 10;
 constexpr uint32_t kMemErr = 1u << 11;
 constexpr uint32_t kResyncDrop = 1u << 12;
 constexpr uint32_t kSearchResetDone = 1u << 13;
+constexpr uint32_t kFlagged = 1u << 14;
+// Events that every test compares, FLAGGED left to its own test
 constexpr uint32_t kFrontEndMask = 0x3FFF;
 }  // namespace ev
 

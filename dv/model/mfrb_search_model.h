@@ -46,6 +46,11 @@ class SearchModel {
 
   void set_cutout(const CutoutSetup& setup);
 
+  // Slots released by software, and the slot pointer carried over a search reset
+  void set_release(uint32_t release) { backend_.set_release(release); }
+  void set_slot_pointer(uint32_t slot) { backend_.set_slot_pointer(slot); }
+  uint32_t slot_pointer() const { return backend_.slot_pointer(); }
+
   // Gather the boxcar S/N of every row from this full-rate sample on
   void collect_noise_from(uint64_t time) { backend_.collect_noise_from(time); }
 

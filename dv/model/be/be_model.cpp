@@ -426,7 +426,9 @@ void Model::raise_trigger(const Context& ctx, Entry& entry) {
     ++counts_.refused_slot;
   } else {
     trigger.flags = 1;
-    trigger.slot = fill_ % mem_.cutout_slots;
+    // Take the slot under the pointer, which wraps with the slots and not with the fill count
+    trigger.slot = slot_pointer_;
+    slot_pointer_ = trigger.slot + 1 >= mem_.cutout_slots ? 0 : trigger.slot + 1;
     fill_ = (fill_ + 1) & 0xFF;
     state.finish_valid = true;
     state.finish = finish;

@@ -177,10 +177,17 @@ class Model {
   const Tables& tables() const { return tables_; }
   const Dims& dims() const { return dims_; }
   BankTable& banks() { return banks_; }
-  void set_mem(const MemCfg& mem) { mem_ = mem; }
+  // A new slot count starts the slot pointer again at slot 0
+  void set_mem(const MemCfg& mem) {
+    if (mem.cutout_slots != mem_.cutout_slots) slot_pointer_ = 0;
+    mem_ = mem;
+  }
   const MemCfg& mem() const { return mem_; }
   void set_release(uint32_t release) { release_ = release & 0xFF; }
   uint32_t fill() const { return fill_; }
+  // Slot of the next admission, kept like CUTOUT_FILL across a search reset
+  void set_slot_pointer(uint32_t slot) { slot_pointer_ = slot & 0xFF; }
+  uint32_t slot_pointer() const { return slot_pointer_; }
   void set_epoch(uint32_t beam, uint64_t epoch) { beams_[beam].epoch = epoch; }
   void collect_noise_from(uint64_t time) {
     collect_noise_ = true;
@@ -310,6 +317,7 @@ class Model {
   MemCfg mem_;
   uint32_t release_ = 0;
   uint32_t fill_ = 0;
+  uint32_t slot_pointer_ = 0;
   std::vector<BeamState> beams_;
   std::vector<Detection> detections_;
   std::vector<Cutout> cutouts_;
