@@ -1625,6 +1625,116 @@ void test_cutout_timeout(TopHarness& h) {
   check_event_clear(h, watch, MFRB_EVT_CUTOUT_TIMEOUT, "CUTOUT_TIMEOUT");
   feed.compare(status);
 }
+
+// COMMIT_STATUS read after every commit and search reset, against the model
+void expect_commit_status(TopHarness& h, const char* when) {
+  uint32_t status = h.read(MFRB_COMMIT_STATUS);
+  uint32_t want = h.model.commit_status();
+  uint32_t mask = MFRB_COMMIT_STATUS_REFUSED | MFRB_COMMIT_STATUS_PENDING | (3u << 4) | (0xFu << 8);
+  if (want & MFRB_COMMIT_STATUS_REFUSED) mask |= 3u << 1;
+  h.check((status & mask) == (want & mask), "COMMIT_STATUS 0x%03x %s, model 0x%03x (bits 0x%03x)",
+          status & mask, when, want & mask, mask);
+  h.progress("COMMIT_STATUS 0x%03x %s", status, when);
+}
+
+// A search reset returns COMMIT_STATUS to its reset value, as loading bank 0 from the
+// shadow set is a commit into bank 0, and keeps the refusal in the event and counter
+void test_commit_status_reset(TopHarness& h) {
+  Feed feed(h, 5000);
+  feed.periods(8);
+  h.wait_front_end_idle();
+  uint64_t newest = h.model.ingest().newest();
+
+  // Refused commit last, then a search reset
+  mfrb::CommitDecision taken = h.commit(newest + 100);
+  h.check(!taken.refused, "commit ahead of the stream refused");
+  mfrb::CommitDecision late = h.commit(newest - 4);
+  h.check(late.refused && late.reason == 1, "commit behind the stream not refused for reason 1");
+  expect_commit_status(h, "after a refused commit");
+  h.search_reset();
+  expect_commit_status(h, "after the search reset");
+  h.expect_reg(MFRB_COMMIT_STATUS, 0x100, 0xFFFFFFFF, "COMMIT_STATUS after the search reset");
+  h.expect_reg(MFRB_BANK_EFF_LO(0), 0, 0xFFFFFFFF, "BANK_EFF_LO[0] after the search reset");
+  h.expect_reg(MFRB_BANK_EFF_HI(0), 0, 0xFFFFFFFF, "BANK_EFF_HI[0] after the search reset");
+  h.expect_reg(MFRB_CNT_COMMIT_REFUSED, 1, 0xFFFFFFFF, "CNT_COMMIT_REFUSED after the search reset");
+  h.expect_reg(MFRB_EVENT, MFRB_EVT_COMMIT_REFUSED, MFRB_EVT_COMMIT_REFUSED,
+               "EVENT after the search reset");
+
+  // Accepted commits into banks other than 0, then a search reset
+  Feed again(h, 20000);
+  again.periods(8);
+  h.wait_front_end_idle();
+  newest = h.model.ingest().newest();
+  h.commit(newest + 60);
+  mfrb::CommitDecision second = h.commit(newest + 90);
+  h.check(!second.refused, "second commit ahead of the stream refused");
+  expect_commit_status(h, "after two accepted commits");
+  h.search_reset();
+  expect_commit_status(h, "after the second search reset");
+  h.expect_reg(MFRB_COMMIT_STATUS, 0x100, 0xFFFFFFFF, "COMMIT_STATUS after the second search reset");
+
+  // Commits after the reset start from bank 0 alone
+  Feed third(h, 40000);
+  third.periods(8);
+  h.wait_front_end_idle();
+  h.commit(h.model.ingest().newest() + 50);
+  expect_commit_status(h, "after a commit that followed the reset");
+  third.periods(40);
+}
+
+// Flagged spectra set FLAGGED and raise irq like every other kind of missing sample
+void test_flagged_event(TopHarness& h) {
+  constexpr uint32_t kEvtFlagged = 1u << 14;
+  IrqWatch watch(h);
+  quiet_stream(h);
+  Feed feed(h, 3000);
+  feed.periods(6);
+  h.wait_front_end_idle();
+
+  // The enable bit exists
+  h.write(MFRB_IRQ_ENABLE, kEvtFlagged);
+  h.expect_reg(MFRB_IRQ_ENABLE, kEvtFlagged, 0xFFFFFFFF, "IRQ_ENABLE with FLAGGED written");
+  h.write(MFRB_IRQ_ENABLE, 0);
+  h.expect_reg(MFRB_EVENT, 0, kEvtFlagged, "EVENT before any flagged spectrum");
+
+  // Three flagged spectra of beam 1 among good ones
+  for (int k = 0; k < 3; k++) {
+    uint64_t seq = feed.next(1);
+    h.send(h.beamformer.spectrum_packet(1, seq, Rfi::kNone, MFRB_UFLAG_BAD));
+    feed.next(1) = seq_add(seq, 1);
+    feed.periods(2);
+  }
+  h.wait_front_end_idle();
+  uint32_t flagged = h.read(MFRB_CNT_FLAGGED);
+  h.check(flagged == h.model.counter(MFRB_CNT_FLAGGED) && flagged == 3,
+          "CNT_FLAGGED %u, model %u, 3 sent", flagged, h.model.counter(MFRB_CNT_FLAGGED));
+  uint32_t events = h.read(MFRB_EVENT);
+  h.check((events & kEvtFlagged) == (h.model.all_events() & kEvtFlagged),
+          "EVENT 0x%08x after flagged spectra, model 0x%08x", events, h.model.all_events());
+  h.progress("EVENT 0x%08x after three flagged spectra, CNT_FLAGGED %u", events, flagged);
+
+  // Clear by W1C, then raise irq from a fresh flagged spectrum
+  h.write(MFRB_EVENT, kEvtFlagged);
+  h.expect_reg(MFRB_EVENT, 0, kEvtFlagged, "EVENT after FLAGGED was cleared");
+  h.write(MFRB_EVENT, kEventBits | kEvtFlagged);
+  h.write(MFRB_IRQ_ENABLE, kEvtFlagged);
+  watch.allow_rise();
+  uint64_t seq = feed.next(2);
+  h.send(h.beamformer.spectrum_packet(2, seq, Rfi::kNone, MFRB_UFLAG_BAD));
+  feed.next(2) = seq_add(seq, 1);
+  feed.periods(2);
+  h.wait_front_end_idle();
+  h.check(watch.high(), "a flagged spectrum with FLAGGED enabled did not raise irq");
+  if (watch.high()) {
+    h.write(MFRB_EVENT, kEvtFlagged);
+    watch.expect_fall(h.cycle());
+    h.run(4);
+  }
+  h.write(MFRB_IRQ_ENABLE, 0);
+  watch.expect_low();
+  h.write(MFRB_EVENT, kEventBits | kEvtFlagged);
+  feed.periods(10);
+}
 }  // namespace
 
 const std::vector<TestEntry>& regs_test_list() {
@@ -1651,6 +1761,9 @@ const std::vector<TestEntry>& regs_test_list() {
        test_late_drop},
       {"regs_cutout_timeout", "input stopped before a cut-out span is durable",
        test_cutout_timeout},
+      {"regs_commit_status_reset", "COMMIT_STATUS back to its reset value after a search reset",
+       test_commit_status_reset},
+      {"regs_flagged_event", "flagged spectra set FLAGGED and raise irq", test_flagged_event},
   };
   return tests;
 }
