@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <filesystem>
 #include <fstream>
 #include <functional>
@@ -91,6 +92,7 @@ class Bench {
         tracks_(h.model.sizes()) {
     setup_.slots = kSlots;
     setup_.slot_pages = kSlotPages;
+    shift.assign(beams_, 0);
     sent_.assign(beams_, 0);
     skipped_.assign(beams_, 0);
     first_seq_.assign(beams_, UINT64_MAX);
@@ -107,8 +109,13 @@ class Bench {
   // Polled through the pace of each period; feeding stops when it holds
   std::function<bool()> stop_when;
   std::vector<Taken> taken;
+  // Sequence number of each beam ahead of next_seq, for beams that jumped
+  std::vector<int64_t> shift;
+  // Release every slot once its completion is taken, as software would
+  bool release_on_completion = false;
 
   const mfrb::InjectorModel& tracks() const { return tracks_; }
+  mfrb::SearchModel& chain() { return *chain_; }
 
   void noise(double mean, double sigma) {
     for (uint32_t beam = 0; beam < beams_; beam++) {
@@ -143,6 +150,10 @@ class Bench {
     h_.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
   }
 
+  void set_slot_setup(uint32_t slots, uint32_t pages) {
+    setup_.slots = slots;
+    setup_.slot_pages = pages;
+  }
   uint32_t slots() const { return setup_.slots; }
   uint32_t slot_pages() const { return setup_.slot_pages; }
 
@@ -169,8 +180,17 @@ class Bench {
     for (uint64_t i = 0; i < cycles; i++) {
       h_.tick();
       pump();
+      if (release_on_completion && released_ != release_written_) release_slots();
       if ((h_.cycle() & 127) == 0) poll();
     }
+  }
+
+  // Released slots counted from the segment start, and the register value then
+  void set_release_origin(uint32_t origin) {
+    release_origin_ = origin & 0xFF;
+    released_ = 0;
+    release_written_ = 0;
+    chain_->set_release(0);
   }
 
   void poll() {
@@ -190,7 +210,10 @@ class Bench {
         t.cycle = h_.cycle();
         t.newest = newest();
         queue.pop_front();
-        if (kind == Record::kCutout) check_cutout(t.record);
+        if (kind == Record::kCutout) {
+          check_cutout(t.record);
+          released_++;
+        }
         taken.push_back(t);
       }
     }
@@ -233,16 +256,17 @@ class Bench {
       std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
       Rfi rfi = storm ? storm(next_seq) : Rfi::kNone;
       for (uint32_t beam : order) {
-        Act act = plan ? plan(beam, next_seq) : Act::kSend;
+        uint64_t seq = mfrb::seq_add(next_seq, shift[beam]);
+        Act act = plan ? plan(beam, seq) : Act::kSend;
         if (act == Act::kSkip) {
           skipped_[beam]++;
           continue;
         }
         Rfi kind = act == Act::kSaturate ? Rfi::kSaturate : rfi;
-        std::vector<uint8_t> data = spectrum(beam, next_seq, kind);
+        std::vector<uint8_t> data = spectrum(beam, seq, kind);
         uint16_t flags = act == Act::kFlag ? MFRB_UFLAG_BAD : 0;
-        h_.send(h_.beamformer.packet(beam, next_seq, data, flags));
-        if (first_seq_[beam] == UINT64_MAX) first_seq_[beam] = next_seq;
+        h_.send(h_.beamformer.packet(beam, seq, data, flags));
+        if (first_seq_[beam] == UINT64_MAX) first_seq_[beam] = seq;
         sent_[beam]++;
       }
       if (during_period) during_period(next_seq);
@@ -269,13 +293,14 @@ class Bench {
   // Send until the last pulse has passed and the search has seen it
   void feed_to_end(uint64_t tail_margin = 400) {
     uint64_t end = next_seq;
-    for (const Pulse& p : pulses) end = std::max(end, p.tail() + tail_margin);
+    for (const Pulse& p : pulses) {
+      end = std::max(end, mfrb::seq_add(p.tail() + tail_margin, -shift[p.beam]));
+    }
     feed(end - next_seq);
   }
 
-  // Wait for the search and the cut-out DMA to finish what is due
-  void settle() {
-    h_.progress("waiting for the search to go idle");
+  // Wait until the stream has drained and every durable block has run
+  void wait_idle() {
     uint64_t start = h_.cycle();
     while (!h_.stream.idle() && h_.cycle() - start < 4000000) step(64);
     const uint32_t idle = MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE |
@@ -289,6 +314,13 @@ class Bench {
       step(256);
     }
     poll();
+  }
+
+  // Wait for the search and the cut-out DMA to finish what is due
+  void settle() {
+    h_.progress("waiting for the search to go idle");
+    uint64_t start = h_.cycle();
+    wait_idle();
 
     // Let the output run free until the model's completions are in
     h_.sink.ready_percent = 100;
@@ -386,6 +418,36 @@ class Bench {
   }
 
   uint64_t last_full_drops() const { return last_full_drops_; }
+
+  // Every plane slot the model has written equals memory, so the row statistics that
+  // normalized it agree. Call it with the search idle.
+  void check_plane(const char* when) {
+    const mfrb::be::Model& model = chain_->backend();
+    const uint32_t rows = model.dims().rows();
+    uint64_t compared = 0;
+    uint64_t wrong = 0;
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      for (uint32_t slot = 0; slot < 4; slot++) {
+        for (uint32_t u = 0; u < rows; u++) {
+          if (model.plane_block(beam, slot, u) < 0) continue;
+          const auto& want = model.plane_slot(beam, slot, u);
+          uint64_t addr = model.plane_addr(beam, slot, u);
+          for (uint32_t j = 0; j < want.size(); j++) {
+            uint8_t have = h_.mem.peek(addr + j);
+            compared++;
+            if (have != want[j] && wrong++ < 4) {
+              h_.check(false, "plane %s: beam %u slot %u trial %u sample %u (block %lld): 0x%02x, "
+                       "model 0x%02x", when, beam, slot, u, j,
+                       (long long)model.plane_block(beam, slot, u), have, want[j]);
+            }
+          }
+        }
+      }
+    }
+    h_.check(wrong == 0, "plane %s: %llu of %llu bytes differ", when, (unsigned long long)wrong,
+             (unsigned long long)compared);
+    h_.progress("plane %s: compared %llu bytes", when, (unsigned long long)compared);
+  }
 
   // Every spectrum sent is counted once, as data, flagged, or dropped as a duplicate
   void check_consumed() {
@@ -581,6 +643,12 @@ class Bench {
     cutout_bytes_ += bytes - unchecked;
   }
 
+  void release_slots() {
+    release_written_ = released_;
+    chain_->set_release(released_);
+    h_.write(MFRB_CUTOUT_RELEASE, (release_origin_ + released_) & 0xFF);
+  }
+
   TopHarness& h_;
   uint32_t beams_;
   uint32_t channels_;
@@ -592,6 +660,9 @@ class Bench {
   uint64_t last_full_drops_ = 0;
   uint64_t duplicates_ = 0;
   uint32_t fill_base_ = 0;
+  uint32_t release_origin_ = 0;
+  uint32_t released_ = 0;
+  uint32_t release_written_ = 0;
   bool chain_error_shown_ = false;
   std::vector<uint64_t> sent_;
   std::vector<uint64_t> skipped_;
@@ -1277,6 +1348,454 @@ void test_reset_traffic(TopHarness& h) {
           bench.pulses.size());
 }
 
+
+// Interface decisions and trial-unit gap cases
+
+// Trigger records of one beam, as taken from the output
+std::vector<const Taken*> triggers_of(const Bench& bench, uint32_t beam) {
+  std::vector<const Taken*> out;
+  for (const Taken& t : bench.taken) {
+    if (t.record.kind() == Record::kTrigger && t.record.beam() == beam) out.push_back(&t);
+  }
+  return out;
+}
+
+// Back-end counters keep their values over a search reset, so a new segment clears them
+void clear_backend_counters(TopHarness& h) {
+  for (uint32_t addr = MFRB_CNT_CANDIDATES; addr <= MFRB_CNT_CUTOUT_TIMEOUT; addr += 4) {
+    h.write(addr, 0);
+  }
+}
+
+// A CUTOUT_RELEASE write is taken when its access cycle is the first after a hard
+// reset, like every other register, and not when the access cycle is still in reset
+void test_release_first_cycle(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.set_slot_setup(4, kSlotPages);
+  const uint32_t release = 0xFD;
+
+  // Write with the setup cycle in reset and the access cycle just after it
+  h.assert_reset();
+  h.run(4);
+  h.release_reset();
+  uint64_t release_edge = h.cycle();
+  h.tick();
+  h.write(MFRB_CUTOUT_RELEASE, release);
+  h.check(h.cycle() == release_edge + 3, "write ended at edge %llu, release at %llu",
+          (unsigned long long)h.cycle(), (unsigned long long)release_edge);
+  h.expect_reg(MFRB_CUTOUT_RELEASE, release, 0xFF,
+               "CUTOUT_RELEASE written with its setup cycle in reset");
+  h.progress("CUTOUT_RELEASE reads 0x%02x after a write with its setup cycle in reset",
+             h.read(MFRB_CUTOUT_RELEASE) & 0xFF);
+
+  // Write with the access cycle still in reset, which writes nothing
+  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+  h.assert_reset();
+  h.run(4);
+  h.release_reset();
+  release_edge = h.cycle();
+  h.write(MFRB_CUTOUT_RELEASE, 0x5A);
+  h.check(h.cycle() == release_edge + 2, "early write ended at edge %llu, release at %llu",
+          (unsigned long long)h.cycle(), (unsigned long long)release_edge);
+  h.expect_reg(MFRB_CUTOUT_RELEASE, 0, 0xFF, "CUTOUT_RELEASE after a write with its access in reset");
+
+  // Write the release count again with the setup cycle in reset
+  h.assert_reset();
+  h.run(4);
+  h.release_reset();
+  h.tick();
+  h.write(MFRB_CUTOUT_RELEASE, release);
+  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+
+  // Offer three cut-outs while three of the four slots count as taken
+  bench.configure({});
+  bench.chain().set_release(release);
+  const uint32_t delays = h.model.sizes().num_delays;
+  uint64_t start = bench.next_seq + pass_ready(h, 0) + 60;
+  for (uint32_t k = 0; k < 3; k++) {
+    uint32_t trial = delays / 2 + 10 * k;
+    uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels - 1);
+    const Pulse& p = bench.add(0, start + sweep, trial, 4, raw_amplitude(h, 40, 4), false);
+    start = p.tail() + 300;
+  }
+  h.progress("three pulses in beam 0 against one free slot");
+  bench.feed_to_end();
+  bench.settle();
+  bench.compare(true);
+
+  const mfrb::be::Counts& counts = bench.chain().backend().counts();
+  h.check(counts.admitted == 1 && counts.refused_slot >= 1,
+          "model admitted %llu and refused %llu for the slot, expected 1 and at least 1",
+          (unsigned long long)counts.admitted, (unsigned long long)counts.refused_slot);
+  std::vector<const Taken*> trigs = triggers_of(bench, 0);
+  for (size_t k = 0; k < trigs.size(); k++) {
+    h.progress("beam 0 trigger %zu: flags 0x%llx", k,
+               (unsigned long long)bits(trigs[k]->record.words[1], 24, 8));
+  }
+  h.check(!trigs.empty() && bits(trigs[0]->record.words[1], 24, 8) == 1,
+          "first trigger of beam 0 not admitted");
+  h.expect_reg(MFRB_CUTOUT_FILL, 1, 0xFF, "CUTOUT_FILL after one admission");
+  h.expect_reg(MFRB_CUTOUT_RELEASE, release, 0xFF, "CUTOUT_RELEASE at the end");
+}
+
+// Pass-0 pulses in the beams of a mask, one a beam
+void pulse_round(TopHarness& h, Bench& bench, std::mt19937_64& rng, uint64_t at, uint32_t mask) {
+  const uint32_t delays = h.model.sizes().num_delays;
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    if (!(mask >> beam & 1)) continue;
+    uint32_t trial = draw_trial(rng, 0, delays);
+    uint32_t width = 1u << (rng() % 3);
+    double snr = std::uniform_real_distribution<double>(25, 40)(rng);
+    uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels - 1);
+    bench.add(beam, at + 40 * beam + sweep, trial, width, raw_amplitude(h, snr, width), false);
+  }
+}
+
+// Completion slots of a segment, in the order they left
+std::vector<uint32_t> completion_slots(const Bench& bench) {
+  std::vector<uint32_t> slots;
+  for (const Taken& t : bench.taken) {
+    if (t.record.kind() == Record::kCutout) slots.push_back(uint32_t(bits(t.record.words[1], 48, 8)));
+  }
+  return slots;
+}
+
+// Slots follow the DMA's pointer, which wraps at CUTOUT_SLOTS and not at the wrap of
+// CUTOUT_FILL, keeps its place over a search reset and starts again at slot 0 when
+// the count changes
+void test_cutout_slot_wrap(TopHarness& h) {
+  h.watchdog_cycles = 16000000;
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  // One page a slot cuts every cut-out to 64 samples, which keeps the copies short
+  const uint32_t slots = 255;
+  const uint32_t pages = 1;
+  bench.set_slot_setup(slots, pages);
+
+  // Make every detection its own cluster and trigger, without a rate limit
+  bench.configure({{MFRB_SH_CLUS_LINK, 0}, {MFRB_SH_RATE, 0xFFFFFFFF}, {MFRB_SH_TRIG_THRESH, 0x0800}});
+  bench.set_release_origin(h.read(MFRB_CUTOUT_RELEASE));
+  bench.release_on_completion = true;
+  std::mt19937_64 rng(h.seed() * 53 + 23);
+
+  // Rounds of pulses in two beams until the model has admitted well past 256 cut-outs.
+  // Each round waits for its copies, so that the slot rule never meets a slot still held.
+  uint64_t at = bench.next_seq + pass_ready(h, 0) + 60;
+  for (uint32_t round = 0; round < 40 && bench.chain().backend().counts().admitted < 280; round++) {
+    pulse_round(h, bench, rng, at, round % 2 ? 0xC : 0x3);
+    bench.feed_to_end(120);
+    uint64_t wait_from = h.cycle();
+    while (bench.count(Record::kCutout) < bench.chain().completions() &&
+           h.cycle() - wait_from < 400000) {
+      bench.step(256);
+    }
+    at = bench.next_seq + 20;
+    h.progress("round %u: model admitted %llu cut-outs", round,
+               (unsigned long long)bench.chain().backend().counts().admitted);
+  }
+  bench.settle();
+  bench.compare(true);
+  std::vector<uint32_t> done = completion_slots(bench);
+  uint64_t admitted = bench.chain().backend().counts().admitted;
+  h.progress("%zu completions of %llu admitted cut-outs in %u slots", done.size(),
+             (unsigned long long)admitted, slots);
+  h.check(done.size() > 256, "only %zu completions, so CUTOUT_FILL never wrapped", done.size());
+  uint32_t wrong = 0;
+  for (size_t k = 0; k < done.size(); k++) {
+    if (done[k] != k % slots && wrong++ < 4) {
+      h.check(false, "completion %zu in slot %u, the pointer gives %zu", k, done[k], k % slots);
+    }
+  }
+  h.check(wrong == 0, "%u completions off the slot pointer", wrong);
+  h.expect_reg(MFRB_CUTOUT_FILL, uint32_t(admitted & 0xFF), 0xFF, "CUTOUT_FILL after the wrap");
+  uint32_t pointer = uint32_t(done.size() % slots);
+
+  // Check that a search reset keeps the pointer
+  bench.release_on_completion = false;
+  h.expect_reg(MFRB_CUTOUT_RELEASE, uint32_t(admitted & 0xFF), 0xFF, "CUTOUT_RELEASE with every slot released");
+  h.progress("search reset with the slot pointer at %u", pointer);
+  const std::map<uint32_t, uint32_t> reset_set = {
+      {MFRB_SH_CLUS_LINK, 0x30100040}, {MFRB_SH_RATE, 0x00080040}, {MFRB_SH_TRIG_THRESH, 0x0C00}};
+  bench.configure(reset_set);
+  bench.new_segment(h.read(MFRB_CUTOUT_FILL) & 0xFF);
+  bench.chain().set_slot_pointer(pointer);
+  bench.set_release_origin(h.read(MFRB_CUTOUT_RELEASE));
+  bench.release_on_completion = true;
+  clear_backend_counters(h);
+  at = bench.next_seq + pass_ready(h, 0) + 60;
+  pulse_round(h, bench, rng, at, 0xF);
+  bench.feed_to_end(200);
+  bench.settle();
+  bench.compare(true);
+  done = completion_slots(bench);
+  h.check(!done.empty() && done[0] == pointer, "first slot after the search reset %d, pointer %u",
+          done.empty() ? -1 : int(done[0]), pointer);
+  for (size_t k = 0; k < done.size(); k++) {
+    h.check(done[k] == (pointer + k) % slots, "completion %zu after the search reset in slot %u",
+            k, done[k]);
+  }
+  pointer = uint32_t((pointer + done.size()) % slots);
+
+  // Check that a new count starts again at slot 0, here one below the pointer
+  const uint32_t lowered = 3;
+  h.progress("CUTOUT_SLOTS lowered to %u with the pointer at %u", lowered, pointer);
+  if (pointer < lowered) h.progress("pointer below the new count, so only the restart is tested");
+  bench.release_on_completion = false;
+  bench.set_slot_setup(lowered, pages);
+  bench.configure(reset_set);
+  bench.new_segment(h.read(MFRB_CUTOUT_FILL) & 0xFF);
+  bench.set_release_origin(h.read(MFRB_CUTOUT_RELEASE));
+  bench.release_on_completion = true;
+  clear_backend_counters(h);
+  at = bench.next_seq + pass_ready(h, 0) + 60;
+  const uint32_t delays = h.model.sizes().num_delays;
+  for (uint32_t k = 0; k < 3; k++) {
+    uint32_t trial = delays / 2 + 8 * k;
+    uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels - 1);
+    const Pulse& p = bench.add(0, at + sweep, trial, 4, raw_amplitude(h, 40, 4), false);
+    at = p.tail() + 150;
+  }
+  bench.feed_to_end(300);
+  bench.settle();
+  bench.compare(true);
+  done = completion_slots(bench);
+  for (size_t k = 0; k < done.size(); k++) {
+    h.check(done[k] == k % lowered, "completion %zu after the count was lowered in slot %u, "
+            "expected %zu", k, done[k], k % lowered);
+  }
+  h.check(done.size() >= 2, "only %zu completions after the count was lowered", done.size());
+  h.progress("slots after the count was lowered: %zu completions, first in slot %d", done.size(),
+             done.empty() ? -1 : int(done[0]));
+}
+
+// Cluster peak of a pulse as the model has it, false when there is none
+bool model_peak(Bench& bench, uint32_t beam, uint64_t near, mfrb::be::Detection& peak) {
+  bool have = false;
+  for (const mfrb::be::Detection& d : bench.chain().backend().detections()) {
+    if (d.beam != beam || std::llabs((long long)seq_diff(d.time, near)) > 64) continue;
+    bool better = !have || d.snr > peak.snr || (d.snr == peak.snr && seq_diff(d.time, peak.time) < 0) ||
+                  (d.snr == peak.snr && d.time == peak.time && d.dm < peak.dm);
+    if (better) {
+      peak = d;
+      have = true;
+    }
+  }
+  return have;
+}
+
+// A forward resync makes the flush raise an owed trigger one span-time later. The
+// new epoch of beam 0 puts the trigger just inside the time rule of Back-end rules,
+// and that of beam 1 one block past it.
+void test_cutout_time_refused(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({});
+  const uint32_t delays = h.model.sizes().num_delays;
+  const uint32_t channels = h.model.sizes().num_channels;
+
+  // Place one bright pass-0 pulse in beams 0 and 1
+  uint64_t at = bench.next_seq + pass_ready(h, 0) + 100;
+  uint64_t stop = 0;
+  for (uint32_t beam = 0; beam < 2; beam++) {
+    uint32_t trial = delays / 2 + 12 * beam;
+    uint32_t sweep = bench.tracks().offset(trial, channels - 1);
+    const Pulse& p = bench.add(beam, at + sweep + 20 * beam, trial, 4, raw_amplitude(h, 40, 4), false);
+    stop = std::max(stop, ((p.tail() + 8) | 31) + 1);
+  }
+
+  // Stop every beam after the pass-0 block that holds each tail, before the watermark
+  // passes the peak plus the time link
+  bench.feed(stop - bench.next_seq);
+  bench.wait_idle();
+  const int64_t limit = mfrb::be::kHistDepth - mfrb::be::kCutLag;
+  std::vector<uint64_t> epoch(2);
+  std::vector<int64_t> margin(2);
+  for (uint32_t beam = 0; beam < 2; beam++) {
+    const Pulse& p = bench.pulses[beam];
+    mfrb::be::Detection peak{};
+    bool found = model_peak(bench, beam, p.tail(), peak);
+    h.check(found && peak.trig, "beam %u: no detection at the trigger threshold near the pulse", beam);
+    h.check(bench.chain().triggers(beam) == 0, "beam %u: trigger raised before the resync", beam);
+    if (!found) return;
+    uint64_t first = 0;
+    uint32_t len = 0;
+    mfrb::be::Model::span_of(bench.chain().backend().dims(), peak.time, peak.dm, peak.width, first, len);
+    int64_t cost = int64_t(bench.chain().backend().span_cost(len));
+
+    // The flush comes at the first pass-0 block of the new epoch, which ends 31 samples
+    // after an aligned epoch, so finish - first = epoch + 32 + cost - first
+    int64_t target = int64_t(first) + limit - 32 - cost;
+    uint64_t aligned = uint64_t(target) & ~uint64_t(31);
+    epoch[beam] = aligned + 32 * beam;
+    margin[beam] = int64_t(epoch[beam]) + 32 + cost - int64_t(first) - limit;
+    h.progress("beam %u: peak %llu trial %u width %u, span %llu + %u costs %lld periods; epoch %llu "
+               "puts finish - first at %+lld from %lld",
+               beam, (unsigned long long)peak.time, peak.dm, peak.width, (unsigned long long)first,
+               len, (long long)cost, (unsigned long long)epoch[beam], (long long)margin[beam],
+               (long long)limit);
+  }
+
+  // Resynchronize beams 0 and 1 forward, a held packet and the one after it; the others stop
+  for (uint32_t beam = 0; beam < 2; beam++) bench.shift[beam] = seq_diff(epoch[beam] - 1, bench.next_seq);
+  bench.plan = [](uint32_t beam, uint64_t) { return beam < 2 ? Act::kSend : Act::kSkip; };
+  bench.feed(200);
+  bench.settle();
+  bench.compare(true);
+
+  for (uint32_t beam = 0; beam < 2; beam++) {
+    std::vector<const Taken*> trigs = triggers_of(bench, beam);
+    uint32_t flags = trigs.empty() ? 0 : uint32_t(bits(trigs.back()->record.words[1], 24, 8));
+    uint32_t want = margin[beam] > 0 ? 2 : 1;
+    h.progress("beam %u: trigger flags 0x%x at %+lld from the time limit", beam, flags,
+               (long long)margin[beam]);
+    h.check(trigs.size() == 1 && flags == want, "beam %u: %zu triggers, flags 0x%x, expected 0x%x",
+            beam, trigs.size(), flags, want);
+  }
+  h.expect_reg(MFRB_CNT_CUTOUT_REFUSED, 1, 0xFFFFFFFF, "CNT_CUTOUT_REFUSED");
+  h.expect_reg(MFRB_EVENT, MFRB_EVT_CUTOUT_REFUSED, MFRB_EVT_CUTOUT_REFUSED, "EVENT");
+}
+
+// Every pass off through a commit while every beam misses 63 of each 64 samples for
+// more than 2^15 samples, then every pass on again inside the gaps
+void test_gap_passes_off(TopHarness& h) {
+  h.watchdog_cycles = 30000000;
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({});
+  std::mt19937_64 rng(h.seed() * 59 + 29);
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint64_t stride = 64;
+  std::string off_arg = Verilated::commandArgsPlusMatch("off=");
+  const uint64_t off_span = off_arg.empty() ? 33792 : std::strtoull(off_arg.c_str() + 5, nullptr, 0);
+
+  // Warm up with every pass on, then commit both changes ahead of the stream
+  bench.feed(100);
+  const uint64_t eff_off = (bench.next_seq + 200) & ~(stride - 1);
+  const uint64_t eff_on = eff_off + off_span;
+  h.write(MFRB_SH_PASS_EN, 0);
+  h.commit(eff_off);
+  h.write(MFRB_SH_PASS_EN, 0x7);
+  h.commit(eff_on);
+  h.progress("every pass off from %llu to %llu (%llu samples), one sample in %llu sent",
+             (unsigned long long)eff_off, (unsigned long long)eff_on,
+             (unsigned long long)off_span, (unsigned long long)stride);
+  bench.feed(eff_off + 1 - bench.next_seq);
+
+  // Send one sample in 64 through the off stretch and four blocks past the re-enable
+  const uint64_t sparse_end = eff_on + 4 * stride;
+  for (uint64_t seq = eff_off + stride; seq <= sparse_end; seq += stride) {
+    for (uint32_t beam = 0; beam < beams; beam++) {
+      h.send(h.beamformer.packet(beam, seq, bench.spectrum(beam, seq, Rfi::kNone)));
+    }
+    while (h.stream.queued() > 0) bench.step(16);
+    bench.step(32);
+    if ((seq - eff_off) % 4096 == 0) {
+      h.progress("sparse sample %llu sent, %llu to go", (unsigned long long)seq,
+                 (unsigned long long)(sparse_end - seq));
+    }
+  }
+  bench.next_seq = sparse_end + 1;
+  bench.wait_idle();
+  bench.check_plane("at the end of the gaps");
+
+  // Resume full traffic with a pass-0 pulse in every beam once its rows report again. Passes
+  // 1 and 2 are still warming up at the end, and the plane shows their statistics.
+  const uint32_t delays = h.model.sizes().num_delays;
+  const uint32_t channels = h.model.sizes().num_channels;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    uint32_t trial = draw_trial(rng, 0, delays);
+    uint32_t width = 1u << (rng() % 3);
+    uint32_t sweep = bench.tracks().offset(trial, channels - 1);
+    bench.add(beam, bench.next_seq + 500 + 30 * beam + sweep, trial, width,
+              raw_amplitude(h, 40, width), false);
+  }
+  h.progress("%zu pulses after the passes returned", bench.pulses.size());
+  bench.feed_to_end(300);
+  bench.settle();
+  bench.compare(true);
+  bench.check_plane("at the end");
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) found += bench.best_candidate(p) != nullptr;
+  h.progress("%u of %zu pulses found after the passes returned", found, bench.pulses.size());
+  h.check(found == bench.pulses.size(), "%u of %zu pulses found", found, bench.pulses.size());
+}
+
+// Beam 0 misses 40 samples, then restarts 1,400 samples back and passes the same
+// sequence numbers again with data
+void test_restart_backward(TopHarness& h) {
+  h.watchdog_cycles = 12000000;
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({});
+  bench.next_seq = 10000;
+  std::mt19937_64 rng(h.seed() * 61 + 31);
+  const uint32_t beams = h.model.sizes().num_beams;
+  const uint32_t delays = h.model.sizes().num_delays;
+  const uint32_t channels = h.model.sizes().num_channels;
+  const uint64_t back = 1400;
+  const uint64_t gap_from = bench.next_seq + 100;
+  const uint64_t gap_to = gap_from + 40;
+  bool restarted = false;
+  bench.plan = [&](uint32_t beam, uint64_t seq) {
+    return !restarted && beam == 0 && seq >= gap_from && seq < gap_to ? Act::kSkip : Act::kSend;
+  };
+  h.progress("beam 0 misses samples %llu to %llu", (unsigned long long)gap_from,
+             (unsigned long long)(gap_to - 1));
+  bench.feed(gap_to + 200 - bench.next_seq);
+  bench.wait_idle();
+
+  // Send a held packet 1,401 samples back, then the one after it
+  restarted = true;
+  const uint64_t epoch = bench.next_seq - back;
+  bench.shift[0] = -int64_t(back) - 1;
+  h.progress("beam 0 restarts at %llu, %llu samples ahead of its old gap", (unsigned long long)epoch,
+             (unsigned long long)(gap_from - epoch));
+
+  // Place pulses in passes 0 and 1 of beam 0 ahead of the old gap and one in pass 2 behind it
+  uint64_t start = epoch;
+  for (uint32_t pass = 0; pass < 2; pass++) {
+    start = std::max(start, epoch + pass_ready(h, pass) + 60);
+    uint32_t trial = draw_trial(rng, pass, delays);
+    uint32_t width = 2u << pass;
+    uint32_t sweep = bench.tracks().offset(trial, channels - 1);
+    const Pulse& p = bench.add(0, start + sweep, trial, width, raw_amplitude(h, 40, width), false);
+    h.check(p.tail() + 64 < gap_from, "pulse of pass %u reaches the old gap", pass);
+    start = p.tail() + 200;
+  }
+  uint32_t trial = draw_trial(rng, 2, delays);
+  uint32_t sweep = bench.tracks().offset(trial, channels - 1);
+  start = std::max(gap_to + 100, epoch + pass_ready(h, 2) + 60);
+  bench.add(0, start + sweep, trial, 8, raw_amplitude(h, 40, 8), false);
+
+  // Place one pulse in each other beam
+  for (uint32_t beam = 1; beam < beams; beam++) {
+    uint32_t pass = beam % 3;
+    uint32_t other = draw_trial(rng, pass, delays);
+    uint32_t width = 2u << pass;
+    uint32_t other_sweep = bench.tracks().offset(other, channels - 1);
+    bench.add(beam, bench.next_seq + 300 + 40 * beam + other_sweep, other, width,
+              raw_amplitude(h, 40, width), false);
+  }
+
+  // Stop short of the old gap and compare, then pass it
+  bench.feed(gap_from - 80 - epoch);
+  bench.wait_idle();
+  bench.check_plane("ahead of the old gap");
+  bench.feed_to_end();
+  bench.settle();
+  bench.compare(true);
+  bench.check_plane("at the end");
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) {
+    bool seen = bench.best_candidate(p) != nullptr;
+    found += seen;
+    h.progress("pulse %u beam %u trial %u arrival %llu: %s", p.id, p.beam, p.trial,
+               (unsigned long long)p.arrival, seen ? "found" : "missed");
+  }
+  h.check(found == bench.pulses.size(), "%u of %zu pulses found", found, bench.pulses.size());
+}
+
 void test_reconfig(TopHarness& h) { run_reconfig(h, true); }
 
 void test_reconfig_no_zero_dm(TopHarness& h) { run_reconfig(h, false); }
@@ -1295,6 +1814,16 @@ const std::vector<TestEntry>& usecase_test_list() {
       {"uc_reset_traffic", "hard reset and search reset under full traffic", test_reset_traffic},
       {"uc_interferer", "a repeating interferer held to the cluster window, pulses behind it",
        test_interferer},
+      {"uc_release_first_cycle", "CUTOUT_RELEASE written in the first cycle after a hard reset",
+       test_release_first_cycle},
+      {"uc_cutout_slot_wrap", "slot pointer across the wrap of CUTOUT_FILL, a search reset and a lowered count",
+       test_cutout_slot_wrap},
+      {"uc_cutout_time_refused", "cut-outs on both sides of the time rule after a forward resync",
+       test_cutout_time_refused},
+      {"uc_gap_passes_off", "every pass off over 2^15 samples of gaps, then on inside a gap",
+       test_gap_passes_off},
+      {"uc_restart_backward", "a beam restarts 1,400 samples back, behind its own earlier gap",
+       test_restart_backward},
   };
   return tests;
 }
