@@ -6,7 +6,7 @@ requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
 reading of the first landed RTL added R7 to R10, and later tests and probes
-added R11 to R17. Every row names tests that pass in ``make test`` or
+added R11 to R18. Every row names tests that pass in ``make test`` or
 ``make formal``. Where a figure also comes from a run outside CI that was
 shortened or not made, the row says so.
 
@@ -285,3 +285,17 @@ shortened or not made, the row says so.
        the scale at each pulse's row is not met (see the known issues). Over
        2,000 pulses of the dense sky the pass-2 scale still sits 7 % high at
        the median, and 337 of 462 pass-2 pulses reach 80 % of the ideal.
+   * - R18
+     - With 5 cut-out slots, the rule that took slot ``CUTOUT_FILL mod
+       CUTOUT_SLOTS`` gives slot 0 at a fill count of 255 and again at 0,
+       after the count wraps. With releases four behind, that second
+       admission passes the slot rule and overwrites slot 0 before software
+       has released it. Any slot count that does not divide 256 has the same
+       jump.
+     - serious
+     - The DMA takes slots from its own pointer, which wraps after slot
+       ``CUTOUT_SLOTS - 1``, keeps its place over a search reset and starts
+       again at slot 0 when the count changes (*Interface specification*,
+       section DM-time plane and cut-out slots).
+     - ``uc_cutout_slot_wrap`` (255 slots, 334 cut-outs across the wrap of
+       ``CUTOUT_FILL``, then a search reset and a count of 3).

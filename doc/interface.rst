@@ -603,9 +603,10 @@ that removes the last enabled bit lowers ``irq`` one cycle after the write takes
 effect. The bits are level flags, so an event that repeats while its bit is set
 changes nothing. Bits 15 and 26 to 31 read 0 in both registers.
 
-Every source of missing samples has an event bit (``GAP``, ``LAG_FILL`` and
-``FLAGGED``), as every kind of dropped packet has one. The counters of normal
-progress (``CNT_SPECTRA``, ``CNT_BLOCKS``) and ``CNT_IN_STALL`` have none.
+The three sources of missing samples each have an event bit (``GAP``,
+``LAG_FILL`` and ``FLAGGED``), as each kind of dropped packet has one. The
+counters of normal progress (``CNT_SPECTRA``, ``CNT_BLOCKS``) and
+``CNT_IN_STALL`` have none.
 
 .. list-table:: Event bits
    :header-rows: 1

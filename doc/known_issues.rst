@@ -75,6 +75,44 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
+   * - ``regs_flagged_event``
+     - ``FLAGGED`` (``EVENT`` bit 14, *Interface specification*, section
+       Global registers) is not in the block yet. With seed 1,
+       ``IRQ_ENABLE`` reads 0 after a write of bit 14, ``EVENT`` bit 14 stays
+       0 after three flagged spectra while ``CNT_FLAGGED`` counts 3, and
+       ``irq`` does not rise. The register header has no define for the bit.
+       Once the bit is added, ``regs_map`` must take bit 14 into its mask of
+       event bits, and the events that every test compares at its end
+       (``kFrontEndMask`` of the model) must take it in as well. Both leave
+       it out until then, so that the tests that send flagged spectra keep
+       passing.
+   * - ``uc_release_first_cycle``
+     - A ``CUTOUT_RELEASE`` write with its setup cycle in hard reset and its
+       access cycle in the first cycle after the synchronized release stops
+       the run at the assertion ``release_in_access`` of ``mfrb_ctrl_chk``
+       (seed 1, edge 22). *Interface specification*, section Hard reset,
+       requires the write to be taken, as every other register takes it.
+       The read-back, the write with its access cycle in reset and the
+       admission part of the test (one free slot of four, three triggers in
+       beam 0) have not run past the assertion.
+   * - ``uc_gap_passes_off``
+     - Every pass is turned off by a commit for 33,792 samples (more than
+       2^15) while every beam sends one sample in 64, so that each beam has
+       more than 512 gaps since its last block. With seed 1 the assertion
+       ``a_gap_near`` of ``mfrb_trial_chk`` stops the run at edge 513,565,
+       when the first blocks of the re-enabled passes start inside a gap
+       (trial gap queue, below). *Back-end rules*, section Update on a row
+       block, sets no limit on how long a pass may be off. With ``+off=2048``
+       the test passes and its records and plane equal the model, so the
+       rest of the test has run.
+   * - ``uc_restart_backward``
+     - Beam 0 misses 40 samples and then restarts 1,400 samples back. With
+       seed 1, just ahead of the old gap, 29,966 of 131,072 plane bytes
+       differ from the model, the first at trial 0 of beam 0 block 312, where
+       the block wrote zeros (rows not yet seeded) and the model had seeded
+       rows. This matches the gap tracking weakness below. The three pulses
+       of beam 0 are missed, which the model reports. *Interface specification*, section Missing samples, says that
+       the missing samples of an earlier epoch no longer make a block gapped.
 
 Features not built or not measured
 ----------------------------------
@@ -303,10 +341,6 @@ Weaknesses
        queue is on the pipelined wrapper, but its 23 macros in one row take
        their address and enables from one register. None of these RAMs has a
        placed figure.
-   * - cut-out slot count
-     - When ``CUTOUT_SLOTS`` does not divide 256, the slot index rule of the
-       interface specification jumps at the wrap of ``CUTOUT_FILL``. The DMA
-       restarts its slot pointer instead. The specification should say so.
    * - ``$past`` in generate loops
      - Verilator 5.052 reads ``$past`` of a signal declared inside a generate
        loop from the first loop instance. Checkers keep explicit previous-value
@@ -332,11 +366,6 @@ Weaknesses
    * - ideal S/N of smeared pulses
      - The ideal uses a boxcar of the true width on a pulse smeared within
        each channel, so narrow pass-2 pulses are reported at up to 1.57 of it.
-   * - cut-out refusals at the top
-     - In ``uc_cutouts`` the four longest requests of the small configuration
-       are all admitted, so no top-level test sees a cut-out refused by the
-       time rule. ``be_cutout`` checks both admission rules on the back end
-       alone.
    * - cut-out bandwidth at the top
      - ``regs_cutout_bandwidth`` sees the DMA at 0.102 beats a cycle during a
        gap fill, but the memory model never saturates the port, so the
@@ -346,11 +375,6 @@ Weaknesses
        tested alone in ``counter_saturation``. Late drops are raised only
        below floors that evictions set within a pass-0 block, and no drop
        from a lagging pass is exercised.
-   * - search reset and commit status
-     - *Interface specification* does not say whether a search reset clears
-       ``COMMIT_STATUS``.
-   * - flagged spectra event
-     - ``CNT_FLAGGED`` has no event bit.
    * - mutant runner
      - The mutant runner does not stop its test processes if it is itself
        killed.
@@ -391,11 +415,10 @@ Weaknesses
        and compare no longer start at a port. To keep a released slot free
        from the cycle after the access, the register file loads
        ``CUTOUT_RELEASE`` in the setup cycle of its write. The changed unit
-       has not been synthesized or placed. A ``CUTOUT_RELEASE`` write whose
-       setup cycle falls in reset and whose access cycle follows the release
-       is not taken, while the other registers take such a write. The
-       interface specification does not say which is right, and no test
-       makes such a write.
+       has not been synthesized or placed. A write whose setup cycle falls in
+       reset and whose access cycle follows the release must be taken
+       (*Interface specification*, section Hard reset), and
+       ``uc_release_first_cycle`` fails on it (failing tests above).
    * - back-end testbench cut-out wait
      - The back-end testbench now counts a cut-out's wait only while its next
        chunk is not durable, as the DMA does, but it clears its count in any
@@ -407,12 +430,12 @@ Weaknesses
        are all off for more than 2^15 samples while gaps arrive, and whose
        next block then ends inside a pending gap, compares stale entries
        wrongly. Such a run also fills its queue of 512 entries. The checker
-       asserts against both (``a_gap_near``, ``a_gap_no_merge``), and no test
-       turns every pass of a beam off. The gap tracking does not see a restart
-       of a beam, so after a restart that moves the beam backward its
-       recorded sample lies ahead of the new blocks, which read as gapped
-       until the beam passes it again. This follows from the reading of the
-       RTL and has not been run.
+       asserts against both (``a_gap_near``, ``a_gap_no_merge``). The gap
+       tracking does not see a restart of a beam, so after a restart that
+       moves the beam backward its recorded sample lies ahead of the new
+       blocks, which read as gapped until the beam passes it again.
+       ``uc_gap_passes_off`` and ``uc_restart_backward`` run both cases and
+       fail (failing tests above).
    * - gap RAM macro use
      - The gap RAM has 32-bit words and is tiled onto 64-bit register-file
        macros, so half of every macro word is unused (128 macros in the full

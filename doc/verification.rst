@@ -502,6 +502,57 @@ the rings, counters and records of each test are compared with the model.
        candidate within 768 periods of its tail (the window plus the trigger
        latency limit).
      - *Back-end rules*: Cluster closing and release
+   * - ``uc_release_first_cycle``
+     - ``CUTOUT_RELEASE`` written with its setup cycle in hard reset and its
+       access cycle the first after the release, then with its access cycle
+       still in reset, each read back. With the first value (0xFD) and four
+       slots one cut-out fits, so of three bright pulses in beam 0 the first
+       trigger is admitted and the next ones are refused for the slot, as in
+       the model.
+     - *Interface specification*: Hard reset, DM-time plane and cut-out slots
+   * - ``uc_cutout_slot_wrap``
+     - 255 slots of one page, so that every cut-out is cut to 64 samples, DM,
+       width and time links of 0 and no rate limit, and rounds of pass-0
+       pulses in every beam until more than 256 cut-outs have been admitted,
+       each round waiting for its copies and software releasing every slot
+       at its completion. Completion ``k`` must use slot ``k mod 255`` across
+       the wrap of ``CUTOUT_FILL``. A search reset follows, and the next
+       completions must continue from the pointer. A second search reset
+       with ``CUTOUT_SLOTS`` at 3 must start again at slot 0. Records are
+       compared with the model in every segment.
+     - *Interface specification*: DM-time plane and cut-out slots, Search
+       reset
+   * - ``uc_cutout_time_refused``
+     - one bright pass-0 pulse in beams 0 and 1. Feeding stops at the end of
+       the pass-0 block that holds each tail, before the trigger is owed, and
+       both beams are resynchronized forward, so that the flush at the first
+       block of the new epoch raises the trigger. From the model's cluster
+       peak, the span and its cost, the new epoch of beam 0 puts ``finish -
+       first`` just below ``HIST_DEPTH - CUT_LAG`` (admitted) and that of beam
+       1 one block above it (refused with flag bit 1). Records and the
+       refusal counter are compared with the model.
+     - *Back-end rules*: Admission, Epochs and re-enabled passes
+   * - ``uc_gap_passes_off``
+     - every pass turned off by a commit and on again by a second commit
+       33,792 samples later, more than 2^15 (``+off=N`` changes it), while
+       every beam sends one sample in 64 from the first commit to four
+       blocks past the second. Each beam then has 532 gaps since its last
+       block, more than the 512 that the trial unit queues, and the first
+       block of every re-enabled pass ends inside a gap. Full traffic with a
+       pass-0 pulse in every beam follows, while passes 1 and 2 still warm
+       up. Records and the DM-time plane (every slot the model has written,
+       which shows the row statistics that normalized it) are compared with
+       the model at the end of the gaps and at the end.
+     - *Back-end rules*: Update on a row block, Epochs and re-enabled
+       passes; *Interface specification*: Configuration sets
+   * - ``uc_restart_backward``
+     - 40 missing samples in beam 0, then a restart 1,400 samples back (a
+       held packet and the one after it), with pulses in passes 0 and 1 of
+       beam 0 between the new epoch and the old gap, one in pass 2 behind it
+       and one in each other beam. The plane is compared with the model
+       just ahead of the old gap and at the end, and every record at the end.
+     - *Interface specification*: Sequence rules, Missing samples;
+       *Back-end rules*: Update on a row block
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other
        values, every read-write register written with all ones, all zeros,
@@ -563,6 +614,18 @@ the rings, counters and records of each test are compared with the model.
      - input stopped while an admitted cut-out span still reaches past the
        last sample sent
      - *Back-end rules*: Cut-out DMA
+   * - ``regs_commit_status_reset``
+     - a commit accepted and one refused, a search reset, two commits
+       accepted and another search reset, with ``COMMIT_STATUS`` compared with
+       the model after each step and read as 0x100 after each reset, bank 0's
+       effective sequence number 0 and the refusal kept in its event and
+       counter
+     - *Interface specification*: Search reset, Configuration sets
+   * - ``regs_flagged_event``
+     - ``IRQ_ENABLE`` bit 14 written and read back, three flagged spectra
+       in beam 1 setting ``FLAGGED``, its clear by a write of one, and a
+       fourth flagged spectrum raising ``irq`` with only ``FLAGGED`` enabled
+     - *Interface specification*: Global registers, Sequence rules
    * - ``counter_saturation``
      - the saturating counter primitive at 32 and 10 bits, with random events
        and clears, a climb to the maximum held for 5,000 cycles, a clear in
@@ -636,6 +699,44 @@ The use-case tests gave these figures with seed 1.
        periods after their tail. 11 candidates, 11 triggers, 11 completions,
        161,472 cut-out bytes and 1,299,200 ring bytes equal the model.
      - pass
+   * - ``uc_release_first_cycle``
+     - The write with its setup cycle in reset stops the run at the assertion
+       ``release_in_access`` of ``mfrb_ctrl_chk`` at edge 22, so neither the
+       read-back nor the admission has run.
+     - fail
+   * - ``uc_cutout_slot_wrap``
+     - 334 cut-outs were admitted and completed in three rounds, completion
+       ``k`` in slot ``k mod 255`` across the wrap of ``CUTOUT_FILL``, and
+       334 candidates, 334 triggers, 334 completions and their cut-out bytes
+       equal the model. After a search reset the next 4 completions went on
+       from slot 79, and after a second one with ``CUTOUT_SLOTS`` at 3 (the
+       pointer then at 83) the 3 completions took slots 0, 1 and 2. The run
+       takes about 1.05 million cycles.
+     - pass
+   * - ``uc_cutout_time_refused``
+     - The new epoch of beam 0 put ``finish - first`` 10 periods below
+       14,336, and its trigger was admitted (flags 0x01). That of beam 1 put
+       it 3 periods above, and its trigger was refused by the time rule
+       (flags 0x02). 2 candidates, 2 triggers, 1 completion and its 12,544
+       cut-out bytes (zeros, because the span lies before the new epoch)
+       equal the model.
+     - pass
+   * - ``uc_gap_passes_off``
+     - The assertion ``a_gap_near`` of ``mfrb_trial_chk`` stops the run at
+       edge 513,565, when the first blocks of the re-enabled passes (sample
+       35,072) meet gaps queued over 33,792 samples with every pass off. With
+       ``+off=2048`` (36 gaps a beam) the test passes: the plane at the end
+       of the gaps and at the end (131,072 bytes each), 4 candidates, 4
+       triggers and 4 completions equal the model, and 4 of 4 pulses are
+       found.
+     - fail
+   * - ``uc_restart_backward``
+     - Just ahead of the old gap, 29,966 of 131,072 plane bytes differ, the
+       first in beam 0, where the block wrote zeros for rows that the model
+       had seeded in the new epoch. At the end 16,864 bytes differ, and the
+       three pulses of beam 0 are missed, which the model reports. The pulses
+       of the other beams are found and equal the model.
+     - fail
 
 The register and reset tests gave these figures with seed 1.
 
@@ -699,6 +800,16 @@ The register and reset tests gave these figures with seed 1.
    * - ``counter_saturation``
      - about 2.1 million cycles with no error
      - pass
+   * - ``regs_commit_status_reset``
+     - ``COMMIT_STATUS`` 0x313 after a refused commit and 0x100 after the
+       search reset, 0x720 after two accepted commits and 0x100 after the
+       second reset, 0x310 after the next commit, each equal to the model
+     - pass
+   * - ``regs_flagged_event``
+     - ``IRQ_ENABLE`` bit 14 reads 0 after a write of 1, and ``EVENT`` bit
+       14 stays 0 after three flagged spectra (``CNT_FLAGGED`` 3), so
+       ``irq`` does not rise
+     - fail
    * - ``regs_cutout_bandwidth``
      - 1,207 beats read and 1,204 written by the DMA in 11,008 cycles of the
        fill (0.1096 and 0.1094 a cycle, about twice 2 GB/s) with cut-outs
