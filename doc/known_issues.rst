@@ -92,9 +92,9 @@ Failing tests
        the run at the assertion ``release_in_access`` of ``mfrb_ctrl_chk``
        (seed 1, edge 22). *Interface specification*, section Hard reset,
        requires the write to be taken, as every other register takes it.
-       The read-back, the write with its access cycle in reset and the
-       admission part of the test (one free slot of four, three triggers in
-       beam 0) have not run past the assertion.
+       The same assertion fires for a write whose access cycle is still in
+       reset, which the specification lets complete without writing. No
+       read-back has run past the assertion.
    * - ``uc_gap_passes_off``
      - Every pass is turned off by a commit for 33,792 samples (more than
        2^15) while every beam sends one sample in 64, so that each beam has
@@ -419,6 +419,17 @@ Weaknesses
        reset and whose access cycle follows the release must be taken
        (*Interface specification*, section Hard reset), and
        ``uc_release_first_cycle`` fails on it (failing tests above).
+   * - cut-out release ahead of the fill count
+     - Written right after a hard reset (``CUTOUT_FILL`` 0), a
+       ``CUTOUT_RELEASE`` of 0xFD with four slots leaves three slots counted
+       as taken by the modulo rule of the interface specification, so the
+       next cut-out is admitted into slot 0. The assertion
+       ``a_slot_released`` of ``mfrb_cutout_chk`` fires at that admission
+       (seed 1, edge 167,428, found with a local variant of
+       ``uc_release_first_cycle``). Software that releases only completed
+       slots never writes such a value, so no committed test makes it. The
+       specification does not forbid it, so either the checker or the
+       specification should say which values are allowed.
    * - back-end testbench cut-out wait
      - The back-end testbench now counts a cut-out's wait only while its next
        chunk is not durable, as the DMA does, but it clears its count in any

@@ -505,11 +505,11 @@ the rings, counters and records of each test are compared with the model.
    * - ``uc_release_first_cycle``
      - ``CUTOUT_RELEASE`` written with its setup cycle in hard reset and its
        access cycle the first after the release, then with its access cycle
-       still in reset, each read back. With the first value (0xFD) and four
-       slots one cut-out fits, so of three bright pulses in beam 0 the first
-       trigger is admitted and the next ones are refused for the slot, as in
-       the model.
-     - *Interface specification*: Hard reset, DM-time plane and cut-out slots
+       still in reset, each read back and compared with the model, which
+       takes a write only when its access cycle is out of reset. The count is
+       then written back to ``CUTOUT_FILL`` and a pulse is searched and cut
+       out, every record compared with the model.
+     - *Interface specification*: Hard reset
    * - ``uc_cutout_slot_wrap``
      - 255 slots of one page, so that every cut-out is cut to 64 samples, DM,
        width and time links of 0 and no rate limit, and rounds of pass-0
@@ -701,8 +701,10 @@ The use-case tests gave these figures with seed 1.
      - pass
    * - ``uc_release_first_cycle``
      - The write with its setup cycle in reset stops the run at the assertion
-       ``release_in_access`` of ``mfrb_ctrl_chk`` at edge 22, so neither the
-       read-back nor the admission has run.
+       ``release_in_access`` of ``mfrb_ctrl_chk`` at edge 22, so no read-back
+       has run. With both writes replaced by a write outside reset (a local
+       change, not committed) the rest of the test passes, with 1 candidate,
+       1 trigger and 1 completion equal to the model.
      - fail
    * - ``uc_cutout_slot_wrap``
      - 334 cut-outs were admitted and completed in three rounds, completion

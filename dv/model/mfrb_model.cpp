@@ -38,6 +38,7 @@ void MfrbModel::hard_reset() {
   irq_enable_ = 0;
   lag_limit_ = 256;
   rfi_seed_ = 0x0A008000;
+  cutout_release_ = 0;
   commit_seq_ = 0;
   last_commit_bank_ = 0;
   last_refused_ = false;
@@ -82,6 +83,8 @@ void MfrbModel::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
     ingest_.set_lag_limit(lag_limit_);
   } else if (addr == reg::kRfiSeed) {
     rfi_seed_ = merge(rfi_seed_);
+  } else if (addr == reg::kCutoutRelease) {
+    cutout_release_ = merge(cutout_release_) & 0xFF;
   } else if (addr == reg::kCommitSeqLo) {
     uint32_t lo = merge(uint32_t(commit_seq_));
     commit_seq_ = (commit_seq_ & ~0xFFFFFFFFull) | lo;

@@ -57,6 +57,7 @@ class MfrbModel {
   uint32_t irq_enable() const { return irq_enable_; }
   uint32_t lag_limit() const { return lag_limit_; }
   uint32_t rfi_seed() const { return rfi_seed_; }
+  uint32_t cutout_release() const { return cutout_release_; }
   uint32_t last_commit_bank() const { return last_commit_bank_; }
   bool last_commit_refused() const { return last_refused_; }
   uint32_t last_refuse_reason() const { return last_reason_; }
@@ -90,6 +91,7 @@ class MfrbModel {
   uint32_t irq_enable_ = 0;
   uint32_t lag_limit_ = 256;
   uint32_t rfi_seed_ = 0x0A008000;
+  uint32_t cutout_release_ = 0;
   uint64_t commit_seq_ = 0;
   uint32_t last_commit_bank_ = 0;
   bool last_refused_ = false;

@@ -28,6 +28,7 @@ constexpr uint32_t kBeamExpHi = 0x038;
 constexpr uint32_t kHistBase = 0x040;
 constexpr uint32_t kP1Base = 0x044;
 constexpr uint32_t kP2Base = 0x048;
+constexpr uint32_t kCutoutRelease = 0x060;
 constexpr uint32_t kCommitSeqLo = 0x080;
 constexpr uint32_t kCommitSeqHi = 0x084;
 constexpr uint32_t kCommit = 0x088;

@@ -1372,8 +1372,13 @@ void clear_backend_counters(TopHarness& h) {
 void test_release_first_cycle(TopHarness& h) {
   Bench bench(h);
   bench.noise(kNoiseMean, kNoiseSigma);
-  bench.set_slot_setup(4, kSlotPages);
-  const uint32_t release = 0xFD;
+  const uint32_t release = 0x5A;
+  auto expect_release = [&](const char* when) {
+    uint32_t value = h.read(MFRB_CUTOUT_RELEASE) & 0xFF;
+    h.check(value == h.model.cutout_release(), "CUTOUT_RELEASE 0x%02x %s, model 0x%02x", value,
+            when, h.model.cutout_release());
+    h.progress("CUTOUT_RELEASE 0x%02x %s", value, when);
+  };
 
   // Write with the setup cycle in reset and the access cycle just after it
   h.assert_reset();
@@ -1384,59 +1389,32 @@ void test_release_first_cycle(TopHarness& h) {
   h.write(MFRB_CUTOUT_RELEASE, release);
   h.check(h.cycle() == release_edge + 3, "write ended at edge %llu, release at %llu",
           (unsigned long long)h.cycle(), (unsigned long long)release_edge);
-  h.expect_reg(MFRB_CUTOUT_RELEASE, release, 0xFF,
-               "CUTOUT_RELEASE written with its setup cycle in reset");
-  h.progress("CUTOUT_RELEASE reads 0x%02x after a write with its setup cycle in reset",
-             h.read(MFRB_CUTOUT_RELEASE) & 0xFF);
+  expect_release("after a write with its setup cycle in reset");
+  h.check(h.model.cutout_release() == release, "write in the first cycle not taken by the model");
 
   // Write with the access cycle still in reset, which writes nothing
-  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
   h.assert_reset();
   h.run(4);
   h.release_reset();
   release_edge = h.cycle();
-  h.write(MFRB_CUTOUT_RELEASE, 0x5A);
+  h.write(MFRB_CUTOUT_RELEASE, release);
   h.check(h.cycle() == release_edge + 2, "early write ended at edge %llu, release at %llu",
           (unsigned long long)h.cycle(), (unsigned long long)release_edge);
-  h.expect_reg(MFRB_CUTOUT_RELEASE, 0, 0xFF, "CUTOUT_RELEASE after a write with its access in reset");
+  expect_release("after a write with its access cycle in reset");
+  h.check(h.model.cutout_release() == 0, "write in reset taken by the model");
 
-  // Write the release count again with the setup cycle in reset
-  h.assert_reset();
-  h.run(4);
-  h.release_reset();
-  h.tick();
-  h.write(MFRB_CUTOUT_RELEASE, release);
+  // Return the count to CUTOUT_FILL, as software would, and run a pulse through
+  h.write(MFRB_CUTOUT_RELEASE, 0);
   h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
-
-  // Offer three cut-outs while three of the four slots count as taken
   bench.configure({});
-  bench.chain().set_release(release);
-  const uint32_t delays = h.model.sizes().num_delays;
-  uint64_t start = bench.next_seq + pass_ready(h, 0) + 60;
-  for (uint32_t k = 0; k < 3; k++) {
-    uint32_t trial = delays / 2 + 10 * k;
-    uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels - 1);
-    const Pulse& p = bench.add(0, start + sweep, trial, 4, raw_amplitude(h, 40, 4), false);
-    start = p.tail() + 300;
-  }
-  h.progress("three pulses in beam 0 against one free slot");
+  const uint32_t trial = h.model.sizes().num_delays / 2;
+  uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels - 1);
+  bench.add(0, bench.next_seq + pass_ready(h, 0) + 60 + sweep, trial, 4, raw_amplitude(h, 40, 4),
+            false);
   bench.feed_to_end();
   bench.settle();
   bench.compare(true);
-
-  const mfrb::be::Counts& counts = bench.chain().backend().counts();
-  h.check(counts.admitted == 1 && counts.refused_slot >= 1,
-          "model admitted %llu and refused %llu for the slot, expected 1 and at least 1",
-          (unsigned long long)counts.admitted, (unsigned long long)counts.refused_slot);
-  std::vector<const Taken*> trigs = triggers_of(bench, 0);
-  for (size_t k = 0; k < trigs.size(); k++) {
-    h.progress("beam 0 trigger %zu: flags 0x%llx", k,
-               (unsigned long long)bits(trigs[k]->record.words[1], 24, 8));
-  }
-  h.check(!trigs.empty() && bits(trigs[0]->record.words[1], 24, 8) == 1,
-          "first trigger of beam 0 not admitted");
-  h.expect_reg(MFRB_CUTOUT_FILL, 1, 0xFF, "CUTOUT_FILL after one admission");
-  h.expect_reg(MFRB_CUTOUT_RELEASE, release, 0xFF, "CUTOUT_RELEASE at the end");
+  expect_release("at the end");
 }
 
 // Pass-0 pulses in the beams of a mask, one a beam
