@@ -111,8 +111,9 @@ Failing tests
        differ from the model, the first at trial 0 of beam 0 block 312, where
        the block wrote zeros (rows not yet seeded) and the model had seeded
        rows. This matches the gap tracking weakness below. The three pulses
-       of beam 0 are missed, which the model reports. *Interface specification*, section Missing samples, says that
-       the missing samples of an earlier epoch no longer make a block gapped.
+       of beam 0 are missed, which the model reports. *Interface
+       specification*, section Missing samples, says that the missing
+       samples of an earlier epoch no longer make a block gapped.
 
 Features not built or not measured
 ----------------------------------
