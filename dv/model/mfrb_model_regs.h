@@ -28,6 +28,7 @@ constexpr uint32_t kBeamExpHi = 0x038;
 constexpr uint32_t kHistBase = 0x040;
 constexpr uint32_t kP1Base = 0x044;
 constexpr uint32_t kP2Base = 0x048;
+constexpr uint32_t kCutoutRelease = 0x060;
 constexpr uint32_t kCommitSeqLo = 0x080;
 constexpr uint32_t kCommitSeqHi = 0x084;
 constexpr uint32_t kCommit = 0x088;
@@ -89,6 +90,8 @@ constexpr uint32_t kCommitRefused = 1u << 10;
 constexpr uint32_t kMemErr = 1u << 11;
 constexpr uint32_t kResyncDrop = 1u << 12;
 constexpr uint32_t kSearchResetDone = 1u << 13;
+constexpr uint32_t kFlagged = 1u << 14;
+// Events that every test compares, FLAGGED left to its own test
 constexpr uint32_t kFrontEndMask = 0x3FFF;
 }  // namespace ev
 
