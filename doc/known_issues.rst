@@ -482,9 +482,13 @@ Weaknesses
        ``mfrb_fdmt_sched``), which Yosys maps as plain enable flops with a
        warning.
    * - pipelined read latency copies
-     - ``mfrb_decim_pass`` keeps its own copy of the wrapper's read latency
-       of 4. Nothing checks at elaboration that the two agree, so only the
-       tests would find a mismatch.
+     - ``mfrb_mm_rob``, ``mfrb_trial_stats_ram``, ``mfrb_fdmt_off_fifo``,
+       ``mfrb_ingest_fifo``, the on-chip FDMT buffers and the off-chip
+       iteration buffer with its lanes keep their own copy of the wrapper's
+       read latency of 4 and do not pass it to the wrapper's
+       ``EXPECTED_LATENCY``, so nothing checks at elaboration that the copies
+       agree and only the tests would find a mismatch. The decimator passes
+       its own.
    * - ingest FIFO parts
      - The input FIFO is split into parts of 2,048 words because the
        wrapper refuses more than 8 groups. The part size is worked out for

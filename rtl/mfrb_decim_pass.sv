@@ -62,62 +62,62 @@ module mfrb_decim_pass
     logic [FE_LANES-1:0][PROD_W-1:0] scaled;
   } prod_t;
 
-  mode_e                           mode_q;
-  logic      [    BEAM_W-1:0]      beam_q;
-  logic      [ FE_BEAT_W-1:0]      beat_q;
-  logic                            partner_zero_q;
-  logic                            flush_done_q;
-  logic                            flush_desc_sent_q;
-  logic      [ NUM_BEAMS-1:0]      partial_valid_q;
-  logic      [ NUM_BEAMS-1:0]      partial_zero_q;
+  mode_e                            mode_q;
+  logic      [     BEAM_W-1:0]      beam_q;
+  logic      [  FE_BEAT_W-1:0]      beat_q;
+  logic                             partner_zero_q;
+  logic                             flush_done_q;
+  logic                             flush_desc_sent_q;
+  logic      [  NUM_BEAMS-1:0]      partial_valid_q;
+  logic      [  NUM_BEAMS-1:0]      partial_zero_q;
 
-  fe_desc_t                        in_desc;
-  logic                            in_is_spectrum;
-  logic                            in_is_gap;
-  logic                            in_is_resync;
-  logic                            in_odd;
-  logic                            in_partial_live;
-  logic                            needs_flush;
-  logic                            credit_ok;
-  logic                            take;
-  logic                            flush_step;
-  logic                            flush_last;
-  logic                            beat_step;
-  logic                            beam_update;
+  fe_desc_t                         in_desc;
+  logic                             in_is_spectrum;
+  logic                             in_is_gap;
+  logic                             in_is_resync;
+  logic                             in_odd;
+  logic                             in_partial_live;
+  logic                             needs_flush;
+  logic                             credit_ok;
+  logic                             take;
+  logic                             flush_step;
+  logic                             flush_last;
+  logic                             beat_step;
+  logic                             beam_update;
 
-  logic      [     GAP_W-1:0]      gap_out_count;
-  logic      [     SEQ_W-1:0]      gap_out_seq;
-  logic                            gap_leaves_partial;
+  logic      [      GAP_W-1:0]      gap_out_count;
+  logic      [      SEQ_W-1:0]      gap_out_seq;
+  logic                             gap_leaves_partial;
 
-  logic                            store_low;
-  logic      [  FE_LANES-1:0][7:0] store_low_q;
-  logic                            ram_we;
-  logic      [RAM_ADDR_W-1:0]      ram_waddr;
-  logic      [    PAIR_W-1:0]      ram_wdata;
-  logic                            ram_re;
-  logic      [RAM_ADDR_W-1:0]      ram_raddr;
-  logic      [    PAIR_W-1:0]      ram_rdata;
-  logic      [    WORD_W-1:0]      ram_half;
-  logic                            s1_load;
-  logic                            s1_valid_q;
-  work_t                           s1_work;
-  work_t                           s1_work_q;
-  logic      [ WAIT_STAGES-1:0]    wait_valid_q;
-  work_t     [ WAIT_STAGES-1:0]    wait_work_q;
-  work_t                           read_work;
-  logic      [   LEVEL_W-1:0]      inflight_q;
-  logic                            even_valid_q;
-  work_t                           even_work_q;
-  logic      [  FE_LANES-1:0][7:0] even_sample_q;
-  logic                            s2_valid_q;
-  prod_t                           s2_prod;
-  prod_t                           s2_prod_q;
-  dec_beat_t                       out_beat;
-  logic                            fifo_in_ready;
-  logic      [   LEVEL_W-1:0]      fifo_level;
-  logic                            fifo_full;
-  logic                            fifo_empty;
-  logic                            fifo_unused;
+  logic                             store_low;
+  logic      [   FE_LANES-1:0][7:0] store_low_q;
+  logic                             ram_we;
+  logic      [ RAM_ADDR_W-1:0]      ram_waddr;
+  logic      [     PAIR_W-1:0]      ram_wdata;
+  logic                             ram_re;
+  logic      [ RAM_ADDR_W-1:0]      ram_raddr;
+  logic      [     PAIR_W-1:0]      ram_rdata;
+  logic      [     WORD_W-1:0]      ram_half;
+  logic                             s1_load;
+  logic                             s1_valid_q;
+  work_t                            s1_work;
+  work_t                            s1_work_q;
+  logic      [WAIT_STAGES-1:0]      wait_valid_q;
+  work_t     [WAIT_STAGES-1:0]      wait_work_q;
+  work_t                            read_work;
+  logic      [    LEVEL_W-1:0]      inflight_q;
+  logic                             even_valid_q;
+  work_t                            even_work_q;
+  logic      [   FE_LANES-1:0][7:0] even_sample_q;
+  logic                             s2_valid_q;
+  prod_t                            s2_prod;
+  prod_t                            s2_prod_q;
+  dec_beat_t                        out_beat;
+  logic                             fifo_in_ready;
+  logic      [    LEVEL_W-1:0]      fifo_level;
+  logic                             fifo_full;
+  logic                             fifo_empty;
+  logic                             fifo_unused;
 
   // Decode the offered beat
   assign in_desc = src_dec_beat.desc;
@@ -274,12 +274,12 @@ module mfrb_decim_pass
   assign ram_re = (beat_step && (mode_q == MODE_COMBINE)) || (flush_step && flush_desc_sent_q);
   assign ram_raddr = RAM_ADDR_W'({beam_q, beat_q[FE_BEAT_W-1:1]});
 
-  // The pipelined wrapper keeps every select at eight ways or less, and its
-  // extra read latency is taken up by the wait stages below.
+  // The wait stages below take up the read latency, which the wrapper checks
   mfrb_ram_1r1w #(
-    .DEPTH    (RAM_DEPTH),
-    .WIDTH    (PAIR_W),
-    .PIPELINED(1'b1)
+    .DEPTH           (RAM_DEPTH),
+    .WIDTH           (PAIR_W),
+    .PIPELINED       (1'b1),
+    .EXPECTED_LATENCY(READ_LATENCY)
   ) u_partial_ram (
     .clk  (clk),
     .re   (ram_re),
@@ -491,7 +491,7 @@ module mfrb_decim_pass
   );
 
   // The credit count keeps the FIFO from filling, and the input pass is implied
-  assign fifo_unused = fifo_in_ready || fifo_full || (|src_dec_beat.pass);
+  assign fifo_unused   = fifo_in_ready || fifo_full || (|src_dec_beat.pass);
   assign dec_ctrl_idle = fifo_empty && (inflight_q == '0) && (mode_q == MODE_DESC);
 
 endmodule

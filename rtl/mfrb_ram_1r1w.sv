@@ -1,11 +1,12 @@
 // Two-port RAM wrapper, one read and one write port
 
 module mfrb_ram_1r1w #(
-  parameter  int unsigned DEPTH        = 256,
-  parameter  int unsigned WIDTH        = 32,
-  parameter  bit          PIPELINED    = 1'b0,
-  localparam int unsigned ADDR_WIDTH   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned READ_LATENCY = PIPELINED ? 4 : 1
+  parameter  int unsigned DEPTH            = 256,
+  parameter  int unsigned WIDTH            = 32,
+  parameter  bit          PIPELINED        = 1'b0,
+  parameter  int unsigned EXPECTED_LATENCY = 0,
+  localparam int unsigned ADDR_WIDTH       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned READ_LATENCY     = PIPELINED ? 4 : 1
 ) (
   input  logic                  clk,
   input  logic                  re,
@@ -25,6 +26,16 @@ module mfrb_ram_1r1w #(
   // enables, so no register drives more than one group or one slice. Its
   // flop view has the same latency. A RAM that is not pipelined keeps a copy
   // of its read row per macro column.
+  //
+  // A user that keeps its own copy of the read latency passes it as
+  // EXPECTED_LATENCY, and elaboration stops if the two differ.
+
+  // Check the options
+  if ((EXPECTED_LATENCY != 0) && (EXPECTED_LATENCY != READ_LATENCY)) begin : g_latency_check
+    $error(
+        "EXPECTED_LATENCY %0d differs from the read latency %0d", EXPECTED_LATENCY, READ_LATENCY
+    );
+  end
 
   // Tile arrays over 4,096 bits onto macros in synthesis
 `ifdef MFRB_ASAP7_MACROS
@@ -98,8 +109,9 @@ module mfrb_ram_1r1w #(
     localparam int unsigned PADDED_WIDTH = COLS * TILE_WIDTH;
     localparam int unsigned GROUP_MACROS = 8;
     localparam int unsigned ROW_BITS = (ROWS > 1) ? $clog2(ROWS) : 0;
-    localparam int unsigned GROUP_ROW_LIMIT = (COLS >= GROUP_MACROS) ? 0 :
-        $clog2(GROUP_MACROS / COLS + 1) - 1;
+    localparam int unsigned GROUP_ROW_LIMIT = (COLS >= GROUP_MACROS) ? 0 : $clog2(
+        GROUP_MACROS / COLS + 1
+    ) - 1;
     localparam int unsigned GROUP_ROW_BITS = (GROUP_ROW_LIMIT < ROW_BITS) ? GROUP_ROW_LIMIT : ROW_BITS;
     localparam int unsigned GROUP_ROWS = 1 << GROUP_ROW_BITS;
     localparam int unsigned LOCAL_WIDTH = (GROUP_ROW_BITS > 0) ? GROUP_ROW_BITS : 1;
@@ -129,18 +141,18 @@ module mfrb_ram_1r1w #(
     assign wdata_padded = PADDED_WIDTH'(wdata);
 
     if (PIPELINED) begin : g_pipe
-      logic [     GROUPS-1:0]                      group_read_q;
-      logic [     GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_raddr_q;
-      logic [     GROUPS-1:0]                      group_write_q;
-      logic [     GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_waddr_q;
-      logic [     GROUPS-1:0][   PADDED_WIDTH-1:0] group_wdata_q;
-      logic [     GROUPS-1:0][   PADDED_WIDTH-1:0] group_rdata_q;
-      logic [            1:0]                      read_valid_q;
-      logic [GROUP_WIDTH-1:0]                      read_group;
-      logic [GROUP_WIDTH-1:0]                      write_group;
-      logic [PADDED_WIDTH-1:0]                     rdata_q;
-      logic [ROW_WIDTH-1:0]                        read_row_unused;
-      logic [ROW_WIDTH-1:0]                        write_row_unused;
+      logic [      GROUPS-1:0]                      group_read_q;
+      logic [      GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_raddr_q;
+      logic [      GROUPS-1:0]                      group_write_q;
+      logic [      GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_waddr_q;
+      logic [      GROUPS-1:0][   PADDED_WIDTH-1:0] group_wdata_q;
+      logic [      GROUPS-1:0][   PADDED_WIDTH-1:0] group_rdata_q;
+      logic [             1:0]                      read_valid_q;
+      logic [ GROUP_WIDTH-1:0]                      read_group;
+      logic [ GROUP_WIDTH-1:0]                      write_group;
+      logic [PADDED_WIDTH-1:0]                      rdata_q;
+      logic [   ROW_WIDTH-1:0]                      read_row_unused;
+      logic [   ROW_WIDTH-1:0]                      write_row_unused;
 
       if (GROUPS > GROUP_MACROS) begin : g_groups_check
         $error("a pipelined RAM of more than eight macro groups must be split by its user");
@@ -169,11 +181,11 @@ module mfrb_ram_1r1w #(
         localparam int unsigned FIRST_ROW = group * GROUP_ROWS;
         localparam int unsigned LAST_ROW = (FIRST_ROW + GROUP_ROWS < ROWS) ?
             FIRST_ROW + GROUP_ROWS - 1 : ROWS - 1;
-        logic                                    read_hit;
-        logic                                    write_hit;
-        logic [GROUP_ROWS-1:0][PADDED_WIDTH-1:0] local_rdata;
-        logic [LOCAL_WIDTH-1:0]                  local_read_row;
-        logic [LOCAL_WIDTH-1:0]                  local_write_row;
+        logic                                     read_hit;
+        logic                                     write_hit;
+        logic [ GROUP_ROWS-1:0][PADDED_WIDTH-1:0] local_rdata;
+        logic [LOCAL_WIDTH-1:0]                   local_read_row;
+        logic [LOCAL_WIDTH-1:0]                   local_write_row;
 
         assign read_hit  = re && (read_group == GROUP_WIDTH'(group));
         assign write_hit = we && (write_group == GROUP_WIDTH'(group));
@@ -322,7 +334,7 @@ module mfrb_ram_1r1w #(
       assign rdata_padded = rdata_q;
     end else begin : g_direct
       for (genvar row = 0; row < ROWS; row++) begin : g_row
-        assign row_read[row] = re && (read_row == ROW_WIDTH'(row));
+        assign row_read[row]  = re && (read_row == ROW_WIDTH'(row));
         assign row_raddr[row] = raddr_wide[TILE_ADDR_WIDTH-1:0];
         assign row_write[row] = we && (write_row == ROW_WIDTH'(row));
         assign row_waddr[row] = waddr_wide[TILE_ADDR_WIDTH-1:0];
