@@ -532,18 +532,25 @@ and the two output rows are written in one cycle. In the full configuration a
 bank is 1,056 words of 512 bits.
 
 Every bank is split at its top power of two into a lower and an upper RAM, and
-both use the pipelined form of the RAM wrapper, so a read returns four cycles
-after its request. In the full configuration the lower RAM (1,024 words) is
+both use the pipelined form of the RAM wrapper, which returns a read four
+cycles after it reaches the RAM. The buffer first registers each read request
+per half and bank, so the accept decision of the lanes, which combines the
+room of the output queue and of the write unit, ends in eight enable flops
+and never reaches the wrapper's 36 macro group registers in one cycle. A read
+therefore returns ``ITER_BUF_LATENCY`` (5) cycles after the lanes issue it.
+Elaboration stops if the buffer's request register and the wrapper's latency
+do not add up to ``ITER_BUF_LATENCY``, and the lanes take their stage count
+from the same constant. In the full configuration the lower RAM (1,024 words) is
 eight rows of eight ``fakeregfile_128x64`` macros and the upper RAM (32 words)
 one row of twelve ``fakeregfile_32x46`` macros, 76 macros a bank and 304 for
 the buffer. Without the split the bank would take nine rows of 128-word
 macros, more than the eight groups that the wrapper selects in one step, and
 about 1,020 um2 more macro area by the macro sizes in the wrapper. The buffer
 carries the half and the part of each read alongside it and selects the row
-when the data returns, so the lanes see one RAM with a latency of four.
+when the data returns, so the lanes see one RAM with a latency of five.
 
 A read never overtakes a write to the same row. The lanes write a row of the
-next iteration seven cycles after its operation is taken, and an operation of
+next iteration eight cycles after its operation is taken, and an operation of
 the next iteration that reads it waits for a tile record that passes the
 encoder, the write unit and the prefetch loader after that write. A new
 block's rows are loaded into a half only when no operation that reads or
@@ -563,22 +570,24 @@ Stage      Work
 =========  ===================================================================
 0          hold places, window check of the head operation
 1          window select of the two tiles around each lag, low row request
-           registered beside each macro group
-2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, macro read
-3          buffer read data registered beside each group
-4          buffer group selected
-5          low row taken from its half, part and bank
-6          decode of the high half and the 18-bit add
-7          rounding shift when ``K = 1``
-8 to 10    encoder, for rows of odd sub-bands
+           registered per half and bank
+2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, low row
+           request registered beside each macro group
+3          macro read
+4          buffer read data registered beside each group
+5          buffer group selected
+6          low row taken from its half, part and bank
+7          decode of the high half and the 18-bit add
+8          rounding shift when ``K = 1``
+9 to 11    encoder, for rows of odd sub-bands
 =========  ===================================================================
 
-The codes are carried from stage 2 to stage 5 while the buffer read completes.
-The lanes still take one operation a cycle, and the longer pipeline adds three
+The codes are carried from stage 2 to stage 6 while the buffer read completes.
+The lanes still take one operation a cycle, and the longer pipeline adds four
 cycles to the time an operation spends in the lanes, not to the issue rate.
-The output queue keeps room for every reported row in the lanes, at most eight
-beyond a level of seven, and the write unit keeps 16 beats of room for the
-rows in the lanes and the encoder.
+The output queue keeps room for every reported row in the lanes, at most nine
+beyond a level of seven, which fills its 16 entries exactly. The write unit
+keeps 16 beats of room for the rows in the lanes and the encoder.
 
 The encoder (``mfrb_fdmt_off_code``) first registers its 64 words, because
 the rows of the input stream reach it straight from the input port. The second
@@ -731,6 +740,13 @@ engine is the mean from a block's first input row to its done strobe, both
 taken from the block and stage files that the test writes. A block stays a
 few cycles longer in the engine, because of the added lane stages, and the
 engine's rate is unchanged.
+
+The request register of the iteration buffer adds one more lane stage. On the
+same seed of ``fdmt_throughput`` (``make test TESTS=fdmt_throughput``) the
+busy cycles per block stayed at 409 and the time between done strobes went
+from 408.0 to 408.1 cycles, while a block stayed 467.8 cycles in the engine
+instead of 465.5. These means are taken over the blocks and stage files of
+the run as above, on a tree that already differed from the one of the table.
 
 Checks
 ^^^^^^

@@ -483,12 +483,11 @@ Weaknesses
        warning.
    * - pipelined read latency copies
      - ``mfrb_mm_rob``, ``mfrb_trial_stats_ram``, ``mfrb_fdmt_off_fifo``,
-       ``mfrb_ingest_fifo``, the on-chip FDMT buffers and the off-chip
-       iteration buffer with its lanes keep their own copy of the wrapper's
-       read latency of 4 and do not pass it to the wrapper's
+       ``mfrb_ingest_fifo`` and the on-chip FDMT buffers keep their own copy
+       of the wrapper's read latency of 4 and do not pass it to the wrapper's
        ``EXPECTED_LATENCY``, so nothing checks at elaboration that the copies
-       agree and only the tests would find a mismatch. The decimator passes
-       its own.
+       agree and only the tests would find a mismatch. The decimator and the
+       off-chip iteration buffer pass theirs.
    * - ingest FIFO parts
      - The input FIFO is split into parts of 2,048 words because the
        wrapper refuses more than 8 groups. The part size is worked out for
@@ -498,11 +497,6 @@ Weaknesses
      - ``mfrb_ingest_seq`` selects about 98 bits of beam state out of 32
        beams in one cycle from a registered beam index. The unit has not
        been placed, so these selects are untimed.
-   * - off-chip buffer read request
-     - The off-chip iteration buffer's read request (the accept logic with
-       the output room and the write unit's room) feeds 36 group registers
-       across the four banks without a register of its own. If placement
-       fails there, a request register (read latency 5) is the next step.
    * - on-chip buffer write data
      - Write data of the on-chip block buffers still reaches the wrapper's
        input registers through the port decode and the merge of the two

@@ -30,8 +30,7 @@ module mfrb_fdmt_off_lanes
   localparam int unsigned MAG_W = 11;
   localparam int unsigned TILE_BYTES_W = $clog2(BLOCK_LEN);
   localparam int unsigned WIN_W = 2 * TILE_W;
-  localparam int unsigned BUF_LATENCY = 4;
-  localparam int unsigned LOW_STAGE = BUF_LATENCY + 1;
+  localparam int unsigned LOW_STAGE = ITER_BUF_LATENCY + 1;
   localparam int unsigned STAGES = LOW_STAGE + 2;
 
   // Result metadata carried down the stages

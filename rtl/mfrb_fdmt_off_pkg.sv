@@ -86,6 +86,10 @@ package mfrb_fdmt_off_pkg;
   localparam int unsigned LANES = 2;
   localparam int unsigned RING_TILES = 3;
 
+  // Read latency of the iteration buffer, a request register ahead of the
+  // pipelined RAM wrapper
+  localparam int unsigned ITER_BUF_LATENCY = 5;
+
   // Blocks held at once, one loading, one computing and two draining
   localparam int unsigned NUM_CTX = 4;
   localparam int unsigned CTX_W = $clog2(NUM_CTX);
