@@ -51,7 +51,26 @@ block fills the other half, so the reader is stalled only when two blocks are
 waiting. Every bank sits on the pipelined RAM wrapper, which returns a read
 ``BUF_READ_LATENCY`` (4) cycles after it is issued. In the full configuration a
 bank is one row of twelve ``fakeregfile_32x46`` macros (420 for the 35 banks),
-with its address and read data registered beside the row.
+with its read address and read data registered beside the row.
+
+Only one bank takes a beat, so the buffer registers the write beat once per
+group of five banks instead of once in every bank. Each bank keeps its own
+write enable and address register, and its wrapper takes these registers as
+its write input (``REGISTER_WRITE`` clear), so a write reaches the macros at
+the same cycle as before. Five banks give seven equal groups of the 35, and a
+data register then drives one macro pin in each of five banks, about as many
+as a macro group register of the wrapper drives. You should place the five
+banks of a group next to each other. The table counts the write flops of the
+buffer in the full configuration with the ASAP7 macros, from its parameters.
+Before the change every wrapper registered a whole padded macro row of 552
+bits.
+
+========================  ====================  ==================
+Write flops               Register in the bank  Register per group
+========================  ====================  ==================
+data                      35 x 552 = 19,320     7 x 512 = 3,584
+enable and address        35 x 7 = 245          35 x 6 = 210
+========================  ====================  ==================
 
 Iteration 0 takes one channel pair per cycle. It picks the two channels from
 the read in the stage where the read returns, builds the running sums of each

@@ -247,10 +247,12 @@ Timing and area
      - The block buffers and the input buffer of the on-chip engine read
        through the pipelined RAM wrapper. Counted from the wrapper's RTL, its
        registers add about 56,000 flops to the eight block buffer RAMs and
-       about 60,000 to the 35 input buffer banks at the full size, beside
-       153,000 um2 of their macros. Most of the input buffer's share holds
-       write data, because every bank registers the incoming beat although
-       only one bank takes it. Neither buffer has been placed
+       about 41,000 to the 35 input buffer banks at the full size, beside
+       153,000 um2 of their macros. The input buffer registers its write
+       beat once per group of five banks. Most of its remaining flops hold
+       read data, registered beside each bank and again in the wrapper's
+       group select, which a bank of one macro row does not need but which
+       keeps the wrapper's latency of four. Neither buffer has been placed
        (``make synth UNIT=mfrb_fdmt_on_buf CONFIG=full`` and
        ``UNIT=mfrb_fdmt_on_inbuf``), so their slack is unknown.
    * - pulse injector
@@ -483,11 +485,12 @@ Weaknesses
        warning.
    * - pipelined read latency copies
      - ``mfrb_mm_rob``, ``mfrb_trial_stats_ram``, ``mfrb_fdmt_off_fifo``,
-       ``mfrb_ingest_fifo`` and the on-chip FDMT buffers keep their own copy
-       of the wrapper's read latency of 4 and do not pass it to the wrapper's
-       ``EXPECTED_LATENCY``, so nothing checks at elaboration that the copies
-       agree and only the tests would find a mismatch. The decimator and the
-       off-chip iteration buffer pass theirs.
+       ``mfrb_ingest_fifo`` and the on-chip block buffers keep their own
+       copy of the wrapper's read latency of 4 and do not pass it to the
+       wrapper's ``EXPECTED_LATENCY``, so nothing checks at elaboration that
+       the copies agree and only the tests would find a mismatch. The
+       decimator, the off-chip iteration buffer and the on-chip input buffer
+       pass theirs.
    * - ingest FIFO parts
      - The input FIFO is split into parts of 2,048 words because the
        wrapper refuses more than 8 groups. The part size is worked out for

@@ -129,19 +129,69 @@ module mfrb_fdmt_on_inbuf
     assign beat_unused = ^{fill_beat_q, ini_inb_beat};
   end
 
+  // Register the write beat once per group of banks. Only one bank takes a
+  // beat, so the banks of a group share one data register and keep their own
+  // enable and address, and the RAMs take these registers as their write input.
+  localparam int unsigned GROUP_BANKS = 5;
+  localparam int unsigned WRITE_GROUPS = (IN_SAMPLES + GROUP_BANKS - 1) / GROUP_BANKS;
+
+  logic [  IN_SAMPLES-1:0]                 bank_hit;
+  logic [WRITE_GROUPS-1:0]                 group_hit;
+  logic [  IN_SAMPLES-1:0]                 bank_write_q;
+  logic [  IN_SAMPLES-1:0][ IN_ADDR_W-1:0] bank_addr_q;
+  logic [WRITE_GROUPS-1:0][AXI_DATA_W-1:0] group_data_q;
+
+  for (genvar sample = 0; sample < IN_SAMPLES; sample ++) begin : g_bank_hit
+    assign bank_hit[sample] = fire && (fill_sample_q == IN_SAMPLE_IDX_W'(sample));
+  end
+
+  for (genvar group = 0; group < WRITE_GROUPS; group++) begin : g_group_hit
+    localparam int unsigned FIRST = group * GROUP_BANKS;
+    localparam int unsigned COUNT = (FIRST + GROUP_BANKS <= IN_SAMPLES) ?
+        GROUP_BANKS : IN_SAMPLES - FIRST;
+
+    assign group_hit[group] = |bank_hit[FIRST+:COUNT];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write_q <= '0;
+    end else if (fire || (bank_write_q != '0)) begin
+      bank_write_q <= bank_hit;
+    end
+  end
+
+  for (genvar sample = 0; sample < IN_SAMPLES; sample ++) begin : g_bank_addr
+    always_ff @(posedge clk) begin
+      if (bank_hit[sample]) begin
+        bank_addr_q[sample] <= write_addr;
+      end
+    end
+  end
+
+  for (genvar group = 0; group < WRITE_GROUPS; group++) begin : g_group_data
+    always_ff @(posedge clk) begin
+      if (group_hit[group]) begin
+        group_data_q[group] <= rd_on_beat.data;
+      end
+    end
+  end
+
   for (genvar sample = 0; sample < IN_SAMPLES; sample ++) begin : g_bank
     mfrb_ram_1r1w #(
-      .DEPTH    (IN_DEPTH),
-      .WIDTH    (AXI_DATA_W),
-      .PIPELINED(1'b1)
+      .DEPTH           (IN_DEPTH),
+      .WIDTH           (AXI_DATA_W),
+      .PIPELINED       (1'b1),
+      .REGISTER_WRITE  (1'b0),
+      .EXPECTED_LATENCY(BUF_READ_LATENCY)
     ) u_ram (
       .clk  (clk),
       .re   (ini_inb_re),
       .raddr(read_addr),
       .rdata(inb_ini_rdata[sample]),
-      .we   (fire && (fill_sample_q == IN_SAMPLE_IDX_W'(sample))),
-      .waddr(write_addr),
-      .wdata(rd_on_beat.data)
+      .we   (bank_write_q[sample]),
+      .waddr(bank_addr_q[sample]),
+      .wdata(group_data_q[sample/GROUP_BANKS])
     );
   end
 

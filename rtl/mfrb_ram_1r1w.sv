@@ -4,6 +4,7 @@ module mfrb_ram_1r1w #(
   parameter  int unsigned DEPTH            = 256,
   parameter  int unsigned WIDTH            = 32,
   parameter  bit          PIPELINED        = 1'b0,
+  parameter  bit          REGISTER_WRITE   = 1'b1,
   parameter  int unsigned EXPECTED_LATENCY = 0,
   localparam int unsigned ADDR_WIDTH       = (DEPTH > 1) ? $clog2(DEPTH) : 1,
   localparam int unsigned READ_LATENCY     = PIPELINED ? 4 : 1
@@ -27,6 +28,10 @@ module mfrb_ram_1r1w #(
   // flop view has the same latency. A RAM that is not pipelined keeps a copy
   // of its read row per macro column.
   //
+  // A pipelined RAM with REGISTER_WRITE clear takes its write enable, address
+  // and data from registers of its user, which can then share one data
+  // register among several RAMs. Its write lands one cycle earlier, so a read
+  // in the same cycle as a write to the same address returns the new data.
   // A user that keeps its own copy of the read latency passes it as
   // EXPECTED_LATENCY, and elaboration stops if the two differ.
 
@@ -35,6 +40,10 @@ module mfrb_ram_1r1w #(
     $error(
         "EXPECTED_LATENCY %0d differs from the read latency %0d", EXPECTED_LATENCY, READ_LATENCY
     );
+  end
+
+  if (!PIPELINED && !REGISTER_WRITE) begin : g_write_check
+    $error("only a pipelined RAM registers its writes, so REGISTER_WRITE must stay set");
   end
 
   // Tile arrays over 4,096 bits onto macros in synthesis
@@ -143,9 +152,9 @@ module mfrb_ram_1r1w #(
     if (PIPELINED) begin : g_pipe
       logic [      GROUPS-1:0]                      group_read_q;
       logic [      GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_raddr_q;
-      logic [      GROUPS-1:0]                      group_write_q;
-      logic [      GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_waddr_q;
-      logic [      GROUPS-1:0][   PADDED_WIDTH-1:0] group_wdata_q;
+      logic [      GROUPS-1:0]                      group_write;
+      logic [      GROUPS-1:0][WIDE_ADDR_WIDTH-1:0] group_waddr;
+      logic [      GROUPS-1:0][   PADDED_WIDTH-1:0] group_wdata;
       logic [      GROUPS-1:0][   PADDED_WIDTH-1:0] group_rdata_q;
       logic [             1:0]                      read_valid_q;
       logic [ GROUP_WIDTH-1:0]                      read_group;
@@ -192,8 +201,7 @@ module mfrb_ram_1r1w #(
 
         // Register the requests beside the group
         always_ff @(posedge clk) begin
-          group_read_q[group]  <= read_hit;
-          group_write_q[group] <= write_hit;
+          group_read_q[group] <= read_hit;
         end
 
         always_ff @(posedge clk) begin
@@ -202,17 +210,35 @@ module mfrb_ram_1r1w #(
           end
         end
 
-        always_ff @(posedge clk) begin
-          if (write_hit) begin
-            group_waddr_q[group] <= waddr_wide;
-            group_wdata_q[group] <= wdata_padded;
+        if (REGISTER_WRITE) begin : g_write_reg
+          logic                       write_q;
+          logic [WIDE_ADDR_WIDTH-1:0] waddr_q;
+          logic [   PADDED_WIDTH-1:0] wdata_q;
+
+          always_ff @(posedge clk) begin
+            write_q <= write_hit;
           end
+
+          always_ff @(posedge clk) begin
+            if (write_hit) begin
+              waddr_q <= waddr_wide;
+              wdata_q <= wdata_padded;
+            end
+          end
+
+          assign group_write[group] = write_q;
+          assign group_waddr[group] = waddr_q;
+          assign group_wdata[group] = wdata_q;
+        end else begin : g_write_direct
+          assign group_write[group] = write_hit;
+          assign group_waddr[group] = waddr_wide;
+          assign group_wdata[group] = wdata_padded;
         end
 
         assign local_read_row = (GROUP_ROW_BITS > 0) ?
             LOCAL_WIDTH'(group_raddr_q[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
         assign local_write_row = (GROUP_ROW_BITS > 0) ?
-            LOCAL_WIDTH'(group_waddr_q[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
+            LOCAL_WIDTH'(group_waddr[group][TILE_ADDR_WIDTH+:LOCAL_WIDTH]) : '0;
 
         for (genvar slot = 0; slot < GROUP_ROWS; slot++) begin : g_slot
           if (FIRST_ROW + slot < ROWS) begin : g_used
@@ -265,10 +291,10 @@ module mfrb_ram_1r1w #(
           assign row_read[row] = group_read_q[group] &&
               (local_read_row == LOCAL_WIDTH'(row - FIRST_ROW));
           assign row_raddr[row] = group_raddr_q[group][TILE_ADDR_WIDTH-1:0];
-          assign row_write[row] = group_write_q[group] &&
+          assign row_write[row] = group_write[group] &&
               (local_write_row == LOCAL_WIDTH'(row - FIRST_ROW));
-          assign row_waddr[row] = group_waddr_q[group][TILE_ADDR_WIDTH-1:0];
-          assign row_wdata[row] = group_wdata_q[group];
+          assign row_waddr[row] = group_waddr[group][TILE_ADDR_WIDTH-1:0];
+          assign row_wdata[row] = group_wdata[group];
         end
       end
 
@@ -420,32 +446,52 @@ module mfrb_ram_1r1w #(
     if (PIPELINED) begin : g_pipe
       logic                             read_q;
       logic [ADDR_WIDTH-1:0]            raddr_q;
-      logic                             write_q;
-      logic [ADDR_WIDTH-1:0]            waddr_q;
-      logic [     WIDTH-1:0]            wdata_q;
+      logic                             write_en;
+      logic [ADDR_WIDTH-1:0]            write_addr;
+      logic [     WIDTH-1:0]            write_data;
       logic [           1:0]            read_valid_q;
       logic [           2:0][WIDTH-1:0] data_q;
 
       // Register the requests
       always_ff @(posedge clk) begin
-        read_q  <= re;
-        write_q <= we;
+        read_q <= re;
       end
 
       always_ff @(posedge clk) begin
         if (re) begin
           raddr_q <= raddr;
         end
-        if (we) begin
-          waddr_q <= waddr;
-          wdata_q <= wdata;
+      end
+
+      if (REGISTER_WRITE) begin : g_write_reg
+        logic                  write_q;
+        logic [ADDR_WIDTH-1:0] waddr_q;
+        logic [     WIDTH-1:0] wdata_q;
+
+        always_ff @(posedge clk) begin
+          write_q <= we;
         end
+
+        always_ff @(posedge clk) begin
+          if (we) begin
+            waddr_q <= waddr;
+            wdata_q <= wdata;
+          end
+        end
+
+        assign write_en   = write_q;
+        assign write_addr = waddr_q;
+        assign write_data = wdata_q;
+      end else begin : g_write_direct
+        assign write_en   = we;
+        assign write_addr = waddr;
+        assign write_data = wdata;
       end
 
       // Write
       always_ff @(posedge clk) begin
-        if (write_q) begin
-          mem[waddr_q] <= wdata_q;
+        if (write_en) begin
+          mem[write_addr] <= write_data;
         end
       end
 

@@ -39,7 +39,8 @@ bind mfrb_fifo_ram mfrb_fifo_chk #(
 bind mfrb_ram_1r1w mfrb_ram_chk #(
   .DEPTH       (DEPTH),
   .WIDTH       (WIDTH),
-  .READ_LATENCY(READ_LATENCY)
+  .READ_LATENCY(READ_LATENCY),
+  .WRITE_FIRST (PIPELINED && !REGISTER_WRITE)
 ) u_ram_chk (
   .clk  (clk),
   .re   (re),

@@ -4,6 +4,7 @@ module mfrb_ram_chk #(
   parameter  int unsigned DEPTH        = 256,
   parameter  int unsigned WIDTH        = 32,
   parameter  int unsigned READ_LATENCY = 1,
+  parameter  bit          WRITE_FIRST  = 1'b0,
   localparam int unsigned ADDR_WIDTH   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic                  clk,
@@ -41,17 +42,21 @@ module mfrb_ram_chk #(
   end
 
   // Keep one entry per edge for READ_LATENCY edges, sample the old word on a
-  // read, then apply the write
+  // read, then apply the write. A RAM that takes its writes from registers of
+  // its user applies the write first.
   always_ff @(posedge clk) begin
     if (expect_queue.size() == READ_LATENCY) begin
       void'(expect_queue.pop_front());
+    end
+    if (WRITE_FIRST && we) begin
+      shadow_mem[int'(waddr)] = wdata;
     end
     if (re && shadow_mem.exists(int'(raddr))) begin
       expect_queue.push_back({2'b11, shadow_mem[int'(raddr)]});
     end else begin
       expect_queue.push_back({re, 1'b0, WIDTH'(0)});
     end
-    if (we) begin
+    if (!WRITE_FIRST && we) begin
       shadow_mem[int'(waddr)] = wdata;
     end
   end
@@ -72,7 +77,7 @@ module mfrb_ram_chk #(
   a_waddr_range :
   assert property (@(posedge clk) edge_seen && we |-> int'(waddr) < DEPTH);
 
-  // Read data, old word on a collision
+  // Read data, old word on a collision unless the write comes first
   a_read_data :
   assert property (@(posedge clk) check_valid && check_word.known |-> rdata == check_word.data);
 
