@@ -145,9 +145,18 @@ RAMs). The wrapper registers the address, the enables and the write data
 beside each macro row, registers the read data beside each row and selects
 the row in a second register, with a copy of the select for every 32-bit
 slice of the word. No register drives more than one row of seven macros, and
-no select is wider than seven ways. Writes pass the same input registers as
-reads, so a read issued in the cycle after a write of the same word returns
-the new word.
+no select is wider than seven ways.
+
+The buffer merges the writes of iteration 0 and of the lanes per port and
+registers the merged write, with its half, before the wrapper, so the port
+decode and the merge end in that register and not in the macro row registers.
+A write therefore reaches its RAM one cycle later than a read presented in
+the same cycle. A read returns the new word when it reaches the buffer at
+least two cycles after the write. The output reader is the closest reader
+and asks for a row two cycles after the lanes write it, and the bound checker
+asserts that no read reaches a word written in the same or the previous cycle.
+The register holds 460 bits a port in the full configuration (enable, half,
+address and a 448-bit row), 1,840 flops for the four ports.
 
 The buffer registers ``seq_buf_rd_half`` once per port before it chooses the
 reader of each RAM, and delays that copy by the read latency to steer the

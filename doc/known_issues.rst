@@ -485,12 +485,11 @@ Weaknesses
        warning.
    * - pipelined read latency copies
      - ``mfrb_mm_rob``, ``mfrb_trial_stats_ram``, ``mfrb_fdmt_off_fifo``,
-       ``mfrb_ingest_fifo`` and the on-chip block buffers keep their own
-       copy of the wrapper's read latency of 4 and do not pass it to the
-       wrapper's ``EXPECTED_LATENCY``, so nothing checks at elaboration that
-       the copies agree and only the tests would find a mismatch. The
-       decimator, the off-chip iteration buffer and the on-chip input buffer
-       pass theirs.
+       ``mfrb_ingest_fifo`` keep their own copy of the wrapper's read
+       latency of 4 and do not pass it to the wrapper's ``EXPECTED_LATENCY``,
+       so nothing checks at elaboration that the copies agree and only the
+       tests would find a mismatch. The decimator and the FDMT buffers pass
+       theirs.
    * - ingest FIFO parts
      - The input FIFO is split into parts of 2,048 words because the
        wrapper refuses more than 8 groups. The part size is worked out for
@@ -500,12 +499,13 @@ Weaknesses
      - ``mfrb_ingest_seq`` selects about 98 bits of beam state out of 32
        beams in one cycle from a registered beam index. The unit has not
        been placed, so these selects are untimed.
-   * - on-chip buffer write data
-     - Write data of the on-chip block buffers still reaches the wrapper's
-       input registers through the port decode and the merge of the two
-       writers. In ``fdmt_top_normal`` the input FIFO peaks at 510 of its
-       512 entries. The test passes, and the peak has not been compared
-       with the tree before the buffers moved to the pipelined wrapper.
+   * - input FIFO peak
+     - In ``fdmt_top_normal`` the input FIFO peaks at 510 of its 512
+       entries, with or without the request register of the off-chip
+       iteration buffer and the write registers of the on-chip buffers. The
+       test feeds 200 periods back to back, far above the real-time rate,
+       and passes. The peak has not been compared with the tree before the
+       buffers moved to the pipelined wrapper.
    * - plane code tie rule
      - The ring code rounds ties to the even level, but the code of the
        DM-time plane still rounds ties up. Its ties only occur above S/N 8,

@@ -191,6 +191,7 @@ module mfrb_fdmt_on
 
   mfrb_fdmt_on_buf u_buf (
     .clk            (clk),
+    .rst_n          (rst_n),
     .seq_buf_wr_half(seq_buf_wr_half),
     .seq_buf_rd_half(seq_buf_rd_half),
     .ini_buf_wr     (ini_buf_wr),

@@ -5,6 +5,7 @@ module mfrb_fdmt_on_buf
   import mfrb_fdmt_on_pkg::*;
 (
   input  logic                    clk,
+  input  logic                    rst_n,
   input  logic                    seq_buf_wr_half,
   input  logic                    seq_buf_rd_half,
   input  buf_wr_t [BUF_PORTS-1:0] ini_buf_wr,
@@ -18,12 +19,42 @@ module mfrb_fdmt_on_buf
   // The iteration reads one half and the output reader the other, so every
   // RAM has exactly one reader at a time.
 
-  row_t    [          1:0][BUF_PORTS-1:0] half_rdata;
-  buf_wr_t [BUF_PORTS-1:0]                write_port;
+  row_t    [          1:0][ BUF_PORTS-1:0] half_rdata;
+  buf_wr_t [BUF_PORTS-1:0]                 write_port;
+  logic    [BUF_PORTS-1:0]                 write_q;
+  logic    [BUF_PORTS-1:0]                 write_half_q;
+  logic    [BUF_PORTS-1:0][BUF_ADDR_W-1:0] write_addr_q;
+  row_t    [BUF_PORTS-1:0]                 write_data_q;
 
   // Merge the writers, only one of which runs at a time
   for (genvar port = 0; port < BUF_PORTS; port++) begin : g_merge
     assign write_port[port] = ini_buf_wr[port].we ? ini_buf_wr[port] : lan_buf_wr[port];
+  end
+
+  // Register the merged write with its half, so the port decode and the merge
+  // end here and not in the RAM groups. A write then reaches its RAM one cycle
+  // later than a read issued in the same cycle. No reader asks for a row
+  // earlier than two cycles after its write, which the bound checker asserts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= '0;
+    end else begin
+      for (int port = 0; port < BUF_PORTS; port++) begin
+        if (write_port[port].we || write_q[port]) begin
+          write_q[port] <= write_port[port].we;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < BUF_PORTS; port++) begin
+      if (write_port[port].we) begin
+        write_half_q[port] <= seq_buf_wr_half;
+        write_addr_q[port] <= write_port[port].addr;
+        write_data_q[port] <= write_port[port].data;
+      end
+    end
   end
 
   for (genvar port = 0; port < BUF_PORTS; port++) begin : g_port
@@ -51,20 +82,21 @@ module mfrb_fdmt_on_buf
 
       assign read_enable = (rd_half_q == 1'(half)) ? lan_buf_rd[port].re : out_buf_rd[port].re;
       assign read_addr = (rd_half_q == 1'(half)) ? lan_buf_rd[port].addr : out_buf_rd[port].addr;
-      assign write_enable = (seq_buf_wr_half == 1'(half)) && write_port[port].we;
+      assign write_enable = write_q[port] && (write_half_q[port] == 1'(half));
 
       mfrb_ram_1r1w #(
-        .DEPTH    (BUF_BANK_DEPTH),
-        .WIDTH    (ROW_BITS),
-        .PIPELINED(1'b1)
+        .DEPTH           (BUF_BANK_DEPTH),
+        .WIDTH           (ROW_BITS),
+        .PIPELINED       (1'b1),
+        .EXPECTED_LATENCY(BUF_READ_LATENCY)
       ) u_ram (
         .clk  (clk),
         .re   (read_enable),
         .raddr(read_addr),
         .rdata(half_rdata[half][port]),
         .we   (write_enable),
-        .waddr(write_port[port].addr),
-        .wdata(write_port[port].data)
+        .waddr(write_addr_q[port]),
+        .wdata(write_data_q[port])
       );
     end
 

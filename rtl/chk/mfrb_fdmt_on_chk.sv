@@ -33,22 +33,26 @@ module mfrb_fdmt_on_chk
 
   localparam int unsigned BEATS_PER_BLOCK = IN_SAMPLES * SPEC_BEATS;
 
-  logic        in_fire;
-  logic        out_fire;
+  logic in_fire;
+  logic out_fire;
   int unsigned in_beats_q;
   int unsigned out_rows_q;
-  fdmt_blk_t   in_blk_q;
-  fdmt_blk_t   out_blk_q;
+  fdmt_blk_t in_blk_q;
+  fdmt_blk_t out_blk_q;
   int unsigned out_expected;
-  logic        lan_reading;
-  logic        out_reading;
+  logic lan_reading;
+  logic out_reading;
 
   // Shadows of written history words and buffer rows
-  bit          hist_written [int unsigned];
-  bit          buf_written  [2]            [BUF_PORTS][int unsigned];
-  logic        hist_ok;
-  logic        lan_read_ok;
-  logic        out_read_ok;
+  bit hist_written[int unsigned];
+  bit buf_written[2][BUF_PORTS][int unsigned];
+  logic hist_ok;
+  logic lan_read_ok;
+  logic out_read_ok;
+  logic [BUF_PORTS-1:0] recent_we_q;
+  logic recent_half_q;
+  logic [BUF_PORTS-1:0][BUF_ADDR_W-1:0] recent_addr_q;
+  logic recent_ok;
 
   assign in_fire  = rd_on_valid && on_rd_ready;
   assign out_fire = on_off_valid && off_on_ready;
@@ -220,6 +224,42 @@ module mfrb_fdmt_on_chk
 
   a_out_read_written :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) out_read_ok);
+
+  // The buffer registers its writes once more than its reads, so no read may
+  // reach a word written in the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_we_q <= '0;
+    end else begin
+      for (int port = 0; port < BUF_PORTS; port++) begin
+        recent_we_q[port] <= ini_buf_wr[port].we || lan_buf_wr[port].we;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    recent_half_q <= seq_buf_wr_half;
+    for (int port = 0; port < BUF_PORTS; port++) begin
+      recent_addr_q[port] <= ini_buf_wr[port].we ? ini_buf_wr[port].addr : lan_buf_wr[port].addr;
+    end
+  end
+
+  always_comb begin
+    recent_ok = 1'b1;
+    for (int port = 0; port < BUF_PORTS; port++) begin
+      if (recent_we_q[port] && lan_buf_rd[port].re && (recent_half_q == seq_buf_rd_half) &&
+          (recent_addr_q[port] == lan_buf_rd[port].addr)) begin
+        recent_ok = 1'b0;
+      end
+      if (recent_we_q[port] && out_buf_rd[port].re && (recent_half_q != seq_buf_rd_half) &&
+          (recent_addr_q[port] == out_buf_rd[port].addr)) begin
+        recent_ok = 1'b0;
+      end
+    end
+  end
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) recent_ok);
 
   // Cover back-to-back blocks and output back-pressure
   c_out_stall :
