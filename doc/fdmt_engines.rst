@@ -562,10 +562,11 @@ bank is 1,056 words of 512 bits.
 Every bank is split at its top power of two into a lower and an upper RAM, and
 both use the pipelined form of the RAM wrapper, which returns a read four
 cycles after it reaches the RAM. The buffer first registers each read request
-per half and bank, so the accept decision of the lanes, which combines the
-room of the output queue and of the write unit, ends in eight enable flops
-and never reaches the wrapper's 36 macro group registers in one cycle. A read
-therefore returns ``ITER_BUF_LATENCY`` (5) cycles after the lanes issue it.
+per half and bank (eight read enables and four addresses), so the accept
+decision of the lanes, which combines the room of the output queue and of the
+write unit, ends there instead of in the wrapper's macro group registers (36
+in the full configuration). A read therefore returns ``ITER_BUF_LATENCY`` (5)
+cycles after the lanes issue it.
 Elaboration stops if the buffer's request register and the wrapper's latency
 do not add up to ``ITER_BUF_LATENCY``, and the lanes take their stage count
 from the same constant. In the full configuration the lower RAM (1,024 words) is
@@ -769,12 +770,22 @@ taken from the block and stage files that the test writes. A block stays a
 few cycles longer in the engine, because of the added lane stages, and the
 engine's rate is unchanged.
 
-The request register of the iteration buffer adds one more lane stage. On the
-same seed of ``fdmt_throughput`` (``make test TESTS=fdmt_throughput``) the
-busy cycles per block stayed at 409 and the time between done strobes went
-from 408.0 to 408.1 cycles, while a block stayed 467.8 cycles in the engine
-instead of 465.5. These means are taken over the blocks and stage files of
-the run as above, on a tree that already differed from the one of the table.
+The request register of the iteration buffer adds one more lane stage. The
+same two tests were run again on the same seeds, before that register and the
+write registers of the on-chip buffers and after both, and the figures are
+taken in the same way. The tree had changed since the table above, so its
+figures differ a little from the new ones.
+
+=============  =====================================  ========  ========
+Test           Figure                                 Before    After
+=============  =====================================  ========  ========
+throughput     busy cycles per block                  409       409
+throughput     cycles between done strobes            408.0     408.1
+throughput     cycles of a block in the engine        465.5     467.8
+full rows      busy cycles per block                  8,916     8,916
+full rows      cycles between done strobes            9,820.9   9,820.7
+full rows      cycles of a pass-0 block in the engine 11,238.7  11,222.8
+=============  =====================================  ========  ========
 
 Checks
 ^^^^^^
