@@ -499,6 +499,15 @@ Weaknesses
      - ``mfrb_ingest_seq`` selects about 98 bits of beam state out of 32
        beams in one cycle from a registered beam index. The unit has not
        been placed, so these selects are untimed.
+   * - off-chip output room
+     - ``mfrb_fdmt_off`` keeps room in its output queue and in the write unit
+       for a fixed number of rows in the lanes (``PIPE_SLACK``), which is not
+       derived from the lane stage count. With the request register of the
+       iteration buffer up to nine reported operations can be in the lanes
+       when one is taken at a queue level of seven, which fills the 16-entry
+       output queue exactly.
+       Another lane stage would need a larger slack, and only the bound
+       checker's queue assertions would catch the overflow.
    * - input FIFO peak
      - In ``fdmt_top_normal`` the input FIFO peaks at 510 of its 512
        entries, with or without the request register of the off-chip
