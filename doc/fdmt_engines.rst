@@ -51,7 +51,26 @@ block fills the other half, so the reader is stalled only when two blocks are
 waiting. Every bank sits on the pipelined RAM wrapper, which returns a read
 ``BUF_READ_LATENCY`` (4) cycles after it is issued. In the full configuration a
 bank is one row of twelve ``fakeregfile_32x46`` macros (420 for the 35 banks),
-with its address and read data registered beside the row.
+with its read address and read data registered beside the row.
+
+Only one bank takes a beat, so the buffer registers the write beat once per
+group of five banks instead of once in every bank. Each bank keeps its own
+write enable and address register, and its wrapper takes these registers as
+its write input (``REGISTER_WRITE`` clear), so a write reaches the macros at
+the same cycle as before. Five banks give seven equal groups of the 35, and a
+data register then drives one macro pin in each of five banks, about as many
+as a macro group register of the wrapper drives. You should place the five
+banks of a group next to each other. The table counts the write flops of the
+buffer in the full configuration with the ASAP7 macros, from its parameters.
+Before the change every wrapper registered a whole padded macro row of 552
+bits.
+
+========================  ====================  ==================
+Write flops               Register in the bank  Register per group
+========================  ====================  ==================
+data                      35 x 552 = 19,320     7 x 512 = 3,584
+enable and address        35 x 7 = 245          35 x 6 = 210
+========================  ====================  ==================
 
 Iteration 0 takes one channel pair per cycle. It picks the two channels from
 the read in the stage where the read returns, builds the running sums of each
@@ -126,9 +145,18 @@ RAMs). The wrapper registers the address, the enables and the write data
 beside each macro row, registers the read data beside each row and selects
 the row in a second register, with a copy of the select for every 32-bit
 slice of the word. No register drives more than one row of seven macros, and
-no select is wider than seven ways. Writes pass the same input registers as
-reads, so a read issued in the cycle after a write of the same word returns
-the new word.
+no select is wider than seven ways.
+
+The buffer merges the writes of iteration 0 and of the lanes per port and
+registers the merged write, with its half, before the wrapper, so the port
+decode and the merge end in that register and not in the macro row registers.
+A write therefore reaches its RAM one cycle later than a read presented in
+the same cycle. A read returns the new word when it reaches the buffer at
+least two cycles after the write. The output reader is the closest reader
+and asks for a row two cycles after the lanes write it, and the bound checker
+asserts that no read reaches a word written in the same or the previous cycle.
+The register holds 460 bits a port in the full configuration (enable, half,
+address and a 448-bit row), 1,840 flops for the four ports.
 
 The buffer registers ``seq_buf_rd_half`` once per port before it chooses the
 reader of each RAM, and delays that copy by the read latency to steer the
@@ -532,18 +560,26 @@ and the two output rows are written in one cycle. In the full configuration a
 bank is 1,056 words of 512 bits.
 
 Every bank is split at its top power of two into a lower and an upper RAM, and
-both use the pipelined form of the RAM wrapper, so a read returns four cycles
-after its request. In the full configuration the lower RAM (1,024 words) is
+both use the pipelined form of the RAM wrapper, which returns a read four
+cycles after it reaches the RAM. The buffer first registers each read request
+per half and bank (eight read enables and four addresses), so the accept
+decision of the lanes, which combines the room of the output queue and of the
+write unit, ends there instead of in the wrapper's macro group registers (36
+in the full configuration). A read therefore returns ``ITER_BUF_LATENCY`` (5)
+cycles after the lanes issue it.
+Elaboration stops if the buffer's request register and the wrapper's latency
+do not add up to ``ITER_BUF_LATENCY``, and the lanes take their stage count
+from the same constant. In the full configuration the lower RAM (1,024 words) is
 eight rows of eight ``fakeregfile_128x64`` macros and the upper RAM (32 words)
 one row of twelve ``fakeregfile_32x46`` macros, 76 macros a bank and 304 for
 the buffer. Without the split the bank would take nine rows of 128-word
 macros, more than the eight groups that the wrapper selects in one step, and
 about 1,020 um2 more macro area by the macro sizes in the wrapper. The buffer
 carries the half and the part of each read alongside it and selects the row
-when the data returns, so the lanes see one RAM with a latency of four.
+when the data returns, so the lanes see one RAM with a latency of five.
 
 A read never overtakes a write to the same row. The lanes write a row of the
-next iteration seven cycles after its operation is taken, and an operation of
+next iteration eight cycles after its operation is taken, and an operation of
 the next iteration that reads it waits for a tile record that passes the
 encoder, the write unit and the prefetch loader after that write. A new
 block's rows are loaded into a half only when no operation that reads or
@@ -563,22 +599,24 @@ Stage      Work
 =========  ===================================================================
 0          hold places, window check of the head operation
 1          window select of the two tiles around each lag, low row request
-           registered beside each macro group
-2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, macro read
-3          buffer read data registered beside each group
-4          buffer group selected
-5          low row taken from its half, part and bank
-6          decode of the high half and the 18-bit add
-7          rounding shift when ``K = 1``
-8 to 10    encoder, for rows of odd sub-bands
+           registered per half and bank
+2          byte shift of the 64 codes by ``32 - (d_lo mod 32)``, low row
+           request registered beside each macro group
+3          macro read
+4          buffer read data registered beside each group
+5          buffer group selected
+6          low row taken from its half, part and bank
+7          decode of the high half and the 18-bit add
+8          rounding shift when ``K = 1``
+9 to 11    encoder, for rows of odd sub-bands
 =========  ===================================================================
 
-The codes are carried from stage 2 to stage 5 while the buffer read completes.
-The lanes still take one operation a cycle, and the longer pipeline adds three
+The codes are carried from stage 2 to stage 6 while the buffer read completes.
+The lanes still take one operation a cycle, and the longer pipeline adds four
 cycles to the time an operation spends in the lanes, not to the issue rate.
-The output queue keeps room for every reported row in the lanes, at most eight
-beyond a level of seven, and the write unit keeps 16 beats of room for the
-rows in the lanes and the encoder.
+The output queue keeps room for every reported row in the lanes, at most nine
+beyond a level of seven, which fills its 16 entries exactly. The write unit
+keeps 16 beats of room for the rows in the lanes and the encoder.
 
 The encoder (``mfrb_fdmt_off_code``) first registers its 64 words, because
 the rows of the input stream reach it straight from the input port. The second
@@ -731,6 +769,23 @@ engine is the mean from a block's first input row to its done strobe, both
 taken from the block and stage files that the test writes. A block stays a
 few cycles longer in the engine, because of the added lane stages, and the
 engine's rate is unchanged.
+
+The request register of the iteration buffer adds one more lane stage. The
+same two tests were run again on the same seeds, before that register and the
+write registers of the on-chip buffers and after both, and the figures are
+taken in the same way. The tree had changed since the table above, so its
+figures differ a little from the new ones.
+
+=============  =====================================  ========  ========
+Test           Figure                                 Before    After
+=============  =====================================  ========  ========
+throughput     busy cycles per block                  409       409
+throughput     cycles between done strobes            408.0     408.1
+throughput     cycles of a block in the engine        465.5     467.8
+full rows      busy cycles per block                  8,916     8,916
+full rows      cycles between done strobes            9,820.9   9,820.7
+full rows      cycles of a pass-0 block in the engine 11,238.7  11,222.8
+=============  =====================================  ========  ========
 
 Checks
 ^^^^^^

@@ -288,10 +288,12 @@ Timing and area
      - The block buffers and the input buffer of the on-chip engine read
        through the pipelined RAM wrapper. Counted from the wrapper's RTL, its
        registers add about 56,000 flops to the eight block buffer RAMs and
-       about 60,000 to the 35 input buffer banks at the full size, beside
-       153,000 um2 of their macros. Most of the input buffer's share holds
-       write data, because every bank registers the incoming beat although
-       only one bank takes it. Neither buffer has been placed
+       about 41,000 to the 35 input buffer banks at the full size, beside
+       153,000 um2 of their macros. The input buffer registers its write
+       beat once per group of five banks. Most of its remaining flops hold
+       read data, registered beside each bank and again in the wrapper's
+       group select, which a bank of one macro row does not need but which
+       keeps the wrapper's latency of four. Neither buffer has been placed
        (``make synth UNIT=mfrb_fdmt_on_buf CONFIG=full`` and
        ``UNIT=mfrb_fdmt_on_inbuf``), so their slack is unknown.
    * - pulse injector
@@ -518,9 +520,12 @@ Weaknesses
        ``mfrb_fdmt_sched``), which Yosys maps as plain enable flops with a
        warning.
    * - pipelined read latency copies
-     - ``mfrb_decim_pass`` keeps its own copy of the wrapper's read latency
-       of 4. Nothing checks at elaboration that the two agree, so only the
-       tests would find a mismatch.
+     - ``mfrb_mm_rob``, ``mfrb_trial_stats_ram``, ``mfrb_fdmt_off_fifo``,
+       ``mfrb_ingest_fifo`` keep their own copy of the wrapper's read
+       latency of 4 and do not pass it to the wrapper's ``EXPECTED_LATENCY``,
+       so nothing checks at elaboration that the copies agree and only the
+       tests would find a mismatch. The decimator and the FDMT buffers pass
+       theirs.
    * - ingest FIFO parts
      - The input FIFO is split into parts of 2,048 words because the
        wrapper refuses more than 8 groups. The part size is worked out for
@@ -530,17 +535,22 @@ Weaknesses
      - ``mfrb_ingest_seq`` selects about 98 bits of beam state out of 32
        beams in one cycle from a registered beam index. The unit has not
        been placed, so these selects are untimed.
-   * - off-chip buffer read request
-     - The off-chip iteration buffer's read request (the accept logic with
-       the output room and the write unit's room) feeds 36 group registers
-       across the four banks without a register of its own. If placement
-       fails there, a request register (read latency 5) is the next step.
-   * - on-chip buffer write data
-     - Write data of the on-chip block buffers still reaches the wrapper's
-       input registers through the port decode and the merge of the two
-       writers. In ``fdmt_top_normal`` the input FIFO peaks at 510 of its
-       512 entries. The test passes, and the peak has not been compared
-       with the tree before the buffers moved to the pipelined wrapper.
+   * - off-chip output room
+     - ``mfrb_fdmt_off`` keeps room in its output queue and in the write unit
+       for a fixed number of rows in the lanes (``PIPE_SLACK``), which is not
+       derived from the lane stage count. With the request register of the
+       iteration buffer up to nine reported operations can be in the lanes
+       when one is taken at a queue level of seven, which fills the 16-entry
+       output queue exactly.
+       Another lane stage would need a larger slack, and only the bound
+       checker's queue assertions would catch the overflow.
+   * - input FIFO peak
+     - In ``fdmt_top_normal`` the input FIFO peaks at 510 of its 512
+       entries, with or without the request register of the off-chip
+       iteration buffer and the write registers of the on-chip buffers. The
+       test feeds 200 periods back to back, far above the real-time rate,
+       and passes. The peak has not been compared with the tree before the
+       buffers moved to the pipelined wrapper.
    * - plane code tie rule
      - The ring code rounds ties to the even level, but the code of the
        DM-time plane still rounds ties up. Its ties only occur above S/N 8,
