@@ -326,11 +326,9 @@ LSB), computed without a divide as the front end does:
 
 A row block that waits for its seed skips these steps and takes ``Z = 0`` for
 every sample. ``Z`` is then stored as one byte of the companded code of *FDMT
-formulation*, section Companded ring code, with code scale ``G = 0``, except
-that a tie is rounded up in magnitude. The code is linear up
-to a magnitude of 31 (S/N 7.75) and saturates at 1,984 (S/N 496). Ties
-occur only above S/N 8, where a noise sample almost never reaches, so their
-rounding does not raise the noise of the plane. Every later
+formulation*, section Companded ring code, with code scale ``G = 0``, so a
+tie is rounded to the even level as in the rings. The code is linear up
+to a magnitude of 31 (S/N 7.75) and saturates at 1,984 (S/N 496). Every later
 step uses the decoded value ``v = decode(encode(Z, 0), 0)``, for the samples of
 the current block as much as for the earlier samples read back from the plane,
 so a result does not depend on where block boundaries fall.

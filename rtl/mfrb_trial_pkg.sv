@@ -183,9 +183,14 @@ package mfrb_trial_pkg;
       mantissa = magnitude[CODE_MANT-1:0];
       found = 1'b1;
     end
+
+    // Round to the nearest level and a tie to the even one, as the ring code
+    // does. A magnitude of exactly 31.5 levels rounds to 32 under either rule,
+    // so the limit of each exponent is unchanged.
     for (int e = 2; e <= 7; e++) begin
       if (!found && (magnitude < (SNR_W + 1)'((1 << (e + 4)) - (1 << (e - 2))))) begin
-        level = (magnitude + (SNR_W + 1)'(1 << (e - 2))) >> (e - 1);
+        level = (magnitude + (SNR_W + 1)'((1 << (e - 2)) - 1) +
+                 (SNR_W + 1)'(magnitude[e-1])) >> (e - 1);
         exponent = 3'(e);
         mantissa = level[CODE_MANT-1:0];
         found = 1'b1;

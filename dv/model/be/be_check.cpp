@@ -167,6 +167,7 @@ void check_code() {
   }
   check(round_trip, "every code decodes and encodes to itself");
   bool nearest = true;
+  bool even_ties = true;
   for (int64_t value = -2200; value <= 2200; ++value) {
     const int32_t level = code_decode(code_encode(value, 0), 0);
     const int64_t magnitude = std::abs(value);
@@ -176,8 +177,10 @@ void check_code() {
     }
     const int64_t step = magnitude < 32 ? 1 : (int64_t(1) << (leading_one(uint64_t(std::abs(level) | 16)) - 4));
     nearest = nearest && std::abs(int64_t(std::abs(level)) - magnitude) * 2 <= step && (level == 0 || (level < 0) == (value < 0));
+    if (std::abs(int64_t(std::abs(level)) - magnitude) * 2 == step) even_ties = even_ties && (std::abs(level) / step) % 2 == 0;
   }
   check(nearest, "code of -2,200 to 2,200 is within half a step, saturating at 1,984");
+  check(even_ties, "a tie between two levels takes the even level");
   check(code_decode(code_encode(31, 0), 0) == 31 && code_decode(code_encode(1984, 0), 0) == 1984,
         "linear to 31, largest 1,984");
   bool reciprocal = true;

@@ -22,9 +22,10 @@ uint8_t code_encode(int64_t value, int scale) {
   uint32_t exponent = 7;
   uint32_t mantissa = 15;
   for (uint32_t e = 1; e <= 7; ++e) {
+    // Round a tie to the even level, as the ring code does
     const int shift = scale + int(e) - 1;
-    const uint64_t half = shift > 0 ? (uint64_t(1) << (shift - 1)) : 0;
-    const uint64_t level = (magnitude + half) >> shift;
+    const uint64_t round = shift > 0 ? (uint64_t(1) << (shift - 1)) - 1 + ((magnitude >> shift) & 1) : 0;
+    const uint64_t level = (magnitude + round) >> shift;
     if (level < 32) {
       if (e == 1 && level < 16) {
         exponent = 0;
