@@ -26,6 +26,7 @@ COVERAGE_BENCHES = {
     "COUNTER_VERIF_DIR": "counter",
     "PRIM_VERIF_DIR": "prim",
     "INGEST_VERIF_DIR": "ingest",
+    "OFFCODE_VERIF_DIR": "offcode",
 }
 UNLISTED_SECONDS = 120.0
 UNLISTED_BUILD = 60.0
