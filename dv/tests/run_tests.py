@@ -27,6 +27,7 @@ COVERAGE_BENCHES = {
     "PRIM_VERIF_DIR": "prim",
     "INGEST_VERIF_DIR": "ingest",
     "OFFCODE_VERIF_DIR": "offcode",
+    "RINGWR_VERIF_DIR": "ringwr",
 }
 UNLISTED_SECONDS = 120.0
 UNLISTED_BUILD = 60.0

@@ -1,0 +1,764 @@
+// Ring writer testbench at 1,024 channels
+
+module mfrb_ringwr_tb;
+  import mfrb_pkg::*;
+
+  localparam int unsigned SAMPLE_BYTES = NUM_CHANNELS;
+  localparam int unsigned SAMPLE_BEATS = SAMPLE_BYTES / MEM_BEAT_BYTES;
+  localparam int unsigned LANE_BEATS = NUM_CHANNELS / FE_LANES;
+  localparam int unsigned PAGE_BEATS = 4096 / MEM_BEAT_BYTES;
+  localparam int unsigned NUM_RINGS = NUM_PASSES * NUM_BEAMS;
+  localparam longint unsigned SEQ_MASK = (64'd1 << SEQ_W) - 1;
+  localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned DRAIN_CYCLES = 400000;
+
+  typedef enum int {
+    KIND_LIVE,
+    KIND_FILL
+  } kind_e;
+
+  // Reference of one ring, from the input ring layout and position rules
+  class Ring;
+    int unsigned pass;
+    int unsigned beam;
+    longint unsigned depth;
+    longint unsigned base;
+    bit started;
+    longint unsigned epoch;
+    longint unsigned next;
+    longint unsigned checked_to;
+    int unsigned resync_cycle;
+
+    // Samples of the current epoch and the progress of their writes
+    kind_e kind[longint unsigned];
+    bit [SAMPLE_BEATS-1:0] sent[longint unsigned];
+    bit [SAMPLE_BEATS-1:0] acked[longint unsigned];
+    bit offered[longint unsigned];
+
+    // Newest sample of every slot, and whether its bytes are certain
+    longint unsigned slot_seq[longint unsigned];
+    kind_e slot_kind[longint unsigned];
+    bit slot_certain[longint unsigned];
+
+    function new(int unsigned pass, int unsigned beam, longint unsigned base);
+      this.pass = pass;
+      this.beam = beam;
+      this.depth = (pass == 0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
+      this.base = base + longint'(beam) * this.depth * SAMPLE_BEATS;
+      this.started = 1'b0;
+    endfunction
+
+    function longint unsigned slot_of(longint unsigned seq);
+      return seq % depth;
+    endfunction
+
+    // Byte address of a sample, counted in 64-byte beats
+    function longint unsigned beat_addr(longint unsigned seq, int unsigned index);
+      return base + slot_of(seq) * SAMPLE_BEATS + longint'(index);
+    endfunction
+
+    function void accept_resync(longint unsigned seq, int unsigned cycle);
+      started = 1'b1;
+      epoch = seq;
+      next = seq;
+      checked_to = seq;
+      resync_cycle = cycle;
+      kind.delete();
+      sent.delete();
+      acked.delete();
+      offered.delete();
+
+      // A fill of the old epoch may have been cut short
+      foreach (slot_kind[slot]) begin
+        if (slot_kind[slot] == KIND_FILL) slot_certain[slot] = 1'b0;
+      end
+    endfunction
+
+    function void accept_sample(longint unsigned seq, kind_e sample_kind);
+      kind[seq] = sample_kind;
+      sent[seq] = '0;
+      acked[seq] = '0;
+      slot_seq[slot_of(seq)] = seq;
+      slot_kind[slot_of(seq)] = sample_kind;
+      slot_certain[slot_of(seq)] = 1'b1;
+      next = seq + 1;
+    endfunction
+
+    // Newest sample offered in the slot of a sample
+    function longint unsigned newest_offered(longint unsigned seq);
+      longint unsigned newest;
+      newest = seq;
+      for (longint unsigned newer = seq + depth; newer < next; newer += depth) begin
+        if (offered.exists(newer)) newest = newer;
+      end
+      return newest;
+    endfunction
+
+    // Written in full, or its slot taken by a newer sample already offered
+    function bit complete(longint unsigned seq);
+      if (acked.exists(seq) && (acked[seq] == '1)) return 1'b1;
+      for (longint unsigned newer = seq + depth; newer < next; newer += depth) begin
+        if (offered.exists(newer)) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+  // Beat accepted by the memory model, for completion order
+  typedef struct {
+    int ring;
+    longint unsigned seq;
+    int unsigned index;
+    bit mark;
+  } written_t;
+
+  // Full-rate gap reported to the trial unit
+  typedef struct {
+    int unsigned beam;
+    longint unsigned seq;
+    longint unsigned next;
+  } gap_t;
+
+  logic clk;
+  logic rst_n;
+  logic ctrl_all_halt;
+  logic ctrl_all_clear;
+  logic [PAGE_W-1:0] hist_base;
+  logic [PAGE_W-1:0] p1_base;
+  logic [PAGE_W-1:0] p2_base;
+  logic [NUM_PASSES-1:0] dec_rw_valid;
+  dec_beat_t [NUM_PASSES-1:0] dec_rw_beat;
+  logic [NUM_PASSES-1:0] rw_dec_ready;
+  logic rw_mm_wr_valid;
+  mm_wr_beat_t rw_mm_wr_beat;
+  logic rw_mm_wr_fill;
+  logic mm_rw_wr_ready;
+  logic mm_rw_wr_done;
+  logic mm_rw_wr_done_err;
+  ring_state_t [NUM_BEAMS-1:0][NUM_PASSES-1:0] rw_all_ring_state;
+  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest;
+  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0] rd_rw_oldest_valid;
+  logic rw_trl_gap_valid;
+  logic [BEAM_W-1:0] rw_trl_gap_beam;
+  logic [SEQ_W-1:0] rw_trl_gap_seq;
+  logic [SEQ_W-1:0] rw_trl_gap_next;
+  logic rw_ctrl_overrun;
+  logic rw_ctrl_idle;
+
+  logic drive_valid[NUM_PASSES];
+  dec_beat_t drive_beat[NUM_PASSES];
+
+  Ring rings[NUM_RINGS];
+  logic [AXI_DATA_W-1:0] memory[longint unsigned];
+  written_t written[$];
+  int unsigned marks_due[$];
+  gap_t gaps[$];
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned seed;
+  int unsigned items;
+  bit pass_done[NUM_PASSES];
+
+  // Pressure on the memory side, changed in phases
+  int unsigned ready_percent;
+  int unsigned delay_max;
+  int unsigned stall_left;
+  int unsigned phase_left;
+
+  // Figures of the run
+  int unsigned live_samples;
+  int unsigned fill_samples;
+  int unsigned gap_items;
+  int unsigned resync_items;
+  int unsigned later_beats;
+  int unsigned held_beats;
+  int unsigned fill_beats;
+  int unsigned live_during_fill;
+  int unsigned stall_cycles;
+  int unsigned marks_peak;
+  int unsigned slots_reused;
+  int unsigned fill_skipped;
+  longint unsigned bytes_checked;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Ring writer under test
+  mfrb_ring_writer u_dut (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctrl_all_halt     (ctrl_all_halt),
+    .ctrl_all_clear    (ctrl_all_clear),
+    .ctrl_rw_hist_base (hist_base),
+    .ctrl_rw_p1_base   (p1_base),
+    .ctrl_rw_p2_base   (p2_base),
+    .dec_rw_valid      (dec_rw_valid),
+    .dec_rw_beat       (dec_rw_beat),
+    .rw_dec_ready      (rw_dec_ready),
+    .rw_mm_wr_valid    (rw_mm_wr_valid),
+    .rw_mm_wr_beat     (rw_mm_wr_beat),
+    .rw_mm_wr_fill     (rw_mm_wr_fill),
+    .mm_rw_wr_ready    (mm_rw_wr_ready),
+    .mm_rw_wr_done     (mm_rw_wr_done),
+    .mm_rw_wr_done_err (mm_rw_wr_done_err),
+    .rw_all_ring_state (rw_all_ring_state),
+    .rd_rw_oldest      (rd_rw_oldest),
+    .rd_rw_oldest_valid(rd_rw_oldest_valid),
+    .rw_trl_gap_valid  (rw_trl_gap_valid),
+    .rw_trl_gap_beam   (rw_trl_gap_beam),
+    .rw_trl_gap_seq    (rw_trl_gap_seq),
+    .rw_trl_gap_next   (rw_trl_gap_next),
+    .rw_ctrl_overrun   (rw_ctrl_overrun),
+    .rw_ctrl_idle      (rw_ctrl_idle)
+  );
+
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_drive
+    assign dec_rw_valid[pass] = drive_valid[pass];
+    assign dec_rw_beat[pass]  = drive_beat[pass];
+  end
+
+  // Note an error, the first few in full
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ringwr: cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Byte of channel c of a live sample, never zero so that a fill shows
+  function automatic logic [7:0] live_byte(int unsigned pass, int unsigned beam,
+                                           longint unsigned seq, int unsigned channel);
+    logic [63:0] mix;
+    mix = {seq[47:0], 16'(channel)} ^ (64'(pass) << 62) ^ (64'(beam) << 56);
+    mix = mix ^ (mix >> 33);
+    mix = mix * 64'hFF51AFD7ED558CCD;
+    mix = mix ^ (mix >> 33);
+    mix = mix * 64'hC4CEB9FE1A85EC53;
+    mix = mix ^ (mix >> 33);
+    return {mix[7:1], 1'b1};
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] live_beat(Ring ring, longint unsigned seq,
+                                                      int unsigned index);
+    logic [AXI_DATA_W-1:0] data;
+    for (int unsigned b = 0; b < MEM_BEAT_BYTES; b++) begin
+      data[8*b+:8] = live_byte(ring.pass, ring.beam, seq, index * MEM_BEAT_BYTES + b);
+    end
+    return data;
+  endfunction
+
+  function automatic int ring_index(int unsigned pass, int unsigned beam);
+    return int'(pass * NUM_BEAMS + beam);
+  endfunction
+
+  // Ring, slot and beat of a write address, or -1 outside every ring
+  function automatic int decode_addr(longint unsigned addr, output longint unsigned slot,
+                                     output int unsigned index);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      longint unsigned size;
+      size = rings[r].depth * SAMPLE_BEATS;
+      if (addr >= rings[r].base && addr < rings[r].base + size) begin
+        slot  = (addr - rings[r].base) / SAMPLE_BEATS;
+        index = int'((addr - rings[r].base) % SAMPLE_BEATS);
+        return r;
+      end
+    end
+    slot  = 0;
+    index = 0;
+    return -1;
+  endfunction
+
+  // Sample of the current epoch that a beat writes, or 0 with found clear. Zero
+  // beats of one slot are told apart by the samples offered since.
+  function automatic longint unsigned match_sample(Ring ring, longint unsigned slot,
+                                                   int unsigned index, bit fill,
+                                                   logic [AXI_DATA_W-1:0] data, output bit found);
+    longint unsigned first;
+    found = 1'b0;
+    if (!ring.started || ring.next == ring.epoch) return 0;
+    first = ring.epoch + ((slot + ring.depth - ring.slot_of(ring.epoch)) % ring.depth);
+    for (longint unsigned seq = first; seq < ring.next; seq += ring.depth) begin
+      if (!ring.kind.exists(seq)) continue;
+      // A fill never lands on a slot that a newer sample has taken
+      if (fill && ring.kind[seq] == KIND_FILL && data == '0 && !ring.sent[seq][index] &&
+          ring.newest_offered(
+              seq
+          ) == seq) begin
+        found = 1'b1;
+        return seq;
+      end
+      if (!fill && ring.kind[seq] == KIND_LIVE && data == live_beat(ring, seq, index)) begin
+        found = 1'b1;
+        return seq;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Memory manager port: data, ready and completions
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mm_rw_wr_ready <= 1'b0;
+      mm_rw_wr_done  <= 1'b0;
+    end else begin
+      cycle++;
+
+      // Note the first beat of a sample as it is offered
+      if (rw_mm_wr_valid) begin
+        longint unsigned slot;
+        int unsigned index;
+        int r;
+        bit found;
+        longint unsigned seq;
+
+        r = decode_addr(longint'(rw_mm_wr_beat.addr), slot, index);
+        if (r >= 0 && index == 0) begin
+          seq = match_sample(rings[r], slot, index, rw_mm_wr_fill, rw_mm_wr_beat.data, found);
+          if (found) rings[r].offered[seq] = 1'b1;
+        end
+      end
+
+      // Check and store an accepted beat
+      if (rw_mm_wr_valid && mm_rw_wr_ready) begin
+        longint unsigned slot;
+        int unsigned index;
+        int r;
+        bit found;
+        longint unsigned seq;
+
+        r = decode_addr(longint'(rw_mm_wr_beat.addr), slot, index);
+        if (r < 0) begin
+          fail($sformatf("write to beat address 0x%0h outside every ring", rw_mm_wr_beat.addr));
+        end else begin
+          seq = match_sample(rings[r], slot, index, rw_mm_wr_fill, rw_mm_wr_beat.data, found);
+          if (!found) begin
+            fail($sformatf(
+                 "%s beat %0d of pass %0d beam %0d slot %0d matches no sample offered",
+                 rw_mm_wr_fill ? "fill" : "live",
+                 index,
+                 rings[r].pass,
+                 rings[r].beam,
+                 slot
+                 ));
+          end else begin
+            if (rings[r].sent[seq][index]) begin
+              fail($sformatf("beat %0d of sample %0d written twice", index, seq));
+            end
+            rings[r].sent[seq][index] = 1'b1;
+            if (rw_mm_wr_beat.mark && rings[r].sent[seq] != '1) begin
+              fail($sformatf("sample %0d marked before all of its beats were written", seq));
+            end
+          end
+          if (rw_mm_wr_beat.strb != '1) fail("write without every byte strobe");
+          if (index != 0) later_beats++;
+          if (rw_mm_wr_fill) fill_beats++;
+          written.push_back('{ring: r, seq: seq, index: index, mark: rw_mm_wr_beat.mark});
+        end
+        memory[longint'(rw_mm_wr_beat.addr)] = rw_mm_wr_beat.data;
+        if (rw_mm_wr_beat.mark) begin
+          marks_due.push_back(cycle + $urandom_range(2, delay_max));
+          if (marks_due.size() > marks_peak) marks_peak = marks_due.size();
+        end
+      end else if (rw_mm_wr_valid) begin
+        held_beats++;
+      end
+
+      // Return one completion a cycle, in order, unless responses are stalled
+      mm_rw_wr_done <= 1'b0;
+      if (stall_left > 0) begin
+        stall_left--;
+        stall_cycles++;
+      end else if (marks_due.size() > 0 && marks_due[0] <= cycle && $urandom_range(0, 3) != 0) begin
+        void'(marks_due.pop_front());
+        mm_rw_wr_done <= 1'b1;
+        forever begin
+          written_t beat;
+          if (written.size() == 0) begin
+            fail("completion without a marked beat");
+            break;
+          end
+          beat = written.pop_front();
+          if (rings[beat.ring].acked.exists(beat.seq)) begin
+            rings[beat.ring].acked[beat.seq][beat.index] = 1'b1;
+          end
+          if (beat.mark) break;
+        end
+      end
+
+      // Change the pressure now and then
+      if (phase_left == 0) begin
+        case ($urandom_range(
+            0, 4
+        ))
+          0: begin
+            ready_percent = 100;
+            delay_max = 8;
+          end
+          1: begin
+            ready_percent = 90;
+            delay_max = 60;
+          end
+          2: begin
+            ready_percent = 50;
+            delay_max = 200;
+          end
+          3: begin
+            ready_percent = 15;
+            delay_max = 40;
+          end
+          default: begin
+            ready_percent = 80;
+            delay_max = 30;
+            stall_left = $urandom_range(1000, 9000);
+          end
+        endcase
+        phase_left = $urandom_range(2000, 20000);
+      end else begin
+        phase_left--;
+      end
+      mm_rw_wr_ready <= $urandom_range(1, 100) <= ready_percent;
+    end
+  end
+
+  // Durable never covers a sample that is not complete
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ring_state_t state;
+        longint unsigned durable;
+        state   = rw_all_ring_state[rings[r].beam][rings[r].pass];
+        durable = longint'(state.durable);
+
+        // Skip the cycles in which the positions still belong to the old epoch
+        if (!rings[r].started || !state.started || longint'(state.epoch) != rings[r].epoch)
+          continue;
+        if (durable > rings[r].next) begin
+          fail($sformatf(
+               "durable %0d of pass %0d beam %0d is beyond the newest sample %0d",
+               durable,
+               rings[r].pass,
+               rings[r].beam,
+               rings[r].next
+               ));
+        end
+        for (longint unsigned seq = rings[r].checked_to; seq < durable; seq++) begin
+          if (!rings[r].complete(seq)) begin
+            fail($sformatf(
+                 "durable %0d of pass %0d beam %0d covers sample %0d before its response",
+                 durable,
+                 rings[r].pass,
+                 rings[r].beam,
+                 seq
+                 ));
+          end
+        end
+        if (durable > rings[r].checked_to) rings[r].checked_to = durable;
+      end
+    end
+  end
+
+  // Full-rate gaps reach the trial unit in the order they were accepted
+  always @(posedge clk) begin
+    if (rst_n && rw_trl_gap_valid) begin
+      gap_t want;
+      if (gaps.size() == 0) begin
+        fail("gap report without a pass-0 gap");
+      end else begin
+        want = gaps.pop_front();
+        if (int'(rw_trl_gap_beam) != int'(want.beam) || longint'(rw_trl_gap_seq) != want.seq ||
+            longint'(rw_trl_gap_next) != want.next) begin
+          fail($sformatf(
+               "gap report beam %0d %0d to %0d, expected beam %0d %0d to %0d",
+               rw_trl_gap_beam,
+               rw_trl_gap_seq,
+               rw_trl_gap_next,
+               want.beam,
+               want.seq,
+               want.next
+               ));
+        end
+      end
+    end
+  end
+
+  // Offer one beat and wait until it is taken
+  task automatic offer(int unsigned pass, dec_beat_t beat);
+    drive_valid[pass] <= 1'b1;
+    drive_beat[pass]  <= beat;
+    @(posedge clk);
+    while (!rw_dec_ready[pass]) @(posedge clk);
+  endtask
+
+  task automatic idle(int unsigned pass, int unsigned cycles);
+    drive_valid[pass] <= 1'b0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  function automatic dec_beat_t descriptor(int unsigned pass, fe_kind_e kind, int unsigned beam,
+                                           longint unsigned seq, int unsigned count);
+    dec_beat_t beat;
+    beat = '0;
+    beat.is_desc = 1'b1;
+    beat.pass = PASS_W'(pass);
+    beat.desc.kind = kind;
+    beat.desc.beam = BEAM_W'(beam);
+    beat.desc.seq = SEQ_W'(seq);
+    beat.desc.count = GAP_W'(count);
+    return beat;
+  endfunction
+
+  // Gap lengths, the extremes included
+  function automatic int unsigned gap_count(int unsigned pass);
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 1;
+      1: return 2;
+      2: return GAP_MAX;
+      3: return $urandom_range(GAP_MAX / 2, GAP_MAX);
+      4, 5: return $urandom_range(1, 16);
+      default: return $urandom_range(1, (pass == 0) ? 300 : 120);
+    endcase
+  endfunction
+
+  // Stream of one pass: beams interleaved, spectra, gaps and resyncs
+  task automatic run_pass(int unsigned pass);
+    longint unsigned next[NUM_BEAMS];
+    bit started[NUM_BEAMS];
+    int unsigned gap_again;
+
+    for (int beam = 0; beam < NUM_BEAMS; beam++) started[beam] = 1'b0;
+    gap_again = 0;
+    for (int unsigned item = 0; item < items; item++) begin
+      int unsigned beam;
+      int unsigned pick;
+      Ring ring;
+
+      beam = (gap_again > 0) ? gap_again - 1 : $urandom_range(0, NUM_BEAMS - 1);
+      ring = rings[ring_index(pass, beam)];
+      pick = $urandom_range(0, 999);
+      if (gap_again > 0) pick = ($urandom_range(0, 4) == 0) ? 0 : 10;
+      gap_again = 0;
+
+      if (!started[beam] || pick < 4) begin
+        // Start or resynchronize, near the end of the ring on a first start
+        longint unsigned seq;
+        if (!started[beam]) begin
+          seq = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / ring.depth * ring.depth;
+          seq = seq + ring.depth - $urandom_range(1, 64);
+        end else begin
+          seq = next[beam] + $urandom_range(1, 3 * ring.depth);
+        end
+        offer(pass, descriptor(pass, FE_RESYNC, beam, seq, 0));
+        ring.accept_resync(seq, cycle);
+        resync_items++;
+        started[beam] = 1'b1;
+        next[beam] = seq;
+      end else if (pick < 40) begin
+        // Gap, sometimes followed at once by another gap or a resync of the same beam
+        int unsigned count;
+        count = gap_count(pass);
+        offer(pass, descriptor(pass, FE_GAP, beam, next[beam], count));
+        for (int unsigned k = 0; k < count; k++) begin
+          if (ring.slot_seq.exists(ring.slot_of(next[beam] + k))) slots_reused++;
+          ring.accept_sample(next[beam] + k, KIND_FILL);
+        end
+        if (pass == 0) gaps.push_back('{beam: beam, seq: next[beam], next: next[beam] + count});
+        next[beam] += count;
+        gap_items++;
+        fill_samples += count;
+        if ($urandom_range(0, 3) == 0) gap_again = beam + 1;
+      end else begin
+        // Spectrum, a descriptor and 256 beats of four channels
+        longint unsigned seq;
+        seq = next[beam];
+        offer(pass, descriptor(pass, FE_SPECTRUM, beam, seq, 0));
+        if (ring.slot_seq.exists(ring.slot_of(seq))) slots_reused++;
+        ring.accept_sample(seq, KIND_LIVE);
+        if (u_dut.trk_fill_active != '0) live_during_fill++;
+        for (int unsigned lane_beat = 0; lane_beat < LANE_BEATS; lane_beat++) begin
+          dec_beat_t beat;
+          beat = '0;
+          beat.pass = PASS_W'(pass);
+          beat.last = lane_beat == LANE_BEATS - 1;
+          for (int unsigned lane = 0; lane < FE_LANES; lane++) begin
+            beat.sample[lane] = live_byte(pass, beam, seq, lane_beat * FE_LANES + lane);
+          end
+          if ($urandom_range(0, 63) == 0) idle(pass, $urandom_range(1, 4));
+          offer(pass, beat);
+        end
+        next[beam] = seq + 1;
+        live_samples++;
+      end
+      if ($urandom_range(0, 15) == 0) idle(pass, $urandom_range(1, 300));
+      if (item % 500 == 499) $display("ringwr: pass %0d, %0d of %0d items", pass, item + 1, items);
+    end
+    idle(pass, 1);
+    pass_done[pass] = 1'b1;
+  endtask
+
+  // Compare every certain slot of every ring with the memory
+  task automatic check_memory();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      Ring ring;
+      ring = rings[r];
+      foreach (ring.slot_seq[slot]) begin
+        longint unsigned seq;
+        if (!ring.slot_certain[slot]) continue;
+        seq = ring.slot_seq[slot];
+        for (int unsigned index = 0; index < SAMPLE_BEATS; index++) begin
+          longint unsigned addr;
+          logic [AXI_DATA_W-1:0] want;
+          addr = ring.beat_addr(seq, index);
+          want = (ring.slot_kind[slot] == KIND_LIVE) ? live_beat(ring, seq, index) : '0;
+          if (!memory.exists(addr)) begin
+            fail($sformatf(
+                 "pass %0d beam %0d sample %0d beat %0d was never written",
+                 ring.pass,
+                 ring.beam,
+                 seq,
+                 index
+                 ));
+          end else if (memory[addr] != want) begin
+            fail($sformatf(
+                 "pass %0d beam %0d sample %0d beat %0d holds other bytes",
+                 ring.pass,
+                 ring.beam,
+                 seq,
+                 index
+                 ));
+          end
+          bytes_checked += MEM_BEAT_BYTES;
+        end
+      end
+    end
+  endtask
+
+  // Positions once everything has drained
+  task automatic check_positions();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_state_t state;
+      longint unsigned valid_from;
+      state = rw_all_ring_state[rings[r].beam][rings[r].pass];
+      valid_from = (rings[r].next > rings[r].epoch + rings[r].depth) ?
+          rings[r].next - rings[r].depth : rings[r].epoch;
+      if (!state.started || longint'(state.epoch) != rings[r].epoch ||
+          longint'(state.durable) != rings[r].next ||
+          longint'(state.valid_from) != valid_from) begin
+        fail($sformatf(
+             "pass %0d beam %0d ends at epoch %0d durable %0d valid_from %0d, expected %0d %0d %0d",
+             rings[r].pass,
+             rings[r].beam,
+             state.epoch,
+             state.durable,
+             state.valid_from,
+             rings[r].epoch,
+             rings[r].next,
+             valid_from
+             ));
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("items=%d", items)) items = 2000;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    ready_percent = 100;
+    delay_max = 8;
+    stall_left = 0;
+    phase_left = 0;
+
+    // Page bases of the three regions, apart and at random pages
+    hist_base = PAGE_W'($urandom_range(0, 200) * 16384);
+    p1_base = hist_base + PAGE_W'(NUM_BEAMS * HIST_DEPTH * SAMPLE_BYTES / 4096) +
+        PAGE_W'($urandom_range(0, 4095));
+    p2_base = p1_base + PAGE_W'(NUM_BEAMS * DEC_DEPTH * SAMPLE_BYTES / 4096) +
+        PAGE_W'($urandom_range(0, 4095));
+    for (int pass = 0; pass < NUM_PASSES; pass++) begin
+      longint unsigned region;
+      region = (pass == 0) ? longint'(hist_base) : (pass == 1) ? longint'(p1_base) :
+          longint'(p2_base);
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        rings[ring_index(pass, beam)] = new(pass, beam, region * PAGE_BEATS);
+      end
+      drive_valid[pass] = 1'b0;
+      drive_beat[pass]  = '0;
+      pass_done[pass]   = 1'b0;
+    end
+    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, %0d items a pass",
+             NUM_CHANNELS, SAMPLE_BEATS, NUM_BEAMS, seed, items);
+
+    // Give the asynchronous reset an edge before the first clock edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    ctrl_all_halt = 1'b0;
+    ctrl_all_clear = 1'b0;
+    mm_rw_wr_done_err = 1'b0;
+    rd_rw_oldest = '0;
+    rd_rw_oldest_valid = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    fork
+      run_pass(0);
+      run_pass(1);
+      run_pass(2);
+    join
+
+    // Drain with an open memory side
+    stall_left = 0;
+    phase_left = DRAIN_CYCLES;
+    ready_percent = 100;
+    delay_max = 8;
+    begin
+      int unsigned waited;
+      waited = 0;
+      while ((marks_due.size() > 0 || !rw_ctrl_idle || waited < 64) && waited < DRAIN_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= DRAIN_CYCLES) fail("the writer did not drain");
+    end
+    repeat (16) @(posedge clk);
+
+    check_positions();
+    check_memory();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      Ring ring;
+      ring = rings[r];
+      foreach (ring.kind[seq]) begin
+        if (ring.kind[seq] == KIND_FILL && ring.sent[seq] == '0) fill_skipped++;
+      end
+    end
+    if (gaps.size() != 0) fail($sformatf("%0d pass-0 gaps never reported", gaps.size()));
+    if (written.size() != 0) fail($sformatf("%0d beats never completed", written.size()));
+    if (rw_ctrl_overrun) fail("overrun without a reader");
+
+    $display("ringwr: %0d cycles, %0d live and %0d fill samples, %0d gaps, %0d resyncs", cycle,
+             live_samples, fill_samples, gap_items, resync_items);
+    $display("ringwr: %0d beats after the first of their sample, %0d fill beats, %0d held by ready",
+             later_beats, fill_beats, held_beats);
+    $display(
+        "ringwr: %0d spectra taken during a fill, %0d stalled response cycles, %0d marks at most",
+        live_during_fill, stall_cycles, marks_peak);
+    $display(
+        "ringwr: %0d ring slots reused, %0d fill samples skipped, %0d bytes compared at the end",
+        slots_reused, fill_skipped, bytes_checked);
+    if (later_beats == 0 || fill_beats == 0 || live_during_fill == 0 || marks_peak < 32 ||
+        held_beats == 0) begin
+      fail("the run missed a multi-beat write, a fill, a spectrum during a fill or backpressure");
+    end
+    if (errors == 0) begin
+      $display("ringwr: PASS");
+    end else begin
+      $display("ringwr: FAIL, %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
