@@ -8,7 +8,6 @@ module mfrb_ringwr_tb;
   localparam int unsigned LANE_BEATS = NUM_CHANNELS / FE_LANES;
   localparam int unsigned PAGE_BEATS = 4096 / MEM_BEAT_BYTES;
   localparam int unsigned NUM_RINGS = NUM_PASSES * NUM_BEAMS;
-  localparam longint unsigned SEQ_MASK = (64'd1 << SEQ_W) - 1;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned DRAIN_CYCLES = 400000;
 
@@ -27,7 +26,7 @@ module mfrb_ringwr_tb;
     longint unsigned epoch;
     longint unsigned next;
     longint unsigned checked_to;
-    int unsigned resync_cycle;
+    int unsigned skipped;
 
     // Samples of the current epoch and the progress of their writes
     kind_e kind[longint unsigned];
@@ -46,23 +45,24 @@ module mfrb_ringwr_tb;
       this.depth = (pass == 0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
       this.base = base + longint'(beam) * this.depth * SAMPLE_BEATS;
       this.started = 1'b0;
+      this.skipped = 0;
     endfunction
 
     function longint unsigned slot_of(longint unsigned seq);
       return seq % depth;
     endfunction
 
-    // Byte address of a sample, counted in 64-byte beats
+    // Address of one beat of a sample, in 64-byte beats
     function longint unsigned beat_addr(longint unsigned seq, int unsigned index);
       return base + slot_of(seq) * SAMPLE_BEATS + longint'(index);
     endfunction
 
-    function void accept_resync(longint unsigned seq, int unsigned cycle);
+    function void accept_resync(longint unsigned seq);
+      skipped += count_skipped();
       started = 1'b1;
       epoch = seq;
       next = seq;
       checked_to = seq;
-      resync_cycle = cycle;
       kind.delete();
       sent.delete();
       acked.delete();
@@ -82,6 +82,16 @@ module mfrb_ringwr_tb;
       slot_kind[slot_of(seq)] = sample_kind;
       slot_certain[slot_of(seq)] = 1'b1;
       next = seq + 1;
+    endfunction
+
+    // Fill samples of the epoch never written because a newer sample took the slot
+    function int unsigned count_skipped();
+      int unsigned count;
+      count = 0;
+      foreach (kind[seq]) begin
+        if (kind[seq] == KIND_FILL && sent[seq] == '0 && newest_offered(seq) != seq) count++;
+      end
+      return count;
     endfunction
 
     // Newest sample offered in the slot of a sample
@@ -279,12 +289,12 @@ module mfrb_ringwr_tb;
     if (!ring.started || ring.next == ring.epoch) return 0;
     first = ring.epoch + ((slot + ring.depth - ring.slot_of(ring.epoch)) % ring.depth);
     for (longint unsigned seq = first; seq < ring.next; seq += ring.depth) begin
+      bit taken;
       if (!ring.kind.exists(seq)) continue;
+
       // A fill never lands on a slot that a newer sample has taken
-      if (fill && ring.kind[seq] == KIND_FILL && data == '0 && !ring.sent[seq][index] &&
-          ring.newest_offered(
-              seq
-          ) == seq) begin
+      taken = ring.newest_offered(seq) != seq;
+      if (fill && ring.kind[seq] == KIND_FILL && data == '0 && !ring.sent[seq][index] && !taken) begin
         found = 1'b1;
         return seq;
       end
@@ -551,7 +561,7 @@ module mfrb_ringwr_tb;
           seq = next[beam] + $urandom_range(1, 3 * ring.depth);
         end
         offer(pass, descriptor(pass, FE_RESYNC, beam, seq, 0));
-        ring.accept_resync(seq, cycle);
+        ring.accept_resync(seq);
         resync_items++;
         started[beam] = 1'b1;
         next[beam] = seq;
@@ -728,13 +738,7 @@ module mfrb_ringwr_tb;
 
     check_positions();
     check_memory();
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      Ring ring;
-      ring = rings[r];
-      foreach (ring.kind[seq]) begin
-        if (ring.kind[seq] == KIND_FILL && ring.sent[seq] == '0) fill_skipped++;
-      end
-    end
+    for (int r = 0; r < NUM_RINGS; r++) fill_skipped += rings[r].skipped + rings[r].count_skipped();
     if (gaps.size() != 0) fail($sformatf("%0d pass-0 gaps never reported", gaps.size()));
     if (written.size() != 0) fail($sformatf("%0d beats never completed", written.size()));
     if (rw_ctrl_overrun) fail("overrun without a reader");
@@ -750,8 +754,8 @@ module mfrb_ringwr_tb;
         "ringwr: %0d ring slots reused, %0d fill samples skipped, %0d bytes compared at the end",
         slots_reused, fill_skipped, bytes_checked);
     if (later_beats == 0 || fill_beats == 0 || live_during_fill == 0 || marks_peak < 32 ||
-        held_beats == 0) begin
-      fail("the run missed a multi-beat write, a fill, a spectrum during a fill or backpressure");
+        held_beats == 0 || fill_skipped == 0) begin
+      fail("the run missed a multi-beat write, a fill, a skip or back-pressure");
     end
     if (errors == 0) begin
       $display("ringwr: PASS");
