@@ -283,6 +283,25 @@ def test_code_steps():
     assert ref.decode(0xFF, 2) == -1984 * 4
 
 
+def test_code_ties():
+    for g in range(8):
+        for e in range(1, 8):
+            k = g + e - 1
+            if k == 0:
+                continue
+            # Words exactly halfway between two levels of this exponent
+            first = 0 if e == 1 else 16
+            levels = np.arange(first, 31)
+            words = (2 * levels + 1) << (k - 1)
+            words = words[words < (2016 << g)]
+            for sign in (1, -1):
+                byte, _ = ref.encode(sign * words, g)
+                back = np.abs(ref.decode(byte, g)) >> k
+                assert (back % 2 == 0).all()
+                assert (np.abs(back - (words >> k)) <= 1).all()
+    print("ties of every code scale and exponent take the even level")
+
+
 def test_code_unbiased():
     for g in (1, 2, 3):
         for e in (1, 3):
