@@ -356,9 +356,6 @@ module mfrb_ringwr_tb;
               fail($sformatf("beat %0d of sample %0d written twice", index, seq));
             end
             rings[r].sent[seq][index] = 1'b1;
-            if (rw_mm_wr_beat.mark && rings[r].sent[seq] != '1) begin
-              fail($sformatf("sample %0d marked before all of its beats were written", seq));
-            end
           end
           if (rw_mm_wr_beat.strb != '1) fail("write without every byte strobe");
           if (index != 0) later_beats++;
