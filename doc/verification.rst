@@ -1169,6 +1169,11 @@ track stages, which leaves its records unchanged.
      - 1,969 (98.5 %)
      - 909 of 1,006 (0.941), 527 of 532 (0.965), 454 of 462 (0.970)
 
+Every survey above ran with the plane code rounding ties up in magnitude, as
+it did before it took the tie rule of the ring code. None has run since that
+change, which moves the decoded value of 96 of the 180 tie words of a 16-bit
+S/N, all above S/N 8, down by one step.
+
 The surveys of 2,000 pulses above the last row ran with the earlier tie rule of the ring code,
 which rounded a tie up in magnitude (*FDMT formulation*, section Companded
 ring code). The clear sky of 2,000 pulses misses the target, at 90.5 %. The 95.0 % of
@@ -2539,6 +2544,130 @@ The table RAM of ``mfrb_cluster`` is internal, so ``cluster_corner_table_swap``
 reads its ports by hierarchical name. The rule it checks is the swap rule of
 *Back-end units*, section Cluster table.
 
+Full-size unit testbenches
+--------------------------
+
+Two paths of the design need full-size spectra or words: a ring write of more
+than one beat, and the saturated and scale-0 codes of the ring encoder. The
+small configuration never runs them, so each has a small SystemVerilog
+testbench built with ``verilator --binary`` from the packages of the full
+configuration. Both run in CI with coverage and count towards the files they
+test.
+
+Ring writer testbench
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/ringwr/mfrb_ringwr_tb.sv`` runs ``mfrb_ring_writer`` and its
+sub-modules with the ``full4`` configuration package, four beams of 1,024
+channels, so every sample is written as 16 beats. The ring writer and tracker
+checkers and the primitive checkers are bound as in the top level. The
+testbench plays the decimators on the three input streams and the memory
+manager on the client write port.
+
+Each pass gets its own stream, with the four beams interleaved at random:
+
+- spectra of 256 beats of four channels, with short idle gaps;
+- gaps of 1, 2 or 1,024 samples or a random length, sometimes followed at
+  once by a second gap or a resync of the same beam;
+- resyncs that jump ahead by up to three ring depths.
+
+Every beam starts a few samples before the end of its ring, at a random 40-bit
+sequence number, so that slots wrap, and the three region bases are random
+pages. The memory side changes its behaviour in phases of 2,000 to 20,000
+cycles: ready in every cycle, or in 90 %, 50 % or 15 % of the cycles, and
+response stalls of 1,000 to 9,000 cycles that fill the writer's completion
+queue. Completions come one a cycle in write order, at least two cycles after
+their marked beat.
+
+The reference follows *Interface specification*, section Input rings, and
+*Front-end processing*, section Ring writing, and uses nothing of the design.
+It checks:
+
+- every beat address lies in a ring, at a beat of the slot of a sample of the
+  current epoch;
+- a live beat carries its sample's bytes, channel ``c`` at byte ``c``, and a
+  fill beat is zero with ``rw_mm_wr_fill`` set;
+- no beat is written twice, and every beat has all its byte strobes;
+- a fill beat never lands on a slot whose newer sample has been offered;
+- ``durable`` never covers a sample before every beat of it has its
+  completion or a newer sample has taken its slot;
+- every pass-0 gap is reported to the trial unit once, in order;
+- after the drain, the epoch, ``durable`` and ``valid_from`` of every ring,
+  and the bytes of every slot whose newest sample is known.
+
+The part of a fill that a resync cuts short is dropped, so the final
+comparison leaves out the fill samples of an epoch that ended. The count of
+spectra taken during a fill, one of the run figures, reads the trackers'
+fill flags by name. Nothing else is read from inside the design.
+
+The run fails unless it made multi-beat writes and fill writes, took spectra
+during a fill, skipped a fill sample whose slot a newer sample had taken, held
+beats under back-pressure and had 32 completions or more outstanding. With the bound checkers left out, four one-line faults applied
+by hand on a copy of the RTL (beat index, completion before response, gap
+end, pass-1 slot) were each caught by the reference, and a fifth (fill data
+taken from the live data register) was equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Seed
+     - Cycles
+     - Live and fill samples
+     - Fill samples skipped
+     - Bytes compared at the end
+   * - ``ringwr_full``
+     - 1
+     - 1,661,524
+     - 5,685 and 59,948
+     - 173
+     - 14,772,224
+   * - ``ringwr_full_seed_2``
+     - 2
+     - 1,381,545
+     - 5,692 and 45,391
+     - 87
+     - 11,565,056
+
+Each group runs 2,000 items a pass. You run one with
+``dv/unit/ringwr/run.sh SEED [ITEMS]``. The build goes to ``build/ringwr``
+unless ``RINGWR_VERIF_DIR`` names another folder. ``dv/unit/ringwr/coverage.vlt``
+turns the coverage counters of the primitives off in this build, because
+their counted lines are judged at the sizes of the small configuration.
+
+Code testbench
+~~~~~~~~~~~~~~
+
+``dv/unit/offcode/mfrb_offcode_tb.sv`` compares both companded codes with
+the NumPy reference (``encode`` and ``decode`` of ``dv/ref/fdmt_ref.py``).
+``dv/unit/offcode/expect.py`` writes the expected code of every 16-bit word
+into the build folder at each run, together with a flag for the words that lie
+exactly halfway between two levels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Words
+     - Pass condition
+   * - ``offcode_ring``
+     - every 16-bit word at each of the 8 code scales of the 3-bit field,
+       524,288 words, 1,694 of them ties and 206,651 at the largest code
+     - ``mfrb_fdmt_off_code`` with 64 words a beat, as the off-chip engine
+       has it, gives the reference code of every word; the beats go in random
+       order with the code scale changing from beat to beat, with random
+       bubbles and a clear about every 256 beats, after which the beats in
+       flight must not come out and are sent again
+   * - ``offcode_plane``
+     - every 16-bit S/N word ``Z``, 65,536 words, 180 of them ties
+     - the plane code functions of ``mfrb_trial_pkg`` give the reference code
+       at code scale 0 and its decoded value
+
+With ties rounded up, as the plane code did before, ``offcode_plane`` fails on
+96 words, all of them ties. You run a group with ``dv/unit/offcode/run.sh
+ring|plane SEED``. The build goes to ``build/offcode`` unless
+``OFFCODE_VERIF_DIR`` names another folder.
+
 Formal proofs
 -------------
 
@@ -3439,8 +3568,10 @@ it.
        at least once
 
 Packages, checkers and testbench files are not counted. Code that only the
-full configuration elaborates has no points in these builds, so it does not
-count either. A file whose code is only instances and continuous assignments
+full configuration elaborates has no points in the small builds, so it does not
+count either. The full-size unit groups build the ring writer and the ring
+encoder at full size, and their counts of those files are merged with the
+others, so the multi-beat writes and the saturated codes are judged. A file whose code is only instances and continuous assignments
 has no points and is listed as such.
 
 Exclusions
@@ -3464,11 +3595,6 @@ status 2. A line that the tests could reach is never excluded.
    * - ``mfrb_rst_sync``
      - the implicit ``else`` of the shift enable
      - the enable is the constant 1
-   * - ``mfrb_ring_issue``
-     - the continuation of a write past its first beat (four lines)
-     - a small-configuration spectrum of 64 channels is one 64-byte beat, so
-       every ring write is one beat long. The full configuration writes 16
-       beats a spectrum.
 
 Results
 ~~~~~~~
@@ -3547,10 +3673,21 @@ The nine cover points that the earlier subset missed are hit by these groups.
      - ``fe_search_reset_fill``, which writes ``SEARCH_RESET`` while a fill
        burst of a 1,000-sample gap in every beam is open
 
-One arm of ``mfrb_ring_issue`` is counted and was not taken: the update of
-its count of pending writes, which runs only when a write response and a
-completion pop fall in different cycles. Whether that can happen was not
-worked out from the specification, so the arm is not excluded.
+In that run one arm of ``mfrb_ring_issue`` was counted and not taken: the
+update of its count of pending writes, which runs when a completion arrives
+before its record has reached the head of the completion queue. The ring
+writer testbench takes it, because its completions can come two cycles after
+the marked beat.
+
+The exclusions of ``mfrb_ring_issue`` and ``mfrb_fdmt_off_code`` have been
+dropped since. Run alone with ``make test COVERAGE=1``, the groups
+``offcode_ring``, ``offcode_plane``, ``ringwr_full`` and
+``ringwr_full_seed_2`` take all 76 lines and 29 branches of
+``mfrb_fdmt_off_code``. In ``mfrb_ring_issue``, ``mfrb_ring_fill``,
+``mfrb_ring_pack`` and ``mfrb_ring_track`` they take every line and arm,
+the formerly excluded ones included, except the arms of ``ctrl_all_clear``
+and ``ctrl_all_halt``, which the top-level groups take. The whole set has
+not run with coverage since.
 
 The counters cost run time. With every source counted, the coverage harness
 ran ``fe_common_gap`` in 63.4 s of CPU time, against 35.6 s for the normal
