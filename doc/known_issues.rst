@@ -30,7 +30,8 @@ Failing tests
        verification document. The figure was 90.5 % before the ring code
        rounded ties to the even level, which took the code's loss from 4 to
        5 % to about 1 % in every pass. The dense sky (85.2 %) and the RTL
-       step have not run since that change. The clear sky ran in 12 parts
+       step have not run since that change, and no step has run since the
+       plane code took the same tie rule. The clear sky ran in 12 parts
        (``FIDELITY_PARTS``), each taking 55 to 70 minutes at 50 to 70
        periods a second on the loaded machine. The RTL step (``make fidelity-full
        FIDELITY_STEPS=rtl``, the first 3,600 periods of the dense sky) ran in
@@ -143,13 +144,12 @@ Features not built or not measured
      - ``make coverage`` runs in CI on the test builds. In the last run, over
        the 74 counted groups, it reached 98.9 % of lines and 98.4 % of
        branches, every file at 90 % or more, and all 40 test plan cover
-       points. Nineteen long or model-only groups are not counted. The
-       saturation arms and the code scale 0 arms of
-       ``mfrb_fdmt_off_code`` cannot be reached in the small configuration
-       (its largest high-half word is 10,496 against a saturation threshold
-       of 16,128, and no off-chip iteration has code scale 0), so they are
-       excluded with that reason, and no run that measures coverage
-       exercises them.
+       points. Nineteen long or model-only groups are not counted. That run
+       excluded the saturation and code scale 0 arms of
+       ``mfrb_fdmt_off_code`` and the multi-beat arms of ``mfrb_ring_issue``,
+       which the small configuration cannot reach. The exclusions are gone,
+       ``offcode_ring`` and the ``ringwr_full`` groups now run those arms
+       with coverage, and no full CI run has measured coverage since.
    * - proofs
      - Candidate order and the single use of each input spectrum are checked
        in simulation only. The read progress proof covers the read tracker
@@ -458,17 +458,6 @@ Weaknesses
        A source edited while ``make test`` runs can make a test start on a
        binary that is being linked, which fails it. Sources never change
        during a CI run.
-   * - ring writer pending count
-     - The arm of ``mfrb_ring_issue`` that moves its count of pending writes
-       (a write response and a completion pop in different cycles) was never
-       taken in the groups run with coverage. It is counted, not excluded,
-       because whether it can happen was not worked out from the
-       specification.
-   * - multi-beat ring writes
-     - The continuation of a ring write past its first beat is excluded from
-       coverage, because small-configuration spectra are one beat. Only the
-       full-size runs outside CI exercise it, and they do not measure
-       coverage.
    * - long groups without coverage
      - The 14 longest top-level groups run on the normal harness in CI to
        keep its time, so their coverage is not counted.
@@ -505,12 +494,6 @@ Weaknesses
        writers. In ``fdmt_top_normal`` the input FIFO peaks at 510 of its
        512 entries. The test passes, and the peak has not been compared
        with the tree before the buffers moved to the pipelined wrapper.
-   * - plane code tie rule
-     - The ring code rounds ties to the even level, but the code of the
-       DM-time plane still rounds ties up. Its ties only occur above S/N 8,
-       where the half-step bias is negligible, but the two codes follow two
-       rules. No committed test runs the ring encoder over every word; the
-       unit and top tests compare it with the model on their own data.
    * - absolute build folders
      - ``mfrb_mutants.py`` passes ``BUILD`` on to the mutant copies, so with
        an absolute ``BUILD`` the mutants' shared build lands in the normal

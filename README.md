@@ -32,7 +32,7 @@ its tests.
 |---|---|
 | ingest: header checks, sequence rules with held packets, gap fill, lag fill, packet FIFO | in the top level |
 | RFI excision: statistics, masks, clipping, zero-DM, four channels a cycle | in the top level |
-| normalization, decimators, ring writer with background gap fill | in the top level |
+| normalization, decimators, ring writer with background gap fill | in the top level, ring writer testbench at 1,024 channels |
 | memory manager: five clients, 64 outstanding reads, reorder buffer, write combining | in the top level, own testbench, read-tracker proof |
 | control: registers, four configuration banks, commits, counters, interrupt, search reset | in the top level |
 | FDMT: block scheduler, input reader, on-chip and off-chip engines | in the top level, own testbench, ring proof |
@@ -135,7 +135,7 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.1096 read, 0.1094 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the saturation arms of `mfrb_fdmt_off_code` then excluded (now run by `offcode_ring`) | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
