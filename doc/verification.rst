@@ -2602,10 +2602,11 @@ fill flags by name. Nothing else is read from inside the design.
 
 The run fails unless it made multi-beat writes and fill writes, took spectra
 during a fill, skipped a fill sample whose slot a newer sample had taken, held
-beats under back-pressure and had 32 completions or more outstanding. With the bound checkers left out, four one-line faults applied
+beats under back-pressure and had 32 completions or more outstanding. With the bound checkers left out, five one-line faults applied
 by hand on a copy of the RTL (beat index, completion before response, gap
-end, pass-1 slot) were each caught by the reference, and a fifth (fill data
-taken from the live data register) was equivalent.
+end, pass-1 slot, fill sample never skipped) were each caught by the
+reference. A sixth (fill data taken from the live data register) was
+equivalent, because that register holds zeros for a fill beat.
 
 .. list-table::
    :header-rows: 1
