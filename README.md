@@ -159,7 +159,7 @@ sub-module. The target is no negative slack.
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 37,971 | 4,548 | +377 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
 | `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
-| `mfrb_trial_snr` | sub-module, full | 28,991 | 3,538 | +31.2 ps | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
+| `mfrb_trial_snr` | sub-module, full | 28,975 | 3,538 | +28.4 ps (+31.2 ps before the plane code rounded ties to the even level) | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_decim` | whole, full, partials on the pipelined wrapper, 5 um macro halo, 25 % utilization | 38,127 (64 macros) | 23,150 | +106.2 ps | `make synth UNIT=mfrb_decim CONFIG=full` |
 | `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts | 103,674 (96 macros) | 40,999 | +61.4 ps | `make synth UNIT=mfrb_ingest CONFIG=full` |
 | `mfrb_cluster` | whole, full4 | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | `make synth UNIT=mfrb_cluster CONFIG=full4` |
