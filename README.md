@@ -32,7 +32,7 @@ its tests.
 |---|---|
 | ingest: header checks, sequence rules with held packets, gap fill, lag fill, packet FIFO | in the top level |
 | RFI excision: statistics, masks, clipping, zero-DM, four channels a cycle | in the top level |
-| normalization, decimators, ring writer with background gap fill | in the top level |
+| normalization, decimators, ring writer with background gap fill | in the top level, ring writer testbench at 1,024 channels |
 | memory manager: five clients, 64 outstanding reads, reorder buffer, write combining | in the top level, own testbench, read-tracker proof |
 | control: registers, four configuration banks, commits, counters, interrupt, search reset | in the top level |
 | FDMT: block scheduler, input reader, on-chip and off-chip engines | in the top level, own testbench, ring proof |
@@ -135,7 +135,7 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the unreachable saturation arms of `mfrb_fdmt_off_code` excluded | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the saturation arms of `mfrb_fdmt_off_code` then excluded (now run by `offcode_ring`) | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
@@ -159,7 +159,7 @@ sub-module. The target is no negative slack.
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 37,971 | 4,548 | +377 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
 | `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
-| `mfrb_trial_snr` | sub-module, full | 28,991 | 3,538 | +31.2 ps | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
+| `mfrb_trial_snr` | sub-module, full | 28,975 | 3,538 | +28.4 ps (+31.2 ps before the plane code rounded ties to the even level) | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_decim` | whole, full, partials on the pipelined wrapper, 5 um macro halo, 25 % utilization | 38,127 (64 macros) | 23,150 | +106.2 ps | `make synth UNIT=mfrb_decim CONFIG=full` |
 | `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts | 103,674 (96 macros) | 40,999 | +61.4 ps | `make synth UNIT=mfrb_ingest CONFIG=full` |
 | `mfrb_cluster` | whole, full4 | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | `make synth UNIT=mfrb_cluster CONFIG=full4` |
