@@ -122,8 +122,9 @@ module mfrb_trial
   trl_peak_t peak_out_best;
   logic stat_busy;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the bound checker reads the merge of a gap into a full queue.
-  logic ctx_chk_gap_merge;
+  // Only the bound checker reads the drops and restarts of the gap queues.
+  logic ctx_chk_gap_drop;
+  logic ctx_chk_gap_restart;
   // verilator lint_on UNUSEDSIGNAL
   logic snr_busy;
   logic box_busy;
@@ -174,24 +175,25 @@ module mfrb_trial
       };
 
   mfrb_trial_ctx u_ctx (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .ctrl_all_clear    (ctrl_all_clear),
-    .ctrl_all_commit   (ctrl_all_commit),
-    .ctrl_all_bank_info(ctrl_all_bank_info),
-    .in_ctx_alloc      (in_take && expect_first_q),
-    .in_ctx_blk        (fdmt_trl_row.blk),
-    .out_ctx_free      (mark_q),
-    .rw_trl_gap_valid  (rw_trl_gap_valid),
-    .rw_trl_gap_beam   (rw_trl_gap_beam),
-    .rw_trl_gap_seq    (rw_trl_gap_seq),
-    .rw_trl_gap_next   (rw_trl_gap_next),
-    .ctx_in_room       (ctx_in_room),
-    .ctx_in_tag        (ctx_in_tag),
-    .ctx_fetch_ptr     (ctx_fetch_ptr),
-    .ctx_all           (ctx_all),
-    .ctx_ctrl_busy     (ctx_busy),
-    .ctx_chk_gap_merge (ctx_chk_gap_merge)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_all_clear     (ctrl_all_clear),
+    .ctrl_all_commit    (ctrl_all_commit),
+    .ctrl_all_bank_info (ctrl_all_bank_info),
+    .in_ctx_alloc       (in_take && expect_first_q),
+    .in_ctx_blk         (fdmt_trl_row.blk),
+    .out_ctx_free       (mark_q),
+    .rw_trl_gap_valid   (rw_trl_gap_valid),
+    .rw_trl_gap_beam    (rw_trl_gap_beam),
+    .rw_trl_gap_seq     (rw_trl_gap_seq),
+    .rw_trl_gap_next    (rw_trl_gap_next),
+    .ctx_in_room        (ctx_in_room),
+    .ctx_in_tag         (ctx_in_tag),
+    .ctx_fetch_ptr      (ctx_fetch_ptr),
+    .ctx_all            (ctx_all),
+    .ctx_ctrl_busy      (ctx_busy),
+    .ctx_chk_gap_drop   (ctx_chk_gap_drop),
+    .ctx_chk_gap_restart(ctx_chk_gap_restart)
   );
 
   mfrb_fifo_ram #(

@@ -21,7 +21,8 @@ module mfrb_trial_ctx
   output logic        [      CTX_W:0] ctx_fetch_ptr,
   output trl_ctx_t    [  NUM_CTX-1:0] ctx_all,
   output logic                        ctx_ctrl_busy,
-  output logic                        ctx_chk_gap_merge
+  output logic                        ctx_chk_gap_drop,
+  output logic                        ctx_chk_gap_restart
 );
 
   logic [NUM_BANKS-1:0][SNR_W-1:0] trial_thresh_q;
@@ -171,11 +172,14 @@ module mfrb_trial_ctx
     .rw_trl_gap_next (rw_trl_gap_next),
     .ctx_gap_valid   (in_ctx_alloc),
     .ctx_gap_beam    (in_ctx_blk.beam),
+    .ctx_gap_pass    (in_ctx_blk.pass),
+    .ctx_gap_first   (in_ctx_blk.first),
     .ctx_gap_end     (block_last_seq(in_ctx_blk.start, in_ctx_blk.pass)),
     .gap_ctx_busy    (gap_busy),
     .gap_ctx_done    (gap_done),
     .gap_ctx_dist    (gap_dist),
-    .gap_chk_merge   (ctx_chk_gap_merge)
+    .gap_chk_drop    (ctx_chk_gap_drop),
+    .gap_chk_restart (ctx_chk_gap_restart)
   );
 
   // Count blocks since the epoch, saturating. Only the low bits are

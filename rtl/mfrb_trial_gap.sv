@@ -9,31 +9,28 @@ module mfrb_trial_gap
   input  logic                  ctrl_all_clear,
   input  logic                  rw_trl_gap_valid,
   input  logic [    BEAM_W-1:0] rw_trl_gap_beam,
-  // verilator lint_off UNUSEDSIGNAL
-  // A pending gap keeps only the low 16 bits of its first missing sample.
   input  logic [     SEQ_W-1:0] rw_trl_gap_seq,
-  // verilator lint_on UNUSEDSIGNAL
   input  logic [     SEQ_W-1:0] rw_trl_gap_next,
   input  logic                  ctx_gap_valid,
   input  logic [    BEAM_W-1:0] ctx_gap_beam,
+  input  logic [    PASS_W-1:0] ctx_gap_pass,
+  input  logic                  ctx_gap_first,
   input  logic [     SEQ_W-1:0] ctx_gap_end,
   output logic                  gap_ctx_busy,
   output logic                  gap_ctx_done,
   output logic [GAP_DIST_W-1:0] gap_ctx_dist,
-  output logic                  gap_chk_merge
+  output logic                  gap_chk_drop,
+  output logic                  gap_chk_restart
 );
 
-  localparam int unsigned SHORT_W = 16;
   localparam int unsigned COUNT_W = GAP_PTR_W + 1;
+  localparam int unsigned LENGTH_W = 16;
   localparam logic [SEQ_W-1:0] DIST_MAX = SEQ_W'((1 << GAP_DIST_W) - 1);
 
-  typedef logic signed [SHORT_W-1:0] short_t;
-
-  // Pending gap, kept as the low bits of its first missing sample and of the
-  // sample after it
+  // Pending gap, its first missing sample and its length
   typedef struct packed {
-    logic [SHORT_W-1:0] first;
-    logic [SHORT_W-1:0] next;
+    logic [SEQ_W-1:0]    first;
+    logic [LENGTH_W-1:0] length;
   } pending_t;
 
   typedef enum logic [2:0] {
@@ -46,31 +43,59 @@ module mfrb_trial_gap
     LOOK_DONE
   } look_e;
 
+  // Queue of each beam
   logic     [NUM_BEAMS-1:0][  COUNT_W-1:0] count_q;
   logic     [NUM_BEAMS-1:0][GAP_PTR_W-1:0] head_q;
-  logic     [NUM_BEAMS-1:0][  SHORT_W-1:0] newest_first_q;
+  logic     [NUM_BEAMS-1:0]                newest_known_q;
+  logic     [NUM_BEAMS-1:0][    SEQ_W-1:0] newest_first_q;
   logic     [NUM_BEAMS-1:0][    SEQ_W-1:0] newest_next_q;
   logic     [NUM_BEAMS-1:0]                known_q;
   logic     [NUM_BEAMS-1:0][    SEQ_W-1:0] last_q;
-  logic     [NUM_BEAMS-1:0]                merge;
+  logic     [NUM_BEAMS-1:0]                prev_known_q;
+  logic     [NUM_BEAMS-1:0][    SEQ_W-1:0] prev_end_q;
+  logic     [NUM_BEAMS-1:0][   PASS_W-1:0] prev_pass_q;
+  logic     [NUM_BEAMS-1:0]                restarted_q;
+  logic     [NUM_BEAMS-1:0]                first_seen_q;
+  logic     [  COUNT_W-1:0]                push_lookup_pop;
+  logic     [  COUNT_W-1:0]                push_left;
+  logic                                    push_looked;
+  logic     [    SEQ_W-1:0]                push_apart;
+  logic     [    SEQ_W-1:0]                push_span;
+  logic                                    push_restart;
+  logic                                    push_extend;
+  logic                                    push_drop;
+  logic     [NUM_BEAMS-1:0]                restart;
+  logic     [NUM_BEAMS-1:0]                drop;
   logic     [NUM_BEAMS-1:0]                added;
 
+  // Lookup
   look_e                                   state_q;
   logic     [   BEAM_W-1:0]                beam_q;
   logic     [    SEQ_W-1:0]                end_q;
+  logic     [   PASS_W-1:0]                pass_q;
+  logic                                    first_q;
   logic     [  COUNT_W-1:0]                count_snap_q;
   logic     [    SEQ_W-1:0]                newest_snap_q;
+  logic                                    discard_q;
+  logic                                    hold_q;
+  logic                                    cancel_q;
+  logic                                    stale_q;
   logic                                    taken_q;
   logic                                    flush_q;
-  logic     [  SHORT_W-1:0]                taken_next_q;
+  logic     [    SEQ_W-1:0]                taken_first_q;
+  logic     [ LENGTH_W-1:0]                taken_length_q;
   logic                                    known_sel_q;
   logic     [    SEQ_W-1:0]                last_sel_q;
+
+  logic     [    SEQ_W-1:0]                key_step;
+  logic                                    backward;
+  logic                                    cancel;
+  logic                                    quiet;
   logic     [    SEQ_W-1:0]                dist_full;
   logic     [    SEQ_W-1:0]                last_new;
-
   logic                                    flush;
-  short_t                                  ahead;
   logic                                    take;
+  logic     [  COUNT_W-1:0]                remaining;
   logic     [  COUNT_W-1:0]                pop_count;
   logic                                    ram_read;
   logic     [GAP_PTR_W-1:0]                read_ptr;
@@ -93,25 +118,36 @@ module mfrb_trial_gap
     .wdata(write_entry)
   );
 
+  // Find a restart behind the previous lookup of the beam. Its first block
+  // has a key that is not above the key of that lookup.
+  assign key_step = end_q - prev_end_q[beam_q];
+  assign backward = first_q && prev_known_q[beam_q] &&
+                    (key_step[SEQ_W-1] || ((key_step == '0) && (pass_q <= prev_pass_q[beam_q])));
+
+  // A gap report that restarts the looked-up beam cancels the rest of the
+  // lookup, because its copy of the beam's state is gone
+  assign cancel = cancel_q || ((state_q != LOOK_IDLE) && restart[beam_q]);
+  assign quiet = cancel || hold_q;
+
   // Step through a lookup. The beam's state is copied first, then the queue
   // is flushed when every pending gap starts at or before the block end, or
   // else read from its oldest entry while the entries start at or before the
   // block end. Gaps pushed during a lookup lie after the block end, because
   // the block is durable.
   assign flush = (count_snap_q != '0) && !dist_full[SEQ_W-1];
-  assign ahead = short_t'(end_q[SHORT_W-1:0] - read_entry.first);
-  assign take = (state_q == LOOK_COMPARE) && !ahead[SHORT_W-1];
+  assign take = (state_q == LOOK_COMPARE) && !quiet && !seq_before(end_q, read_entry.first);
+  assign remaining = count_q[beam_q] - COUNT_W'(!stale_q);
 
   always_comb begin
     pop_count = '0;
-    if ((state_q == LOOK_DECIDE) && flush) begin
+    if ((state_q == LOOK_DECIDE) && !quiet && (discard_q || flush)) begin
       pop_count = count_snap_q;
-    end else if (take) begin
+    end else if (take && !stale_q) begin
       pop_count = COUNT_W'(1);
     end
   end
 
-  assign ram_read = ((state_q == LOOK_DECIDE) && (count_snap_q != '0) && !flush) ||
+  assign ram_read = ((state_q == LOOK_DECIDE) && !quiet && !discard_q && (count_snap_q != '0) && !flush) ||
                     (state_q == LOOK_READ);
   assign read_ptr = head_q[beam_q];
 
@@ -130,9 +166,7 @@ module mfrb_trial_gap
         LOOK_SELECT: state_q <= LOOK_DECIDE;
         LOOK_DECIDE: state_q <= ram_read ? LOOK_COMPARE : LOOK_FINISH;
         LOOK_READ: state_q <= LOOK_COMPARE;
-        LOOK_COMPARE: begin
-          state_q <= (take && (count_q[beam_q] != COUNT_W'(1))) ? LOOK_READ : LOOK_FINISH;
-        end
+        LOOK_COMPARE: state_q <= (take && (remaining != '0)) ? LOOK_READ : LOOK_FINISH;
         LOOK_FINISH: state_q <= LOOK_DONE;
         default: state_q <= LOOK_IDLE;
       endcase
@@ -141,33 +175,49 @@ module mfrb_trial_gap
 
   always_ff @(posedge clk) begin
     if (ctx_gap_valid && (state_q == LOOK_IDLE)) begin
-      beam_q <= ctx_gap_beam;
-      end_q  <= ctx_gap_end;
+      beam_q   <= ctx_gap_beam;
+      end_q    <= ctx_gap_end;
+      pass_q   <= ctx_gap_pass;
+      first_q  <= ctx_gap_first;
+      cancel_q <= 1'b0;
+    end else if (cancel) begin
+      cancel_q <= 1'b1;
     end
     if (state_q == LOOK_SELECT) begin
-      count_snap_q  <= count_q[beam_q];
+      count_snap_q  <= count_q[beam_q] - COUNT_W'(drop[beam_q]);
       newest_snap_q <= newest_next_q[beam_q];
       known_sel_q   <= known_q[beam_q];
       last_sel_q    <= last_q[beam_q];
+      discard_q     <= backward && !restarted_q[beam_q];
+      hold_q        <= restarted_q[beam_q] && !first_q;
     end
     if (state_q == LOOK_DECIDE) begin
       taken_q <= 1'b0;
-      flush_q <= flush;
+      flush_q <= flush && !discard_q;
+      if (discard_q) begin
+        known_sel_q <= 1'b0;
+      end
+    end
+
+    // An entry that a full queue drops while it is read is taken without a
+    // pop, because the drop has already removed it
+    if (ram_read) begin
+      stale_q <= drop[beam_q];
     end
     if (take) begin
-      taken_q <= 1'b1;
-      taken_next_q <= read_entry.next;
+      taken_q        <= 1'b1;
+      taken_first_q  <= read_entry.first;
+      taken_length_q <= read_entry.length;
     end
-    if ((state_q == LOOK_FINISH) && (flush_q || taken_q)) begin
+    if ((state_q == LOOK_FINISH) && !quiet && (flush_q || taken_q)) begin
       known_sel_q <= 1'b1;
       last_sel_q  <= last_new;
     end
   end
 
-  // Rebuild the full last missing sample of the newest gap taken from the
-  // block end, which lies within 2^15 samples of it
+  // Form the last missing sample of the newest gap taken
   assign last_new = flush_q ? (newest_snap_q - 1'b1) :
-      (end_q - SEQ_W'(short_t'(end_q[SHORT_W-1:0] - taken_next_q + 1'b1)));
+      (taken_first_q + SEQ_W'(taken_length_q) - 1'b1);
 
   // Measure the distance from the block end back to the last missing sample.
   // In the decide step the same subtractor tells whether the newest gap ends
@@ -190,31 +240,54 @@ module mfrb_trial_gap
   assign gap_ctx_busy = state_q != LOOK_IDLE;
   assign gap_ctx_done = state_q == LOOK_DONE;
 
-  // Queue the gaps of each beam. A gap that starts less than the shortest
-  // span after the newest entry ends extends that entry, because every
-  // block end in between is gapped in every group either way. A lag fill of
-  // one sample a period thus takes one entry. The newest entry is not
-  // extended during a lookup of its beam, because the lookup may have read
-  // it already. A gap that finds the queue full extends the newest entry
-  // anyway, which can only widen what a block sees as gapped.
+  // Decide on a gap report from its beam's state. A gap that starts before
+  // the end of the newest gap of its beam shows that the beam has restarted
+  // at an earlier sample since that gap.
+  assign push_lookup_pop = (beam_q == rw_trl_gap_beam) ? pop_count : '0;
+  assign push_left = count_q[rw_trl_gap_beam] - push_lookup_pop;
+  assign push_looked = (ctx_gap_valid && (state_q == LOOK_IDLE) && (ctx_gap_beam == rw_trl_gap_beam)) ||
+                       ((state_q != LOOK_IDLE) && (beam_q == rw_trl_gap_beam));
+  assign push_apart = rw_trl_gap_seq - newest_next_q[rw_trl_gap_beam];
+  assign push_span = rw_trl_gap_next - newest_first_q[rw_trl_gap_beam];
+  assign push_restart = newest_known_q[rw_trl_gap_beam] && push_apart[SEQ_W-1];
+
+  // A gap that starts less than the shortest span after the newest entry ends
+  // extends that entry, because every block end in between is gapped in every
+  // group either way. A lag fill of one sample a period thus takes one entry.
+  // The newest entry is not extended during a lookup of its beam, because the
+  // lookup may have read it already, nor past the length field.
+  assign push_extend = !push_restart && (push_left != '0) && !push_looked &&
+                       (push_apart < SEQ_W'(GAP_SPAN_MIN)) && (push_span < SEQ_W'(1 << LENGTH_W));
+
+  // Drop the oldest entry of a full queue. Entries kept apart start at least
+  // GAP_SPAN_MIN + 1 samples apart, so the next entry lies more than the back
+  // end's lag behind the new gap and every later block of the beam takes it.
+  assign push_drop = !push_restart && !push_extend && (push_left == COUNT_W'(GAP_DEPTH));
+
+  // Queue the gaps of each beam
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
     logic push;
-    logic looked;
+    logic selected;
+    logic [COUNT_W-1:0] lookup_pop;
     logic [COUNT_W-1:0] pop;
-    logic [COUNT_W-1:0] left;
-    short_t apart;
-    logic extend;
 
     assign push = rw_trl_gap_valid && (rw_trl_gap_beam == BEAM_W'(beam));
-    assign looked = (ctx_gap_valid && (state_q == LOOK_IDLE) && (ctx_gap_beam == BEAM_W'(beam))) ||
-                    ((state_q != LOOK_IDLE) && (beam_q == BEAM_W'(beam)));
-    assign pop = (beam_q == BEAM_W'(beam)) ? pop_count : '0;
-    assign left = count_q[beam] - pop;
-    assign apart = short_t'(rw_trl_gap_seq[SHORT_W-1:0] - newest_next_q[beam][SHORT_W-1:0]);
-    assign extend = push && (left != '0) && !looked && !apart[SHORT_W-1] &&
-                    (apart < short_t'(GAP_SPAN_MIN));
-    assign merge[beam] = push && !extend && (left == COUNT_W'(GAP_DEPTH));
-    assign added[beam] = push && !extend && !merge[beam];
+    assign selected = (state_q == LOOK_SELECT) && (beam_q == BEAM_W'(beam));
+    assign lookup_pop = (beam_q == BEAM_W'(beam)) ? pop_count : '0;
+    assign restart[beam] = push && push_restart;
+    assign drop[beam] = push && push_drop;
+    assign added[beam] = push && !push_extend;
+
+    // A restart takes every entry off the queue and the new gap goes behind them
+    always_comb begin
+      if (restart[beam]) begin
+        pop = count_q[beam];
+      end else if (drop[beam] && (lookup_pop == '0)) begin
+        pop = COUNT_W'(1);
+      end else begin
+        pop = lookup_pop;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -225,7 +298,7 @@ module mfrb_trial_gap
         head_q[beam]  <= '0;
       end else begin
         if (push || (pop != '0)) begin
-          count_q[beam] <= left + COUNT_W'(added[beam]);
+          count_q[beam] <= count_q[beam] - pop + COUNT_W'(added[beam]);
         end
         if (pop != '0) begin
           head_q[beam] <= head_q[beam] + GAP_PTR_W'(pop);
@@ -237,42 +310,102 @@ module mfrb_trial_gap
       if (push) begin
         newest_next_q[beam] <= rw_trl_gap_next;
         if (added[beam]) begin
-          newest_first_q[beam] <= rw_trl_gap_seq[SHORT_W-1:0];
+          newest_first_q[beam] <= rw_trl_gap_seq;
         end
       end
     end
 
-    // Record the last missing sample of the newest gap taken
+    // Track the newest end, and forget it when a restart found at a lookup
+    // empties the queue, so that the next gap of the new run is not taken
+    // for another restart
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        newest_known_q[beam] <= 1'b0;
+      end else if (ctrl_all_clear) begin
+        newest_known_q[beam] <= 1'b0;
+      end else if (push) begin
+        newest_known_q[beam] <= 1'b1;
+      end else if ((state_q == LOOK_DECIDE) && (beam_q == BEAM_W'(beam)) && discard_q && !quiet) begin
+        newest_known_q[beam] <= 1'b0;
+      end
+    end
+
+    // Record the last missing sample of the newest gap taken, and forget it
+    // at a restart
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         known_q[beam] <= 1'b0;
       end else if (ctrl_all_clear) begin
         known_q[beam] <= 1'b0;
-      end else if ((state_q == LOOK_FINISH) && (beam_q == BEAM_W'(beam)) && (flush_q || taken_q)) begin
+      end else if (restart[beam]) begin
+        known_q[beam] <= 1'b0;
+      end else if ((state_q == LOOK_DECIDE) && (beam_q == BEAM_W'(beam)) && discard_q && !quiet) begin
+        known_q[beam] <= 1'b0;
+      end else if ((state_q == LOOK_FINISH) && (beam_q == BEAM_W'(beam)) && !quiet && (flush_q || taken_q)) begin
         known_q[beam] <= 1'b1;
       end
     end
 
     always_ff @(posedge clk) begin
-      if ((state_q == LOOK_FINISH) && (beam_q == BEAM_W'(beam)) && (flush_q || taken_q)) begin
+      if ((state_q == LOOK_FINISH) && (beam_q == BEAM_W'(beam)) && !quiet && (flush_q || taken_q)) begin
         last_q[beam] <= last_new;
+      end
+    end
+
+    // Keep the key of the previous lookup, and whether a first block was
+    // looked up since the newest gap. A restart found by a gap before the
+    // first block of the new run leaves blocks of the old run in flight,
+    // whose lookups must not take the new run's gaps.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prev_known_q[beam] <= 1'b0;
+        restarted_q[beam]  <= 1'b0;
+        first_seen_q[beam] <= 1'b0;
+      end else if (ctrl_all_clear) begin
+        prev_known_q[beam] <= 1'b0;
+        restarted_q[beam]  <= 1'b0;
+        first_seen_q[beam] <= 1'b0;
+      end else begin
+        if (selected) begin
+          prev_known_q[beam] <= 1'b1;
+        end
+        if (selected && first_q) begin
+          restarted_q[beam] <= 1'b0;
+        end else if (restart[beam] && !first_seen_q[beam]) begin
+          restarted_q[beam] <= 1'b1;
+        end
+        if (selected && first_q) begin
+          first_seen_q[beam] <= 1'b1;
+        end else if (push) begin
+          first_seen_q[beam] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (selected) begin
+        prev_end_q[beam]  <= end_q;
+        prev_pass_q[beam] <= pass_q;
       end
     end
   end
 
   // Write a new gap behind the newest entry, or rewrite the newest entry
   // when the gap extends it. New entries go to head plus count, which no
-  // pop in the same cycle moves.
+  // pop in the same cycle moves. A restart or a drop moves the head past
+  // the slot, so the new gap becomes the oldest entry or replaces it.
   always_comb begin
-    ram_write = rw_trl_gap_valid;
-    write_ptr = head_q[rw_trl_gap_beam] + GAP_PTR_W'(count_q[rw_trl_gap_beam]);
-    write_entry = '{first: rw_trl_gap_seq[SHORT_W-1:0], next: rw_trl_gap_next[SHORT_W-1:0]};
+    ram_write   = rw_trl_gap_valid;
+    write_ptr   = head_q[rw_trl_gap_beam] + GAP_PTR_W'(count_q[rw_trl_gap_beam]);
+    write_entry = '{first: rw_trl_gap_seq, length: LENGTH_W'(rw_trl_gap_next - rw_trl_gap_seq)};
     if (!added[rw_trl_gap_beam]) begin
       write_ptr = write_ptr - 1'b1;
       write_entry.first = newest_first_q[rw_trl_gap_beam];
+      write_entry.length = LENGTH_W'(rw_trl_gap_next - newest_first_q[rw_trl_gap_beam]);
     end
   end
 
-  assign gap_chk_merge = |merge;
+  assign gap_chk_drop = |drop;
+  assign gap_chk_restart = |restart;
 
 endmodule

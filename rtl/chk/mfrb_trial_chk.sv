@@ -5,31 +5,33 @@ module mfrb_trial_chk
   import mfrb_trial_pkg::*;
   import mfrb_box_tab_pkg::SEED_WAIT;
 (
-  input logic        clk,
-  input logic        rst_n,
-  input logic        ctrl_all_halt,
-  input logic        ctrl_all_clear,
-  input mem_cfg_t    ctrl_all_mem_cfg,
-  input logic        fdmt_trl_valid,
-  input fdmt_row_t   fdmt_trl_row,
-  input logic        trl_fdmt_ready,
-  input logic        trl_mm_rd_valid,
-  input mm_rd_req_t  trl_mm_rd_req,
-  input logic        mm_trl_rd_ready,
-  input logic        mm_trl_rd_valid,
-  input mm_rd_data_t mm_trl_rd_data,
-  input logic        trl_mm_wr_valid,
-  input mm_wr_beat_t trl_mm_wr_beat,
-  input logic        mm_trl_wr_ready,
-  input logic        mm_trl_wr_done,
-  input logic        trl_clu_valid,
-  input det_t        trl_clu_det,
-  input logic        clu_trl_ready,
-  input logic        trl_ctrl_idle,
-  input logic        rw_trl_gap_valid,
-  input logic [BEAM_W-1:0] rw_trl_gap_beam,
-  input logic [SEQ_W-1:0] rw_trl_gap_next,
-  input logic        ctx_chk_gap_merge
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     ctrl_all_halt,
+  input logic                     ctrl_all_clear,
+  input mem_cfg_t                 ctrl_all_mem_cfg,
+  input logic                     fdmt_trl_valid,
+  input fdmt_row_t                fdmt_trl_row,
+  input logic                     trl_fdmt_ready,
+  input logic                     trl_mm_rd_valid,
+  input mm_rd_req_t               trl_mm_rd_req,
+  input logic                     mm_trl_rd_ready,
+  input logic                     mm_trl_rd_valid,
+  input mm_rd_data_t              mm_trl_rd_data,
+  input logic                     trl_mm_wr_valid,
+  input mm_wr_beat_t              trl_mm_wr_beat,
+  input logic                     mm_trl_wr_ready,
+  input logic                     mm_trl_wr_done,
+  input logic                     trl_clu_valid,
+  input det_t                     trl_clu_det,
+  input logic                     clu_trl_ready,
+  input logic                     trl_ctrl_idle,
+  input logic                     rw_trl_gap_valid,
+  input logic        [BEAM_W-1:0] rw_trl_gap_beam,
+  input logic        [ SEQ_W-1:0] rw_trl_gap_seq,
+  input logic        [ SEQ_W-1:0] rw_trl_gap_next,
+  input logic                     ctx_chk_gap_drop,
+  input logic                     ctx_chk_gap_restart
 );
 
   localparam int unsigned BUF_BEATS = 4 * PREV_SLOTS * GROUP_BEATS;
@@ -341,46 +343,60 @@ module mfrb_trial_chk
     trl_ctrl_idle && ctrl_all_halt |-> !trl_mm_wr_valid && !marks_owed && (rd_outstanding_q == 0));
 
   // Track the newest gap and the last block looked up of every beam
+  localparam int unsigned DROP_SAMPLES = (GAP_DEPTH - 1) * (GAP_SPAN_MIN + 1);
+  localparam logic [SEQ_W-1:0] DROP_REACH = SEQ_W'(DROP_SAMPLES);
+
   logic [NUM_BEAMS-1:0] gap_seen_q;
   logic [NUM_BEAMS-1:0][SEQ_W-1:0] gap_next_q;
   logic [NUM_BEAMS-1:0] look_seen_q;
   logic [NUM_BEAMS-1:0][SEQ_W-1:0] look_end_q;
+  logic [NUM_BEAMS-1:0][PASS_W-1:0] look_pass_q;
+  logic [NUM_BEAMS-1:0] floor_valid_q;
+  logic [NUM_BEAMS-1:0][SEQ_W-1:0] floor_q;
   logic look_take;
   logic [BEAM_W-1:0] look_beam;
   logic [SEQ_W-1:0] look_end;
-  logic look_push;
-  logic [SEQ_W-1:0] look_newest;
-  logic signed [SEQ_W-1:0] look_ahead;
-  logic signed [SEQ_W-1:0] look_pending;
-  logic signed [SEQ_W-1:0] look_step;
-  logic look_near;
+  logic look_back;
+  logic gap_back;
+  logic [SEQ_W-1:0] gap_length;
 
   assign look_take = in_take && expect_first_q;
   assign look_beam = fdmt_trl_row.blk.beam;
   assign look_end = block_last_seq(fdmt_trl_row.blk.start, fdmt_trl_row.blk.pass);
-  // A gap pushed in the cycle of the lookup is seen by the lookup
-  assign look_push = rw_trl_gap_valid && (rw_trl_gap_beam == look_beam);
-  assign look_newest = look_push ? rw_trl_gap_next : gap_next_q[look_beam];
-  assign look_ahead = look_newest - look_end;
-  assign look_pending = look_newest - look_end_q[look_beam] - 1'b1;
-  assign look_step = look_end - look_end_q[look_beam];
-  assign look_near = !(gap_seen_q[look_beam] || look_push) || (look_ahead <= 1) ||
-                     (look_seen_q[look_beam] && (look_pending <= 0)) ||
-                     ((look_ahead < (1 << 15)) && (!look_seen_q[look_beam] || (look_step < (1 << 15))));
+
+  // A first block whose key is not above the beam's last block, or a gap
+  // before the beam's newest gap, marks a restart at an earlier sample
+  assign look_back = fdmt_trl_row.blk.first && look_seen_q[look_beam] && (seq_before(
+      look_end, look_end_q[look_beam]
+  ) || ((look_end == look_end_q[look_beam]) && (fdmt_trl_row.blk.pass <= look_pass_q[look_beam])));
+  assign gap_back = rw_trl_gap_valid && gap_seen_q[rw_trl_gap_beam] && seq_before(
+      rw_trl_gap_seq, gap_next_q[rw_trl_gap_beam]
+  );
+  assign gap_length = rw_trl_gap_next - rw_trl_gap_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_seen_q  <= '0;
-      look_seen_q <= '0;
+      gap_seen_q    <= '0;
+      look_seen_q   <= '0;
+      floor_valid_q <= '0;
     end else if (ctrl_all_clear) begin
-      gap_seen_q  <= '0;
-      look_seen_q <= '0;
+      gap_seen_q    <= '0;
+      look_seen_q   <= '0;
+      floor_valid_q <= '0;
     end else begin
       if (rw_trl_gap_valid) begin
         gap_seen_q[rw_trl_gap_beam] <= 1'b1;
       end
       if (look_take) begin
         look_seen_q[look_beam] <= 1'b1;
+      end
+      if (look_take && look_back) begin
+        floor_valid_q[look_beam] <= 1'b0;
+      end
+      if (gap_back) begin
+        floor_valid_q[rw_trl_gap_beam] <= 1'b0;
+      end else if (ctx_chk_gap_drop) begin
+        floor_valid_q[rw_trl_gap_beam] <= 1'b1;
       end
     end
   end
@@ -389,20 +405,32 @@ module mfrb_trial_chk
     if (rw_trl_gap_valid) begin
       gap_next_q[rw_trl_gap_beam] <= rw_trl_gap_next;
     end
+    if (ctx_chk_gap_drop) begin
+      floor_q[rw_trl_gap_beam] <= rw_trl_gap_seq - DROP_REACH;
+    end
     if (look_take) begin
-      look_end_q[look_beam] <= look_end;
+      look_end_q[look_beam]  <= look_end;
+      look_pass_q[look_beam] <= fdmt_trl_row.blk.pass;
     end
   end
 
-  // Pending gaps keep 16 bits of their samples. A block that ends before the
-  // newest gap of its beam, while a gap ends after the beam's previous block,
-  // compares them, so the ring writer must then stay less than 2^15 samples
-  // ahead of the block and of the previous block.
-  a_gap_near :
-  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) look_take |-> look_near);
+  // A gap report covers 1 to 2^16 - 1 samples
+  a_gap_length :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    rw_trl_gap_valid |-> (gap_length != '0) && (gap_length < SEQ_W'(1 << 16)));
 
-  // The gap queue never fills, so no gap is merged into another
-  a_gap_no_merge :
-  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) !ctx_chk_gap_merge);
+  // The gap unit restarts a queue only for a gap before the beam's newest gap
+  a_gap_restart :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) ctx_chk_gap_restart |-> gap_back);
+
+  // A full queue drops its oldest entry and keeps the next one, which starts
+  // at least (GAP_DEPTH - 1) * (GAP_SPAN_MIN + 1) samples before the new gap.
+  // Every later block of the beam, until a restart, must end at or after that
+  // point, so that it would have taken the dropped entry anyway.
+  a_gap_drop_safe :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    look_take && floor_valid_q[look_beam] && !look_back |-> !seq_before(
+      look_end, floor_q[look_beam]
+  ));
 
 endmodule
