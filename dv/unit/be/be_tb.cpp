@@ -34,6 +34,8 @@ constexpr uint32_t kIdleAll = 0x3F;
 constexpr uint32_t kQuietCycles = 64;
 constexpr uint32_t kQueuedBlocks = 2;
 constexpr uint32_t kRecordWords[5] = {0, 4, 3, 2, 3};
+constexpr int64_t kGapLead = 256;
+constexpr int64_t kGapLeadAll = INT64_MAX / 2;
 
 template <std::size_t N>
 void put_bits(VlWide<N>& wide, uint32_t lsb, uint32_t width, uint64_t value) {
@@ -97,6 +99,12 @@ struct ExpectedDet {
   CfgSet cfg{};
 };
 
+// Missing full-rate samples of a beam, end exclusive
+struct GapSpan {
+  uint64_t first = 0;
+  uint64_t end = 0;
+};
+
 struct BeamFeed {
   bool started = false;
   uint64_t epoch = 0;
@@ -109,6 +117,12 @@ struct BeamFeed {
   uint64_t written = 0;
   bool have_peak = false;
   uint64_t last_peak = 0;
+
+  // Gaps still to be reported, those reported since the beam last started,
+  // and how far ahead of the fed blocks the ring writer reports them
+  std::deque<GapSpan> gap_plan;
+  std::vector<GapSpan> gaps;
+  int64_t gap_lead = kGapLead;
 };
 
 struct Received {
@@ -146,6 +160,11 @@ class Bench {
   // Set-up
   void apply_reset();
   void start_beam(uint32_t beam, uint64_t epoch, uint64_t end);
+  void resume_beam(uint32_t beam, uint64_t at, uint64_t end);
+  void plan_gap(uint32_t beam, uint64_t first, uint64_t count);
+  void plan_random_gaps(uint32_t beam, uint64_t from, uint64_t to);
+  bool gaps_reported() const;
+  bool beam_queued() const;
   void set_release(uint32_t release);
 
   // Clocking
@@ -157,6 +176,8 @@ class Bench {
   void feed_step();
   bool queue_block();
   void ring_step();
+  void gap_step();
+  void flag_gapped(RowBlock& block) const;
   void write_ring(uint32_t beam, uint64_t upto);
   void on_word(uint64_t word, bool last);
   void on_record(const std::vector<uint64_t>& words);
@@ -188,6 +209,9 @@ class Bench {
   int test_flood();
   int test_cutout();
   int test_cutout_wait();
+  int test_gap_stats();
+  int test_gap_off();
+  int test_gap_restart();
 
   std::vector<Candidate> received_candidates(uint32_t beam) const;
   std::vector<Candidate> near(uint32_t beam, uint64_t time, int64_t reach) const;
@@ -223,6 +247,16 @@ class Bench {
   bool row_valid_ = false;
   uint32_t row_gap_percent_ = 10;
   uint64_t rows_sent_ = 0;
+
+  // Gap reports to the trial unit
+  bool gap_valid_ = false;
+  uint32_t gap_beam_ = 0;
+  GapSpan gap_{};
+  uint32_t gap_turn_ = 0;
+  uint64_t gaps_sent_ = 0;
+  uint64_t gapped_blocks_ = 0;
+  uint64_t gap_sensitive_blocks_ = 0;
+  std::unique_ptr<Model> shadow_;
 
   // Output stream
   bool hold_output_ = false;
@@ -360,6 +394,10 @@ void Bench::start_beam(uint32_t beam, uint64_t epoch, uint64_t end) {
   feed.epoch = epoch;
   feed.end = end;
   feed.have_peak = false;
+
+  // A restart forgets the gaps of the old run
+  feed.gap_plan.clear();
+  feed.gaps.clear();
   for (uint32_t p = 0; p < kPasses; ++p) {
     feed.next[p] = (epoch >> p) / kBlock * kBlock;
     feed.first[p] = true;
@@ -369,6 +407,57 @@ void Bench::start_beam(uint32_t beam, uint64_t epoch, uint64_t end) {
   feed.written = epoch;
   sky_.set_epoch(beam, epoch);
   model_.set_epoch(beam, epoch);
+  if (shadow_) shadow_->set_epoch(beam, epoch);
+}
+
+// Start every pass of a beam again at a later block, as after its passes were
+// off, keeping the epoch and the gaps
+void Bench::resume_beam(uint32_t beam, uint64_t at, uint64_t end) {
+  BeamFeed& feed = beams_[beam];
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    feed.next[p] = (at >> p) / kBlock * kBlock;
+    feed.first[p] = true;
+  }
+  feed.end = end;
+}
+
+void Bench::plan_gap(uint32_t beam, uint64_t first, uint64_t count) {
+  BeamFeed& feed = beams_[beam];
+  if (!feed.gap_plan.empty() && first < feed.gap_plan.back().end) throw std::runtime_error("gap plan out of order");
+  feed.gap_plan.push_back({first, first + count});
+}
+
+// Gaps of 1 to 1,024 samples, 100 to 700 samples apart
+void Bench::plan_random_gaps(uint32_t beam, uint64_t from, uint64_t to) {
+  static const uint64_t lengths[] = {1, 1, 2, 3, 7, 20, 33, 64, 150, 400, 1024};
+  uint64_t at = from;
+  for (;;) {
+    const uint64_t count = lengths[rng_() % (sizeof lengths / sizeof lengths[0])];
+    if (at + count > to) break;
+    plan_gap(beam, at, count);
+    at += count + 100 + rng_() % 600;
+  }
+}
+
+// Every block of beam 0 is queued and one is still waiting, or nothing is left
+bool Bench::beam_queued() const {
+  const BeamFeed& feed = beams_[0];
+  for (uint32_t p = 0; p < kPasses; ++p) {
+    if (((feed.next[p] + kBlock) << p) - 1 <= feed.end) return false;
+  }
+  for (const auto& entry : row_queue_) {
+    if (fed_[entry.first].beam == 0) return true;
+  }
+  return fed_and_quiet();
+}
+
+bool Bench::gaps_reported() const {
+  for (const BeamFeed& feed : beams_) {
+    if (!feed.gap_plan.empty() && int64_t(feed.gap_plan.front().first) <= int64_t(feed.fed_end) + feed.gap_lead) {
+      return false;
+    }
+  }
+  return !gap_valid_;
 }
 
 void Bench::drive() {
@@ -408,6 +497,12 @@ void Bench::drive() {
     t.tb_row_last = row_index_ + 1 == row_count(dims_, block.pass);
     for (uint32_t j = 0; j < kBlock; ++j) put_bits(t.tb_row_data, 16 * j, 16, uint16_t(words[j]));
   }
+
+  // Gap report
+  t.tb_gap_valid = gap_valid_;
+  t.tb_gap_beam = gap_beam_;
+  t.tb_gap_seq = gap_.first;
+  t.tb_gap_next = gap_.end;
 
   t.m_axis_tready = tready_;
 
@@ -529,6 +624,7 @@ void Bench::clock() {
 
     feed_step();
     ring_step();
+    gap_step();
     cut_wait_step();
 
     // Next row valid and output ready
@@ -572,12 +668,12 @@ bool Bench::queue_block() {
   for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
     const BeamFeed& feed = beams_[beam];
     if (!feed.started) continue;
-    for (uint32_t p = 0; p < kPasses; ++p) {
-      if (((feed.next[p] + kBlock) << p) - 1 <= feed.end) {
-        ready.push_back(beam);
-        break;
-      }
-    }
+    // The head block waits until every gap that starts inside it is reported
+    uint64_t head_end = UINT64_MAX;
+    for (uint32_t p = 0; p < kPasses; ++p) head_end = std::min(head_end, ((feed.next[p] + kBlock) << p) - 1);
+    if (head_end > feed.end) continue;
+    if (!feed.gap_plan.empty() && feed.gap_plan.front().first <= head_end) continue;
+    ready.push_back(beam);
   }
   if (ready.empty()) return false;
   const uint32_t beam = ready[rng_() % ready.size()];
@@ -607,6 +703,7 @@ bool Bench::queue_block() {
   feed.fed_end = std::max(feed.fed_end, end);
 
   // Run the model and note what the design must produce
+  flag_gapped(block);
   const size_t before = model_.detections().size();
   model_.process(block);
   const CfgSet& cfg = model_.banks().set[block.bank];
@@ -645,9 +742,67 @@ bool Bench::queue_block() {
       }
     }
   }
+
+  // Count the blocks whose plane a design that ignored gaps would get wrong
+  if (shadow_) {
+    RowBlock plain = block;
+    plain.gapped.clear();
+    shadow_->process(plain);
+    for (uint32_t r = 0; r < row_count(dims_, block.pass); ++r) {
+      if (shadow_->plane_slot(beam, uint32_t(n % kPlaneSlots), base + r) != fed.plane[r]) {
+        ++gap_sensitive_blocks_;
+        break;
+      }
+    }
+  }
   fed_.push_back(std::move(fed));
   row_queue_.emplace_back(fed_.size() - 1, std::move(block.rows));
   return true;
+}
+
+// Flag the row groups whose span of full-rate samples holds a reported gap
+void Bench::flag_gapped(RowBlock& block) const {
+  const std::vector<GapSpan>& gaps = beams_[block.beam].gaps;
+  if (gaps.empty()) return;
+  const uint64_t end = block.end();
+  const uint32_t groups = row_count(dims_, block.pass) / kGroupRows;
+  const uint32_t first_group = first_row(dims_, block.pass) / kGroupRows;
+  block.gapped.assign(groups, 0);
+  bool any = false;
+  for (uint32_t k = 0; k < groups; ++k) {
+    const int64_t reach = int64_t(kBlock + model_.tables().group_delay(first_group + k)) << block.pass;
+    const int64_t span_first = int64_t(end) + 1 - reach;
+    for (const GapSpan& gap : gaps) {
+      if (int64_t(gap.end) > span_first && gap.first <= end) {
+        block.gapped[k] = 1;
+        any = true;
+        break;
+      }
+    }
+  }
+  if (any) ++const_cast<Bench*>(this)->gapped_blocks_;
+}
+
+// Report one gap a cycle, in order within a beam, once the fed blocks come
+// within the lead of its first sample
+void Bench::gap_step() {
+  gap_valid_ = false;
+  for (uint32_t k = 0; k < dims_.beams; ++k) {
+    const uint32_t beam = (gap_turn_ + k) % dims_.beams;
+    BeamFeed& feed = beams_[beam];
+    if (!feed.started || feed.gap_plan.empty()) continue;
+    const GapSpan gap = feed.gap_plan.front();
+    if (int64_t(gap.first) > int64_t(feed.fed_end) + feed.gap_lead) continue;
+    feed.gap_plan.pop_front();
+    feed.gaps.push_back(gap);
+    gap_valid_ = true;
+    gap_beam_ = beam;
+    gap_ = gap;
+    ++gaps_sent_;
+    gap_turn_ = beam + 1;
+    if (trace_) std::printf("    %" PRIu64 " gap beam %u %" PRIu64 " to %" PRIu64 "\n", cycle_, beam, gap.first, gap.end);
+    return;
+  }
 }
 
 void Bench::feed_step() {
@@ -1544,6 +1699,111 @@ int Bench::test_cutout_wait() {
   return finish(text);
 }
 
+// Gaps of 1 to 1,024 samples in every beam, reported ahead of the blocks. A
+// gapped row block must leave its statistics as they were.
+int Bench::test_gap_stats() {
+  apply_reset();
+  shadow_ = std::make_unique<Model>(dims_);
+  shadow_->banks() = model_.banks();
+  shadow_->set_mem(mem_cfg_);
+  shadow_->set_release(release_);
+  const uint64_t end = kWarmUp + 4095;
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    start_beam(beam, 29 * beam, end);
+    plan_random_gaps(beam, 300 + 97 * beam, end + 200);
+  }
+  std::printf("  4 beams of noise with gaps, 6,144 samples each\n");
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "gaps reported %" PRIu64 ", blocks with a gapped row group %" PRIu64
+                ", blocks whose plane changes if gaps are ignored %" PRIu64,
+                gaps_sent_, gapped_blocks_, gap_sensitive_blocks_);
+  if (gap_sensitive_blocks_ == 0) fail("no block depends on the gap handling, the test checks nothing");
+  return finish(text);
+}
+
+// Every pass of beam 0 off for 40,000 samples while gaps arrive 64 to 90
+// samples apart, more than the trial unit's queue holds, then on again inside
+// the gapped stretch
+int Bench::test_gap_off() {
+  apply_reset();
+  const uint64_t stop = 3071;
+  for (uint32_t beam = 0; beam < 2; ++beam) {
+    start_beam(beam, 0, stop);
+    plan_random_gaps(beam, 300, stop);
+  }
+  std::printf("  beams 0 and 1 to sample %" PRIu64 "\n", stop);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+
+  // Report the gaps of the stretch with the passes off
+  BeamFeed& feed = beams_[0];
+  uint64_t at = stop + 200;
+  uint32_t count = 0;
+  while (at < stop + 40000) {
+    const uint64_t length = 1 + rng_() % 8;
+    plan_gap(0, at, length);
+    at += length + 63 + rng_() % 20;
+    ++count;
+  }
+  const uint64_t last = at;
+  feed.gap_lead = kGapLeadAll;
+  std::printf("  %u gaps while the passes of beam 0 are off, samples %" PRIu64 " to %" PRIu64 "\n", count, stop + 200,
+              last);
+  run_until(cycle_limit_, &Bench::gaps_reported);
+
+  // Turn the passes on 1,500 samples before the newest gap and go on with gaps
+  const uint64_t resume = (last - 1500) / 128 * 128;
+  feed.gap_lead = kGapLead;
+  plan_random_gaps(0, last + 150, resume + 3000);
+  resume_beam(0, resume, resume + 3071);
+  std::printf("  passes of beam 0 on at sample %" PRIu64 "\n", resume);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+  char text[160];
+  std::snprintf(text, sizeof text, "gaps reported %" PRIu64 ", blocks with a gapped row group %" PRIu64, gaps_sent_,
+                gapped_blocks_);
+  if (gapped_blocks_ == 0) fail("no gapped block after the passes came back");
+  return finish(text);
+}
+
+// Beam 0 restarts twice at an earlier sample. The first restart comes while
+// blocks of the old run are still queued, and gaps of the new run are reported
+// before its first block. The second comes after the old run has drained,
+// with no gap of the new run before its first blocks. Gaps of the old run,
+// reported and not yet reached, lie ahead of the new blocks.
+int Bench::test_gap_restart() {
+  apply_reset();
+  start_beam(1, 0, 3071);
+  plan_random_gaps(1, 250, 3071);
+  start_beam(0, 0, 4095);
+  plan_random_gaps(0, 300, 3300);
+  plan_gap(0, 4200, 10);
+  std::printf("  beam 0 to sample 4095 with gaps, the last at 4200 reported ahead\n");
+  run_until(cycle_limit_, &Bench::beam_queued);
+
+  start_beam(0, 1000, 3999);
+  plan_gap(0, 1040, 5);
+  plan_gap(0, 1200, 3);
+  plan_random_gaps(0, 1500, 3900);
+  plan_gap(0, 4100, 10);
+  std::printf("  restart at 1000 with old blocks queued, gaps at 1040 and 1200\n");
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  run_until(cycle_limit_, &Bench::gaps_reported);
+
+  start_beam(0, 2000, 4991);
+  plan_gap(0, 2600, 30);
+  plan_random_gaps(0, 3000, 4900);
+  std::printf("  restart at 2000 after the old run drained, first gap at 2600\n");
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+  char text[160];
+  std::snprintf(text, sizeof text, "gaps reported %" PRIu64 ", blocks with a gapped row group %" PRIu64, gaps_sent_,
+                gapped_blocks_);
+  return finish(text);
+}
+
 int Bench::run() {
   std::printf("be_%s seed=%" PRIu64 "\n", test_.c_str(), seed_);
   top_->clk = 0;
@@ -1559,11 +1819,14 @@ int Bench::run() {
     if (test_ == "flood") return test_flood();
     if (test_ == "cutout") return test_cutout();
     if (test_ == "cutout_wait") return test_cutout_wait();
+    if (test_ == "gap_stats") return test_gap_stats();
+    if (test_ == "gap_off") return test_gap_off();
+    if (test_ == "gap_restart") return test_gap_restart();
   } catch (const std::exception& error) {
     std::printf("FAIL be_%s: harness stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait)\n", test_.c_str());
+  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait gap_stats gap_off gap_restart)\n", test_.c_str());
   return 2;
 }
 
