@@ -671,17 +671,19 @@ The ring writer reports every full-rate gap as it is accepted, with its beam,
 its first missing sample and the sample after it (``rw_trl_gap_valid``,
 ``rw_trl_gap_beam``, ``rw_trl_gap_seq``, ``rw_trl_gap_next``). A missing sample
 from a lag fill or an upstream flag reaches the ring writer as a gap as well.
-``mfrb_trial_gap`` keeps the pending gaps of each beam in order, as the low 16
-bits of both samples, and records the full last missing sample of the newest
-gap that a block has taken. A block takes every pending gap of its beam that
-starts at or before its end ``E``. Its distance is ``E`` minus the last missing
-sample of the newest gap taken, or ``E`` minus the recorded sample when it takes
-none. The distance is 0 when that gap reaches past ``E`` and saturates at
-``2^GAP_DIST_W - 1``, and it reads as saturated before the first gap of the
-beam. The blocks of a beam arrive in key order, so a gap taken is never needed
-again. At issue the distance is compared with ``GAP_SPAN[g]``, the span ``(32 +
-Dg) << p`` of the row's group in full-rate samples, and a smaller distance makes
-the row block gapped. ``GAP_SPAN`` is a table of ``mfrb_box_tab_pkg``.
+``mfrb_trial_gap`` keeps the pending gaps of each beam in order, each as its
+full 48-bit first missing sample and a 16-bit length, and records the full
+last missing sample of the newest gap that a block has taken. A block takes
+every pending gap of its beam that starts at or before its end ``E``. Its
+distance is ``E`` minus the last missing sample of the newest gap taken, or
+``E`` minus the recorded sample when it takes none. The distance is 0 when that
+gap reaches past ``E`` and saturates at ``2^GAP_DIST_W - 1``, and it reads as
+saturated before the first gap of the beam. The blocks of a beam arrive in key
+order, so a gap taken is never needed again. At issue the distance is compared
+with ``GAP_SPAN[g]``, the span ``(32 + Dg) << p`` of the row's group in
+full-rate samples, and a smaller distance makes the row block gapped.
+``GAP_SPAN`` is a table of ``mfrb_box_tab_pkg``. Every comparison uses the
+full sample numbers, so it holds however long a beam goes without a block.
 
 A new gap that starts less than ``GAP_SPAN_MIN`` samples after the end of the
 newest pending gap of its beam extends that gap instead of taking an entry.
@@ -690,29 +692,63 @@ Every block end between the two gaps then lies less than ``GAP_SPAN_MIN``
 samples after a missing sample, so its row blocks are gapped in every group
 either way, and the join changes no result. A lag fill, one missing sample a
 period, thus takes a single entry. The newest gap is not extended while a block
-of its beam is being looked up, because the lookup may already have read it.
+of its beam is being looked up, because the lookup may already have read it,
+nor beyond the 65,535 samples that its length field holds.
 
 The ring writer never waits for a reader (*Interface specification*, section
 Concurrent requests), so nothing bounds the pending gaps except the lag of the
 back end. Without an overrun, the pass-0 reader stays within ``HIST_DEPTH``
 (16,384) samples of the ring writer, and at most one block of each pass lies
-between the reader and the trial unit, so the ring writer is less than 2^15
-samples ahead of the last block that the trial unit has looked up. Gaps kept
-apart start at least ``GAP_SPAN_MIN + 1`` (64) samples apart, so a beam can have
-up to 2^15 / 64 = 512 pending gaps. Without the join, upstream flags on every
-other spectrum would leave 8,192 of them.
+between the reader and the trial unit, so while a pass of the beam runs the
+ring writer is less than 2^15 samples ahead of the last block that the trial
+unit has looked up. Gaps kept apart start at least ``GAP_SPAN_MIN + 1`` (64)
+samples apart, so up to 2^15 / 64 = 512 pending gaps a beam can still be
+needed. Without the join, upstream flags on every other spectrum would leave
+8,192 of them.
 
-The queues sit in one RAM (``mfrb_ram_1r1w``) of ``GAP_DEPTH`` (512) entries of
-32 bits for every beam, 16,384 words in the full configuration and 2,048 in the
-small one. Each beam keeps a head pointer, a count, and the newest gap in flops
-(its 16-bit first sample and its full end), so a gap is written to the RAM in
-the cycle that it arrives, or rewrites the newest entry when it extends it.
-Flops for all 512 entries of 32 beams would take 524,288 bits with a comparator
-on each. A bit map of missing samples over the lag window would need a search
-back over up to ``GAP_SPAN_MAX`` samples for every block. Back-pressure on the
-gap reports is not allowed, and stalling the trial unit's own row input does not
-shorten the lag. The RAM keeps exactly the state that the rule needs and is
-read only at the head.
+While every pass of a beam is off, gaps still arrive and no block takes them.
+A gap that finds its beam's queue full (``GAP_DEPTH``, 512 entries) drops the
+oldest entry. The entry after it starts at least 511 x 64 = 32,704 samples
+before the new gap, about twice the lag that the back end can have while a
+pass runs, so every later block of the beam ends after it and takes it, and
+the dropped entry can no longer decide a distance. The rule needs no
+knowledge of the pass enables. Dropping a beam's gaps while none of its passes
+is enabled would need the bank of every block that a gap touches, because a
+block that starts before a commit that turns its pass off still covers samples
+after it, and a committed bank can turn a pass on again at a later sample.
+
+A restart clears the gap tracking of its beam, because the missing samples of
+the old run say nothing about the samples of the new one. The unit sees a
+restart in two ways:
+
+* A gap that starts before the end of the newest gap of its beam can only come
+  from a new run at an earlier sample. Every pending entry is dropped, the
+  recorded sample is forgotten and the new gap becomes the only entry. Blocks of
+  the old epoch that are still in flight are then looked up without taking an
+  entry or recording a sample, until the first block of the new run arrives,
+  so the new run's gaps stay queued for it.
+* A first block (``first = 1``) whose key is not above the key of the beam's
+  previous lookup starts a run behind the old one, as in the cluster unit
+  (*Back-end rules*, section Epochs and re-enabled passes). Unless a gap has
+  already shown the restart, its lookup drops every pending entry and forgets
+  the recorded sample and the newest gap end.
+
+A restart at a later sample needs neither, because the old gaps then lie
+before the new epoch, and only the row blocks that wait for their seed reach
+back that far.
+
+The queues sit in one RAM (``mfrb_ram_1r1w``) of ``GAP_DEPTH`` entries of 64
+bits for every beam, 16,384 words in the full configuration and 2,048 in the
+small one. A 64-bit entry fills a word of the 64-bit register-file macros. Each
+beam keeps a head pointer, a count, the newest gap (its first sample and its
+end), the recorded sample and the key of its previous lookup in flops, so a gap
+is written to the RAM in the cycle that it arrives, or rewrites the newest entry
+when it extends it. Flops for all 512 entries of 32 beams would take a million
+bits with a comparator on each. A bit map of missing samples over the lag
+window would need a search back over up to ``GAP_SPAN_MAX`` samples for every
+block. Back-pressure on the gap reports is not allowed, and stalling the trial
+unit's own row input does not shorten the lag. The RAM keeps exactly the state
+that the rule needs and is read only at the head.
 
 A lookup runs one block at a time. The trial unit opens no new context while a
 lookup runs, and a context is handed to the plane prefetcher only when its
@@ -722,16 +758,18 @@ lookup has ended.
 Step        Action
 ==========  ======================================================================
 select      the count, the newest end and the recorded sample of the beam are
-            registered
-decide      with no pending gap, the recorded sample is used. When the newest gap
-            ends at or before ``E``, every pending gap is taken at once and the
-            newest end becomes the recorded sample. Otherwise the oldest entry is
-            read.
+            registered, and the key is compared with the previous lookup
+decide      a lookup that found a restart drops every pending entry. A lookup
+            of an old-epoch block after a restart takes nothing. With no
+            pending gap, the recorded sample is used. When the newest gap ends
+            at or before ``E``, every pending gap is taken at once and the
+            newest end becomes the recorded sample. Otherwise the oldest entry
+            is read.
 compare     an entry that starts at or before ``E`` is taken, and the next entry
             is read one cycle later. The first entry that starts after ``E``, or
             an empty queue, ends the walk.
-finish      the full last missing sample of the newest gap taken is rebuilt from
-            ``E`` and recorded
+finish      the last missing sample of the newest gap taken, its first sample
+            plus its length less one, is recorded
 done        the distance is formed and stored in the context
 ==========  ======================================================================
 
@@ -742,14 +780,14 @@ takes one entry or none, because gaps kept apart start at least 64 samples
 apart. A block after a pass was off, or after a restart of the beam,
 usually finds every pending gap before its end and takes them all in the decide
 step. A gap pushed during a lookup starts after ``E``, because the block's
-samples are durable, so it never ends a walk early.
+samples are durable, so it never ends a walk early. A gap that restarts the
+beam being looked up ends that lookup's changes to the beam. A drop from a full
+queue during a walk removes the head entry, so an entry that was read in the
+cycle of a drop is taken without a second pop.
 
-The 16-bit entries are correct while the ring writer stays less than 2^15
-samples ahead of the block that is looked up and, while a gap is pending, of
-the previous block of the beam. The checker asserts both (``a_gap_near``) and
-that no gap ever finds its queue full (``a_gap_no_merge``). A gap that did find
-it full would extend the newest entry, which can only widen the blocks that are
-left out.
+The checker asserts that every later block of a beam, until a restart, ends at
+or after the first sample of the entry that followed a dropped one
+(``a_gap_drop_safe``).
 
 Plane prefetch
 ^^^^^^^^^^^^^^
@@ -892,6 +930,7 @@ Memory and SRAM
    epoch indices       ``mfrb_ram_1r1w``    128 x 43 bits         5,504
    row FIFO            ``mfrb_fifo_ram``    64 x 527 bits         33,728
    plane read buffer   ``mfrb_ram_1r1w``    2 x 64 x 512 bits     65,536
+   pending gaps        ``mfrb_ram_1r1w``    16,384 x 64 bits      1,048,576
    ==================  ===================  ====================  =========
 
 A row statistics word holds the group state (3 bits), the hold count (4 bits),
@@ -918,7 +957,8 @@ is registered and waits one cycle when a read falls in the same cycle. Reads
 and writes keep their order through the part registers and the wrapper.
 
 The flags of current words and of written epoch indices (one each for every
-beam and pass), the gap queue pointers and recorded samples, the four contexts, the
+beam and pass), the gap queue pointers, newest gaps, recorded samples and
+previous keys, the four contexts, the
 sample ring of four rows, the record FIFO of 8 entries and the write FIFO of 4
 beats are flops. The sample ring is read until cycle 15 and a slot is written
 again no earlier than the end of cycle 16.
@@ -999,9 +1039,10 @@ Checker
   arrives only when owed,
 * an idle unit outside a halt offers nothing, and a halted unit reports idle
   only when it offers no write and owes no completion or read data,
-* no gap finds its beam's queue full, and while a gap is pending the ring
-  writer stays less than 2^15 samples ahead of each block that is looked up
-  and of the previous block of its beam.
+* every gap report covers 1 to 65,535 samples, a queue restarts only for a gap
+  before the newest gap of its beam, and after a full queue drops an entry
+  every later block of the beam ends at or after the entry that followed it,
+  until the beam restarts at an earlier sample.
 
 Pulse injector
 --------------

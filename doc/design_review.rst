@@ -285,3 +285,20 @@ shortened or not made, the row says so.
        the scale at each pulse's row is not met (see the known issues). Over
        2,000 pulses of the dense sky the pass-2 scale still sits 7 % high at
        the median, and 337 of 462 pass-2 pulses reach 80 % of the ideal.
+   * - R18
+     - The trial unit's gap queue kept 16 bits of each pending gap. A beam
+       with every pass off for more than 2^15 samples while gaps arrived
+       filled its queue of 512 entries and then compared stale entries with
+       the wrong sign, so blocks after the passes came back read as gapped
+       or not at random. A restart at an earlier sample left the old run's
+       recorded sample ahead of the new blocks, which read as gapped, and
+       froze their statistics, until the beam passed it again.
+     - serious
+     - Pending gaps keep their full first sample and a 16-bit length, and a
+       full queue drops its oldest entry, which no later block can need. A
+       gap before the beam's newest gap, or a first block whose key is not
+       above the previous one, clears the beam's gap tracking (*Back-end
+       units*, section Gap tracking). A restart that the trial unit cannot
+       see while the back end lags far behind stays a known issue.
+     - ``be_gap_off``, ``be_gap_restart`` (both failed before the fix),
+       ``be_gap_stats``.

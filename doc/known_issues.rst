@@ -270,9 +270,6 @@ Weaknesses
 
    * - Item
      - State
-   * - flagged samples in the row statistics
-     - Gap-filled samples enter the trial statistics, because no flag travels
-       with the ring data.
    * - bank retirement
      - Retirement waits a settling time of ``4 * IN_FIFO_DEPTH + 1,024``
        cycles after a beam starts or resynchronizes. When a bank is freed
@@ -402,22 +399,40 @@ Weaknesses
        cycle in which no chunk waits where the DMA holds it, and it also
        counts for a cut-out that the DMA has not started. No test fails on
        this.
-   * - trial gap queue
-     - The pending gaps keep 16 bits of their samples. A beam whose passes
-       are all off for more than 2^15 samples while gaps arrive, and whose
-       next block then ends inside a pending gap, compares stale entries
-       wrongly. Such a run also fills its queue of 512 entries. The checker
-       asserts against both (``a_gap_near``, ``a_gap_no_merge``), and no test
-       turns every pass of a beam off. The gap tracking does not see a restart
-       of a beam, so after a restart that moves the beam backward its
-       recorded sample lies ahead of the new blocks, which read as gapped
-       until the beam passes it again. This follows from the reading of the
-       RTL and has not been run.
-   * - gap RAM macro use
-     - The gap RAM has 32-bit words and is tiled onto 64-bit register-file
-       macros, so half of every macro word is unused (128 macros in the full
-       configuration). Two entries a word would halve it, but the macros have
-       no write mask. The trial unit has not been synthesized with the RAM.
+   * - restart seen late by the gap tracking
+     - The trial unit sees a restart of a beam only through a gap before the
+       beam's newest gap or a first block whose key is not above the previous
+       one, not in the order of the ring writer. Both fail when the back end
+       lags the ring writer by more than about ``GAP_MAX`` samples at a
+       restart to an earlier sample. If the new run's first block then has a
+       larger key than the old run's last block and its first gap lies after
+       every gap of the old run, neither sign appears, and the old run's
+       pending gaps and recorded sample mark blocks of the new run as gapped
+       where their samples pass the old gaps. If only the first block shows
+       the restart, gaps of the new run reported before it are dropped with
+       the old ones. A restart event from the ring writer, in the order of
+       the gap reports, would close both. ``be_gap_restart`` covers the two
+       signs with the back end close behind, and no test makes the lagging
+       case.
+   * - search model gaps across a restart
+     - The top-level search model keeps the missing samples of a beam across
+       a restart and forgets them only 2^16 samples later, while the trial
+       unit clears a beam's gap tracking at a restart. After a restart at an
+       earlier sample, a block of the new run whose span meets a gap of the
+       old run is gapped in the model and not in the design. Whether a
+       top-level test meets this case has not been checked. The back-end
+       testbench forgets the gaps at a restart, as the trial unit does.
+   * - gap entries closer than 64 samples
+     - A gap that arrives while a block of its beam is looked up is never
+       joined to the newest entry, so two entries can start less than 64
+       samples apart. The drop from a full queue, and the bound that
+       ``a_gap_drop_safe`` checks, assume the spacing of 64.
+   * - gap RAM size and timing
+     - The gap RAM holds 16,384 words of 64 bits in the full configuration,
+       one word of a 64-bit register-file macro each (128 macros). The trial
+       unit has not been synthesized with it, and the compare step, which
+       subtracts the 48-bit first sample read from the RAM from the block end
+       in one cycle, has not been timed.
    * - gap test ceiling
      - ``search_gap_one`` and ``search_gap_all`` bound the reported S/N of
        the pulse after the gap by 1.25 times its best boxcar plus a noise

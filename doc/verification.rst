@@ -2339,6 +2339,14 @@ passes a pending span's first sample plus ``HIST_DEPTH``, so a cut-out is
 never overtaken. ``CUTOUT_RELEASE`` changes only while the back end is idle,
 so the slot rule follows from the block order.
 
+The ring writer's gap reports are played as well. A test plans the gaps of a
+beam in order, and each is reported to the trial unit once the newest block fed
+comes within 256 samples of its first sample, or at once where the test says
+so. A block is queued only after every gap that starts inside it has been
+reported. The harness flags the row groups of a block whose span meets a
+reported gap for the model, and a restart of the beam forgets the gaps of the
+old run.
+
 .. list-table::
    :header-rows: 1
 
@@ -2419,6 +2427,22 @@ Tests
        restarts 15,000 samples later; trigger limit 9
      - admissions, truncated spans, slot refusals, time refusals and rate
        drops all occur
+   * - ``gap_stats``
+     - four beams of noise with gaps of 1 to 1,024 samples, 100 to 700
+       samples apart
+     - some block's plane bytes differ in a second model run that ignores
+       the gaps, so the plane check covers the gapped statistics
+   * - ``gap_off``
+     - beams 0 and 1 with gaps to sample 3,071, then about 500 gaps 64 to 90
+       samples apart over 40,000 samples while beam 0 feeds no block, then
+       every pass of beam 0 on again 1,500 samples before the newest gap
+     - a gapped block after the passes come back
+   * - ``gap_restart``
+     - beam 0 with gaps and a gap reported ahead of its last block, restarted
+       at sample 1,000 while old blocks are queued and with gaps of the new
+       run reported before its first block, then at sample 2,000 after the
+       old run has drained and with no early gap
+     - the checks above
 
 Running a test
 ~~~~~~~~~~~~~~
@@ -2485,6 +2509,20 @@ on its own pass condition.
      - pass
      - status 2 after the wait without progress and status 1 after a restart,
        slot bytes and the timeout event as the model gives
+   * - ``gap_stats``
+     - pass
+     - 46 gaps, 805 of 1,340 blocks with a gapped row group, 1,244 blocks
+       whose plane changes when the gaps are ignored
+   * - ``gap_off``
+     - pass
+     - 519 gaps while the passes were off, into a queue of 512 entries, 532
+       gaps in all, 362 of 504 blocks with a gapped row group; before the
+       fix the checker reported the full queue and the plane bytes of the
+       blocks after the passes came back differed from the model
+   * - ``gap_restart``
+     - pass
+     - 23 gaps, 399 of 722 blocks with a gapped row group; before the fix
+       the plane bytes of blocks of the new run differed from the model
 
 Note that a row group reports only after its longest track lies after the
 epoch and four warm blocks have followed its seed, so noise alone raises no
