@@ -356,7 +356,11 @@ module mfrb_trial_chk
   logic look_take;
   logic [BEAM_W-1:0] look_beam;
   logic [SEQ_W-1:0] look_end;
+  logic look_behind;
+  logic look_same;
   logic look_back;
+  logic look_below;
+  logic gap_behind;
   logic gap_back;
   logic [SEQ_W-1:0] gap_length;
 
@@ -366,12 +370,12 @@ module mfrb_trial_chk
 
   // A first block whose key is not above the beam's last block, or a gap
   // before the beam's newest gap, marks a restart at an earlier sample
-  assign look_back = fdmt_trl_row.blk.first && look_seen_q[look_beam] && (seq_before(
-      look_end, look_end_q[look_beam]
-  ) || ((look_end == look_end_q[look_beam]) && (fdmt_trl_row.blk.pass <= look_pass_q[look_beam])));
-  assign gap_back = rw_trl_gap_valid && gap_seen_q[rw_trl_gap_beam] && seq_before(
-      rw_trl_gap_seq, gap_next_q[rw_trl_gap_beam]
-  );
+  assign look_behind = seq_before(look_end, look_end_q[look_beam]);
+  assign look_same = (look_end == look_end_q[look_beam]) && (fdmt_trl_row.blk.pass <= look_pass_q[look_beam]);
+  assign look_back = fdmt_trl_row.blk.first && look_seen_q[look_beam] && (look_behind || look_same);
+  assign look_below = seq_before(look_end, floor_q[look_beam]);
+  assign gap_behind = seq_before(rw_trl_gap_seq, gap_next_q[rw_trl_gap_beam]);
+  assign gap_back = rw_trl_gap_valid && gap_seen_q[rw_trl_gap_beam] && gap_behind;
   assign gap_length = rw_trl_gap_next - rw_trl_gap_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -426,11 +430,10 @@ module mfrb_trial_chk
   // A full queue drops its oldest entry and keeps the next one, which starts
   // at least (GAP_DEPTH - 1) * (GAP_SPAN_MIN + 1) samples before the new gap.
   // Every later block of the beam, until a restart, must end at or after that
-  // point, so that it would have taken the dropped entry anyway.
+  // point, so that it takes the next entry and the dropped one cannot decide
+  // its distance.
   a_gap_drop_safe :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
-    look_take && floor_valid_q[look_beam] && !look_back |-> !seq_before(
-      look_end, floor_q[look_beam]
-  ));
+    look_take && floor_valid_q[look_beam] && !look_back |-> !look_below);
 
 endmodule
