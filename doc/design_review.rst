@@ -288,9 +288,9 @@ shortened or not made, the row says so.
    * - R18
      - The trial unit's gap queue kept 16 bits of each pending gap. A beam
        with every pass off for more than 2^15 samples while gaps arrived
-       filled its queue of 512 entries and then compared stale entries with
-       the wrong sign, so blocks after the passes came back read as gapped
-       or not at random. A restart at an earlier sample left the old run's
+       filled its queue of 512 entries and could compare stale entries with
+       the wrong sign, so blocks after the passes came back took the wrong
+       gaps. A restart at an earlier sample left the old run's
        recorded sample ahead of the new blocks, which read as gapped, and
        froze their statistics, until the beam passed it again.
      - serious
