@@ -2435,7 +2435,9 @@ Tests
    * - ``gap_off``
      - beams 0 and 1 with gaps to sample 3,071, then about 500 gaps 64 to 90
        samples apart over 40,000 samples while beam 0 feeds no block, then
-       every pass of beam 0 on again 1,500 samples before the newest gap
+       every pass of beam 0 on again 1,500 samples before the newest gap,
+       with 40 more gaps reported at once while its first block walks the
+       full queue
      - a gapped block after the passes come back
    * - ``gap_restart``
      - beam 0 with gaps and a gap reported ahead of its last block, restarted
@@ -2515,8 +2517,8 @@ on its own pass condition.
        whose plane changes when the gaps are ignored
    * - ``gap_off``
      - pass
-     - 519 gaps while the passes were off, into a queue of 512 entries, 532
-       gaps in all, 362 of 504 blocks with a gapped row group; before the
+     - 519 gaps while the passes were off, into a queue of 512 entries, 571
+       gaps in all, 550 of 672 blocks with a gapped row group; before the
        fix the checker reported the full queue and the plane bytes of the
        blocks after the passes came back differed from the model
    * - ``gap_restart``

@@ -1726,7 +1726,7 @@ int Bench::test_gap_stats() {
 
 // Every pass of beam 0 off for 40,000 samples while gaps arrive 64 to 90
 // samples apart, more than the trial unit's queue holds, then on again inside
-// the gapped stretch
+// the gapped stretch while more gaps arrive
 int Bench::test_gap_off() {
   apply_reset();
   const uint64_t stop = 3071;
@@ -1753,12 +1753,18 @@ int Bench::test_gap_off() {
               last);
   run_until(cycle_limit_, &Bench::gaps_reported);
 
-  // Turn the passes on 1,500 samples before the newest gap and go on with gaps
+  // Turn the passes on 1,500 samples before the newest gap. Forty more gaps
+  // reach the full queue while the first block walks it, then gaps go on at
+  // the usual lead.
   const uint64_t resume = (last - 1500) / 128 * 128;
+  resume_beam(0, resume, resume + 6143);
+  const uint64_t burst = last + 150;
+  for (uint32_t k = 0; k < 40; ++k) plan_gap(0, burst + 64 * k, 2);
+  std::printf("  passes of beam 0 on at sample %" PRIu64 ", 40 gaps from %" PRIu64 " reported at once\n", resume,
+              burst);
+  run_until(cycle_limit_, &Bench::gaps_reported);
   feed.gap_lead = kGapLead;
-  plan_random_gaps(0, last + 150, resume + 3000);
-  resume_beam(0, resume, resume + 3071);
-  std::printf("  passes of beam 0 on at sample %" PRIu64 "\n", resume);
+  plan_random_gaps(0, burst + 64 * 40 + 100, resume + 6000);
   run_until(cycle_limit_, &Bench::fed_and_quiet);
   final_checks();
   char text[160];
