@@ -2442,8 +2442,9 @@ Tests
    * - ``gap_restart``
      - beam 0 with gaps and a gap reported ahead of its last block, restarted
        at sample 1,000 while old blocks are queued and with gaps of the new
-       run reported before its first block, then at sample 2,000 after the
-       old run has drained and with no early gap
+       run reported before its first block, the first of them while a block
+       of the beam is being looked up, then at sample 2,000 after the old run
+       has drained and with no early gap
      - the checks above
 
 Running a test

@@ -123,6 +123,7 @@ struct BeamFeed {
   std::deque<GapSpan> gap_plan;
   std::vector<GapSpan> gaps;
   int64_t gap_lead = kGapLead;
+  bool gap_on_first_row = false;
 };
 
 struct Received {
@@ -253,6 +254,7 @@ class Bench {
   uint32_t gap_beam_ = 0;
   GapSpan gap_{};
   uint32_t gap_turn_ = 0;
+  int first_row_beam_ = -1;
   uint64_t gaps_sent_ = 0;
   uint64_t gapped_blocks_ = 0;
   uint64_t gap_sensitive_blocks_ = 0;
@@ -605,7 +607,9 @@ void Bench::clock() {
 
   if (!in_reset_) {
     // Row accepted
+    first_row_beam_ = -1;
     if (row_fire_) {
+      if (row_index_ == 0) first_row_beam_ = int(fed_[row_queue_.front().first].beam);
       ++rows_sent_;
       last_progress_ = cycle_;
       if (++row_index_ == row_queue_.front().second.size()) {
@@ -793,6 +797,10 @@ void Bench::gap_step() {
     if (!feed.started || feed.gap_plan.empty()) continue;
     const GapSpan gap = feed.gap_plan.front();
     if (int64_t(gap.first) > int64_t(feed.fed_end) + feed.gap_lead) continue;
+
+    // A test can hold the next gap until a block of the beam has just opened
+    if (feed.gap_on_first_row && first_row_beam_ != int(beam)) continue;
+    feed.gap_on_first_row = false;
     feed.gap_plan.pop_front();
     feed.gaps.push_back(gap);
     gap_valid_ = true;
@@ -1776,7 +1784,8 @@ int Bench::test_gap_off() {
 
 // Beam 0 restarts twice at an earlier sample. The first restart comes while
 // blocks of the old run are still queued, and gaps of the new run are reported
-// before its first block. The second comes after the old run has drained,
+// before its first block, the first of them in the cycle after a block of the
+// beam opens, while the trial unit looks that block up. The second comes after the old run has drained,
 // with no gap of the new run before its first blocks. Gaps of the old run,
 // reported and not yet reached, lie ahead of the new blocks.
 int Bench::test_gap_restart() {
@@ -1792,6 +1801,7 @@ int Bench::test_gap_restart() {
   start_beam(0, 1000, 3999);
   plan_gap(0, 1040, 5);
   plan_gap(0, 1200, 3);
+  beams_[0].gap_on_first_row = true;
   plan_random_gaps(0, 1500, 3900);
   plan_gap(0, 4100, 10);
   std::printf("  restart at 1000 with old blocks queued, gaps at 1040 and 1200\n");
