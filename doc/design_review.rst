@@ -6,7 +6,7 @@ requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
 reading of the first landed RTL added R7 to R10, and later tests and probes
-added R11 to R18. Every row names tests that pass in ``make test`` or
+added R11 to R19. Every row names tests that pass in ``make test`` or
 ``make formal``. Where a figure also comes from a run outside CI that was
 shortened or not made, the row says so.
 
@@ -299,3 +299,20 @@ shortened or not made, the row says so.
        section DM-time plane and cut-out slots).
      - ``uc_cutout_slot_wrap`` (255 slots, 334 cut-outs across the wrap of
        ``CUTOUT_FILL``, then a search reset and a count of 3).
+   * - R19
+     - The trial unit's gap queue kept 16 bits of each pending gap. A beam
+       with every pass off for more than 2^15 samples while gaps arrived
+       filled its queue of 512 entries and could compare stale entries with
+       the wrong sign, so blocks after the passes came back took the wrong
+       gaps. A restart at an earlier sample left the old run's
+       recorded sample ahead of the new blocks, which read as gapped, and
+       froze their statistics, until the beam passed it again.
+     - serious
+     - Pending gaps keep their full first sample and a 16-bit length, and a
+       full queue drops its oldest entry, which no later block can need. A
+       gap before the beam's newest gap, or a first block whose key is not
+       above the previous one, clears the beam's gap tracking (*Back-end
+       units*, section Gap tracking). A restart that the trial unit cannot
+       see while the back end lags far behind stays a known issue.
+     - ``be_gap_off``, ``be_gap_restart`` (both failed before the fix),
+       ``be_gap_stats``.
