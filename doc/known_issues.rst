@@ -254,8 +254,14 @@ Timing and area
        (``make synth UNIT=mfrb_fdmt_on_buf CONFIG=full`` and
        ``UNIT=mfrb_fdmt_on_inbuf``), so their slack is unknown.
    * - pulse injector
-     - Timed before placement only: worst slack +192 ps, the 13 by 11
-       product +358 ps.
+     - ``make synth UNIT=mfrb_inj CONFIG=full`` (62,916 cells, 4 macros)
+       missed by 20.5 ps at the slow corner, its only failing endpoint. The
+       path ran from the input port ``nrm_inj_beat`` (the descriptor's
+       sequence number, with the input delay of the shared constraints)
+       through the bank selection into its register. The input beat and the
+       bank table are now registered inside the unit, so the selection starts
+       from flops, and the injector takes one cycle more. The unit has not
+       been synthesized or timed again since that change.
    * - full elaboration memory
      - Yosys takes about 10 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
