@@ -1030,14 +1030,14 @@ Port                        Direction  Meaning
 ``inj_dec_valid``           out        beat valid
 ``inj_dec_beat``            out        ``nrm_beat_t``, the same framing as the input
 ``dec_inj_ready``           in         beat taken
-``inj_ctrl_idle``           out        no beat in the pipeline, the buffers, the item
-                                       queue or the output FIFO
+``inj_ctrl_idle``           out        no beat in the input register, the pipeline, the
+                                       buffers, the item queue or the output FIFO
 ``ctrl_all_commit``         in         the four programs and the zero-DM enable of a
                                        committed set
 ``ctrl_all_bank_info``      in         bank choice for every spectrum, copied into a
                                        register before use
-``ctrl_all_clear``          in         clears the pipeline, the buffers, the item queue
-                                       and the beat count
+``ctrl_all_clear``          in         clears the input register, the pipeline, the
+                                       buffers, the item queue and the beat count
 ==========================  =========  =================================================
 
 Banks and sweeps
