@@ -629,6 +629,7 @@ module mfrb_ctrl
     event_set[EVT_MEM_ERR] = mm_ctrl_rd_err || mm_ctrl_wr_err;
     event_set[EVT_RESYNC_DROP] = ing_ctrl_event.resync_drop;
     event_set[EVT_SEARCH_RESET_DONE] = search_clear;
+    event_set[EVT_FLAGGED] = ing_ctrl_event.flagged;
     event_set[EVT_CANDIDATE] = be_ctrl_event.candidate;
     event_set[EVT_TRIGGER] = be_ctrl_event.trigger;
     event_set[EVT_CAND_DROP] = be_ctrl_event.cand_drop_rate || be_ctrl_event.cand_drop_full;

@@ -105,6 +105,7 @@ package mfrb_reg_pkg;
   localparam int unsigned EVT_MEM_ERR = 11;
   localparam int unsigned EVT_RESYNC_DROP = 12;
   localparam int unsigned EVT_SEARCH_RESET_DONE = 13;
+  localparam int unsigned EVT_FLAGGED = 14;
   localparam int unsigned EVT_CANDIDATE = 16;
   localparam int unsigned EVT_TRIGGER = 17;
   localparam int unsigned EVT_CAND_DROP = 18;
@@ -115,7 +116,7 @@ package mfrb_reg_pkg;
   localparam int unsigned EVT_CUTOUT_REFUSED = 23;
   localparam int unsigned EVT_CUTOUT_INCOMPLETE = 24;
   localparam int unsigned EVT_CUTOUT_TIMEOUT = 25;
-  localparam logic [31:0] EVT_IMPLEMENTED = 32'h03FF_3FFF;
+  localparam logic [31:0] EVT_IMPLEMENTED = 32'h03FF_7FFF;
 
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h4D46_5242;

@@ -53,6 +53,7 @@
 #define MFRB_EVT_MEM_ERR            (1u << 11)
 #define MFRB_EVT_RESYNC_DROP        (1u << 12)
 #define MFRB_EVT_SEARCH_RESET_DONE  (1u << 13)
+#define MFRB_EVT_FLAGGED            (1u << 14)
 #define MFRB_EVT_CANDIDATE          (1u << 16)
 #define MFRB_EVT_TRIGGER            (1u << 17)
 #define MFRB_EVT_CAND_DROP          (1u << 18)

@@ -91,8 +91,8 @@ constexpr uint32_t kMemErr = 1u << 11;
 constexpr uint32_t kResyncDrop = 1u << 12;
 constexpr uint32_t kSearchResetDone = 1u << 13;
 constexpr uint32_t kFlagged = 1u << 14;
-// Events that every test compares, FLAGGED left to its own test
-constexpr uint32_t kFrontEndMask = 0x3FFF;
+// Events that every test compares
+constexpr uint32_t kFrontEndMask = 0x7FFF;
 }  // namespace ev
 
 // Status bits

@@ -18,7 +18,7 @@ namespace {
 
 using mfrb::seq_add;
 
-constexpr uint32_t kEventBits = 0x03FF3FFF;
+constexpr uint32_t kEventBits = 0x03FF7FFF;
 constexpr uint64_t kIrqWait = 200000;
 
 enum class Access { kRw, kRo, kW1c, kWo, kRc };
