@@ -358,12 +358,14 @@ value from the decision or from the pending register.
 The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
 ``CUTOUT_SLOTS``. Both counts are registered in the unit, so the rule uses the
 values of the cycle before the decision and no port reaches the fill count,
-the slot pointer or the trigger record in one cycle. The register file loads
-``CUTOUT_RELEASE`` in the setup cycle of its write, a cycle ahead of the other
-registers, so the copy in the unit changes at the end of the access cycle. An
-admission in the access cycle of a ``CUTOUT_RELEASE`` write therefore sees the
-count before the write, and the next cycle sees the new count, as the
-interface specification requires. ``CUTOUT_SLOTS`` takes effect one cycle
+the slot pointer or the trigger record in one cycle. The register file takes
+a ``CUTOUT_RELEASE`` write in its access cycle, like every other register, and
+passes the written count to the unit in that same cycle, so the copy in the
+unit changes at the end of the access cycle. An admission in the access cycle
+of a ``CUTOUT_RELEASE`` write therefore sees the count before the write, and
+the next cycle sees the new count, as the interface specification requires.
+This holds for a write whose setup cycle falls in hard reset as well, because
+nothing is taken in the setup cycle. ``CUTOUT_SLOTS`` takes effect one cycle
 later than the register, which no admission can tell apart while the rule
 below on changing it is kept, because every slot is then free under both
 counts.

@@ -125,7 +125,8 @@ module mfrb_ctrl
   // Access decode
   logic apb_setup;
   logic apb_write;
-  logic release_load;
+  logic release_write;
+  logic [7:0] release_next;
   logic [REG_ADDR_W-1:0] word_addr;
   logic [31:0] read_data_d;
   logic [31:0] read_data_q;
@@ -214,10 +215,12 @@ module mfrb_ctrl
     return value;
   endfunction
 
-  // Load CUTOUT_RELEASE in the setup phase of its write
-  // The cut-out unit registers the count again, so a released slot still
-  // counts as free from the cycle after the access.
-  assign release_load = apb_setup && pwrite && (word_addr == REG_CUTOUT_RELEASE) && pstrb[0];
+  // Pass a CUTOUT_RELEASE write on in its access cycle
+  // The cut-out unit registers the count again, so the written value goes out
+  // beside the register to keep a released slot free from the cycle after the
+  // access.
+  assign release_write = apb_write && (word_addr == REG_CUTOUT_RELEASE) && pstrb[0];
+  assign release_next  = release_write ? pwdata[7:0] : mem_cfg_q.cutout_release;
 
   // Global and memory registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,8 +241,6 @@ module mfrb_ctrl
       mem_cfg_q.cutout_slot_size <= CUTOUT_SLOT_SIZE_RESET;
       mem_cfg_q.cutout_release <= '0;
       commit_seq_q <= '0;
-    end else if (release_load) begin
-      mem_cfg_q.cutout_release <= pwdata[7:0];
     end else if (apb_write) begin
       unique case (word_addr)
         REG_CONTROL: begin
@@ -270,6 +271,7 @@ module mfrb_ctrl
         mem_cfg_q.cutout_slot_size <= 20'(merge(
             32'(mem_cfg_q.cutout_slot_size), pwdata, strb_mask
         ));
+        REG_CUTOUT_RELEASE: mem_cfg_q.cutout_release <= release_next;
         REG_COMMIT_SEQ_LO: commit_seq_q[31:0] <= merge(commit_seq_q[31:0], pwdata, strb_mask);
         REG_COMMIT_SEQ_HI:
         commit_seq_q[SEQ_W-1:32] <= 16'(merge(32'(commit_seq_q[SEQ_W-1:32]), pwdata, strb_mask));
@@ -816,7 +818,11 @@ module mfrb_ctrl
   end
 
   // Drive the static outputs
-  assign ctrl_all_mem_cfg = mem_cfg_q;
+  always_comb begin
+    ctrl_all_mem_cfg = mem_cfg_q;
+    ctrl_all_mem_cfg.cutout_release = release_next;
+  end
+
   assign ctrl_ing_enable = control_enable_q;
   assign ctrl_ing_lag_limit = lag_limit_q;
   assign ctrl_ing_hwm_clear = apb_write && (word_addr == REG_IN_FIFO_HWM);

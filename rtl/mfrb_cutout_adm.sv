@@ -268,7 +268,7 @@ module mfrb_cutout_adm
   end
 
   // Register the release count
-  // The register file loads CUTOUT_RELEASE in the setup phase of its write, so
+  // The register file passes a CUTOUT_RELEASE write on in its access cycle, so
   // this copy changes at the end of the access and a released slot is free
   // from the next cycle.
   always_ff @(posedge clk or negedge rst_n) begin

@@ -13,6 +13,7 @@ module mfrb_ctrl_chk
   input logic        [             3:0]       pstrb,
   input logic                                 pready,
   input logic        [  REG_ADDR_W-1:0]       word_addr,
+  input mem_cfg_t                             mem_cfg_q,
   input mem_cfg_t                             ctrl_all_mem_cfg,
   input logic                                 ctrl_all_halt,
   input logic                                 ctrl_all_clear,
@@ -33,6 +34,7 @@ module mfrb_ctrl_chk
   logic ranks_unique;
   logic ranks_ordered;
   logic booted_q;
+  logic release_access;
   logic history_q;
   logic irq_expected_q;
   logic [NUM_COUNTERS-1:0][31:0] counter_prev_q;
@@ -67,13 +69,26 @@ module mfrb_ctrl_chk
   apb_ready :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
 
-  // A release count is out by the access cycle of its write
-  // The cut-out unit registers the count, and this keeps a released slot free
-  // from the cycle after the access.
+  // A release write is taken in its access cycle
+  // The count goes out in that cycle, because the cut-out unit registers it
+  // and a released slot is free from the next cycle. An access cycle in reset
+  // writes nothing, so the check is off there.
+  assign release_access = psel && penable && pwrite && (word_addr == REG_CUTOUT_RELEASE) &&
+                          pstrb[0];
+
   release_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable && pwrite && (word_addr == REG_CUTOUT_RELEASE) && pstrb[0] |->
-    ctrl_all_mem_cfg.cutout_release == pwdata[7:0]);
+    release_access |-> ctrl_all_mem_cfg.cutout_release == pwdata[7:0]);
+
+  release_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_access |=> mem_cfg_q.cutout_release == $past(
+      pwdata[7:0]
+  ));
+
+  release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !release_access |-> ctrl_all_mem_cfg.cutout_release == mem_cfg_q.cutout_release);
 
   // Valid banks have distinct ranks ordered by effective sample
   banks_unique :
