@@ -754,7 +754,13 @@ every cut-out slot has been released (``CUTOUT_RELEASE`` equal to
      - ``CUTOUT_RELEASE``
      - RW
      - 0
-     - 7:0 count of slots released by software, modulo 256
+     - 7:0 count of slots released by software, modulo 256. Software
+       releases only slots already taken, so ``CUTOUT_FILL -
+       CUTOUT_RELEASE`` (modulo 256) stays between 0 and ``CUTOUT_SLOTS``.
+       Any other value is taken as written and the admission rule applies
+       to it modulo 256 all the same. For example, 0xFD written while
+       ``CUTOUT_FILL`` is 0 counts three slots as taken, so with four slots
+       one more cut-out is admitted, into the slot under the pointer.
    * - 0x064
      - ``CUTOUT_FILL``
      - RO

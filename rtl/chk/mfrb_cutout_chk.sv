@@ -147,10 +147,12 @@ module mfrb_cutout_chk
     dma_ctrl_cutout_refused == (dma_cq_adm_valid && !queue_push));
 
   // The slot being written has been released by software since its last use
+  // Count modulo 256 as admission does, because a cast to the wider compare
+  // would widen the subtract and misread a release count ahead of the fill.
   a_slot_released :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_take |-> active_q &&
-      (SLOTS_W'(active_copy.fill - ctrl_all_mem_cfg.cutout_release) < ctrl_all_mem_cfg.cutout_slots));
+    wr_take |-> active_q && (SLOTS_W'(SLOT_W'(active_copy.fill - ctrl_all_mem_cfg.cutout_release)) <
+      ctrl_all_mem_cfg.cutout_slots));
 
   // Every write lies inside the slot of the cut-out being copied
   assign wr_addr = WIDE_W'(dma_mm_wr_beat.addr);
