@@ -75,26 +75,6 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
-   * - ``regs_flagged_event``
-     - ``FLAGGED`` (``EVENT`` bit 14, *Interface specification*, section
-       Global registers) is not in the block yet. With seed 1,
-       ``IRQ_ENABLE`` reads 0 after a write of bit 14, ``EVENT`` bit 14 stays
-       0 after three flagged spectra while ``CNT_FLAGGED`` counts 3, and
-       ``irq`` does not rise. The register header has no define for the bit.
-       Once the bit is added, ``regs_map`` must take bit 14 into its mask of
-       event bits, and the events that every test compares at its end
-       (``kFrontEndMask`` of the model) must take it in as well. Both leave
-       it out until then, so that the tests that send flagged spectra keep
-       passing.
-   * - ``uc_release_first_cycle``
-     - A ``CUTOUT_RELEASE`` write with its setup cycle in hard reset and its
-       access cycle in the first cycle after the synchronized release stops
-       the run at the assertion ``release_in_access`` of ``mfrb_ctrl_chk``
-       (seed 1, edge 22). *Interface specification*, section Hard reset,
-       requires the write to be taken, as every other register takes it.
-       The same assertion fires for a write whose access cycle is still in
-       reset, which the specification lets complete without writing. No
-       read-back has run past the assertion.
    * - ``uc_gap_passes_off``
      - Every pass is turned off by a commit for 33,792 samples (more than
        2^15) while every beam sends one sample in 64, so that each beam has
@@ -415,26 +395,23 @@ Weaknesses
        before the history gained six stages. The document adds the six
        cycles per iteration by count, not by a new measurement.
    * - cut-out release count
-     - Admission now takes ``CUTOUT_RELEASE`` from a register in
-       ``mfrb_cutout``, as it takes ``CUTOUT_SLOTS``, so the 8-bit subtract
-       and compare no longer start at a port. To keep a released slot free
-       from the cycle after the access, the register file loads
-       ``CUTOUT_RELEASE`` in the setup cycle of its write. The changed unit
-       has not been synthesized or placed. A write whose setup cycle falls in
-       reset and whose access cycle follows the release must be taken
-       (*Interface specification*, section Hard reset), and
-       ``uc_release_first_cycle`` fails on it (failing tests above).
+     - Admission takes ``CUTOUT_RELEASE`` from a register in ``mfrb_cutout``,
+       as it takes ``CUTOUT_SLOTS``, so the 8-bit subtract and compare do not
+       start at a port. The register file takes a ``CUTOUT_RELEASE`` write in
+       its access cycle and passes the written count to the cut-out unit in
+       that cycle, so that a released slot is free from the next cycle. This
+       leaves a path from the APB inputs through the address decode and an
+       8-bit select of ``mfrb_ctrl`` to the release register of
+       ``mfrb_cutout``. Neither unit has been synthesized or placed with it.
    * - cut-out release ahead of the fill count
-     - Written right after a hard reset (``CUTOUT_FILL`` 0), a
-       ``CUTOUT_RELEASE`` of 0xFD with four slots leaves three slots counted
-       as taken by the modulo rule of the interface specification, so the
-       next cut-out is admitted into slot 0. The assertion
-       ``a_slot_released`` of ``mfrb_cutout_chk`` fires at that admission
-       (seed 1, edge 167,428, found with a local variant of
-       ``uc_release_first_cycle``). Software that releases only completed
-       slots never writes such a value, so no committed test makes it. The
-       specification does not forbid it, so either the checker or the
-       specification should say which values are allowed.
+     - *Interface specification*, section Memory registers, now says which
+       ``CUTOUT_RELEASE`` values software writes and that any other value is
+       taken modulo 256 by the admission rule. The assertion
+       ``a_slot_released`` of ``mfrb_cutout_chk`` used to widen the subtract
+       to the width of its compare, so it fired on a release count ahead of
+       ``CUTOUT_FILL`` (0xFD with four slots after a hard reset) although the
+       DMA wrote a slot that the modulo rule counts as free. It now counts
+       modulo 256, as admission does. No committed test writes such a value.
    * - back-end testbench cut-out wait
      - The back-end testbench now counts a cut-out's wait only while its next
        chunk is not durable, as the DMA does, but it clears its count in any

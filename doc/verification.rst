@@ -700,12 +700,11 @@ The use-case tests gave these figures with seed 1.
        161,472 cut-out bytes and 1,299,200 ring bytes equal the model.
      - pass
    * - ``uc_release_first_cycle``
-     - The write with its setup cycle in reset stops the run at the assertion
-       ``release_in_access`` of ``mfrb_ctrl_chk`` at edge 22, so no read-back
-       has run. With both writes replaced by a write outside reset (a local
-       change, not committed) the rest of the test passes, with 1 candidate,
-       1 trigger and 1 completion equal to the model.
-     - fail
+     - ``CUTOUT_RELEASE`` read 0x5A after the write with its setup cycle in
+       reset and 0x00 after the write with its access cycle in reset, both
+       equal to the model. The pulse left 1 candidate, 1 trigger, 1
+       completion and 12,608 cut-out bytes equal to the model.
+     - pass
    * - ``uc_cutout_slot_wrap``
      - 334 cut-outs were admitted and completed in three rounds, completion
        ``k`` in slot ``k mod 255`` across the wrap of ``CUTOUT_FILL``, and
@@ -808,10 +807,11 @@ The register and reset tests gave these figures with seed 1.
        second reset, 0x310 after the next commit, each equal to the model
      - pass
    * - ``regs_flagged_event``
-     - ``IRQ_ENABLE`` bit 14 reads 0 after a write of 1, and ``EVENT`` bit
-       14 stays 0 after three flagged spectra (``CNT_FLAGGED`` 3), so
-       ``irq`` does not rise
-     - fail
+     - ``IRQ_ENABLE`` bit 14 read back after a write of 1, ``EVENT`` read
+       0x4000 after three flagged spectra (``CNT_FLAGGED`` 3, equal to the
+       model), the bit cleared by a write of one, and a fourth flagged
+       spectrum raised ``irq``
+     - pass
    * - ``regs_cutout_bandwidth``
      - 1,010 beats read and 1,016 written by the DMA in 11,008 cycles of the
        fill (0.0918 and 0.0923 a cycle, about 1.8 times 2 GB/s) with cut-outs
