@@ -755,7 +755,7 @@ every cut-out slot has been released (``CUTOUT_RELEASE`` equal to
      - RW
      - 0
      - 7:0 count of slots released by software, modulo 256. Software
-       releases only slots already taken, so ``CUTOUT_FILL -
+       must release only slots already taken, so that ``CUTOUT_FILL -
        CUTOUT_RELEASE`` (modulo 256) stays between 0 and ``CUTOUT_SLOTS``.
        Any other value is taken as written and the admission rule applies
        to it modulo 256 all the same. For example, 0xFD written while
