@@ -411,7 +411,12 @@ Weaknesses
        to the width of its compare, so it fired on a release count ahead of
        ``CUTOUT_FILL`` (0xFD with four slots after a hard reset) although the
        DMA wrote a slot that the modulo rule counts as free. It now counts
-       modulo 256, as admission does. No committed test writes such a value.
+       modulo 256, as admission does. A local variant of
+       ``uc_release_first_cycle`` that writes 0xFD with four slots after the
+       hard reset stopped at the old assertion (seed 1, edge 167,443) and
+       passes with the new one, with 1 candidate, 1 trigger and 1 completion
+       equal to the model. The variant is not committed, so no committed test
+       writes such a value.
    * - back-end testbench cut-out wait
      - The back-end testbench now counts a cut-out's wait only while its next
        chunk is not durable, as the DMA does, but it clears its count in any
