@@ -76,25 +76,6 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
-   * - ``uc_gap_passes_off``
-     - Every pass is turned off by a commit for 33,792 samples (more than
-       2^15) while every beam sends one sample in 64, so that each beam has
-       more than 512 gaps since its last block. With seed 1 the assertion
-       ``a_gap_near`` of ``mfrb_trial_chk`` stops the run at edge 513,565,
-       when the first blocks of the re-enabled passes start inside a gap
-       (trial gap queue, below). *Back-end rules*, section Update on a row
-       block, sets no limit on how long a pass may be off. With ``+off=2048``
-       the test passes and its records and plane equal the model, so the
-       rest of the test has run.
-   * - ``uc_restart_backward``
-     - Beam 0 misses 40 samples and then restarts 1,400 samples back. With
-       seed 1, just ahead of the old gap, 29,966 of 131,072 plane bytes
-       differ from the model, the first at trial 0 of beam 0 block 312, where
-       the block wrote zeros (rows not yet seeded) and the model had seeded
-       rows. This matches the gap tracking weakness below. The three pulses
-       of beam 0 are missed, which the model reports. *Interface
-       specification*, section Missing samples, says that the missing
-       samples of an earlier epoch no longer make a block gapped.
 
 Features not built or not measured
 ----------------------------------
@@ -441,14 +422,6 @@ Weaknesses
        the gap reports, would close both. ``be_gap_restart`` covers the two
        signs with the back end close behind, and no test makes the lagging
        case.
-   * - search model gaps across a restart
-     - The top-level search model keeps the missing samples of a beam across
-       a restart and forgets them only 2^16 samples later, while the trial
-       unit clears a beam's gap tracking at a restart. After a restart at an
-       earlier sample, a block of the new run whose span meets a gap of the
-       old run is gapped in the model and not in the design. Whether a
-       top-level test meets this case has not been checked. The back-end
-       testbench forgets the gaps at a restart, as the trial unit does.
    * - gap entries closer than 64 samples
      - A gap that arrives while a block of its beam is looked up is never
        joined to the newest entry, so two entries can start less than 64

@@ -723,21 +723,19 @@ The use-case tests gave these figures with seed 1.
        equal the model.
      - pass
    * - ``uc_gap_passes_off``
-     - The assertion ``a_gap_near`` of ``mfrb_trial_chk`` stops the run at
-       edge 513,565, when the first blocks of the re-enabled passes (sample
-       35,072) meet gaps queued over 33,792 samples with every pass off. With
-       ``+off=2048`` (36 gaps a beam) the test passes: the plane at the end
-       of the gaps and at the end (131,072 bytes each), 4 candidates, 4
-       triggers and 4 completions equal the model, and 4 of 4 pulses are
-       found.
-     - fail
+     - Every pass is off for 33,792 samples while each beam sends one sample
+       in 64. After the passes return, the plane (131,072 bytes), 4
+       candidates, 4 triggers, 4 completions and their 48,960 cut-out bytes
+       equal the model, and 4 of 4 pulses are found. The input FIFO peaks at
+       512 of 512 entries, because the test feeds faster than real time.
+     - pass
    * - ``uc_restart_backward``
-     - Just ahead of the old gap, 29,966 of 131,072 plane bytes differ, the
-       first in beam 0, where the block wrote zeros for rows that the model
-       had seeded in the new epoch. At the end 16,864 bytes differ, and the
-       three pulses of beam 0 are missed, which the model reports. The pulses
-       of the other beams are found and equal the model.
-     - fail
+     - Beam 0 misses 40 samples and restarts 1,400 samples back. The plane
+       just ahead of the old gap and at the end (131,072 bytes each), 6
+       candidates, 6 triggers, 6 completions and 122,368 cut-out bytes equal
+       the model, and 6 of 6 pulses are found, the three of beam 0 among
+       them.
+     - pass
 
 The register and reset tests gave these figures with seed 1.
 
