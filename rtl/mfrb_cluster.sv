@@ -29,6 +29,11 @@ module mfrb_cluster
   localparam int unsigned DET_W = $bits(det_t);
   localparam int unsigned IN_DEPTH = 2;
   localparam int unsigned IN_LEVEL_W = $clog2(IN_DEPTH + 1);
+  localparam int unsigned ENTRY_W = $clog2(CLUSTER_ENTRIES);
+  localparam int unsigned TABLE_DEPTH = NUM_BEAMS * CLUSTER_ENTRIES;
+  localparam int unsigned TABLE_ADDR_W = BEAM_W + ENTRY_W;
+  localparam int unsigned TABLE_LATENCY = 4;
+  localparam logic [ENTRY_W-1:0] LAST_ENTRY = ENTRY_W'(CLUSTER_ENTRIES - 1);
 
   logic                                                  in_valid;
   det_t                                                  in_det;
@@ -39,10 +44,14 @@ module mfrb_cluster
   clu_item_t                                             in_item;
   logic                                                  s1_load;
   logic                                                  s1_take;
-  clu_rel_t   [CLUSTER_ENTRIES-1:0]                      s2_rel;
-  logic                                                  s2_late;
-  clu_fwd_t                                              s2_fwd;
-  logic                                                  s2_done;
+  logic                                                  s2_move;
+  logic                                                  s3_free;
+  clu_rel_t   [CLUSTER_ENTRIES-1:0]                      s3_rel;
+  logic       [CLUSTER_ENTRIES-1:0]                      s3_friend;
+  logic       [CLUSTER_ENTRIES-1:0]                      s3_place;
+  logic                                                  s3_late;
+  logic                                                  s3_done;
+  clu_fwd_t                                              fwd;
   logic                                                  s1_started;
   logic                                                  seq_idle;
   clu_op_e                                               op;
@@ -56,6 +65,9 @@ module mfrb_cluster
   logic       [CLUSTER_ENTRIES-1:0]                      op_close;
   logic       [CLUSTER_ENTRIES-1:0]                      op_window;
   logic       [CLUSTER_ENTRIES-1:0]                      load_valid;
+  logic                                                  load_strobe;
+  logic       [CLUSTER_ENTRIES-1:0]                      load_target;
+  logic                                                  load_done;
   clu_entry_t [CLUSTER_ENTRIES-1:0]                      table_entry;
   logic       [CLUSTER_ENTRIES-1:0]                      table_valid;
   logic       [CLUSTER_ENTRIES-1:0]                      table_better;
@@ -66,8 +78,12 @@ module mfrb_cluster
   logic       [         BEAM_W-1:0]                      ram_raddr;
   logic                                                  ram_we;
   logic       [         BEAM_W-1:0]                      ram_waddr;
-  clu_table_t                                            ram_wdata;
-  clu_table_t                                            ram_rdata;
+  logic                                                  table_re;
+  logic       [   TABLE_ADDR_W-1:0]                      table_raddr;
+  logic                                                  table_we;
+  logic       [   TABLE_ADDR_W-1:0]                      table_waddr;
+  clu_word_t                                             table_wdata;
+  clu_word_t                                             table_rdata;
   logic                                                  ready_unused;
   logic                                                  level_unused;
   logic                                                  halt_unused;
@@ -77,6 +93,15 @@ module mfrb_cluster
   clu_item_t                                             s1_item_q;
   logic                                                  s2_valid_q;
   clu_item_t                                             s2_item_q;
+  logic                                                  s3_valid_q;
+  clu_item_t                                             s3_item_q;
+  logic                                                  swap_active_q;
+  logic                                                  swap_write_q;
+  logic       [        ENTRY_W-1:0]                      swap_index_q;
+  logic       [         BEAM_W-1:0]                      swap_read_beam_q;
+  logic       [         BEAM_W-1:0]                      swap_write_beam_q;
+  logic       [  TABLE_LATENCY-1:0]                      load_track_q;
+  logic       [  TABLE_LATENCY-1:0][        ENTRY_W-1:0] load_index_q;
 
   // The queue side takes every record, and no memory work is done here
   assign ready_unused = cq_clu_cand_ready || cq_clu_trig_ready;
@@ -117,8 +142,12 @@ module mfrb_cluster
     in_item.wm_off = wm_offset(in_det.block_end_seq[WM_OFF_W-1:0], in_det.pass);
   end
 
-  // Move items between the stages
-  assign s1_load = s1_valid_q && !s1_item_q.block_start && seq_idle && (!s2_valid_q || s2_done);
+  // Move items between the stages. A detection waits in the friend stage
+  // while the one ahead runs a sequence, and its relations follow every
+  // table write, so it can move on in the cycle the sequence ends.
+  assign s3_free = !s3_valid_q || s3_done;
+  assign s2_move = s2_valid_q && s3_free;
+  assign s1_load = s1_valid_q && !s1_item_q.block_start && (s2_valid_q ? s2_move : s3_free);
   assign s1_take = !s1_valid_q || s1_load;
   assign in_take = in_valid && s1_take;
 
@@ -155,7 +184,7 @@ module mfrb_cluster
       s2_valid_q <= 1'b0;
     end else if (ctrl_all_clear) begin
       s2_valid_q <= 1'b0;
-    end else if (s1_load || s2_done) begin
+    end else if (s1_load || s2_move) begin
       s2_valid_q <= s1_load;
     end
   end
@@ -166,18 +195,39 @@ module mfrb_cluster
     end
   end
 
-  // Compare the next detection with the working table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      s3_valid_q <= 1'b0;
+    end else if (s2_move || s3_done) begin
+      s3_valid_q <= s2_move;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_move) begin
+      s3_item_q <= s2_item_q;
+    end
+  end
+
+  // Compare in time, then find the friends and the placement
   mfrb_cluster_cmp u_cmp (
     .clk        (clk),
     .s1_item    (s1_item_q),
+    .s1_load    (s1_load),
+    .s2_item    (s2_item_q),
+    .s2_move    (s2_move),
+    .s3_item    (s3_item_q),
     .table_entry(table_entry),
+    .table_valid(table_valid),
+    .fwd        (fwd),
     .floor_valid(floor_valid),
     .floor_seq  (floor_seq),
-    .s2_time    (s2_item_q.det.time_seq),
-    .s1_load    (s1_load),
-    .s1_fwd     (s2_fwd),
-    .s2_rel     (s2_rel),
-    .s2_late    (s2_late)
+    .s3_rel     (s3_rel),
+    .s3_friend  (s3_friend),
+    .s3_place   (s3_place),
+    .s3_late    (s3_late)
   );
 
   // Working table of the beam in progress
@@ -188,15 +238,15 @@ module mfrb_cluster
     .op_target    (op_target),
     .op_source    (op_source),
     .op_place     (op_place),
-    .op_item      (s2_item_q),
-    .op_rel       (s2_rel),
+    .op_item      (s3_item_q),
+    .op_rel       (s3_rel),
     .op_fold_entry(op_fold_entry),
     .op_fold_first(op_fold_first),
     .op_fold_last (op_fold_last),
     .op_fold_peak (op_fold_peak),
     .op_close     (op_close),
     .op_window    (op_window),
-    .load_table   (ram_rdata),
+    .load_word    (table_rdata),
     .load_valid   (load_valid),
     .table_entry  (table_entry),
     .table_valid  (table_valid),
@@ -204,21 +254,70 @@ module mfrb_cluster
     .table_earlier(table_earlier)
   );
 
-  // Tables of the other beams
-  assign ram_wdata.entry   = table_entry;
-  assign ram_wdata.earlier = table_earlier;
+  // Swap the working table with the RAM one entry a cycle, the old beam's
+  // word written in the cycle that the new beam's word is read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_active_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      swap_active_q <= 1'b0;
+    end else if (ram_re || (swap_active_q && swap_index_q == LAST_ENTRY)) begin
+      swap_active_q <= ram_re;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (ram_re) begin
+      swap_index_q <= '0;
+      swap_write_q <= ram_we;
+      swap_read_beam_q <= ram_raddr;
+      swap_write_beam_q <= ram_waddr;
+    end else if (swap_active_q) begin
+      swap_index_q <= swap_index_q + 1'b1;
+    end
+  end
+
+  assign table_re = swap_active_q;
+  assign table_raddr = {swap_read_beam_q, swap_index_q};
+  assign table_we = swap_active_q && swap_write_q;
+  assign table_waddr = {swap_write_beam_q, swap_index_q};
+  assign table_wdata.entry = table_entry[swap_index_q];
+  assign table_wdata.earlier = table_earlier[swap_index_q];
+
+  // Follow each read to its data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_track_q <= '0;
+    end else if (ctrl_all_clear) begin
+      load_track_q <= '0;
+    end else if (table_re || (load_track_q != '0)) begin
+      load_track_q <= {load_track_q[TABLE_LATENCY-2:0], table_re};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_re || (load_track_q != '0)) begin
+      load_index_q <= {load_index_q[TABLE_LATENCY-2:0], swap_index_q};
+    end
+  end
+
+  assign load_strobe = load_track_q[TABLE_LATENCY-1];
+  assign load_target = CLUSTER_ENTRIES'(1) << load_index_q[TABLE_LATENCY-1];
+  assign load_done   = load_strobe && (load_index_q[TABLE_LATENCY-1] == LAST_ENTRY);
+
+  // Tables of all beams, one word an entry
   mfrb_ram_1r1w #(
-    .DEPTH(NUM_BEAMS),
-    .WIDTH($bits(clu_table_t))
+    .DEPTH    (TABLE_DEPTH),
+    .WIDTH    ($bits(clu_word_t)),
+    .PIPELINED(1'b1)
   ) u_table_ram (
     .clk  (clk),
-    .re   (ram_re),
-    .raddr(ram_raddr),
-    .rdata(ram_rdata),
-    .we   (ram_we),
-    .waddr(ram_waddr),
-    .wdata(ram_wdata)
+    .re   (table_re),
+    .raddr(table_raddr),
+    .rdata(table_rdata),
+    .we   (table_we),
+    .waddr(table_waddr),
+    .wdata(table_wdata)
   );
 
   // Decide, close and release
@@ -229,9 +328,11 @@ module mfrb_cluster
     .s1_valid          (s1_valid_q),
     .s1_item           (s1_item_q),
     .s2_valid          (s2_valid_q),
-    .s2_item           (s2_item_q),
-    .s2_rel            (s2_rel),
-    .s2_late           (s2_late),
+    .s3_valid          (s3_valid_q),
+    .s3_item           (s3_item_q),
+    .s3_friend         (s3_friend),
+    .s3_place          (s3_place),
+    .s3_late           (s3_late),
     .table_entry       (table_entry),
     .table_valid       (table_valid),
     .table_better      (table_better),
@@ -247,6 +348,9 @@ module mfrb_cluster
     .op_close          (op_close),
     .op_window         (op_window),
     .load_valid        (load_valid),
+    .load_strobe       (load_strobe),
+    .load_target       (load_target),
+    .load_done         (load_done),
     .ram_re            (ram_re),
     .ram_raddr         (ram_raddr),
     .ram_we            (ram_we),
@@ -254,9 +358,9 @@ module mfrb_cluster
     .floor_valid       (floor_valid),
     .floor_seq         (floor_seq),
     .seq_idle          (seq_idle),
-    .s2_done           (s2_done),
+    .s3_done           (s3_done),
     .s1_started        (s1_started),
-    .s2_fwd            (s2_fwd),
+    .fwd               (fwd),
     .clu_cq_cand_valid (clu_cq_cand_valid),
     .clu_cq_cand       (clu_cq_cand),
     .clu_cq_trig_valid (clu_cq_trig_valid),
@@ -269,7 +373,7 @@ module mfrb_cluster
     .clu_ctrl_late_drop(clu_ctrl_late_drop)
   );
 
-  assign clu_ctrl_idle = in_empty && !s1_valid_q && !s2_valid_q && seq_idle &&
+  assign clu_ctrl_idle = in_empty && !s1_valid_q && !s2_valid_q && !s3_valid_q && seq_idle &&
                          !clu_cq_cand_valid && !clu_cq_trig_valid && !clu_cq_beam_clear &&
                          !clu_ctrl_evict && !clu_ctrl_late_drop;
 

@@ -1,4 +1,4 @@
-// Cluster time compares
+// Cluster compares and friend search
 
 module mfrb_cluster_cmp
   import mfrb_pkg::*;
@@ -6,24 +6,45 @@ module mfrb_cluster_cmp
 (
   input  logic                             clk,
   input  clu_item_t                        s1_item,
+  input  logic                             s1_load,
+  input  clu_item_t                        s2_item,
+  input  logic                             s2_move,
+  input  clu_item_t                        s3_item,
   input  clu_entry_t [CLUSTER_ENTRIES-1:0] table_entry,
+  input  logic       [CLUSTER_ENTRIES-1:0] table_valid,
+  input  clu_fwd_t                         fwd,
   input  logic                             floor_valid,
   input  logic       [          SEQ_W-1:0] floor_seq,
-  input  logic       [          SEQ_W-1:0] s2_time,
-  input  logic                             s1_load,
-  input  clu_fwd_t                         s1_fwd,
-  output clu_rel_t   [CLUSTER_ENTRIES-1:0] s2_rel,
-  output logic                             s2_late
+  output clu_rel_t   [CLUSTER_ENTRIES-1:0] s3_rel,
+  output logic       [CLUSTER_ENTRIES-1:0] s3_friend,
+  output logic       [CLUSTER_ENTRIES-1:0] s3_place,
+  output logic                             s3_late
 );
 
   clu_rel_t [CLUSTER_ENTRIES-1:0] s1_rel;
-  clu_rel_t                       s1_prev_rel;
+  clu_rel_t                       s1_point_now;
+  clu_rel_t                       s1_point_next;
   clu_rel_t [CLUSTER_ENTRIES-1:0] s1_rel_fwd;
-  logic                           s1_late;
+  clu_rel_t                       s2_source_rel;
+  clu_rel_t [CLUSTER_ENTRIES-1:0] s2_rel_fwd;
+  logic                           s2_rel_write;
+  logic                           dm_low_point;
+  logic                           dm_high_point;
+  logic                           x_low_point;
+  logic                           x_high_point;
+  logic     [CLUSTER_ENTRIES-1:0] s2_valid_next;
+  logic     [CLUSTER_ENTRIES-1:0] s2_friend;
+  logic     [CLUSTER_ENTRIES-1:0] s2_free;
+  logic     [CLUSTER_ENTRIES-1:0] s2_place;
+  logic                           s2_late;
   logic                           item_unused;
 
   clu_rel_t [CLUSTER_ENTRIES-1:0] s2_rel_q;
-  logic                           s2_late_q;
+  clu_rel_t                       s2_point_q;
+  clu_rel_t [CLUSTER_ENTRIES-1:0] s3_rel_q;
+  logic     [CLUSTER_ENTRIES-1:0] s3_friend_q;
+  logic     [CLUSTER_ENTRIES-1:0] s3_place_q;
+  logic                           s3_late_q;
 
   // Relate a time point to the detection
   function automatic clu_rel_t relate(logic [SEQ_W-1:0] time_seq, logic [SEQ_W-1:0] t_plus,
@@ -39,10 +60,46 @@ module mfrb_cluster_cmp
     return rel;
   endfunction
 
-  // Only the time fields are compared here
-  assign item_unused = ^s1_item;
+  // Apply the table write of this cycle to the relations of one entry.
+  // A join widens the box to the placed detection, so each bound test is
+  // the OR (outer bounds) or AND (strict order) of the old test and the
+  // test against the detection alone. A fold takes the source's fields.
+  function automatic clu_rel_t forward(clu_rel_t rel, clu_rel_t point, clu_rel_t source,
+                                       logic place, logic start, logic peak, logic fold,
+                                       logic fold_first, logic fold_last, logic fold_peak);
+    clu_rel_t next;
+    next = rel;
+    if (place && start) begin
+      next = point;
+    end else if (place) begin
+      next.t_low = rel.t_low || point.t_low;
+      next.t_high = rel.t_high || point.t_high;
+      next.lt_first = rel.lt_first && point.lt_first;
+      next.gt_last = rel.gt_last && point.gt_last;
+      if (peak) begin
+        next.lt_peak = point.lt_peak;
+        next.eq_peak = point.eq_peak;
+      end
+    end
+    if (fold && fold_first) begin
+      next.t_low = source.t_low;
+      next.lt_first = source.lt_first;
+    end
+    if (fold && fold_last) begin
+      next.t_high  = source.t_high;
+      next.gt_last = source.gt_last;
+    end
+    if (fold && fold_peak) begin
+      next.lt_peak = source.lt_peak;
+      next.eq_peak = source.eq_peak;
+    end
+    return next;
+  endfunction
 
-  // Compare with every entry in parallel
+  // Only some fields of the items are compared here
+  assign item_unused = (^s1_item) ^ (^s2_item) ^ (^s3_item);
+
+  // Compare the next detection with every entry in parallel
   for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_entry
     assign s1_rel[index] = relate(
         s1_item.det.time_seq,
@@ -54,45 +111,147 @@ module mfrb_cluster_cmp
     );
   end
 
-  // Compare with the detection being decided in this cycle
-  assign s1_prev_rel = relate(
-      s1_item.det.time_seq, s1_item.t_plus, s1_item.t_minus, s2_time, s2_time, s2_time
+  // Compare with the detection placed now and the one it follows
+  assign s1_point_now = relate(
+      s1_item.det.time_seq,
+      s1_item.t_plus,
+      s1_item.t_minus,
+      s3_item.det.time_seq,
+      s3_item.det.time_seq,
+      s3_item.det.time_seq
   );
 
-  assign s1_late = floor_valid && seq_before(s1_item.det.time_seq, floor_seq);
+  assign s1_point_next = relate(
+      s1_item.det.time_seq,
+      s1_item.t_plus,
+      s1_item.t_minus,
+      s2_item.det.time_seq,
+      s2_item.det.time_seq,
+      s2_item.det.time_seq
+  );
 
-  // Replace the relations of fields that the decided detection rewrites.
-  // Forward here rather than after the register, which keeps the mux out of
-  // the friend search of the next cycle.
+  // Forward the placement of this cycle. No fold or eviction runs in a
+  // cycle that loads the compare stage, so only a placement is applied.
+  for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_load_fwd
+    assign s1_rel_fwd[index] = forward(
+        s1_rel[index],
+        s1_point_now,
+        s1_point_now,
+        fwd.place[index],
+        fwd.start[index],
+        fwd.peak[index],
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0
+    );
+  end
+
+  // Keep the relations of the waiting detection current
   always_comb begin
-    s1_rel_fwd = s1_rel;
+    s2_source_rel = '0;
     for (int unsigned index = 0; index < CLUSTER_ENTRIES; index++) begin
-      if (s1_fwd.valid && s1_fwd.target[index]) begin
-        if (s1_fwd.first_new) begin
-          s1_rel_fwd[index].t_low = s1_prev_rel.t_low;
-          s1_rel_fwd[index].lt_first = s1_prev_rel.lt_first;
-        end
-        if (s1_fwd.last_new) begin
-          s1_rel_fwd[index].t_high  = s1_prev_rel.t_high;
-          s1_rel_fwd[index].gt_last = s1_prev_rel.gt_last;
-        end
-        if (s1_fwd.peak_new) begin
-          s1_rel_fwd[index].lt_peak = s1_prev_rel.lt_peak;
-          s1_rel_fwd[index].eq_peak = s1_prev_rel.eq_peak;
-        end
+      if (fwd.fold_source[index]) begin
+        s2_source_rel = s2_source_rel | s2_rel_q[index];
       end
     end
   end
 
-  // Register the relations
+  for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_wait_fwd
+    assign s2_rel_fwd[index] = forward(
+        s2_rel_q[index],
+        s2_point_q,
+        s2_source_rel,
+        fwd.place[index],
+        fwd.start[index],
+        fwd.peak[index],
+        fwd.fold_target[index],
+        fwd.fold_first,
+        fwd.fold_last,
+        fwd.fold_peak
+    );
+  end
+
+  assign s2_rel_write = s1_load || (fwd.place != '0) || (fwd.fold_target != '0);
+
   always_ff @(posedge clk) begin
-    if (s1_load) begin
-      s2_rel_q  <= s1_rel_fwd;
-      s2_late_q <= s1_late;
+    if (s2_rel_write) begin
+      s2_rel_q <= s1_load ? s1_rel_fwd : s2_rel_fwd;
     end
   end
 
-  assign s2_rel  = s2_rel_q;
-  assign s2_late = s2_late_q;
+  always_ff @(posedge clk) begin
+    if (s1_load) begin
+      s2_point_q <= s1_point_next;
+    end
+  end
+
+  // Test DM and width against the placed detection
+  assign dm_low_point  = s2_item.dm_plus >= DM_LINK_W'(s3_item.det.dm);
+  assign dm_high_point = s2_item.dm_minus <= $signed(DM_LOW_W'(s3_item.det.dm));
+  assign x_low_point   = s2_item.x_plus >= X_LINK_W'(s3_item.x);
+  assign x_high_point  = s2_item.x_minus <= $signed(X_LOW_W'(s3_item.x));
+
+  assign s2_valid_next = table_valid | fwd.place;
+
+  // Find the friends in the table after this cycle's write
+  for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_friend
+    clu_entry_t entry;
+    logic       entry_unused;
+    logic       dm_low;
+    logic       dm_high;
+    logic       x_low;
+    logic       x_high;
+    logic       open;
+
+    assign entry = table_entry[index];
+    assign entry_unused = ^entry;
+
+    always_comb begin
+      dm_low  = s2_item.dm_plus >= DM_LINK_W'(entry.dm_min);
+      dm_high = s2_item.dm_minus <= $signed(DM_LOW_W'(entry.dm_max));
+      x_low   = s2_item.x_plus >= X_LINK_W'(entry.x_min);
+      x_high  = s2_item.x_minus <= $signed(X_LOW_W'(entry.x_max));
+      open    = !entry.closed;
+      if (fwd.place[index] && fwd.start[index]) begin
+        dm_low  = dm_low_point;
+        dm_high = dm_high_point;
+        x_low   = x_low_point;
+        x_high  = x_high_point;
+        open    = 1'b1;
+      end else if (fwd.place[index]) begin
+        dm_low  = dm_low || dm_low_point;
+        dm_high = dm_high || dm_high_point;
+        x_low   = x_low || x_low_point;
+        x_high  = x_high || x_high_point;
+      end
+    end
+
+    assign s2_friend[index] = s2_valid_next[index] && open && s2_rel_fwd[index].t_low &&
+        s2_rel_fwd[index].t_high && dm_low && dm_high && x_low && x_high;
+  end
+
+  // Join the lowest friend, or start in the lowest free entry
+  assign s2_free = ~s2_valid_next;
+  assign s2_place = (s2_friend != '0) ? (s2_friend & (~s2_friend + 1'b1)) :
+      (s2_free & (~s2_free + 1'b1));
+
+  // Test against the floor, which only a sequence moves
+  assign s2_late = floor_valid && seq_before(s2_item.det.time_seq, floor_seq);
+
+  // Register the decision inputs
+  always_ff @(posedge clk) begin
+    if (s2_move) begin
+      s3_rel_q <= s2_rel_fwd;
+      s3_friend_q <= s2_friend;
+      s3_place_q <= s2_place;
+      s3_late_q <= s2_late;
+    end
+  end
+
+  assign s3_rel = s3_rel_q;
+  assign s3_friend = s3_friend_q;
+  assign s3_place = s3_place_q;
+  assign s3_late = s3_late_q;
 
 endmodule

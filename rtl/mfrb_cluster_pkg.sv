@@ -35,11 +35,11 @@ package mfrb_cluster_pkg;
     logic [NUM_PASSES-1:0] passes;
   } clu_entry_t;
 
-  // RAM word of one beam, entries and their peak time order
+  // RAM word of one entry with its row of the peak time order
   typedef struct packed {
-    clu_entry_t [CLUSTER_ENTRIES-1:0] entry;
-    logic [CLUSTER_ENTRIES-1:0][CLUSTER_ENTRIES-1:0] earlier;
-  } clu_table_t;
+    clu_entry_t entry;
+    logic [CLUSTER_ENTRIES-1:0] earlier;
+  } clu_word_t;
 
   // Time relations of a detection to one entry
   typedef struct packed {
@@ -51,13 +51,16 @@ package mfrb_cluster_pkg;
     logic eq_peak;
   } clu_rel_t;
 
-  // Entry fields the previous detection replaced by its own time
+  // Time fields that the table write of this cycle changes
   typedef struct packed {
-    logic valid;
-    logic [CLUSTER_ENTRIES-1:0] target;
-    logic first_new;
-    logic last_new;
-    logic peak_new;
+    logic [CLUSTER_ENTRIES-1:0] place;
+    logic [CLUSTER_ENTRIES-1:0] start;
+    logic [CLUSTER_ENTRIES-1:0] peak;
+    logic [CLUSTER_ENTRIES-1:0] fold_target;
+    logic [CLUSTER_ENTRIES-1:0] fold_source;
+    logic fold_first;
+    logic fold_last;
+    logic fold_peak;
   } clu_fwd_t;
 
   // Detection with its precomputed link bounds

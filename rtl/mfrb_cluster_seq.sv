@@ -10,9 +10,11 @@ module mfrb_cluster_seq
   input  logic                                                      s1_valid,
   input  clu_item_t                                                 s1_item,
   input  logic                                                      s2_valid,
-  input  clu_item_t                                                 s2_item,
-  input  clu_rel_t       [CLUSTER_ENTRIES-1:0]                      s2_rel,
-  input  logic                                                      s2_late,
+  input  logic                                                      s3_valid,
+  input  clu_item_t                                                 s3_item,
+  input  logic           [CLUSTER_ENTRIES-1:0]                      s3_friend,
+  input  logic           [CLUSTER_ENTRIES-1:0]                      s3_place,
+  input  logic                                                      s3_late,
   input  clu_entry_t     [CLUSTER_ENTRIES-1:0]                      table_entry,
   input  logic           [CLUSTER_ENTRIES-1:0]                      table_valid,
   input  logic           [CLUSTER_ENTRIES-1:0]                      table_better,
@@ -28,6 +30,9 @@ module mfrb_cluster_seq
   output logic           [CLUSTER_ENTRIES-1:0]                      op_close,
   output logic           [CLUSTER_ENTRIES-1:0]                      op_window,
   output logic           [CLUSTER_ENTRIES-1:0]                      load_valid,
+  input  logic                                                      load_strobe,
+  input  logic           [CLUSTER_ENTRIES-1:0]                      load_target,
+  input  logic                                                      load_done,
   output logic                                                      ram_re,
   output logic           [         BEAM_W-1:0]                      ram_raddr,
   output logic                                                      ram_we,
@@ -35,9 +40,9 @@ module mfrb_cluster_seq
   output logic                                                      floor_valid,
   output logic           [          SEQ_W-1:0]                      floor_seq,
   output logic                                                      seq_idle,
-  output logic                                                      s2_done,
+  output logic                                                      s3_done,
   output logic                                                      s1_started,
-  output clu_fwd_t                                                  s2_fwd,
+  output clu_fwd_t                                                  fwd,
   output logic                                                      clu_cq_cand_valid,
   output rec_candidate_t                                            clu_cq_cand,
   output logic                                                      clu_cq_trig_valid,
@@ -62,7 +67,9 @@ module mfrb_cluster_seq
     S_END_LIMIT,
     S_END_COMPARE,
     S_END_CLOSE,
+    S_TRIGGER_PICK,
     S_TRIGGER,
+    S_RELEASE_PICK,
     S_RELEASE,
     S_EVICT_PICK,
     S_EVICT_TRIGGER,
@@ -70,6 +77,7 @@ module mfrb_cluster_seq
     S_EVICT_FLOOR,
     S_EVICT_START,
     S_MERGE_PICK,
+    S_MERGE_READ,
     S_MERGE_COMPARE,
     S_MERGE_APPLY,
     S_DONE
@@ -87,17 +95,12 @@ module mfrb_cluster_seq
 
   state_e                               state_next;
   logic                                 is_det;
-  logic           [CLUSTER_ENTRIES-1:0] friend;
-  logic           [CLUSTER_ENTRIES-1:0] friend_low;
   logic           [CLUSTER_ENTRIES-1:0] friend_rest;
-  logic           [CLUSTER_ENTRIES-1:0] free;
   logic           [CLUSTER_ENTRIES-1:0] free_low;
-  logic           [CLUSTER_ENTRIES-1:0] place_pick;
-  clu_fwd_t                             place_fwd;
-  logic           [CLUSTER_ENTRIES-1:0] trigger_pick;
   logic           [CLUSTER_ENTRIES-1:0] release_pick;
-  clu_entry_t                           trigger_entry;
-  clu_entry_t                           release_entry;
+  logic           [CLUSTER_ENTRIES-1:0] pick_next;
+  logic                                 pick_closed;
+  clu_entry_t                           picked_entry;
   clu_entry_t                           victim_entry;
   logic                                 emit_trigger;
   logic                                 emit_candidate;
@@ -118,6 +121,8 @@ module mfrb_cluster_seq
   state_e                               state_q;
   after_e                               after_q;
   logic           [CLUSTER_ENTRIES-1:0] target_q;
+  logic           [CLUSTER_ENTRIES-1:0] pick_q;
+  logic           [CLUSTER_ENTRIES-1:0] start_place_q;
   logic           [CLUSTER_ENTRIES-1:0] mask_q;
   logic           [CLUSTER_ENTRIES-1:0] source_q;
   clu_entry_t                           fold_entry_q;
@@ -186,50 +191,38 @@ module mfrb_cluster_seq
   endfunction
 
   // Records and compares use some fields of the wide structs only
-  assign fields_unused = (^s1_item) ^ (^s2_item) ^ (^emit_entry) ^ (^fold_into_q) ^ (^cfg_q);
+  assign fields_unused = (^s1_item) ^ (^s3_item) ^ (^emit_entry) ^ (^fold_into_q) ^ (^cfg_q);
 
   // Classify the decided detection
-  assign is_det = s2_valid && !s2_item.det.block_end;
+  assign is_det = s3_valid && !s3_item.det.block_end;
 
-  for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_friend
-    clu_entry_t entry;
-    logic       entry_unused;
-    logic       dm_low;
-    logic       dm_high;
-    logic       x_low;
-    logic       x_high;
+  // Fold the further friends into the lowest one
+  assign friend_rest = s3_friend & ~s3_place;
+  assign free_low = lowest(~table_valid);
 
-    assign entry = table_entry[index];
-    assign entry_unused = ^entry;
-    assign dm_low = s2_item.dm_plus >= DM_LINK_W'(entry.dm_min);
-    assign dm_high = s2_item.dm_minus <= $signed(DM_LOW_W'(entry.dm_max));
-    assign x_low = s2_item.x_plus >= X_LINK_W'(entry.x_min);
-    assign x_high = s2_item.x_minus <= $signed(X_LOW_W'(entry.x_max));
-    assign friend[index] = table_valid[index] && !entry.closed && s2_rel[index].t_low &&
-        s2_rel[index].t_high && dm_low && dm_high && x_low && x_high;
-  end
-
-  assign friend_low = lowest(friend);
-  assign friend_rest = friend & ~friend_low;
-  assign free = ~table_valid;
-  assign free_low = lowest(free);
-
-  // Join the lowest friend, or start in the lowest free entry
-  assign place_pick = (friend != '0) ? friend_low : free_low;
-
-  // Tell the compare stage which fields the placement rewrites
-  assign place_fwd.valid = 1'b1;
-  assign place_fwd.target = place_pick;
-  assign place_fwd.first_new = (place_pick & (free | lt_first_bits(s2_rel))) != '0;
-  assign place_fwd.last_new = (place_pick & (free | gt_last_bits(s2_rel))) != '0;
-  assign place_fwd.peak_new = (place_pick & (free | table_better)) != '0;
-
-  // Pick the next trigger and the next release
-  assign trigger_pick = earliest(mask_q, table_earlier);
+  // Pick the earliest peak of the table, and of what a run leaves
   assign release_pick = earliest(table_valid, table_earlier);
-  assign trigger_entry = pick_entry(table_entry, trigger_pick);
-  assign release_entry = pick_entry(table_entry, release_pick);
+  assign pick_next = earliest(
+      (state_q == S_TRIGGER ? mask_q : table_valid) & ~pick_q, table_earlier
+  );
+  assign pick_closed = (pick_q & closed_bits(table_entry)) != '0;
+  assign picked_entry = pick_entry(table_entry, pick_q);
   assign victim_entry = pick_entry(table_entry, target_q);
+
+  // Tell the compare stages what the table write of this cycle changes
+  always_comb begin
+    fwd = '0;
+    fwd.place = op_place;
+    fwd.start = op_place & ~table_valid;
+    fwd.peak = op_place & (~table_valid | table_better);
+    if (op == OP_FOLD) begin
+      fwd.fold_target = op_target;
+      fwd.fold_source = op_source;
+      fwd.fold_first  = op_fold_first;
+      fwd.fold_last   = op_fold_last;
+      fwd.fold_peak   = op_fold_peak;
+    end
+  end
 
   // Step through the block start, block end and slow detections
   always_comb begin
@@ -242,47 +235,46 @@ module mfrb_cluster_seq
     op_window = '0;
     ram_re = 1'b0;
     ram_we = 1'b0;
-    s2_done = 1'b0;
-    s2_fwd = '0;
+    s3_done = 1'b0;
     start_latch = 1'b0;
     emit_trigger = 1'b0;
     emit_candidate = 1'b0;
-    emit_entry = release_entry;
+    emit_entry = picked_entry;
     emit_evicted = 1'b0;
     emit_restart = 1'b0;
     floor_write = 1'b0;
     floor_clear = 1'b0;
-    floor_next = release_entry.peak_time;
+    floor_next = picked_entry.peak_time;
     late_drop = 1'b0;
     evict = 1'b0;
     s1_started = 1'b0;
 
     case (state_q)
+      // Decide the detection from its registered friends and placement
       S_IDLE: begin
         if (is_det) begin
-          if (s2_late) begin
+          if (s3_late) begin
             late_drop = 1'b1;
-            s2_done   = 1'b1;
+            s3_done   = 1'b1;
           end else begin
-            op_place = place_pick;
+            op_place = s3_place;
             if (friend_rest != '0) begin
               state_next = S_MERGE_PICK;
-            end else if (place_pick != '0) begin
-              s2_done = 1'b1;
-              s2_fwd  = place_fwd;
+            end else if (s3_place != '0) begin
+              s3_done = 1'b1;
             end else begin
               state_next = S_EVICT_PICK;
             end
           end
-        end else if (s2_valid) begin
+        end else if (s3_valid) begin
           state_next = S_END_MARK;
-        end else if (s1_valid && s1_item.block_start) begin
+        end else if (!s2_valid && s1_valid && s1_item.block_start) begin
           start_latch = 1'b1;
           state_next  = S_START_SWAP;
         end
       end
 
-      // Bring in the table of the block's beam
+      // Bring in the table of the block's beam, one entry a cycle
       S_START_SWAP: begin
         if (resident_hit) begin
           state_next = S_START_KEY;
@@ -293,8 +285,13 @@ module mfrb_cluster_seq
         end
       end
       S_START_LOAD: begin
-        op = OP_LOAD;
-        state_next = S_START_KEY;
+        if (load_strobe) begin
+          op = OP_LOAD;
+          op_target = load_target;
+        end
+        if (load_done) begin
+          state_next = S_START_KEY;
+        end
       end
       S_START_KEY: begin
         state_next = first_q ? S_FLUSH_CLOSE : S_START_DONE;
@@ -304,7 +301,7 @@ module mfrb_cluster_seq
       S_FLUSH_CLOSE: begin
         op = OP_CLOSE;
         op_close = table_valid;
-        state_next = S_TRIGGER;
+        state_next = S_TRIGGER_PICK;
       end
       S_FLUSH_RESTART: begin
         if (time_back) begin
@@ -332,26 +329,31 @@ module mfrb_cluster_seq
         op = OP_CLOSE;
         op_close = table_valid & ~closed_bits(table_entry) & (close_link_q | close_window_q);
         op_window = table_valid & ~closed_bits(table_entry) & ~close_link_q & close_window_q;
-        state_next = S_TRIGGER;
+        state_next = S_TRIGGER_PICK;
       end
 
-      // Raise the owed triggers in peak order
+      // Raise the owed triggers in peak order, picked a cycle ahead
+      S_TRIGGER_PICK: begin
+        state_next = S_TRIGGER;
+      end
       S_TRIGGER: begin
-        if (mask_q == '0) begin
-          state_next = S_RELEASE;
+        if (pick_q == '0) begin
+          state_next = S_RELEASE_PICK;
         end else begin
           op = OP_TRIGGERED;
-          op_target = trigger_pick;
+          op_target = pick_q;
           emit_trigger = 1'b1;
-          emit_entry = trigger_entry;
         end
       end
 
       // Release closed clusters from the earliest peak on
+      S_RELEASE_PICK: begin
+        state_next = S_RELEASE;
+      end
       S_RELEASE: begin
-        if (table_valid != '0 && release_entry.closed) begin
+        if (pick_closed) begin
           op = OP_FREE;
-          op_source = release_pick;
+          op_source = pick_q;
           emit_candidate = 1'b1;
           floor_write = 1'b1;
         end else begin
@@ -385,7 +387,7 @@ module mfrb_cluster_seq
         floor_write = 1'b1;
         floor_next = victim_entry.peak_time;
         evict = 1'b1;
-        state_next = S_RELEASE;
+        state_next = S_RELEASE_PICK;
       end
       S_EVICT_FLOOR: begin
         state_next = S_EVICT_START;
@@ -394,13 +396,16 @@ module mfrb_cluster_seq
         if (late_q) begin
           late_drop = 1'b1;
         end else begin
-          op_place = free_low;
+          op_place = start_place_q;
         end
         state_next = S_DONE;
       end
 
       // Fold the other friends into the lowest one
       S_MERGE_PICK: begin
+        state_next = S_MERGE_READ;
+      end
+      S_MERGE_READ: begin
         state_next = S_MERGE_COMPARE;
       end
       S_MERGE_COMPARE: begin
@@ -414,7 +419,7 @@ module mfrb_cluster_seq
       end
 
       S_DONE: begin
-        s2_done = 1'b1;
+        s3_done = 1'b1;
         state_next = S_IDLE;
       end
 
@@ -447,22 +452,6 @@ module mfrb_cluster_seq
     return bits;
   endfunction
 
-  function automatic logic [CLUSTER_ENTRIES-1:0] lt_first_bits(clu_rel_t [CLUSTER_ENTRIES-1:0] rel);
-    logic [CLUSTER_ENTRIES-1:0] bits;
-    for (int unsigned index = 0; index < CLUSTER_ENTRIES; index++) begin
-      bits[index] = rel[index].lt_first;
-    end
-    return bits;
-  endfunction
-
-  function automatic logic [CLUSTER_ENTRIES-1:0] gt_last_bits(clu_rel_t [CLUSTER_ENTRIES-1:0] rel);
-    logic [CLUSTER_ENTRIES-1:0] bits;
-    for (int unsigned index = 0; index < CLUSTER_ENTRIES; index++) begin
-      bits[index] = rel[index].gt_last;
-    end
-    return bits;
-  endfunction
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
@@ -490,7 +479,7 @@ module mfrb_cluster_seq
       mask_q <= table_valid & owed_bits(table_entry) &
           (past_peak_q | closed_bits(table_entry) | close_link_q | close_window_q);
     end else if (state_q == S_TRIGGER) begin
-      mask_q <= mask_q & ~trigger_pick;
+      mask_q <= mask_q & ~pick_q;
     end else if (state_q == S_IDLE && is_det) begin
       mask_q <= friend_rest;
     end else if (state_q == S_MERGE_APPLY) begin
@@ -500,20 +489,44 @@ module mfrb_cluster_seq
 
   always_ff @(posedge clk) begin
     if (state_q == S_IDLE && is_det) begin
-      target_q <= friend_low;
+      target_q <= s3_place;
     end else if (state_q == S_EVICT_PICK) begin
       target_q <= release_pick;
     end
   end
 
-  // Fold one friend: capture, compare, apply
+  // Pick the next trigger or release one cycle ahead
+  always_ff @(posedge clk) begin
+    if (state_q == S_TRIGGER_PICK) begin
+      pick_q <= earliest(mask_q, table_earlier);
+    end else if (state_q == S_RELEASE_PICK) begin
+      pick_q <= release_pick;
+    end else if ((state_q == S_TRIGGER && emit_trigger) ||
+                 (state_q == S_RELEASE && emit_candidate)) begin
+      pick_q <= pick_next;
+    end
+  end
+
+  // Take the lowest free entry for a detection after an eviction
+  always_ff @(posedge clk) begin
+    if (state_q == S_EVICT_FLOOR) begin
+      start_place_q <= free_low;
+    end
+  end
+
+  // Fold one friend: pick, read, compare, apply
   always_ff @(posedge clk) begin
     if (state_q == S_MERGE_PICK) begin
       source_q <= lowest(mask_q);
-      fold_entry_q <= pick_entry(table_entry, lowest(mask_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_MERGE_READ) begin
+      fold_entry_q <= pick_entry(table_entry, source_q);
       fold_into_q <= pick_entry(table_entry, target_q);
-      fold_source_earlier_q <= (earlier_row(table_earlier, lowest(mask_q)) & target_q) != '0;
-      fold_target_earlier_q <= (earlier_row(table_earlier, target_q) & lowest(mask_q)) != '0;
+      fold_source_earlier_q <= (earlier_row(table_earlier, source_q) & target_q) != '0;
+      fold_target_earlier_q <= (earlier_row(table_earlier, target_q) & source_q) != '0;
     end
   end
 
@@ -548,7 +561,7 @@ module mfrb_cluster_seq
   // Compare the entries with the block's watermark
   always_ff @(posedge clk) begin
     if (state_q == S_END_MARK) begin
-      mark_q <= block_end_q + SEQ_W'(s2_item.wm_off);
+      mark_q <= block_end_q + SEQ_W'(s3_item.wm_off);
     end
   end
 
@@ -572,7 +585,7 @@ module mfrb_cluster_seq
   // Check the detection against a floor raised by eviction
   always_ff @(posedge clk) begin
     if (state_q == S_EVICT_FLOOR) begin
-      late_q <= floor_valid && seq_before(s2_item.det.time_seq, floor_seq);
+      late_q <= floor_valid && seq_before(s3_item.det.time_seq, floor_seq);
     end
   end
 

@@ -18,7 +18,7 @@ module mfrb_cluster_table
   input  logic                                                  op_fold_peak,
   input  logic       [CLUSTER_ENTRIES-1:0]                      op_close,
   input  logic       [CLUSTER_ENTRIES-1:0]                      op_window,
-  input  clu_table_t                                            load_table,
+  input  clu_word_t                                             load_word,
   input  logic       [CLUSTER_ENTRIES-1:0]                      load_valid,
   output clu_entry_t [CLUSTER_ENTRIES-1:0]                      table_entry,
   output logic       [CLUSTER_ENTRIES-1:0]                      table_valid,
@@ -179,8 +179,8 @@ module mfrb_cluster_table
           entry_write = op_place[index];
         end
         OP_LOAD: begin
-          entry_next  = load_table.entry[index];
-          entry_write = 1'b1;
+          entry_next  = load_word.entry;
+          entry_write = op_target[index];
         end
         OP_FOLD: begin
           entry_next  = merged;
@@ -215,7 +215,7 @@ module mfrb_cluster_table
       case (op)
         OP_LOAD: begin
           valid_next  = load_valid[index];
-          valid_write = 1'b1;
+          valid_write = op_target[index];
         end
         OP_NONE: begin
           valid_next  = 1'b1;
@@ -249,11 +249,12 @@ module mfrb_cluster_table
       logic order_write;
       logic order_next;
 
-      assign order_write = (op == OP_LOAD) || peak_moved[index] || peak_moved[other];
+      assign order_write = ((op == OP_LOAD) && op_target[index]) || peak_moved[index] ||
+          peak_moved[other];
 
       always_comb begin
         if (op == OP_LOAD) begin
-          order_next = load_table.earlier[index][other];
+          order_next = load_word.earlier[other];
         end else if (other == index) begin
           order_next = 1'b0;
         end else if (peak_moved[index]) begin

@@ -30,11 +30,18 @@ module mfrb_cluster_chk
   input clu_entry_t     [CLUSTER_ENTRIES-1:0] table_entry,
   input logic           [CLUSTER_ENTRIES-1:0] table_valid,
   input logic                                 s1_load,
+  input logic                                 s2_move,
   input logic                                 seq_idle,
-  input logic                                 s2_done,
-  input clu_fwd_t                             s2_fwd,
-  input logic                                 s2_valid_q,
-  input clu_item_t                            s2_item_q
+  input logic                                 s3_done,
+  input clu_fwd_t                             fwd,
+  input logic                                 s3_valid_q,
+  input clu_item_t                            s3_item_q,
+  input clu_rel_t       [CLUSTER_ENTRIES-1:0] s3_rel,
+  input logic           [CLUSTER_ENTRIES-1:0] s3_friend,
+  input logic           [CLUSTER_ENTRIES-1:0] s3_place,
+  input logic                                 s3_late,
+  input logic                                 floor_valid,
+  input logic           [          SEQ_W-1:0] floor_seq
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -45,6 +52,11 @@ module mfrb_cluster_chk
   logic                                  joined;
   logic [CLUSTER_ENTRIES-1:0]            free;
   logic                                  same_block;
+  logic                                  deciding;
+  logic [CLUSTER_ENTRIES-1:0]            fresh_friend;
+  logic [CLUSTER_ENTRIES-1:0]            fresh_place;
+  logic [CLUSTER_ENTRIES-1:0]            rel_match;
+  logic                                  fresh_late;
 
   logic                                  in_block_q;
   det_t                                  block_q;
@@ -229,23 +241,66 @@ module mfrb_cluster_chk
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     clu_ctrl_idle |-> dets_done_q == dets_in_q);
 
-  // A detection enters the decide stage only behind a finished one, and when
-  // the one ahead placed itself in the same cycle its entry is forwarded
-  a_load_stall :
+  // No fold or eviction start meets a load of the compare stage, which
+  // forwards a placement only
+  a_load_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_load |-> seq_idle && (!s2_valid_q || s2_done));
+    s1_load |-> (op != OP_FOLD) && (!placed || seq_idle));
+
+  a_move_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_move |-> !s3_valid_q || s3_done);
 
   a_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_load && s2_done && placed |-> s2_fwd.valid && (s2_fwd.target == op_place));
+    (fwd.place == op_place) && ((fwd.start & ~op_place) == '0));
 
-  a_forward_placed :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_fwd.valid |-> s2_done && placed);
+  // The registered decision equals a fresh search of the table
+  assign deciding   = seq_idle && s3_valid_q && !s3_item_q.det.block_end;
+  assign fresh_late = floor_valid && seq_before(s3_item_q.det.time_seq, floor_seq);
+
+  for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_fresh
+    clu_entry_t entry;
+    clu_item_t  item;
+
+    assign entry = table_entry[index];
+    assign item = s3_item_q;
+
+    assign fresh_friend[index] = table_valid[index] && !entry.closed && !seq_before(
+        item.t_plus, entry.first
+    ) && !seq_before(
+        entry.last, item.t_minus
+    ) && (item.dm_plus >= DM_LINK_W'(entry.dm_min)) && (item.dm_minus <= $signed(
+        DM_LOW_W'(entry.dm_max)
+    )) && (item.x_plus >= X_LINK_W'(entry.x_min)) && (item.x_minus <= $signed(
+        X_LOW_W'(entry.x_max)
+    ));
+
+    assign rel_match[index] = !table_valid[index] || ((s3_rel[index].lt_first == seq_before(
+        item.det.time_seq, entry.first
+    )) && (s3_rel[index].gt_last == seq_before(
+        entry.last, item.det.time_seq
+    )) && (s3_rel[index].lt_peak == seq_before(
+        item.det.time_seq, entry.peak_time
+    )) && (s3_rel[index].eq_peak == (item.det.time_seq == entry.peak_time)));
+  end
+
+  assign fresh_place = (fresh_friend != '0) ? (fresh_friend & (~fresh_friend + 1'b1)) :
+      (free & (~free + 1'b1));
+
+  a_fresh_late :
+  assert property (@(posedge clk) disable iff (!rst_n) deciding |-> s3_late == fresh_late);
+
+  a_fresh_friend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deciding && !s3_late |-> (s3_friend == fresh_friend) && (s3_place == fresh_place));
+
+  a_fresh_rel :
+  assert property (@(posedge clk) disable iff (!rst_n) deciding && !s3_late |-> rel_match == '1);
 
   // Outcomes only for detections in the decide stage
   a_outcome_has_det :
   assert property (@(posedge clk) disable iff (!rst_n)
-    placed |-> s2_valid_q && !s2_item_q.det.block_end);
+    placed |-> s3_valid_q && !s3_item_q.det.block_end);
 
   // Cover the rare paths
   c_evict :
@@ -264,6 +319,6 @@ module mfrb_cluster_chk
   cover property (@(posedge clk) disable iff (!rst_n) clu_cq_cand_valid && clu_cq_cand.flags[2]);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) s1_load ##1 s1_load);
+  cover property (@(posedge clk) disable iff (!rst_n) placed ##1 placed);
 
 endmodule
