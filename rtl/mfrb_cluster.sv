@@ -49,6 +49,8 @@ module mfrb_cluster
   clu_rel_t   [CLUSTER_ENTRIES-1:0]                      s3_rel;
   logic       [CLUSTER_ENTRIES-1:0]                      s3_friend;
   logic       [CLUSTER_ENTRIES-1:0]                      s3_place;
+  logic                                                  s3_merge;
+  logic                                                  s3_full;
   logic                                                  s3_late;
   logic                                                  s3_done;
   clu_fwd_t                                              fwd;
@@ -227,6 +229,8 @@ module mfrb_cluster
     .s3_rel     (s3_rel),
     .s3_friend  (s3_friend),
     .s3_place   (s3_place),
+    .s3_merge   (s3_merge),
+    .s3_full    (s3_full),
     .s3_late    (s3_late)
   );
 
@@ -332,6 +336,8 @@ module mfrb_cluster
     .s3_item           (s3_item_q),
     .s3_friend         (s3_friend),
     .s3_place          (s3_place),
+    .s3_merge          (s3_merge),
+    .s3_full           (s3_full),
     .s3_late           (s3_late),
     .table_entry       (table_entry),
     .table_valid       (table_valid),

@@ -18,6 +18,8 @@ module mfrb_cluster_cmp
   output clu_rel_t   [CLUSTER_ENTRIES-1:0] s3_rel,
   output logic       [CLUSTER_ENTRIES-1:0] s3_friend,
   output logic       [CLUSTER_ENTRIES-1:0] s3_place,
+  output logic                             s3_merge,
+  output logic                             s3_full,
   output logic                             s3_late
 );
 
@@ -27,7 +29,6 @@ module mfrb_cluster_cmp
   clu_rel_t [CLUSTER_ENTRIES-1:0] s1_rel_fwd;
   clu_rel_t                       s2_source_rel;
   clu_rel_t [CLUSTER_ENTRIES-1:0] s2_rel_fwd;
-  logic                           s2_rel_write;
   logic                           dm_low_point;
   logic                           dm_high_point;
   logic                           x_low_point;
@@ -44,6 +45,8 @@ module mfrb_cluster_cmp
   clu_rel_t [CLUSTER_ENTRIES-1:0] s3_rel_q;
   logic     [CLUSTER_ENTRIES-1:0] s3_friend_q;
   logic     [CLUSTER_ENTRIES-1:0] s3_place_q;
+  logic                           s3_merge_q;
+  logic                           s3_full_q;
   logic                           s3_late_q;
 
   // Relate a time point to the detection
@@ -170,14 +173,9 @@ module mfrb_cluster_cmp
         fwd.fold_last,
         fwd.fold_peak
     );
-  end
-
-  assign s2_rel_write = s1_load || (fwd.place != '0) || (fwd.fold_target != '0);
-
+  end  // Write every cycle, so that no enable sits behind the stall logic
   always_ff @(posedge clk) begin
-    if (s2_rel_write) begin
-      s2_rel_q <= s1_load ? s1_rel_fwd : s2_rel_fwd;
-    end
+    s2_rel_q <= s1_load ? s1_rel_fwd : s2_rel_fwd;
   end
 
   always_ff @(posedge clk) begin
@@ -245,6 +243,8 @@ module mfrb_cluster_cmp
       s3_rel_q <= s2_rel_fwd;
       s3_friend_q <= s2_friend;
       s3_place_q <= s2_place;
+      s3_merge_q <= (s2_friend & ~s2_place) != '0;
+      s3_full_q <= s2_place == '0;
       s3_late_q <= s2_late;
     end
   end
@@ -252,6 +252,8 @@ module mfrb_cluster_cmp
   assign s3_rel = s3_rel_q;
   assign s3_friend = s3_friend_q;
   assign s3_place = s3_place_q;
+  assign s3_merge = s3_merge_q;
+  assign s3_full = s3_full_q;
   assign s3_late = s3_late_q;
 
 endmodule

@@ -14,6 +14,8 @@ module mfrb_cluster_seq
   input  clu_item_t                                                 s3_item,
   input  logic           [CLUSTER_ENTRIES-1:0]                      s3_friend,
   input  logic           [CLUSTER_ENTRIES-1:0]                      s3_place,
+  input  logic                                                      s3_merge,
+  input  logic                                                      s3_full,
   input  logic                                                      s3_late,
   input  clu_entry_t     [CLUSTER_ENTRIES-1:0]                      table_entry,
   input  logic           [CLUSTER_ENTRIES-1:0]                      table_valid,
@@ -99,7 +101,6 @@ module mfrb_cluster_seq
   logic           [CLUSTER_ENTRIES-1:0] free_low;
   logic           [CLUSTER_ENTRIES-1:0] release_pick;
   logic           [CLUSTER_ENTRIES-1:0] pick_next;
-  logic                                 pick_closed;
   clu_entry_t                           picked_entry;
   clu_entry_t                           victim_entry;
   logic                                 emit_trigger;
@@ -122,6 +123,8 @@ module mfrb_cluster_seq
   after_e                               after_q;
   logic           [CLUSTER_ENTRIES-1:0] target_q;
   logic           [CLUSTER_ENTRIES-1:0] pick_q;
+  logic                                 pick_closed_q;
+  logic                                 victim_owed_q;
   logic           [CLUSTER_ENTRIES-1:0] start_place_q;
   logic           [CLUSTER_ENTRIES-1:0] mask_q;
   logic           [CLUSTER_ENTRIES-1:0] source_q;
@@ -196,7 +199,7 @@ module mfrb_cluster_seq
   // Classify the decided detection
   assign is_det = s3_valid && !s3_item.det.block_end;
 
-  // Fold the further friends into the lowest one
+  // Keep the further friends for the merge
   assign friend_rest = s3_friend & ~s3_place;
   assign free_low = lowest(~table_valid);
 
@@ -205,7 +208,6 @@ module mfrb_cluster_seq
   assign pick_next = earliest(
       (state_q == S_TRIGGER ? mask_q : table_valid) & ~pick_q, table_earlier
   );
-  assign pick_closed = (pick_q & closed_bits(table_entry)) != '0;
   assign picked_entry = pick_entry(table_entry, pick_q);
   assign victim_entry = pick_entry(table_entry, target_q);
 
@@ -258,9 +260,9 @@ module mfrb_cluster_seq
             s3_done   = 1'b1;
           end else begin
             op_place = s3_place;
-            if (friend_rest != '0) begin
+            if (s3_merge) begin
               state_next = S_MERGE_PICK;
-            end else if (s3_place != '0) begin
+            end else if (!s3_full) begin
               s3_done = 1'b1;
             end else begin
               state_next = S_EVICT_PICK;
@@ -351,7 +353,7 @@ module mfrb_cluster_seq
         state_next = S_RELEASE;
       end
       S_RELEASE: begin
-        if (pick_closed) begin
+        if (pick_closed_q) begin
           op = OP_FREE;
           op_source = pick_q;
           emit_candidate = 1'b1;
@@ -370,7 +372,7 @@ module mfrb_cluster_seq
         state_next = S_EVICT_TRIGGER;
       end
       S_EVICT_TRIGGER: begin
-        if (victim_entry.peak_trig && !victim_entry.triggered) begin
+        if (victim_owed_q) begin
           op = OP_TRIGGERED;
           op_target = target_q;
           emit_trigger = 1'b1;
@@ -493,17 +495,24 @@ module mfrb_cluster_seq
     end else if (state_q == S_EVICT_PICK) begin
       target_q <= release_pick;
     end
-  end
-
-  // Pick the next trigger or release one cycle ahead
+  end  // Pick the next trigger or release one cycle ahead, with its closed bit,
+  // so that no table operation waits for a pick
   always_ff @(posedge clk) begin
     if (state_q == S_TRIGGER_PICK) begin
       pick_q <= earliest(mask_q, table_earlier);
     end else if (state_q == S_RELEASE_PICK) begin
       pick_q <= release_pick;
+      pick_closed_q <= (release_pick & closed_bits(table_entry)) != '0;
     end else if ((state_q == S_TRIGGER && emit_trigger) ||
                  (state_q == S_RELEASE && emit_candidate)) begin
       pick_q <= pick_next;
+      pick_closed_q <= (pick_next & closed_bits(table_entry)) != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_EVICT_PICK) begin
+      victim_owed_q <= (release_pick & owed_bits(table_entry)) != '0;
     end
   end
 
