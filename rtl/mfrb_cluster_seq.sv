@@ -120,6 +120,8 @@ module mfrb_cluster_seq
   logic                                 time_back;
 
   state_e                               state_q;
+  logic                                 idle_q;
+  logic                                 start_go_q;
   after_e                               after_q;
   logic           [CLUSTER_ENTRIES-1:0] target_q;
   logic           [CLUSTER_ENTRIES-1:0] pick_q;
@@ -259,7 +261,6 @@ module mfrb_cluster_seq
             late_drop = 1'b1;
             s3_done   = 1'b1;
           end else begin
-            op_place = s3_place;
             if (s3_merge) begin
               state_next = S_MERGE_PICK;
             end else if (!s3_full) begin
@@ -397,8 +398,6 @@ module mfrb_cluster_seq
       S_EVICT_START: begin
         if (late_q) begin
           late_drop = 1'b1;
-        end else begin
-          op_place = start_place_q;
         end
         state_next = S_DONE;
       end
@@ -431,7 +430,14 @@ module mfrb_cluster_seq
     if (ctrl_all_clear) begin
       state_next = S_IDLE;
       op = OP_CLEAR;
-      op_place = '0;
+    end
+
+    // Place from registers only. A clear comes only when the unit is idle,
+    // so it never meets a placement.
+    if (idle_q && is_det && !s3_late) begin
+      op_place = s3_place;
+    end else if (start_go_q && !late_q) begin
+      op_place = start_place_q;
     end
   end
 
@@ -459,6 +465,17 @@ module mfrb_cluster_seq
       state_q <= S_IDLE;
     end else if (state_next != state_q) begin
       state_q <= state_next;
+    end
+  end
+
+  // Keep decoded copies of the two states that place a detection
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+      start_go_q <= 1'b0;
+    end else if (state_next != state_q) begin
+      idle_q <= state_next == S_IDLE;
+      start_go_q <= state_next == S_EVICT_START;
     end
   end
 

@@ -39,6 +39,8 @@ module mfrb_cluster_chk
   input clu_rel_t       [CLUSTER_ENTRIES-1:0] s3_rel,
   input logic           [CLUSTER_ENTRIES-1:0] s3_friend,
   input logic           [CLUSTER_ENTRIES-1:0] s3_place,
+  input logic                                 s3_merge,
+  input logic                                 s3_full,
   input logic                                 s3_late,
   input logic                                 floor_valid,
   input logic           [          SEQ_W-1:0] floor_seq
@@ -292,7 +294,8 @@ module mfrb_cluster_chk
 
   a_fresh_friend :
   assert property (@(posedge clk) disable iff (!rst_n)
-    deciding && !s3_late |-> (s3_friend == fresh_friend) && (s3_place == fresh_place));
+    deciding && !s3_late |-> (s3_friend == fresh_friend) && (s3_place == fresh_place) &&
+    (s3_merge == ((fresh_friend & ~fresh_place) != '0)) && (s3_full == (fresh_place == '0)));
 
   a_fresh_rel :
   assert property (@(posedge clk) disable iff (!rst_n) deciding && !s3_late |-> rel_match == '1);
