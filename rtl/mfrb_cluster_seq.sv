@@ -122,6 +122,8 @@ module mfrb_cluster_seq
   state_e                               state_q;
   logic                                 idle_q;
   logic                                 start_go_q;
+  logic                                 idle_fwd_q;
+  logic                                 start_go_fwd_q;
   after_e                               after_q;
   logic           [CLUSTER_ENTRIES-1:0] target_q;
   logic           [CLUSTER_ENTRIES-1:0] pick_q;
@@ -213,12 +215,18 @@ module mfrb_cluster_seq
   assign picked_entry = pick_entry(table_entry, pick_q);
   assign victim_entry = pick_entry(table_entry, target_q);
 
-  // Tell the compare stages what the table write of this cycle changes
+  // Tell the compare stages what the table write of this cycle changes.
+  // The placement is formed again from copies of the state flops, so the
+  // friend search does not hang on the buffer tree of the table's enables.
   always_comb begin
     fwd = '0;
-    fwd.place = op_place;
-    fwd.start = op_place & ~table_valid;
-    fwd.peak = op_place & (~table_valid | table_better);
+    if (idle_fwd_q && is_det && !s3_late) begin
+      fwd.place = s3_place;
+    end else if (start_go_fwd_q && !late_q) begin
+      fwd.place = start_place_q;
+    end
+    fwd.start = fwd.place & ~table_valid;
+    fwd.peak  = fwd.place & (~table_valid | table_better);
     if (op == OP_FOLD) begin
       fwd.fold_target = op_target;
       fwd.fold_source = op_source;
@@ -468,7 +476,10 @@ module mfrb_cluster_seq
     end
   end
 
-  // Keep decoded copies of the two states that place a detection
+  // Keep decoded copies of the two states that place a detection, one for
+  // the table and one for the forwarding. Synthesis would merge the equal
+  // copies with each other and with the state register.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= 1'b1;
@@ -476,6 +487,17 @@ module mfrb_cluster_seq
     end else if (state_next != state_q) begin
       idle_q <= state_next == S_IDLE;
       start_go_q <= state_next == S_EVICT_START;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_fwd_q <= 1'b1;
+      start_go_fwd_q <= 1'b0;
+    end else if (state_next != state_q) begin
+      idle_fwd_q <= state_next == S_IDLE;
+      start_go_fwd_q <= state_next == S_EVICT_START;
     end
   end
 
