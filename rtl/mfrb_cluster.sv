@@ -332,6 +332,8 @@ module mfrb_cluster
     .s1_valid          (s1_valid_q),
     .s1_item           (s1_item_q),
     .s2_valid          (s2_valid_q),
+    .s2_move           (s2_move),
+    .s2_is_det         (!s2_item_q.det.block_end),
     .s3_valid          (s3_valid_q),
     .s3_item           (s3_item_q),
     .s3_friend         (s3_friend),

@@ -37,6 +37,8 @@ module mfrb_cluster_cmp
   logic     [CLUSTER_ENTRIES-1:0] s2_friend;
   logic     [CLUSTER_ENTRIES-1:0] s2_free;
   logic     [CLUSTER_ENTRIES-1:0] s2_place;
+  logic     [CLUSTER_ENTRIES-1:0] friend_low;
+  logic     [CLUSTER_ENTRIES-1:0] free_low;
   logic                           s2_late;
   logic                           item_unused;
 
@@ -227,15 +229,21 @@ module mfrb_cluster_cmp
 
     assign s2_friend[index] = s2_valid_next[index] && open && s2_rel_fwd[index].t_low &&
         s2_rel_fwd[index].t_high && dm_low && dm_high && x_low && x_high;
+  end  // Join the lowest friend, or start in the lowest free entry. Each lowest
+  // bit tests the bits below it directly, which is shallower than a carry.
+  assign s2_free = ~s2_valid_next;
+
+  for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_lowest
+    localparam logic [CLUSTER_ENTRIES-1:0] BELOW = (CLUSTER_ENTRIES'(1) << index) - 1'b1;
+
+    assign friend_low[index] = s2_friend[index] && ((s2_friend & BELOW) == '0);
+    assign free_low[index]   = s2_free[index] && ((s2_free & BELOW) == '0);
   end
 
-  // Join the lowest friend, or start in the lowest free entry
-  assign s2_free = ~s2_valid_next;
-  assign s2_place = (s2_friend != '0) ? (s2_friend & (~s2_friend + 1'b1)) :
-      (s2_free & (~s2_free + 1'b1));
+  assign s2_place = (s2_friend != '0) ? friend_low : free_low;
 
   // Test against the floor, which only a sequence moves
-  assign s2_late = floor_valid && seq_before(s2_item.det.time_seq, floor_seq);
+  assign s2_late  = floor_valid && seq_before(s2_item.det.time_seq, floor_seq);
 
   // Register the decision inputs
   always_ff @(posedge clk) begin

@@ -10,6 +10,8 @@ module mfrb_cluster_seq
   input  logic                                                      s1_valid,
   input  clu_item_t                                                 s1_item,
   input  logic                                                      s2_valid,
+  input  logic                                                      s2_move,
+  input  logic                                                      s2_is_det,
   input  logic                                                      s3_valid,
   input  clu_item_t                                                 s3_item,
   input  logic           [CLUSTER_ENTRIES-1:0]                      s3_friend,
@@ -120,10 +122,8 @@ module mfrb_cluster_seq
   logic                                 time_back;
 
   state_e                               state_q;
-  logic                                 idle_q;
+  logic                                 place_go_q;
   logic                                 start_go_q;
-  logic                                 idle_fwd_q;
-  logic                                 start_go_fwd_q;
   after_e                               after_q;
   logic           [CLUSTER_ENTRIES-1:0] target_q;
   logic           [CLUSTER_ENTRIES-1:0] pick_q;
@@ -162,7 +162,11 @@ module mfrb_cluster_seq
 
   // Lowest set bit
   function automatic logic [CLUSTER_ENTRIES-1:0] lowest(logic [CLUSTER_ENTRIES-1:0] bits);
-    return bits & (~bits + 1'b1);
+    logic [CLUSTER_ENTRIES-1:0] low;
+    for (int unsigned index = 0; index < CLUSTER_ENTRIES; index++) begin
+      low[index] = bits[index] && ((bits & ((CLUSTER_ENTRIES'(1) << index) - 1'b1)) == '0);
+    end
+    return low;
   endfunction
 
   // Entry of a one-hot index
@@ -215,14 +219,12 @@ module mfrb_cluster_seq
   assign picked_entry = pick_entry(table_entry, pick_q);
   assign victim_entry = pick_entry(table_entry, target_q);
 
-  // Tell the compare stages what the table write of this cycle changes.
-  // The placement is formed again from copies of the state flops, so the
-  // friend search does not hang on the buffer tree of the table's enables.
+  // Tell the compare stages what the table write of this cycle changes
   always_comb begin
     fwd = '0;
-    if (idle_fwd_q && is_det && !s3_late) begin
+    if (place_go_q && !s3_late) begin
       fwd.place = s3_place;
-    end else if (start_go_fwd_q && !late_q) begin
+    end else if (start_go_q) begin
       fwd.place = start_place_q;
     end
     fwd.start = fwd.place & ~table_valid;
@@ -442,9 +444,9 @@ module mfrb_cluster_seq
 
     // Place from registers only. A clear comes only when the unit is idle,
     // so it never meets a placement.
-    if (idle_q && is_det && !s3_late) begin
+    if (place_go_q && !s3_late) begin
       op_place = s3_place;
-    end else if (start_go_q && !late_q) begin
+    end else if (start_go_q) begin
       op_place = start_place_q;
     end
   end
@@ -476,28 +478,24 @@ module mfrb_cluster_seq
     end
   end
 
-  // Keep decoded copies of the two states that place a detection, one for
-  // the table and one for the forwarding. Synthesis would merge the equal
-  // copies with each other and with the state register.
-  (* keep *)
+  // Flag a cycle that places a detection one cycle ahead, so that the
+  // placement depends on no state decode. Each flag also depends on the
+  // detection, which keeps synthesis from folding it into the state register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_q <= 1'b1;
-      start_go_q <= 1'b0;
-    end else if (state_next != state_q) begin
-      idle_q <= state_next == S_IDLE;
-      start_go_q <= state_next == S_EVICT_START;
+      place_go_q <= 1'b0;
+    end else begin
+      place_go_q <= !ctrl_all_clear && (state_next == S_IDLE) &&
+          (s2_move ? s2_is_det : (is_det && !s3_done));
     end
   end
 
-  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_fwd_q <= 1'b1;
-      start_go_fwd_q <= 1'b0;
-    end else if (state_next != state_q) begin
-      idle_fwd_q <= state_next == S_IDLE;
-      start_go_fwd_q <= state_next == S_EVICT_START;
+      start_go_q <= 1'b0;
+    end else begin
+      start_go_q <= !ctrl_all_clear && (state_q == S_EVICT_FLOOR) &&
+          !(floor_valid && seq_before(s3_item.det.time_seq, floor_seq));
     end
   end
 

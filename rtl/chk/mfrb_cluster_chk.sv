@@ -297,6 +297,9 @@ module mfrb_cluster_chk
     deciding && !s3_late |-> (s3_friend == fresh_friend) && (s3_place == fresh_place) &&
     (s3_merge == ((fresh_friend & ~fresh_place) != '0)) && (s3_full == (fresh_place == '0)));
 
+  a_decide_place :
+  assert property (@(posedge clk) disable iff (!rst_n) deciding && !s3_late |-> op_place == s3_place);
+
   a_fresh_rel :
   assert property (@(posedge clk) disable iff (!rst_n) deciding && !s3_late |-> rel_match == '1);
 
