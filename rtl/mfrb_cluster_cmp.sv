@@ -29,6 +29,7 @@ module mfrb_cluster_cmp
   clu_rel_t [CLUSTER_ENTRIES-1:0] s1_rel_fwd;
   clu_rel_t                       s2_source_rel;
   clu_rel_t [CLUSTER_ENTRIES-1:0] s2_rel_fwd;
+  clu_rel_t [CLUSTER_ENTRIES-1:0] s2_rel_move;
   logic                           dm_low_point;
   logic                           dm_high_point;
   logic                           x_low_point;
@@ -152,7 +153,24 @@ module mfrb_cluster_cmp
     );
   end
 
-  // Keep the relations of the waiting detection current
+  // Keep the relations of the waiting detection current. The friend search
+  // applies only the placement, because the detection never moves on in a
+  // cycle with a fold, and this keeps the fold select out of its path.
+  for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_move_fwd
+    assign s2_rel_move[index] = forward(
+        s2_rel_q[index],
+        s2_point_q,
+        s2_point_q,
+        fwd.place[index],
+        fwd.start[index],
+        fwd.peak[index],
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0
+    );
+  end
+
   always_comb begin
     s2_source_rel = '0;
     for (int unsigned index = 0; index < CLUSTER_ENTRIES; index++) begin
@@ -175,7 +193,9 @@ module mfrb_cluster_cmp
         fwd.fold_last,
         fwd.fold_peak
     );
-  end  // Write every cycle, so that no enable sits behind the stall logic
+  end
+
+  // Write every cycle, so that no enable sits behind the stall logic
   always_ff @(posedge clk) begin
     s2_rel_q <= s1_load ? s1_rel_fwd : s2_rel_fwd;
   end
@@ -227,8 +247,8 @@ module mfrb_cluster_cmp
       end
     end
 
-    assign s2_friend[index] = s2_valid_next[index] && open && s2_rel_fwd[index].t_low &&
-        s2_rel_fwd[index].t_high && dm_low && dm_high && x_low && x_high;
+    assign s2_friend[index] = s2_valid_next[index] && open && s2_rel_move[index].t_low &&
+        s2_rel_move[index].t_high && dm_low && dm_high && x_low && x_high;
   end  // Join the lowest friend, or start in the lowest free entry. Each lowest
   // bit tests the bits below it directly, which is shallower than a carry.
   assign s2_free = ~s2_valid_next;
@@ -248,7 +268,7 @@ module mfrb_cluster_cmp
   // Register the decision inputs
   always_ff @(posedge clk) begin
     if (s2_move) begin
-      s3_rel_q <= s2_rel_fwd;
+      s3_rel_q <= s2_rel_move;
       s3_friend_q <= s2_friend;
       s3_place_q <= s2_place;
       s3_merge_q <= (s2_friend & ~s2_place) != '0;

@@ -252,6 +252,10 @@ module mfrb_cluster_chk
   a_move_behind :
   assert property (@(posedge clk) disable iff (!rst_n) s2_move |-> !s3_valid_q || s3_done);
 
+  // The friend search leaves folds out, so no detection moves on with one
+  a_move_no_fold :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_move |-> op != OP_FOLD);
+
   a_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
     (fwd.place == op_place) && ((fwd.start & ~op_place) == '0));
