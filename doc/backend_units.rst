@@ -7,8 +7,8 @@ Clustering unit
 The clustering unit (``mfrb_cluster``) applies the clustering rules of
 *Back-end rules*, section Clustering, to the detections and block-end markers of
 the trial unit. It keeps the cluster table of the beam in progress in flops and
-the tables of the other beams in one RAM word per beam. Detections are decided
-at one a cycle. Block starts, block ends, evictions and merges of several
+the tables of the other beams in a RAM, one word per entry. Detections are
+decided at one a cycle. Block starts, block ends, evictions and merges of several
 clusters are stepped through by a small sequencer that stalls the detection
 pipeline while it works. Every candidate, trigger and beam restart leaves on its
 own cycle, in the order of the rules, and nothing waits for the candidate
@@ -78,36 +78,63 @@ Pipeline
 ^^^^^^^^
 
 The input passes a two-entry FIFO, so ``clu_trl_ready`` is a flop. The next item
-then goes through three stages:
+then goes through four stages:
 
 #. Load. The link bounds ``t + Lt``, ``t - Lt``, ``u + Ld``, ``u - Ld``,
    ``x + Lx`` and ``x - Lx``, the width code ``x``, the trigger bit and the
    watermark offset of the block key are computed on the way into the first
    stage register.
 #. Compare. All 48-bit comparisons of the detection with the 16 entries run in
-   parallel: the two time conditions of a friend, the detection time against
-   ``first``, ``last`` and the peak time, and the time against the beam's floor.
-   The results are registered.
-#. Decide. The DM and width conditions (13 and 5 bits) are evaluated against the
-   current entries, the friend set is formed and the detection is placed in the
-   same cycle: joined to its one friend, started in the lowest free entry, or
-   dropped below the floor.
+   parallel: the two time conditions of a friend and the detection time
+   against ``first``, ``last`` and the peak time. The detection is also
+   compared with the times of the two detections ahead of it. The results are
+   registered.
+#. Friend search. The DM and width conditions (13 and 5 bits) are evaluated
+   against the current entries, the friend set and the free set are formed
+   and the placement is picked: the lowest friend, or the lowest free entry
+   when there is none. The time is tested against the beam's floor. The
+   friend set, the placement, the floor test and the time relations are
+   registered.
+#. Decide. The registered placement is applied: the detection joins its
+   friend, starts a cluster in the free entry, or is dropped below the floor.
+   More than one friend starts a merge, and no friend with no free entry an
+   eviction.
 
-A detection in the compare stage sees the table before the update that the
-decide stage makes in the same cycle. That update changes at most one entry,
-and each of its time fields either stays or becomes the time of the decided
-detection. The compare stage therefore also compares the new detection with the
-time of the one being decided, and it substitutes those results for the fields
-that are replaced before they enter the decide stage register. So back-to-back
-detections of one beam are decided at one a cycle. Any other change of the
-table (a sequencer step) holds the next detection in the compare stage until
-one cycle after the change, and it is compared again.
+A detection in the compare or friend stage sees the table before the write
+that the decide stage makes in the same cycle. A placement changes one entry,
+and each bound of that entry either stays or moves to the placed detection: a
+join keeps the earlier ``first``, the later ``last`` and the wider DM and width
+range, and a start replaces the entry by the detection. A bound test against
+the new entry is therefore the OR of the old test and the test against the
+placed detection alone for the outer bounds of a friend, and their AND for
+"earlier than ``first``" and "later than ``last``". The peak relations become
+those of the placed detection where its peak wins. The compare stage applies
+this to its results with its compare against the detection being decided. The
+friend stage applies it with the time compare against the detection ahead,
+which it registered one cycle earlier, and with a DM and width test of its own
+against that detection. Back-to-back detections of one beam are thus decided
+at one a cycle, and the placement of the cycle reaches either stage only as
+the select of a 2:1 multiplexer.
 
-The placement is the latest signal of the decide cycle. It is kept apart from
-the table operations of the sequencer as a one-hot entry select
-(``op_place``), and it drives only the write enables of that entry. The value
-written is prepared for every entry regardless of the decision: the merge with
-the detection for an entry in use, and the new cluster for a free one.
+While the decide stage runs a sequence, the next detection waits in the friend
+stage and the compare stage is not loaded. The waiting detection's time
+relations follow every table write of the sequence. A fold copies the
+relations of the folded entry where its ``first``, ``last`` or peak time wins,
+and the start that follows an eviction is applied like a placement. The DM and
+width bounds, the valid and closed bits and the floor are read from the table
+in the cycle that the detection moves on, so it moves on in the last cycle of
+the sequence without a new compare. A fold or an eviction start therefore
+never falls in a cycle that loads the compare stage, and no detection moves on
+in a cycle with a fold, so the friend search applies a placement only.
+
+The placement comes from a register. It drives only the write enables of its
+entry, and the value written is prepared for every entry regardless of the
+decision: the merge with the detection for an entry in use, and the new
+cluster for a free one. Whether a merge or an eviction follows is registered
+with the placement, and so is a flag that the next cycle places a detection,
+so neither the write enables nor the stall of the stages behind depend on a
+decode of the sequencer state. The lowest entry of a set is found by testing
+the bits below each one directly rather than through a carry chain.
 
 Cluster table
 ^^^^^^^^^^^^^
@@ -122,11 +149,14 @@ changes, from the compare results of the detection or by copying the row and
 column of the folded entry.
 
 When the first item of a block belongs to another beam than the working table,
-the sequencer writes the working table with its matrix back to the RAM word of
-that beam, reads the word of the new beam and loads it in the next cycle. The
-valid bits of every beam stay in flops. The RAM is an ``mfrb_ram_1r1w`` of
-``NUM_BEAMS`` words of 3,952 bits (16 entries of 231 bits and the 256 matrix
-bits). Consecutive blocks of one beam swap nothing.
+the sequencer swaps the working table with the RAM one entry a cycle. Entry
+``i`` of the old beam is written in the cycle that entry ``i`` of the new beam
+is read, and the word read is loaded four cycles later, so no entry is
+overwritten before it has been written back. A swap takes 21 cycles. The RAM
+is an ``mfrb_ram_1r1w`` of ``16 * NUM_BEAMS`` words of 247 bits (an entry and
+its row of the matrix) on the pipelined wrapper, with a read latency of 4. The
+valid bits of every beam stay in flops. Consecutive blocks of one beam swap
+nothing.
 
 .. table:: Storage, full configuration
 
@@ -135,45 +165,58 @@ bits). Consecutive blocks of one beam swap nothing.
    =========================================  ========================  =======
    working table, valid bits and matrix       flops                     3,968
    valid bits, floors and last keys of beams  flops                     3,712
-   pipeline, sequencer and output registers   flops                     2,818
-   tables of all beams                        RAM, 32 x 3,952 bits      126,464
+   tables of all beams                        RAM, 512 x 247 bits       126,464
    =========================================  ========================  =======
 
-The unit has 10,498 flops in the full configuration, as Yosys counts them after
-elaboration. The small configuration has the same working table and pipeline,
-and 464 bits of per-beam flops for its four beams.
+In the full configuration the table RAM tiles onto 16 ``fakeregfile_128x64``
+macros, four rows of four, and the wrapper registers the request beside each
+group of two rows (eight macros) and the read data beside each group before
+its select. In the small and four-beam configurations it is 64 words deep and
+takes four ``fakeregfile_64x64`` macros in one row. The earlier organization,
+one word of 3,952 bits per beam, tiled onto 86 macros in one row that were read
+directly from one address register.
 
 Size and placement
 ^^^^^^^^^^^^^^^^^^
 
-In the full configuration a flat synthesis of the unit gives 102,245 cells and
-20,030 um2, of which 7,090 um2 are the 86 register-file macros of the table
-RAM. Most of the logic is the working table, because its 16 entries are
-compared, merged and searched in parallel every cycle. ``mfrb_cluster_table``
-alone is 35,537 cells. The beams add only their valid bits, floors and last
-keys, so a smaller ``NUM_BEAMS`` would not make the unit much smaller.
+Most of the logic is the working table, because its 16 entries are compared,
+merged and searched in parallel every cycle. The beams add only their valid
+bits, floors and last keys, so a smaller ``NUM_BEAMS`` would not make the unit
+much smaller. The earlier unit, with one table word per beam and the friend
+search in its decide cycle, gave 102,245 cells and 20,030 um2 in a flat
+synthesis of the full configuration, of which 7,090 um2 were the 86 macros of
+the table RAM. The present unit has not been synthesized at full size.
 
-The unit is placed whole, as one unit of the design. Its modules are not
-placed one by one, for two reasons. The decide path runs from the relation
-registers of ``mfrb_cluster_cmp`` through the friend search of
-``mfrb_cluster_seq`` to the entry flops of ``mfrb_cluster_table``, so no module
-would contain it. The modules also exchange the whole working table, which
-gives ``mfrb_cluster_table`` 8,766 pins, and the die needed for them leaves the
-cells at about 10 % utilization.
+Every register-to-register path of the unit holds at most one of these: a
+48-bit add or compare, a 14-bit compare with the friend search and the pick of
+the lowest entry, or a 16-bit compare with the merge of one entry. The 48-bit
+steps are the time bounds on the way in, the compares of the compare stage, the
+floor test of the friend stage and the watermark steps of a block end, each in
+a cycle of its own. A one-hot pick of an entry reaches the table or an output
+register only from a register.
+
+The unit is placed whole, as one unit of the design. Its modules exchange the
+whole working table, which gives ``mfrb_cluster_table`` 5,061 pins in the full
+configuration, too many for a die sized for its cells.
 
 Sequencer
 ^^^^^^^^^
 
 The sequencer runs one of the sequences below while the detection pipeline
-waits. A release run picks the valid entry with the earliest peak each cycle and
-releases it while it is closed. Each release sets the beam's floor.
+waits. A trigger run and a release run pick their first entry in a cycle of
+their own and register it with its closed bit, and every later pick is formed
+from the registered one while that entry is emitted, so records leave at one a
+cycle and no table operation waits for a pick. An eviction registers whether
+its victim owes a trigger in the same way. A release run releases the valid
+entry with the earliest peak while it is closed. Each release sets the beam's
+floor.
 
 .. table:: Sequences
 
    =============================  =========================================================
    Case                           Steps (one cycle each unless a loop)
    =============================  =========================================================
-   first item of a block          swap tables (2 cycles, only on a beam change), compare
+   first item of a block          swap tables (21 cycles, only on a beam change), compare
                                   the key with the beam's last key, store the key, then
                                   the flush if ``first = 1``
    flush                          close every open cluster, raise every owed trigger in
@@ -187,14 +230,17 @@ releases it while it is closed. Each release sets the beam's floor.
                                   it as evicted, release run, compare ``t`` with the new
                                   floor, then drop it or start it in the lowest free entry
    detection, several friends     join the lowest friend in the decide cycle, then fold
-                                  each further friend into it: capture, compare, apply
-                                  (3 cycles a friend)
+                                  each further friend into it: pick, read, compare, apply
+                                  (4 cycles a friend)
    =============================  =========================================================
 
-A block end with ``n`` triggers and ``m`` releases takes ``7 + n + m`` cycles,
-a flush a few cycles more. Both are rare next to the detections, so the sustained
-rate stays close to one detection a cycle. The unit's share of the period budget
-is well below that of the trial unit.
+Detections of one beam that need no sequence are decided at one a cycle, also
+back to back, and the detection behind a sequence is decided in the cycle after
+it ends. A block start takes 3 cycles, or 23 with a swap, and a block end with
+``n`` triggers and ``m`` releases takes ``9 + n + m`` cycles, a flush a few
+cycles more. The trial unit sends at most one detection a row, and a row takes
+it 4 cycles, so the unit keeps up with it with a wide margin. Its share of the
+period budget is well below that of the trial unit.
 
 The watermark offset ``Wm - E`` lies between -127 and 1 and depends only on the
 low seven bits of ``E`` and on the pass. It is computed on the way in, so the
@@ -225,8 +271,12 @@ that a trigger is raised only for a cluster that owes one, that a detection is
 placed in one entry with no other table operation in the cycle, a new cluster
 in the lowest free entry and a join in an open one, that releases and folds
 use entries in use, that a detection enters the decide stage only behind a
-finished one and is forwarded when it follows a placed one, and that every detection taken is joined,
-started or dropped and counted once the unit is idle.
+finished one, that no fold or eviction start falls in a cycle that loads the
+compare stage, and that every detection taken is joined, started or dropped and
+counted once the unit is idle. In the decide cycle it also searches the table
+afresh and checks that the registered friend set, placement, floor test and
+time relations equal that search, so a fault of the forwarding is caught in the
+cycle where it happens.
 
 Candidate queue and cut-out DMA
 -------------------------------

@@ -196,32 +196,41 @@ Timing and area
        input port ``ctrl_mm_weight`` (500 ps input delay) through the write
        arbiter's weight compare into a combiner's descriptor ring. Registering
        the weight inside the unit is the next step and has not been made.
-       ``mfrb_cluster`` misses at the four-beam size (next entry).
+       ``mfrb_cluster`` missed at the four-beam size before its decision was
+       pipelined, and the new unit has not been placed (clustering unit
+       below).
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
        ingest input FIFO, the decimator partials and the off-chip iteration
        buffers, lag-0 queue and output queue, and the on-chip block and input
        buffers use the pipelined RAM wrapper, and the off-chip prefetch
        record queue is held in flops. At the full size the wrapper's tiling
-       still puts two RAMs that are read directly on large macro arrays: the
-       cluster table (86 in one row) and the reader buffer (16, two rows of
-       eight). Their read enables and addresses reach every macro
-       from one register or from logic, and the rows of the deeper ones are
-       selected in one step. The counts follow from the tiling rule and the
+       still puts a RAM that is read directly on a large macro array: the
+       reader buffer (16, two rows of eight). Its read enable and address
+       reach every macro from one register or from logic, and its rows are
+       selected in one step. The cluster table has moved to the pipelined
+       wrapper (next entry). The counts follow from the tiling rule and the
        SRAM budget of *FDMT formulation*. ``mfrb_fdmt_reader`` met timing
        with its buffer at the four-beam size.
    * - clustering unit
-     - The old ``mfrb_cluster`` missed by 67.2 ps after placement at the full
-       size, on a write decision with a fanout in the thousands. The decision
-       was then made one-hot per entry and forwarding moved a stage earlier.
-       That unit, placed whole at the four-beam size (85,520 cells with 86
-       macros, 154 minutes on the loaded machine), misses by 1,646.5 ps with
-       a total negative slack of 4,102 ns. The limiting path runs from an
-       entry's valid flag through about 1.3 ns of the sequencer's place logic
-       and a buffer tree to the write data of a table entry register. The
-       best figure after two placements is the old unit's -67.2 ps. The fix
-       (register the place decision before the table write and absorb the
-       cycle in the sequencer) has not been made.
+     - The first ``mfrb_cluster`` missed by 67.2 ps after placement at the
+       full size, on a write decision with a fanout in the thousands. The
+       decision was then made one-hot per entry and forwarding moved a stage
+       earlier. That unit, placed whole at the four-beam size (85,520 cells
+       with 86 macros, 154 minutes on the loaded machine), missed by
+       1,646.5 ps with a total negative slack of 4,102 ns, on a path from an
+       entry's valid flag through about 1.3 ns of friend search and place
+       logic and a buffer tree into a table entry register. The friend search
+       and the placement now end in registers of their own, the decision
+       applies the registered placement, the trigger and release picks are
+       registered a cycle ahead, and the table RAM holds one entry a word on
+       the pipelined wrapper (4 macros at four beams, 16 at 32). The new unit
+       has not been placed, so ``make synth`` has no figure for it yet. Only
+       the flow's synthesis step of the small configuration was run, with a
+       timing check on the unplaced netlist. Its longest register-to-register
+       paths were the decode of the sequencer's table operation into the
+       enables of every entry register, which crosses a buffer tree over the
+       whole table, and the friend search into the registered placement.
    * - units without a placed figure
      - ``mfrb_ctrl`` (16,425 pins) and ``mfrb_cutout`` (17,460 pins at full
        size, 57,353 cells) do not fit their pins on a die sized for their

@@ -2492,6 +2492,80 @@ detection. A bright pulse also leaves candidates at distant trials, because its
 smeared response there arrives after the time link of the main cluster has
 closed.
 
+Cluster unit testbench
+----------------------
+
+The clustering unit has a testbench of its own (``dv/unit/cluster``), because
+its forwarding between the compare, friend and decide stages is only reached
+when detections of one beam arrive on consecutive cycles, which the trial unit
+never produces. The SystemVerilog top drives ``mfrb_cluster`` of the small
+configuration cycle by cycle with the checker bound, and it holds a reference
+of the clustering rules written from *Back-end rules*, sections Clustering,
+Block order into clustering and Cluster closing and release, without the RTL.
+Every candidate, trigger and beam clear is compared in order with the
+reference, field by field, and the eviction and late-drop strobes are counted.
+The placement (``op_place``) is read by hierarchical name to check in which
+cycle and entry a detection lands. Rate limits are set so high that the
+reference needs none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition beyond the record comparison
+   * - ``cluster_back_to_back``
+     - two detections of one beam, one a cycle, that join one cluster, then 12
+       detections of three clusters interleaved one a cycle
+     - the pair is placed in consecutive cycles in one entry, and every
+       placement of the run follows the previous one in the next cycle
+   * - ``cluster_freed_entry``
+     - a detection that befriends two clusters is followed at once by a
+       detection of a new cluster and one that joins it
+     - the new cluster starts in the entry that the merge freed while the
+       detection waited behind it, and the next detection joins it in the next
+       cycle
+   * - ``cluster_last_free``
+     - 15 open clusters, then four detections one a cycle: one that takes the
+       last free entry, one with two friends, one that needs an entry, and one
+       that finds the table full
+     - the first lands in entry 15, the second is decided in the next cycle
+       against the full table and merges, the third starts in the entry that
+       the merge frees and the fourth evicts
+   * - ``cluster_random``
+     - 400 blocks of up to 24 random detections in random beams and passes,
+       with restarts that move time back, gaps in the input, merges,
+       evictions, triggers, window closes and late drops
+     - none beyond the comparison
+
+In the decide cycle the checker also compares the registered friend set,
+placement, floor test and time relations with a fresh search of the table
+(``a_fresh_friend``, ``a_fresh_rel``, ``a_fresh_late``), so a forwarding
+fault fails at the cycle where it happens. You run one test with its name and
+seed::
+
+   dv/unit/cluster/run.sh random 1
+
+The script builds into ``build/cluster_verif`` and runs the binary with
+``+test=NAME``. ``+verbose`` prints every placement with its cycle and entry.
+A test prints the number of records, evictions, late drops and back-to-back
+placements and ends with a ``PASS cluster_NAME`` or ``FAIL cluster_NAME``
+line.
+
+The figures below come from ``make test TESTS=cluster_back_to_back,``
+``cluster_freed_entry,cluster_last_free,cluster_random``, each test on seed 1.
+
+.. table:: Results of the cluster unit testbench
+
+   ========================  =======  =========  ==========  =============
+   Test                      Records  Evictions  Late drops  Back-to-back
+   ========================  =======  =========  ==========  =============
+   ``cluster_back_to_back``  5        0          0           12
+   ``cluster_freed_entry``   4        0          0           5
+   ``cluster_last_free``     19       1          0           15
+   ``cluster_random``        4,452    1,879      822         1,525
+   ========================  =======  =========  ==========  =============
+
 Corner-case testbenches
 -----------------------
 
@@ -2526,18 +2600,19 @@ with a test name and a seed, like the other runners. The build goes to
        passed it, with the laggard as the first, a middle or the last beam
    * - ``cluster_corner_table_swap``
      - ``mfrb_cluster``
-     - over 28 blocks of the four beams in a mixed order, the table RAM is read
-       once at each change of beam, written once at each change after the
-       first with the old beam as address, and in no other cycle; every
+     - over 28 blocks of the four beams in a mixed order, a table swap is
+       requested once at each change of beam, with a write-back of the old
+       beam at each change after the first, and in no other cycle; every
        detection comes back once as a one-member candidate of its beam, in
        time order per beam
    * - ``formal_ring_overrun``
      - ``mfrb_ring_track``
      - proof below, run by ``make formal``
 
-The table RAM of ``mfrb_cluster`` is internal, so ``cluster_corner_table_swap``
-reads its ports by hierarchical name. The rule it checks is the swap rule of
-*Back-end units*, section Cluster table.
+The swap requests of ``mfrb_cluster`` (``ram_re``, ``ram_we`` and their beam
+addresses) are internal, so ``cluster_corner_table_swap`` reads them by
+hierarchical name. The rule it checks is the swap rule of *Back-end units*,
+section Cluster table.
 
 Formal proofs
 -------------
