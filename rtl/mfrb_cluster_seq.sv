@@ -512,18 +512,22 @@ module mfrb_cluster_seq
 
   // Track the owed triggers and the entries still to fold
   always_ff @(posedge clk) begin
-    if (state_q == S_FLUSH_CLOSE) begin
-      mask_q <= table_valid & owed_bits(table_entry);
-    end else if (state_q == S_END_CLOSE) begin
-      mask_q <= table_valid & owed_bits(table_entry) &
-          (past_peak_q | closed_bits(table_entry) | close_link_q | close_window_q);
-    end else if (state_q == S_TRIGGER) begin
-      mask_q <= mask_q & ~pick_q;
-    end else if (state_q == S_IDLE && is_det) begin
-      mask_q <= friend_rest;
-    end else if (state_q == S_MERGE_APPLY) begin
-      mask_q <= mask_q & ~source_q;
-    end
+    case (state_q)
+      S_FLUSH_CLOSE: mask_q <= table_valid & owed_bits(table_entry);
+      S_END_CLOSE: begin
+        mask_q <= table_valid & owed_bits(table_entry) &
+            (past_peak_q | closed_bits(table_entry) | close_link_q | close_window_q);
+      end
+      S_TRIGGER: mask_q <= mask_q & ~pick_q;
+      S_IDLE: begin
+        if (is_det) begin
+          mask_q <= friend_rest;
+        end
+      end
+      S_MERGE_APPLY: mask_q <= mask_q & ~source_q;
+      default: begin
+      end
+    endcase
   end
 
   always_ff @(posedge clk) begin
