@@ -515,42 +515,42 @@ as well.
 
 .. table:: Full configuration
 
-   ===============  =========================  ===============  ==========  =======  ======
-   Unit             Memory                     Organization     Bits        KiB      Basis
-   ===============  =========================  ===============  ==========  =======  ======
-   fdmt on-chip     history                    288 x 256 x 256  18,874,368  2,304.0  tables
-   fdmt on-chip     input block buffer         35 x 32 x 512    573,440     70.0     tables
-   fdmt on-chip     block buffers              8 x 840 x 448    3,010,560   367.5    tables
-   fdmt off-chip    iteration buffers          4 x 1,056 x 512  2,162,688   264.0    tables
-   fdmt off-chip    prefetch tiles             6 x 256 x 256    393,216     48.0     RTL
-   fdmt off-chip    prefetch pair tables       2 x 256 x 25     12,800      1.6      RTL
-   fdmt off-chip    lag-0 queue                1 x 1,024 x 512  524,288     64.0     RTL
-   fdmt off-chip    write queue                1 x 64 x 541     34,624      4.2      RTL
-   fdmt off-chip    output queue               1 x 16 x 1,053   16,848      2.1      RTL
-   fdmt off-chip    ring walk queue            1 x 4 x 99       396         0.0      RTL
-   fdmt off-chip    ring request queue         1 x 8 x 57       456         0.1      RTL
-   fdmt off-chip    ring run queue             1 x 64 x 21      1,344       0.2      RTL
-   fdmt reader      read buffer                1 x 256 x 512    131,072     16.0     RTL
-   ingest           input FIFO                 2 x 2,048 x 130  532,480     65.0     RTL
-   ingest           resync queue               1 x 16 x 128     2,048       0.2      RTL
-   rfi              channel statistics         2 x 4,096 x 128  1,048,576   128.0    RTL
-   rfi              spectrum buffer            1 x 512 x 140    71,680      8.8      RTL
-   norm             decimator partials         2 x 4,096 x 64   524,288     64.0     RTL
-   injector         spectrum buffers           1 x 512 x 48     24,576      3.0      RTL
-   ring writer      packer FIFOs               3 x 32 x 570     54,720      6.7      RTL
-   ring writer      completion queue           1 x 64 x 57      3,648       0.4      RTL
-   memory manager   reorder buffer             1 x 1,024 x 513  525,312     64.1     RTL
-   memory manager   write combining buffers    5 x 64 x 576     184,320     22.5     RTL
-   trial            row statistics             32 x 4,096 x 35  4,587,520   560.0    RTL
-   trial            row FIFO                   1 x 64 x 527     33,728      4.1      RTL
-   trial            plane read buffers         2 x 64 x 512     65,536      8.0      RTL
-   cluster          tables and order matrices  1 x 32 x 3,952   126,464     15.4     RTL
-   candidate queue  candidate FIFO             1 x 256 x 256    65,536      8.0      RTL
-   candidate queue  trigger FIFO               1 x 16 x 192     3,072       0.4      RTL
-   cut-out          request queue              1 x 256 x 127    32,512      4.0      RTL
-   cut-out          copy buffer                1 x 32 x 512     16,384      2.0      RTL
-   total                                                        33,638,500  4,106.3
-   ===============  =========================  ===============  ==========  =======  ======
+   ===============  =======================  ===============  ==========  =======  ======
+   Unit             Memory                   Organization     Bits        KiB      Basis
+   ===============  =======================  ===============  ==========  =======  ======
+   fdmt on-chip     history                  288 x 256 x 256  18,874,368  2,304.0  tables
+   fdmt on-chip     input block buffer       35 x 32 x 512    573,440     70.0     tables
+   fdmt on-chip     block buffers            8 x 840 x 448    3,010,560   367.5    tables
+   fdmt off-chip    iteration buffers        4 x 1,056 x 512  2,162,688   264.0    tables
+   fdmt off-chip    prefetch tiles           6 x 256 x 256    393,216     48.0     RTL
+   fdmt off-chip    prefetch pair tables     2 x 256 x 25     12,800      1.6      RTL
+   fdmt off-chip    lag-0 queue              1 x 1,024 x 512  524,288     64.0     RTL
+   fdmt off-chip    write queue              1 x 64 x 541     34,624      4.2      RTL
+   fdmt off-chip    output queue             1 x 16 x 1,053   16,848      2.1      RTL
+   fdmt off-chip    ring walk queue          1 x 4 x 99       396         0.0      RTL
+   fdmt off-chip    ring request queue       1 x 8 x 57       456         0.1      RTL
+   fdmt off-chip    ring run queue           1 x 64 x 21      1,344       0.2      RTL
+   fdmt reader      read buffer              1 x 256 x 512    131,072     16.0     RTL
+   ingest           input FIFO               2 x 2,048 x 130  532,480     65.0     RTL
+   ingest           resync queue             1 x 16 x 128     2,048       0.2      RTL
+   rfi              channel statistics       2 x 4,096 x 128  1,048,576   128.0    RTL
+   rfi              spectrum buffer          1 x 512 x 140    71,680      8.8      RTL
+   norm             decimator partials       2 x 4,096 x 64   524,288     64.0     RTL
+   injector         spectrum buffers         1 x 512 x 48     24,576      3.0      RTL
+   ring writer      packer FIFOs             3 x 32 x 570     54,720      6.7      RTL
+   ring writer      completion queue         1 x 64 x 57      3,648       0.4      RTL
+   memory manager   reorder buffer           1 x 1,024 x 513  525,312     64.1     RTL
+   memory manager   write combining buffers  5 x 64 x 576     184,320     22.5     RTL
+   trial            row statistics           32 x 4,096 x 35  4,587,520   560.0    RTL
+   trial            row FIFO                 1 x 64 x 527     33,728      4.1      RTL
+   trial            plane read buffers       2 x 64 x 512     65,536      8.0      RTL
+   cluster          cluster table            1 x 512 x 247    126,464     15.4     RTL
+   candidate queue  candidate FIFO           1 x 256 x 256    65,536      8.0      RTL
+   candidate queue  trigger FIFO             1 x 16 x 192     3,072       0.4      RTL
+   cut-out          request queue            1 x 256 x 127    32,512      4.0      RTL
+   cut-out          copy buffer              1 x 32 x 512     16,384      2.0      RTL
+   total                                                      33,638,500  4,106.3
+   ===============  =======================  ===============  ==========  =======  ======
 
 The FDMT history holds 2.05 MiB of words in 2.25 MiB of macros, inside the
 4 MiB that the specification allows for it. All RAMs of the instance together

@@ -64,7 +64,7 @@ RTL_SRAM = (
     ("trial", "row statistics", 32, 4096, 35),
     ("trial", "row FIFO", 1, 64, 527),
     ("trial", "plane read buffers", 2, 64, 512),
-    ("cluster", "tables and order matrices", 1, 32, 3952),
+    ("cluster", "cluster table", 1, 512, 247),
     ("candidate queue", "candidate FIFO", 1, 256, 256),
     ("candidate queue", "trigger FIFO", 1, 16, 192),
     ("cut-out", "request queue", 1, 256, 127),
