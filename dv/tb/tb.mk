@@ -6,6 +6,10 @@ TOP_VERIF_CHK ?= rtl/chk.f
 TOP_VERIF_DEFS ?=
 TOP_VERIF_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 8 : n )))
 TOP_VERIF_THREADS ?= 1
+# Extra Verilator options, and variables for the generated makefile (OPT_FAST=-O2)
+TOP_VERIF_VFLAGS ?=
+TOP_VERIF_OPT ?= -O1
+TOP_VERIF_MAKEFLAGS ?=
 TOP_VERIF_BIN := $(TOP_VERIF_DIR)/mfrb_top_test
 
 TOP_VERIF_CPP := $(sort $(wildcard dv/model/*.cpp)) dv/model/fdmt/fdmt_model.cpp dv/model/fdmt/fdmt_tables.cpp \
@@ -17,18 +21,26 @@ TOP_VERIF_DEPS := $(TOP_VERIF_CPP) $(wildcard dv/model/*.h dv/model/be/*.h dv/mo
   $(TOP_VERIF_LIST) $(TOP_VERIF_CHK) \
   $(filter %.sv %.svh %.v,$(shell cat $(TOP_VERIF_LIST) $(TOP_VERIF_CHK) 2>/dev/null))
 
-# Never -march=native here. -O1 with split functions builds the harness in a
-# few minutes, where -O2 spends over a quarter of an hour on the largest file.
-TOP_VERIF_CFLAGS := -O1 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb $(TOP_VERIF_DEFS)
+# Never -march=native here. TOP_VERIF_OPT comes after the OPT_FAST, OPT_SLOW and
+# OPT_GLOBAL of the generated makefile, so set it empty when those are to apply.
+TOP_VERIF_CFLAGS := $(TOP_VERIF_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb $(TOP_VERIF_DEFS)
+
+# Rebuild when the build options change, not only the sources
+TOP_VERIF_OPTIONS := $(strip $(TOP_VERIF_THREADS) $(TOP_VERIF_VFLAGS) $(TOP_VERIF_CFLAGS) $(TOP_VERIF_MAKEFLAGS))
+TOP_VERIF_STAMP := $(TOP_VERIF_DIR)/options.txt
+ifneq ($(TOP_VERIF_OPTIONS),$(strip $(file < $(TOP_VERIF_STAMP))))
+$(shell mkdir -p $(TOP_VERIF_DIR))
+$(file > $(TOP_VERIF_STAMP),$(TOP_VERIF_OPTIONS))
+endif
 
 .PHONY: top_verif
 top_verif: $(TOP_VERIF_BIN)
 
-$(TOP_VERIF_BIN): $(TOP_VERIF_DEPS)
+$(TOP_VERIF_BIN): $(TOP_VERIF_DEPS) $(TOP_VERIF_STAMP)
 	mkdir -p $(TOP_VERIF_DIR)
 	verilator --cc --exe --build -j $(TOP_VERIF_JOBS) $(if $(filter-out 0 1,$(TOP_VERIF_THREADS)),--threads $(TOP_VERIF_THREADS)) --output-split 8000 --output-split-cfuncs 800 --quiet --assert --x-initial unique --x-assign unique \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module mfrb_top \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module mfrb_top $(TOP_VERIF_VFLAGS) \
 	  --Mdir $(TOP_VERIF_DIR)/obj -o $(abspath $(TOP_VERIF_BIN)) \
-	  -CFLAGS "$(TOP_VERIF_CFLAGS)" \
+	  -CFLAGS "$(TOP_VERIF_CFLAGS)" $(addprefix -MAKEFLAGS ,$(TOP_VERIF_MAKEFLAGS)) \
 	  -f $(TOP_VERIF_LIST) -f $(TOP_VERIF_CHK) $(wildcard dv/tb/*.sv) \
 	  $(addprefix $(CURDIR)/,$(TOP_VERIF_CPP))
