@@ -24,12 +24,22 @@ esac
 list="rtl/$config.f"
 cxx_opt=-O2
 make_opt=()
+threads=1
 if [ "$config" != small ]; then
   build="$build/$config"
 
-  # Compile the full-size model with less optimization to shorten its build
-  cxx_opt=-O1
-  make_opt=(-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0")
+  # Compile the full-size evaluation at -O2 and the constructors at -O1, and
+  # run it on FDMT_THREADS threads (4 unless set)
+  cxx_opt=
+  make_opt=(-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2")
+  threads=${FDMT_THREADS:-4}
+  if [ "$threads" -gt 1 ]; then
+    build="${build}_t$threads"
+  fi
+fi
+thread_opt=()
+if [ "$threads" -gt 1 ]; then
+  thread_opt=(--threads "$threads")
 fi
 
 # Build the macro view apart, with the ASAP7 macro models in place of the flop arrays
@@ -117,8 +127,15 @@ mkdir -p "$build"
     echo "note: rtl/chk/mfrb_row_order_chk.sv does not exist, rows are order-checked in C++ only"
   fi
 
+  # Start again from clean objects when the build options change
+  options="$cxx_opt ${make_opt[*]} ${thread_opt[*]}"
+  if [ "$(cat "$build/options.txt" 2>/dev/null)" != "$options" ]; then
+    rm -rf "$obj"
+    echo "$options" > "$build/options.txt"
+  fi
+
   # Verilate and compile
-  verilator --cc --exe --build -j 2 \
+  verilator --cc --exe --build -j 2 "${thread_opt[@]}" \
     --assert --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_fdmt_tb \
     -Mdir "$obj" -o Vmfrb_fdmt_tb \
@@ -139,6 +156,6 @@ mkdir -p "$build"
 
 ) 9> "$build/.lock"
 
-echo "running fdmt_$test_name seed $seed, $config configuration, $view view"
+echo "running fdmt_$test_name seed $seed, $config configuration, $view view, $threads threads"
 exec "$obj/Vmfrb_fdmt_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   +test="$test_name" +seed="$seed" +out="$build" "${@:3}"
