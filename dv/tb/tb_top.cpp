@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <ctime>
 #include <numeric>
 
 #include "../../sw/mfrb_regs.h"
@@ -814,11 +815,19 @@ void TopHarness::final_check() {
         (unsigned long long)mem.protocol_errors(), mem.first_error().c_str());
 }
 
+double TopHarness::cycle_rate() const {
+  auto elapsed = std::chrono::steady_clock::now() - started_;
+  double seconds = std::chrono::duration<double>(elapsed).count();
+  return seconds > 0 ? double(cycle_) / seconds : 0.0;
+}
+
 int TopHarness::finish() {
   progress("%llu packets, %llu beats, %llu write bursts, %llu write beats, %llu errors",
            (unsigned long long)stream.packets_sent(), (unsigned long long)stream.beats_sent(),
            (unsigned long long)mem.write_bursts(), (unsigned long long)mem.write_beats(),
            (unsigned long long)errors_);
+  progress("%.0f cycles a second, %.0f a CPU second", cycle_rate(),
+           double(cycle_) * CLOCKS_PER_SEC / double(std::max<std::clock_t>(std::clock(), 1)));
   std::printf("%s %s\n", errors_ == 0 ? "PASS" : "FAIL", test_.c_str());
   std::fflush(stdout);
   return errors_ == 0 ? 0 : 1;

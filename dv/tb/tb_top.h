@@ -3,6 +3,7 @@
 #ifndef MFRB_TB_TOP_H
 #define MFRB_TB_TOP_H
 
+#include <chrono>
 #include <cstdint>
 #include <functional>
 #include <memory>
@@ -114,6 +115,8 @@ class TopHarness {
   void final_check();
   int finish();
   uint64_t errors() const { return errors_; }
+  // Simulated cycles a second of wall-clock time since the harness was built
+  double cycle_rate() const;
 
   uint64_t watchdog_cycles = 4000000;
   // Cycles without a transfer on any port before the test fails as hung
@@ -150,6 +153,7 @@ class TopHarness {
   bool rst_low_ = false;
   uint64_t stall_cycles_ = 0;
   std::vector<uint64_t> bases_;
+  std::chrono::steady_clock::time_point started_ = std::chrono::steady_clock::now();
 
   // Values sampled ahead of the last edge
   uint32_t prdata_ = 0;

@@ -1,10 +1,12 @@
 // Full-size acceptance runs
 
 #include <algorithm>
+#include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <ctime>
 #include <filesystem>
 #include <fstream>
 #include <numeric>
@@ -557,10 +559,22 @@ class AcceptBench {
   void report_progress() {
     if (next_seq % progress_every != 0) return;
     size_t equal = compare_so_far();
+
+    // Measure the simulation rate since the last report, in wall-clock and CPU time
+    auto now = std::chrono::steady_clock::now();
+    double seconds = std::chrono::duration<double>(now - rate_time_).count();
+    double cpu = double(std::clock()) / CLOCKS_PER_SEC;
+    double cycles = double(h_.cycle() - rate_cycle_);
+    double wall_rate = seconds > 0 ? cycles / seconds : 0.0;
+    double cpu_rate = cpu > rate_cpu_ ? cycles / (cpu - rate_cpu_) : 0.0;
+    rate_time_ = now;
+    rate_cycle_ = h_.cycle();
+    rate_cpu_ = cpu;
     h_.progress("sample %llu sent, %zu model blocks, %llu blocks done, %zu records taken, %zu "
-                "equal to the model so far",
+                "equal to the model so far, %.0f cycles a second (%.0f a CPU second)",
                 (unsigned long long)next_seq, chain.blocks().size(),
-                (unsigned long long)completed_blocks(), arrivals.size(), equal);
+                (unsigned long long)completed_blocks(), arrivals.size(), equal, wall_rate,
+                cpu_rate);
   }
 
   // Compare the records that both sides have produced, so that a run stopped
@@ -637,6 +651,9 @@ class AcceptBench {
   std::normal_distribution<double> noise_;
   bool chain_error_reported_ = false;
   bool early_mismatch_reported_ = false;
+  std::chrono::steady_clock::time_point rate_time_ = std::chrono::steady_clock::now();
+  uint64_t rate_cycle_ = 0;
+  double rate_cpu_ = 0;
 };
 
 void start(TopHarness& h, AcceptBench& bench, uint64_t total_periods, uint64_t cycles_each) {
