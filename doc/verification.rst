@@ -840,12 +840,18 @@ You run one test with its build, name and seed, and any options::
 
    dv/tests/run_full_top.sh full accept_throughput 1 +warmup=64 +window=128
 
-The script builds the harness into ``build/top_full4`` or ``build/top_full``
-(``TOP_VERIF_DIR`` overrides it), runs the test with random initial state and
-stops it after ``FULL_TIMEOUT`` seconds (a day by default). With
-``TOP_VERIF_THREADS=N`` above 1 the RTL is built with N Verilator threads
-into ``build/top_full_tN`` (or ``build/top_full4_tN``), with the model still
-in lock step on the main thread and the assertions on. ``make top-full4``
+The script builds the harness into ``build/top_full4_t4`` or
+``build/top_full_t4`` (``TOP_VERIF_DIR`` overrides it), runs the test with
+random initial state and stops it after ``FULL_TIMEOUT`` seconds (a day by
+default). The RTL is built with four Verilator threads, with the model still
+in lock step on the main thread and the assertions on. ``TOP_VERIF_THREADS=N``
+builds with N threads into ``build/top_full_tN`` (or ``build/top_full4_tN``),
+and ``TOP_VERIF_THREADS=1`` without threads into ``build/top_full`` (or
+``build/top_full4``). The evaluation code is compiled at ``-O2``
+(``TOP_VERIF_FAST_OPT`` sets another level) and the constructors at ``-O1``.
+``dv/tb/tb.mk`` keeps the build options in ``options.txt`` beside the binary
+and rebuilds the harness when they change. The small harness of ``make test``
+keeps ``-O1`` and one thread. ``make top-full4``
 runs ``full_search`` and ``make accept`` runs both acceptance tests with their
 defaults. ``make top-full4`` and ``make fidelity-full`` build the ``full4``
 harness under ``BUILD`` and honour ``TOP_VERIF_THREADS``, so both use one
@@ -877,26 +883,149 @@ build.
      - all
      - watchdog limit in cycles
 
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+Speed is measured on the ``full`` harness with ``accept_realtime +warmup=32
++periods=8`` (40 periods, 1,702,718 cycles, 32 blocks searched, every record
+and block equal to the model), with no trace and the assertions on. You run the
+binary of the build folder directly::
+
+   build/top_full_t4/mfrb_top_test +test=accept_realtime +seed=1 \
+     +verilator+rand+reset+2 +verilator+seed+1 +warmup=32 +periods=8
+
+Every eighth period and at its end the test prints the simulated cycles a
+second of wall-clock time and of CPU time, the latter summed over all threads.
+The wall-clock figure follows the load of the machine. On a shared machine the
+CPU-time figure of a build without threads is the steadier one, although it
+also falls under load. The real-rate acceptance run is 4,160 periods (4,096
+after a warm-up of 64), or 159.7 million cycles, so it needs 3.5 hours at
+12,500 cycles a second. The last column gives the hours of that run at the
+measured rates, wall-clock first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build of the ``full`` harness
+     - Load average (8 cores)
+     - Cycles a second
+     - Cycles a CPU second
+     - Acceptance run
+   * - ``-O1``, no threads, earlier measurement
+     - near 8
+     - 2,831
+     - not recorded
+     - 15.7 h
+   * - ``-O1``, four threads, earlier measurement
+     - near 8
+     - 5,010 (3.5 cores busy)
+     - not recorded
+     - 8.9 h
+   * - ``-O1``, no threads
+     - 17 to 20
+     - 1,799
+     - 4,333
+     - 24.7 h, 10.2 h
+   * - ``-O2``, no threads
+     - 18 to 28
+     - 1,047
+     - 3,966
+     - 42.4 h, 11.2 h
+   * - ``-O1``, no threads, RAM checker with fixed arrays (not in the tree),
+       run beside the row above
+     - 15 to 28
+     - 1,085
+     - 4,371
+     - 40.9 h, 10.2 h
+   * - ``-O2``, four threads
+     - 21 to 27
+     - under 550, stopped after 9 minutes before cycle 307,268
+     - 276 CPU seconds for those cycles
+     - not projected
+
+Under a load of 21 to 27 the four-thread build got about half a core in all,
+and its threads spent their time waiting for each other. Run side by side
+over the first 307,268 cycles under a load of 27, the ``-O1`` and ``-O2``
+builds simulated 4,094 and 4,085 cycles a CPU second, so ``-O2`` gives no
+measurable gain here. The generated evaluation code is about 51 MB of C++,
+far beyond the caches, which is the likely reason. A ``-O2`` build takes 11 to
+20 minutes with two or three compile jobs on a loaded machine, against 2 to 8
+minutes at ``-O1``.
+
+The table below gives where the time goes, from ``perf record`` over 40 s of
+the measurement command on the ``-O1`` build without threads, while the front
+end ran and before the first FDMT block (cycles 0 to about 150,000). Each
+generated function is charged to the part of the hierarchy whose signals it
+mostly refers to. At ``-O2`` the compiler merges these functions into a few
+large ones, so that build gives no split.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Share of samples
+   * - RAM checker (``mfrb_ram_chk``, one for every RAM wrapper)
+     - 13.7 %
+   * - other bound checkers and the harness probes
+     - 11.1 %
+   * - sampled values of the assertions
+     - 8.3 %
+   * - assertion enable tests
+     - 2.4 %
+   * - ring writer, mostly its 96 ring trackers
+     - 13.9 %
+   * - on-chip FDMT engine with its history and block RAMs
+     - 11.2 %
+   * - FDMT scheduler, input reader and off-chip engine
+     - 8.2 %
+   * - trial unit
+     - 7.5 %
+   * - memory manager
+     - 4.5 %
+   * - clustering
+     - 3.4 %
+   * - ctrl
+     - 2.1 %
+   * - other units
+     - 6.9 %
+   * - Verilator runtime (queues and commit queues)
+     - 2.1 %
+   * - memory allocation and copies (libc)
+     - 4.2 %
+   * - harness, model in lock step, AXI4 memory model and stimulus
+     - 0.7 %
+
+The harness, the model, the memory model and the stimulus take under 1 % of
+the time, so none of them was changed. No unit spends its time in a loop over
+a whole table. The design's share is spread over replicated logic, such as
+the 96 ring trackers and the RAM banks of the on-chip engine, which the
+synthesizer pays for too. The largest single item is the RAM checker, which
+keeps an associative shadow and a queue of wide expected words for every RAM
+wrapper and allocates memory on every edge. A version with a fixed shadow
+array, one written bit a word and a shift register of ``READ_LATENCY``
+expected words makes the same checks. Built at ``-O1`` it gave the same
+result on the measurement command at 10 % more cycles a CPU second than the
+``-O2`` build run beside it, and it is not in the tree. In a four-thread
+``-O2`` build under load, the four threads took 21, 20, 16 and 14 % of the
+samples, the serial part of each evaluation 10 % and threads waiting for work
+15 %.
+
+The ``full4`` harness was timed earlier on the first 256 periods of
+``fidelity_full`` (``+dense=1``) under a load of 14 to 31. Built with two
+threads it simulated 280 to 1,320 cycles a second, falling as the load rose,
+and built without threads 3,500 to 4,800. Every cycle waits for all threads,
+so on a machine with more runnable jobs than cores you should build the
+full-size harness with ``TOP_VERIF_THREADS=1``. The harness cannot save and
+restore its state together with the model, so a long run cannot be split.
+
+The full-size FDMT testbench (``FDMT_CONFIG=full dv/unit/fdmt/run.sh``) is
+built at ``-O2`` with four threads (``FDMT_THREADS`` sets the count) into
+``build/fdmt_verif/full_t4``. It built in 7.5 minutes under a load near 20
+and ran ``load`` for 8 minutes before it was stopped, so no rate is given for
+it. The ``full4`` harness was not rebuilt with the new options.
+
 Results
 ~~~~~~~
-
-Simulation speed of the ``full`` harness was measured on the current tree
-with ``accept_realtime +warmup=32 +periods=8`` (40 periods, 1,702,718 cycles,
-32 blocks searched, every record and block equal to the model), no trace and
-the assertions on, on a shared machine with a load average near 8. Built
-without threads it took 601 s (2,831 cycles a second), and with
-``TOP_VERIF_THREADS=4`` 340 s (5,010 cycles a second, 3.5 cores busy). At
-the threaded speed the real-rate run of 4,096 periods after its warm-up needs
-about 9 hours and the throughput run about 5,
-and the harness has no save and restore yet, so neither has been run.
-
-The ``full4`` harness was timed on the first 256 periods of ``fidelity_full``
-(``+dense=1``) on a machine with a load average of 14 to 31 on 8 cores.
-Built with ``TOP_VERIF_THREADS=2`` it simulated between 280 and 1,320 cycles
-a second, falling as the load rose, because every cycle waits for both
-threads and the machine had more runnable jobs than cores. Built without
-threads it simulated 3,500 to 4,800 cycles a second over the same periods. On
-a loaded machine you should build the full-size harness without threads.
 
 The runs below used seed 1 on a shared machine, where the ``full4`` harness
 simulated 2,600 to 7,600 cycles a second and the ``full`` harness 1,400 to
