@@ -86,11 +86,13 @@ Features not built or not measured
    * - Item
      - State
    * - 32-beam acceptance run
-     - Not run as specified (4,096 periods). The ``full`` harness simulates
-       2,831 cycles a second without threads and 5,010 with four Verilator
-       threads (40 periods of ``accept_realtime``), so the real-rate run needs
-       about 9 hours and the throughput run about 5, and the harness cannot
-       yet save and restore its state with the model. Shortened runs of
+     - Not run as specified (4,096 periods). The ``full`` harness simulated
+       at most 5,010 cycles a second (four Verilator threads, load near 8)
+       and 4,000 to 4,400 cycles a CPU second without threads at ``-O1`` and
+       at ``-O2`` (40 periods of ``accept_realtime``), so the real-rate run
+       needs 9 hours or more against the target of 3.5 hours (12,500 cycles a
+       second), and the harness cannot yet save and restore its state with
+       the model. Shortened runs of
        ``make accept`` on the tree before the injector gave 20,736 cycles a
        period over a window of 128 periods after 64 periods of warm-up
        (target 30,720 over 1,024), and at the real rate over 72 periods an
@@ -524,3 +526,11 @@ Weaknesses
    * - pulse placement copies
      - ``place_by_pass`` exists twice, in ``dv/tests/top_accept.cpp`` and in
        ``dv/model/mfrb_model_sky.cpp``.
+   * - RAM checker in full-size runs
+     - ``mfrb_ram_chk`` keeps an associative shadow and a queue of expected
+       words for every RAM wrapper and allocates memory on every edge. It is
+       the largest single cost of the ``full`` harness (13.7 % of the
+       samples). A version with a fixed shadow array, a written bit a word
+       and a shift register of expected words made the same checks and ran
+       the speed measurement about 10 % faster a CPU second, but it has not
+       replaced the checker.
