@@ -926,31 +926,57 @@ measured rates, wall-clock first.
      - 1,799
      - 4,333
      - 24.7 h, 10.2 h
-   * - ``-O2``, no threads
+   * - ``-O1``, no threads, beside the next row
+     - 14 to 31
+     - 1,145
+     - 3,997
+     - 38.8 h, 11.1 h
+   * - ``-O2``, no threads, beside the row above
+     - 14 to 31
+     - 1,159
+     - 4,037
+     - 38.3 h, 11.0 h
+   * - ``-O2``, no threads, beside the next row
      - 18 to 28
      - 1,047
      - 3,966
      - 42.4 h, 11.2 h
    * - ``-O1``, no threads, RAM checker with fixed arrays (not in the tree),
-       run beside the row above
+       beside the row above
      - 15 to 28
      - 1,085
      - 4,371
      - 40.9 h, 10.2 h
+   * - ``-O1``, no threads, partly beside the next row
+     - 9 to 14
+     - 2,774
+     - 4,387
+     - 16.0 h, 10.1 h
+   * - ``-O2``, four threads
+     - 9 to 13
+     - under 930, stopped after 5.5 minutes before cycle 307,268
+     - 675 CPU seconds for those cycles
+     - not projected
    * - ``-O2``, four threads
      - 21 to 27
      - under 550, stopped after 9 minutes before cycle 307,268
      - 276 CPU seconds for those cycles
      - not projected
 
-Under a load of 21 to 27 the four-thread build got about half a core in all,
-and its threads spent their time waiting for each other. Run side by side
-over the first 307,268 cycles under a load of 27, the ``-O1`` and ``-O2``
-builds simulated 4,094 and 4,085 cycles a CPU second, so ``-O2`` gives no
-measurable gain here. The generated evaluation code is about 51 MB of C++,
-far beyond the caches, which is the likely reason. A ``-O2`` build takes 11 to
-20 minutes with two or three compile jobs on a loaded machine, against 2 to 8
-minutes at ``-O1``.
+None of these builds reaches 12,500 cycles a second, so the 3.5-hour target
+is missed. In these runs the four-thread build was slower than one thread,
+unlike the earlier measurement at a load near 8. Under a load of 9 to 13 it
+kept two cores busy and still simulated fewer than 930 cycles a second, with
+94,734 involuntary context switches in 5.5 minutes. Its threads meet at every
+evaluation, and on a machine with more runnable jobs than cores a thread that
+is descheduled holds up the others. Run side by side over the whole command,
+the ``-O1`` and ``-O2`` builds simulated 3,997 and 4,037 cycles a CPU second,
+so ``-O2`` gives no measurable gain here. Over the first 614,468 cycles side
+by side, ``-Os`` simulated 4,087 and 4,264 cycles a CPU second against 4,497
+and 4,667 at ``-O1``. The generated evaluation code is about 51 MB of C++,
+far beyond the caches, which is the likely reason that the optimization level
+matters so little. A ``-O2`` build takes 11 to 20 minutes with two or three
+compile jobs on a loaded machine, against 2 to 8 minutes at ``-O1``.
 
 The table below gives where the time goes, from ``perf record`` over 40 s of
 the measurement command on the ``-O1`` build without threads, while the front
