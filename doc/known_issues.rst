@@ -534,3 +534,11 @@ Weaknesses
        and a shift register of expected words made the same checks and ran
        the speed measurement about 10 % faster a CPU second, but it has not
        replaced the checker.
+   * - threads and optimization of the full-size builds
+     - The full-size scripts build with four Verilator threads and at
+       ``-O2``. On the shared machine both were measured against one thread
+       at ``-O1``: four threads ran slower than one at loads of 9 to 27, and
+       ``-O2`` ran no faster than ``-O1`` while it takes several times longer
+       to build. ``TOP_VERIF_THREADS=1``, ``TOP_VERIF_FAST_OPT=-O1`` and
+       ``FDMT_THREADS=1`` select the faster build there. The four-thread
+       build has not been timed on an idle machine.
