@@ -539,6 +539,7 @@ Weaknesses
        ``-O2``. On the shared machine both were measured against one thread
        at ``-O1``: four threads ran slower than one at loads of 9 to 27, and
        ``-O2`` ran no faster than ``-O1`` while it takes several times longer
-       to build. ``TOP_VERIF_THREADS=1``, ``TOP_VERIF_FAST_OPT=-O1`` and
-       ``FDMT_THREADS=1`` select the faster build there. The four-thread
-       build has not been timed on an idle machine.
+       to build. ``TOP_VERIF_THREADS=1`` and ``TOP_VERIF_FAST_OPT=-O1``
+       select the faster top-level build there, and ``FDMT_THREADS=1``
+       builds the FDMT testbench without threads. The four-thread build has
+       not been timed on an idle machine.
