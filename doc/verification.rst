@@ -2325,7 +2325,7 @@ The ``full4`` and ``full`` builds are compiled at ``-O2`` with four Verilator
 threads into ``build/fdmt_verif/full4_t4`` and ``build/fdmt_verif/full_t4``,
 where the dumps of their tests go too. ``FDMT_THREADS=1`` builds without
 threads into ``build/fdmt_verif/full4`` and ``build/fdmt_verif/full``. A
-change of these options cleans the build folder first.
+change of these options removes the old objects first.
 
 The test first brings every ring to the state it has in continuous operation,
 through the ports alone. It commits three banks: pass 2 alone from the epoch,
