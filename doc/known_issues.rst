@@ -106,17 +106,6 @@ Features not built or not measured
        the macro bits of the synthesized units with the SRAM budget of *FDMT
        formulation*. ``fdmt_ref`` checks the budget against its generator and
        the macro use of the FDMT history only.
-   * - 32-beam FDMT load with every ring wrapped
-     - The ``load`` test of ``make fdmt-full`` now runs every lane 43 blocks
-       before its paced periods, so that every ring has wrapped, but it has
-       not finished a run. It simulates about 30 million cycles (an estimate
-       from the block rate of its first 12 million), and on the shared
-       machine the ``full`` FDMT testbench simulated about 2,600 cycles a
-       second, so a run takes hours. The busy cycles per stage and the memory beats per period with
-       full rings are therefore not measured. The last figures, from empty
-       rings that held at most 7 blocks, were 13,436 busy cycles a period
-       for the off-chip engine, and block times from the ``full4`` run with
-       full rings projected about 15,700.
    * - other seeds
      - The ``search_*`` and ``uc_*`` tests ran on seeds 2 and 3 except
        ``search_fidelity``, ``search_gap_all`` and ``search_gap_queue`` on

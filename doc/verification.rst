@@ -2494,15 +2494,63 @@ alone reaches 24 GB/s. The ring writer, the trial plane and the cut-out DMA
 are not in this testbench, so the traffic figure is the FDMT share of the
 instance limit.
 
-No run of ``load`` with the wrapped start has finished, so its figures are
-not measured yet. Seed 1 ran on a shared machine at about 4,000 cycles a
-CPU-second and got about two thirds of a core. After 78 minutes it had
-simulated 12,250,000 cycles and finished 2,079 of the 4,192 blocks of its
-start, every one equal to the model and without an error. Its pass-0 blocks
-then came about every 7,000 cycles, so the whole test needs about 30 million
-cycles, about two hours of a free core. The *FDMT formulation* gives the ring
-beats that every measured block must read and write (section HBM rings) and
-11.42 GB/s of ring traffic at 32 beams (section On-chip and off-chip split).
+Seed 1 of ``load`` ran to its end on the tree before the off-chip iteration
+buffer gained its request register and the on-chip buffers their write
+registers. It took 2 hours 16 minutes on the shared machine for 33,544,147
+cycles and 4,416 blocks, every one equal to the model, with no order fault.
+Over its 128 paced periods it gave these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Blocks (pass 0, 1, 2)
+     - Busy cycles a period
+     - Mean cycles a block (pass 0, 1, 2)
+   * - input reader
+     - 128, 64, 32
+     - 7,551
+     - 3,521, 3,731, 11,296
+   * - on-chip engine
+     - 128, 64, 32
+     - 13,411
+     - 17,987, 25,108, 24,496
+   * - off-chip engine
+     - 128, 64, 32
+     - 13,455
+     - 11,640, 8,656, 6,814
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Input read beats a period
+     - Ring read beats a period
+     - Ring written beats a period
+     - GB/s
+   * - 0
+     - 560.0
+     - 4,938.0
+     - 2,887.0
+     - 8.38
+   * - 1
+     - 280.0
+     - 1,521.0
+     - 874.5
+     - 2.68
+   * - 2
+     - 140.0
+     - 760.5
+     - 437.2
+     - 1.34
+
+The busiest stage is the off-chip engine at 13,455 cycles a period, 35.0 %
+of the period and 44 % of the 30,720-cycle limit. FDMT traffic is 12.40 GB/s
+(8.20 read, 4.20 written), against the instance limit of 24 GB/s, with a mean
+read burst of 10.27 beats over 1,332,288 bursts of the FDMT region. Every
+measured block read and wrote the ring beats of *FDMT formulation* (4,938 and
+2,887 for pass 0, 3,042 and 1,749 for passes 1 and 2). 4,077 blocks held
+codes beyond the linear range and none saturated.
 
 ``FDMT_VIEW=macro`` builds any configuration with ``MFRB_ASAP7_MACROS`` and
 the macro models of ``rtl/macro`` into a folder of its own, so every RAM over

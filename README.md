@@ -77,7 +77,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make formal` | every SymbiYosys proof of `dv/formal`, through its test group |
 | `make coverage` | runs the simulation groups on coverage builds (`make test COVERAGE=1`), then judges every RTL file against 90 % of its lines and branches and every test plan cover point (`make coverage-report`) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.csv` on copies of the tree (`MUTANT_UNITS=mm,ctrl` limits it) |
-| `make fdmt-full` | runs the FDMT engines at full size with every ring wrapped: full-table rows in four beams, then the 32-beam load (about 30 million cycles, an estimated 2 hours on a free core) |
+| `make fdmt-full` | runs the FDMT engines at full size with every ring wrapped: full-table rows in four beams, then the 32-beam load (33.5 million cycles, which took 2 hours 16 minutes on the shared machine) |
 | `make top-full4` | runs the search end to end with four beams at the full channel and delay counts (over an hour) |
 | `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
@@ -200,16 +200,18 @@ The clear sky ran again with the ring code rounding ties to the even level,
 and the dense sky only before that change. The RTL step of
 `make fidelity-full` ran before that change, and every record equalled the
 model, but its 3,600 periods hold only six pulses, all at low DM. The FDMT rows come from the FDMT testbench alone, which holds the
-engines and the memory manager but no front end and no back end.
+engines and the memory manager but no front end and no back end. They ran
+on the tree before the off-chip iteration buffer gained its request register
+and the on-chip buffers their write registers, which the small-configuration
+tests show leave the block rate unchanged.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 20,736 cycles over 128 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=128`) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
-| FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | not measured, the run did not finish | `make fdmt-full` (`load`) |
-| FDMT memory beats per period at 32 beams with every ring wrapped, read and written by pass | under 24 GB/s with every client | not measured, the run did not finish | `make fdmt-full` (`load`) |
-| FDMT busy cycles per period at 32 beams from empty rings (at most 7 blocks a ring) | under 30,720 | off-chip 13,436, on-chip 13,381, reader 7,527 | `make fdmt-full` (`load`, the earlier test without the wrapped start) |
+| FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,455, on-chip 13,411, reader 7,551, over 128 paced periods | `make fdmt-full` (`load`) |
+| FDMT memory traffic at 32 beams with every ring wrapped, and its mean read burst | under 24 GB/s with every client, at least 8 beats | 12.40 GB/s (8.20 read, 4.20 written; by pass 8.38, 2.68 and 1.34), 10.27 beats | `make fdmt-full` (`load`) |
 | pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 94.5 % (1,890 of 2,000), by pass 90.4 %, 99.1 % and 98.3 %, 98.5 % at 70 %, missed (90.5 % before the ring code rounded ties to the even level) | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12` for K = 0 to 11, then `python3 dv/fidelity/merge_survey.py STEM --parts=12` |
 | the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.2 % (1,705 of 2,000), by pass 85.0 %, 96.4 % and 72.9 %, 97.2 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=2000` |
 | the dense survey with the earlier row rules | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
