@@ -240,8 +240,7 @@ Timing and area
        synthesized in 65 minutes to 315,764 instances with 64 macros
        (178,752 um2 of macros, 219,209 um2 in all), and its macro placement
        took 42 minutes. Its placement was stopped in global placement after
-       2 hours 20 minutes, so it has no slack figure. ``mfrb_inj`` (65,320
-       cells, started and stopped for time), ``mfrb_ring_writer``,
+       2 hours 20 minutes, so it has no slack figure. ``mfrb_ring_writer``,
        ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
        engines and of the trial unit other than those in the README timing
        table have not been placed.
@@ -257,15 +256,6 @@ Timing and area
        keeps the wrapper's latency of four. Neither buffer has been placed
        (``make synth UNIT=mfrb_fdmt_on_buf CONFIG=full`` and
        ``UNIT=mfrb_fdmt_on_inbuf``), so their slack is unknown.
-   * - pulse injector
-     - ``make synth UNIT=mfrb_inj CONFIG=full`` (62,916 cells, 4 macros)
-       missed by 20.5 ps at the slow corner, its only failing endpoint. The
-       path ran from the input port ``nrm_inj_beat`` (the descriptor's
-       sequence number, with the input delay of the shared constraints)
-       through the bank selection into its register. The input beat and the
-       bank table are now registered inside the unit, so the selection starts
-       from flops, and the injector takes one cycle more. The unit has not
-       been synthesized or timed again since that change.
    * - full elaboration memory
      - Yosys takes about 10 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
