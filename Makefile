@@ -237,7 +237,9 @@ GATE_SOURCES := $(filter %.sv,$(shell cat $(LIST_DIR)/small.f 2>/dev/null)) $(MA
 GATE_MEM_LIMIT ?= 8589934592
 GATE_THREADS ?= 2
 
-$(GATE_DIR)/mfrb_top_cells.v: $(GATE_SOURCES) syn/gate_netlist.tcl syn/gate_dedup.py
+GATE_STORE_MODEL := dv/gate/mfrb_ram_store.sv
+
+$(GATE_DIR)/mfrb_top_cells.v: $(GATE_SOURCES) $(GATE_STORE_MODEL) syn/gate_netlist.tcl syn/gate_dedup.py
 	@$(call require,yosys)
 	@$(call require,prlimit)
 	@$(call require_file,/usr/bin/time)
@@ -254,20 +256,26 @@ gate-netlist: $(GATE_DIR)/mfrb_top_cells.v
 
 gate-sim: $(GATE_DIR)/mfrb_top_cells.v
 	@$(call require,verilator)
-	printf '%s\n' $(GATE_PKGS) $(MACRO_MODELS) $(GATE_DIR)/asap7_cell_functions.v \
+	printf '%s\n' $(GATE_PKGS) $(MACRO_MODELS) $(GATE_STORE_MODEL) $(GATE_DIR)/asap7_cell_functions.v \
 	  $(GATE_DIR)/mfrb_top_cells.v > $(GATE_DIR)/gate.f
 	: > $(GATE_DIR)/no_checkers.f
 	TOP_VERIF_DIR=$(GATE_DIR)/top_verif TOP_VERIF_LIST=$(GATE_DIR)/gate.f \
-	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=2 bash dv/tests/run_top.sh $(GATE_TEST) 1
+	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=2 prlimit --as=$(GATE_MEM_LIMIT) \
+	  /usr/bin/time -v -o $(GATE_DIR)/sim_time.txt bash dv/tests/run_top.sh $(GATE_TEST) 1
+	@grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/sim_time.txt
 
 gate-reset: $(GATE_DIR)/mfrb_top_cells.v
 	@$(call require,iverilog)
 	@$(call require,vvp)
 	@test -n "$(GATE_CELL_MODELS)" || { echo "make: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
-	iverilog -g2012 -o $(GATE_DIR)/gate_reset.vvp -s tb_gate_reset $(GATE_PKGS) $(MACRO_MODELS) \
-	  $(GATE_DIR)/mfrb_top_cells.v $(GATE_CELL_MODELS) \
+	prlimit --as=$(GATE_MEM_LIMIT) /usr/bin/time -v -o $(GATE_DIR)/reset_build_time.txt \
+	  iverilog -g2012 -o $(GATE_DIR)/gate_reset.vvp -s tb_gate_reset $(GATE_PKGS) $(MACRO_MODELS) \
+	  $(GATE_STORE_MODEL) $(GATE_DIR)/mfrb_top_cells.v $(GATE_CELL_MODELS) \
 	  dv/gate/tb_gate_reset.sv
-	vvp -n $(GATE_DIR)/gate_reset.vvp
+	@grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/reset_build_time.txt
+	prlimit --as=$(GATE_MEM_LIMIT) /usr/bin/time -v -o $(GATE_DIR)/reset_time.txt \
+	  vvp -n $(GATE_DIR)/gate_reset.vvp
+	@grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/reset_time.txt
 
 # Route one unit from its placement, then time it at both corners
 PNR_CORNERS := WC BC

@@ -93,9 +93,62 @@ yosys peepopt
 yosys opt_clean
 yosys alumacc
 yosys opt
-yosys memory -nomap
+yosys memory -nomap -nordff
 yosys opt_clean
 stage "synthesized coarse"
+
+# Keep the storage array of every RAM wrapper as a black box, as a macro is
+# kept. The read registers stay outside the array, so the wrapper's flops,
+# selects and enables are synthesized with the rest and only the array and
+# its read multiplexer are left to the model of dv/gate/mfrb_ram_store.sv.
+set store_map [open $work_dir/ram_store_map.v w]
+puts $store_map {module \$mem_v2 (RD_CLK, RD_EN, RD_ARST, RD_SRST, RD_ADDR, RD_DATA, WR_CLK, WR_EN, WR_ADDR, WR_DATA);
+  parameter MEMID = "";
+  parameter SIZE = 0;
+  parameter OFFSET = 0;
+  parameter ABITS = 0;
+  parameter WIDTH = 0;
+  parameter RD_PORTS = 0;
+  parameter RD_CLK_ENABLE = 0;
+  parameter RD_CLK_POLARITY = 0;
+  parameter RD_TRANSPARENCY_MASK = 0;
+  parameter RD_COLLISION_X_MASK = 0;
+  parameter RD_WIDE_CONTINUATION = 0;
+  parameter RD_CE_OVER_SRST = 0;
+  parameter RD_ARST_VALUE = 0;
+  parameter RD_SRST_VALUE = 0;
+  parameter RD_INIT_VALUE = 0;
+  parameter WR_PORTS = 0;
+  parameter WR_CLK_ENABLE = 0;
+  parameter WR_CLK_POLARITY = 0;
+  parameter WR_PRIORITY_MASK = 0;
+  parameter WR_WIDE_CONTINUATION = 0;
+  parameter INIT = 0;
+  input [RD_PORTS-1:0] RD_CLK, RD_EN, RD_ARST, RD_SRST;
+  input [RD_PORTS*ABITS-1:0] RD_ADDR;
+  output [RD_PORTS*WIDTH-1:0] RD_DATA;
+  input [WR_PORTS-1:0] WR_CLK;
+  input [WR_PORTS*WIDTH-1:0] WR_EN;
+  input [WR_PORTS*ABITS-1:0] WR_ADDR;
+  input [WR_PORTS*WIDTH-1:0] WR_DATA;
+  wire _TECHMAP_FAIL_ = RD_PORTS != 1 || WR_PORTS != 1 || RD_CLK_ENABLE != 0 ||
+      WR_CLK_ENABLE != 1 || WR_CLK_POLARITY != 1 || OFFSET != 0;
+  mfrb_ram_store #(.DEPTH(SIZE), .WIDTH(WIDTH), .ADDR_WIDTH(ABITS)) _TECHMAP_REPLACE_ (
+    .clk(WR_CLK), .we(WR_EN), .waddr(WR_ADDR), .wdata(WR_DATA), .raddr(RD_ADDR), .rdata(RD_DATA));
+endmodule}
+close $store_map
+proc count_selected {pattern file} {
+  yosys tee -q -o $file select -list $pattern
+  set handle [open $file]
+  set lines [llength [lsearch -all -inline -not [split [read $handle] "\n"] ""]]
+  close $handle
+  return $lines
+}
+set wrapper_memories [count_selected mfrb_ram_*/t:\$mem_v2 $work_dir/ram_arrays.txt]
+yosys techmap -map $work_dir/ram_store_map.v mfrb_ram_*/t:\$mem_v2
+yosys select -assert-none mfrb_ram_*/t:\$mem_v2
+set other_memories [count_selected t:\$mem_v2 $work_dir/other_memories.txt]
+stage "kept $wrapper_memories wrapper arrays as black boxes, $other_memories other memories go to flops"
 
 yosys opt -fast -full
 yosys memory_map
@@ -147,6 +200,7 @@ stage "wrote the cell netlist"
 foreach lib $libs {
   yosys read_liberty -lib -ignore_miss_func $lib
 }
+yosys read_verilog -lib -sv dv/gate/mfrb_ram_store.sv
 yosys tee -q -o $work_dir/check.txt check
 set check_file [open $work_dir/check.txt]
 set problems [lsearch -all -inline -glob [split [read $check_file] "\n"] "Warning:*"]
