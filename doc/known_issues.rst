@@ -153,7 +153,9 @@ Features not built or not measured
    * - proofs
      - Candidate order and the single use of each input spectrum are checked
        in simulation only. The read progress proof covers the read tracker
-       alone at 4 IDs and assumes that every read returns within 6 cycles. Its
+       alone at 4 IDs and assumes that every read returns within 6 cycles
+       (8 IDs and 40 cycles were also proved outside CI, and 16 IDs with
+       200 cycles did not finish in 15 minutes). Its
        end-to-end counterpart, ``mfrb_mm_rd_progress_chk``, runs only in the
        memory manager testbench, because ``regs_search_events`` and
        ``regs_ring_overrun`` hold read data on purpose, and its bound of 6,640

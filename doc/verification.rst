@@ -2617,6 +2617,18 @@ samples waiting behind it (step 5) and a raise of ``valid_from`` half a ring pas
 the epoch (step 14). The invariants read the tracker's flops by hierarchical
 name, so a renamed flop in ``mfrb_ring_track`` stops the proof from building.
 
+The depth of 3 is the length of the induction, not a bound on the trace. In
+prove mode SymbiYosys runs two checks. The base case checks every trace of the
+first 3 cycles from reset. The induction step starts from any 3 consecutive
+states, reachable or not, in which every assertion and assumption holds, and
+shows that the assertions also hold in the state that follows. Together they
+cover every reachable state at any depth. The depth only has to be long enough
+for the step to rule out the unreachable states that satisfy the assertions,
+and the invariants above do that within 3 cycles. When the step does not
+close, SymbiYosys reports no pass, and ``run_sby.sh`` fails every proof that
+does not end in a pass, so a change that weakens the invariants cannot pass
+quietly. The proof took 17 s and its cover 39 s on a shared machine.
+
 The ``ring_overrun`` harness drives every input of the tracker freely. It
 assumes only that a resynchronization and an issued write never fall in one
 cycle, which the packer guarantees by resynchronizing only when nothing is in
@@ -2630,13 +2642,60 @@ each beam's candidates and the single use of every input spectrum are checked
 in simulation only.
 
 The ``mm_rd_progress`` harness drives the tracker's requests freely and frees
-only IDs in use. It assumes that every read returns, which frees its ID, within
-6 cycles of its grant, the part that the memory and the reorder buffer play.
-With one grant a cycle, the oldest of the 4 IDs in use was granted 3 cycles
-before the newest, so the longest wait that the cover reaches is 2 cycles, below
-the proven 7. The assertion is written in the one-expression clocked form that
-Yosys reads (``assert property (@(posedge clk) !rst_n || alloc_valid ||
-wait_q < WAIT_BOUND)``).
+only IDs in use. It assumes that every read frees its ID within
+``RETURN_BOUND`` cycles of its grant (6 in CI) and proves that no ID is
+missing for more than ``RETURN_BOUND + 1`` cycles. With one grant a cycle, the
+oldest of the 4 IDs in use was granted 3 cycles before the newest, so the
+longest wait that the cover reaches is 2 cycles, below the proven 7. The
+assertion is written in the one-expression clocked form that Yosys reads
+(``assert property (@(posedge clk) !rst_n || alloc_valid || wait_q <
+WAIT_BOUND)``).
+
+The assumed bound stands for everything outside the tracker: the
+read-address queue, the memory's latency, the read-data channel and the
+reorder buffer up to the last beat of the burst. The proof covers the
+tracker's own part of the wait: with every ID in use, an ID is offered at
+most one cycle after the next free, and no freed ID is lost or held back in
+the free list. The tracker counts no cycles, so its part does not depend on
+the value of the bound. The proof itself has been run only at the sizes in
+the table below, the first in CI and the others by hand outside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - IDs
+     - ``RETURN_BOUND``
+     - Result
+     - Run
+   * - 4
+     - 6
+     - proved in 1 s, with a wait of at most 7 cycles
+     - ``make formal``
+   * - 8
+     - 40
+     - proved in 35 s, with a wait of at most 41 cycles
+     - ``sby`` by hand, with ``-G NUM_IDS=8 -G RETURN_BOUND=40`` added to
+       the ``read_slang`` line
+   * - 16
+     - 200
+     - undecided, ``abc pdr`` stopped after 15 minutes on a loaded machine
+     - the same, with 16 and 200
+   * - 64
+     - 6
+     - undecided, ``abc pdr`` stopped after 7 minutes (179 s of engine time)
+       to free the machine
+     - the same, with 64 and 6
+
+The proof does not cover the bound itself. That a read returns at all, and
+how long it takes, follows from the memory and the reorder buffer, which are
+not in the proof. For the memory model of the testbenches the time is worked
+out under *Read progress in simulation* (``READ_BOUND``, 6,640 cycles) and
+checked by ``a_read_returns`` in the memory manager testbench only. A memory
+that never answers a read keeps its ID in use, and nothing in the block times
+it out, so with every ID held that way the manager stops reading until a hard
+reset. The proof does not cover which client gets a free ID either. That is
+the arbiter's weighted round robin, whose guaranteed share for the cut-out DMA
+``mm_share`` checks in simulation.
 
 The ``fdmt_ring`` proof runs with 3-bit block indices. Eight blocks are the
 fewest that wrap the deepest ring of the small configuration (5 slots), and
