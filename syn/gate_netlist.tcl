@@ -193,8 +193,31 @@ stage "mapped"
 # Write the cell netlist with its area. It keeps the name of an unchecked
 # netlist until the check below passes, so that a failed check can be read.
 yosys tee -q -o $work_dir/cells.txt stat -top $top {*}$lib_args
-yosys write_verilog -noattr -noexpr -nohex -nodec $work_dir/mfrb_top_cells_unchecked.v
+yosys write_verilog -noattr -noexpr -nohex -nodec $work_dir/mfrb_top_cells_raw.v
 stage "wrote the cell netlist"
+
+# Break the long concatenations over several lines. Verilator refuses a line
+# of more than 40,000 tokens, and the wide flop arrays of the FDMT engine give
+# lines of several thousand signals. Every comma in the netlist is followed
+# by whitespace, so a newline in place of that whitespace keeps every token.
+proc wrap_netlist {source target} {
+  set input [open $source r]
+  set output [open $target w]
+  set wrapped 0
+  while {[gets $input line] >= 0} {
+    if {[string length $line] > 2000} {
+      set line [string map [list ", " ",\n    "] $line]
+      incr wrapped
+    }
+    puts $output $line
+  }
+  close $input
+  close $output
+  file delete $source
+  return $wrapped
+}
+set wrapped [wrap_netlist $work_dir/mfrb_top_cells_raw.v $work_dir/mfrb_top_cells_unchecked.v]
+stage "wrapped $wrapped long lines"
 
 # Check the netlist against the cell pin directions
 foreach lib $libs {
