@@ -206,6 +206,7 @@ model:
 # Synthesize and place one unit, then time it at the slow corner
 empty :=
 space := $(empty) $(empty)
+comma := ,
 SYN_TAG = $(UNIT)-$(CONFIG)$(if $(strip $(PARAMS)),-$(subst $(space),_,$(strip $(PARAMS))))
 SYN_DIR = $(BUILD)/syn/$(SYN_TAG)
 SYN_SUMMARY = $(SYN_DIR)/reports/asap7/$(UNIT)_$(CONFIG)/base/sta_summary.txt
@@ -254,8 +255,27 @@ $(GATE_DIR)/mfrb_top_cells.v: $(GATE_SOURCES) $(GATE_STORE_MODEL) syn/gate_netli
 
 gate-netlist: $(GATE_DIR)/mfrb_top_cells.v
 
+# GATE_UNITS names instances below the top (u_ingest, u_fdmt.u_off). The
+# harness then runs with their netlists in the RTL top, and the reset check
+# runs on each of them alone. Without it both run on the whole top.
+GATE_UNITS ?=
+GATE_SIM_DIR ?= $(GATE_DIR)/sim_units
+
 gate-sim: $(GATE_DIR)/mfrb_top_cells.v
 	@$(call require,verilator)
+ifneq ($(strip $(GATE_UNITS)),)
+	mkdir -p $(GATE_SIM_DIR)
+	$(PYTHON) dv/gate/gate_unit.py $(GATE_DIR)/mfrb_top_cells.v sim \
+	  --units $(subst $(space),$(comma),$(strip $(GATE_UNITS))) --out $(GATE_SIM_DIR)/units_cells.v \
+	  --rtl-list $(LIST_DIR)/small.f --list $(GATE_SIM_DIR)/gate.f
+	printf '%s\n' $(MACRO_MODELS) $(GATE_STORE_MODEL) $(GATE_DIR)/asap7_cell_functions.v \
+	  $(GATE_SIM_DIR)/units_cells.v >> $(GATE_SIM_DIR)/gate.f
+	: > $(GATE_DIR)/no_checkers.f
+	TOP_VERIF_DIR=$(GATE_SIM_DIR)/top_verif TOP_VERIF_LIST=$(GATE_SIM_DIR)/gate.f \
+	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=2 prlimit --as=$(GATE_MEM_LIMIT) \
+	  /usr/bin/time -v -o $(GATE_SIM_DIR)/sim_time.txt bash dv/tests/run_top.sh $(GATE_TEST) 1
+	@grep -E 'Elapsed|Maximum resident' $(GATE_SIM_DIR)/sim_time.txt
+else
 	printf '%s\n' $(GATE_PKGS) $(MACRO_MODELS) $(GATE_STORE_MODEL) $(GATE_DIR)/asap7_cell_functions.v \
 	  $(GATE_DIR)/mfrb_top_cells.v > $(GATE_DIR)/gate.f
 	: > $(GATE_DIR)/no_checkers.f
@@ -263,11 +283,32 @@ gate-sim: $(GATE_DIR)/mfrb_top_cells.v
 	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=2 prlimit --as=$(GATE_MEM_LIMIT) \
 	  /usr/bin/time -v -o $(GATE_DIR)/sim_time.txt bash dv/tests/run_top.sh $(GATE_TEST) 1
 	@grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/sim_time.txt
+endif
+
 
 gate-reset: $(GATE_DIR)/mfrb_top_cells.v
 	@$(call require,iverilog)
 	@$(call require,vvp)
 	@test -n "$(GATE_CELL_MODELS)" || { echo "make: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
+ifneq ($(strip $(GATE_UNITS)),)
+	mkdir -p $(GATE_DIR)/unit
+	status=0; \
+	for unit in $(GATE_UNITS); do \
+	  name=$$(echo "$$unit" | tr -c 'A-Za-z0-9_\n' '_'); \
+	  echo "gate-reset: $$unit"; \
+	  $(PYTHON) dv/gate/gate_unit.py $(GATE_DIR)/mfrb_top_cells.v reset --module "$$unit" \
+	    --out $(GATE_DIR)/unit/$$name.v --tb $(GATE_DIR)/unit/tb_$$name.sv || { status=1; continue; }; \
+	  prlimit --as=$(GATE_MEM_LIMIT) /usr/bin/time -v -o $(GATE_DIR)/unit/$$name.time \
+	    iverilog -g2012 -I dv/gate -o $(GATE_DIR)/unit/$$name.vvp -s tb_gate_unit \
+	    $(GATE_DIR)/unit/tb_$$name.sv $(GATE_DIR)/unit/$$name.v $(MACRO_MODELS) $(GATE_STORE_MODEL) \
+	    $(GATE_CELL_MODELS) 2> $(GATE_DIR)/unit/$$name.build.log || { tail -3 $(GATE_DIR)/unit/$$name.build.log; \
+	    grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/unit/$$name.time; echo "FAIL $$unit (no build)"; status=1; continue; }; \
+	  if prlimit --as=$(GATE_MEM_LIMIT) /usr/bin/time -v -o $(GATE_DIR)/unit/$$name.run.time \
+	    vvp -n $(GATE_DIR)/unit/$$name.vvp; then echo "PASS $$unit"; else echo "FAIL $$unit"; status=1; fi; \
+	  grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/unit/$$name.time $(GATE_DIR)/unit/$$name.run.time; \
+	done; \
+	exit $$status
+else
 	prlimit --as=$(GATE_MEM_LIMIT) /usr/bin/time -v -o $(GATE_DIR)/reset_build_time.txt \
 	  iverilog -g2012 -o $(GATE_DIR)/gate_reset.vvp -s tb_gate_reset $(GATE_PKGS) $(MACRO_MODELS) \
 	  $(GATE_STORE_MODEL) $(GATE_DIR)/mfrb_top_cells.v $(GATE_CELL_MODELS) \
@@ -276,6 +317,7 @@ gate-reset: $(GATE_DIR)/mfrb_top_cells.v
 	prlimit --as=$(GATE_MEM_LIMIT) /usr/bin/time -v -o $(GATE_DIR)/reset_time.txt \
 	  vvp -n $(GATE_DIR)/gate_reset.vvp
 	@grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/reset_time.txt
+endif
 
 # Route one unit from its placement, then time it at both corners
 PNR_CORNERS := WC BC
