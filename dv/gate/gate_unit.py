@@ -10,6 +10,10 @@ INSTANCE = re.compile(r"^  (\\\S+|\w+)\s+(\\\S+|\w+)\s*\(", re.M)
 PORT = re.compile(r"^  (input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.M)
 TOP = "mfrb_top"
 
+# One-bit outputs that are fields of a request in the small configuration,
+# with the strobe that qualifies them
+FIELDS = {"ini_inb_beat": "ini_inb_re"}
+
 
 def read_modules(path):
     # Split the netlist into the text of its modules
@@ -126,10 +130,11 @@ def write_reset(modules, kind, out_path, tb_path):
     lines += ["  );", ""]
     lines.append(f"  localparam int CheckedOutputs = {max(len(checked), 1)};")
     lines.append("  logic [CheckedOutputs-1:0] checked;")
-    # A last flag counts only with its valid, as on an AXI channel
+    # A last flag counts only with its valid, as on an AXI channel, and a
+    # request field only with its strobe
     qualifiers = []
     for name in checked:
-        valid = name[:-len("last")] + "valid" if name.endswith("last") else ""
+        valid = name[:-len("last")] + "valid" if name.endswith("last") else FIELDS.get(name, "")
         qualifiers.append(valid if valid in checked else "1'b1")
     lines.append("  logic [CheckedOutputs-1:0] qualified;")
     if checked:
