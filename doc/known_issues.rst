@@ -171,15 +171,23 @@ Features not built or not measured
        unit has been routed, and no unit has been routed at the reduced sizes.
        A routing of ``mfrb_fdmt_on_iter`` was stopped for time in detailed
        routing, with 1,534 violations left after the first iteration.
-       ``make gate-netlist`` completes in about 2 hours on a loaded machine
-       at 2.24 GB resident and gives 1.8 million cells (307,400 flops) and
-       613 macros for the small top, most of them the flops of RAMs below
-       the macro threshold. No netlist has passed a top-level test or been
-       checked out of reset from X. Icarus passed 10 GB while elaborating the
-       netlist with the platform cell models and ran out of a 7 GiB cap with
-       the cell-function file, and Verilator is expected to need more, so
-       ``make gate-sim`` and ``make gate-reset`` need a larger machine or a
-       smaller netlist (for example the small RAMs on macros as well).
+       ``make gate-netlist`` completes in 41 minutes on a loaded machine
+       at 2.26 GB resident and gives 1.84 million cells (345,627 flops),
+       568 macros and 53 wrapper arrays kept as black boxes for the small
+       top. Neither simulator holds the whole netlist within 8 GiB (Verilator
+       stopped at 8.35 GB while reading it, Icarus at 8.38 GB while
+       elaborating it), so ``make gate-sim`` and ``make gate-reset`` have not
+       run on the whole top. The reset check passes on every unit of the top
+       alone except ``u_fdmt``, which needs about 10.6 GB in Icarus and is
+       checked part by part instead. ``fe_normal`` passes on the RTL top with
+       the netlists of every unit but ``u_trial`` and ``u_fdmt`` in place of
+       their RTL, one group of units at a time. ``u_trial`` ran out of 8 GiB
+       in Verilator and passes part by part, without its own logic and its
+       two FIFOs (17,851 cells), and ``u_fdmt`` has not run in the harness.
+       No search test has run on a netlist, so the
+       back-end netlists are checked only as far as the records, counters
+       and status bits of ``fe_normal`` reach, and no check has run with
+       every unit at gate level at once.
 
 Timing and area
 ---------------
@@ -476,13 +484,19 @@ Weaknesses
        keep its time, so their coverage is not counted.
    * - gate-level synthesis time
      - ``read_slang`` writes one module for every instance. The netlist
-       script merges identical copies after the read (168 of 411 modules
-       remain), but that barely shortened the coarse passes, so on a loaded
-       machine the run still takes about 2 hours. Some datapath registers in
+       script merges identical copies after the read (167 of 415 modules
+       remain). On a loaded machine the run takes about 41 minutes, most of
+       it in mapping the modules one at a time. Some datapath registers in
        blocks with an asynchronous reset have no reset value (in
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_lanes`` and
        ``mfrb_fdmt_sched``), which Yosys maps as plain enable flops with a
        warning.
+   * - gate-level write last
+     - After a reset from X, ``m_axi_wlast`` of the netlist stays unknown
+       while ``m_axi_wvalid`` is 0, because its register has no reset. AXI4
+       lets ``WLAST`` take any value while ``WVALID`` is low, and the
+       specification's list of outputs held low in reset leaves it out, so
+       the reset checks test it only while ``m_axi_wvalid`` is 1.
    * - pipelined read latency copies
      - ``mfrb_decim_pass`` keeps its own copy of the wrapper's read latency
        of 4. Nothing checks at elaboration that the two agree, so only the

@@ -2795,30 +2795,63 @@ Gate-level checks
 -----------------
 
 Three make targets check a netlist of the small-configuration top outside CI.
-``make gate-netlist`` reads ``rtl/small.f`` with the ASAP7 macro define, keeps
-any RAM macro as a black box and synthesizes the top with Yosys to the
-typical-corner RVT cells of the ASAP7 platform in ``$FLOW_HOME``. The
-hierarchy is kept, and each module is mapped to cells on its own. A flat top
-spent over 30 minutes in the fine passes without reaching cell mapping, and
-mapping every module at once did not fit in a 3 GiB address space.
+``make gate-netlist`` reads ``rtl/small.f`` with the ASAP7 macro define and
+synthesizes the top with Yosys to the typical-corner RVT cells of the ASAP7
+platform in ``$FLOW_HOME``. The storage of every RAM wrapper is kept out of
+the cells, as a hard macro would be. The register-file and SRAM macros of the
+macro view are read as black boxes, and the flop array of every wrapper below
+the macro threshold is replaced by an instance of ``mfrb_ram_store``.
+Everything around the storage is synthesized to cells with the rest of the
+design: the address, enable and read-data registers of every wrapper, and the
+group registers, selects and enables of the pipelined wrapper. ``make
+gate-sim`` and ``make gate-reset`` link the macro models of ``rtl/macro`` and
+the storage model ``dv/gate/mfrb_ram_store.sv`` to the netlist, so they
+simulate it in the way that a netlist with hard macros is simulated.
+
+Storage arrays
+~~~~~~~~~~~~~~
+
+After the coarse passes, Yosys holds each array of the RTL as one memory cell.
+The script keeps the read registers out of these cells (``memory -nomap
+-nordff``), so each array has one write port and one combinational read port.
+Every memory of ``mfrb_ram_1r1w`` and ``mfrb_ram_sp`` is then mapped to
+``mfrb_ram_store``, with its depth, width and address width as parameters, and
+the target fails if a wrapper memory of any other shape is left. The model
+writes the bits whose enable is set at the rising clock edge and reads
+combinationally. A read and a write of one address in one cycle therefore
+give the old word to the wrapper's read register, as in the RTL. The model has
+no initial value, so its words are X in Icarus Verilog until they are written,
+and random in Verilator, like every flop of the harness.
+
+Arrays outside the RAM wrappers are mapped to flops as before. In the small
+top these are 51 memories: the rings of ``mfrb_fifo``, the output stages of the
+RAM-backed FIFOs and the small queues of the on-chip FDMT engine.
+
+Netlist
+~~~~~~~
+
+The hierarchy is kept, and each module is mapped to cells on its own. A flat
+top spent over 30 minutes in the fine passes without reaching cell mapping,
+and mapping every module at once did not fit in a 3 GiB address space.
 
 ``read_slang`` writes one module for every instance, so the small top arrives
-as 411 modules, many of them copies of the same RAM, FIFO, bank select or
+as 415 modules, many of them copies of the same RAM, FIFO, bank select or
 counter. Before any pass runs, ``syn/gate_dedup.py`` compares the modules of
 each source module in their RTLIL form, with the private names that Yosys
 numbers across the whole design renumbered in order of appearance. Copies
 that are then identical are replaced by the first one with ``chtype``,
 bottom up, so that a parent whose children have merged can merge in turn.
 The comparison covers every cell, connection and parameter, so only modules
-that elaborated to the same logic are merged. The small top keeps 168
+that elaborated to the same logic are merged. The small top keeps 167
 modules, and each of them is synthesized once.
 
 The synthesis leaves out the ``check`` and ``share`` passes of Yosys's
 ``synth``, because ``make elab`` runs the checks on the RTL and sharing only
 saves area. The mapped netlist is then checked by ``check`` against the pin
-directions of the cells, and any warning fails the target. Yosys runs on 2
-threads (``GATE_THREADS``) with its address space capped at 8 GiB
-(``GATE_MEM_LIMIT``).
+directions of the cells and of ``mfrb_ram_store``, and any warning fails the
+target. Yosys runs on 2 threads (``GATE_THREADS``) with its address space
+capped at 8 GiB (``GATE_MEM_LIMIT``). ``make gate-sim`` and ``make
+gate-reset`` run under the same cap.
 
 The target writes these files to ``build/gate``:
 
@@ -2837,12 +2870,20 @@ The target writes these files to ``build/gate``:
        function, so that Verilator can compile the cell netlist
    * - ``modules.txt``
      - the modules that are synthesized, after the copies are merged
+   * - ``ram_arrays.txt``
+     - the wrapper arrays kept as ``mfrb_ram_store``, one line for each
+       synthesized module
+   * - ``other_memories.txt``
+     - the arrays outside the wrappers, which are mapped to flops
    * - ``cells.txt``
      - cells and area of each module and of the top
    * - ``check.txt``
      - the report of the pin check
    * - ``synth_time.txt``
      - run time and peak memory of Yosys
+
+Simulation checks
+~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -2852,18 +2893,52 @@ The target writes these files to ``build/gate``:
      - Passes when
    * - ``make gate-sim``
      - the top-level harness of ``dv/tb/tb.mk``, built from the cell netlist,
-       the cell functions, the macro models of ``rtl/macro`` and no
-       checkers, running ``GATE_TEST`` (``fe_normal`` unless given) with seed
-       1
+       the cell functions, the macro models of ``rtl/macro``, the storage
+       model and no checkers, running ``GATE_TEST`` (``fe_normal`` unless
+       given) with seed 1
      - the test passes, as in ``make test``
    * - ``make gate-reset``
      - ``dv/gate/tb_gate_reset.sv`` in Icarus Verilog on the cell netlist,
-       the platform's RVT cell models and the macro models, with every flop
-       starting from X, reset asserted for 8 cycles and released, and every
-       input but the clock and reset held idle
-     - ``s_axis_tready``, every AXI4 valid, ready and ``last``, ``m_axis``
-       valid and ``last``, ``pready``, ``pslverr`` and ``irq`` are 0 or 1 in
-       the last reset cycle and in each of the 200 cycles after release
+       the platform's RVT cell models, the macro models and the storage
+       model, with every flop and every storage word starting from X
+     - every output below is 0 or 1 in every cycle from the first reset on,
+       and the stream, APB and memory traffic reached every port
+
+``fe_normal`` is the default test because it runs in 16 s on the RTL (in a
+CI run of ``make test``) and still compares everything that the harness
+checks at the end of a test: counters, status and bank registers, every
+output record of a covered kind and every byte of the three input rings in
+memory. It drives 600 periods of traffic in every beam, so the FDMT engines
+and the back end run as well. A search test such as ``search_normal`` takes
+94 s on the RTL, six times as long, and has not been run on a netlist. You
+can run it with ``make gate-sim GATE_TEST=search_normal``.
+
+``tb_gate_reset`` runs these phases in turn:
+
+#. ``rst_n`` and every input start as X. The inputs go idle at the first
+   falling clock edge (2 ns), and ``rst_n`` falls at 3.3 ns, is held low for
+   8 cycles and is released between clock edges.
+#. APB accesses run back to back from the first cycle after the release: a
+   write of ``CONTROL.ENABLE``, reads of ``STATUS``, ``IN_FIFO_LEVEL`` and
+   the first counter, and a write of ``IRQ_ENABLE``, for 200 cycles.
+#. Spectra of every beam follow one another on ``s_axis`` for 600 cycles,
+   while the APB accesses go on and an in-order memory model answers the AXI4
+   port (reads after 12 cycles) and ``m_axis_tready`` is low in a quarter of
+   the cycles at random.
+#. ``rst_n`` falls again between clock edges in the middle of a packet, with
+   APB accesses and memory bursts open, and is held low for 8 cycles. The
+   memory model drops every transaction in flight, and the stream starts
+   again with a header in the first cycle after the release.
+#. The same traffic runs for 600 more cycles.
+
+In every cycle, once the clock has settled after the rising edge, the
+testbench checks that ``s_axis_tready``, every AXI4 valid and ready output,
+``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` are 0 or 1. While a
+valid output is 1, the ID, address, length, size and burst of its channel,
+``m_axi_wlast``, ``m_axi_wstrb`` and ``m_axis_tlast`` must be known too, and
+so must ``prdata`` in the access phase of a read. The write data and output
+stream data are not required to be known. The testbench counts the beats in
+which they hold an unknown bit and prints the count.
 
 The modules of the netlist are named after their instance (for example
 ``mfrb_fdmt$mfrb_top.u_fdmt``), and a merged module keeps the name of the
@@ -2872,14 +2947,44 @@ first of its copies. The probes that ``dv/tb/tb_fdmt_bind.sv`` binds into
 ``make gate-sim`` runs without them, and only tests that do not need them can
 run on the netlist. The probe on the ports of ``mfrb_top`` is bound as usual.
 
+Unit netlists
+~~~~~~~~~~~~~
+
+Neither simulator can hold the whole netlist within the 8 GiB cap (see
+*Results* below), so both checks also run on parts of it.
+``dv/gate/gate_unit.py`` reads the cell netlist and cuts out the module of an
+instance with every module below it. You name the instances with
+``GATE_UNITS``, as paths below the top (``u_ingest``, ``u_fdmt.u_off``).
+Without ``GATE_UNITS`` both targets check the whole top. ``GATE_SIM_DIR``
+gives each set of units its own harness build, and ``GATE_JOBS`` (2 unless
+given) sets its compile jobs.
+
+``make gate-sim GATE_UNITS="..."`` builds the top-level harness from the RTL
+with the named instances replaced by their netlists. Each netlist module is
+renamed to its RTL module, and the RTL file of that module is left out of the
+list, so the RTL above it instantiates the netlist. The test runs and is
+judged as in ``make gate-sim``, and every output record, counter, register
+and ring byte is compared with the model, now through the cells of the named
+units.
+
+``make gate-reset GATE_UNITS="..."`` checks each named instance on its own in
+Icarus Verilog. ``gate_unit.py`` writes a testbench for it that includes
+``dv/gate/tb_gate_unit_body.svh``. The testbench starts the unit from X, holds
+reset for 8 cycles with every input at 0, leaves it idle for 100 cycles,
+drives every input at random for 300 cycles, resets it again in the middle of
+that and leaves it idle for 100 more cycles. Every one-bit output of the unit
+must be 0 or 1 in every cycle of both resets and of the idle phases. A
+``last`` flag is checked only while the ``valid`` of its channel is 1, as on
+an AXI channel, and ``ini_inb_beat``, a read address of the on-chip engine
+that is one bit wide in the small configuration, only while ``ini_inb_re``
+is 1. The random inputs follow no protocol of the unit, so an unknown
+output in that phase is counted and printed, not failed.
+
 Results
 ~~~~~~~
 
-Every run of the table was made on a shared 8-core machine. The earlier
-runs saw a load average of 15 to 40, on which Yosys got about 40 % of one
-core (925 s of processor time in the 40 minutes of the run that ran out of
-address space). The run with merged copies saw a load average of 22 to 47
-and got 29 % of one core over its 2 hours.
+Every run below was made on the shared 8-core machine with a load average of
+15 to 33, so the wall times are several times those of a free machine.
 
 .. list-table::
    :header-rows: 1
@@ -2887,56 +2992,211 @@ and got 29 % of one core over its 2 hours.
    * - Run
      - Result
      - Make target
-   * - flat synthesis, an earlier script
-     - still in the fine passes, before cell mapping, after 30 minutes, and
-       stopped
+   * - netlist of the small top, wrapper arrays as black boxes
+     - passes in 40 min 50 s (1,485 s of processor time, 2.26 GB peak
+       resident). 415 modules read, 248 copies merged, 167 modules
+       synthesized. 12 wrapper arrays are kept, which the netlist instantiates
+       53 times as ``mfrb_ram_store``, and 51 other arrays are mapped to flops.
+       The netlist holds 1,844,807 standard cells, 345,627 of them flops
+       (22,140 with an asynchronous reset), 568 RAM macros and the 53 arrays,
+       with 274,499 um2 of cell area outside them
      - ``make gate-netlist``
-   * - hierarchy kept, every module mapped at once, address space capped at
-       3 GiB
-     - coarse and fine passes done, then out of address space in
-       ``techmap`` after 40 minutes at 2.94 GB resident
-     - ``make gate-netlist GATE_MEM_LIMIT=3221225472``
-   * - hierarchy kept, mapped module by module, address space capped at
-       3 GiB
-     - 411 modules read in 21 s, coarse passes done at 1,103 s, fine passes
-       at 1,720 s, 100 of the 411 modules mapped at 2,532 s, 200 at 3,988 s,
-       400 at 5,604 s. Resident memory grew while mapping, to 2.75 GB
-       (2.93 GB of address space) at 400 modules, close to the cap. The run was
-       still mapping when these results were recorded, so no cell count,
-       area or total run time has been measured
-     - ``make gate-netlist GATE_MEM_LIMIT=3221225472``
-   * - identical copies merged, mapped module by module, address space capped
-       at 8 GiB
-     - passes. 411 modules read in 31 s, 244 copies merged into the first
-       of each set by 95 s, leaving 168 modules. Coarse passes done at
-       3,386 s, fine passes at 4,249 s, all 168 modules mapped at 7,338 s,
-       pin check passed with no problem, done at 7,435 s (2 hours 4 minutes,
-       2,182 s of processor time, 2.24 GB peak resident). The netlist holds
-       1,801,224 standard cells (307,400 of them flops, 22,075 with an
-       asynchronous reset) and 613 RAM macros, with 261,399 um2 of cell area
-       outside the macros
-     - ``make gate-netlist``
-   * - ``fe_normal`` on the RTL with the macro define and the macro models of
-       ``rtl/macro``, the view that the netlist is synthesized from
-     - passes. In this view every RAM over 4,096 bits sits on the
-       register-file macro models (the input FIFO of ingest on 12
-       ``fakeregfile_128x64``, for example)
-     - ``TOP_VERIF_LIST`` set to a list of ``rtl/small.f``,
-       ``+define+MFRB_ASAP7_MACROS`` and ``rtl/macro/*.sv``, then
-       ``bash dv/tests/run_top.sh fe_normal 1``
+   * - ``fe_normal`` on the whole netlist
+     - not done. The first build stopped on a line of more than 40,000
+       tokens, which the script now wraps. The second ran out of the 8 GiB
+       address space after 93 s, at 8.35 GB resident, while Verilator was
+       still reading the netlist
+     - ``make gate-sim``
+   * - reset check of the whole netlist
+     - not done. Icarus Verilog ran out of the 8 GiB address space after 55 s
+       of elaboration, at 8.38 GB resident. ``tb_gate_reset`` itself has run
+       only against a behavioural model of the top's ports, written for the
+       purpose and not kept, where it passes, and fails once ``irq`` is made
+       unknown
+     - ``make gate-reset``
+   * - ``fe_normal`` on the RTL top with the netlists of ``u_ctrl``,
+       ``u_ingest``, ``u_rfi`` and ``u_norm`` (87,810 cells)
+     - passes: 2,400 packets, 268,800 ring bytes compared, no error, 18.44
+       cycles a spectrum in the front end. Build and run took 16 min 1 s
+       at 2.41 GB peak resident
+     - ``make gate-sim GATE_UNITS="u_ctrl u_ingest u_rfi u_norm"``
+   * - ``fe_normal`` with the netlists of every unit but ``u_fdmt`` and
+       ``u_trial`` (471,895 cells)
+     - not done. Verilator held 4.10 GB and had used 11 minutes of
+       processor time in 24 minutes without writing its model when the
+       build was stopped to free the machine
+     - ``make gate-sim GATE_UNITS="u_rst_sync u_ctrl u_ingest u_rfi u_norm
+       u_inj u_decim u_ring_writer u_cluster u_cq u_cutout u_mm u_out"``
+   * - ``fe_normal`` with the netlists of ``u_rst_sync``, ``u_inj``,
+       ``u_decim``, ``u_ring_writer`` and ``u_out`` (124,117 cells)
+     - passes, with the same figures. Build and run took 16 min 4 s at
+       2.93 GB peak resident
+     - ``make gate-sim GATE_UNITS="u_rst_sync u_inj u_decim u_ring_writer
+       u_out"``
+   * - ``fe_normal`` with the netlist of ``u_mm`` (141,086 cells)
+     - passes, with the same figures. Build and run took 17 min 50 s at
+       3.13 GB peak resident
+     - ``make gate-sim GATE_UNITS="u_mm"``
+   * - ``fe_normal`` with the netlists of ``u_cluster``, ``u_cq`` and
+       ``u_cutout`` (118,882 cells)
+     - passes, with the same figures. Build and run took 8 min 46 s at
+       3.51 GB peak resident
+     - ``make gate-sim GATE_UNITS="u_cluster u_cq u_cutout"``
+   * - ``fe_normal`` with the netlist of ``u_trial`` (368,721 cells)
+     - not done. Verilator ran out of the 8 GiB address space after 8 min
+       22 s, at 8.38 GB resident
+     - ``make gate-sim GATE_UNITS="u_trial"``
+   * - ``fe_normal`` with the netlists of ``u_trial.u_ctx``,
+       ``u_trial.u_fetch``, ``u_trial.u_peak``, ``u_trial.u_snr``,
+       ``u_trial.u_stats`` and ``u_trial.u_wr`` (122,740 cells)
+     - passes, with the same figures. Build and run took 8 min 19 s at
+       3.17 GB peak resident
+     - ``make gate-sim GATE_UNITS="u_trial.u_ctx u_trial.u_fetch
+       u_trial.u_peak u_trial.u_snr u_trial.u_stats u_trial.u_wr"``
+   * - ``fe_normal`` with the netlist of ``u_trial.u_box`` (228,130 cells)
+     - passes, with the same figures. Build and run took 13 min 38 s at
+       5.12 GB peak resident
+     - ``make gate-sim GATE_UNITS="u_trial.u_box"``
+   * - reset check of each unit of the top (table below)
+     - passes for every unit but ``u_fdmt``, which did not fit, and for the
+       parts of ``u_fdmt`` listed
+     - ``make gate-reset GATE_UNITS="..."``
 
-``make gate-reset`` has not passed or failed. On the netlist above, Icarus
-Verilog elaborated the cell netlist with the platform's cell models at about
-100 MB a second and passed 10 GB of resident memory two minutes in, still
-growing, so it was stopped before it could exhaust the shared machine. With
-the cell functions of ``asap7_cell_functions.v`` in place of the platform's
-models, which carry no timing checks, the elaboration grew more slowly but
-ran out of a 7 GiB address space after 90 s. The reset check therefore needs
-a machine with well over 10 GB free. The testbench itself compiles and runs in Icarus Verilog against a top with the
-same ports and no logic, and it fails there on the unknown control outputs.
-``make gate-sim`` has not run. Its Verilator build of 1.8 million cells is
-expected to need more memory than the shared machine has free, so it was not
-started.
+The harness runs cover the units in groups, one group at a time in the RTL
+top, never all the netlists at once. ``u_trial`` is covered by its parts
+except for its own logic and its two FIFOs (17,851 cells), whose modules are
+shared with other units and so cannot replace their RTL alone. ``u_fdmt`` has
+not run in the harness. ``fe_normal`` checks the front end, the ring writer and the memory
+manager through every ring byte and counter. The back-end units run on its
+noise, and their outputs are compared only as far as the test's records,
+counters and status bits reach. No search test with pulses has run on a
+netlist.
+
+The 53 arrays hold 71,540 bits, so the wrapper arrays below the macro
+threshold would have been about 17 % of the flops, not most of them. The
+other flops belong to the logic around the macros and to the engines.
+``u_fdmt`` alone has 1.0 million cells, most of them in the history and
+input buffers of the on-chip engine and in the adder lanes of both engines.
+An earlier netlist without black-boxed arrays (1.80 million cells, 307,400
+flops) was synthesized from an older tree, so its counts are not comparable.
+The netlist of these runs was written before the script wrapped long lines,
+and its lines were then wrapped by the same procedure, run on its own.
+
+In the reset check of the units, Icarus Verilog needs about 11 KB for each
+cell to elaborate a unit (3.93 GB for ``u_trial``). ``u_fdmt`` had reached
+6.48 GB after 5 minutes of elaboration and was stopped, because at that rate
+it needs about 10.6 GB. Its parts are checked instead. ``u_fdmt`` and
+``u_fdmt.u_on`` hold almost no cells of their own (2 and 3), so the parts
+cover it. No checked output was unknown with random inputs in the runs of
+the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Build memory
+     - Result
+   * - ``u_rst_sync``
+     - 5
+     - 22 MB
+     - passes
+   * - ``u_ctrl``
+     - 16,564
+     - 256 MB
+     - passes
+   * - ``u_ingest``
+     - 20,115
+     - 264 MB
+     - passes
+   * - ``u_rfi``
+     - 28,698
+     - 338 MB
+     - passes
+   * - ``u_norm``
+     - 22,433
+     - 272 MB
+     - passes
+   * - ``u_inj``
+     - 41,461
+     - 517 MB
+     - passes
+   * - ``u_decim``
+     - 18,104
+     - 206 MB
+     - passes
+   * - ``u_ring_writer``
+     - 63,386
+     - 734 MB
+     - passes
+   * - ``u_fdmt``
+     - 1,003,098
+     - 6.48 GB
+     - not run, stopped in elaboration at this size
+   * - ``u_fdmt.u_sched``
+     - 17,082
+     - 262 MB
+     - passes
+   * - ``u_fdmt.u_reader``
+     - 23,206
+     - 315 MB
+     - passes
+   * - ``u_fdmt.u_on.u_init``
+     - 62,913
+     - 760 MB
+     - passes. A first run that checked ``ini_inb_beat`` in every cycle failed on it
+   * - ``u_fdmt.u_on.u_iter``
+     - 5,224
+     - 80 MB
+     - passes
+   * - ``u_fdmt.u_on.u_lanes``
+     - 67,297
+     - 728 MB
+     - passes
+   * - ``u_fdmt.u_on.u_hist``
+     - 229,338
+     - 2.34 GB
+     - passes
+   * - ``u_fdmt.u_on.u_inbuf``
+     - 216,132
+     - 1.91 GB
+     - passes
+   * - ``u_fdmt.u_on.u_buf``
+     - 44,041
+     - 416 MB
+     - passes
+   * - ``u_fdmt.u_on.u_out``
+     - 22,427
+     - 265 MB
+     - passes
+   * - ``u_fdmt.u_off``
+     - 315,433
+     - 3.36 GB
+     - passes
+   * - ``u_trial``
+     - 368,721
+     - 3.93 GB
+     - passes
+   * - ``u_cluster``
+     - 76,282
+     - 957 MB
+     - passes
+   * - ``u_cq``
+     - 15,659
+     - 228 MB
+     - passes
+   * - ``u_cutout``
+     - 26,941
+     - 331 MB
+     - passes
+   * - ``u_mm``
+     - 141,086
+     - 1.45 GB
+     - passes. A first run that checked ``m_axi_wlast`` in every cycle failed on it
+   * - ``u_out``
+     - 1,161
+     - 36 MB
+     - passes
 
 Mutants
 -------

@@ -85,9 +85,9 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
-| `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy and mapping one module at a time |
-| `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist and the cells' liberty functions in the Verilator harness |
-| `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through and after reset |
+| `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy, its RAM macros and the wrappers' flop arrays as black boxes |
+| `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist in the Verilator harness, or on the RTL top with the netlists of the units named in `GATE_UNITS` |
+| `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through a reset, traffic and a second reset, or does so for each unit named in `GATE_UNITS` |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
 (ccache among it) and runs `make test COVERAGE=1`, `make lint`, `make formal`,
@@ -101,11 +101,14 @@ each stage's begin, end, wall time and CPU seconds. The run has every mutant row
 of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
 `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
-Of the gate-level targets, only `make gate-netlist` has completed. It took
-2 hours 4 minutes on a loaded machine at 2.24 GB and gives 1.8 million cells
-and 613 macros. `make gate-sim` and `make gate-reset` need more memory than
-the shared machine has free and have not run (see the verification document,
-section Gate-level checks). A run of `.ci/run` on a fresh clone of the current tree passed in 1,139 s on the idle 8-core machine. An earlier run took 1,717 s
+`make gate-netlist` keeps every RAM macro and every wrapper's flop array as a
+black box and took 41 minutes on a loaded machine at 2.26 GB, for 1.84 million
+cells, 568 macros and 53 arrays. Neither simulator holds that netlist within
+8 GiB, so `make gate-sim` and `make gate-reset` run on unit netlists cut from
+it (`GATE_UNITS=...`, see the verification document, section Gate-level
+checks). `fe_normal` passes with the netlists of 13 of the 15 units in place
+of their RTL and with `u_trial` part by part, but `u_fdmt` has not run in the
+harness. The reset check passes on every unit alone, `u_fdmt` part by part. A run of `.ci/run` on a fresh clone of the current tree passed in 1,139 s on the idle 8-core machine. An earlier run took 1,717 s
 (29 minutes) on 8 cores while a placement ran beside it: tests 1,454 s
 (7,581 CPU seconds), mutants 1,436 s from 281 s, `make elab-full` 458 s and
 `make elab-small` 355 s. A run on a fresh clone held to two cores of the
