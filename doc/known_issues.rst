@@ -491,12 +491,18 @@ Weaknesses
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_lanes`` and
        ``mfrb_fdmt_sched``), which Yosys maps as plain enable flops with a
        warning.
-   * - gate-level write last
+   * - gate-level reset checks
      - After a reset from X, ``m_axi_wlast`` of the netlist stays unknown
        while ``m_axi_wvalid`` is 0, because its register has no reset. AXI4
        lets ``WLAST`` take any value while ``WVALID`` is low, and the
        specification's list of outputs held low in reset leaves it out, so
-       the reset checks test it only while ``m_axi_wvalid`` is 1.
+       the reset checks test it only while ``m_axi_wvalid`` is 1. The unit
+       reset check takes every one-bit output of a unit for a control
+       output. Wider control outputs (counts, beat indices) are not checked,
+       and a one-bit field is checked only if it is named with its strobe in
+       ``dv/gate/gate_unit.py`` (``ini_inb_beat`` is the only one so far).
+       The random inputs of that check follow no protocol, so they do not
+       stand for traffic that the unit accepts.
    * - pipelined read latency copies
      - ``mfrb_decim_pass`` keeps its own copy of the wrapper's read latency
        of 4. Nothing checks at elaboration that the two agree, so only the
