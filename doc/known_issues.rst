@@ -499,8 +499,9 @@ Weaknesses
        the reset checks test it only while ``m_axi_wvalid`` is 1. The unit
        reset check takes every one-bit output of a unit for a control
        output. Wider control outputs (counts, beat indices) are not checked,
-       and a one-bit field is checked only if it is named with its strobe in
-       ``dv/gate/gate_unit.py`` (``ini_inb_beat`` is the only one so far).
+       and a one-bit data field fails the check while it is unknown unless
+       it is listed with its strobe in ``dv/gate/gate_unit.py``
+       (``ini_inb_beat`` is the only one listed).
        The random inputs of that check follow no protocol, so they do not
        stand for traffic that the unit accepts.
    * - pipelined read latency copies
