@@ -183,7 +183,9 @@ Features not built or not measured
        the netlists of every unit but ``u_trial`` and ``u_fdmt`` in place of
        their RTL, one group of units at a time. ``u_trial`` ran out of 8 GiB
        in Verilator and passes part by part, without its own logic and its
-       two FIFOs (17,851 cells), and ``u_fdmt`` has not run in the harness.
+       two FIFOs (17,851 cells). Of ``u_fdmt`` only the scheduler, the reader
+       and three parts of the on-chip engine (130,852 of 1,003,098 cells)
+       have run in the harness.
        No search test has run on a netlist, so the
        back-end netlists are checked only as far as the records, counters
        and status bits of ``fe_normal`` reach, and no check has run with

@@ -3057,6 +3057,13 @@ Every run below was made on the shared 8-core machine with a load average of
      - passes, with the same figures. Build and run took 13 min 38 s at
        5.12 GB peak resident
      - ``make gate-sim GATE_UNITS="u_trial.u_box"``
+   * - ``fe_normal`` with the netlists of ``u_fdmt.u_sched``,
+       ``u_fdmt.u_reader``, ``u_fdmt.u_on.u_iter``, ``u_fdmt.u_on.u_init``
+       and ``u_fdmt.u_on.u_out`` (130,852 cells)
+     - passes, with the same figures. Build and run took 6 min 52 s at
+       3.62 GB peak resident
+     - ``make gate-sim GATE_UNITS="u_fdmt.u_sched u_fdmt.u_reader
+       u_fdmt.u_on.u_iter u_fdmt.u_on.u_init u_fdmt.u_on.u_out"``
    * - reset check of each unit of the top (table below)
      - passes for every unit but ``u_fdmt``, which did not fit, and for the
        parts of ``u_fdmt`` listed
@@ -3065,8 +3072,11 @@ Every run below was made on the shared 8-core machine with a load average of
 The harness runs cover the units in groups, one group at a time in the RTL
 top, never all the netlists at once. ``u_trial`` is covered by its parts
 except for its own logic and its two FIFOs (17,851 cells), whose modules are
-shared with other units and so cannot replace their RTL alone. ``u_fdmt`` has
-not run in the harness. ``fe_normal`` checks the front end, the ring writer and the memory
+shared with other units and so cannot replace their RTL alone. Of
+``u_fdmt``, the scheduler, the reader and the initializer, iteration control
+and output stage of the on-chip engine have run (130,852 of its 1,003,098
+cells). Its history, input and block buffers, its adder lanes and the whole
+off-chip engine have not run in the harness. ``fe_normal`` checks the front end, the ring writer and the memory
 manager through every ring byte and counter. The back-end units run on its
 noise, and their outputs are compared only as far as the test's records,
 counters and status bits reach. No search test with pulses has run on a

@@ -107,8 +107,8 @@ cells, 568 macros and 53 arrays. Neither simulator holds that netlist within
 8 GiB, so `make gate-sim` and `make gate-reset` run on unit netlists cut from
 it (`GATE_UNITS=...`, see the verification document, section Gate-level
 checks). `fe_normal` passes with the netlists of 13 of the 15 units in place
-of their RTL and with `u_trial` part by part, but `u_fdmt` has not run in the
-harness. The reset check passes on every unit alone, `u_fdmt` part by part. A run of `.ci/run` on a fresh clone of the current tree passed in 1,139 s on the idle 8-core machine. An earlier run took 1,717 s
+of their RTL and with `u_trial` part by part, but only 13 % of the cells of
+`u_fdmt` have run in the harness. The reset check passes on every unit alone, `u_fdmt` part by part. A run of `.ci/run` on a fresh clone of the current tree passed in 1,139 s on the idle 8-core machine. An earlier run took 1,717 s
 (29 minutes) on 8 cores while a placement ran beside it: tests 1,454 s
 (7,581 CPU seconds), mutants 1,436 s from 281 s, `make elab-full` 458 s and
 `make elab-small` 355 s. A run on a fresh clone held to two cores of the
