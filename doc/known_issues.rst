@@ -460,9 +460,7 @@ Weaknesses
        oldest bursts in head registers that fill from registered state, so a
        grant changes only their pointer and count. These changes have not
        been placed (``make synth UNIT=mfrb_mm CONFIG=full``), so which path
-       limits the unit now is not known. The checker of the head registers,
-       ``mfrb_mm_head_chk``, is not in ``rtl/chk.f``, so only the memory
-       manager testbench runs it and ``make lint`` does not read it.
+       limits the unit now is not known.
    * - RFI buffer read request
      - The read enable of the zero-DM buffer RAM comes from the room check of
        the output FIFO in the same cycle and reaches the read enables of its

@@ -369,8 +369,8 @@ leave back to back, with ``wvalid`` high in the cycle after every beat but the
 last that was taken. The checker ``mfrb_mm_head_chk`` is bound to the head
 registers of every combiner and read splitter and checks their count, that a
 burst moves in only when a register is free and that a grant takes only a held
-burst. Its bind lines sit in its own file, which only the memory manager
-testbench reads.
+burst. Its bind lines sit in its own file, which ``rtl/chk.f`` lists, so the
+top-level tests and ``make lint`` read it as well.
 
 The read tracker is proved with SymbiYosys at 4 IDs by property-directed
 reachability (``abc pdr``), which is a full proof at that size and takes a few

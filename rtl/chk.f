@@ -15,6 +15,7 @@ rtl/chk/mfrb_inj_chk.sv
 rtl/chk/mfrb_mm_chk.sv
 rtl/chk/mfrb_mm_wr_chk.sv
 rtl/chk/mfrb_mm_rd_tracker_chk.sv
+rtl/chk/mfrb_mm_head_chk.sv
 rtl/chk/mfrb_norm_chk.sv
 rtl/chk/mfrb_out_chk.sv
 rtl/chk/mfrb_ram_chk.sv
