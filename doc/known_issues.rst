@@ -158,8 +158,9 @@ Features not built or not measured
        than the writer's. The top-level tests check the same properties on
        the writer of the small configuration, with 48-bit positions.
    * - layout
-     - ``make pnr`` has routed ``mfrb_out`` only, which passes. No other
-       unit has been routed, and no unit has been routed at the reduced sizes.
+     - ``make pnr`` has routed ``mfrb_out`` and ``mfrb_norm``, which pass
+       at both corners. No other unit has been routed, and no unit has been
+       routed at the reduced sizes.
        A routing of ``mfrb_fdmt_on_iter`` was stopped for time in detailed
        routing, with 1,534 violations left after the first iteration.
        ``make gate-netlist`` completes in 41 minutes on a loaded machine

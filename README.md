@@ -186,10 +186,14 @@ slack, a router DRC violation or an unrouted net.
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
+| `mfrb_norm` | whole, full | 29,417 | 3,733 | +100.0 ps, +897.7 ps | +74.8 ps, +32.3 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_out` | whole, full | 2,302 | 288 | +233.7 ps, +452.0 ps | +23.0 ps, +47.7 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
 
 Routed cells include the clock tree and hold buffers. Routing `mfrb_out` took
-68 minutes on a shared machine. No other unit has been routed.
+68 minutes on a shared machine. The detailed routing of `mfrb_norm` was
+stopped once by the out-of-memory killer at 7.2 GB beside other jobs and then
+ran again from its global route on three threads, clearing 5,884 violations
+of its first pass in about 35 minutes. No other unit has been routed.
 
 ### 32-beam and full-size runs
 
