@@ -253,8 +253,14 @@ Timing and area
        synthesized in 65 minutes to 315,764 instances with 64 macros
        (178,752 um2 of macros, 219,209 um2 in all), and its macro placement
        took 42 minutes. Its placement was stopped in global placement after
-       2 hours 20 minutes, so it has no slack figure. ``mfrb_ring_writer``,
-       ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
+       2 hours 20 minutes, so it has no slack figure. ``mfrb_ring_writer``
+       synthesized whole at the full size to 466,174 instances (39,415 of
+       them tie cells), and the timing repair of its floorplan, on wire-load
+       estimates, began at -169.5 ps over 4,481 endpoints, from the issue
+       sequence register of ``u_fill`` and the ``trk_valid_from`` registers
+       of the 96 ring trackers. It was stopped after about 25 minutes of
+       repair at -99.6 ps, so the unit has no placed figure and will be
+       placed by sub-module. ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
        engines and of the trial unit other than those in the README timing
        table have not been placed.
    * - on-chip FDMT buffers
