@@ -344,6 +344,9 @@ Weaknesses
    * - ideal S/N of smeared pulses
      - The ideal uses a boxcar of the true width on a pulse smeared within
        each channel, so narrow pass-2 pulses are reported at up to 1.57 of it.
+       The survey scripts now also score each pulse against the best boxcar
+       of any width at the true sweep, but no full-size survey has run with
+       that score, so the clear and dense skies give the first figure only.
    * - cut-out bandwidth at the top
      - ``regs_cutout_bandwidth`` sees the DMA at 0.102 beats a cycle during a
        gap fill, but the memory model never saturates the port, so the

@@ -1338,6 +1338,16 @@ candidate of its beam from 32 samples before its arrival to its width plus 96
 samples after it reaches 80 % of the ideal. The survey ideal does not take
 zero-DM into account, as the ideal of ``uc_reconfig`` does.
 
+Because a pulse is smeared within each channel, a boxcar of its true width is
+not its matched filter, and narrow pass-2 pulses can read up to 1.57 of that
+ideal. The script therefore also gives the best boxcar of any width, up to
+four times the true width plus the smear of a channel and 64 samples, on the
+same dedispersed series. ``mfrb_fidelity``, ``merge_survey.py`` and
+``fidelity_full`` print the share of pulses at 80 % of this matched-filter
+S/N beside the share at 80 % of the ideal, and the result table keeps both
+ratios. The target is judged on the ideal alone. No survey of this document
+ran with the second score, so its figures give only the first.
+
 Survey results
 ~~~~~~~~~~~~~~
 
