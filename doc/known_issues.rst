@@ -260,7 +260,10 @@ Timing and area
        sequence register of ``u_fill`` and the ``trk_valid_from`` registers
        of the 96 ring trackers. It was stopped after about 25 minutes of
        repair at -99.6 ps, so the unit has no placed figure and will be
-       placed by sub-module. ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
+       placed by sub-module. ``mfrb_fdmt_on_inbuf`` stopped at pin
+       placement, because its 18,570 pins exceed the 16,976 pin sites of a
+       die sized for its cells. The shared configuration now sizes its die
+       from the pin count, not yet run. ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
        engines and of the trial unit other than those in the README timing
        table have not been placed.
    * - on-chip FDMT buffers

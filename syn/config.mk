@@ -94,6 +94,7 @@ endif
 MFRB_PORT_PINS.mfrb_ctrl.full := 16425
 MFRB_PORT_PINS.mfrb_cutout.full := 17460
 MFRB_PORT_PINS.mfrb_fdmt_on_init.full := 19768
+MFRB_PORT_PINS.mfrb_fdmt_on_inbuf.full := 18570
 MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
 MFRB_PINS_PER_UM := 146
 MFRB_CORE_MARGIN := 2.16
