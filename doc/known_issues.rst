@@ -278,6 +278,17 @@ Timing and area
        keeps the wrapper's latency of four. Neither buffer has been placed
        (``make synth UNIT=mfrb_fdmt_on_buf CONFIG=full`` and
        ``UNIT=mfrb_fdmt_on_inbuf``), so their slack is unknown.
+   * - pulse injector
+     - ``make synth UNIT=mfrb_inj CONFIG=full`` (62,916 cells, 4 macros)
+       misses by 20.5 ps at the slow corner, its only failing endpoint. The
+       path runs from the input port ``nrm_inj_beat`` (the descriptor's
+       sequence number, with the input delay of the shared constraints)
+       through the bank selection into its register. A version of the unit
+       with its input beat and bank table registered placed at +109.4 ps
+       (64,304 cells), and passed the injector's own tests, but with the
+       other changes of the tree ``fe_search_reset_fill`` then saw
+       ``s_axis_tready`` high while the search reset ran, so it was taken
+       out again. The cause has not been found.
    * - full elaboration memory
      - Yosys takes about 10 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
