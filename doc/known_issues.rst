@@ -160,7 +160,10 @@ Features not built or not measured
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` and ``mfrb_norm``, which pass
        at both corners. No other unit has been routed, and no unit has been
-       routed at the reduced sizes.
+       routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full
+       size) and the first routing of ``mfrb_norm`` were stopped by the
+       out-of-memory killer in detailed routing, at 6.1 and 7.2 GB, while
+       other large jobs ran beside them.
        A routing of ``mfrb_fdmt_on_iter`` was stopped for time in detailed
        routing, with 1,534 violations left after the first iteration.
        ``make gate-netlist`` completes in 41 minutes on a loaded machine
