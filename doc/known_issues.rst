@@ -291,7 +291,11 @@ Timing and area
        (64,304 cells), and passed the injector's own tests, but with the
        other changes of the tree ``fe_search_reset_fill`` then saw
        ``s_axis_tready`` high while the search reset ran, so it was taken
-       out again. The cause has not been found.
+       out again. The cause has not been found. ``mfrb_rfi``,
+       ``mfrb_fdmt_sched`` and ``mfrb_trial_ctx`` also take
+       ``ctrl_all_bank_info`` from their ports straight into
+       ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, and the other two
+       have not been placed whole.
    * - full elaboration memory
      - Yosys takes about 10 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
