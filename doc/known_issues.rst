@@ -266,7 +266,15 @@ Timing and area
        placed by sub-module. ``mfrb_fdmt_on_inbuf`` stopped at pin
        placement, because its 18,570 pins exceed the 16,976 pin sites of a
        die sized for its cells. The shared configuration now sizes its die
-       from the pin count, not yet run. ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
+       from the pin count, not yet run. ``mfrb_mm`` (176,391 instances
+       after its inputs were registered and its write-data and grant paths
+       pipelined) and ``mfrb_fdmt_off_buf`` (175,043 instances, after its
+       read request register) both stopped at detailed placement with
+       DPL-0036 on cells between macro columns, the failure the decimators
+       had. The shared configuration now gives both the decimators' halo,
+       density and utilization, not yet run, so neither has a placed figure
+       and the placed miss of ``mfrb_mm`` above predates its changes.
+       ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
        engines and of the trial unit other than those in the README timing
        table have not been placed.
    * - on-chip FDMT buffers

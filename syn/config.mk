@@ -71,6 +71,17 @@ export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
 endif
 
+# The memory manager (117 macros) and the off-chip iteration buffer (many
+# fakeregfile_32x46 columns) stopped at detailed placement with DPL-0036 on cells
+# left in the channels between macro columns, as the decimators did. They take
+# the decimators' halo, density and utilization, which have not yet been run on
+# them.
+ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf),)
+export MACRO_PLACE_HALO = 5 5
+export PLACE_DENSITY = 0.50
+export CORE_UTILIZATION = 25
+endif
+
 # The peak finder's die at 40 % utilization has about 3,020 pin sites for its 3,064
 # ports, so its core is sized at 35 % instead.
 ifeq ($(UNIT),mfrb_trial_peak)
