@@ -112,35 +112,26 @@ Features not built or not measured
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
    * - CI time
-     - The last fully passing run of ``.ci/run`` on 8 cores, on a fresh
-       clone, took 1,717 s with a placement beside it, inside the 30 minutes
-       aimed at. The tests
-       took 1,454 s and the mutants ended last. A run held to two cores of
-       the same machine passed in 5,214 s (87 minutes), which leaves about
-       33 minutes under the 120-minute limit. That run shared the machine's
-       memory with placements and other builds, and the full elaboration
-       (about 11 GB) was the largest process. A machine with less memory
-       than that has not been tried. The last run on a fresh clone, with six
-       cores and placements and survey runs beside it, took 3,456 s. Its
-       coverage was 98.9 % of lines and 98.4 % of branches with 40 of 40
-       cover points. ``fe_commit_live`` failed there on its retirement check,
-       which counted a bracket only when no other refusal fell between the
-       full refusal and the acceptance (fixed in the test, then passing
-       alone), and the full elaboration was killed for memory by the jobs
-       beside it, then passed alone in 531 s. A repeat on a fresh clone
-       after the fix, on the idle machine, passed the 95 test groups in
-       1,084 s, the coverage check, lint, both elaborations (the full one in
-       357 s), the proofs and the 36 mutant rows, in 1,139 s in all.
+     - The last run of ``.ci/run`` on 8 cores, on a fresh clone of the
+       current tree, passed in 1,568 s, inside the 30 minutes aimed at, with
+       two placements beside it for about its first half. The 113 test
+       groups took 1,412 s (8,200 CPU seconds) and the 36 mutant rows
+       1,073 s. The last run held to two cores (``taskset``, so ``nproc``
+       gave 2) was on an earlier tree with 95 test groups and passed in
+       5,214 s (87 minutes). The present tree adds 18 groups, about 1,000
+       CPU seconds of tests, so a two-core run is estimated at 95 to 105
+       minutes, under the 120-minute limit but not measured. The full
+       elaboration (about 10 GB) is the largest process, and a machine with
+       less memory than this one has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
-       the 74 counted groups, it reached 98.9 % of lines and 98.4 % of
-       branches, every file at 90 % or more, and all 40 test plan cover
-       points. Nineteen long or model-only groups are not counted. That run
-       excluded the saturation and code scale 0 arms of
-       ``mfrb_fdmt_off_code`` and the multi-beat arms of ``mfrb_ring_issue``,
-       which the small configuration cannot reach. The exclusions are gone,
-       ``offcode_ring`` and the ``ringwr_full`` groups now run those arms
-       with coverage, and no full CI run has measured coverage since.
+       the 94 counted groups, it reached 99.1 % of lines (7,718 of 7,789)
+       and 98.7 % of branches (3,434 of 3,480), every file at 90 % or more,
+       and all 40 test plan cover points. Nineteen long or model-only groups
+       are not counted. The saturation and code scale 0 arms of
+       ``mfrb_fdmt_off_code`` and the multi-beat arms of ``mfrb_ring_issue``
+       are no longer excluded, because ``offcode_ring`` and the
+       ``ringwr_full`` groups run them with coverage.
    * - proofs
      - Candidate order and the single use of each input spectrum are checked
        in simulation only. The read progress proof covers the read tracker

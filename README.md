@@ -108,14 +108,12 @@ cells, 568 macros and 53 arrays. Neither simulator holds that netlist within
 it (`GATE_UNITS=...`, see the verification document, section Gate-level
 checks). `fe_normal` passes with the netlists of 13 of the 15 units in place
 of their RTL and with `u_trial` part by part, but only 13 % of the cells of
-`u_fdmt` have run in the harness. The reset check passes on every unit alone, `u_fdmt` part by part. A run of `.ci/run` on a fresh clone of the current tree passed in 1,139 s on the idle 8-core machine. An earlier run took 1,717 s
-(29 minutes) on 8 cores while a placement ran beside it: tests 1,454 s
-(7,581 CPU seconds), mutants 1,436 s from 281 s, `make elab-full` 458 s and
-`make elab-small` 355 s. A run on a fresh clone held to two cores of the
-same machine (`taskset -c 6,7`, so `nproc` gave 2) passed in 5,214 s
-(87 minutes): tests 5,211 s, mutants 2,898 s, `make elab-full` 656 s, with
-134 groups, proofs and mutant rows passing and 40 of 40 cover points hit (see the
-verification document, section Continuous integration).
+`u_fdmt` have run in the harness. The reset check passes on every unit alone, `u_fdmt` part by part. A run of `.ci/run` on a fresh clone of the current tree passed in 1,568 s
+(26 minutes) on 8 cores, with two placements beside it for about its first
+half: 113 test groups in 1,412 s (8,200 CPU seconds), the 36 mutant rows in
+1,073 s, `make elab-small` 626 s and `make elab-full` 155 s. A run held to
+two cores (`nproc` giving 2) passed in 87 minutes on an earlier tree with 95
+groups, and has not been repeated on this one (see the known issues).
 
 ## Measured results
 
@@ -138,7 +136,7 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 98.9 % and 98.4 % overall over the 74 counted groups of the last CI run, every file at 90 % or more, with the saturation arms of `mfrb_fdmt_off_code` then excluded (now run by `offcode_ring`) | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 99.1 % and 98.7 % overall over the 94 counted groups of the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
