@@ -27,11 +27,11 @@ require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; 
 require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
 
 .PHONY: help all lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept tables mutants model \
-  synth gate-netlist gate-sim gate-reset pnr format clean
+  synth gate-netlist gate-sim gate-reset pnr top-sta format clean
 
 help:
 	@echo "targets: lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept tables"
-	@echo "  mutants model synth gate-netlist gate-sim gate-reset pnr format clean"
+	@echo "  mutants model synth gate-netlist gate-sim gate-reset pnr top-sta format clean"
 	@echo "  make test TESTS=name,name runs some test groups, COVERAGE=1 on coverage builds"
 	@echo "  make synth UNIT=module CONFIG=small|full|full4 PARAMS=\"NAME VALUE ...\" synthesizes, places and times one unit"
 	@echo "  make pnr UNIT=module CONFIG=... routes the same unit and times it at both corners"
@@ -336,6 +336,28 @@ pnr:
 	$(SYN_FLOW) $(PNR_FINAL)
 	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=6_route_sta run
 	$(PYTHON) syn/pnr_report.py $(PNR_REPORTS) --corners $(PNR_CORNERS) --unit $(SYN_TAG)
+
+# Time a parent's unit boundaries with its units as routed abstracts
+STA_PARENT ?= mfrb_top
+STA_UNITS.mfrb_top := mfrb_ctrl mfrb_ingest mfrb_rfi mfrb_norm mfrb_inj mfrb_decim mfrb_ring_writer \
+  mfrb_fdmt mfrb_trial mfrb_cluster mfrb_cq mfrb_cutout mfrb_out mfrb_mm
+STA_UNITS.mfrb_fdmt := mfrb_fdmt_sched mfrb_fdmt_reader mfrb_fdmt_on mfrb_fdmt_off
+STA_DIR = $(BUILD)/top_sta/$(STA_PARENT)-$(CONFIG)
+STA_ABSTRACTS = $(abspath $(BUILD))/syn/UNIT-$(CONFIG)/reports/asap7/UNIT_$(CONFIG)/base/abstract_CORNER.lib
+
+top-sta:
+	@$(call require,yosys)
+	@$(call require,sta)
+	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
+	@test -n "$(STA_UNITS.$(STA_PARENT))" || { echo "make: no unit list for $(STA_PARENT)" >&2; exit 1; }
+	mkdir -p $(STA_DIR)
+	MFRB_FILE_LIST=$(LIST_DIR)/$(CONFIG).f MFRB_PARENT=$(STA_PARENT) MFRB_UNITS="$(STA_UNITS.$(STA_PARENT))" \
+	  MFRB_STA_DIR=$(STA_DIR) yosys -q -l $(STA_DIR)/glue.log -c syn/top_glue.tcl
+	for corner in $(PNR_CORNERS); do \
+	  MFRB_PARENT=$(STA_PARENT) MFRB_UNITS="$(STA_UNITS.$(STA_PARENT))" MFRB_STA_DIR=$(STA_DIR) \
+	    MFRB_CORNER=$$corner MFRB_ABSTRACTS=$(STA_ABSTRACTS) MFRB_SDC=$(CURDIR)/syn/constraint.sdc \
+	    sta -no_init -no_splash -exit syn/top_sta.tcl || exit 1; \
+	done
 
 # Format the given files in the house style
 format:

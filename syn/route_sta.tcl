@@ -71,6 +71,14 @@ foreach corner $::env(CORNERS) {
     -fields {fanout capacitance slew} -digits 1 >> $paths_file
 }
 
+# Write the unit's timing abstract at each corner
+# The assembled boundary check (make top-sta) times the parent's netlist with
+# these abstracts in place of the units.
+foreach corner $::env(CORNERS) {
+  write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+    -cell_name $::env(DESIGN_NAME) $reports_dir/abstract_$corner.lib
+}
+
 # Write one figure a line
 set channel [open $figures_file w]
 foreach {name value} $figures {

@@ -1,0 +1,47 @@
+# Parent netlist with its units as black boxes
+
+set file_list $::env(MFRB_FILE_LIST)
+set parent $::env(MFRB_PARENT)
+set units $::env(MFRB_UNITS)
+set work_dir $::env(MFRB_STA_DIR)
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+file mkdir $work_dir/lib
+
+# Unpack the typical-corner RVT libraries
+set libs {}
+foreach name {
+  asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz
+  asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz
+  asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz
+} {
+  set target $work_dir/lib/[file rootname $name]
+  exec gzip -dc $lib_dir/$name > $target
+  lappend libs $target
+}
+set seq_lib $lib_dir/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+set lib_args {}
+foreach lib [concat $libs [list $seq_lib]] {
+  lappend lib_args -liberty $lib
+}
+
+# Read the parent alone, every unit left as a black box
+set blackboxes {}
+foreach unit $units {
+  lappend blackboxes --blackboxed-module $unit
+}
+yosys read_slang --unroll-limit=1000000 -f $file_list --top $parent {*}$blackboxes
+yosys hierarchy -check -top $parent
+
+# Map the glue logic to cells
+yosys synth -top $parent -flatten -run :fine
+yosys opt -full
+yosys techmap
+yosys opt -fast
+yosys dfflibmap -liberty $seq_lib
+yosys abc {*}$lib_args
+yosys opt_clean -purge
+yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+yosys setundef -zero
+yosys stat
+yosys write_verilog -noattr -noexpr -nohex -nodec $work_dir/${parent}_glue.v
