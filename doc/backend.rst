@@ -341,9 +341,10 @@ of trial ``u`` of beam ``b`` lies at byte offset ``((b * 4 + q) * R + u) * 32``
 from the plane base, and byte ``j`` holds the code of pass sample ``32n + j``
 of the block ``n`` that wrote it. Block ``n`` writes slot ``n mod 4``.
 
-A block of pass ``p`` writes its slot for every trial of the pass. The trials
-of one pass are contiguous, and a row group is 1 KiB aligned on 1 KiB, so it is
-one 16-beat write burst. The block also reads slots ``(n - 1) mod 4`` and
+A block of pass ``p`` writes its slot for every trial of the pass. A row group
+is 1 KiB aligned on 1 KiB. The trial unit offers at most one plane beat every 8
+cycles, so the idle rule of the memory manager closes its write bursts, which
+hold 1 to 16 beats. The block also reads slots ``(n - 1) mod 4`` and
 ``(n - 2) mod 4`` of the same trials, two 16-beat read bursts per row group,
 which give the 64 samples before the block. In the full configuration a pass-0
 block writes 1,024 beats and reads 2,048.

@@ -435,7 +435,9 @@ Last tile lag             ``ceil(Lmax / 32)``, or 0 (no tile) when ``Lmax = 0``
 Tile addresses are byte offsets in the beam's part of the FDMT ring region, so
 a tile of beam ``b`` lies at byte ``FDMT_BASE * 4096 + b * RING_BEAM_BYTES`` plus
 its tile address (*Interface specification*, section Memory registers). Every
-ring starts on a 4 KiB boundary.
+ring starts on a 4 KiB boundary. The rings of a beam follow one another in the
+order of the tables below, pass 0, then pass 1, then pass 2, each by iteration,
+every one padded to 4 KiB.
 
 Block ``b`` writes slot ``b mod RING_DEPTH`` for all rows, in whole beats. A
 64-byte beat holds the tiles of rows ``2k`` (bytes 0 to 31) and ``2k+1`` (bytes

@@ -308,7 +308,9 @@ F)`` missing samples from ``E`` onward, and ``E`` and ``F`` grow by ``n``.
 reaches ``GAP_MAX`` is lost: ``CNT_BEAM_LOST`` is incremented once, ``BEAM_LOST``
 is set, and the beam is not filled again until a packet of it is accepted. A
 beam that lags by more than ``LAG_LIMIT + GAP_MAX`` is never filled, so it
-cannot be flooded by a beam that has just resynchronized far ahead.
+cannot be flooded by a beam that has just resynchronized far ahead. A
+``LAG_LIMIT`` write whose access cycle falls between a packet's last beat and
+the end of its lag check may apply to that check or not.
 
 Missing samples
 ~~~~~~~~~~~~~~~
@@ -491,10 +493,12 @@ completes in two cycles (``pready`` is always 1). A read returns the value that
 the register held in the setup cycle of the access, the cycle in which ``psel``
 rises, so a change in the access cycle shows in the next read. An access outside the
 registers below returns ``pslverr`` and reads zero. A write to a read-only
-register is ignored without error. ``pstrb`` selects the bytes written.
+register is ignored without error. ``pstrb`` selects the bytes written. Bits
+outside the listed fields read 0, and writes to them are ignored.
 
 Access types: RW read and write; RO read only; W1C write 1 to clear; WO write
-only, reads zero; RC read-only counter, cleared by any write.
+only, reads zero; RC read-only counter, cleared by any write, whatever its
+``pstrb``.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -582,7 +586,8 @@ Global registers
      - ``BEAM_SEL``
      - RW
      - 0
-     - 7:0 beam shown by ``BEAM_EXP_LO`` and ``BEAM_EXP_HI``
+     - 7:0 beam shown by ``BEAM_EXP_LO`` and ``BEAM_EXP_HI``, a beam at or
+       above ``NUM_BEAMS`` reads 0 in both
    * - 0x034
      - ``BEAM_EXP_LO``
      - RO
@@ -783,8 +788,9 @@ uses the old set before it and the new set after it.
 A commit is refused when its effective sequence number is not above the newest
 ingested sequence number (``N - 1``), when it is not above the effective
 sequence number of the newest committed set, or when no bank is free. When
-more than one applies, ``COMMIT_STATUS`` reports the lowest-numbered reason. A
-refused commit changes no bank. It sets ``COMMIT_STATUS.REFUSED`` with the reason,
+more than one applies, ``COMMIT_STATUS`` reports the lowest-numbered reason.
+Before any beam has started, reason 1 does not apply. An accepted commit takes
+the lowest-numbered free bank. A refused commit changes no bank. It sets ``COMMIT_STATUS.REFUSED`` with the reason,
 ``COMMIT_REFUSED`` and ``CNT_COMMIT_REFUSED``. A bank is freed when every beam
 and pass has passed the effective sequence number of the next newer set, that
 is, when no sample older than it is left anywhere in the search. Whether a bank
@@ -794,9 +800,10 @@ valid banks). A commit is decided a few cycles after the write of ``COMMIT``,
 because ingest first finishes the header decision it has in flight. Every
 header taken on ``s_axis`` before the access cycle of the ``COMMIT`` write is
 decided first, so a packet it accepts counts in ``N``. A header shown in the
-access cycle or later is held until the commit is decided. Bit 3 of
-``COMMIT_STATUS`` is set until then, and a write of ``COMMIT`` while it is set
-is ignored.
+access cycle or later is held until the commit is decided. A ``COMMIT`` write
+whose access cycle follows that of an earlier ``COMMIT`` write, up to that
+commit's decision, is ignored, and bit 3 of ``COMMIT_STATUS`` is set over that
+time.
 
 After a hard reset or a search reset, bank 0 holds the shadow set as it then
 stands, with effective sequence number 0, and the other banks are free. A
@@ -1151,7 +1158,9 @@ Hard reset
 ``rst_n`` is asserted asynchronously and released through a two-flop
 synchronizer. It clears all control state, the register file included. It is
 also the reset of the AXI4 memory port, so the memory subsystem outside must
-drop every transaction in flight with it. RAM and external memory contents are
+drop every transaction in flight with it. It is also the reset of the output
+stream. A record that is leaving on ``m_axis`` is cut, so the consumer of
+``m_axis`` is reset with the block. RAM and external memory contents are
 never assumed after a hard reset. Every ring, the FDMT history and the plane
 track how many blocks of each beam and pass are valid and read zero before
 that. The RFI statistics carry a valid bit per beam, which starts them from
