@@ -85,6 +85,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
+| `make top-sta STA_PARENT=mfrb_top CONFIG=full` | times the unit boundaries of a parent with its units' routed abstracts at both corners |
 | `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy, its RAM macros and the wrappers' flop arrays as black boxes |
 | `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist in the Verilator harness, or on the RTL top with the netlists of the units named in `GATE_UNITS` |
 | `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through a reset, traffic and a second reset, or does so for each unit named in `GATE_UNITS` |
@@ -149,6 +150,21 @@ whole where the flow can place it, at the four-beam size (`CONFIG=full4`)
 where its ring-state ports or tables scale with the beams, or sub-module by
 sub-module. The target is no negative slack.
 
+Because units are laid out one by one, the port delays of `syn/constraint.sdc`
+stand for the paths between units. The period is 1,666.67 ps. Every net
+between two units has one arrival share of the period, 40 % unless the file
+lists it. The driving unit must deliver the net by that share, and the
+receiving unit takes it no earlier, so the two budgets add up to one period.
+Nets on a combinational path through a unit (the ready outputs of the output
+framing, the injector, the decimators and the ring writer, for example) have
+an earlier share at that unit's input and a later one at its output. For hold,
+each input is taken to hold for 20 ps after the clock, below the fast-corner
+clock-to-output of a flop, and each output is held to the same 20 ps. These
+budgets hold for the assembled block when the clock reaches every unit's clock
+port at the same time. The placed rows below were measured with the earlier
+budgets (input and output delays of 30 % and 5 % of a 1,667 ps period), unless
+a row says otherwise.
+
 | Unit | Placed as | Cells | Area (um2) | Worst slack | Make target |
 |---|---|---|---|---|---|
 | `mfrb_norm` | whole, full | 27,431 | 3,514 | +114.3 ps | `make synth UNIT=mfrb_norm CONFIG=full` |
@@ -180,7 +196,12 @@ extraction, and times the unit at the slow (`WC`) and fast
 (`BC`) corners with the clock propagated. It repairs hold to a margin of 20 ps
 before routing. `syn/pnr_report.py` reads the unit's reports and fails on a
 missing report or corner, a line it cannot read, negative setup or hold
-slack, a router DRC violation or an unrouted net.
+slack, a router DRC violation or an unrouted net. It also writes the unit's
+timing abstract at both corners. `make top-sta` (`STA_PARENT=mfrb_top` or
+`mfrb_fdmt`) maps the parent's own logic to cells with every unit as a black
+box and times it with the units' abstracts, setup at the slow corner and hold
+at the fast one. It fails while a unit has no routed abstract, which is the
+case for most units (see the known issues).
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
