@@ -50,6 +50,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # parasitics. Repair it to 20 ps rather than 0 so that the extracted parasitics of the
 # routed unit do not leave small hold violations at the fast corner.
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(MFRB_ROOT)/syn/repair_hook.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MFRB_ROOT)/syn/repair_hook.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION = 40
