@@ -121,7 +121,7 @@ Features not built or not measured
        5,214 s (87 minutes). The present tree adds 18 groups, about 1,000
        CPU seconds of tests, so a two-core run is estimated at 95 to 105
        minutes, under the 120-minute limit but not measured. The full
-       elaboration (about 10 GB) is the largest process, and a machine with
+       elaboration (about 11.4 GB) is the largest process, and a machine with
        less memory than this one has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
@@ -296,7 +296,7 @@ Timing and area
        ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, and the other two
        have not been placed whole.
    * - full elaboration memory
-     - Yosys takes about 10 GB to elaborate the full build, and was stopped
+     - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
        CI starts it only after the other large jobs of the run.
 
@@ -567,8 +567,14 @@ Weaknesses
        ``BUILD`` and fails with an absolute path. CI uses the default
        relative folder.
    * - small elaboration memory
-     - ``make elab-small`` peaks at about 3.3 GB, which matters when it runs
+     - ``make elab-small`` peaks at about 3.6 GB, which matters when it runs
        beside other builds.
+   * - unread undriven variables
+     - ``make elab`` lists the nets that only an x constant drives after
+       ``opt_clean`` has removed the unread ones, so a variable that nothing
+       drives and nothing reads is found only by lint. In the small build,
+       12 bits of ``walk_s1_q`` in ``mfrb_fdmt_off_ring`` (the per-lane pair
+       fields, which the second stage writes over) are of this kind.
    * - pulse placement copies
      - ``place_by_pass`` exists twice, in ``dv/tests/top_accept.cpp`` and in
        ``dv/model/mfrb_model_sky.cpp``.

@@ -3996,10 +3996,10 @@ the proofs and the mutant rows. It fails when any stage fails. The CPU
 seconds of a run are the work from which you work out its time on another
 core count.
 
-The full elaboration needs about 10 GB of memory on one core, and it was
+The full elaboration needs about 11.4 GB of memory on one core, and it was
 once stopped by the out-of-memory killer beside other builds. It therefore
 waits until the proofs have freed their cores, the small elaboration (about
-3.4 GB) has ended and the other large build of the run, the full4 FDMT
+3.6 GB) has ended and the other large build of the run, the full4 FDMT
 testbench of ``fdmt_full_rows``, has finished. The mutants build the small
 configuration and start when lint ends.
 
@@ -4034,11 +4034,14 @@ intended exceptions (empty at present) fails the target.
        port replaced as described below
      - combinational loops, conflicting drivers, used nets without a driver
        and unprocessed ``init`` attributes
+   * - x-driven
+     - the flattened design after ``bmuxmap``, read again, before any
+       ``setundef``
+     - every variable, or bit of one, that only an x constant drives
    * - undriven
-     - the flattened design after ``bmuxmap``, read again, with ``setundef``
-       and ``opt_clean``
-     - every net kept in the design that has no driver, including the
-       variables that the frontend ties to x
+     - the same design after the x-driven check, with ``setundef`` and
+       ``opt_clean``
+     - every net kept in the design that has no driver at all
 
 The ``check`` pass models an asynchronous memory read port with an edge from
 every address bit to every data bit, and it spends time in proportion to the
@@ -4061,6 +4064,25 @@ would drop loads from the undriven check. The script therefore reads the
 build again after ``check`` and runs the undriven check on the design as it
 was before the mapping, so that check covers exactly what it covered
 before.
+
+``read_slang`` drives every bit of a variable that nothing assigns from an x
+constant through a ``$buf`` cell, and ``setundef -undriven`` counts that cell
+as a driver. The x-driven check therefore gives the x input of every ``$buf``
+its own ``$anyconst`` cell before ``opt_clean`` folds the buffers, and
+reports every wire that these cells drive, with a bit range where only part
+of the wire is affected. An output port that nothing drives is
+reported by this check as well. Don't-care constants inside other cells,
+such as the default branch of a ``case``, are not reported and are tied to 0
+before the undriven check. A variable that nothing drives and nothing reads
+is removed by ``opt_clean`` before the list is written, so it is left to
+lint.
+
+With the x-driven check in place, ``make elab-small`` passed in 2 min 0 s at
+3.64 GB peak resident and ``make elab-full`` in 4 min 19 s at 11.4 GB, and
+neither reported a net. A module written to test the script, with a variable
+that feeds a flop and has no driver, an internal 4-bit vector of which two
+bits are assigned and an output port without a driver, fails with each of
+them named. Before the check was added, only the output port was reported.
 
 Run time
 ~~~~~~~~

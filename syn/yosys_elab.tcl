@@ -9,7 +9,7 @@ set work_dir $::env(MFRB_ELAB_DIR)
 file mkdir $work_dir
 
 # Intended exceptions, one {check pattern reason} each. The check is latch,
-# check or undriven, and the pattern is a glob on the reported line.
+# check, x-driven or undriven, and the pattern is a glob on the reported line.
 set exceptions {}
 
 proc excepted {check line} {
@@ -87,9 +87,36 @@ elaborate
 yosys flatten
 yosys bmuxmap
 stage "read again"
-# The frontend ties a variable without a driver to x. Tie the don't-care
-# constants inside cells first, so that only those nets get an $anyseq cell.
+
+# List the variables that only an x constant drives. read_slang ties every
+# bit that nothing assigns to x through a $buf cell, which the undriven check
+# below counts as a driver, so each such constant gets an $anyconst cell here
+# before opt_clean folds the buffers.
+yosys setundef -anyconst {t:$buf}
 yosys opt_clean
+yosys tee -q -o $work_dir/x_driven.txt dump {t:$anyconst}
+set x_file [open $work_dir/x_driven.txt]
+set x_driven {}
+foreach line [split [read $x_file] "\n"] {
+  if {![regexp {^\s*connect \\Y (.*)$} $line -> signal]} {
+    continue
+  }
+
+  # Name each wire or slice of the output, joining a bit range to its wire
+  foreach token [regexp -all -inline {[^\s{}]+} $signal] {
+    if {[regexp {^\[[0-9:]+\]$} $token]} {
+      lset x_driven end "[lindex $x_driven end]$token"
+    } else {
+      lappend x_driven "$top/[regsub {^\\} $token {}]"
+    }
+  }
+}
+close $x_file
+incr failures [report x-driven $x_driven]
+stage "checked x-driven nets"
+
+# Tie the don't-care constants inside cells, so that only nets without any
+# driver get an $anyseq cell
 yosys setundef -zero t:*
 yosys setundef -undriven -anyseq
 yosys opt_clean

@@ -72,7 +72,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, with and without the ASAP7 macro views, and with the checkers bound |
-| `make elab` | Yosys reads both builds and fails on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys reads both builds and fails on latches, loops, and nets that are undriven, multiply driven or driven only by an x constant |
 | `make test` | every simulation group of `dv/tests/tests.list` and `dv/unit/mutkill/tests.list`, a few at a time and longest first, ending with `N passed, N failed` |
 | `make formal` | every SymbiYosys proof of `dv/formal`, through its test group |
 | `make coverage` | runs the simulation groups on coverage builds (`make test COVERAGE=1`), then judges every RTL file against 90 % of its lines and branches and every test plan cover point (`make coverage-report`) |
