@@ -289,6 +289,7 @@ endif
 gate-reset: $(GATE_DIR)/mfrb_top_cells.v
 	@$(call require,iverilog)
 	@$(call require,vvp)
+	@$(call require,slang)
 	@test -n "$(GATE_CELL_MODELS)" || { echo "make: no ASAP7 cell models under FLOW_HOME" >&2; exit 1; }
 ifneq ($(strip $(GATE_UNITS)),)
 	mkdir -p $(GATE_DIR)/unit
@@ -297,7 +298,8 @@ ifneq ($(strip $(GATE_UNITS)),)
 	  name=$$(echo "$$unit" | tr -c 'A-Za-z0-9_\n' '_'); \
 	  echo "gate-reset: $$unit"; \
 	  $(PYTHON) dv/gate/gate_unit.py $(GATE_DIR)/mfrb_top_cells.v reset --module "$$unit" \
-	    --out $(GATE_DIR)/unit/$$name.v --tb $(GATE_DIR)/unit/tb_$$name.sv || { status=1; continue; }; \
+	    --rtl-list $(LIST_DIR)/small.f --out $(GATE_DIR)/unit/$$name.v --tb $(GATE_DIR)/unit/tb_$$name.sv \
+	    || { status=1; continue; }; \
 	  prlimit --as=$(GATE_MEM_LIMIT) /usr/bin/time -v -o $(GATE_DIR)/unit/$$name.time \
 	    iverilog -g2012 -I dv/gate -o $(GATE_DIR)/unit/$$name.vvp -s tb_gate_unit \
 	    $(GATE_DIR)/unit/tb_$$name.sv $(GATE_DIR)/unit/$$name.v $(MACRO_MODELS) $(GATE_STORE_MODEL) \

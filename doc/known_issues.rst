@@ -157,18 +157,19 @@ Features not built or not measured
        other large jobs ran beside them.
        A routing of ``mfrb_fdmt_on_iter`` was stopped for time in detailed
        routing, with 1,534 violations left after the first iteration.
-       ``make gate-netlist`` completes in 41 minutes on a loaded machine
-       at 2.26 GB resident and gives 1.84 million cells (345,627 flops),
-       568 macros and 53 wrapper arrays kept as black boxes for the small
-       top. Neither simulator holds the whole netlist within 8 GiB (Verilator
+       ``make gate-netlist`` completes in 23 minutes at 2.30 GB resident
+       and gives 1.82 million cells (337,017 flops), 486 macros and 53
+       wrapper arrays kept as black boxes for the small top. Neither
+       simulator holds the whole netlist within 8 GiB (Verilator
        stopped at 8.35 GB while reading it, Icarus at 8.38 GB while
        elaborating it), so ``make gate-sim`` and ``make gate-reset`` have not
        run on the whole top. The reset check passes on every unit of the top
        alone except ``u_fdmt``, which needs about 10.6 GB in Icarus and is
        checked part by part instead. ``fe_normal`` passes on the RTL top with
        the netlists of every unit but ``u_trial`` and ``u_fdmt`` in place of
-       their RTL, one group of units at a time. ``u_trial`` ran out of 8 GiB
-       in Verilator and passes part by part, without its own logic and its
+       their RTL, one group of units at a time, on the netlist of an earlier
+       tree that has not been rerun in the harness. ``u_trial`` ran out of
+       8 GiB in Verilator and passes part by part, without its own logic and its
        two FIFOs (17,851 cells). Of ``u_fdmt`` only the scheduler, the reader
        and three parts of the on-chip engine (130,852 of 1,003,098 cells)
        have run in the harness.
@@ -507,9 +508,9 @@ Weaknesses
        keep its time, so their coverage is not counted.
    * - gate-level synthesis time
      - ``read_slang`` writes one module for every instance. The netlist
-       script merges identical copies after the read (167 of 415 modules
-       remain). On a loaded machine the run takes about 41 minutes, most of
-       it in mapping the modules one at a time. Some datapath registers in
+       script merges identical copies after the read (168 of 415 modules
+       remain). The run takes 23 to 41 minutes, depending on the load, most
+       of it in mapping the modules one at a time. Some datapath registers in
        blocks with an asynchronous reset have no reset value (in
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_lanes`` and
        ``mfrb_fdmt_sched``), which Yosys maps as plain enable flops with a
@@ -520,11 +521,16 @@ Weaknesses
        lets ``WLAST`` take any value while ``WVALID`` is low, and the
        specification's list of outputs held low in reset leaves it out, so
        the reset checks test it only while ``m_axi_wvalid`` is 1. The unit
-       reset check takes every one-bit output of a unit for a control
-       output. Wider control outputs (counts, beat indices) are not checked,
-       and a one-bit data field fails the check while it is unknown unless
-       it is listed with its strobe in ``dv/gate/gate_unit.py``
-       (``ini_inb_beat`` is the only one listed).
+       reset check finds control bits by name and by struct field. Other
+       wide control outputs (counts, beat indices, bank numbers) and struct
+       fields other than ``valid``, ``last`` and ``err`` are not checked,
+       among them the ``re`` and ``we`` strobes of the on-chip FDMT buffer
+       ports (``lan_buf_rd``, ``lan_buf_wr``). A ``last`` or ``err`` field
+       of a struct port with no ``valid`` field and no ``valid`` output of
+       the same name is not checked either. A
+       one-bit data output fails the check while it is unknown unless its
+       name ends in ``last`` or it is listed with its strobe in
+       ``dv/gate/gate_unit.py`` (``ini_inb_beat`` is the only one listed).
        The random inputs of that check follow no protocol, so they do not
        stand for traffic that the unit accepts.
    * - pipelined read latency copies

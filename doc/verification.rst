@@ -3549,19 +3549,50 @@ Icarus Verilog. ``gate_unit.py`` writes a testbench for it that includes
 ``dv/gate/tb_gate_unit_body.svh``. The testbench starts the unit from X, holds
 reset for 8 cycles with every input at 0, leaves it idle for 100 cycles,
 drives every input at random for 300 cycles, resets it again in the middle of
-that and leaves it idle for 100 more cycles. Every one-bit output of the unit
-must be 0 or 1 in every cycle of both resets and of the idle phases. A
-``last`` flag is checked only while the ``valid`` of its channel is 1, as on
-an AXI channel, and ``ini_inb_beat``, a read address of the on-chip engine
-that is one bit wide in the small configuration, only while ``ini_inb_re``
-is 1. The random inputs follow no protocol of the unit, so an unknown
-output in that phase is counted and printed, not failed.
+that and leaves it idle for 100 more cycles. The output bits of the table
+below must be 0 or 1 in every cycle of both resets and of the idle phases, a
+bit with a strobe only in the cycles in which its strobe is not 0. The random
+inputs follow no protocol of the unit, so an unknown bit in that phase is
+counted and printed, not failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output bits
+     - Strobe
+   * - every bit of an output whose name ends in ``valid``, ``ready``,
+       ``done`` or ``err``
+     - none
+   * - the ``valid`` field of a packed struct output, in every element of an
+       array of structs
+     - none
+   * - every other one-bit output
+     - none
+   * - a one-bit output whose name ends in ``last``, as on an AXI channel
+     - the output of the same name ending in ``valid``
+   * - ``ini_inb_beat``, a read address of the on-chip engine that is one bit
+       wide in the small configuration
+     - ``ini_inb_re``
+   * - the ``last`` and ``err`` fields of a packed struct output, in every
+       element
+     - the struct's own ``valid`` field, or else the bit of the same element
+       in the output named like the port with ``valid`` for its last word
+       (``mm_cli_rd_data`` and ``mm_cli_rd_valid``). A field with neither is
+       not checked
+
+The bit positions of struct fields are those of the packed struct
+definitions. ``gate_unit.py`` elaborates ``rtl/small.f`` with slang, writes
+its syntax tree with every type expanded, and takes the type of each port of
+the instance and the offset of each field from it. The script stops if a
+port that it reads there is wider or narrower in the RTL than in the netlist.
+Every other bit of a wider output (counts, addresses, data and the other
+struct fields) is not checked.
 
 Results
 ~~~~~~~
 
 Every run below was made on the shared 8-core machine with a load average of
-15 to 33, so the wall times are several times those of a free machine.
+7 to 33, so the wall times are longer than those of a free machine.
 
 .. list-table::
    :header-rows: 1
@@ -3570,13 +3601,13 @@ Every run below was made on the shared 8-core machine with a load average of
      - Result
      - Make target
    * - netlist of the small top, wrapper arrays as black boxes
-     - passes in 40 min 50 s (1,485 s of processor time, 2.26 GB peak
-       resident). 415 modules read, 248 copies merged, 167 modules
-       synthesized. 12 wrapper arrays are kept, which the netlist instantiates
+     - passes in 23 min 6 s (1,424 s of processor time, 2.30 GB peak
+       resident). 415 modules read, 247 copies merged, 168 modules
+       synthesized. 13 wrapper arrays are kept, which the netlist instantiates
        53 times as ``mfrb_ram_store``, and 51 other arrays are mapped to flops.
-       The netlist holds 1,844,807 standard cells, 345,627 of them flops
-       (22,140 with an asynchronous reset), 568 RAM macros and the 53 arrays,
-       with 274,499 um2 of cell area outside them
+       The netlist holds 1,817,794 standard cells, 337,017 of them flops
+       (22,269 with an asynchronous reset), 486 RAM macros and the 53 arrays,
+       with 270,053 um2 of cell area outside them
      - ``make gate-netlist``
    * - ``fe_normal`` on the whole netlist
      - not done. The first build stopped on a line of more than 40,000
@@ -3641,13 +3672,22 @@ Every run below was made on the shared 8-core machine with a load average of
        3.62 GB peak resident
      - ``make gate-sim GATE_UNITS="u_fdmt.u_sched u_fdmt.u_reader
        u_fdmt.u_on.u_iter u_fdmt.u_on.u_init u_fdmt.u_on.u_out"``
-   * - reset check of each unit of the top (table below)
-     - passes for every unit but ``u_fdmt``, which did not fit, and for the
-       parts of ``u_fdmt`` listed
-     - ``make gate-reset GATE_UNITS="..."``
+   * - reset check of each unit of the top and of the parts of ``u_fdmt``
+       (table below), on the netlist of the first row
+     - passes for every instance run. ``u_fdmt`` itself is not run, because
+       it does not fit
+     - ``make gate-reset GATE_UNITS="u_rst_sync u_out u_cq u_ctrl u_decim
+       u_ingest u_norm u_cutout u_rfi u_inj u_ring_writer u_cluster u_mm
+       u_trial u_fdmt.u_sched u_fdmt.u_reader u_fdmt.u_on.u_iter
+       u_fdmt.u_on.u_init u_fdmt.u_on.u_lanes u_fdmt.u_on.u_buf
+       u_fdmt.u_on.u_out u_fdmt.u_on.u_inbuf u_fdmt.u_on.u_hist
+       u_fdmt.u_off"``
 
-The harness runs cover the units in groups, one group at a time in the RTL
-top, never all the netlists at once. ``u_trial`` is covered by its parts
+The harness runs were made on a netlist of an earlier tree (1,844,807
+standard cells, 568 RAM macros, 40 min 50 s to synthesize), whose cell
+counts they quote, and have not been repeated on the netlist of the first
+row. They cover the units in groups, one group at a time in the RTL top,
+never all the netlists at once. ``u_trial`` is covered by its parts
 except for its own logic and its two FIFOs (17,851 cells), whose modules are
 shared with other units and so cannot replace their RTL alone. Of
 ``u_fdmt``, the scheduler, the reader and the initializer, iteration control
@@ -3670,118 +3710,151 @@ The netlist of these runs was written before the script wrapped long lines,
 and its lines were then wrapped by the same procedure, run on its own.
 
 In the reset check of the units, Icarus Verilog needs about 11 KB for each
-cell to elaborate a unit (3.93 GB for ``u_trial``). ``u_fdmt`` had reached
-6.48 GB after 5 minutes of elaboration and was stopped, because at that rate
-it needs about 10.6 GB. Its parts are checked instead. ``u_fdmt`` and
-``u_fdmt.u_on`` hold almost no cells of their own (2 and 3), so the parts
-cover it. No checked output was unknown with random inputs in the runs of
-the table.
+cell to elaborate a unit (3.96 GB for ``u_trial``). An attempt on ``u_fdmt``
+whole had reached 6.48 GB after 5 minutes of elaboration and was stopped,
+because at that rate it needs about 10.6 GB, so its parts are checked
+instead. ``u_fdmt`` and ``u_fdmt.u_on`` hold almost no cells of their own (2
+and 3), so the parts cover it. No checked bit was unknown with random inputs
+in the runs of the table. The whole list took about 16 minutes, and the
+largest unit (``u_fdmt.u_off``) 1 min 50 s to build and 1 min 12 s to run.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
      - Cells
+     - Bits checked
      - Build memory
      - Result
    * - ``u_rst_sync``
      - 5
+     - 1
      - 22 MB
      - passes
    * - ``u_ctrl``
-     - 16,564
+     - 16,218
+     - 13
      - 256 MB
-     - passes
+     - passes. The bits include the ``valid`` fields of ``ctrl_all_commit``
+       and of the four elements of ``ctrl_all_bank_info``
    * - ``u_ingest``
-     - 20,115
-     - 264 MB
+     - 20,085
+     - 10
+     - 265 MB
      - passes
    * - ``u_rfi``
-     - 28,698
-     - 338 MB
+     - 28,702
+     - 4
+     - 339 MB
      - passes
    * - ``u_norm``
-     - 22,433
-     - 272 MB
+     - 22,447
+     - 4
+     - 271 MB
      - passes
    * - ``u_inj``
-     - 41,461
+     - 41,425
+     - 4
      - 517 MB
      - passes
    * - ``u_decim``
      - 18,104
+     - 8
      - 206 MB
-     - passes
+     - passes. The bits include the three bits of ``dec_rw_valid`` and the
+       ``last`` field of each element of ``dec_rw_beat``
    * - ``u_ring_writer``
-     - 63,386
+     - 62,836
+     - 8
      - 734 MB
-     - passes
+     - passes. The bits include the three bits of ``rw_dec_ready``
    * - ``u_fdmt``
-     - 1,003,098
-     - 6.48 GB
-     - not run, stopped in elaboration at this size
+     - 963,297
+     - not run
+     - not run
+     - not run, checked part by part
    * - ``u_fdmt.u_sched``
-     - 17,082
-     - 262 MB
+     - 17,086
+     - 17
+     - 261 MB
      - passes
    * - ``u_fdmt.u_reader``
-     - 23,206
+     - 23,192
+     - 6
      - 315 MB
      - passes
    * - ``u_fdmt.u_on.u_init``
-     - 62,913
-     - 760 MB
-     - passes. A first run that checked ``ini_inb_beat`` in every cycle failed on it
+     - 63,271
+     - 3
+     - 761 MB
+     - passes. ``ini_inb_beat`` is checked only while ``ini_inb_re`` is 1
    * - ``u_fdmt.u_on.u_iter``
-     - 5,224
-     - 80 MB
+     - 5,238
+     - 11
+     - 81 MB
      - passes
    * - ``u_fdmt.u_on.u_lanes``
-     - 67,297
-     - 728 MB
+     - 67,138
+     - 1
+     - 727 MB
      - passes
    * - ``u_fdmt.u_on.u_hist``
-     - 229,338
+     - 228,519
+     - 4
      - 2.34 GB
      - passes
    * - ``u_fdmt.u_on.u_inbuf``
-     - 216,132
-     - 1.91 GB
+     - 173,180
+     - 4
+     - 1.56 GB
      - passes
    * - ``u_fdmt.u_on.u_buf``
-     - 44,041
-     - 416 MB
-     - passes
+     - 45,889
+     - 0
+     - 447 MB
+     - passes, with no output to check (its outputs are read data)
    * - ``u_fdmt.u_on.u_out``
-     - 22,427
+     - 22,441
+     - 3
      - 265 MB
      - passes
    * - ``u_fdmt.u_off``
-     - 315,433
-     - 3.36 GB
+     - 317,338
+     - 7
+     - 3.39 GB
      - passes
    * - ``u_trial``
-     - 368,721
-     - 3.93 GB
+     - 371,065
+     - 6
+     - 3.96 GB
      - passes
    * - ``u_cluster``
-     - 76,282
-     - 957 MB
+     - 83,310
+     - 7
+     - 1.02 GB
      - passes
    * - ``u_cq``
-     - 15,659
+     - 15,663
+     - 13
      - 228 MB
      - passes
    * - ``u_cutout``
-     - 26,941
-     - 331 MB
+     - 26,969
+     - 14
+     - 332 MB
      - passes
    * - ``u_mm``
-     - 141,086
-     - 1.45 GB
-     - passes. A first run that checked ``m_axi_wlast`` in every cycle failed on it
+     - 145,335
+     - 43
+     - 1.50 GB
+     - passes. The 43 bits are the five bits of each of ``mm_cli_rd_ready``,
+       ``mm_cli_rd_valid``, ``mm_cli_wr_ready``, ``mm_cli_wr_done`` and
+       ``mm_cli_wr_done_err``, the ``err`` and ``last`` fields of the five
+       elements of ``mm_cli_rd_data``, and eight one-bit outputs.
+       ``m_axi_wlast`` is checked only while ``m_axi_wvalid`` is 1
    * - ``u_out``
      - 1,161
+     - 7
      - 36 MB
      - passes
 

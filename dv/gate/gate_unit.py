@@ -2,7 +2,9 @@
 """Unit netlists of the gate-level top, for the harness and the reset check."""
 
 import argparse
+import json
 import re
+import subprocess
 import sys
 
 MODULE = re.compile(r"^module (\\\S+|\w+)\s*\(", re.M)
@@ -13,6 +15,14 @@ TOP = "mfrb_top"
 # One-bit outputs that are fields of a request in the small configuration,
 # with the strobe that qualifies them
 FIELDS = {"ini_inb_beat": "ini_inb_re"}
+
+# Name endings of outputs checked on every bit, and the struct fields that
+# count only with a valid
+STROBES = ("valid", "ready", "done", "err")
+QUALIFIED_FIELDS = ("last", "err")
+ALWAYS = "1'b1"
+
+INTEGER_WIDTHS = {"byte": 8, "shortint": 16, "int": 32, "longint": 64, "integer": 32, "time": 64}
 
 
 def read_modules(path):
@@ -106,9 +116,178 @@ def write_sim(modules, units, instances, rtl_list, list_path, out_path):
                 output.write(body + "\n")
 
 
-def write_reset(modules, kind, out_path, tb_path):
+def read_rtl(rtl_list):
+    # Elaborate the RTL top with slang and keep its syntax tree with every
+    # type expanded. Unit ports have the same types in the macro view, so the
+    # plain file list is read.
+    command = ["slang", "-q", "-f", rtl_list, "--top", TOP, "--ast-json", "-",
+               "--ast-json-detailed-types"]
+    result = subprocess.run(command, stdout=subprocess.PIPE, check=True)
+    design = json.loads(result.stdout)
+
+    # Index every type by its address, for the references between them
+    types = {}
+    pending = [design]
+    while pending:
+        node = pending.pop()
+        if isinstance(node, dict):
+            kind = node.get("kind", "")
+            if "addr" in node and (kind.endswith("Type") or kind == "TypeAlias"):
+                types[str(node["addr"])] = node
+            pending.extend(node.values())
+        elif isinstance(node, list):
+            pending.extend(node)
+    return design, types
+
+
+def rtl_ports(design, path):
+    # Follow an instance path from the top to the ports of its body
+    scope = [member for member in design["design"]["members"]
+             if member.get("kind") == "Instance" and member.get("name") == TOP]
+    for instance in path.split("."):
+        if not scope:
+            return None
+        pending = list(scope[0]["body"]["members"])
+        scope = []
+        while pending:
+            member = pending.pop()
+            if member.get("kind") == "Instance" and member.get("name") == instance:
+                scope = [member]
+                break
+            if member.get("kind", "").startswith("Generate"):
+                pending.extend(member.get("members", []))
+    if not scope:
+        return None
+    return {member["name"]: member for member in scope[0]["body"]["members"]
+            if member.get("kind") == "Port"}
+
+
+def resolve(types, kind):
+    # Follow references and aliases to the type itself
+    while True:
+        if isinstance(kind, str):
+            address = kind.split()[0]
+            if address not in types:
+                sys.exit(f"gate_unit: no type {kind} in the syntax tree")
+            kind = types[address]
+        elif kind.get("kind") == "TypeAlias":
+            kind = kind["target"]
+        elif kind.get("kind") == "DataType":
+            kind = kind["type"]
+        else:
+            return kind
+
+
+def range_bounds(text):
+    left, right = (int(bound) for bound in text.strip("[]").split(":"))
+    return left, right
+
+
+def type_width(types, kind):
+    kind = resolve(types, kind)
+    name = kind.get("kind")
+    if name == "ScalarType":
+        return 1
+    if name == "PredefinedIntegerType":
+        return INTEGER_WIDTHS[kind["name"]]
+    if name == "EnumType":
+        return type_width(types, kind["baseType"])
+    if name == "PackedArrayType":
+        left, right = range_bounds(kind["range"])
+        return (abs(left - right) + 1) * type_width(types, kind["elementType"])
+    if name == "PackedStructType":
+        return sum(type_width(types, field["type"]) for field in kind["members"]
+                   if field.get("kind") == "Field")
+    if name == "PackedUnionType":
+        return max(type_width(types, field["type"]) for field in kind["members"]
+                   if field.get("kind") == "Field")
+    sys.exit(f"gate_unit: no width for a type of kind {name}")
+
+
+def struct_fields(types, kind, label, offset=0):
+    # List the name, bit, label and struct offset of every valid, last and err
+    # field of a packed type, element by element
+    kind = resolve(types, kind)
+    found = []
+    if kind.get("kind") == "PackedArrayType":
+        left, right = range_bounds(kind["range"])
+        width = type_width(types, kind["elementType"])
+        step = 1 if left >= right else -1
+        for position in range(abs(left - right) + 1):
+            element = f"{label}[{right + step * position}]"
+            found += struct_fields(types, kind["elementType"], element, offset + position * width)
+    elif kind.get("kind") == "PackedStructType":
+        for field in kind["members"]:
+            if field.get("kind") != "Field":
+                continue
+            start = offset + field["bitOffset"]
+            if field["name"] in ("valid",) + QUALIFIED_FIELDS:
+                for bit in range(type_width(types, field["type"])):
+                    found.append((field["name"], start + bit, f"{label}.{field['name']}", offset))
+            else:
+                found += struct_fields(types, field["type"], f"{label}.{field['name']}", start)
+    return found
+
+
+def checked_bits(port_list, rtl):
+    # Pick the output bits that must be known, each with its qualifier
+    design, types, path = rtl
+    declared = rtl_ports(design, path)
+    if declared is None:
+        sys.exit(f"gate_unit: no instance {path} below {TOP} in the RTL")
+    outputs = {name: width for direction, width, name in port_list if direction == "output"}
+
+    def bit(name, index):
+        return name if outputs[name] == 1 else f"{name}[{index}]"
+
+    def strobe(name, index, count):
+        # Find the valid bit of one element among the outputs
+        if outputs[name] == count:
+            return bit(name, index)
+        return name if outputs[name] == 1 else ALWAYS
+
+    checked = []
+    for name, width in outputs.items():
+        # Check every bit of a strobe output in every cycle
+        if name.endswith(STROBES):
+            checked += [(bit(name, index), bit(name, index), ALWAYS) for index in range(width)]
+            continue
+
+        # Check a one-bit output, a last flag or request field only with its strobe
+        if width == 1:
+            valid = name[:-len("last")] + "valid" if name.endswith("last") else FIELDS.get(name, "")
+            checked.append((name, name, valid if valid in outputs else ALWAYS))
+            continue
+
+        # Check the valid fields of a struct output in every cycle, and its last
+        # and err fields while the valid of the same element is 1
+        if name not in declared:
+            sys.exit(f"gate_unit: no port {name} of {path} in the RTL")
+        if type_width(types, declared[name]["type"]) != width:
+            sys.exit(f"gate_unit: port {name} of {path} has a different width in the RTL")
+        fields = struct_fields(types, declared[name]["type"], name)
+        own_valid = {element: position for field, position, _, element in fields if field == "valid"}
+        elements = sorted({element for _, _, _, element in fields})
+        stem_valid = name.rsplit("_", 1)[0] + "_valid"
+        for field, position, label, element in fields:
+            if field == "valid":
+                qualifier = ALWAYS
+            elif element in own_valid:
+                qualifier = f"{name}[{own_valid[element]}]"
+            elif stem_valid in outputs:
+                qualifier = strobe(stem_valid, elements.index(element), len(elements))
+                if qualifier == ALWAYS:
+                    continue
+            else:
+                continue
+            checked.append((f"{name}[{position}]", label, qualifier))
+    return checked
+
+
+def write_reset(modules, kind, rtl, out_path, tb_path):
     # Write the module with its subtree, and a testbench that drives every
-    # input and checks every one-bit output around the shared reset sequence
+    # input and checks the control bits of the outputs around the shared
+    # reset sequence
     names = subtree(modules, kind)
     print(f"gate_unit: {kind.lstrip(chr(92))}, {len(names)} modules, "
           f"{cell_count(modules, kind)} cells")
@@ -119,8 +298,9 @@ def write_reset(modules, kind, out_path, tb_path):
     port_list = ports(modules[kind])
     inputs = [(width, name) for direction, width, name in port_list
               if direction == "input" and name not in ("clk", "rst_n")]
-    checked = [name for direction, width, name in port_list
-               if direction == "output" and width == 1]
+    checked = checked_bits(port_list, rtl)
+    qualified = sum(qualifier != ALWAYS for _, _, qualifier in checked)
+    print(f"gate_unit: {len(checked)} output bits checked, {qualified} of them only with a strobe")
     lines = ["// Gate-level reset check of one unit", "", "`timescale 1ns / 1ps", "",
              "module tb_gate_unit;", "", "  logic clk;", "  logic rst_n;"]
     lines += [f"  logic [{width - 1}:0] {name};" for _, width, name in port_list
@@ -128,24 +308,21 @@ def write_reset(modules, kind, out_path, tb_path):
     lines += ["", f"  {kind} u_unit ("]
     lines.append(",\n".join(f"    .{name}({name})" for _, _, name in port_list))
     lines += ["  );", ""]
-    lines.append(f"  localparam int CheckedOutputs = {max(len(checked), 1)};")
-    lines.append("  logic [CheckedOutputs-1:0] checked;")
-    # A last flag counts only with its valid, as on an AXI channel, and a
-    # request field only with its strobe
-    qualifiers = []
-    for name in checked:
-        valid = name[:-len("last")] + "valid" if name.endswith("last") else FIELDS.get(name, "")
-        qualifiers.append(valid if valid in checked else "1'b1")
-    lines.append("  logic [CheckedOutputs-1:0] qualified;")
+    lines.append(f"  localparam int CheckedBits = {max(len(checked), 1)};")
+    lines.append("  logic [CheckedBits-1:0] checked;")
+    lines.append("  logic [CheckedBits-1:0] qualified;")
     if checked:
-        lines.append("  assign checked = {" + ", ".join(checked) + "};")
-        lines.append("  assign qualified = {" + ", ".join(qualifiers) + "};")
-        lines.append("  string names[CheckedOutputs] = '{"
-                     + ", ".join(f'"{name}"' for name in checked) + "};")
+        separator = ",\n    "
+        lines.append("  assign checked = {\n    "
+                     + separator.join(signal for signal, _, _ in checked) + "\n  };")
+        lines.append("  assign qualified = {\n    "
+                     + separator.join(qualifier for _, _, qualifier in checked) + "\n  };")
+        lines.append("  string names[CheckedBits] = '{\n    "
+                     + separator.join(f'"{label}"' for _, label, _ in checked) + "\n  };")
     else:
         lines.append("  assign checked = 1'b0;")
         lines.append("  assign qualified = 1'b0;")
-        lines.append("  string names[CheckedOutputs] = '{\"none\"};")
+        lines.append("  string names[CheckedBits] = '{\"none\"};")
     lines += ["", "  task automatic drive_inputs(input bit random);"]
     for width, name in inputs:
         words = (width + 31) // 32
@@ -183,10 +360,13 @@ def main():
                 sys.exit(f"gate_unit: no instance {path} below the top")
         write_sim(modules, found, list(found), args.rtl_list, args.list, args.out)
     else:
-        kind = find_instance(modules, args.module) or args.module
-        if kind not in modules:
-            sys.exit(f"gate_unit: no module {args.module} in {args.netlist}")
-        write_reset(modules, kind, args.out, args.tb)
+        kind = find_instance(modules, args.module)
+        if kind is None:
+            sys.exit(f"gate_unit: no instance {args.module} below the top")
+        if not args.rtl_list:
+            sys.exit("gate_unit: the reset check needs --rtl-list for the port types")
+        design, types = read_rtl(args.rtl_list)
+        write_reset(modules, kind, (design, types, args.module), args.out, args.tb)
 
 
 if __name__ == "__main__":

@@ -16,18 +16,18 @@ initial begin
   forever #1 clk = !clk;
 end
 
-// Check the one-bit outputs once they have settled after each rising edge.
-// A last flag is checked only while its valid is 1.
+// Check the chosen output bits once they have settled after each rising
+// edge. A data bit is checked only while its strobe is 1.
 always @(negedge clk) begin
   cycle++;
   if (checking) begin
-    for (int index = 0; index < CheckedOutputs; index++) begin
+    for (int index = 0; index < CheckedBits; index++) begin
       if (qualified[index] !== 1'b0 && $isunknown(checked[index])) begin
         if (!strict) begin
           traffic_unknown++;
         end else begin
           if (errors < 20) begin
-            $display("FAIL: %s is %b %s, cycle %0d", names[CheckedOutputs-1-index], checked[index],
+            $display("FAIL: %s is %b %s, cycle %0d", names[CheckedBits-1-index], checked[index],
                      phase, cycle);
           end
           errors++;
@@ -57,8 +57,7 @@ initial begin
   #3.3 rst_n = 1'b0;
   drive_inputs(1'b0);
   phase = "in the first reset";
-  $display("gate_unit: %0d one-bit outputs checked, reset asserted from X at %0t", CheckedOutputs,
-           $time);
+  $display("gate_unit: %0d output bits checked, reset asserted from X at %0t", CheckedBits, $time);
   @(negedge clk);
   checking = 1'b1;
   run_cycles(ResetCycles, 1'b0);
@@ -75,8 +74,8 @@ initial begin
   #0.4 rst_n = 1'b0;
   strict = 1'b1;
   phase  = "in the second reset";
-  $display("gate_unit: reset asserted after random inputs at %0t, %0d unknown outputs seen", $time,
-           traffic_unknown);
+  $display("gate_unit: reset asserted after random inputs at %0t, %0d unknown output bits seen",
+           $time, traffic_unknown);
   run_cycles(ResetCycles, 1'b0);
   #0.3 rst_n = 1'b1;
 
@@ -84,7 +83,7 @@ initial begin
   run_cycles(IdleCycles, 1'b0);
 
   if (errors != 0) begin
-    $fatal(1, "FAIL gate_unit: %0d unknown outputs in or after reset", errors);
+    $fatal(1, "FAIL gate_unit: %0d unknown output bits in or after reset", errors);
   end
   $display("PASS gate_unit");
   $finish;

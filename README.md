@@ -102,13 +102,16 @@ of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
 `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
 `make gate-netlist` keeps every RAM macro and every wrapper's flop array as a
-black box and took 41 minutes on a loaded machine at 2.26 GB, for 1.84 million
-cells, 568 macros and 53 arrays. Neither simulator holds that netlist within
+black box and took 23 minutes at 2.30 GB, for 1.82 million cells, 486 macros
+and 53 arrays. Neither simulator holds that netlist within
 8 GiB, so `make gate-sim` and `make gate-reset` run on unit netlists cut from
 it (`GATE_UNITS=...`, see the verification document, section Gate-level
 checks). `fe_normal` passes with the netlists of 13 of the 15 units in place
 of their RTL and with `u_trial` part by part, but only 13 % of the cells of
-`u_fdmt` have run in the harness. The reset check passes on every unit alone, `u_fdmt` part by part. A run of `.ci/run` on a fresh clone of the current tree passed in 1,568 s
+`u_fdmt` have run in the harness, on the netlist of an earlier tree. The reset
+check, which looks at every bit of the valid, ready, done and err outputs and
+at the valid fields of struct ports, passes on every unit alone and on
+`u_fdmt` part by part (24 instances). A run of `.ci/run` on a fresh clone of the current tree passed in 1,568 s
 (26 minutes) on 8 cores, with two placements beside it for about its first
 half: 113 test groups in 1,412 s (8,200 CPU seconds), the 36 mutant rows in
 1,073 s, `make elab-small` 626 s and `make elab-full` 155 s. A run held to
