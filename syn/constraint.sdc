@@ -16,9 +16,12 @@ set default_share 0.40
 # Nets on a path through a unit get earlier shares at the input of that unit
 # and later ones at its output, so that the unit has the difference for its
 # logic between the two. Both ports of a net are listed under their own names
-# where the names differ (the decimators' ports face the injector's nets).
+# where the names differ (the decimators' ports face the injector's nets). The
+# memory manager takes the valids of all its clients on one bus, at the latest
+# share of its drivers, so the earlier drivers keep some slack.
 array set arrival_share {
   rst_n                   0.25
+  rst_sync_n              0.25
   ctrl_all_halt           0.25
   ctrl_all_clear          0.25
   ctrl_ing_enable         0.25
@@ -53,6 +56,8 @@ array set arrival_share {
   off_mm_rd_valid         0.45
   off_mm_wr_valid         0.45
   trl_mm_rd_valid         0.45
+  cli_mm_rd_valid         0.45
+  cli_mm_wr_valid         0.45
   rw_ctrl_idle            0.45
   off_ctrl_idle           0.45
   trl_ctrl_idle           0.45
