@@ -48,7 +48,10 @@ The transfers of that edge are then accounted: a beat taken on ``s_axis`` goes
 to the model at once, a word taken on ``m_axis`` goes to the record sink, and
 the memory model answers the AXI4 requests it saw. The memory model returns
 read data 80 to 160 cycles after the request, out of order across IDs, and
-stalls 20% of write responses by up to 64 cycles.
+stalls 20% of write responses by up to 64 cycles. A test can instead draw
+every write response latency from a range (``AxiMem::set_write_latency``) and
+keep ``m_axi_bvalid`` low over windows of cycles counted from power-on
+(``AxiMem::hold_write_responses``).
 
 The model is fed the very beats that the block accepted, in the same order,
 and applies every register write that the block accepted. It has one class for
@@ -135,7 +138,8 @@ Runs on other seeds
 ~~~~~~~~~~~~~~~~~~~
 
 The groups of ``make test`` run the top-level tests on seed 1, apart from
-``fe_random_long_2`` and ``fe_normal_seed_5``. The seed sets the beamformer's
+``fe_random_long_2``, ``fe_normal_seed_5``, ``fdmt_bresp_stall`` (seed 5) and
+``fdmt_bresp_stall_random`` (seed 2). The seed sets the beamformer's
 noise, the sink's back-pressure, the stream gaps and the memory model, so
 another seed plays the same test against other data and other timing. You
 give the seed as the second argument of the runner::
@@ -385,6 +389,17 @@ the rings, counters and records of each test are compared with the model.
        outstanding, an APB write in the first cycle after release, and traffic
        restarting inside the first block over stale ring and FDMT memory
      - *Interface specification*: Hard reset; *FDMT formulation*
+   * - ``fdmt_bresp_stall``
+     - beams 0 and 1 (noise of mean 100 and sigma 8) from sample 9,000 for
+       500 periods, as fast as taken but held while the search is more than
+       two blocks behind ``CNT_BLOCKS``, write responses in 4 to 40 cycles and
+       ``m_axi_bvalid`` low from cycle 15,500 to 17,000. Every row, ring tile,
+       plane byte and record is compared with the model.
+     - *Interface specification*: Concurrent requests; *FDMT formulation*
+   * - ``fdmt_bresp_stall_random``
+     - the same over 1,500 periods with five stalls of 600 to 3,000 cycles
+       at random
+     - *Interface specification*: Concurrent requests; *FDMT formulation*
 
    * - ``fe_commit_live``
      - 480 commits while spectra stream back to back, at every cycle position

@@ -76,6 +76,15 @@ bool AxiMem::written(uint64_t addr) const {
   return (found->second.written[offset / 64] >> (offset % 64)) & 1;
 }
 
+void AxiMem::set_write_latency(uint32_t low, uint32_t high) {
+  write_latency_low_ = std::max(low, kWriteRespLatency);
+  write_latency_high_ = std::max(high, write_latency_low_);
+}
+
+void AxiMem::hold_write_responses(uint64_t first, uint64_t last) {
+  bresp_holds_.push_back({first, last});
+}
+
 void AxiMem::inject_read_error(uint64_t addr) { read_errors_.push_back(addr); }
 
 void AxiMem::inject_write_error(uint64_t addr) { write_errors_.push_back(addr); }
@@ -219,11 +228,15 @@ void AxiMem::accept_write_data(const AxiReq& req) {
   if (!last) return;
 
   // Schedule the response after a random stall
-  uint32_t stall = 0;
-  if (config_.max_write_stall > 0 && chance(config_.write_stall_percent)) {
-    stall = uniform(1, config_.max_write_stall);
+  if (write_latency_high_ > 0) {
+    burst.ready_cycle = cycle_ + uniform(write_latency_low_, write_latency_high_);
+  } else {
+    uint32_t stall = 0;
+    if (config_.max_write_stall > 0 && chance(config_.write_stall_percent)) {
+      stall = uniform(1, config_.max_write_stall);
+    }
+    burst.ready_cycle = cycle_ + kWriteRespLatency + stall;
   }
-  burst.ready_cycle = cycle_ + kWriteRespLatency + stall;
   const uint64_t end = burst.addr + uint64_t{burst.beats} * kBeatBytes;
   burst.error = take_error(write_errors_, burst.addr, end);
   write_resp_queue_.push_back(std::move(burst));
@@ -293,6 +306,9 @@ void AxiMem::present_write_response(AxiRsp& rsp) {
   rsp.bvalid = false;
   rsp.bid = 0;
   rsp.bresp = kRespOkay;
+  for (const auto& hold : bresp_holds_) {
+    if (cycle_ >= hold.first && cycle_ < hold.second) return;
+  }
 
   // Only the oldest response of each ID may go
   std::vector<size_t> eligible;

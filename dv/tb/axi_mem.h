@@ -9,6 +9,7 @@
 #include <random>
 #include <string>
 #include <unordered_map>
+#include <utility>
 #include <vector>
 
 struct AxiMemConfig {
@@ -92,6 +93,13 @@ class AxiMem {
   bool hold_writes = false;
   bool hold_reads = false;
 
+  // Draw every write response latency from low to high cycles after the last
+  // W beat, in place of the random stalls of the configuration
+  void set_write_latency(uint32_t low, uint32_t high);
+  // Keep bvalid low from cycle first up to, not including, cycle last
+  void hold_write_responses(uint64_t first, uint64_t last);
+  uint64_t cycle() const { return cycle_; }
+
   void inject_read_error(uint64_t addr);
   void inject_write_error(uint64_t addr);
 
@@ -162,6 +170,9 @@ class AxiMem {
   std::deque<WriteBurst> write_data_queue_;
   std::deque<WriteBurst> write_resp_queue_;
   size_t bresp_index_ = 0;
+  uint32_t write_latency_low_ = 0;
+  uint32_t write_latency_high_ = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> bresp_holds_;
 
   std::vector<uint64_t> read_errors_;
   std::vector<uint64_t> write_errors_;

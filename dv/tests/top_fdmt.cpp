@@ -4,16 +4,18 @@
 #include <cstdio>
 #include <map>
 #include <numeric>
+#include <random>
 #include <stdexcept>
+#include <utility>
 #include <vector>
 
 #include "../../sw/mfrb_regs.h"
 #include "Vmfrb_top.h"
 #include "fdmt/fdmt_model.h"
 #include "fdmt/fdmt_tables.h"
+#include "mfrb_search_model.h"
 #include "svdpi.h"
 #include "tb_top.h"
-
 
 namespace {
 
@@ -227,6 +229,47 @@ class FdmtMonitor {
     h_.check(blocks > 0, "no FDMT block was compared");
   }
 
+  // Every ring slot the model wrote in the last life equals memory. Call it after
+  // compare() with the memory idle, so that every write has its response.
+  void check_ring_tiles() {
+    if (skipped_blocks_ > 0) {
+      h_.check(false, "%llu blocks left out of the row compare, so the ring tiles cannot be "
+               "predicted", (unsigned long long)skipped_blocks_);
+      return;
+    }
+    uint64_t compared = 0;
+    uint64_t wrong = 0;
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      const uint64_t region = fdmt_low_ + uint64_t(beam) * tables_.ring_beam_bytes();
+      for (uint32_t pass = 0; pass < fdmt::kPasses; pass++) {
+        const fdmt::Pass& geometry = tables_.pass(pass);
+        for (uint32_t i = geometry.onchip_last + 1; i < geometry.iter.size(); i++) {
+          const fdmt::Iteration& it = geometry.iter[i];
+          for (uint32_t slot = 0; slot < it.ring_depth; slot++) {
+            int64_t block = model_.slot_block(beam, pass, i, slot);
+            if (block < 0) continue;
+            const std::vector<uint8_t>& want = model_.slot(beam, pass, i, slot);
+            const uint64_t base = region + it.ring_base + uint64_t(slot) * it.ring_slot_bytes;
+            for (uint32_t byte = 0; byte < it.ring_slot_bytes; byte++) {
+              uint8_t have = h_.mem.peek(base + byte);
+              compared++;
+              if (have != want[byte] && wrong++ < 6) {
+                h_.check(false, "ring tile beam %u pass %u iteration %u slot %u (block %lld) row %u "
+                         "sample %u at 0x%llx: 0x%02x, model 0x%02x",
+                         beam, pass, i, slot, (long long)block, byte / fdmt::kTileBytes,
+                         byte % fdmt::kTileBytes, (unsigned long long)(base + byte), have,
+                         want[byte]);
+              }
+            }
+          }
+        }
+      }
+    }
+    h_.check(wrong == 0, "%llu of %llu FDMT ring bytes differ", (unsigned long long)wrong,
+             (unsigned long long)compared);
+    h_.progress("compared %llu FDMT ring bytes", (unsigned long long)compared);
+  }
+
   void report_figures() {
     double burst = fdmt_bursts_ ? double(fdmt_beats_) / double(fdmt_bursts_) : 0.0;
     double busy = blocks_done_ ? double(busy_total_) / double(blocks_done_) : 0.0;
@@ -406,6 +449,7 @@ class FdmtMonitor {
       const Segment& segment = lane.segments[want.segment];
       if (interrupted(lane, b)) {
         undefined++;
+        skipped_blocks_++;
         continue;
       }
       fdmt::BlockResult result;
@@ -485,6 +529,7 @@ class FdmtMonitor {
   uint64_t fdmt_high_ = 0;
   uint64_t fdmt_bursts_ = 0;
   uint64_t fdmt_beats_ = 0;
+  uint64_t skipped_blocks_ = 0;
 };
 
 // Periods of traffic with per-beam silences, jumps and restarts
@@ -544,7 +589,177 @@ void finish(TopHarness& h, FdmtMonitor& monitor) {
   monitor.report_figures();
 }
 
+// Search chain beside the FDMT monitor, for the records and the DM-time plane
+class ChainCheck {
+ public:
+  explicit ChainCheck(TopHarness& h) : h_(h), chain_(h.model.sizes()) {
+    chain_.set_cutout(mfrb::CutoutSetup{});
+  }
+
+  size_t blocks() const { return chain_.blocks().size(); }
+
+  void poll() {
+    chain_.poll(h_.model.frontend().rings(), h_.model.banks());
+    h_.check(chain_.errors() == 0 || error_shown_, "search model: %s",
+             chain_.first_error().c_str());
+    if (chain_.errors()) error_shown_ = true;
+  }
+
+  // Take the search records off the sink before the harness discards them
+  void pump() {
+    for (uint8_t kind : {mfrb::Record::kCandidate, mfrb::Record::kTrigger, mfrb::Record::kCutout}) {
+      auto& queue = h_.sink.received(kind);
+      while (!queue.empty()) {
+        taken_.push_back(queue.front());
+        queue.pop_front();
+      }
+    }
+  }
+
+  void compare_records() {
+    pump();
+    poll();
+    for (uint32_t beam = 0; beam < h_.model.sizes().num_beams; beam++) {
+      std::vector<mfrb::Record> want;
+      for (size_t i = 0; i < chain_.candidates(beam); i++) want.push_back(chain_.candidate(beam, i));
+      for (size_t i = 0; i < chain_.triggers(beam); i++) want.push_back(chain_.trigger(beam, i));
+      for (const auto& cut : chain_.backend().cutouts()) {
+        if (cut.beam == beam) {
+          want.push_back(mfrb::completion_record(cut, cut.status, h_.model.sizes().num_channels));
+        }
+      }
+      std::vector<mfrb::Record> got;
+      for (const mfrb::Record& r : taken_) {
+        if (r.beam() == beam) got.push_back(r);
+      }
+
+      // Sort both by kind, keeping the order within a kind
+      auto by_kind = [](const mfrb::Record& a, const mfrb::Record& b) { return a.kind() < b.kind(); };
+      std::stable_sort(want.begin(), want.end(), by_kind);
+      std::stable_sort(got.begin(), got.end(), by_kind);
+      h_.check(got.size() == want.size(), "beam %u: %zu search records, model %zu", beam,
+               got.size(), want.size());
+      for (size_t k = 0; k < std::min(got.size(), want.size()); k++) {
+        if (got[k].words == want[k].words) continue;
+        h_.check(false, "beam %u record %zu: %s, model %s", beam, k, got[k].text().c_str(),
+                 want[k].text().c_str());
+        break;
+      }
+    }
+    uint32_t blocks_done = h_.read(MFRB_CNT_BLOCKS);
+    h_.check(blocks_done == blocks(), "CNT_BLOCKS reads %u, model %zu", blocks_done, blocks());
+    h_.progress("compared %zu search records and %zu blocks", taken_.size(), blocks());
+  }
+
+  // Every plane slot the model wrote equals memory
+  void check_plane() {
+    const mfrb::be::Model& model = chain_.backend();
+    uint64_t compared = 0;
+    uint64_t wrong = 0;
+    for (uint32_t beam = 0; beam < h_.model.sizes().num_beams; beam++) {
+      for (uint32_t slot = 0; slot < mfrb::be::kPlaneSlots; slot++) {
+        for (uint32_t u = 0; u < model.dims().rows(); u++) {
+          if (model.plane_block(beam, slot, u) < 0) continue;
+          const auto& want = model.plane_slot(beam, slot, u);
+          uint64_t addr = model.plane_addr(beam, slot, u);
+          for (uint32_t j = 0; j < want.size(); j++) {
+            uint8_t have = h_.mem.peek(addr + j);
+            compared++;
+            if (have != want[j] && wrong++ < 4) {
+              h_.check(false, "plane beam %u slot %u trial %u sample %u (block %lld): 0x%02x, "
+                       "model 0x%02x", beam, slot, u, j, (long long)model.plane_block(beam, slot, u),
+                       have, want[j]);
+            }
+          }
+        }
+      }
+    }
+    h_.check(wrong == 0, "%llu of %llu plane bytes differ", (unsigned long long)wrong,
+             (unsigned long long)compared);
+    h_.progress("compared %llu plane bytes", (unsigned long long)compared);
+  }
+
+ private:
+  TopHarness& h_;
+  mfrb::SearchModel chain_;
+  std::vector<mfrb::Record> taken_;
+  bool error_shown_ = false;
+};
+
+// Beams 0 and 1 as fast as taken, held while the search is more than two blocks
+// behind, with write responses within 4 to 40 cycles outside the held windows
+void run_bresp_stall(TopHarness& h, uint64_t periods,
+                     const std::vector<std::pair<uint64_t, uint64_t>>& holds) {
+  h.mem.set_write_latency(4, 40);
+  for (const auto& hold : holds) {
+    h.mem.hold_write_responses(hold.first, hold.second);
+    h.progress("bvalid held low from cycle %llu to %llu", (unsigned long long)hold.first,
+               (unsigned long long)hold.second);
+  }
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  ChainCheck chain(h);
+  h.on_edge = [&](const EdgeSample& edge) {
+    if ((edge.edge & 127) == 0) {
+      chain.poll();
+      chain.pump();
+    }
+  };
+  for (uint32_t beam = 0; beam < 2; beam++) {
+    h.beamformer.noise(beam).mean = 100.0;
+    h.beamformer.noise(beam).sigma = 8.0;
+  }
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+
+  // Send one spectrum of each beam a period
+  uint64_t held = 0;
+  const uint64_t first = 9000;
+  for (uint64_t seq = first; seq < first + periods; seq++) {
+    for (;;) {
+      chain.poll();
+      if (chain.blocks() <= h.read(MFRB_CNT_BLOCKS) + 2) break;
+      h.run(16);
+      held += 18;
+    }
+    h.send(h.beamformer.spectrum_packet(0, seq));
+    h.send(h.beamformer.spectrum_packet(1, seq));
+    h.wait_for([&] { return h.stream.idle(); }, 400000, "the spectra to be taken");
+    if ((seq - first) % 100 == 99) {
+      h.progress("sample %llu sent, %zu model blocks, input held %llu cycles",
+                 (unsigned long long)seq, chain.blocks(), (unsigned long long)held);
+    }
+  }
+
+  // Compare rows, ring tiles, plane bytes and records
+  h.wait_front_end_idle();
+  monitor.wait_settled();
+  h.wait_front_end_idle();
+  monitor.compare();
+  monitor.check_ring_tiles();
+  chain.check_plane();
+  chain.compare_records();
+  monitor.report_figures();
+  h.on_edge = nullptr;
+}
+
 // Tests
+
+void test_bresp_stall(TopHarness& h) { run_bresp_stall(h, 500, {{15500, 17000}}); }
+
+// Several long stalls at random over a longer run
+void test_bresp_stall_random(TopHarness& h) {
+  std::mt19937_64 rng(h.seed() * 71 + 37);
+  std::vector<std::pair<uint64_t, uint64_t>> holds;
+  uint64_t at = 6000;
+  for (int k = 0; k < 5; k++) {
+    at += std::uniform_int_distribution<uint64_t>(4000, 12000)(rng);
+    uint64_t length = std::uniform_int_distribution<uint64_t>(600, 3000)(rng);
+    holds.push_back({at, at + length});
+    at += length;
+  }
+  run_bresp_stall(h, 1500, holds);
+}
 
 void test_normal(TopHarness& h) {
   FdmtMonitor monitor(h);
@@ -704,6 +919,10 @@ const std::vector<TestEntry>& fdmt_test_list() {
       {"fdmt_top_resync", "FDMT across a resync and a restart", test_resync},
       {"fdmt_top_pass_enable", "passes disabled and enabled again by commits", test_pass_enable},
       {"fdmt_top_hard_reset", "hard reset with FDMT reads in flight", test_hard_reset},
+      {"fdmt_bresp_stall", "write responses held for 1,500 cycles in the middle of a run",
+       test_bresp_stall},
+      {"fdmt_bresp_stall_random", "long write-response stalls at random over a longer run",
+       test_bresp_stall_random},
   };
   return tests;
 }
