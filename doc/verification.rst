@@ -568,6 +568,22 @@ the rings, counters and records of each test are compared with the model.
        just ahead of the old gap and at the end, and every record at the end.
      - *Interface specification*: Sequence rules, Missing samples;
        *Back-end rules*: Update on a row block
+   * - ``uc_cutout_old_epoch``
+     - time link 600 and window 4,000 in bank 0, beam 0 alone from 20,000
+       with a pulse of 14 counts at trial 20, width 4, arriving at 20,400.
+       Feeding stops at 20,519 with the trigger owed, and the beam
+       resynchronizes at 19,420 (a held packet at 19,419) for 1,250 periods.
+       The completion must have status 1, count in ``CNT_CUTOUT_INCOMPLETE``,
+       set ``CUTOUT_INCOMPLETE`` and leave the slot zero.
+     - *Back-end rules*: Copy and completion; *Interface specification*:
+       cut-out completion record
+   * - ``uc_cutout_restart_forward``
+     - the same link and window, four beams with constant, saturated,
+       stepped and spiky channels for 1,200 periods from 0, then every beam
+       restarts 5,000 samples ahead, so the flush raises the owed noise
+       triggers. Every completion that the model marks incomplete is checked
+       as above.
+     - *Back-end rules*: Copy and completion, Admission
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other
        values, every read-write register written with all ones, all zeros,
@@ -733,10 +749,12 @@ The use-case tests gave these figures with seed 1.
      - The new epoch of beam 0 put ``finish - first`` 10 periods below
        14,336, and its trigger was admitted (flags 0x01). That of beam 1 put
        it 3 periods above, and its trigger was refused by the time rule
-       (flags 0x02). 2 candidates, 2 triggers, 1 completion and its 12,544
-       cut-out bytes (zeros, because the span lies before the new epoch)
-       equal the model.
-     - pass
+       (flags 0x02). The admitted cut-out belongs to a cluster of the old
+       epoch, so the model gives it status 1. The RTL reports status 0 with
+       its 12,544 bytes of zeros, and ``CNT_CUTOUT_DONE`` and
+       ``CNT_CUTOUT_INCOMPLETE`` differ from the model. The triggers and
+       candidates equal the model.
+     - fail (known issue)
    * - ``uc_gap_passes_off``
      - Every pass is off for 33,792 samples while each beam sends one sample
        in 64. After the passes return, the plane (131,072 bytes), 4

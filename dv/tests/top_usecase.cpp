@@ -103,6 +103,8 @@ class Bench {
   uint64_t next_seq = 1000;
   uint32_t pace = kPace;
   std::function<Rfi(uint64_t)> storm;
+  // Reshapes a stimulus spectrum before the pulses are added
+  std::function<void(uint32_t, uint64_t, std::vector<uint8_t>&)> shape;
   std::function<Act(uint32_t, uint64_t)> plan;
   // Called once a period's packets are queued, before the period runs
   std::function<void(uint64_t)> during_period;
@@ -228,6 +230,7 @@ class Bench {
   // Spectrum of the stimulus with every pulse in it that is not injected
   std::vector<uint8_t> spectrum(uint32_t beam, uint64_t seq, Rfi rfi) {
     std::vector<uint8_t> data = h_.beamformer.spectrum(beam, rfi);
+    if (shape) shape(beam, seq, data);
     for (const Pulse& p : pulses) {
       if (p.injected || p.beam != beam || seq < p.first() || seq > p.tail()) continue;
       for (uint32_t c = 0; c < channels_; c++) {
@@ -418,6 +421,10 @@ class Bench {
   }
 
   uint64_t last_full_drops() const { return last_full_drops_; }
+
+  uint64_t slot_address(uint32_t slot) const {
+    return cutout_base_ + uint64_t(slot) * setup_.slot_pages * 4096;
+  }
 
   // Every plane slot the model has written equals memory, so the row statistics that
   // normalized it agree. Call it with the search idle.
@@ -1774,6 +1781,107 @@ void test_restart_backward(TopHarness& h) {
   h.check(found == bench.pulses.size(), "%u of %zu pulses found", found, bench.pulses.size());
 }
 
+// Time link of 600 and a window of 4,000 keep a pulse's cluster open, so its
+// trigger is still owed when the beam starts a new epoch
+const std::map<uint32_t, uint32_t> kOwedTriggerSet = {
+    {MFRB_SH_CLUS_LINK, 600u | 16u << 16 | 3u << 28}, {MFRB_SH_CLUS_WINDOW, 4000}};
+
+// Every cut-out that the model marks incomplete left with status 1 and its slot
+// zero from the first unread sample on
+void check_incomplete_cutouts(TopHarness& h, Bench& bench) {
+  const uint32_t channels = h.model.sizes().num_channels;
+  uint32_t modeled = 0;
+  uint32_t seen = 0;
+  for (const mfrb::be::Cutout& cut : bench.chain().backend().cutouts()) {
+    if (cut.status != mfrb::be::kCutIncomplete) continue;
+    modeled++;
+    h.progress("model: cut-out of beam %u peak %llu, span %llu + %u, incomplete from sample %u",
+               cut.beam, (unsigned long long)cut.peak, (unsigned long long)cut.span_start,
+               cut.span_len, cut.zero_from);
+    for (const Taken& t : bench.taken) {
+      const Record& r = t.record;
+      if (r.kind() != Record::kCutout || r.beam() != cut.beam || r.seq() != cut.peak) continue;
+      uint32_t status = uint32_t(bits(r.words[1], 56, 8));
+      uint32_t slot = uint32_t(bits(r.words[1], 48, 8));
+      uint64_t bytes = bits(r.words[2], 0, 32);
+      h.progress("completion of beam %u peak %llu at cycle %llu: status %u, slot %u",
+                 r.beam(), (unsigned long long)r.seq(), (unsigned long long)t.cycle, status, slot);
+      h.check(status == mfrb::be::kCutIncomplete, "cut-out of beam %u peak %llu: status %u, model 1",
+              r.beam(), (unsigned long long)r.seq(), status);
+      seen++;
+
+      // Check the zeros
+      uint64_t base = bench.slot_address(slot);
+      uint64_t nonzero = 0;
+      for (uint64_t k = uint64_t(std::min(cut.zero_from, cut.samples)) * channels; k < bytes; k++) {
+        nonzero += h.mem.peek(base + k) != 0;
+      }
+      h.check(nonzero == 0, "slot %u of the incomplete cut-out holds %llu bytes other than zero",
+              slot, (unsigned long long)nonzero);
+    }
+  }
+  h.check(modeled > 0, "the model has no incomplete cut-out, so the stimulus missed the case");
+  h.check(seen == modeled, "%u completions of the %u incomplete cut-outs of the model", seen,
+          modeled);
+  h.expect_reg(MFRB_CNT_CUTOUT_INCOMPLETE, modeled, 0xFFFFFFFF, "CNT_CUTOUT_INCOMPLETE");
+  h.expect_reg(MFRB_EVENT, MFRB_EVT_CUTOUT_INCOMPLETE, MFRB_EVT_CUTOUT_INCOMPLETE, "EVENT");
+}
+
+// Beam 0 resynchronizes 1,100 samples back while its pulse's trigger is owed, so the
+// flush at the first block of the new epoch raises it
+void test_cutout_old_epoch(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure(kOwedTriggerSet);
+  bench.plan = [](uint32_t beam, uint64_t) { return beam == 0 ? Act::kSend : Act::kSkip; };
+
+  // Send the pulse and stop with its cluster open
+  bench.next_seq = 20000;
+  bench.add(0, 20400, 20, 4, 14.0, false);
+  h.progress("beam 0 from 20000, pulse at trial 20 width 4 arriving at 20400");
+  bench.feed(520);
+  bench.wait_idle();
+  h.check(bench.chain().triggers(0) == 0, "trigger raised before the resync");
+
+  // Send a held spectrum at 19,419, then noise from 19,420 on
+  bench.pulses.clear();
+  bench.shift[0] = 19419 - int64_t(bench.next_seq);
+  h.progress("beam 0 resynchronizes at 19420");
+  bench.feed(1251);
+  bench.settle();
+  bench.compare(true);
+  check_incomplete_cutouts(h, bench);
+}
+
+// Spectra with constant, saturated, stepped and outlier channels trigger on noise.
+// Every beam then restarts 5,000 samples ahead with triggers owed.
+void test_cutout_restart_forward(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure(kOwedTriggerSet);
+  std::mt19937_64 rng(h.seed() * 67 + 41);
+  bench.shape = [&](uint32_t beam, uint64_t seq, std::vector<uint8_t>& data) {
+    for (uint32_t c = 0; c < 4; c++) data[c] = 70;
+    for (uint32_t c = 4; c < 8; c++) data[c] = 255;
+    for (uint32_t c = 8; c < 12; c++) data[c] = uint8_t(40 + 30 * ((seq / (97 + 13 * beam)) % 4));
+    for (uint32_t c = 12; c < 16; c++) {
+      if (rng() % 50 == 0) data[c] = 250;
+    }
+  };
+  bench.next_seq = 0;
+  h.progress("1,200 periods of every beam from 0");
+  bench.feed(1200);
+  bench.wait_idle();
+
+  // Send a held spectrum of every beam 5,000 ahead, then the next
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) bench.shift[beam] = 5000;
+  h.progress("every beam restarts at %llu", (unsigned long long)(bench.next_seq + 5001));
+  bench.feed(400);
+  bench.settle();
+  bench.compare(true);
+  check_incomplete_cutouts(h, bench);
+}
+
 void test_reconfig(TopHarness& h) { run_reconfig(h, true); }
 
 void test_reconfig_no_zero_dm(TopHarness& h) { run_reconfig(h, false); }
@@ -1802,6 +1910,10 @@ const std::vector<TestEntry>& usecase_test_list() {
        test_gap_passes_off},
       {"uc_restart_backward", "a beam restarts 1,400 samples back, behind its own earlier gap",
        test_restart_backward},
+      {"uc_cutout_old_epoch", "owed trigger raised after a resync 1,100 samples back",
+       test_cutout_old_epoch},
+      {"uc_cutout_restart_forward", "owed noise triggers raised after every beam restarts ahead",
+       test_cutout_restart_forward},
   };
   return tests;
 }

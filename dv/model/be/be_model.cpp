@@ -444,6 +444,13 @@ void Model::raise_trigger(const Context& ctx, Entry& entry) {
     cutout.epoch = state.epoch;
     cutout.trigger = uint32_t(state.triggers.size());
     if (cutout.samples < cutout.span_len) ++counts_.truncated;
+
+    // Zero the slot of a cluster from an earlier epoch, because the ring no longer holds its pulse
+    if (entry.epoch_count != state.epoch_count) {
+      cutout.status = kCutIncomplete;
+      cutout.zero_from = 0;
+      ++counts_.cut_incomplete;
+    }
     cutouts_.push_back(cutout);
   }
   entry.triggers.push_back(uint32_t(state.triggers.size()));
@@ -584,6 +591,7 @@ void Model::cluster_detection(const Context& ctx, const Detection& det) {
       entry.x_max = code;
       entry.members = 1;
       entry.passes = 1u << det.pass;
+      entry.epoch_count = state.epoch_count;
       return;
     }
 

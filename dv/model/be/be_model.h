@@ -188,7 +188,10 @@ class Model {
   // Slot of the next admission, kept like CUTOUT_FILL across a search reset
   void set_slot_pointer(uint32_t slot) { slot_pointer_ = slot & 0xFF; }
   uint32_t slot_pointer() const { return slot_pointer_; }
-  void set_epoch(uint32_t beam, uint64_t epoch) { beams_[beam].epoch = epoch; }
+  void set_epoch(uint32_t beam, uint64_t epoch) {
+    beams_[beam].epoch = epoch;
+    ++beams_[beam].epoch_count;
+  }
   void collect_noise_from(uint64_t time) {
     collect_noise_ = true;
     noise_from_ = time;
@@ -253,6 +256,8 @@ class Model {
     uint32_t members = 0;
     uint32_t passes = 0;
     std::vector<uint32_t> triggers;
+    // Epochs the beam had begun when the cluster started
+    uint64_t epoch_count = 0;
   };
 
   struct RateWindow {
@@ -283,6 +288,7 @@ class Model {
     bool finish_valid = false;
     uint64_t finish = 0;
     uint64_t epoch = 0;
+    uint64_t epoch_count = 0;
 
     std::vector<Candidate> candidates;
     std::vector<Trigger> triggers;
