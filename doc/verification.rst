@@ -338,6 +338,16 @@ the rings, counters and records of each test are compared with the model.
        full FIFO, high-water mark below the depth
      - *Interface specification*: Flow control and the input FIFO;
        *Front-end processing*: Ring writing
+   * - ``fe_gap_lag_all``
+     - ``LAG_LIMIT`` 2, then every beam 1,000 samples ahead, beams in order,
+       one packet every 30 cycles. The other three beams are lag-filled by
+       998 samples and then bring a gap of one sample each. Live spectra
+       never wait behind a fill, and the input is slower than the front end,
+       so ``CNT_IN_STALL`` must stay 0 and ``IN_FIFO_HWM`` below half the
+       depth. The longest wait of a spectrum from its last beat to its
+       pass-0 ring write is printed.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Flow control and the input FIFO
    * - ``fe_lag_fill``
      - ``LAG_LIMIT`` clamping, a silent beam filled up to its cap and lost,
        then resynchronized

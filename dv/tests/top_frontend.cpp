@@ -2,9 +2,12 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <string>
 #include <numeric>
+#include <unordered_map>
+#include <utility>
 #include <vector>
 
 #include "../../sw/mfrb_regs.h"
@@ -503,6 +506,99 @@ void test_common_gap(TopHarness& h) {
   report_counts(h);
 }
 
+// Cycles from the last beat of each live spectrum to the pass-0 ring write of its sample
+class SpectrumWait {
+ public:
+  explicit SpectrumWait(TopHarness& h) : h_(h) {
+    h_.on_edge = [this](const EdgeSample& edge) { observe(edge); };
+  }
+  ~SpectrumWait() { h_.on_edge = nullptr; }
+
+  void send(uint32_t beam, uint64_t seq) {
+    h_.send(h_.beamformer.spectrum_packet(beam, seq));
+    sent_.push_back({beam, seq});
+  }
+
+  uint64_t longest() const { return longest_; }
+  uint64_t longest_beam() const { return longest_beam_; }
+  uint64_t longest_seq() const { return longest_seq_; }
+  size_t waiting() const { return pending_.size(); }
+
+ private:
+  void observe(const EdgeSample& edge) {
+    const mfrb::Sizes& sizes = h_.model.sizes();
+    if (edge.s_tvalid && edge.s_tready && edge.s_tlast && !sent_.empty()) {
+      auto [beam, seq] = sent_.front();
+      sent_.pop_front();
+      uint64_t depth = sizes.ring_depth(0);
+      uint64_t addr = h_.ring_bases()[0] + (beam * depth + (seq & (depth - 1))) * sizes.num_channels;
+      pending_[addr] = {edge.edge, {beam, seq}};
+    }
+    if (edge.req.awvalid && edge.rsp.awready) {
+      for (uint32_t beat = 0; beat <= edge.req.awlen; beat++) {
+        auto found = pending_.find(edge.req.awaddr + uint64_t(beat) * AxiMem::kBeatBytes);
+        if (found == pending_.end()) continue;
+        uint64_t wait = edge.edge - found->second.first;
+        if (wait > longest_) {
+          longest_ = wait;
+          longest_beam_ = found->second.second.first;
+          longest_seq_ = found->second.second.second;
+        }
+        pending_.erase(found);
+      }
+    }
+  }
+
+  TopHarness& h_;
+  std::deque<std::pair<uint32_t, uint64_t>> sent_;
+  std::unordered_map<uint64_t, std::pair<uint64_t, std::pair<uint32_t, uint64_t>>> pending_;
+  uint64_t longest_ = 0;
+  uint64_t longest_beam_ = 0;
+  uint64_t longest_seq_ = 0;
+};
+
+// A jump of 1,000 samples in beam 0 lag-fills the other beams by 998, and each
+// of their next spectra then brings a gap of one sample. The input runs at one
+// packet every 30 cycles, faster than the real rate but slower than the front
+// end (one spectrum every 16 cycles). Live spectra never wait behind a fill, so
+// the FIFO must not fill, although the three fills of 1,747 ring beats each take
+// longer together than the 100 packets that the FIFO holds.
+void test_gap_lag_all(TopHarness& h) {
+  const uint32_t beams = h.model.sizes().num_beams;
+  varied_noise(h);
+  h.write(MFRB_LAG_LIMIT, 2);
+  Traffic traffic(h, 5000);
+  traffic.pace = kSearchPace;
+  traffic.run(100);
+  h.drain_stream();
+
+  // Send every beam 1,000 samples on, beams in order
+  h.write(MFRB_IN_FIFO_HWM, 0);
+  SpectrumWait wait(h);
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+  h.stream.packet_spacing = 30;
+  uint64_t first = traffic.next(0) + 999;
+  h.progress("every beam jumps to %llu, LAG_LIMIT 2, one packet every 30 cycles",
+             (unsigned long long)first);
+  for (uint64_t seq = first; seq < first + 150; seq++) {
+    for (uint32_t beam = 0; beam < beams; beam++) wait.send(beam, seq);
+  }
+  h.drain_stream();
+  h.wait_for([&] { return wait.waiting() == 0; }, 400000, "the ring writes of every spectrum");
+
+  // Check the FIFO and report the longest wait
+  uint32_t stalled = h.read(MFRB_CNT_IN_STALL);
+  uint32_t hwm = h.read(MFRB_IN_FIFO_HWM);
+  h.progress("CNT_IN_STALL %u, IN_FIFO_HWM %u of %u, longest wait %llu cycles (beam %llu sample "
+             "%llu)", stalled, hwm, h.model.sizes().in_fifo_depth,
+             (unsigned long long)wait.longest(), (unsigned long long)wait.longest_beam(),
+             (unsigned long long)wait.longest_seq());
+  h.check(stalled == 0, "input stalled on a full FIFO for %u cycles while the fills ran", stalled);
+  h.check(hwm < h.model.sizes().in_fifo_depth / 2, "input FIFO reached %u entries", hwm);
+  report_counts(h);
+}
+
 void test_lag_fill(TopHarness& h) {
   varied_noise(h);
 
@@ -712,6 +808,8 @@ const std::vector<TestEntry>& test_list() {
       {"fe_restart", "beamformer restart from sequence 0", test_restart},
       {"fe_common_gap", "gap of 1,000 samples common to every beam", test_common_gap},
       {"fe_lag_fill", "lag fill of a silent beam and its cap", test_lag_fill},
+      {"fe_gap_lag_all", "lag fills and gaps in every beam with input faster than real time",
+       test_gap_lag_all},
       {"fe_hard_reset", "hard reset in mid-traffic", test_hard_reset},
       {"fe_search_reset", "search reset in mid-traffic", test_search_reset},
       {"fe_bank_fallback", "a beam that starts before every valid bank takes the oldest", test_bank_fallback},
