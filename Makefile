@@ -161,11 +161,12 @@ fidelity-full:
 	done; \
 	exit $$status
 
-# 32-beam acceptance: work per period, then the real-rate load
+# 32-beam acceptance: work per period, the real-rate load, then a gap in every beam
 accept:
 	@$(call require,verilator)
 	bash dv/tests/run_full_top.sh full accept_throughput 1
 	bash dv/tests/run_full_top.sh full accept_realtime 1
+	bash dv/tests/run_full_top.sh full accept_common_gap_realtime 1
 
 # Regenerate the FDMT constant tables
 tables:

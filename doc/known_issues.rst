@@ -103,6 +103,15 @@ Failing tests
        for its ring write. The sizing of *Interface specification*, Flow
        control and the input FIFO, counts one such wait, for the same beam's
        fill.
+   * - ``accept_common_gap_realtime`` (``make accept``, outside CI)
+     - The same fault at full size: after beam 0's packet at 51,001, beams 1
+       to 31 are lag-filled and each brings a gap item that waits for its
+       own fill. ``IN_FIFO_LEVEL`` reads 1,772 at the end of the first
+       period and 3,720 at the end of the second, the FIFO is full from the
+       third on, and ``CNT_IN_STALL`` reaches 37,826 after three periods and
+       267,495 after nine. ``CNT_GAP_SAMPLES`` (8,905) and
+       ``CNT_LAG_SAMPLES`` (23,095) add up to 32,000, and the rings equal
+       the model. The run took 8 minutes, build included.
 
 Features not built or not measured
 ----------------------------------
@@ -616,3 +625,23 @@ Weaknesses
        select the faster top-level build there, and ``FDMT_THREADS=1``
        builds the FDMT testbench without threads. The four-thread build has
        not been timed on an idle machine.
+   * - FDMT ring tiles at the top level
+     - ``fdmt_bresp_stall`` and ``fdmt_bresp_stall_random`` compare every
+       ring slot with the model at the end of the run, so a tile that was
+       wrong and later overwritten is seen only through the rows of the
+       blocks that read it, which are all compared.
+   * - reach of the write-response stall
+     - With the stall window of ``fdmt_bresp_stall`` fixed at cycles 15,500
+       to 17,000, the fault shows on seed 5 and not on seeds 1 to 4 and 6
+       to 8, because the hold of the input depends on ``CNT_BLOCKS`` polls
+       and the other seeds meet fewer blocks in flight at the stall. A
+       mended engine is shown correct only for the stalls that these seeds
+       and the random variant place.
+   * - spectrum wait after a gap
+     - ``fe_gap_lag_all`` prints the longest wait of a spectrum for its
+       ring write but bounds only the input FIFO, because the specification
+       gives no cycle figure for that wait in the small configuration.
+   * - search off in the common gap at the real rate
+     - ``accept_common_gap_realtime`` turns every pass off so that it ends
+       in minutes. The FDMT and trial traffic that would compete with the
+       fills for memory is therefore absent.

@@ -921,6 +921,9 @@ request and 20 % of the write responses stalled by up to 64 cycles. At the end
 every candidate, trigger and completion record of each beam and kind must
 equal the search model chain's in order, and ``CNT_BLOCKS`` must equal the
 model's block count. The end-of-test checks of the harness follow.
+``accept_common_gap_realtime`` differs: it sends the beamformer's own noise,
+turns every pass off through bank 0 and checks the front end only, so that it
+ends once the ring writer has filled the gaps.
 
 .. list-table::
    :header-rows: 1
@@ -949,6 +952,14 @@ model's block count. The end-of-test checks of the harness follow.
      - no input stall, input FIFO below its depth, traffic under 24 GB/s,
        mean read burst of 8 beats or more, every trigger within 512 periods
        of the tail
+   * - ``accept_common_gap_realtime``
+     - ``full``
+     - every beam at sample 50,000, 4,000 cycles later at 51,001 (a gap of
+       1,000 samples in every beam, ``LAG_LIMIT`` 256), then a spectrum of
+       every beam every 38,400 cycles for 8 periods (``+periods=N``)
+     - ``CNT_IN_STALL`` 0, ``IN_FIFO_LEVEL`` at most an eighth of the depth
+       at the end of every period, ``CNT_GAP_SAMPLES`` plus
+       ``CNT_LAG_SAMPLES`` equal to 32,000
 
 Work measures
 ~~~~~~~~~~~~~

@@ -784,6 +784,58 @@ void test_realtime(TopHarness& h) {
   bench.report_latency(pace >= kPeriodCycles, pace);
 }
 
+// A gap of 1,000 samples in every beam, then input at the real rate. The passes
+// are off, so the run ends once the ring writer has filled the gaps; the fills
+// and the live spectra meet at the ring writer as they do with the search on.
+void test_common_gap_realtime(TopHarness& h) {
+  const mfrb::Sizes& sizes = h.model.sizes();
+  const uint32_t beams = sizes.num_beams;
+  const uint64_t periods = option("periods=", 8);
+  const uint32_t level_limit = sizes.in_fifo_depth / 8;
+  h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles, (periods + 2) * kPeriodCycles + 8000000);
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+
+  // Turn every pass off through bank 0
+  h.write(MFRB_CONTROL, 0);
+  h.write(MFRB_SH_PASS_EN, 0);
+  h.search_reset();
+  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+
+  // Send one spectrum of every beam at 50,000 and 4,000 cycles later at 51,001
+  h.progress("every beam at 50000, then at 51001 after 4,000 cycles");
+  for (uint32_t beam = 0; beam < beams; beam++) h.send(h.beamformer.spectrum_packet(beam, 50000));
+  h.run(4000);
+  uint32_t worst_level = 0;
+  uint32_t stalled = 0;
+  for (uint64_t period = 0; period <= periods; period++) {
+    uint64_t begin = h.cycle();
+    for (uint32_t beam = 0; beam < beams; beam++) {
+      h.send(h.beamformer.spectrum_packet(beam, 51001 + period));
+    }
+    // Read the FIFO in the last six cycles of the period
+    h.run(kPeriodCycles - (h.cycle() - begin) - 6);
+    uint32_t level = h.read(MFRB_IN_FIFO_LEVEL);
+    stalled = h.read(MFRB_CNT_IN_STALL);
+    uint32_t hwm = h.read(MFRB_IN_FIFO_HWM);
+    worst_level = std::max(worst_level, level);
+    h.progress("period %llu: IN_FIFO_LEVEL %u at its end, CNT_IN_STALL %u, IN_FIFO_HWM %u",
+               (unsigned long long)period, level, stalled, hwm);
+  }
+
+  // Check the FIFO and the missing-sample counts
+  h.check(stalled == 0, "input held for %u cycles at the real rate", stalled);
+  h.check(worst_level <= level_limit, "IN_FIFO_LEVEL reached %u at the end of a period, limit %u",
+          worst_level, level_limit);
+  h.progress("waiting for the gap fills");
+  h.wait_front_end_idle(8000000);
+  uint32_t gaps = h.read(MFRB_CNT_GAP_SAMPLES);
+  uint32_t lags = h.read(MFRB_CNT_LAG_SAMPLES);
+  h.progress("CNT_GAP_SAMPLES %u, CNT_LAG_SAMPLES %u", gaps, lags);
+  h.check(gaps + lags == 1000 * beams, "%u gap and lag samples, %u missing", gaps + lags,
+          1000 * beams);
+}
+
 // Four beams at full size: pulses in every pass, the reported S/N against the
 // ideal matched filter, and trigger latencies
 void test_full_search(TopHarness& h) {
@@ -988,6 +1040,8 @@ const std::vector<TestEntry>& accept_test_list() {
        test_throughput},
       {"accept_realtime", "stage load, input FIFO and memory traffic at the real rate",
        test_realtime},
+      {"accept_common_gap_realtime", "a gap in every beam, then input at the real rate",
+       test_common_gap_realtime},
       {"full_search", "pulses in every pass at full size, fidelity and trigger latency",
        test_full_search},
       {"fidelity_full", "survey of dispersed pulses at full size against the ideal S/N",
