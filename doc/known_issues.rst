@@ -81,7 +81,7 @@ Failing tests
      - A long write-response stall lets the off-chip FDMT engine take a
        context a second time while all four contexts wait for their
        completions. The bound assertion ``a_rd_slot`` of
-       ``mfrb_fdmt_off_chk`` fires at cycle 34,109 and 27,875. Seeds 1 to 4
+       ``mfrb_fdmt_off_chk`` fires at cycle 17,053 and 13,936. Seeds 1 to 4
        and 6 to 8 of ``fdmt_bresp_stall`` pass, because the stall then meets
        fewer blocks in flight.
    * - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``,
