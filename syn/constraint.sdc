@@ -22,10 +22,11 @@ set default_share 0.40
 array set arrival_share {
   rst_n                   0.25
   rst_sync_n              0.25
-  ctrl_all_halt           0.25
+  ctrl_all_halt           0.20
   ctrl_all_clear          0.25
-  ctrl_ing_enable         0.25
-  ctrl_ing_commit_hold    0.25
+  ctrl_ing_enable         0.20
+  ctrl_ing_lag_limit      0.30
+  ctrl_ing_commit_hold    0.20
   psel                    0.25
   penable                 0.25
   pwrite                  0.25
@@ -47,7 +48,6 @@ array set arrival_share {
   dec_rw_beat             0.30
   on_off_valid            0.30
   clu_trl_ready           0.30
-  s_axis_tready           0.45
   ing_ctrl_commit_ack     0.45
   m_axi_rready            0.45
   m_axi_bready            0.45
@@ -68,6 +68,7 @@ array set arrival_share {
   off_on_ready            0.55
   trl_ctrl_block_done     0.55
   prdata                  0.55
+  s_axis_tready           0.60
   ctrl_all_mem_cfg        0.55
   ctrl_ing_hwm_clear      0.55
   out_cq_candidate_ready  0.60
