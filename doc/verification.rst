@@ -454,6 +454,14 @@ the rings, counters and records of each test are compared with the model.
        96 after its tail whose S/N is 0xFFFF, the top of the boxcar S/N
      - *Back-end rules*: Normalization to S/N, Boxcar bank; *Front-end
        processing*: Normalization
+   * - ``seq_wrap``
+     - beam 0 alone at reset register values, 200 spectra of noise from
+       sequence 2^48 - 100 through 99 as fast as ``s_axis`` takes them.
+       ``CNT_BLOCKS`` must count the blocks after the wrap, ``STATUS`` must
+       return to search idle, and every record and ring byte must equal the
+       model. The test fails and is listed among the known issues.
+     - *Interface specification*: sequence numbers; *Back-end rules*: Time,
+       blocks and banks
    * - ``uc_bad_input``
      - narrowband, broadband and zero-DM storms in every beam at once, missing,
        flagged, duplicated and saturated spectra, and a flood of 480 pulses in

@@ -151,13 +151,13 @@ void RingImage::write(uint32_t beam, unsigned pass, uint64_t index, const int8_t
   for (uint32_t c = 0; c < sizes_.num_channels; c++) {
     t.bytes[slot * sizes_.num_channels + c] = samples[c];
   }
-  t.next = index + 1;
+  t.next = pass_add(index, 1, pass);
 }
 
 uint64_t RingImage::valid_from(uint32_t beam, unsigned pass) const {
   const RingTrack& t = track(beam, pass);
-  uint64_t depth = sizes_.ring_depth(pass);
-  if (t.next >= t.epoch + depth) return t.next - depth;
+  int64_t depth = sizes_.ring_depth(pass);
+  if (pass_diff(t.next, t.epoch, pass) >= depth) return pass_add(t.next, -depth, pass);
   return t.epoch;
 }
 

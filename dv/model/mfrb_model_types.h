@@ -56,6 +56,30 @@ inline int64_t seq_diff(uint64_t a, uint64_t b) {
   return static_cast<int64_t>(d);
 }
 
+// Pass-p positions are seq >> p and wrap at 2^(48 - p), block numbers at 2^(43 - p)
+inline uint64_t pass_mask(unsigned pass) { return kSeqMask >> pass; }
+
+inline uint64_t pass_wrap(uint64_t position, unsigned pass) { return position & pass_mask(pass); }
+
+inline uint64_t pass_add(uint64_t position, int64_t delta, unsigned pass) {
+  return (position + static_cast<uint64_t>(delta)) & pass_mask(pass);
+}
+
+inline int64_t wrap_diff(uint64_t a, uint64_t b, unsigned bits) {
+  uint64_t d = (a - b) & ((uint64_t(1) << bits) - 1);
+  if (d & (uint64_t(1) << (bits - 1))) {
+    return static_cast<int64_t>(d) - static_cast<int64_t>(uint64_t(1) << bits);
+  }
+  return static_cast<int64_t>(d);
+}
+
+inline int64_t pass_diff(uint64_t a, uint64_t b, unsigned pass) {
+  return wrap_diff(a, b, kSeqBits - pass);
+}
+
+// Full-rate sequence number of a pass-p position
+inline uint64_t pass_seq(uint64_t position, unsigned pass) { return (position << pass) & kSeqMask; }
+
 // Arithmetic shift right, rounding toward minus infinity
 inline int64_t asr(int64_t value, unsigned shift) {
   if (shift >= 63) return value < 0 ? -1 : 0;

@@ -48,7 +48,9 @@ be::CfgSet backend_set(const ConfigSet& set) {
   return out;
 }
 
-uint64_t block_end(uint64_t start, uint32_t pass) { return ((start + kBlock) << pass) - 1; }
+uint64_t block_end(uint64_t start, uint32_t pass) {
+  return seq_add(pass_seq(pass_add(start, kBlock, pass), pass), -1);
+}
 
 }  // namespace
 
@@ -79,8 +81,8 @@ void SearchModel::copy_lane(const RingImage& rings, uint32_t beam, uint32_t pass
   Lane& l = lane(beam, pass);
 
   // Start again at a new epoch
-  if (!l.started || track.epoch != l.epoch || track.next < l.next) {
-    if (l.started && l.next >= l.block + kBlock) {
+  if (!l.started || track.epoch != l.epoch || pass_diff(track.next, l.next, pass) < 0) {
+    if (l.started && pass_diff(l.next, l.block, pass) >= kBlock) {
       error("beam " + std::to_string(beam) + " pass " + std::to_string(pass) +
             " restarted with a complete block not yet run");
     }
@@ -95,12 +97,14 @@ void SearchModel::copy_lane(const RingImage& rings, uint32_t beam, uint32_t pass
   }
 
   // Copy what the ring writer added since the last poll
-  uint64_t depth = sizes_.ring_depth(pass);
-  if (track.next - l.next > depth) {
+  int64_t depth = sizes_.ring_depth(pass);
+  int64_t added = pass_diff(track.next, l.next, pass);
+  if (added > depth) {
     error("ring of beam " + std::to_string(beam) + " pass " + std::to_string(pass) +
           " moved more than its depth between polls");
   }
-  for (uint64_t index = l.next; index < track.next; index++) {
+  for (int64_t k = 0; k < added; k++) {
+    uint64_t index = pass_add(l.next, k, pass);
     for (uint32_t c = 0; c < sizes_.num_channels; c++) {
       l.bytes.push_back(rings.sample(beam, pass, index, c));
     }
@@ -110,10 +114,11 @@ void SearchModel::copy_lane(const RingImage& rings, uint32_t beam, uint32_t pass
   // Drop the oldest half once the lane holds twice what is kept, so that long
   // surveys stay within memory
   const size_t channels = sizes_.num_channels;
-  if (l.next - l.base > 2 * kKeep) {
-    uint64_t drop = l.next - l.base - kKeep;
-    l.bytes.erase(l.bytes.begin(), l.bytes.begin() + ptrdiff_t(drop * channels));
-    l.base += drop;
+  int64_t held = pass_diff(l.next, l.base, pass);
+  if (held > int64_t(2 * kKeep)) {
+    int64_t drop = held - int64_t(kKeep);
+    l.bytes.erase(l.bytes.begin(), l.bytes.begin() + ptrdiff_t(uint64_t(drop) * channels));
+    l.base = pass_add(l.base, drop, pass);
   }
 }
 
@@ -136,8 +141,9 @@ void SearchModel::poll(const RingImage& rings, const BankTable& banks) {
       int pick = -1;
       for (uint32_t pass = 0; pass < kNumPasses; pass++) {
         const Lane& l = lane(beam, pass);
-        if (!l.started || l.next < l.block + kBlock) continue;
-        if (pick < 0 || block_end(l.block, pass) < block_end(lane(beam, pick).block, pick)) {
+        if (!l.started || pass_diff(l.next, l.block, pass) < kBlock) continue;
+        if (pick < 0 ||
+            seq_diff(block_end(l.block, pass), block_end(lane(beam, pick).block, pick)) < 0) {
           pick = int(pass);
         }
       }
@@ -151,10 +157,10 @@ void SearchModel::run_block(uint32_t beam, uint32_t pass, const RingImage& rings
                             const BankTable& banks) {
   Lane& l = lane(beam, pass);
   uint64_t start = l.block;
-  l.block += kBlock;
+  l.block = pass_add(l.block, kBlock, pass);
 
   // Skip a disabled pass, and start its history again when it returns
-  uint32_t bank = banks.select(start << pass);
+  uint32_t bank = banks.select(pass_seq(start, pass));
   if (!(banks.bank(bank).set.get(reg::kShPassEn) >> pass & 1)) {
     l.first = true;
     return;
@@ -167,9 +173,9 @@ void SearchModel::run_block(uint32_t beam, uint32_t pass, const RingImage& rings
   uint32_t channels = sizes_.num_channels;
   std::vector<int8_t> input(size_t(overlap + kBlock) * channels, 0);
   for (uint32_t k = 0; k < overlap + kBlock; k++) {
-    int64_t index = int64_t(start) + k - overlap;
-    if (index < int64_t(l.epoch)) continue;
-    size_t offset = size_t(uint64_t(index) - l.base) * channels;
+    uint64_t index = pass_add(start, int64_t(k) - int64_t(overlap), pass);
+    if (pass_diff(index, l.epoch, pass) < 0) continue;
+    size_t offset = size_t(pass_diff(index, l.base, pass)) * channels;
     std::copy(l.bytes.begin() + offset, l.bytes.begin() + offset + channels,
               input.begin() + size_t(k) * channels);
   }
@@ -227,8 +233,13 @@ void SearchModel::run_block(uint32_t beam, uint32_t pass, const RingImage& rings
 int8_t SearchModel::ring_sample(uint32_t beam, uint32_t pass, uint64_t index,
                                 uint32_t channel) const {
   const Lane& l = lane(beam, pass);
-  if (!l.started || index < l.epoch || index < l.base || index >= l.next) return 0;
-  return l.bytes[size_t(index - l.base) * sizes_.num_channels + channel];
+  if (!l.started) return 0;
+  index = pass_wrap(index, pass);
+  if (pass_diff(index, l.epoch, pass) < 0 || pass_diff(index, l.base, pass) < 0 ||
+      pass_diff(index, l.next, pass) >= 0) {
+    return 0;
+  }
+  return l.bytes[size_t(pass_diff(index, l.base, pass)) * sizes_.num_channels + channel];
 }
 
 Record SearchModel::candidate(uint32_t beam, size_t index) const {

@@ -697,7 +697,10 @@ void TopHarness::check_rings() {
       const mfrb::RingTrack& track = rings.track(beam, pass);
       if (!track.started) continue;
       uint64_t depth = sizes.ring_depth(pass);
-      for (uint64_t index = rings.valid_from(beam, pass); index < track.next; index++) {
+      uint64_t from = rings.valid_from(beam, pass);
+      int64_t count = mfrb::pass_diff(track.next, from, pass);
+      for (int64_t k = 0; k < count; k++) {
+        uint64_t index = mfrb::pass_add(from, k, pass);
         uint64_t base = bases_[pass] + (beam * depth + (index & (depth - 1))) * sizes.num_channels;
         for (uint32_t c = 0; c < sizes.num_channels; c++) {
           uint8_t want = uint8_t(rings.sample(beam, pass, index, c));

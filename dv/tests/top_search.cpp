@@ -1,6 +1,7 @@
 // Search tests at the top level
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -24,6 +25,7 @@
 namespace {
 
 using mfrb::Record;
+using mfrb::seq_add;
 using mfrb::seq_diff;
 
 constexpr double kBandLow = 1200.0;
@@ -268,7 +270,13 @@ class SearchBench {
   }
 
   uint64_t newest() const {
-    return h_.model.ingest().newest_valid() ? h_.model.ingest().newest() - 1 : 0;
+    return h_.model.ingest().newest_valid() ? seq_add(h_.model.ingest().newest(), -1) : 0;
+  }
+
+  // Cut-out slots and seed left at their reset values
+  void attach() {
+    chain.set_cutout(mfrb::CutoutSetup{});
+    cutout_base_ = uint64_t(h_.read(MFRB_CUTOUT_BASE)) << MFRB_PAGE_SHIFT;
   }
 
   // Clock with every record taken as it completes
@@ -331,7 +339,7 @@ class SearchBench {
           sky.add_pulses(beam, next_seq, level, nullptr);
           data = Sky::quantize(level);
         }
-        h_.send(h_.beamformer.packet(beam, next_seq, data));
+        h_.send(h_.beamformer.packet(beam, next_seq & mfrb::kSeqMask, data));
       }
       next_seq++;
 
@@ -341,20 +349,20 @@ class SearchBench {
       if (sent && spent < pace) step(pace - spent);
       if (next_seq % 500 == 0) {
         h_.progress("sample %llu sent, %zu model blocks, %zu records taken",
-                    (unsigned long long)next_seq, chain.blocks().size(), arrivals.size());
+                    (unsigned long long)(next_seq & mfrb::kSeqMask), chain.blocks().size(), arrivals.size());
       }
     }
   }
 
   // Wait for the search and the cut-out DMA to finish everything that is due
-  void settle() {
+  void settle(uint64_t limit = 6000000) {
     h_.progress("waiting for the search to go idle");
     uint64_t start = h_.cycle();
     while (!h_.stream.idle() && h_.cycle() - start < 4000000) step(64);
     const uint32_t idle = MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE |
                           MFRB_STATUS_MM_IDLE;
     while ((read(MFRB_STATUS) & idle) != idle) {
-      if (h_.cycle() - start > 6000000) {
+      if (h_.cycle() - start > limit) {
         h_.check(false, "search not idle after %llu cycles, STATUS 0x%02x",
                  (unsigned long long)(h_.cycle() - start), read(MFRB_STATUS));
         break;
@@ -630,13 +638,13 @@ class SearchBench {
     uint64_t base = cutout_base_ + uint64_t(slot) * kSlotPages * 4096;
     uint64_t wrong = 0;
     for (uint64_t k = 0; k < bytes; k++) {
-      uint64_t sample = first + k / channels_;
+      uint64_t sample = seq_add(first, int64_t(k / channels_));
       uint8_t want = uint8_t(chain.history(r.beam(), sample, uint32_t(k % channels_)));
       uint8_t have = h_.mem.peek(base + k);
       if (want != have && wrong++ < 3) {
         h_.check(false, "cut-out of beam %u slot %u byte %llu (sample %llu): 0x%02x, model 0x%02x",
                  r.beam(), slot, (unsigned long long)k,
-                 (unsigned long long)(first + k / channels_), have, want);
+                 (unsigned long long)sample, have, want);
       }
     }
     slot_bytes_ += bytes;
@@ -1282,6 +1290,92 @@ void test_bright(TopHarness& h) {
              (unsigned long long)top);
 }
 
+
+// Model blocks of every pass that start at or after sequence 0, past the wrap
+std::array<uint64_t, mfrb::kNumPasses> blocks_past_wrap(const SearchBench& bench) {
+  std::array<uint64_t, mfrb::kNumPasses> count{};
+  for (const mfrb::ChainBlock& b : bench.chain.blocks()) {
+    if (seq_diff(mfrb::pass_seq(b.start, b.pass), 0) >= 0) count[b.pass]++;
+  }
+  return count;
+}
+
+// Beam 0 alone across the sequence wrap, at reset register values, as fast as the stream takes it
+void test_seq_wrap(TopHarness& h) {
+  SearchBench bench(h);
+  bench.attach();
+  h.stream.valid_gap_percent = 0;
+
+  // Queue 200 spectra from 2^48 - 100 through 99
+  const uint64_t first = seq_add(0, -100);
+  h.progress("beam 0: 200 spectra of noise from sequence %llu through 99",
+             (unsigned long long)first);
+  for (int64_t k = 0; k < 200; k++) h.send(h.beamformer.spectrum_packet(0, seq_add(first, k)));
+
+  // Wait for search idle, which the hang never reaches
+  bench.settle(400000);
+  uint32_t status = bench.read(MFRB_STATUS);
+  h.check(status & MFRB_STATUS_SEARCH_IDLE, "STATUS 0x%02x without search idle after the wrap",
+          status);
+
+  // Check that blocks went on past the wrap in every pass the input reaches
+  std::array<uint64_t, mfrb::kNumPasses> past = blocks_past_wrap(bench);
+  uint32_t counted = bench.read(MFRB_CNT_BLOCKS);
+  h.progress("CNT_BLOCKS %u, model %zu blocks, past the wrap %llu, %llu and %llu by pass",
+             counted, bench.chain.blocks().size(), (unsigned long long)past[0],
+             (unsigned long long)past[1], (unsigned long long)past[2]);
+  h.check(past[0] > 0 && past[1] > 0, "model ran no block past the wrap");
+  bench.compare();
+}
+
+// Four beams from different offsets below 2^48, with dispersed pulses in every
+// pass on both sides of the wrap and across it
+void test_seq_wrap_search(TopHarness& h) {
+  SearchBench bench(h);
+  bench.configure(fidelity_shadow());
+
+  // Start every beam at its own offset, so that its epoch, its first block and
+  // its row-statistics warm-up meet the wrap at a different point in each pass
+  const uint64_t wrap = uint64_t(1) << mfrb::kSeqBits;
+  const uint64_t offsets[] = {1700, 1431, 1302, 45};
+  std::vector<uint64_t> starts;
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    starts.push_back(wrap - offsets[beam % 4] - 3 * (beam / 4));
+    h.progress("beam %u starts at sequence %llu", beam, (unsigned long long)starts.back());
+  }
+  bench.next_seq = starts[0];
+  bench.skip = [&](uint32_t beam, uint64_t seq) { return seq < starts[beam]; };
+
+  // Place pulses of passes 0, 1 and 2 with sweeps across the wrap, and later ones past it
+  const double scale = sweep_scale(h);
+  bench.sky.add(0, wrap + 150, 4, 450 * scale, 40);
+  bench.sky.add(1, wrap + 60, 2, 200 * scale, 40);
+  bench.sky.add(2, wrap + 40, 1, 90 * scale, 40);
+  bench.sky.add(0, wrap + 900, 8, 300 * scale, 30);
+  bench.sky.add(1, wrap + 800, 16, 480 * scale, 30);
+  bench.sky.add(2, wrap + 700, 3, 160 * scale, 30);
+  bench.sky.add(3, wrap + 1700, 6, 400 * scale, 40);
+  for (const Pulse& p : bench.sky.pulses()) {
+    h.progress("pulse %u beam %u: sweep %.0f from sequence %llu to %llu, width %u, S/N %.0f",
+               p.id, p.beam, p.sweep, (unsigned long long)(p.first_sample() & mfrb::kSeqMask),
+               (unsigned long long)(p.arrival & mfrb::kSeqMask), p.width, p.snr);
+  }
+
+  uint64_t end = std::max<uint64_t>(traffic_end(bench), wrap + 1500);
+  bench.feed(end - bench.next_seq);
+  bench.settle(1500000);
+  bench.compare();
+
+  // Check the passes past the wrap and every pulse
+  std::array<uint64_t, mfrb::kNumPasses> past = blocks_past_wrap(bench);
+  h.progress("model blocks past the wrap: %llu, %llu and %llu by pass",
+             (unsigned long long)past[0], (unsigned long long)past[1],
+             (unsigned long long)past[2]);
+  h.check(past[2] >= 8, "model ran %llu pass-2 blocks past the wrap", (unsigned long long)past[2]);
+  uint32_t found = report_pulses(h, bench);
+  h.check(found == bench.sky.pulses().size(), "%u of %zu pulses found across the wrap", found,
+          bench.sky.pulses().size());
+}
 }  // namespace
 
 const std::vector<TestEntry>& search_test_list() {
@@ -1301,6 +1395,9 @@ const std::vector<TestEntry>& search_test_list() {
       {"search_trigger_latency", "trigger latency of paced pulses", test_trigger_latency},
       {"search_bright", "full-scale pulses in a quiet sky, S/N at the top of its range",
        test_bright},
+      {"seq_wrap", "beam 0 across the 48-bit sequence wrap at reset values", test_seq_wrap},
+      {"seq_wrap_search", "four beams and pulses in every pass across the sequence wrap",
+       test_seq_wrap_search},
   };
   return tests;
 }

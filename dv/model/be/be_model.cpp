@@ -174,7 +174,7 @@ void Model::process(const RowBlock& block) {
 
 void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
   BeamState& state = beams_[block.beam];
-  const int64_t n = int64_t(block.start / kBlock);
+  const int64_t n = int64_t(block_wrap(int64_t(block.start / kBlock), block.pass));
   const uint32_t slot = uint32_t(n % kPlaneSlots);
   const uint32_t base = first_row(dims_, block.pass);
   const uint32_t count = row_count(dims_, block.pass);
@@ -188,9 +188,11 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     processed.clear();
     state.epoch_block[block.pass] = n;
   }
-  const int64_t since_epoch = n - state.epoch_block[block.pass];
-  const bool use_prev1 = std::find(processed.begin(), processed.end(), n - 1) != processed.end();
-  const bool use_prev2 = std::find(processed.begin(), processed.end(), n - 2) != processed.end();
+  const int64_t since_epoch = block_diff(uint64_t(n), uint64_t(state.epoch_block[block.pass]), block.pass);
+  const int64_t prev1 = int64_t(block_wrap(n - 1, block.pass));
+  const int64_t prev2 = int64_t(block_wrap(n - 2, block.pass));
+  const bool use_prev1 = std::find(processed.begin(), processed.end(), prev1) != processed.end();
+  const bool use_prev2 = std::find(processed.begin(), processed.end(), prev2) != processed.end();
 
   // Resolve thresholds per sample
   std::array<uint32_t, kBlock> trial_thresh{};
@@ -283,8 +285,8 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     }
 
     // Earlier samples from the plane
-    const size_t index1 = size_t((n - 1) % kPlaneSlots) * dims_.rows() + u;
-    const size_t index2 = size_t((n - 2) % kPlaneSlots) * dims_.rows() + u;
+    const size_t index1 = size_t(prev1 % kPlaneSlots) * dims_.rows() + u;
+    const size_t index2 = size_t(prev2 % kPlaneSlots) * dims_.rows() + u;
     for (uint32_t j = 0; j < kBlock; ++j) {
       v[j] = use_prev2 ? table.value[state.plane[index2][j]] : 0;
       v[kBlock + j] = use_prev1 ? table.value[state.plane[index1][j]] : 0;
@@ -298,7 +300,8 @@ void Model::trial(const RowBlock& block, std::vector<Detection>& found) {
     for (uint32_t i = 0; i < 3 * kBlock; ++i) prefix[i + 1] = prefix[i] + v[i];
     bool have = false;
     Detection best{};
-    const bool collect = collect_noise_ && use_prev1 && use_prev2 && (block.start << block.pass) >= noise_from_;
+    const bool collect = collect_noise_ && use_prev1 && use_prev2 &&
+                         seq_diff(seq_wrap(int64_t(block.start << block.pass)), noise_from_) >= 0;
     counts_.evaluations += uint64_t(kBlock) * kWidths;
 
     // Boxcar S/N of every width and sample. An arithmetic shift floors, so it

@@ -77,6 +77,16 @@ inline int64_t seq_diff(uint64_t a, uint64_t b) {
 }
 inline bool seq_less(uint64_t a, uint64_t b) { return seq_diff(a, b) < 0; }
 
+// Block numbers of pass p wrap at 2^(43 - p)
+inline uint64_t block_wrap(int64_t value, uint32_t pass) {
+  return uint64_t(value) & (kSeqMask >> (5 + pass));
+}
+inline int64_t block_diff(uint64_t a, uint64_t b, uint32_t pass) {
+  const uint64_t d = block_wrap(int64_t(a - b), pass);
+  const uint64_t sign = uint64_t(1) << (kSeqBits - 6 - pass);
+  return (d & sign) ? int64_t(d) - int64_t(sign << 1) : int64_t(d);
+}
+
 // Companded byte code of the FDMT rings and the plane
 uint8_t code_encode(int64_t value, int scale);
 int32_t code_decode(uint8_t code, int scale);

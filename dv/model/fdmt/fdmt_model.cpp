@@ -9,6 +9,26 @@
 
 namespace mfrb::fdmt {
 
+namespace {
+
+// Block numbers of pass p wrap at 2^(43 - p)
+constexpr uint32_t kBlockBits = 43;
+
+uint64_t block_mask(uint32_t pass) { return (uint64_t{1} << (kBlockBits - pass)) - 1; }
+
+int64_t block_diff(uint64_t a, uint64_t b, uint32_t pass) {
+  const uint64_t d = (a - b) & block_mask(pass);
+  const uint64_t sign = uint64_t{1} << (kBlockBits - pass - 1);
+  return (d & sign) ? int64_t(d) - int64_t(sign << 1) : int64_t(d);
+}
+
+uint32_t ring_slot(int64_t count, uint32_t depth) {
+  const int64_t slot = count % int64_t{depth};
+  return static_cast<uint32_t>(slot < 0 ? slot + depth : slot);
+}
+
+}  // namespace
+
 uint8_t encode(int32_t word, uint32_t code_scale) {
   const uint64_t magnitude = static_cast<uint64_t>(word < 0 ? -int64_t{word} : word);
   uint32_t exponent = kCodeExpMax;
@@ -107,12 +127,14 @@ BlockResult Model::run(uint32_t beam, uint32_t pass_index, uint64_t block, bool 
     throw std::runtime_error("fdmt model: input block has the wrong size");
 
   State& st = state(beam, pass_index);
+  block &= block_mask(pass_index);
   if (first) {
     st.valid = true;
     st.first_block = block;
     for (uint32_t i = 0; i <= top; ++i) st.history_written[i] = false;
   }
   if (!st.valid) throw std::runtime_error("fdmt model: block without a first block");
+  const int64_t since_first = block_diff(block, st.first_block, pass_index);
 
   BlockResult result;
   result.slots.assign(top + 1, {});
@@ -137,6 +159,10 @@ BlockResult Model::run(uint32_t beam, uint32_t pass_index, uint64_t block, bool 
     const Iteration& it = pass.iter[i];
     const Iteration& below = pass.iter[i - 1];
     const uint32_t depth = it.ring_depth;
+
+    // Count slots on from the first block, so that they go on without a jump
+    // where the block number wraps and the depth does not divide 2^(43 - p)
+    const int64_t first_slot = it.onchip ? 0 : int64_t(st.first_block % depth);
     const std::vector<uint32_t>& at = offsets[i];
     const std::vector<uint32_t>& from = offsets[i - 1];
     next_.resize(at.back());
@@ -190,9 +216,9 @@ BlockResult Model::run(uint32_t beam, uint32_t pass_index, uint64_t block, bool 
           const uint32_t stop = std::min(lead, kBlock + lo - kBlock * lag);
           if (lag < it.high[h].slot_first || lag > it.high[h].slot_last)
             throw std::runtime_error("fdmt model: read outside the tile slots");
-          if (lag <= block && block - lag >= st.first_block) {
-            const uint64_t source = block - lag;
-            const uint32_t slot = static_cast<uint32_t>(source % depth);
+          if (int64_t{lag} <= since_first) {
+            const uint64_t source = (block - lag) & block_mask(pass_index);
+            const uint32_t slot = ring_slot(first_slot + since_first - lag, depth);
             if (st.ring_block[i][slot] != int64_t(source))
               throw std::runtime_error("fdmt model: ring slot holds another block");
             const uint8_t* tile = st.ring[i][slot].data() + kTileBytes * h;
@@ -222,7 +248,7 @@ BlockResult Model::run(uint32_t beam, uint32_t pass_index, uint64_t block, bool 
           st.history[i][it.subs[s].high_base + r] = prev_[from[2 * s + 1] + r];
       st.history_written[i] = true;
     } else {
-      const uint32_t slot = static_cast<uint32_t>(block % depth);
+      const uint32_t slot = ring_slot(first_slot + since_first, depth);
       st.ring[i][slot] = fresh_;
       st.ring_block[i][slot] = int64_t(block);
       result.slots[i] = fresh_;
