@@ -385,6 +385,12 @@ the rings, counters and records of each test are compared with the model.
        outstanding, an APB write in the first cycle after release, and traffic
        restarting inside the first block over stale ring and FDMT memory
      - *Interface specification*: Hard reset; *FDMT formulation*
+   * - ``fdmt_top_wrap``
+     - four beams of noise that start 700, 607, 438 and 45 samples below
+       2^48 and run 700 periods past the wrap, every FDMT row of every pass
+       compared with the model. The test fails and is listed among the known
+       issues.
+     - *Interface specification*: Sequence rules; *FDMT engines*: Block flow
 
    * - ``fe_commit_live``
      - 480 commits while spectra stream back to back, at every cycle position
@@ -460,8 +466,21 @@ the rings, counters and records of each test are compared with the model.
        ``CNT_BLOCKS`` must count the blocks after the wrap, ``STATUS`` must
        return to search idle, and every record and ring byte must equal the
        model. The test fails and is listed among the known issues.
-     - *Interface specification*: sequence numbers; *Back-end rules*: Time,
+     - *Interface specification*: Sequence rules; *Back-end rules*: Time,
        blocks and banks
+   * - ``seq_wrap_search``
+     - four beams that start 1,700, 1,431, 1,302 and 45 samples below 2^48,
+       so that each meets the wrap at another point of its epoch, first
+       blocks and row-statistics warm-up. Seven dispersed pulses in passes 0
+       to 2, three of them with sweeps across the wrap and the others after
+       it, and an injected pulse in beam 2 from a set committed with an
+       effective sequence number of 100. The run goes on to sequence 2,106
+       past the wrap, so that pass 2 reports blocks well after it. Every
+       record, cut-out byte and back-end counter is compared with the model,
+       and every pulse must have a candidate. The test fails and is listed
+       among the known issues.
+     - *Interface specification*: Sequence rules, Configuration sets;
+       *Back-end rules*: Time, blocks and banks
    * - ``uc_bad_input``
      - narrowband, broadband and zero-DM storms in every beam at once, missing,
        flagged, duplicated and saturated spectra, and a flood of 480 pulses in

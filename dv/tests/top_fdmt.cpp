@@ -17,6 +17,9 @@
 
 namespace {
 
+using mfrb::pass_add;
+using mfrb::pass_diff;
+using mfrb::pass_seq;
 using mfrb::seq_add;
 using mfrb::seq_diff;
 namespace fdmt = mfrb::fdmt;
@@ -250,9 +253,10 @@ class FdmtMonitor {
   // A beam's rows leave block by block in increasing key (E, p), except at a block with first set
   void check_order(const Block& b, uint32_t index, bool last) {
     Order& o = order_[b.beam];
-    const uint64_t end = ((b.start + fdmt::kBlock) << b.pass) - 1;
+    const uint64_t end = seq_add(pass_seq(pass_add(b.start, fdmt::kBlock, b.pass), b.pass), -1);
     if (b.rows.empty()) {
-      const bool newer = !o.have || end > o.end || (end == o.end && b.pass > o.pass);
+      const bool newer =
+          !o.have || seq_diff(end, o.end) > 0 || (end == o.end && b.pass > o.pass);
       h_.check(b.first || (!o.open && newer),
                "beam %u pass %u block %llu (E %llu) leaves after pass %u E %llu%s", b.beam, b.pass,
                (unsigned long long)b.start, (unsigned long long)end, o.pass, (unsigned long long)o.end,
@@ -284,7 +288,7 @@ class FdmtMonitor {
         if (!track.started) continue;
         Lane& lane = this_lane(beam, pass);
         if (lane.segments.empty() || lane.segments.back().epoch != track.epoch ||
-            track.next < lane.segments.back().next) {
+            pass_diff(track.next, lane.segments.back().next, pass) < 0) {
           Segment segment;
           segment.epoch = track.epoch;
           segment.next = track.epoch;
@@ -292,12 +296,14 @@ class FdmtMonitor {
         }
         Segment& segment = lane.segments.back();
         if (track.next == segment.next) continue;
-        uint64_t depth = h_.model.sizes().ring_depth(pass);
-        if (track.next - segment.next > depth) {
-          h_.check(false, "model ring of beam %u pass %u moved %llu samples between polls", beam,
-                   pass, (unsigned long long)(track.next - segment.next));
+        int64_t depth = h_.model.sizes().ring_depth(pass);
+        int64_t added = pass_diff(track.next, segment.next, pass);
+        if (added > depth) {
+          h_.check(false, "model ring of beam %u pass %u moved %lld samples between polls", beam,
+                   pass, (long long)added);
         }
-        for (uint64_t index = segment.next; index < track.next; index++) {
+        for (int64_t k = 0; k < added; k++) {
+          uint64_t index = pass_add(segment.next, k, pass);
           for (uint32_t c = 0; c < channels_; c++) {
             segment.bytes.push_back(rings.sample(beam, pass, index, c));
           }
@@ -330,8 +336,9 @@ class FdmtMonitor {
       const Segment& segment = lane.segments[s];
       bool first = true;
       for (uint64_t start = segment.epoch & ~uint64_t(fdmt::kBlock - 1);
-           start + fdmt::kBlock <= segment.next; start += fdmt::kBlock) {
-        const PassSet& set = set_for(life.sets, start << pass);
+           pass_diff(segment.next, start, pass) >= fdmt::kBlock;
+           start = pass_add(start, fdmt::kBlock, pass)) {
+        const PassSet& set = set_for(life.sets, pass_seq(start, pass));
         if (!(set.pass_en >> pass & 1)) {
           first = true;
           continue;
@@ -343,13 +350,13 @@ class FdmtMonitor {
     return list;
   }
 
-  std::vector<int8_t> block_input(const Segment& segment, uint64_t start) const {
+  std::vector<int8_t> block_input(const Segment& segment, uint32_t pass, uint64_t start) const {
     uint32_t overlap = tables_.input_overlap();
     std::vector<int8_t> input((overlap + fdmt::kBlock) * channels_, 0);
     for (uint32_t k = 0; k < overlap + fdmt::kBlock; k++) {
-      int64_t index = int64_t(start) + k - overlap;
-      if (index < int64_t(segment.epoch)) continue;
-      uint64_t offset = (uint64_t(index) - segment.epoch) * channels_;
+      int64_t index = pass_diff(start, segment.epoch, pass) + k - overlap;
+      if (index < 0) continue;
+      uint64_t offset = uint64_t(index) * channels_;
       std::copy(segment.bytes.begin() + offset, segment.bytes.begin() + offset + channels_,
                 input.begin() + size_t(k) * channels_);
     }
@@ -411,7 +418,7 @@ class FdmtMonitor {
       fdmt::BlockResult result;
       try {
         result = model_.run(beam, pass, b.start / fdmt::kBlock, want.first,
-                            block_input(segment, b.start));
+                            block_input(segment, pass, b.start));
       } catch (const std::exception& error) {
         h_.check(false, "FDMT model on beam %u pass %u block %llu: %s", beam, pass,
                  (unsigned long long)b.start, error.what());
@@ -671,6 +678,23 @@ void test_hard_reset(TopHarness& h) {
   finish(h, monitor);
 }
 
+
+// Beams that start at their own offsets below 2^48 and run on past the wrap
+void test_wrap(TopHarness& h) {
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  noise_per_beam(h);
+  const uint64_t first = seq_add(0, -700);
+  Feed feed(h, first);
+  const uint64_t delays[] = {0, 93, 262, 655};
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    feed.silence(beam, delays[beam % 4] + beam / 4);
+  }
+  h.progress("beams start 700, 607, 438 and 45 samples below 2^48, 700 periods past the wrap");
+  feed.run(1400);
+  h.drain_stream();
+  finish(h, monitor);
+}
 }  // namespace
 
 // Probe entry points
@@ -704,6 +728,7 @@ const std::vector<TestEntry>& fdmt_test_list() {
       {"fdmt_top_resync", "FDMT across a resync and a restart", test_resync},
       {"fdmt_top_pass_enable", "passes disabled and enabled again by commits", test_pass_enable},
       {"fdmt_top_hard_reset", "hard reset with FDMT reads in flight", test_hard_reset},
+      {"fdmt_top_wrap", "FDMT rows of every pass across the 48-bit sequence wrap", test_wrap},
   };
   return tests;
 }

@@ -1354,14 +1354,27 @@ void test_seq_wrap_search(TopHarness& h) {
   bench.sky.add(0, wrap + 900, 8, 300 * scale, 30);
   bench.sky.add(1, wrap + 800, 16, 480 * scale, 30);
   bench.sky.add(2, wrap + 700, 3, 160 * scale, 30);
-  bench.sky.add(3, wrap + 1700, 6, 400 * scale, 40);
+  bench.sky.add(3, wrap + 1380, 6, 200 * scale, 40);
   for (const Pulse& p : bench.sky.pulses()) {
     h.progress("pulse %u beam %u: sweep %.0f from sequence %llu to %llu, width %u, S/N %.0f",
                p.id, p.beam, p.sweep, (unsigned long long)(p.first_sample() & mfrb::kSeqMask),
                (unsigned long long)(p.arrival & mfrb::kSeqMask), p.width, p.snr);
   }
 
-  uint64_t end = std::max<uint64_t>(traffic_end(bench), wrap + 1500);
+  uint64_t end = std::max<uint64_t>(traffic_end(bench), wrap + 1400);
+  bench.feed(wrap - 300 - bench.next_seq);
+
+  // Commit an injector program in beam 2, effective just past the wrap
+  const uint64_t injected = 400;
+  h.write(MFRB_SH_INJ_CTRL(0), MFRB_INJ_ENABLE | MFRB_INJ_BEAM(2));
+  h.write(MFRB_SH_INJ_START_LO(0), uint32_t(injected));
+  h.write(MFRB_SH_INJ_START_HI(0), 0);
+  h.write(MFRB_SH_INJ_SHAPE(0),
+          MFRB_INJ_TRIAL(200) | MFRB_INJ_WIDTH(8) | MFRB_INJ_AMPLITUDE(12));
+  mfrb::CommitDecision decision = h.commit(100);
+  h.check(!decision.refused, "commit effective at sequence 100 refused, reason %u",
+          decision.reason);
+
   bench.feed(end - bench.next_seq);
   bench.settle(1500000);
   bench.compare();
@@ -1375,6 +1388,18 @@ void test_seq_wrap_search(TopHarness& h) {
   uint32_t found = report_pulses(h, bench);
   h.check(found == bench.sky.pulses().size(), "%u of %zu pulses found across the wrap", found,
           bench.sky.pulses().size());
+
+  // Check the injected pulse, whose sweep starts after the commit
+  Pulse probe;
+  probe.beam = 2;
+  probe.arrival = injected;
+  probe.width = 8;
+  const Arrival* best = bench.best_candidate(probe);
+  h.progress("injected pulse at %llu: candidate S/N %.2f, model S/N %.2f",
+             (unsigned long long)injected, best ? SearchBench::snr_of(best->record) : 0.0,
+             bench.model_snr(probe));
+  h.check(best != nullptr, "no candidate near the injected pulse at sequence %llu",
+          (unsigned long long)injected);
 }
 }  // namespace
 
