@@ -392,6 +392,13 @@ Weaknesses
        tested alone in ``counter_saturation``. Late drops are raised only
        below floors that evictions set within a pass-0 block, and no drop
        from a lagging pass is exercised.
+   * - sequence wrap in the other benches
+     - Only ``seq_wrap``, ``seq_wrap_search`` and ``fdmt_top_wrap`` start
+       beams below 2^48. The benches of the use-case, acceptance and
+       register tests and the survey sky of the model still keep sequence
+       numbers as plain integers, so they must not be started near the wrap.
+       A second wrap of one epoch is not tested, and the injected pulse of
+       ``seq_wrap_search`` lies wholly after the wrap.
    * - mutant runner
      - The mutant runner does not stop its test processes if it is itself
        killed.

@@ -474,8 +474,8 @@ the rings, counters and records of each test are compared with the model.
        blocks and row-statistics warm-up. Seven dispersed pulses in passes 0
        to 2, three of them with sweeps across the wrap and the others after
        it, and an injected pulse in beam 2 from a set committed with an
-       effective sequence number of 100. The run goes on to sequence 2,106
-       past the wrap, so that pass 2 reports blocks well after it. Every
+       effective sequence number of 100. The run goes on to about 1,400
+       samples past the wrap, so that pass 2 reports blocks well after it. Every
        record, cut-out byte and back-end counter is compared with the model,
        and every pulse must have a candidate. The test fails and is listed
        among the known issues.

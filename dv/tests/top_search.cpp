@@ -1353,15 +1353,15 @@ void test_seq_wrap_search(TopHarness& h) {
   bench.sky.add(2, wrap + 40, 1, 90 * scale, 40);
   bench.sky.add(0, wrap + 900, 8, 300 * scale, 30);
   bench.sky.add(1, wrap + 800, 16, 480 * scale, 30);
-  bench.sky.add(2, wrap + 700, 3, 160 * scale, 30);
-  bench.sky.add(3, wrap + 1380, 6, 200 * scale, 40);
+  bench.sky.add(2, wrap + 1000, 3, 160 * scale, 30);
+  bench.sky.add(3, wrap + 800, 5, 150 * scale, 40);
   for (const Pulse& p : bench.sky.pulses()) {
     h.progress("pulse %u beam %u: sweep %.0f from sequence %llu to %llu, width %u, S/N %.0f",
                p.id, p.beam, p.sweep, (unsigned long long)(p.first_sample() & mfrb::kSeqMask),
                (unsigned long long)(p.arrival & mfrb::kSeqMask), p.width, p.snr);
   }
 
-  uint64_t end = std::max<uint64_t>(traffic_end(bench), wrap + 1400);
+  uint64_t end = std::max<uint64_t>(traffic_end(bench), wrap + 1300);
   bench.feed(wrap - 300 - bench.next_seq);
 
   // Commit an injector program in beam 2, effective just past the wrap
@@ -1370,7 +1370,7 @@ void test_seq_wrap_search(TopHarness& h) {
   h.write(MFRB_SH_INJ_START_LO(0), uint32_t(injected));
   h.write(MFRB_SH_INJ_START_HI(0), 0);
   h.write(MFRB_SH_INJ_SHAPE(0),
-          MFRB_INJ_TRIAL(200) | MFRB_INJ_WIDTH(8) | MFRB_INJ_AMPLITUDE(12));
+          MFRB_INJ_TRIAL(200) | MFRB_INJ_WIDTH(8) | MFRB_INJ_AMPLITUDE(7));
   mfrb::CommitDecision decision = h.commit(100);
   h.check(!decision.refused, "commit effective at sequence 100 refused, reason %u",
           decision.reason);
