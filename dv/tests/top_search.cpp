@@ -349,7 +349,8 @@ class SearchBench {
       if (sent && spent < pace) step(pace - spent);
       if (next_seq % 500 == 0) {
         h_.progress("sample %llu sent, %zu model blocks, %zu records taken",
-                    (unsigned long long)(next_seq & mfrb::kSeqMask), chain.blocks().size(), arrivals.size());
+                    (unsigned long long)(next_seq & mfrb::kSeqMask), chain.blocks().size(),
+                    arrivals.size());
       }
     }
   }
@@ -1312,7 +1313,7 @@ void test_seq_wrap(TopHarness& h) {
              (unsigned long long)first);
   for (int64_t k = 0; k < 200; k++) h.send(h.beamformer.spectrum_packet(0, seq_add(first, k)));
 
-  // Wait for search idle, which the hang never reaches
+  // Wait for the search to go idle
   bench.settle(400000);
   uint32_t status = bench.read(MFRB_STATUS);
   h.check(status & MFRB_STATUS_SEARCH_IDLE, "STATUS 0x%02x without search idle after the wrap",
@@ -1361,6 +1362,7 @@ void test_seq_wrap_search(TopHarness& h) {
                (unsigned long long)(p.arrival & mfrb::kSeqMask), p.width, p.snr);
   }
 
+  // Feed up to 300 samples below the wrap
   uint64_t end = std::max<uint64_t>(traffic_end(bench), wrap + 1300);
   bench.feed(wrap - 300 - bench.next_seq);
 
@@ -1375,6 +1377,7 @@ void test_seq_wrap_search(TopHarness& h) {
   h.check(!decision.refused, "commit effective at sequence 100 refused, reason %u",
           decision.reason);
 
+  // Feed on past the wrap and compare every record
   bench.feed(end - bench.next_seq);
   bench.settle(1500000);
   bench.compare();
