@@ -85,8 +85,8 @@ Failing tests
    * - ``seq_wrap_search``
      - Four beams that start up to 1,700 samples below 2^48, with pulses in
        every pass. The decimator checker's assertion ``a_seq_order`` of
-       pass 1 fires when the pass-1 position of the first beam to reach the
-       wrap steps from 2^47 - 1 to 0, which it reads as a step back.
+       pass 1 fires at the wrap, where the pass-1 position steps from
+       2^47 - 1 to 0.
    * - ``fdmt_top_wrap``
      - Four beams of noise that start 700, 607, 438 and 45 samples below
        2^48, every FDMT row compared with the model. The ring writer
