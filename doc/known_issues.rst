@@ -76,6 +76,22 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
+   * - ``seq_wrap``
+     - Beam 0 alone, 200 spectra from sequence 2^48 - 100 through 99 at
+       reset register values. The ring writer checker's assertion
+       ``a_durable_complete`` fires at the wrap ("durable 281474976710654 of
+       beam 0 pass 0 passes incomplete sample 0"), because pass-p positions
+       wrap at 2^(48 - p) while the design compares them modulo 2^48.
+   * - ``seq_wrap_search``
+     - Four beams that start up to 1,700 samples below 2^48, with pulses in
+       every pass. The decimator checker's assertion ``a_seq_order`` of
+       pass 1 fires at the wrap, where the pass-1 position steps from
+       2^47 - 1 to 0.
+   * - ``fdmt_top_wrap``
+     - Four beams of noise that start 700, 607, 438 and 45 samples below
+       2^48, every FDMT row compared with the model. The ring writer
+       checker's ``a_durable_complete`` fires at the wrap of beam 3 ("durable
+       281474976710655 of beam 3 pass 0 passes incomplete sample 0").
 
    * - ``fdmt_bresp_stall`` (seed 5), ``fdmt_bresp_stall_random`` (seed 2)
      - A long write-response stall lets the off-chip FDMT engine take a
@@ -413,6 +429,13 @@ Weaknesses
        tested alone in ``counter_saturation``. Late drops are raised only
        below floors that evictions set within a pass-0 block, and no drop
        from a lagging pass is exercised.
+   * - sequence wrap in the other benches
+     - Only ``seq_wrap``, ``seq_wrap_search`` and ``fdmt_top_wrap`` start
+       beams below 2^48. The benches of the use-case, acceptance and
+       register tests and the survey sky of the model still keep sequence
+       numbers as plain integers, so they must not be started near the wrap.
+       A second wrap of one epoch is not tested, and the injected pulse of
+       ``seq_wrap_search`` lies wholly after the wrap.
    * - mutant runner
      - The mutant runner does not stop its test processes if it is itself
        killed.
