@@ -84,6 +84,14 @@ export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
 endif
 
+# The ring code unit placed at 40 % utilization and 0.60 density left local
+# global-routing overflow on every layer from M2 to M7 (1,612 in all at 30 %
+# average usage), so it is spread further.
+ifeq ($(UNIT),mfrb_fdmt_off_code)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+endif
+
 # The peak finder's die at 40 % utilization has about 3,020 pin sites for its 3,064
 # ports, so its core is sized at 35 % instead.
 ifeq ($(UNIT),mfrb_trial_peak)
