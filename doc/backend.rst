@@ -735,6 +735,9 @@ before the beam's epoch is written as zeros. A sample that is below
 ``valid_from`` when its read data returns has been overwritten. It is written
 as zeros and the cut-out is incomplete. When the beam's epoch changes after
 admission, every sample not yet read is written as zeros and the cut-out is
+incomplete. A trigger whose cluster belongs to an earlier epoch than the
+beam's epoch at admission is admitted by the same rules, but none of its span
+is read: every sample of the slot is written as zeros and the cut-out is
 incomplete. A span longer than the slot is cut to the first
 ``floor(CUTOUT_SLOT_SIZE * 4096 / NUM_CHANNELS)`` samples.
 
@@ -913,11 +916,11 @@ row-samples, one byte written and two read, about 4.2 GB/s for 32 beams.
    row statistics         32 x 4,096 x 35 bits  4,587,520
    cluster tables         32 x 3,952 bits       126,464
    candidate queue        256 x 256 bits        65,536
-   cut-out request queue  256 x 127 bits        32,512
+   cut-out request queue  256 x 128 bits        32,768
    =====================  ====================  ====================
 
 *FDMT formulation*, section SRAM budget, lists every RAM of the block, which
-come to 31,932,568 bits (3.81 MiB). The flags that mark statistics words as
+come to 33,638,756 bits (4.01 MiB). The flags that mark statistics words as
 current (96 bits), the epoch block indices (4,128 bits), the cluster valid bits
 (512), the trigger queue (3,072 bits) and the per-beam floors, windows and
 finish times are flops. ``BOX_SCALE``, ``SEED_WAIT`` and ``INJ_CHAN_FRAC``

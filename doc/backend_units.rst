@@ -67,8 +67,8 @@ header and zeros in the reserved fields.
 Input order
 ^^^^^^^^^^^
 
-Every item of a block carries the beam, pass, ``block_end_seq``, ``first`` flag
-and ``cfg`` of its block, detections as much as the marker. The unit needs the
+Every item of a block carries the beam, pass, ``block_end_seq``, ``first`` flag,
+``epoch_count`` and ``cfg`` of its block, detections as much as the marker. The unit needs the
 key and the ``first`` flag at the first item of a block, because a flush and
 the time check come before the block's detections. The items of one block are
 contiguous, and the block ends with its marker. The trigger bit of a detection
@@ -255,6 +255,12 @@ a search clear has no last key, so it clears nothing and sends no
 ``clu_cq_beam_clear`` (the queue side starts cleared anyway). The last key is
 stored at the start of every block.
 
+A trigger carries the epoch count of its cluster in ``cut_req_t``. The clusters
+that the flush of a ``first = 1`` block releases take the count of the beam's
+block before it, which is stored with the last key. Every other trigger takes
+the count of the block in progress, because a new epoch always begins with a
+flush.
+
 ``ctrl_all_clear`` clears every valid bit, floor and last key and forgets which
 beam is in the working table. It is given only when the unit is idle, so no
 item is half done. RAM contents are not cleared, because the valid bits in
@@ -405,6 +411,16 @@ beam, so the slot rule drives a few flops rather than the enables of every
 beam's ``Fb``. A trigger of the same beam one or two cycles behind takes the
 value from the decision or from the pending register.
 
+The last stage also compares the epoch count of the trigger with the count of
+its beam, and a difference marks the queue entry as stale. Admission keeps
+this count itself, adding one whenever the generation bit of the beam's pass-0
+ring changes, and clears it with ``ctrl_all_clear``, so it follows the count
+that the scheduler gives every block. The count includes a change in the same
+cycle, so it always agrees with the epoch that the stage reads beside it. A
+stale trigger is admitted, refused and counted like any other. Counts are
+kept modulo 16, so a trigger whose beam restarts 16 times between the issue of
+its block and its admission is not seen as stale.
+
 The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
 ``CUTOUT_SLOTS``. Both counts are registered in the unit, so the rule uses the
 values of the cycle before the decision and no port reaches the fill count,
@@ -442,7 +458,8 @@ Each returned beat is compared with the ring's ``valid_from`` of the cycle in
 which it returned. A beat below it, and every beat that returns after the epoch
 of the beam has changed, is written as zeros and makes the cut-out incomplete.
 Requests already issued when the epoch changes are completed, but their data is
-replaced by zeros. No further chunk is requested after an epoch change.
+replaced by zeros. No further chunk is requested after an epoch change. A stale
+cut-out reads nothing, writes its whole slot as zeros and is incomplete.
 
 The wait for durable data is bounded by ``CUT_WAIT_CYCLES``, as *Back-end
 rules*, section Copy and completion, gives. The engine counts a cycle as
@@ -518,13 +535,13 @@ Memory
    Memory                  Words by bits    Bits
    ======================  ===============  ======
    candidate queue         256 by 256       65,536
-   cut-out request queue   256 by 127       32,512
+   cut-out request queue   256 by 128       32,768
    copy buffer             32 by 512        16,384
    trigger queue (flops)   16 by 192        3,072
    ======================  ===============  ======
 
 A request queue entry holds the beam, the first sample, the length, the pass,
-the slot and the epoch at admission. The peak time of the completion record is
+the slot, the epoch at admission and the stale flag. The peak time of the completion record is
 computed again from these.
 
 Checkers

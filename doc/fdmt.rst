@@ -547,9 +547,9 @@ as well.
    cluster          cluster table            1 x 512 x 247    126,464     15.4     RTL
    candidate queue  candidate FIFO           1 x 256 x 256    65,536      8.0      RTL
    candidate queue  trigger FIFO             1 x 16 x 192     3,072       0.4      RTL
-   cut-out          request queue            1 x 256 x 127    32,512      4.0      RTL
+   cut-out          request queue            1 x 256 x 128    32,768      4.0      RTL
    cut-out          copy buffer              1 x 32 x 512     16,384      2.0      RTL
-   total                                                      33,638,500  4,106.3
+   total                                                      33,638,756  4,106.3
    ===============  =======================  ===============  ==========  =======  ======
 
 The FDMT history holds 2.05 MiB of words in 2.25 MiB of macros, inside the

@@ -321,6 +321,13 @@ last block of the old one. The counts wrap after four restarts, so the passes
 of a beam must never be four restarts apart, and the bound checker asserts
 that they stay less than two apart.
 
+Every beam also has an epoch count, the number of restarts of its pass-0 ring
+modulo 16, and each block is issued with it in ``fdmt_blk_t.epoch_count``. A
+block leaves only while the restart counts of the beam's passes agree, so the
+count names the epoch of the block in every pass. The engines and the trial
+unit pass it on unchanged, and the cut-out DMA compares it with its own count
+of the beam (*Back-end units*, section Admission).
+
 A chosen block goes through three register stages. The first reads the entry,
 the second checks readiness again and looks up the configuration bank of the
 full-rate sample ``start << pass``, and the third reads that bank's pass

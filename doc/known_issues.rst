@@ -319,6 +319,12 @@ Weaknesses
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk
        boundary. *Back-end rules* describes the wait per sample.
+   * - epoch of a cut-out's cluster
+     - A block carries the epoch of its beam as a count of restarts modulo
+       16, so a trigger whose beam restarts a multiple of 16 times between
+       the issue of its block and its admission is taken for one of the
+       current epoch, and its slot is copied from the new epoch. No test
+       reaches this case.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.

@@ -2661,8 +2661,9 @@ Harness
 
 The harness feeds blocks as the FDMT scheduler does. Each beam starts at its
 epoch with ``first`` set on the first block of every pass, the passes of a beam
-go in key order, and the next beam is chosen at random. The model runs each
-block when it is queued. Rows are offered with a gap in 10% of the cycles, and
+go in key order, and the next beam is chosen at random. Every block carries the
+number of starts of its beam as its epoch count, and the low bit of that number
+is the ring's generation bit. The model runs each block when it is queued. Rows are offered with a gap in 10% of the cycles, and
 ``m_axis_tready`` is high in 70% of the cycles unless a test holds it low.
 After reset the harness commits bank 0 with the test's settings, as the
 control unit does.
@@ -2703,8 +2704,8 @@ old run.
      - in admission order, every field equal to the model, status 0, and every
        slot byte equal to the ring (zero before the epoch)
    * - order
-     - candidate peaks of a beam never decrease, and a trigger leaves before
-       the candidate of its cluster
+     - candidate peaks of a beam never decrease within the epoch of their
+       clusters, and a trigger leaves before the candidate of its cluster
    * - event strobes
      - block done, evict, late drop, candidate, trigger, both rate drops,
        refused, done and incomplete equal to the model; both full drops equal
@@ -2757,6 +2758,12 @@ Tests
        no rate limit, 16 slots; the output is held while 200 sample periods
        of the flood are processed
      - the candidate queue overflows
+   * - ``cutout_epoch``
+     - time link 600; beam 0 owes the trigger of a pulse at 1,500 when it
+       restarts at 400, and owes that of a pulse at 2,200 when it restarts at
+       7,200
+     - after each restart a cut-out at the owed pulse has status 1 and a slot
+       of zeros
    * - ``cutout``
      - bright pulses in beam 0 with 4 slots of 4 pages, released once the
        slots are full; a beam-1 pulse whose trigger is owed when the beam

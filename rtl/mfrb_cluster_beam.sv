@@ -11,6 +11,7 @@ module mfrb_cluster_beam
   input  logic [          SEQ_W-1:0] block_end,
   input  logic [         PASS_W-1:0] block_pass,
   input  logic                       block_first,
+  input  logic [  EPOCH_COUNT_W-1:0] block_epoch,
   input  logic                       start_swap,
   input  logic                       start_key,
   input  logic                       ram_we,
@@ -24,6 +25,7 @@ module mfrb_cluster_beam
   output logic [         BEAM_W-1:0] ram_waddr,
   output logic [CLUSTER_ENTRIES-1:0] load_valid,
   output logic                       time_back,
+  output logic [  EPOCH_COUNT_W-1:0] last_epoch,
   output logic                       floor_valid,
   output logic [          SEQ_W-1:0] floor_seq
 );
@@ -50,8 +52,8 @@ module mfrb_cluster_beam
   always_ff @(posedge clk) begin
     if (start_swap) begin
       last_valid_q <= beam_last_valid_q[beam];
-      last_end_q <= beam_last_end_q[beam];
-      last_pass_q <= beam_last_pass_q[beam];
+      last_end_q   <= beam_last_end_q[beam];
+      last_pass_q  <= beam_last_pass_q[beam];
     end
   end
 
@@ -67,6 +69,24 @@ module mfrb_cluster_beam
   end
 
   assign time_back = back_q;
+
+  // Keep the epoch count of every beam's last block
+  logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] beam_last_epoch_q;
+  logic [EPOCH_COUNT_W-1:0] last_epoch_q;
+
+  always_ff @(posedge clk) begin
+    if (start_swap) begin
+      last_epoch_q <= beam_last_epoch_q[beam];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_key) begin
+      beam_last_epoch_q[beam] <= block_epoch;
+    end
+  end
+
+  assign last_epoch = last_epoch_q;
 
   // Follow the beam whose table is in the flops
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,7 +132,7 @@ module mfrb_cluster_beam
 
   always_ff @(posedge clk) begin
     if (start_key) begin
-      beam_last_end_q[beam] <= block_end;
+      beam_last_end_q[beam]  <= block_end;
       beam_last_pass_q[beam] <= block_pass;
     end
   end

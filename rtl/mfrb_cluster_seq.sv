@@ -150,6 +150,9 @@ module mfrb_cluster_seq
   logic           [          SEQ_W-1:0] block_end_q;
   logic           [         PASS_W-1:0] pass_q;
   logic                                 first_q;
+  logic           [  EPOCH_COUNT_W-1:0] epoch_q;
+  logic           [  EPOCH_COUNT_W-1:0] last_epoch;
+  logic           [  EPOCH_COUNT_W-1:0] table_epoch_q;
   blk_cfg_t                             cfg_q;
   logic                                 cand_valid_q;
   rec_candidate_t                       cand_q;
@@ -646,7 +649,18 @@ module mfrb_cluster_seq
       block_end_q <= s1_item.det.block_end_seq;
       pass_q <= s1_item.det.pass;
       first_q <= s1_item.det.first;
+      epoch_q <= s1_item.det.epoch_count;
       cfg_q <= s1_item.det.cfg;
+    end
+  end
+
+  // Follow the epoch of the clusters in the table. Those that a first block
+  // flushes belong to the beam's block before it.
+  always_ff @(posedge clk) begin
+    if (state_q == S_START_KEY) begin
+      table_epoch_q <= last_epoch;
+    end else if (state_q == S_START_DONE) begin
+      table_epoch_q <= epoch_q;
     end
   end
 
@@ -659,6 +673,7 @@ module mfrb_cluster_seq
     .block_end     (block_end_q),
     .block_pass    (pass_q),
     .block_first   (first_q),
+    .block_epoch   (epoch_q),
     .start_swap    (state_q == S_START_SWAP),
     .start_key     (state_q == S_START_KEY),
     .ram_we        (ram_we),
@@ -672,6 +687,7 @@ module mfrb_cluster_seq
     .ram_waddr     (ram_waddr),
     .load_valid    (load_valid),
     .time_back     (time_back),
+    .last_epoch    (last_epoch),
     .floor_valid   (floor_valid),
     .floor_seq     (floor_seq)
   );
@@ -722,6 +738,7 @@ module mfrb_cluster_seq
       trig_q.dm <= emit_entry.peak_dm;
       trig_q.width <= emit_entry.peak_width;
       trig_q.snr <= emit_entry.peak_snr;
+      trig_q.epoch_count <= table_epoch_q;
     end
   end
 

@@ -58,6 +58,7 @@ package mfrb_cq_pkg;
     logic [PASS_W-1:0]    pass;
     logic [SLOT_W-1:0]    slot;
     logic [SEQ_W-1:0]     epoch;
+    logic                 stale;
   } cut_entry_t;
 
   // Boxcar length of a width index, in samples of its pass

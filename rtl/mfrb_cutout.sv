@@ -45,6 +45,7 @@ module mfrb_cutout
 
   logic        [      NUM_BEAMS-1:0][SEQ_W-1:0] ring_epoch;
   ring_state_t [      NUM_BEAMS-1:0]            ring_hist;
+  logic        [      NUM_BEAMS-1:0]            ring_generation;
   logic                                         queue_push;
   cut_entry_t                                   queue_entry;
   logic                                         queue_in_ready;
@@ -84,29 +85,31 @@ module mfrb_cutout
 
   // Take the pass-0 ring of every beam
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_ring
-    assign ring_hist[beam]  = rw_all_ring_state[beam][0];
+    assign ring_hist[beam] = rw_all_ring_state[beam][0];
     assign ring_epoch[beam] = rw_all_ring_state[beam][0].epoch;
+    assign ring_generation[beam] = rw_all_ring_state[beam][0].generation;
   end
 
   // Decide each trigger's cut-out
   mfrb_cutout_adm u_adm (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ctrl_all_clear   (ctrl_all_clear),
-    .ctrl_adm_slots   (ctrl_all_mem_cfg.cutout_slots),
-    .ctrl_adm_release (ctrl_all_mem_cfg.cutout_release),
-    .ring_adm_epoch   (ring_epoch),
-    .cq_adm_valid     (cq_dma_adm_valid),
-    .cq_adm_req       (cq_dma_adm_req),
-    .cq_adm_beam_clear(cq_dma_beam_clear),
-    .cq_adm_clear_beam(cq_dma_clear_beam),
-    .adm_cq_valid     (dma_cq_adm_valid),
-    .adm_cq_trigger   (dma_cq_adm_trigger),
-    .adm_queue_push   (queue_push),
-    .adm_queue_entry  (queue_entry),
-    .adm_ctrl_refused (dma_ctrl_cutout_refused),
-    .adm_ctrl_fill    (dma_ctrl_fill),
-    .adm_busy         (adm_busy)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_all_clear     (ctrl_all_clear),
+    .ctrl_adm_slots     (ctrl_all_mem_cfg.cutout_slots),
+    .ctrl_adm_release   (ctrl_all_mem_cfg.cutout_release),
+    .ring_adm_epoch     (ring_epoch),
+    .ring_adm_generation(ring_generation),
+    .cq_adm_valid       (cq_dma_adm_valid),
+    .cq_adm_req         (cq_dma_adm_req),
+    .cq_adm_beam_clear  (cq_dma_beam_clear),
+    .cq_adm_clear_beam  (cq_dma_clear_beam),
+    .adm_cq_valid       (dma_cq_adm_valid),
+    .adm_cq_trigger     (dma_cq_adm_trigger),
+    .adm_queue_push     (queue_push),
+    .adm_queue_entry    (queue_entry),
+    .adm_ctrl_refused   (dma_ctrl_cutout_refused),
+    .adm_ctrl_fill      (dma_ctrl_fill),
+    .adm_busy           (adm_busy)
   );
 
   // Queue the admitted cut-outs

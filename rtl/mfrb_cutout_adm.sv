@@ -10,6 +10,7 @@ module mfrb_cutout_adm
   input  logic         [  SLOTS_W-1:0]            ctrl_adm_slots,
   input  logic         [   SLOT_W-1:0]            ctrl_adm_release,
   input  logic         [NUM_BEAMS-1:0][SEQ_W-1:0] ring_adm_epoch,
+  input  logic         [NUM_BEAMS-1:0]            ring_adm_generation,
   input  logic                                    cq_adm_valid,
   input  cq_adm_req_t                             cq_adm_req,
   input  logic                                    cq_adm_beam_clear,
@@ -58,6 +59,7 @@ module mfrb_cutout_adm
     logic                 finish_valid;
     logic [SEQ_W-1:0]     finish_prior;
     logic [SEQ_W-1:0]     epoch;
+    logic                 stale;
   } adm_stage_t;
 
   adm_stage_t                              stage_d           [1:STAGES];
@@ -152,6 +154,33 @@ module mfrb_cutout_adm
     stage_d[5].limit = stage_q[4].first + TIME_ROOM;
   end
 
+  // Count the epochs of every beam as the scheduler does. The generation
+  // toggles once at every start and resynchronization. The count includes the
+  // toggle of this cycle, so it agrees with the epoch read beside it.
+  logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] epoch_count;
+  logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] epoch_count_q;
+  logic [NUM_BEAMS-1:0] generation_q;
+
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_epoch
+    logic moved;
+
+    assign moved = ring_adm_generation[beam] != generation_q[beam];
+    assign epoch_count[beam] = epoch_count_q[beam] + EPOCH_COUNT_W'(moved);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        generation_q[beam]  <= 1'b0;
+        epoch_count_q[beam] <= '0;
+      end else if (ctrl_all_clear) begin
+        generation_q[beam]  <= 1'b0;
+        epoch_count_q[beam] <= '0;
+      end else if (moved) begin
+        generation_q[beam]  <= ring_adm_generation[beam];
+        epoch_count_q[beam] <= epoch_count[beam];
+      end
+    end
+  end
+
   // Stage 6: read the beam's finish time and epoch
   // A finish time reaches its beam's register two cycles after the decision, so a
   // record of the same beam takes it from the decision or from the pending write.
@@ -166,6 +195,7 @@ module mfrb_cutout_adm
     stage_d[6].limit_cost = stage_q[5].limit - SEQ_W'(stage_q[5].cost);
     stage_d[6].in_time_end = $signed(stage_q[5].limit - stage_q[5].finish_end) >= 0;
     stage_d[6].epoch = ring_adm_epoch[beam5];
+    stage_d[6].stale = epoch_count[beam5] != stage_q[5].req.req.epoch_count;
     if (clear_hit5) begin
       stage_d[6].finish_valid = 1'b0;
       stage_d[6].finish_prior = '0;
@@ -328,6 +358,7 @@ module mfrb_cutout_adm
     entry_d.pass = stage_q[6].pass;
     entry_d.slot = slot_ptr_q;
     entry_d.epoch = stage_q[6].epoch;
+    entry_d.stale = stage_q[6].stale;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

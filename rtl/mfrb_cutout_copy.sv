@@ -223,9 +223,12 @@ module mfrb_cutout_copy
     end
   end
 
-  // Samples before the epoch are written as zeros and not read
+  // Samples before the epoch are written as zeros and not read. A cut-out of a
+  // cluster from an earlier epoch reads nothing at all.
   always_comb begin
-    if ($signed(gap_q) <= 0) begin
+    if (cur_q.stale) begin
+      zero_samples = samples_q;
+    end else if ($signed(gap_q) <= 0) begin
       zero_samples = '0;
     end else if (gap_q >= SEQ_W'(samples_q)) begin
       zero_samples = samples_q;
@@ -259,8 +262,8 @@ module mfrb_cutout_copy
         incomplete_q <= 1'b0;
       end else begin
         epoch_changed_q <= epoch_changed_q || epoch_moved;
-        incomplete_q <= incomplete_q || behind || (epoch_moved && (ret_left_q != '0)) ||
-                        (buf_push && ret_zero);
+        incomplete_q <= incomplete_q || cur_q.stale || behind ||
+                        (epoch_moved && (ret_left_q != '0)) || (buf_push && ret_zero);
       end
     end
   end

@@ -319,6 +319,34 @@ module mfrb_fdmt_sched
     end
   end
 
+  // Count the epochs of every beam as its pass-0 ring starts them
+  logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] epoch_count_q;
+  logic [EPOCH_COUNT_W-1:0] s2_epoch_count_q;
+  logic [EPOCH_COUNT_W-1:0] s3_epoch_count_q;
+
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_epoch
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_count_q[beam] <= '0;
+      end else if (ctrl_all_clear) begin
+        epoch_count_q[beam] <= '0;
+      end else if (restart[beam][0]) begin
+        epoch_count_q[beam] <= epoch_count_q[beam] + 1'b1;
+      end
+    end
+  end
+
+  // Carry the count with the block. A restart of the beam drops a block in
+  // the issue stages, so the count cannot change under it.
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_epoch_count_q <= epoch_count_q[s1_beam];
+    end
+    if (s2_valid_q) begin
+      s3_epoch_count_q <= s2_epoch_count_q;
+    end
+  end
+
   // Take one block at a time through the issue stages. Wait one more cycle
   // after a block leaves stage 3, so that the ready and head flags of its
   // beam see the new next block before the following pick.
@@ -467,6 +495,7 @@ module mfrb_fdmt_sched
   assign s3_blk.pass = s3_pass;
   assign s3_blk.start = {s3_block_q, BLOCK_LEN_W'(0)};
   assign s3_blk.first = s3_first_q;
+  assign s3_blk.epoch_count = s3_epoch_count_q;
   assign s3_blk.bank = s3_bank;
 
   // Hold the block for the reader

@@ -22,6 +22,9 @@ package mfrb_pkg;
   localparam int unsigned NUM_BANKS = 4;
   localparam int unsigned BANK_W = 2;
 
+  // Starts and resynchronizations of a beam are counted modulo 2^EPOCH_COUNT_W
+  localparam int unsigned EPOCH_COUNT_W = 4;
+
   // Sequence numbers compare by their signed 48-bit difference
   function automatic logic seq_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] diff;
@@ -325,6 +328,7 @@ package mfrb_pkg;
     logic [PASS_W-1:0] pass;
     logic [SEQ_W-1:0] start;
     logic first;
+    logic [EPOCH_COUNT_W-1:0] epoch_count;
     logic [BANK_W-1:0] bank;
   } fdmt_blk_t;
 
@@ -362,6 +366,7 @@ package mfrb_pkg;
     logic [PASS_W-1:0] pass;
     logic [SEQ_W-1:0] block_end_seq;
     logic first;
+    logic [EPOCH_COUNT_W-1:0] epoch_count;
     blk_cfg_t cfg;
     logic [DM_W-1:0] dm;
     logic [3:0] width;
@@ -386,6 +391,7 @@ package mfrb_pkg;
     logic [DM_W-1:0] dm;
     logic [3:0] width;
     logic [15:0] snr;
+    logic [EPOCH_COUNT_W-1:0] epoch_count;
   } cut_req_t;
 
   // Back-end event strobes for counters and status

@@ -389,6 +389,7 @@ module mfrb_trial
     det_next.pass = ctx_peak.pass;
     det_next.block_end_seq = block_last_seq(ctx_peak.start, ctx_peak.pass);
     det_next.first = ctx_peak.first;
+    det_next.epoch_count = ctx_peak.epoch_count;
     det_next.cfg = ctx_peak.cfg;
     det_next.dm = DM_W'(peak_out_info.row);
     det_next.width = peak_out_best.width;
@@ -425,6 +426,7 @@ module mfrb_trial
     mark_next.pass = ctx_mark.pass;
     mark_next.block_end_seq = block_last_seq(ctx_mark.start, ctx_mark.pass);
     mark_next.first = ctx_mark.first;
+    mark_next.epoch_count = ctx_mark.epoch_count;
     mark_next.cfg = ctx_mark.cfg;
   end
 

@@ -210,6 +210,7 @@ module mfrb_trial_ctx
             pass: blk_s1.pass,
             start: blk_s1.start,
             first: blk_s1.first,
+            epoch_count: blk_s1.epoch_count,
             cfg: blk_cfg_q[blk_s1.bank],
             trial_thresh: trial_thresh_q,
             trig_thresh: trig_thresh_q,

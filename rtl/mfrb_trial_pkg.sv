@@ -123,6 +123,7 @@ package mfrb_trial_pkg;
     logic [PASS_W-1:0] pass;
     logic [SEQ_W-1:0] start;
     logic first;
+    logic [EPOCH_COUNT_W-1:0] epoch_count;
     blk_cfg_t cfg;
     logic [NUM_BANKS-1:0][SNR_W-1:0] trial_thresh;
     logic [NUM_BANKS-1:0][SNR_W-1:0] trig_thresh;

@@ -64,6 +64,7 @@ module mfrb_fdmt_ring_formal
   assign blk.pass = PASS_W'(PASS);
   assign blk.start = SEQ_W'(next_index) << BLOCK_LEN_W;
   assign blk.first = want_first || !started_q;
+  assign blk.epoch_count = '0;
   assign blk.bank = '0;
 
   mfrb_fdmt_off_slot #(

@@ -154,6 +154,7 @@ void Model::process(const RowBlock& block) {
   // Flush at the start of an epoch or a re-enabled pass
   if (block.first) {
     flush(ctx);
+    state.table_epoch_count = state.epoch_count;
     const bool later = !state.key_valid || seq_diff(block.end(), state.key_end) > 0 ||
                        (block.end() == state.key_end && block.pass > state.key_pass);
     if (!later) {
@@ -444,6 +445,13 @@ void Model::raise_trigger(const Context& ctx, Entry& entry) {
     cutout.epoch = state.epoch;
     cutout.trigger = uint32_t(state.triggers.size());
     if (cutout.samples < cutout.span_len) ++counts_.truncated;
+
+    // A cluster of an earlier epoch gets a slot of zeros
+    if (state.table_epoch_count != state.epoch_count) {
+      cutout.status = kCutIncomplete;
+      cutout.zero_from = 0;
+      ++counts_.cut_incomplete;
+    }
     cutouts_.push_back(cutout);
   }
   entry.triggers.push_back(uint32_t(state.triggers.size()));
@@ -470,6 +478,7 @@ void Model::release(const Context& ctx, Entry& entry, bool evicted) {
     candidate.first = entry.first;
     candidate.last = entry.last;
     candidate.triggers = entry.triggers;
+    candidate.epoch_count = state.table_epoch_count;
     state.candidates.push_back(candidate);
   } else {
     ++counts_.cand_drop_rate;

@@ -85,6 +85,8 @@ struct Candidate {
   uint64_t first;
   uint64_t last;
   std::vector<uint32_t> triggers;
+  // Epoch of the cluster, counted as the model counts starts
+  uint64_t epoch_count = 0;
 };
 
 struct Trigger {
@@ -188,7 +190,11 @@ class Model {
   // Slot of the next admission, kept like CUTOUT_FILL across a search reset
   void set_slot_pointer(uint32_t slot) { slot_pointer_ = slot & 0xFF; }
   uint32_t slot_pointer() const { return slot_pointer_; }
-  void set_epoch(uint32_t beam, uint64_t epoch) { beams_[beam].epoch = epoch; }
+  // Every call starts a new epoch, also at an unchanged first sample
+  void set_epoch(uint32_t beam, uint64_t epoch) {
+    beams_[beam].epoch = epoch;
+    ++beams_[beam].epoch_count;
+  }
   void collect_noise_from(uint64_t time) {
     collect_noise_ = true;
     noise_from_ = time;
@@ -283,6 +289,9 @@ class Model {
     bool finish_valid = false;
     uint64_t finish = 0;
     uint64_t epoch = 0;
+    // Epochs started so far, and the one the clusters in the table belong to
+    uint64_t epoch_count = 0;
+    uint64_t table_epoch_count = 0;
 
     std::vector<Candidate> candidates;
     std::vector<Trigger> triggers;

@@ -83,6 +83,7 @@ struct FedBlock {
   uint32_t pass = 0;
   uint64_t start = 0;
   bool first = false;
+  uint32_t epoch_count = 0;
   int64_t previous = -1;
   bool checked = false;
   std::vector<std::array<uint8_t, kBlock>> plane;
@@ -107,6 +108,8 @@ struct GapSpan {
 
 struct BeamFeed {
   bool started = false;
+  // Starts and restarts, whose low bit is the ring's generation
+  uint32_t starts = 0;
   uint64_t epoch = 0;
   uint64_t end = 0;
   std::array<uint64_t, kPasses> next{};
@@ -117,6 +120,7 @@ struct BeamFeed {
   uint64_t written = 0;
   bool have_peak = false;
   uint64_t last_peak = 0;
+  uint64_t peak_epoch_count = 0;
 
   // Gaps still to be reported, those reported since the beam last started,
   // and how far ahead of the fed blocks the ring writer reports them
@@ -210,6 +214,7 @@ class Bench {
   int test_flood();
   int test_cutout();
   int test_cutout_wait();
+  int test_cutout_epoch();
   int test_gap_stats();
   int test_gap_off();
   int test_gap_restart();
@@ -393,6 +398,7 @@ void Bench::start_beam(uint32_t beam, uint64_t epoch, uint64_t end) {
     }
   }
   feed.started = true;
+  ++feed.starts;
   feed.epoch = epoch;
   feed.end = end;
   feed.have_peak = false;
@@ -476,9 +482,11 @@ void Bench::drive() {
 
   // Pass-0 ring state
   t.tb_ring_started = 0;
+  t.tb_ring_generation = 0;
   for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
     const BeamFeed& feed = beams_[beam];
     if (feed.started) t.tb_ring_started |= 1u << beam;
+    if (feed.starts & 1) t.tb_ring_generation |= 1u << beam;
     const int64_t from = std::max<int64_t>(int64_t(feed.epoch), int64_t(feed.durable) - kHistDepth);
     put_bits(t.tb_ring_epoch, beam * kSeqBits, kSeqBits, feed.epoch);
     put_bits(t.tb_ring_durable, beam * kSeqBits, kSeqBits, feed.durable);
@@ -494,6 +502,7 @@ void Bench::drive() {
     t.tb_row_pass = block.pass;
     t.tb_row_start = block.start;
     t.tb_row_first = block.first;
+    t.tb_row_epoch_count = block.epoch_count & 0xFF;
     t.tb_row_bank = 0;
     t.tb_row_index = first_row(dims_, block.pass) + row_index_;
     t.tb_row_last = row_index_ + 1 == row_count(dims_, block.pass);
@@ -733,6 +742,7 @@ bool Bench::queue_block() {
   fed.pass = block.pass;
   fed.start = block.start;
   fed.first = block.first;
+  fed.epoch_count = feed.starts;
   const int64_t n = int64_t(block.start / kBlock);
   const uint32_t base = first_row(dims_, block.pass);
   for (uint32_t r = 0; r < row_count(dims_, block.pass); ++r) {
@@ -1008,15 +1018,18 @@ void Bench::on_candidate(const std::vector<uint64_t>& words) {
   next = at + 1;
   cand_received_[got.beam].push_back(Received{records_, at});
 
-  // Time order per beam
+  // Time order per beam and epoch. A flush can release clusters of the old
+  // epoch after the beam has already restarted.
   BeamFeed& feed = beams_[got.beam];
-  if (feed.have_peak && seq_less(got.peak, feed.last_peak)) {
+  const uint64_t epoch_count = expected[at].epoch_count;
+  if (feed.have_peak && epoch_count == feed.peak_epoch_count && seq_less(got.peak, feed.last_peak)) {
     ++order_errors_;
     fail("candidate peak " + std::to_string(got.peak) + " of beam " + std::to_string(got.beam) +
          " before the previous " + std::to_string(feed.last_peak));
   }
   feed.have_peak = true;
   feed.last_peak = got.peak;
+  feed.peak_epoch_count = epoch_count;
 }
 
 void Bench::on_trigger(const std::vector<uint64_t>& words) {
@@ -1707,6 +1720,54 @@ int Bench::test_cutout_wait() {
   return finish(text);
 }
 
+// A trigger still owed when its beam restarts comes from a cluster of the old
+// epoch, so its slot is all zeros and it completes as incomplete. Beam 0 goes
+// back 1,100 samples before its pulse, and then 5,000 samples ahead of the next.
+int Bench::test_cutout_epoch() {
+  cfg_.time_link = 600;
+  cfg_.max_window = 4000;
+  apply_reset();
+  sky_.set_mode(0, BeamMode::rows);
+  const uint32_t trial = 40;
+  const uint64_t first_pulse = 1500;
+  const uint64_t back = first_pulse - 1100;
+  const uint64_t second_pulse = back + 1800;
+  const uint64_t ahead = second_pulse + 5000;
+  for (const uint64_t pulse : {first_pulse, second_pulse}) {
+    sky_.add_row_pulse(RowPulse{0, trial, pulse, 2, 40 * sky_.row_sigma(trial)});
+  }
+
+  // Stop each run while the time link still holds the trigger back
+  std::printf("  pulse at %" PRIu64 ", then a restart back to %" PRIu64 "\n", first_pulse, back);
+  start_beam(0, 0, first_pulse + 300);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  start_beam(0, back, second_pulse + 300);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  std::printf("  pulse at %" PRIu64 ", then a restart ahead to %" PRIu64 " at cycle %" PRIu64 "\n", second_pulse, ahead,
+              cycle_);
+  start_beam(0, ahead, ahead + 255);
+  run_until(4000000, &Bench::settled);
+  final_checks();
+
+  // Find a cut-out of an earlier epoch at each pulse
+  bool stale_back = false;
+  bool stale_ahead = false;
+  for (const Cutout& cutout : model_.cutouts()) {
+    const bool stale = cutout.status == kCutIncomplete && cutout.zero_from == 0;
+    std::printf("  cut-out peak %" PRIu64 " span %" PRIu64 " +%u status %u%s\n", cutout.peak, cutout.span_start,
+                cutout.span_len, cutout.status, stale ? ", cluster of an earlier epoch" : "");
+    if (stale && std::abs(seq_diff(cutout.peak, first_pulse)) <= 64) stale_back = true;
+    if (stale && std::abs(seq_diff(cutout.peak, second_pulse)) <= 64) stale_ahead = true;
+  }
+  const Counts& counts = model_.counts();
+  char text[160];
+  std::snprintf(text, sizeof text, "admitted %" PRIu64 ", incomplete %" PRIu64 ", restart back %s, restart ahead %s",
+                counts.admitted, counts.cut_incomplete, stale_back ? "seen" : "missed",
+                stale_ahead ? "seen" : "missed");
+  if (!stale_back || !stale_ahead) fail("a restart did not leave a cut-out of an earlier epoch at its pulse");
+  return finish(text);
+}
+
 // Gaps of 1 to 1,024 samples in every beam, reported ahead of the blocks. A
 // gapped row block must leave its statistics as they were.
 int Bench::test_gap_stats() {
@@ -1835,6 +1896,7 @@ int Bench::run() {
     if (test_ == "flood") return test_flood();
     if (test_ == "cutout") return test_cutout();
     if (test_ == "cutout_wait") return test_cutout_wait();
+    if (test_ == "cutout_epoch") return test_cutout_epoch();
     if (test_ == "gap_stats") return test_gap_stats();
     if (test_ == "gap_off") return test_gap_off();
     if (test_ == "gap_restart") return test_gap_restart();
@@ -1842,7 +1904,7 @@ int Bench::run() {
     std::printf("FAIL be_%s: harness stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait gap_stats gap_off gap_restart)\n", test_.c_str());
+  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait cutout_epoch gap_stats gap_off gap_restart)\n", test_.c_str());
   return 2;
 }
 

@@ -31,6 +31,7 @@ module mfrb_be_tb
   input  logic [          19:0]             tb_cutout_slot_size,
   input  logic [           7:0]             tb_cutout_release,
   input  logic [ NUM_BEAMS-1:0]             tb_ring_started,
+  input  logic [ NUM_BEAMS-1:0]             tb_ring_generation,
   input  logic [ NUM_BEAMS-1:0][ SEQ_W-1:0] tb_ring_epoch,
   input  logic [ NUM_BEAMS-1:0][ SEQ_W-1:0] tb_ring_durable,
   input  logic [ NUM_BEAMS-1:0][ SEQ_W-1:0] tb_ring_valid_from,
@@ -40,6 +41,7 @@ module mfrb_be_tb
   input  logic [    PASS_W-1:0]             tb_row_pass,
   input  logic [     SEQ_W-1:0]             tb_row_start,
   input  logic                              tb_row_first,
+  input  logic [           7:0]             tb_row_epoch_count,
   input  logic [    BANK_W-1:0]             tb_row_bank,
   input  logic [     ROW_W-1:0]             tb_row_index,
   input  logic                              tb_row_last,
@@ -159,6 +161,7 @@ module mfrb_be_tb
     rw_all_ring_state = '0;
     for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
       rw_all_ring_state[beam][0].started    = tb_ring_started[beam];
+      rw_all_ring_state[beam][0].generation = tb_ring_generation[beam];
       rw_all_ring_state[beam][0].epoch      = tb_ring_epoch[beam];
       rw_all_ring_state[beam][0].durable    = tb_ring_durable[beam];
       rw_all_ring_state[beam][0].valid_from = tb_ring_valid_from[beam];
@@ -169,15 +172,16 @@ module mfrb_be_tb
   fdmt_row_t fdmt_trl_row;
 
   always_comb begin
-    fdmt_trl_row           = '0;
-    fdmt_trl_row.blk.beam  = tb_row_beam;
-    fdmt_trl_row.blk.pass  = tb_row_pass;
-    fdmt_trl_row.blk.start = tb_row_start;
-    fdmt_trl_row.blk.first = tb_row_first;
-    fdmt_trl_row.blk.bank  = tb_row_bank;
-    fdmt_trl_row.row       = tb_row_index;
-    fdmt_trl_row.last      = tb_row_last;
-    fdmt_trl_row.sample    = tb_row_data;
+    fdmt_trl_row                 = '0;
+    fdmt_trl_row.blk.beam        = tb_row_beam;
+    fdmt_trl_row.blk.pass        = tb_row_pass;
+    fdmt_trl_row.blk.start       = tb_row_start;
+    fdmt_trl_row.blk.first       = tb_row_first;
+    fdmt_trl_row.blk.epoch_count = EPOCH_COUNT_W'(tb_row_epoch_count);
+    fdmt_trl_row.blk.bank        = tb_row_bank;
+    fdmt_trl_row.row             = tb_row_index;
+    fdmt_trl_row.last            = tb_row_last;
+    fdmt_trl_row.sample          = tb_row_data;
   end
 
   // Memory-manager client ports
