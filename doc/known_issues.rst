@@ -77,6 +77,42 @@ Failing tests
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
 
+   * - ``fdmt_bresp_stall`` (seed 5), ``fdmt_bresp_stall_random`` (seed 2)
+     - A long write-response stall lets the off-chip FDMT engine take a
+       context a second time while all four contexts wait for their
+       completions. The bound assertion ``a_rd_slot`` of
+       ``mfrb_fdmt_off_chk`` fires at cycle 34,109 and 27,875. Seeds 1 to 4
+       and 6 to 8 of ``fdmt_bresp_stall`` pass, because the stall then meets
+       fewer blocks in flight.
+   * - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``,
+       ``uc_cutout_time_refused``
+     - A cut-out whose trigger comes from a cluster of an earlier epoch than
+       the beam's current one is incomplete, and the model applies that rule.
+       The RTL compares only with the epoch at admission, so these
+       completions leave with status 0 and count in ``CNT_CUTOUT_DONE``.
+       ``uc_cutout_old_epoch`` sees it at cycle 471,048 (peak 20,404),
+       ``uc_cutout_restart_forward`` in five completions of the four beams
+       (the first at cycle 364,297) and ``uc_cutout_time_refused`` at cycle
+       179,187 in the admitted cut-out of beam 0, which passed before the
+       model took the rule.
+   * - ``fe_gap_lag_all``
+     - The gap item of each lag-filled beam holds the ring writer's input
+       until that beam's fill is written, so the three fills hold every
+       spectrum in turn. ``CNT_IN_STALL`` reads 2,674, ``IN_FIFO_HWM`` 512 of
+       512, and a spectrum waits up to 5,927 cycles (beam 3, sample 6,099)
+       for its ring write. The sizing of *Interface specification*, Flow
+       control and the input FIFO, counts one such wait, for the same beam's
+       fill.
+   * - ``accept_common_gap_realtime`` (``make accept``, outside CI)
+     - The same fault at full size: after beam 0's packet at 51,001, beams 1
+       to 31 are lag-filled and each brings a gap item that waits for its
+       own fill. ``IN_FIFO_LEVEL`` reads 1,772 at the end of the first
+       period and 3,720 at the end of the second, the FIFO is full from the
+       third on, and ``CNT_IN_STALL`` reaches 37,826 after three periods and
+       267,495 after nine. ``CNT_GAP_SAMPLES`` (8,905) and
+       ``CNT_LAG_SAMPLES`` (23,095) add up to 32,000, and the rings equal
+       the model. The run took 8 minutes, build included.
+
 Features not built or not measured
 ----------------------------------
 
@@ -595,3 +631,23 @@ Weaknesses
        select the faster top-level build there, and ``FDMT_THREADS=1``
        builds the FDMT testbench without threads. The four-thread build has
        not been timed on an idle machine.
+   * - FDMT ring tiles at the top level
+     - ``fdmt_bresp_stall`` and ``fdmt_bresp_stall_random`` compare every
+       ring slot with the model at the end of the run, so a tile that was
+       wrong and later overwritten is seen only through the rows of the
+       blocks that read it, which are all compared.
+   * - reach of the write-response stall
+     - With the stall window of ``fdmt_bresp_stall`` fixed at cycles 15,500
+       to 17,000, the fault shows on seed 5 and not on seeds 1 to 4 and 6
+       to 8, because the hold of the input depends on ``CNT_BLOCKS`` polls
+       and the other seeds meet fewer blocks in flight at the stall. A
+       mended engine is shown correct only for the stalls that these seeds
+       and the random variant place.
+   * - spectrum wait after a gap
+     - ``fe_gap_lag_all`` prints the longest wait of a spectrum for its
+       ring write but bounds only the input FIFO, because the specification
+       gives no cycle figure for that wait in the small configuration.
+   * - search off in the common gap at the real rate
+     - ``accept_common_gap_realtime`` turns every pass off so that it ends
+       in minutes. The FDMT and trial traffic that would compete with the
+       fills for memory is therefore absent.

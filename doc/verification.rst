@@ -48,7 +48,10 @@ The transfers of that edge are then accounted: a beat taken on ``s_axis`` goes
 to the model at once, a word taken on ``m_axis`` goes to the record sink, and
 the memory model answers the AXI4 requests it saw. The memory model returns
 read data 80 to 160 cycles after the request, out of order across IDs, and
-stalls 20% of write responses by up to 64 cycles.
+stalls 20% of write responses by up to 64 cycles. A test can instead draw
+every write response latency from a range (``AxiMem::set_write_latency``) and
+keep ``m_axi_bvalid`` low over windows of cycles counted from power-on
+(``AxiMem::hold_write_responses``).
 
 The model is fed the very beats that the block accepted, in the same order,
 and applies every register write that the block accepted. It has one class for
@@ -135,7 +138,8 @@ Runs on other seeds
 ~~~~~~~~~~~~~~~~~~~
 
 The groups of ``make test`` run the top-level tests on seed 1, apart from
-``fe_random_long_2`` and ``fe_normal_seed_5``. The seed sets the beamformer's
+``fe_random_long_2``, ``fe_normal_seed_5``, ``fdmt_bresp_stall`` (seed 5) and
+``fdmt_bresp_stall_random`` (seed 2). The seed sets the beamformer's
 noise, the sink's back-pressure, the stream gaps and the memory model, so
 another seed plays the same test against other data and other timing. You
 give the seed as the second argument of the runner::
@@ -334,6 +338,16 @@ the rings, counters and records of each test are compared with the model.
        full FIFO, high-water mark below the depth
      - *Interface specification*: Flow control and the input FIFO;
        *Front-end processing*: Ring writing
+   * - ``fe_gap_lag_all``
+     - ``LAG_LIMIT`` 2, then every beam 1,000 samples ahead, beams in order,
+       one packet every 30 cycles. The other three beams are lag-filled by
+       998 samples and then bring a gap of one sample each. Live spectra
+       never wait behind a fill, and the input is slower than the front end,
+       so ``CNT_IN_STALL`` must stay 0 and ``IN_FIFO_HWM`` below half the
+       depth. The longest wait of a spectrum from its last beat to its
+       pass-0 ring write is printed.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Flow control and the input FIFO
    * - ``fe_lag_fill``
      - ``LAG_LIMIT`` clamping, a silent beam filled up to its cap and lost,
        then resynchronized
@@ -385,6 +399,17 @@ the rings, counters and records of each test are compared with the model.
        outstanding, an APB write in the first cycle after release, and traffic
        restarting inside the first block over stale ring and FDMT memory
      - *Interface specification*: Hard reset; *FDMT formulation*
+   * - ``fdmt_bresp_stall``
+     - beams 0 and 1 (noise of mean 100 and sigma 8) from sample 9,000 for
+       500 periods, as fast as taken but held while the search is more than
+       two blocks behind ``CNT_BLOCKS``, write responses in 4 to 40 cycles and
+       ``m_axi_bvalid`` low from cycle 15,500 to 17,000. Every row, ring tile,
+       plane byte and record is compared with the model.
+     - *Interface specification*: Concurrent requests; *FDMT formulation*
+   * - ``fdmt_bresp_stall_random``
+     - the same over 1,500 periods with five stalls of 600 to 3,000 cycles
+       at random
+     - *Interface specification*: Concurrent requests; *FDMT formulation*
 
    * - ``fe_commit_live``
      - 480 commits while spectra stream back to back, at every cycle position
@@ -553,6 +578,22 @@ the rings, counters and records of each test are compared with the model.
        just ahead of the old gap and at the end, and every record at the end.
      - *Interface specification*: Sequence rules, Missing samples;
        *Back-end rules*: Update on a row block
+   * - ``uc_cutout_old_epoch``
+     - time link 600 and window 4,000 in bank 0, beam 0 alone from 20,000
+       with a pulse of 14 counts at trial 20, width 4, arriving at 20,400.
+       Feeding stops at 20,519 with the trigger owed, and the beam
+       resynchronizes at 19,420 (a held packet at 19,419) for 1,250 periods.
+       The completion must have status 1, count in ``CNT_CUTOUT_INCOMPLETE``,
+       set ``CUTOUT_INCOMPLETE`` and leave the slot zero.
+     - *Back-end rules*: Copy and completion; *Interface specification*:
+       cut-out completion record
+   * - ``uc_cutout_restart_forward``
+     - the same link and window, four beams with constant, saturated,
+       stepped and spiky channels for 1,200 periods from 0, then every beam
+       restarts 5,000 samples ahead, so the flush raises the owed noise
+       triggers. Every completion that the model marks incomplete is checked
+       as above.
+     - *Back-end rules*: Copy and completion, Admission
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other
        values, every read-write register written with all ones, all zeros,
@@ -718,10 +759,12 @@ The use-case tests gave these figures with seed 1.
      - The new epoch of beam 0 put ``finish - first`` 10 periods below
        14,336, and its trigger was admitted (flags 0x01). That of beam 1 put
        it 3 periods above, and its trigger was refused by the time rule
-       (flags 0x02). 2 candidates, 2 triggers, 1 completion and its 12,544
-       cut-out bytes (zeros, because the span lies before the new epoch)
-       equal the model.
-     - pass
+       (flags 0x02). The admitted cut-out belongs to a cluster of the old
+       epoch, so the model gives it status 1. The RTL reports status 0 with
+       its 12,544 bytes of zeros, and ``CNT_CUTOUT_DONE`` and
+       ``CNT_CUTOUT_INCOMPLETE`` differ from the model. The triggers and
+       candidates equal the model.
+     - fail (known issue)
    * - ``uc_gap_passes_off``
      - Every pass is off for 33,792 samples while each beam sends one sample
        in 64. After the passes return, the plane (131,072 bytes), 4
@@ -878,6 +921,9 @@ request and 20 % of the write responses stalled by up to 64 cycles. At the end
 every candidate, trigger and completion record of each beam and kind must
 equal the search model chain's in order, and ``CNT_BLOCKS`` must equal the
 model's block count. The end-of-test checks of the harness follow.
+``accept_common_gap_realtime`` differs: it sends the beamformer's own noise,
+turns every pass off through bank 0 and checks the front end only, so that it
+ends once the ring writer has filled the gaps.
 
 .. list-table::
    :header-rows: 1
@@ -906,6 +952,14 @@ model's block count. The end-of-test checks of the harness follow.
      - no input stall, input FIFO below its depth, traffic under 24 GB/s,
        mean read burst of 8 beats or more, every trigger within 512 periods
        of the tail
+   * - ``accept_common_gap_realtime``
+     - ``full``
+     - every beam at sample 50,000, 4,000 cycles later at 51,001 (a gap of
+       1,000 samples in every beam, ``LAG_LIMIT`` 256), then a spectrum of
+       every beam every 38,400 cycles for 8 periods (``+periods=N``)
+     - ``CNT_IN_STALL`` 0, ``IN_FIFO_LEVEL`` at most an eighth of the depth
+       at the end of every period, ``CNT_GAP_SAMPLES`` plus
+       ``CNT_LAG_SAMPLES`` equal to 32,000
 
 Work measures
 ~~~~~~~~~~~~~

@@ -154,7 +154,6 @@ void Model::process(const RowBlock& block) {
   // Flush at the start of an epoch or a re-enabled pass
   if (block.first) {
     flush(ctx);
-    state.table_epoch_count = state.epoch_count;
     const bool later = !state.key_valid || seq_diff(block.end(), state.key_end) > 0 ||
                        (block.end() == state.key_end && block.pass > state.key_pass);
     if (!later) {
@@ -446,8 +445,8 @@ void Model::raise_trigger(const Context& ctx, Entry& entry) {
     cutout.trigger = uint32_t(state.triggers.size());
     if (cutout.samples < cutout.span_len) ++counts_.truncated;
 
-    // A cluster of an earlier epoch gets a slot of zeros
-    if (state.table_epoch_count != state.epoch_count) {
+    // Zero the slot of a cluster from an earlier epoch, because the ring no longer holds its pulse
+    if (entry.epoch_count != state.epoch_count) {
       cutout.status = kCutIncomplete;
       cutout.zero_from = 0;
       ++counts_.cut_incomplete;
@@ -478,7 +477,7 @@ void Model::release(const Context& ctx, Entry& entry, bool evicted) {
     candidate.first = entry.first;
     candidate.last = entry.last;
     candidate.triggers = entry.triggers;
-    candidate.epoch_count = state.table_epoch_count;
+    candidate.epoch_count = entry.epoch_count;
     state.candidates.push_back(candidate);
   } else {
     ++counts_.cand_drop_rate;
@@ -593,6 +592,7 @@ void Model::cluster_detection(const Context& ctx, const Detection& det) {
       entry.x_max = code;
       entry.members = 1;
       entry.passes = 1u << det.pass;
+      entry.epoch_count = state.epoch_count;
       return;
     }
 

@@ -259,6 +259,8 @@ class Model {
     uint32_t members = 0;
     uint32_t passes = 0;
     std::vector<uint32_t> triggers;
+    // Epochs the beam had begun when the cluster started
+    uint64_t epoch_count = 0;
   };
 
   struct RateWindow {
@@ -289,9 +291,8 @@ class Model {
     bool finish_valid = false;
     uint64_t finish = 0;
     uint64_t epoch = 0;
-    // Epochs started so far, and the one the clusters in the table belong to
+    // Epochs started so far
     uint64_t epoch_count = 0;
-    uint64_t table_epoch_count = 0;
 
     std::vector<Candidate> candidates;
     std::vector<Trigger> triggers;
