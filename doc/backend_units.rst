@@ -556,7 +556,8 @@ released that slot, that every read lies in the beam's part of the history ring
 and covers whole samples, that read data is requested only with room in the
 buffer, and, as a concurrent assertion, that a read position below
 ``valid_from`` is followed by the incomplete flag. It also checks that every
-completion has status 0, 1 or 2 and raises exactly the event of its status.
+completion has status 0, 1 or 2 and raises exactly the event of its status,
+and that a stale cut-out reads nothing and never completes with status 0.
 
 Known limits
 ^^^^^^^^^^^^

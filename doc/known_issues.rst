@@ -84,17 +84,6 @@ Failing tests
        ``mfrb_fdmt_off_chk`` fires at cycle 34,109 and 27,875. Seeds 1 to 4
        and 6 to 8 of ``fdmt_bresp_stall`` pass, because the stall then meets
        fewer blocks in flight.
-   * - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``,
-       ``uc_cutout_time_refused``
-     - A cut-out whose trigger comes from a cluster of an earlier epoch than
-       the beam's current one is incomplete, and the model applies that rule.
-       The RTL compares only with the epoch at admission, so these
-       completions leave with status 0 and count in ``CNT_CUTOUT_DONE``.
-       ``uc_cutout_old_epoch`` sees it at cycle 471,048 (peak 20,404),
-       ``uc_cutout_restart_forward`` in five completions of the four beams
-       (the first at cycle 364,297) and ``uc_cutout_time_refused`` at cycle
-       179,187 in the admitted cut-out of beam 0, which passed before the
-       model took the rule.
    * - ``fe_gap_lag_all``
      - The gap item of each lag-filled beam holds the ring writer's input
        until that beam's fill is written, so the three fills hold every

@@ -760,11 +760,9 @@ The use-case tests gave these figures with seed 1.
        14,336, and its trigger was admitted (flags 0x01). That of beam 1 put
        it 3 periods above, and its trigger was refused by the time rule
        (flags 0x02). The admitted cut-out belongs to a cluster of the old
-       epoch, so the model gives it status 1. The RTL reports status 0 with
-       its 12,544 bytes of zeros, and ``CNT_CUTOUT_DONE`` and
-       ``CNT_CUTOUT_INCOMPLETE`` differ from the model. The triggers and
-       candidates equal the model.
-     - fail (known issue)
+       epoch, so it completes with status 1. 2 candidates, 2 triggers, 1
+       completion and the counters equal the model.
+     - pass
    * - ``uc_gap_passes_off``
      - Every pass is off for 33,792 samples while each beam sends one sample
        in 64. After the passes return, the plane (131,072 bytes), 4

@@ -50,6 +50,7 @@ module mfrb_cutout_chk
     logic [SLOT_W-1:0] slot;
     logic [BEAM_W-1:0] beam;
     logic [SEQ_W-1:0]  first;
+    logic              stale;
   } copy_t;
 
   copy_t              waiting           [$];
@@ -90,6 +91,7 @@ module mfrb_cutout_chk
         admitted.slot  = queue_entry.slot;
         admitted.beam  = queue_entry.beam;
         admitted.first = queue_entry.first;
+        admitted.stale = queue_entry.stale;
         waiting.push_back(admitted);
       end
       if (queue_pop) begin
@@ -209,6 +211,16 @@ module mfrb_cutout_chk
       (dma_out_cutout.span_start == reported[0].first) &&
       (dma_out_cutout.head.beam == 8'(reported[0].beam)));
 
+  // A cut-out of an earlier epoch's cluster reads nothing and is never complete
+  a_stale_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    rd_take |-> !active_copy.stale);
+
+  a_stale_incomplete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_out_cutout_valid && out_dma_cutout_ready && (reported.size() > 0) && reported[0].stale |->
+      (dma_out_cutout.status != CUT_COMPLETE));
+
   // Known status, counted once under its own event a cycle after it leaves
   assign record_sent = dma_out_cutout_valid && out_dma_cutout_ready;
 
@@ -257,6 +269,9 @@ module mfrb_cutout_chk
   c_incomplete :
   cover property (@(posedge clk) disable iff (!rst_n)
     dma_out_cutout_valid && (dma_out_cutout.status != CUT_COMPLETE));
+
+  c_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_push && queue_entry.stale);
 
   c_timed_out :
   cover property (@(posedge clk) disable iff (!rst_n)
