@@ -737,7 +737,7 @@ as zeros and the cut-out is incomplete. When the beam's epoch changes after
 admission, every sample not yet read is written as zeros and the cut-out is
 incomplete. A trigger whose cluster belongs to an earlier epoch than the
 beam's epoch at admission is admitted by the same rules, but none of its span
-is read: every sample of the slot is written as zeros and the cut-out is
+is read. Every sample of its slot is written as zeros, and the cut-out is
 incomplete. A span longer than the slot is cut to the first
 ``floor(CUTOUT_SLOT_SIZE * 4096 / NUM_CHANNELS)`` samples.
 

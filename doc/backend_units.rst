@@ -67,12 +67,13 @@ header and zeros in the reserved fields.
 Input order
 ^^^^^^^^^^^
 
-Every item of a block carries the beam, pass, ``block_end_seq``, ``first`` flag,
-``epoch_count`` and ``cfg`` of its block, detections as much as the marker. The unit needs the
-key and the ``first`` flag at the first item of a block, because a flush and
-the time check come before the block's detections. The items of one block are
-contiguous, and the block ends with its marker. The trigger bit of a detection
-is ``snr >= trig_thresh``, taken from the detection's own ``trig_thresh``.
+Every item of a block carries the beam, pass, ``block_end_seq``, ``first``
+flag, ``epoch_count`` and ``cfg`` of its block, detections as much as the
+marker. The unit needs the key and the ``first`` flag at the first item of a
+block, because a flush and the time check come before the block's detections.
+The items of one block are contiguous, and the block ends with its marker. The
+trigger bit of a detection is ``snr >= trig_thresh``, taken from the
+detection's own ``trig_thresh``.
 
 Pipeline
 ^^^^^^^^
@@ -417,9 +418,7 @@ this count itself, adding one whenever the generation bit of the beam's pass-0
 ring changes, and clears it with ``ctrl_all_clear``, so it follows the count
 that the scheduler gives every block. The count includes a change in the same
 cycle, so it always agrees with the epoch that the stage reads beside it. A
-stale trigger is admitted, refused and counted like any other. Counts are
-kept modulo 16, so a trigger whose beam restarts 16 times between the issue of
-its block and its admission is not seen as stale.
+stale trigger is admitted, refused and counted like any other.
 
 The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
 ``CUTOUT_SLOTS``. Both counts are registered in the unit, so the rule uses the
@@ -541,8 +540,8 @@ Memory
    ======================  ===============  ======
 
 A request queue entry holds the beam, the first sample, the length, the pass,
-the slot, the epoch at admission and the stale flag. The peak time of the completion record is
-computed again from these.
+the slot, the epoch at admission and the stale flag. The peak time of the
+completion record is computed again from these.
 
 Checkers
 ^^^^^^^^
