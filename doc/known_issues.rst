@@ -350,6 +350,12 @@ Weaknesses
        the issue of its block and its admission is taken for one of the
        current epoch, and its slot is copied from the new epoch. No test
        reaches this case.
+   * - two counts of a beam's epochs
+     - The scheduler and cut-out admission each count a beam's epochs, the
+       first from the restarts it sees and the second from the generation
+       bit. They agree because every start and resynchronization toggles the
+       bit once and both clear with ``ctrl_all_clear``, but no assertion
+       compares them.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.
