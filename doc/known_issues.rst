@@ -100,17 +100,6 @@ Failing tests
        ``mfrb_fdmt_off_chk`` fires at cycle 17,053 and 13,936. Seeds 1 to 4
        and 6 to 8 of ``fdmt_bresp_stall`` pass, because the stall then meets
        fewer blocks in flight.
-   * - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``,
-       ``uc_cutout_time_refused``
-     - A cut-out whose trigger comes from a cluster of an earlier epoch than
-       the beam's current one is incomplete, and the model applies that rule.
-       The RTL compares only with the epoch at admission, so these
-       completions leave with status 0 and count in ``CNT_CUTOUT_DONE``.
-       ``uc_cutout_old_epoch`` sees it at cycle 471,048 (peak 20,404),
-       ``uc_cutout_restart_forward`` in five completions of the four beams
-       (the first at cycle 364,297) and ``uc_cutout_time_refused`` at cycle
-       179,187 in the admitted cut-out of beam 0, which passed before the
-       model took the rule.
    * - ``fe_gap_lag_all``
      - The gap item of each lag-filled beam holds the ring writer's input
        until that beam's fill is written, so the three fills hold every
@@ -372,6 +361,18 @@ Weaknesses
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk
        boundary. *Back-end rules* describes the wait per sample.
+   * - epoch of a cut-out's cluster
+     - A block carries the epoch of its beam as a count of restarts modulo
+       16, so a trigger whose beam restarts a multiple of 16 times between
+       the issue of its block and its admission is taken for one of the
+       current epoch, and its slot is copied from the new epoch. No test
+       reaches this case.
+   * - two counts of a beam's epochs
+     - The scheduler and cut-out admission each count a beam's epochs, the
+       first from the restarts it sees and the second from the generation
+       bit. They agree because every start and resynchronization toggles the
+       bit once and both clear with ``ctrl_all_clear``, but no assertion
+       compares them.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.

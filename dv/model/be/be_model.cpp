@@ -480,6 +480,7 @@ void Model::release(const Context& ctx, Entry& entry, bool evicted) {
     candidate.first = entry.first;
     candidate.last = entry.last;
     candidate.triggers = entry.triggers;
+    candidate.epoch_count = entry.epoch_count;
     state.candidates.push_back(candidate);
   } else {
     ++counts_.cand_drop_rate;

@@ -85,6 +85,8 @@ struct Candidate {
   uint64_t first;
   uint64_t last;
   std::vector<uint32_t> triggers;
+  // Epoch of the cluster, counted as the model counts starts
+  uint64_t epoch_count = 0;
 };
 
 struct Trigger {
@@ -188,6 +190,7 @@ class Model {
   // Slot of the next admission, kept like CUTOUT_FILL across a search reset
   void set_slot_pointer(uint32_t slot) { slot_pointer_ = slot & 0xFF; }
   uint32_t slot_pointer() const { return slot_pointer_; }
+  // Every call starts a new epoch, also at an unchanged first sample
   void set_epoch(uint32_t beam, uint64_t epoch) {
     beams_[beam].epoch = epoch;
     ++beams_[beam].epoch_count;
@@ -288,6 +291,7 @@ class Model {
     bool finish_valid = false;
     uint64_t finish = 0;
     uint64_t epoch = 0;
+    // Epochs started so far
     uint64_t epoch_count = 0;
 
     std::vector<Candidate> candidates;
