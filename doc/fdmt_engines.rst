@@ -796,9 +796,10 @@ block and in no slot that a block in flight still reads, that no write lands on
 a beat whose read data has not returned, that every read stays in one slot of a
 ring and reads only a slot written since the block with ``first`` set, that a
 block is done only after its own completions and its last row, that read data
-lands only in reserved prefetch room, and that one block of a beam and pass is
-in flight. Some inputs of the checker are internal signals of the engine,
-which you connect by hierarchical name in the bind.
+lands only in reserved prefetch room, that the read sweep and the sequencer
+each take a block context once between two allocations, and that one block of
+a beam and pass is in flight. Some inputs of the checker are internal signals
+of the engine, which you connect by hierarchical name in the bind.
 
 The proof ``dv/formal/fdmt_ring`` takes the slot unit of the engine in the
 small configuration with 3-bit block indices (eight blocks, the fewest that

@@ -77,13 +77,6 @@ Failing tests
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
 
-   * - ``fdmt_bresp_stall`` (seed 5), ``fdmt_bresp_stall_random`` (seed 2)
-     - A long write-response stall lets the off-chip FDMT engine take a
-       context a second time while all four contexts wait for their
-       completions. The bound assertion ``a_rd_slot`` of
-       ``mfrb_fdmt_off_chk`` fires at cycle 34,109 and 27,875. Seeds 1 to 4
-       and 6 to 8 of ``fdmt_bresp_stall`` pass, because the stall then meets
-       fewer blocks in flight.
    * - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``,
        ``uc_cutout_time_refused``
      - A cut-out whose trigger comes from a cluster of an earlier epoch than

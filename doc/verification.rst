@@ -2371,6 +2371,12 @@ Tests
        ``valid_from``
    * - ``throughput``
      - four beams written as fast as the blocks retire
+   * - ``write_hold``
+     - four beams written as fast as the blocks retire, with every write
+       response held back for the last 2,500 cycles of every 9,000, so that
+       all four block contexts of the off-chip engine stay in use while they
+       wait for their completions. The test fails if fewer than three holds
+       reach that state.
 
 ``dv/unit/fdmt/check_track.py`` reads the dump of ``basic`` and compares every
 pass-0 row with the NumPy reference: the rounded recursion word for word, and

@@ -68,6 +68,7 @@ module mfrb_fdmt_off
   logic                                              slot_valid;
   off_ctx_t                                          slot_ctx;
   logic                                              alloc;
+  logic                                              sweep_take;
 
   // Input rows
   in_state_e                                         in_state_q;
@@ -175,7 +176,10 @@ module mfrb_fdmt_off
     end
   end
 
-  // Track each context from allocation to completion
+  // Track each context from allocation to completion. The ready and loaded
+  // flags drop as the sweep and the sequencer take the context, because while
+  // write completions are held back every context stays in use and both
+  // pointers come round to the oldest one before it is done.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_used_q <= '0;
@@ -187,7 +191,8 @@ module mfrb_fdmt_off
       ctx_ready_q <= '0;
       ctx_loaded_q <= '0;
       ctx_rows_done_q <= '0;
-    end else if (alloc || slot_valid || (in_take && on_off_row.last) || out_take || block_done) begin
+    end else if (alloc || slot_valid || sweep_take || (in_take && on_off_row.last) || seq_start ||
+                 out_take || block_done) begin
       if (alloc) begin
         ctx_used_q[alloc_ptr_q] <= 1'b1;
         ctx_ready_q[alloc_ptr_q] <= 1'b0;
@@ -197,8 +202,14 @@ module mfrb_fdmt_off
       if (slot_valid) begin
         ctx_ready_q[in_ctx_q] <= 1'b1;
       end
+      if (sweep_take) begin
+        ctx_ready_q[sweep_ptr_q] <= 1'b0;
+      end
       if (in_take && on_off_row.last) begin
         ctx_loaded_q[in_ctx_q] <= 1'b1;
+      end
+      if (seq_start) begin
+        ctx_loaded_q[seq_ptr_q] <= 1'b0;
       end
       if (out_take && fdmt_trl_row.last) begin
         ctx_rows_done_q[out_head.ctx] <= 1'b1;
@@ -220,9 +231,9 @@ module mfrb_fdmt_off
       sweep_ptr_q <= '0;
       seq_ptr_q   <= '0;
       done_ptr_q  <= '0;
-    end else if (alloc || (sweep_ctx_valid && sweep_ctx_ready) || seq_start || block_done) begin
+    end else if (alloc || sweep_take || seq_start || block_done) begin
       if (alloc) alloc_ptr_q <= alloc_ptr_q + 1'b1;
-      if (sweep_ctx_valid && sweep_ctx_ready) sweep_ptr_q <= sweep_ptr_q + 1'b1;
+      if (sweep_take) sweep_ptr_q <= sweep_ptr_q + 1'b1;
       if (seq_start) seq_ptr_q <= seq_ptr_q + 1'b1;
       if (block_done) done_ptr_q <= done_ptr_q + 1'b1;
     end
@@ -449,6 +460,7 @@ module mfrb_fdmt_off
   // Read the rings ahead of the lanes
   assign sweep_ctx_valid = ctx_used_q[sweep_ptr_q] && ctx_ready_q[sweep_ptr_q] &&
       !(slot_valid && in_ctx_q == sweep_ptr_q);
+  assign sweep_take = sweep_ctx_valid && sweep_ctx_ready;
 
   mfrb_fdmt_off_ring u_ring (
     .clk            (clk),

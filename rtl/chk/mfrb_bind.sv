@@ -69,6 +69,12 @@ bind mfrb_fdmt_off mfrb_fdmt_off_chk u_fdmt_off_chk (
   .off_sch_done_valid(off_sch_done_valid),
   .off_sch_done_blk(off_sch_done_blk),
   .off_ctrl_idle(off_ctrl_idle),
+  .ctx_alloc(alloc),
+  .ctx_alloc_index(alloc_ptr_q),
+  .ctx_sweep(sweep_ctx_valid && sweep_ctx_ready),
+  .ctx_sweep_index(sweep_ptr_q),
+  .ctx_start(seq_start),
+  .ctx_start_index(seq_ptr_q),
   .fifo_push({
     u_write.beat_valid_q,
     u_write.beat_valid_q,

@@ -30,6 +30,12 @@ module mfrb_fdmt_off_chk
   input logic                                    off_sch_done_valid,
   input fdmt_blk_t                               off_sch_done_blk,
   input logic                                    off_ctrl_idle,
+  input logic                                    ctx_alloc,
+  input logic        [    CTX_W-1:0]             ctx_alloc_index,
+  input logic                                    ctx_sweep,
+  input logic        [    CTX_W-1:0]             ctx_sweep_index,
+  input logic                                    ctx_start,
+  input logic        [    CTX_W-1:0]             ctx_start_index,
   input logic        [NUM_FIFOS-1:0]             fifo_push,
   input logic        [NUM_FIFOS-1:0]             fifo_in_ready,
   input logic                                    store_write,
@@ -80,6 +86,8 @@ module mfrb_fdmt_off_chk
   int                     mark_owner     [        $];
   int unsigned            written        [NUM_BEAMS] [NUM_PASSES];
   bit                     in_block;
+  bit                     ctx_swept      [  NUM_CTX];
+  bit                     ctx_started    [  NUM_CTX];
 
   logic                   rd_fire;
   logic                   wr_fire;
@@ -313,6 +321,29 @@ module mfrb_fdmt_off_chk
 
   a_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> off_ctrl_idle);
+
+  // The sweep and the sequencer take a context once per allocation
+  a_ctx_sweep_once :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    ctx_sweep |-> !ctx_swept[ctx_sweep_index]);
+
+  a_ctx_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    ctx_start |-> !ctx_started[ctx_start_index]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      ctx_swept   <= '{default: 1'b0};
+      ctx_started <= '{default: 1'b0};
+    end else begin
+      if (ctx_alloc) begin
+        ctx_swept[ctx_alloc_index]   <= 1'b0;
+        ctx_started[ctx_alloc_index] <= 1'b0;
+      end
+      if (ctx_sweep) ctx_swept[ctx_sweep_index] <= 1'b1;
+      if (ctx_start) ctx_started[ctx_start_index] <= 1'b1;
+    end
+  end
 
   // Shadow the blocks, reads and marks
   always_ff @(posedge clk or negedge rst_n) begin

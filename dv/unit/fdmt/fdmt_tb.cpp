@@ -42,6 +42,7 @@ constexpr uint64_t kSeqMask = (uint64_t{1} << kSeqBits) - 1;
 constexpr uint32_t kHistDepth = 16384;
 constexpr uint32_t kDecDepth = 1024;
 constexpr uint32_t kRowBits = 16;
+constexpr uint32_t kOffContexts = 4;
 
 // Reset values of the memory registers, in 4 KiB pages
 constexpr uint64_t kHistBase = 0x00000;
@@ -211,6 +212,7 @@ class Bench {
   void drive();
   void fail(const std::string& message);
   void apply_reset(uint32_t cycles);
+  void hold_step();
 
   // Ring writer and control stand-ins
   int8_t sample_value(uint32_t beam, uint32_t pass, uint64_t t) const;
@@ -251,6 +253,7 @@ class Bench {
   int test_order();
   int test_full_rows();
   int test_load();
+  int test_write_hold();
 
   std::string test_;
   uint64_t seed_;
@@ -283,6 +286,15 @@ class Bench {
   uint32_t write_percent_ = 30;
   uint32_t write_step_max_ = 40;
   uint64_t lead_blocks_ = 12;
+
+  // Write responses held for hold_cycles_ at the end of every hold_period_ cycles
+  uint64_t hold_period_ = 0;
+  uint64_t hold_cycles_ = 0;
+  uint64_t hold_windows_ = 0;
+  uint64_t hold_full_cycles_ = 0;
+  uint64_t hold_full_windows_ = 0;
+  bool holding_ = false;
+  bool hold_full_seen_ = false;
 
   // Row back-pressure
   uint32_t ready_percent_ = 70;
@@ -1042,8 +1054,29 @@ void Bench::sample() {
   }
 }
 
+// Open the write-response holds, and count how long every context stays in use
+void Bench::hold_step() {
+  const uint64_t phase = cycle_ % hold_period_;
+  const bool hold = !in_reset_ && phase >= hold_period_ - hold_cycles_;
+  if (hold && !holding_) {
+    mem_->hold_write_responses(mem_->cycle(), mem_->cycle() + hold_period_ - phase);
+    ++hold_windows_;
+    hold_full_seen_ = false;
+    std::printf("  cycle %llu: write responses held for %llu cycles, %zu blocks in the off-chip engine\n",
+                static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(hold_cycles_),
+                stages_[2].inside.size());
+  }
+  if (hold && stages_[2].inside.size() >= kOffContexts) {
+    ++hold_full_cycles_;
+    if (!hold_full_seen_) ++hold_full_windows_;
+    hold_full_seen_ = true;
+  }
+  holding_ = hold;
+}
+
 void Bench::clock() {
   sample();
+  if (hold_period_) hold_step();
   rsp_ = in_reset_ ? AxiRsp{} : mem_->step(req_);
   top_->clk = 1;
   top_->eval();
@@ -1562,6 +1595,26 @@ int Bench::test_load() {
   return finish();
 }
 
+// Write responses held back long enough that every off-chip context waits for its completions
+int Bench::test_write_hold() {
+  write_percent_ = 100;
+  write_step_max_ = 128;
+  lead_blocks_ = 16;
+  hold_period_ = 9000;
+  hold_cycles_ = 2500;
+  for (uint32_t beam = 0; beam < kBeams; ++beam) {
+    beams_[beam].end = 9000 + 128 * 20 + 32 * beam;
+    start_beam(beam, 9000 + 32 * beam);
+  }
+  run_until_done(1000000);
+  hold_period_ = 0;
+  std::printf("  holds: %llu windows, %llu of them with all %u contexts in use, for %llu cycles in all\n",
+              static_cast<unsigned long long>(hold_windows_), static_cast<unsigned long long>(hold_full_windows_),
+              kOffContexts, static_cast<unsigned long long>(hold_full_cycles_));
+  if (hold_full_windows_ < 3) fail("fewer than three holds kept every off-chip context in use");
+  return finish();
+}
+
 // Print which parts of the table the run reached, and fail where the test needs more
 void Bench::report_coverage() {
   const uint32_t top = tables_.delays() - 1;
@@ -1603,11 +1656,13 @@ int Bench::run() {
     if (test_ == "order") return test_order();
     if (test_ == "full_rows") return test_full_rows();
     if (test_ == "load") return test_load();
+    if (test_ == "write_hold") return test_write_hold();
   } catch (const std::exception& error) {
     std::printf("FAIL fdmt_%s: model stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL fdmt_%s: unknown test (basic stream passes restart overrun throughput order full_rows load)\n", test_.c_str());
+  std::printf("FAIL fdmt_%s: unknown test (basic stream passes restart overrun throughput order full_rows load "
+              "write_hold)\n", test_.c_str());
   return 2;
 }
 
