@@ -93,13 +93,6 @@ Failing tests
        checker's ``a_durable_complete`` fires at the wrap of beam 3 ("durable
        281474976710655 of beam 3 pass 0 passes incomplete sample 0").
 
-   * - ``fdmt_bresp_stall`` (seed 5), ``fdmt_bresp_stall_random`` (seed 2)
-     - A long write-response stall lets the off-chip FDMT engine take a
-       context a second time while all four contexts wait for their
-       completions. The bound assertion ``a_rd_slot`` of
-       ``mfrb_fdmt_off_chk`` fires at cycle 17,053 and 13,936. Seeds 1 to 4
-       and 6 to 8 of ``fdmt_bresp_stall`` pass, because the stall then meets
-       fewer blocks in flight.
    * - ``fe_gap_lag_all``
      - The gap item of each lag-filled beam holds the ring writer's input
        until that beam's fill is written, so the three fills hold every
@@ -667,12 +660,16 @@ Weaknesses
        wrong and later overwritten is seen only through the rows of the
        blocks that read it, which are all compared.
    * - reach of the write-response stall
-     - With the stall window of ``fdmt_bresp_stall`` fixed at cycles 15,500
-       to 17,000, the fault shows on seed 5 and not on seeds 1 to 4 and 6
-       to 8, because the hold of the input depends on ``CNT_BLOCKS`` polls
-       and the other seeds meet fewer blocks in flight at the stall. A
-       mended engine is shown correct only for the stalls that these seeds
-       and the random variant place.
+     - The stall window of ``fdmt_bresp_stall`` is fixed at cycles 15,500
+       to 17,000. It meets all four off-chip contexts in use on seed 5, the
+       seed of its group, and fewer blocks in flight on seeds 1 to 4 and 6
+       to 8, because the hold of the input depends on ``CNT_BLOCKS`` polls.
+       At the top level the engine is therefore shown correct only for the
+       stalls that these seeds and the random variant place. The FDMT
+       testbench test ``write_hold`` reaches the state with all four
+       contexts in use in 28 or 29 of its 29 holds on seeds 1 to 3, but it
+       holds only the off-chip engine's responses, because that testbench
+       has no other writing client.
    * - spectrum wait after a gap
      - ``fe_gap_lag_all`` prints the longest wait of a spectrum for its
        ring write but bounds only the input FIFO, because the specification
