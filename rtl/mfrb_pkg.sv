@@ -29,6 +29,62 @@ package mfrb_pkg;
     return diff[SEQ_W-1];
   endfunction
 
+  // A pass-p position is the sequence number shifted right by p, so it wraps at
+  // 2^(SEQ_W-p). Its top p bits must be cleared after every add.
+  function automatic logic [SEQ_W-1:0] pass_wrap(input logic [SEQ_W-1:0] value,
+                                                 input logic [PASS_W-1:0] pass);
+    case (pass)
+      2'd0: return value;
+      2'd1: return {1'b0, value[SEQ_W-2:0]};
+      default: return {2'b00, value[SEQ_W-3:0]};
+    endcase
+  endfunction
+
+  // Return a - b modulo 2^(SEQ_W-p), sign-extended to SEQ_W bits
+  function automatic logic [SEQ_W-1:0] pass_diff(
+      input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b, input logic [PASS_W-1:0] pass);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    case (pass)
+      2'd0: ;
+      2'd1: diff[SEQ_W-1] = diff[SEQ_W-2];
+      default: diff[SEQ_W-1-:2] = {2{diff[SEQ_W-3]}};
+    endcase
+    return diff;
+  endfunction
+
+  // Test a strictly before b modulo 2^(SEQ_W-p)
+  function automatic logic pass_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b,
+                                       input logic [PASS_W-1:0] pass);
+    logic [SEQ_W-1:0] diff;
+    diff = pass_diff(a, b, pass);
+    return diff[SEQ_W-1];
+  endfunction
+
+  // Block numbers are positions shifted right by BLOCK_LEN_W
+  localparam int unsigned BLOCK_NUM_W = SEQ_W - BLOCK_LEN_W;
+
+  function automatic logic [BLOCK_NUM_W-1:0] block_wrap(input logic [BLOCK_NUM_W-1:0] value,
+                                                        input logic [PASS_W-1:0] pass);
+    logic [SEQ_W-1:0] position;
+    position = pass_wrap({value, BLOCK_LEN_W'(0)}, pass);
+    return BLOCK_NUM_W'(position >> BLOCK_LEN_W);
+  endfunction
+
+  function automatic logic [BLOCK_NUM_W-1:0] block_diff(input logic [BLOCK_NUM_W-1:0] a,
+                                                        input logic [BLOCK_NUM_W-1:0] b,
+                                                        input logic [PASS_W-1:0] pass);
+    logic [SEQ_W-1:0] diff;
+    diff = pass_diff({a, BLOCK_LEN_W'(0)}, {b, BLOCK_LEN_W'(0)}, pass);
+    return BLOCK_NUM_W'(diff >> BLOCK_LEN_W);
+  endfunction
+
+  function automatic logic block_before(input logic [BLOCK_NUM_W-1:0] a,
+                                        input logic [BLOCK_NUM_W-1:0] b,
+                                        input logic [PASS_W-1:0] pass);
+    return pass_before({a, BLOCK_LEN_W'(0)}, {b, BLOCK_LEN_W'(0)}, pass);
+  endfunction
+
   // Input stream
   localparam int unsigned IN_DATA_W = 128;
   localparam int unsigned IN_BYTES = IN_DATA_W / 8;
