@@ -3020,7 +3020,11 @@ Each pass gets its own stream, with the four beams interleaved at random:
 
 Every beam starts a few samples before the end of its ring, at a random 40-bit
 sequence number, so that slots wrap, and the three region bases are random
-pages. The memory side changes its behaviour in phases of 2,000 to 20,000
+pages. With ``+wrap`` (group ``ringwr_seq_wrap``) every beam starts instead up
+to 300 positions below the sequence wrap of its pass, 2^(48-p), so that
+spectra, gaps and resyncs all cross it. The reference keeps positions without
+wrapping and reduces them modulo 2^(48-p) wherever it compares them with the
+design, and the run fails unless every ring has crossed the wrap. The memory side changes its behaviour in phases of 2,000 to 20,000
 cycles: ready in every cycle, or in 90 %, 50 % or 15 % of the cycles, and
 response stalls of 1,000 to 9,000 cycles that fill the writer's completion
 queue. Completions come one a cycle in write order, at least two cycles after
@@ -3076,9 +3080,15 @@ equivalent, because that register holds zeros for a fill beat.
      - 5,692 and 45,391
      - 87
      - 11,565,056
+   * - ``ringwr_seq_wrap``
+     - 3
+     - 1,757,117
+     - 5,701 and 61,182
+     - 106
+     - 16,266,240
 
 Each group runs 2,000 items a pass. You run one with
-``dv/unit/ringwr/run.sh SEED [ITEMS]``. The build goes to ``build/ringwr``
+``dv/unit/ringwr/run.sh SEED [ITEMS] [wrap]``. The build goes to ``build/ringwr``
 unless ``RINGWR_VERIF_DIR`` names another folder. ``dv/unit/ringwr/coverage.vlt``
 turns the coverage counters of the primitives off in this build, because
 their counted lines are judged at the sizes of the small configuration.

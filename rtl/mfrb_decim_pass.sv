@@ -143,7 +143,7 @@ module mfrb_decim_pass
   // Count the decimated samples a gap completes
   always_comb begin
     if (flush_done_q) begin
-      gap_out_seq   = (in_desc.seq >> 1) + SEQ_W'(1);
+      gap_out_seq   = pass_wrap((in_desc.seq >> 1) + SEQ_W'(1), PASS_W'(OUT_PASS));
       gap_out_count = (in_desc.count - ONE_SAMPLE) >> 1;
     end else begin
       gap_out_seq   = in_desc.seq >> 1;

@@ -44,6 +44,8 @@ module mfrb_ring_fill
   logic                   cur_ok;
   logic                   cur_preempt;
   logic                   cur_end;
+  logic [     PASS_W-1:0] load_pass;
+  logic [     PASS_W-1:0] cur_pass;
 
   // Entries with samples still to write
   for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_eligible
@@ -119,6 +121,10 @@ module mfrb_ring_fill
     end
   end
 
+  // Pass of the loaded and held entries
+  assign load_pass = load_entry_q[ENTRY_W-1:BEAM_W];
+  assign cur_pass  = cur_entry_q[ENTRY_W-1:BEAM_W];
+
   // Present the next sample of the held entry
   assign cur_ok = cur_valid_q && trk_fill_active[cur_entry_q] && !trk_fill_cancel[cur_entry_q] &&
                   (cur_left_q != '0);
@@ -152,10 +158,10 @@ module mfrb_ring_fill
       cur_left_q  <= '0;
     end else if (load_valid_q) begin
       cur_entry_q <= load_entry_q;
-      cur_seq_q   <= load_hi_q - SEQ_W'(load_left_q);
+      cur_seq_q   <= pass_wrap(load_hi_q - SEQ_W'(load_left_q), load_pass);
       cur_left_q  <= load_left_q;
     end else if (iss_fill_take) begin
-      cur_seq_q  <= cur_seq_q + 1'b1;
+      cur_seq_q  <= pass_wrap(cur_seq_q + 1'b1, cur_pass);
       cur_left_q <= cur_left_q - 1'b1;
     end
   end

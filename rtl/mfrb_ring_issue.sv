@@ -185,8 +185,8 @@ module mfrb_ring_issue
   assign fill_beam = fill_iss_entry[BEAM_W-1:0];
   assign fill_floor = trk_iss_valid_from[fill_pass][fill_beam];
 
-  assign fill_below_floor = $signed(fill_iss_seq - fill_floor) < 0;
-  assign fill_below_a = $signed(fill_iss_seq - a_cand_q) < 0;
+  assign fill_below_floor = pass_before(fill_iss_seq, fill_floor, fill_pass);
+  assign fill_below_a = pass_before(fill_iss_seq, a_cand_q, fill_pass);
 
   // The sample in stage A has not raised valid_from yet
   assign fill_ahead_in_a = a_valid_q && a_first_q && (a_pass_q == fill_pass) &&
@@ -232,7 +232,7 @@ module mfrb_ring_issue
     if (next_pass == PASS_W'(0)) begin
       next_cand = next_seq + SEQ_W'(1) - SEQ_W'(HIST_DEPTH);
     end else begin
-      next_cand = next_seq + SEQ_W'(1) - SEQ_W'(DEC_DEPTH);
+      next_cand = pass_wrap(next_seq + SEQ_W'(1) - SEQ_W'(DEC_DEPTH), next_pass);
     end
   end
 
@@ -403,7 +403,7 @@ module mfrb_ring_issue
   always_ff @(posedge clk) begin
     if (comp_pop) begin
       cmp_q <= comp_out;
-      cmp_next_q <= comp_out.seq + 1'b1;
+      cmp_next_q <= pass_wrap(comp_out.seq + 1'b1, comp_out.pass);
     end
   end
 

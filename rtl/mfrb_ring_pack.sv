@@ -3,6 +3,7 @@
 module mfrb_ring_pack
   import mfrb_pkg::*;
 #(
+    parameter int unsigned PASS        = 0,
     parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
 ) (
     input  logic                        clk,
@@ -296,8 +297,8 @@ module mfrb_ring_pack
     end else if (event_load) begin
       event_beam_q <= in_desc.beam;
       event_seq_q <= in_desc.seq;
-      event_next_q <= (in_desc.kind == FE_GAP) ? in_desc.seq + SEQ_W'(in_desc.count) :
-                                                 in_desc.seq + 1'b1;
+      event_next_q <= pass_wrap((in_desc.kind == FE_GAP) ? in_desc.seq + SEQ_W'(in_desc.count) :
+                                                           in_desc.seq + 1'b1, PASS_W'(PASS));
       event_count_q <= in_desc.count;
     end
   end

@@ -102,7 +102,9 @@ module mfrb_ring_writer
 
   // One packer per pass
   for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pack
-    mfrb_ring_pack u_pack (
+    mfrb_ring_pack #(
+      .PASS(pass)
+    ) u_pack (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ctrl_all_clear       (ctrl_all_clear),
@@ -206,11 +208,16 @@ module mfrb_ring_writer
       localparam logic [PASS_W-1:0] PASS_ID = PASS_W'(pass);
       localparam logic [BEAM_W-1:0] BEAM_ID = BEAM_W'(beam);
       localparam int unsigned ENTRY = pass * NUM_BEAMS + beam;
+      localparam int unsigned POS_W = SEQ_W - pass;
 
-      logic pack_hit;
-      logic fill_hit;
-      logic issue_hit;
-      logic done_hit;
+      logic             pack_hit;
+      logic             fill_hit;
+      logic             issue_hit;
+      logic             done_hit;
+      logic [POS_W-1:0] epoch;
+      logic [POS_W-1:0] durable;
+      logic [POS_W-1:0] valid_from;
+      logic [POS_W-1:0] fill_hi;
 
       // Decode the events of this entry
       assign pack_hit  = pack_trk_beam[pass] == BEAM_ID;
@@ -218,8 +225,9 @@ module mfrb_ring_writer
       assign issue_hit = iss_trk_first && (iss_trk_pass == PASS_ID) && (iss_trk_beam == BEAM_ID);
       assign done_hit  = cmp_trk_done && (cmp_trk_pass == PASS_ID) && (cmp_trk_beam == BEAM_ID);
 
+      // Hold pass positions at their own width, so every add wraps at 2^(SEQ_W-pass)
       mfrb_ring_track #(
-        .POS_W (SEQ_W),
+        .POS_W (POS_W),
         .CNT_W (LIVE_CNT_W),
         .FILL_W(GAP_W)
       ) u_track (
@@ -229,31 +237,35 @@ module mfrb_ring_writer
         .pack_trk_resync    (pack_trk_resync[pass] && pack_hit),
         .pack_trk_live      (pack_trk_live[pass] && pack_hit),
         .pack_trk_gap       (pack_trk_gap[pass] && pack_hit),
-        .pack_trk_seq       (pack_trk_seq[pass]),
-        .pack_trk_next      (pack_trk_next[pass]),
+        .pack_trk_seq       (pack_trk_seq[pass][POS_W-1:0]),
+        .pack_trk_next      (pack_trk_next[pass][POS_W-1:0]),
         .pack_trk_count     (pack_trk_count[pass]),
         .pack_trk_cancel    (pack_trk_cancel[pass] && (pack_trk_cancel_beam[pass] == BEAM_ID)),
         .fill_trk_take      (fill_hit),
         .iss_trk_first      (issue_hit),
-        .iss_trk_cand       (iss_trk_cand),
+        .iss_trk_cand       (iss_trk_cand[POS_W-1:0]),
         .cmp_trk_done       (done_hit),
         .cmp_trk_live       (cmp_trk_live),
-        .cmp_trk_next       (cmp_trk_next),
+        .cmp_trk_next       (cmp_trk_next[POS_W-1:0]),
         .rd_trk_oldest_valid(rd_rw_oldest_valid[beam][pass]),
-        .rd_trk_oldest      (rd_rw_oldest[beam][pass]),
+        .rd_trk_oldest      (rd_rw_oldest[beam][pass][POS_W-1:0]),
         .trk_started        (rw_all_ring_state[beam][pass].started),
         .trk_generation     (rw_all_ring_state[beam][pass].generation),
-        .trk_epoch          (rw_all_ring_state[beam][pass].epoch),
-        .trk_durable        (rw_all_ring_state[beam][pass].durable),
-        .trk_valid_from     (rw_all_ring_state[beam][pass].valid_from),
+        .trk_epoch          (epoch),
+        .trk_durable        (durable),
+        .trk_valid_from     (valid_from),
         .trk_fill_active    (trk_fill_active[ENTRY]),
         .trk_fill_cancel    (trk_fill_cancel[ENTRY]),
         .trk_fill_left      (trk_fill_left[ENTRY]),
-        .trk_fill_hi        (trk_fill_hi[ENTRY]),
+        .trk_fill_hi        (fill_hi),
         .trk_quiet          (trk_quiet[ENTRY]),
         .trk_overrun        (trk_overrun[ENTRY])
       );
 
+      assign rw_all_ring_state[beam][pass].epoch = SEQ_W'(epoch);
+      assign rw_all_ring_state[beam][pass].durable = SEQ_W'(durable);
+      assign rw_all_ring_state[beam][pass].valid_from = SEQ_W'(valid_from);
+      assign trk_fill_hi[ENTRY] = SEQ_W'(fill_hi);
       assign trk_pack_fill_active[pass][beam] = trk_fill_active[ENTRY];
       assign trk_pack_quiet[pass][beam] = trk_quiet[ENTRY];
       assign trk_iss_valid_from[pass][beam] = rw_all_ring_state[beam][pass].valid_from;

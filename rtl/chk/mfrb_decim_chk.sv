@@ -107,8 +107,8 @@ module mfrb_decim_chk
             started_q[desc.beam] <= 1'b1;
             next_q[desc.beam] <= desc.seq;
           end
-          FE_GAP:  next_q[desc.beam] <= desc.seq + SEQ_W'(desc.count);
-          default: next_q[desc.beam] <= desc.seq + 1'b1;
+          FE_GAP:  next_q[desc.beam] <= pass_wrap(desc.seq + SEQ_W'(desc.count), PASS_W'(pass));
+          default: next_q[desc.beam] <= pass_wrap(desc.seq + 1'b1, PASS_W'(pass));
         endcase
       end
     end
@@ -120,6 +120,11 @@ module mfrb_decim_chk
 
     a_seq_order :
     assert property (@(posedge clk) disable iff (!rst_n) fire |-> seq_ok);
+
+    // Positions of the pass lie below 2^(SEQ_W-pass)
+    a_seq_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fire && dec_rw_beat[pass].is_desc |-> desc.seq == pass_wrap(desc.seq, PASS_W'(pass)));
 
     a_gap_count :
     assert property (@(posedge clk) disable iff (!rst_n) fire |-> count_ok);

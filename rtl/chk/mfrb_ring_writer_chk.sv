@@ -57,14 +57,19 @@ module mfrb_ring_writer_chk
 
   mark_t                             marks             [          $];
   bit                                incomplete        [NUM_ENTRIES] [longint];
+  logic            [      SEQ_W-1:0] epoch_of          [NUM_ENTRIES];
   logic            [NUM_ENTRIES-1:0] durable_ok;
   int                                done_without_mark;
 
-  function automatic longint signed seq_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
-    logic [SEQ_W-1:0] diff;
+  function automatic longint signed pos_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
+                                             logic [PASS_W-1:0] pass);
+    return longint'($signed(pass_diff(a, b, pass)));
+  endfunction
 
-    diff = a - b;
-    return longint'($signed(diff));
+  // Samples of an entry are kept by their distance from its epoch, so that
+  // the lowest key is the oldest sample across the sequence wrap
+  function automatic longint epoch_key(int entry, logic [SEQ_W-1:0] seq);
+    return longint'(pass_wrap(seq - epoch_of[entry], PASS_W'(entry / NUM_BEAMS)));
   endfunction
 
   function automatic int entry_of(int pass, int beam);
@@ -148,14 +153,14 @@ module mfrb_ring_writer_chk
   // The slot's old sample is below valid_from, or no reader needs it
   always_comb begin
     slot_ok = 1'b1;
-    if (rd_rw_oldest_valid[iss_out_beam][iss_out_pass] && (seq_diff(
-            SEQ_W'(old_sample), rd_rw_oldest[iss_out_beam][iss_out_pass]
-        ) >= 0) && (seq_diff(
-            SEQ_W'(old_sample), out_state.valid_from
+    if (rd_rw_oldest_valid[iss_out_beam][iss_out_pass] && (pos_diff(
+            SEQ_W'(old_sample), rd_rw_oldest[iss_out_beam][iss_out_pass], iss_out_pass
+        ) >= 0) && (pos_diff(
+            SEQ_W'(old_sample), out_state.valid_from, iss_out_pass
         ) >= 0)) begin
       slot_ok = 1'b0;
     end
-    cover_ok = seq_diff(iss_out_seq, out_state.valid_from) < longint'(ring_depth);
+    cover_ok = pos_diff(iss_out_seq, out_state.valid_from, iss_out_pass) < longint'(ring_depth);
   end
 
   a_ring_slot :
@@ -166,14 +171,14 @@ module mfrb_ring_writer_chk
 
   // A fill beat never lands on a slot that a newer live sample has taken
   a_fill_current :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_fire && !iss_out_live |-> seq_diff(
-      iss_out_seq, out_state.valid_from
+  assert property (@(posedge clk) disable iff (!rst_n) mm_fire && !iss_out_live |-> pos_diff(
+      iss_out_seq, out_state.valid_from, iss_out_pass
   ) >= 0);
 
   // A fill sample is skipped only when its slot was taken
   a_skip_superseded :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_skip |-> seq_diff(
-      iss_skip_seq, rw_all_ring_state[iss_trk_beam][iss_trk_pass].valid_from
+  assert property (@(posedge clk) disable iff (!rst_n) iss_skip |-> pos_diff(
+      iss_skip_seq, rw_all_ring_state[iss_trk_beam][iss_trk_pass].valid_from, iss_trk_pass
   ) < 0);
 
   // The beats of one sample leave as one run at consecutive addresses
@@ -214,6 +219,7 @@ module mfrb_ring_writer_chk
       marks.delete();
       for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
         incomplete[entry].delete();
+        epoch_of[entry] = '0;
       end
       done_without_mark <= 0;
       durable_ok <= '1;
@@ -223,14 +229,20 @@ module mfrb_ring_writer_chk
         for (int beam = 0; beam < NUM_BEAMS; beam++) begin
           int entry;
           longint lowest;
+          longint durable;
+          bit found;
 
-          entry = entry_of(pass, beam);
+          entry   = entry_of(pass, beam);
+          durable = epoch_key(entry, rw_all_ring_state[beam][pass].durable);
           durable_ok[entry] <= 1'b1;
-          if (incomplete[entry].first(lowest) == 1) begin
-            durable_ok[entry] <= longint'(rw_all_ring_state[beam][pass].durable) <= lowest;
-            if (longint'(rw_all_ring_state[beam][pass].durable) > lowest) begin
+          // Wait until the tracker has taken the epoch of the set
+          found = incomplete[entry].first(lowest) == 1;
+          if (found && (rw_all_ring_state[beam][pass].epoch == epoch_of[entry])) begin
+            durable_ok[entry] <= durable <= lowest;
+            if (durable > lowest) begin
               $display("%t durable %0d of beam %0d pass %0d passes incomplete sample %0d", $time,
-                       rw_all_ring_state[beam][pass].durable, beam, pass, lowest);
+                       rw_all_ring_state[beam][pass].durable, beam, pass, pass_wrap(
+                       epoch_of[entry] + SEQ_W'(lowest), PASS_W'(pass)));
             end
           end
         end
@@ -246,18 +258,24 @@ module mfrb_ring_writer_chk
         if (dec_rw_valid[pass] && rw_dec_ready[pass] && dec_rw_beat[pass].is_desc &&
             !ctrl_all_halt) begin
           case (desc.kind)
-            FE_RESYNC: incomplete[entry].delete();
+            FE_RESYNC: begin
+              incomplete[entry].delete();
+              epoch_of[entry] = desc.seq;
+            end
             FE_GAP: begin
               for (int sample = 0; sample < int'(desc.count); sample ++) begin
-                incomplete[entry][longint'(desc.seq)+longint'(sample)] = 1'b1;
+                incomplete[entry][epoch_key(entry, desc.seq+SEQ_W'(sample))] = 1'b1;
               end
             end
-            default:   incomplete[entry][longint'(desc.seq)] = 1'b1;
+            default: incomplete[entry][epoch_key(entry, desc.seq)] = 1'b1;
           endcase
         end
       end
       if (iss_skip) begin
-        incomplete[entry_of(int'(iss_trk_pass), int'(iss_trk_beam))].delete(longint'(iss_skip_seq));
+        int entry;
+
+        entry = entry_of(int'(iss_trk_pass), int'(iss_trk_beam));
+        incomplete[entry].delete(epoch_key(entry, iss_skip_seq));
       end
       if (mm_mark) begin
         marks.push_back('{entry: entry_of(int'(iss_out_pass), int'(iss_out_beam)),
@@ -270,7 +288,7 @@ module mfrb_ring_writer_chk
           mark_t head;
 
           head = marks.pop_front();
-          incomplete[head.entry].delete(head.seq);
+          incomplete[head.entry].delete(epoch_key(head.entry, SEQ_W'(head.seq)));
         end
       end
     end
@@ -283,6 +301,8 @@ module mfrb_ring_writer_chk
   // Positions never move back within an epoch
   for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pass
     for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
+      localparam logic [PASS_W-1:0] PASS = PASS_W'(pass);
+
       ring_state_t state;
       ring_state_t prev_q;
       logic        same_epoch;
@@ -303,24 +323,24 @@ module mfrb_ring_writer_chk
 
       a_durable_forward :
       assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
-        same_epoch |-> seq_diff(
-          state.durable, prev_q.durable
+        same_epoch |-> pos_diff(
+          state.durable, prev_q.durable, PASS
       ) >= 0);
 
       a_valid_from_forward :
       assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
-        same_epoch |-> seq_diff(
-          state.valid_from, prev_q.valid_from
+        same_epoch |-> pos_diff(
+          state.valid_from, prev_q.valid_from, PASS
       ) >= 0);
 
       a_valid_from_epoch :
-      assert property (@(posedge clk) disable iff (!rst_n) state.started |-> seq_diff(
-          state.valid_from, state.epoch
+      assert property (@(posedge clk) disable iff (!rst_n) state.started |-> pos_diff(
+          state.valid_from, state.epoch, PASS
       ) >= 0);
 
       a_durable_epoch :
-      assert property (@(posedge clk) disable iff (!rst_n) state.started |-> seq_diff(
-          state.durable, state.epoch
+      assert property (@(posedge clk) disable iff (!rst_n) state.started |-> pos_diff(
+          state.durable, state.epoch, PASS
       ) >= 0);
     end
   end

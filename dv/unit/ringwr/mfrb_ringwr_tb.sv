@@ -21,6 +21,7 @@ module mfrb_ringwr_tb;
     int unsigned pass;
     int unsigned beam;
     longint unsigned depth;
+    longint unsigned range;
     longint unsigned base;
     bit started;
     longint unsigned epoch;
@@ -43,6 +44,7 @@ module mfrb_ringwr_tb;
       this.pass = pass;
       this.beam = beam;
       this.depth = (pass == 0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
+      this.range = 64'(1) << (SEQ_W - pass);
       this.base = base + longint'(beam) * this.depth * SAMPLE_BEATS;
       this.started = 1'b0;
       this.skipped = 0;
@@ -50,6 +52,15 @@ module mfrb_ringwr_tb;
 
     function longint unsigned slot_of(longint unsigned seq);
       return seq % depth;
+    endfunction
+
+    // Positions of the pass as the writer holds them, and back near the epoch
+    function longint unsigned wrap(longint unsigned seq);
+      return seq % range;
+    endfunction
+
+    function longint unsigned unwrap(longint unsigned seq);
+      return epoch + (seq + range - wrap(epoch)) % range;
     endfunction
 
     // Address of one beat of a sample, in 64-byte beats
@@ -167,6 +178,7 @@ module mfrb_ringwr_tb;
   int unsigned errors;
   int unsigned seed;
   int unsigned items;
+  bit wrap_mode;
   bit pass_done[NUM_PASSES];
 
   // Pressure on the memory side, changed in phases
@@ -434,12 +446,13 @@ module mfrb_ringwr_tb;
       for (int r = 0; r < NUM_RINGS; r++) begin
         ring_state_t state;
         longint unsigned durable;
-        state   = rw_all_ring_state[rings[r].beam][rings[r].pass];
-        durable = longint'(state.durable);
+        state = rw_all_ring_state[rings[r].beam][rings[r].pass];
 
         // Skip the cycles in which the positions still belong to the old epoch
-        if (!rings[r].started || !state.started || longint'(state.epoch) != rings[r].epoch)
+        if (!rings[r].started || !state.started ||
+            longint'(state.epoch) != rings[r].wrap(rings[r].epoch))
           continue;
+        durable = rings[r].unwrap(longint'(state.durable));
         if (durable > rings[r].next) begin
           fail($sformatf(
                "durable %0d of pass %0d beam %0d is beyond the newest sample %0d",
@@ -473,16 +486,16 @@ module mfrb_ringwr_tb;
         fail("gap report without a pass-0 gap");
       end else begin
         want = gaps.pop_front();
-        if (int'(rw_trl_gap_beam) != int'(want.beam) || longint'(rw_trl_gap_seq) != want.seq ||
-            longint'(rw_trl_gap_next) != want.next) begin
+        if (int'(rw_trl_gap_beam) != int'(want.beam) || rw_trl_gap_seq != SEQ_W'(want.seq) ||
+            rw_trl_gap_next != SEQ_W'(want.next)) begin
           fail($sformatf(
                "gap report beam %0d %0d to %0d, expected beam %0d %0d to %0d",
                rw_trl_gap_beam,
                rw_trl_gap_seq,
                rw_trl_gap_next,
                want.beam,
-               want.seq,
-               want.next
+               SEQ_W'(want.seq),
+               SEQ_W'(want.next)
                ));
         end
       end
@@ -510,7 +523,7 @@ module mfrb_ringwr_tb;
     beat.pass = PASS_W'(pass);
     beat.desc.kind = kind;
     beat.desc.beam = BEAM_W'(beam);
-    beat.desc.seq = SEQ_W'(seq);
+    beat.desc.seq = SEQ_W'(seq % (64'(1) << (SEQ_W - pass)));
     beat.desc.count = GAP_W'(count);
     return beat;
   endfunction
@@ -551,7 +564,9 @@ module mfrb_ringwr_tb;
       if (!started[beam] || pick < 4) begin
         // Start or resynchronize, near the end of the ring on a first start
         longint unsigned seq;
-        if (!started[beam]) begin
+        if (!started[beam] && wrap_mode) begin
+          seq = ring.range - $urandom_range(1, 300);
+        end else if (!started[beam]) begin
           seq = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / ring.depth * ring.depth;
           seq = seq + ring.depth - $urandom_range(1, 64);
         end else begin
@@ -650,9 +665,9 @@ module mfrb_ringwr_tb;
       state = rw_all_ring_state[rings[r].beam][rings[r].pass];
       valid_from = (rings[r].next > rings[r].epoch + rings[r].depth) ?
           rings[r].next - rings[r].depth : rings[r].epoch;
-      if (!state.started || longint'(state.epoch) != rings[r].epoch ||
-          longint'(state.durable) != rings[r].next ||
-          longint'(state.valid_from) != valid_from) begin
+      if (!state.started || longint'(state.epoch) != rings[r].wrap(rings[r].epoch) ||
+          longint'(state.durable) != rings[r].wrap(rings[r].next) ||
+          longint'(state.valid_from) != rings[r].wrap(valid_from)) begin
         fail($sformatf(
              "pass %0d beam %0d ends at epoch %0d durable %0d valid_from %0d, expected %0d %0d %0d",
              rings[r].pass,
@@ -660,9 +675,9 @@ module mfrb_ringwr_tb;
              state.epoch,
              state.durable,
              state.valid_from,
-             rings[r].epoch,
-             rings[r].next,
-             valid_from
+             rings[r].wrap(rings[r].epoch),
+             rings[r].wrap(rings[r].next),
+             rings[r].wrap(valid_from)
              ));
       end
     end
@@ -671,6 +686,7 @@ module mfrb_ringwr_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("items=%d", items)) items = 2000;
+    wrap_mode = $test$plusargs("wrap");
     void'($urandom(seed));
     cycle = 0;
     errors = 0;
@@ -696,8 +712,9 @@ module mfrb_ringwr_tb;
       drive_beat[pass]  = '0;
       pass_done[pass]   = 1'b0;
     end
-    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, %0d items a pass",
-             NUM_CHANNELS, SAMPLE_BEATS, NUM_BEAMS, seed, items);
+    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, %0d items a pass%s",
+             NUM_CHANNELS, SAMPLE_BEATS, NUM_BEAMS, seed, items,
+             wrap_mode ? ", starting below the sequence wrap" : "");
 
     // Give the asynchronous reset an edge before the first clock edge
     rst_n = 1'b1;
@@ -750,6 +767,14 @@ module mfrb_ringwr_tb;
     $display(
         "ringwr: %0d ring slots reused, %0d fill samples skipped, %0d bytes compared at the end",
         slots_reused, fill_skipped, bytes_checked);
+    if (wrap_mode) begin
+      int unsigned crossed;
+      crossed = 0;
+      for (int r = 0; r < NUM_RINGS; r++) crossed += int'(rings[r].next > rings[r].range);
+      $display("ringwr: %0d of %0d rings ran across the sequence wrap of their pass", crossed,
+               NUM_RINGS);
+      if (crossed != NUM_RINGS) fail("a ring never reached the sequence wrap");
+    end
     if (later_beats == 0 || fill_beats == 0 || live_during_fill == 0 || marks_peak < 32 ||
         held_beats == 0 || fill_skipped == 0) begin
       fail("the run missed a multi-beat write, a fill, a skip or back-pressure");

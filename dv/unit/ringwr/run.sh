@@ -1,10 +1,19 @@
 #!/usr/bin/env bash
 # Build and run the ring writer testbench at 1,024 channels
-# Usage: dv/unit/ringwr/run.sh SEED [ITEMS]
+# Usage: dv/unit/ringwr/run.sh SEED [ITEMS] [wrap]
 set -u
 
 seed=${1:-1}
 items=${2:-2000}
+mode=${3:-}
+case "$mode" in
+  "") mode_args=() ;;
+  wrap) mode_args=(+wrap) ;;
+  *)
+    echo "FAIL ringwr: unknown mode $mode"
+    exit 2
+    ;;
+esac
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/${RINGWR_VERIF_DIR:-${BUILD:-build}/ringwr}"
 cd "$root"
@@ -36,10 +45,10 @@ sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_ram_1r1w.sv rtl/
     { tail -40 "$build/build.log"; echo "FAIL ringwr: build"; exit 2; }
 ) 9> "$build/.lock" || exit 2
 
-echo "ringwr: running seed $seed, $items items a pass"
-log="$build/run_$seed.log"
+echo "ringwr: running seed $seed, $items items a pass${mode:+, $mode}"
+log="$build/run_$seed${mode:+_$mode}.log"
 timeout 900 "$build/obj/ringwr_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  +seed="$seed" +items="$items" | tee "$log"
+  +seed="$seed" +items="$items" "${mode_args[@]}" | tee "$log"
 if grep -q "^ringwr: PASS" "$log"; then
   echo "PASS ringwr seed $seed"
   exit 0
