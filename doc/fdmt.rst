@@ -432,6 +432,15 @@ First tile lag            ``max(1, ceil((Lmin - 31) / 32))``
 Last tile lag             ``ceil(Lmax / 32)``, or 0 (no tile) when ``Lmax = 0``
 ========================  =========================================================
 
+Most ring depths are not powers of two, so the block number ``b`` that selects
+the slot is counted on past the sequence wrap. A block of pass ``p`` whose
+number lies below that of the last block of its beam and pass with ``first``
+set (the block numbers of pass ``p`` wrap at 2^(43-p)) uses ``b + 2^(43-p)``
+for its slot. Slots therefore follow each other across the wrap, and a block
+reads the tiles that the blocks before the wrap wrote. A second wrap without a
+``first`` block in between would take more than 500 years of input and is not
+covered.
+
 Tile addresses are byte offsets in the beam's part of the FDMT ring region, so
 a tile of beam ``b`` lies at byte ``FDMT_BASE * 4096 + b * RING_BEAM_BYTES`` plus
 its tile address (*Interface specification*, section Memory registers). Every

@@ -529,7 +529,9 @@ steps at the same time.
 1. When a new block appears at the input, the engine allocates one of four
    block contexts. A serial unit reduces the block index ``start / 32``
    modulo every ring depth of the pass, one bit a cycle, and forms the slot
-   offsets and the ring addresses. It takes ``SEQ_W - 3`` cycles.
+   offsets and the ring addresses. It takes ``SEQ_W - 2`` cycles, because the
+   index carries one bit above the block number (*FDMT formulation*, section
+   HBM rings).
 2. The rows are loaded into the free half of the iteration buffer, one row a
    cycle. Rows of odd sub-bands are also encoded with the code scale of the
    first off-chip iteration and written to that iteration's ring.

@@ -2277,7 +2277,8 @@ Checks
        memory model, equals the model's slot
    * - ring addresses
      - every client-2 beat lies in a ring of the running block of its beam and
-       pass, a write in slot ``b mod RING_DEPTH``, a read in a slot of a tile
+       pass, a write in slot ``b mod RING_DEPTH`` (``b`` counted on past the
+       sequence wrap), a read in a slot of a tile
        lag of one of the two rows of its beat, no beat read twice in a block
    * - ring beats
      - write beats per block equal the *FDMT formulation* figure; read beats
@@ -2328,6 +2329,17 @@ Tests
        ``valid_from``
    * - ``throughput``
      - four beams written as fast as the blocks retire
+   * - ``wrap``
+     - four beams started 1,280 to 1,391 full-rate samples below the 48-bit
+       sequence wrap and run 1,536 to 1,920 samples past it, so that every
+       pass crosses the wrap of its own positions with its rings in use and
+       finishes its blocks beyond it
+
+The harness keeps positions and block numbers without wrapping. It reduces a
+pass-``p`` position modulo 2^(48-p) wherever it drives or compares one at the
+design's ports, and it places a block in the FDMT rings by the block number
+that *FDMT formulation*, section HBM rings, counts on past the wrap. The model
+gets the unwrapped block numbers, so its history runs on across the wrap.
 
 ``dv/unit/fdmt/check_track.py`` reads the dump of ``basic`` and compares every
 pass-0 row with the NumPy reference: the rounded recursion word for word, and

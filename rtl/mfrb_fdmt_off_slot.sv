@@ -5,7 +5,7 @@ module mfrb_fdmt_off_slot
   import mfrb_fdmt_tab_pkg::*;
   import mfrb_fdmt_off_pkg::*;
 #(
-  parameter int unsigned INDEX_W = BLOCK_W
+  parameter int unsigned INDEX_W = BLOCK_W + 1
 ) (
   input  logic                   clk,
   input  logic                   rst_n,
@@ -40,6 +40,7 @@ module mfrb_fdmt_off_slot
   logic      [NUM_ITER_SLOTS-1:0][MEM_ADDR_W-1:0]            ring_base_q;
   logic                                                      done_q;
   logic      [     NUM_BEAMS-1:0][NUM_PASSES-1:0][LAG_W-1:0] written_q;
+  logic      [     NUM_BEAMS-1:0][NUM_PASSES-1:0]            wrapped_q;
 
   logic      [         LAG_W-1:0]                            lags_now;
   logic                                                      index_bit;
@@ -48,6 +49,8 @@ module mfrb_fdmt_off_slot
   off_arr_t                                                  off_next;
   logic      [        BEAM_W-1:0]                            beam_bits_q;
   logic                                                      accept;
+  logic                                                      wrapped_now;
+  logic      [       INDEX_W-1:0]                            index_now;
 
   assign accept   = alloc_valid && !busy_q && !done_q;
 
@@ -62,6 +65,24 @@ module mfrb_fdmt_off_slot
     end else if (accept) begin
       written_q[alloc_blk.beam][alloc_blk.pass] <=
           (lags_now == LAG_SAT) ? LAG_SAT : lags_now + 1'b1;
+    end
+  end
+
+  // Number the blocks after the sequence wrap on from 2^(BLOCK_W-pass), so that
+  // the slots of a ring continue across it. The flag clears at a first block.
+  assign wrapped_now = !alloc_blk.first &&
+                       (wrapped_q[alloc_blk.beam][alloc_blk.pass] ||
+                        (alloc_blk.start[SEQ_W-1:BLOCK_LEN_W] == '0));
+  assign index_now = INDEX_W'(alloc_blk.start >> BLOCK_LEN_W) |
+                     (INDEX_W'(wrapped_now) << (BLOCK_W - 32'(alloc_blk.pass)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrapped_q <= '0;
+    end else if (clear) begin
+      wrapped_q <= '0;
+    end else if (accept) begin
+      wrapped_q[alloc_blk.beam][alloc_blk.pass] <= wrapped_now;
     end
   end
 
@@ -119,7 +140,7 @@ module mfrb_fdmt_off_slot
     if (accept) begin
       blk_q <= alloc_blk;
       beam_bits_q <= alloc_blk.beam;
-      index_q <= INDEX_W'(alloc_blk.start >> BLOCK_LEN_W);
+      index_q <= index_now;
       lags_q <= lags_now;
       slot_q <= '0;
       off_q <= '0;

@@ -158,7 +158,7 @@ module mfrb_fdmt_reader
   logic       [           AXI_DATA_W-1:0] r2_data_q;
   logic       [                SEQ_W-1:0] r2_seq_q;
   logic       [                SEQ_W-1:0] r2_valid_from_q;
-  logic       [                SEQ_W-1:0] r2_distance;
+  logic       [               PASS_W-1:0] r2_pass_q;
   logic                                   r3_valid_q;
   logic       [           AXI_DATA_W-1:0] r3_data_q;
   logic                                   r3_zero_q;
@@ -227,7 +227,7 @@ module mfrb_fdmt_reader
   assign rq_accept = sch_rd_valid && rd_sch_ready;
 
   // Count the leading samples before the epoch
-  assign rq_lead   = rq_epoch_q - rq_window_q;
+  assign rq_lead   = pass_diff(rq_epoch_q, rq_window_q, rq_blk_q.pass);
 
   always_comb begin
     if (rq_lead[SEQ_W-1]) begin
@@ -330,11 +330,11 @@ module mfrb_fdmt_reader
       // A block that waited in the hand-off while its beam restarted is no
       // longer durable in the epoch it now sees, so it is treated as stale
       rq_gone_q <= !rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].started ||
-                   seq_before(rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].durable,
-                              rq_blk_q.start + SEQ_W'(BLOCK_LEN));
+                   pass_before(rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].durable,
+                               rq_blk_q.start + SEQ_W'(BLOCK_LEN), rq_blk_q.pass);
       rq_epoch_q  <= rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].epoch;
       rq_generation_q <= rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].generation;
-      rq_window_q <= rq_blk_q.start - SEQ_W'(OVERLAP);
+      rq_window_q <= pass_wrap(rq_blk_q.start - SEQ_W'(OVERLAP), rq_blk_q.pass);
     end
   end
 
@@ -352,10 +352,10 @@ module mfrb_fdmt_reader
       rq_seq_q <= '0;
       rq_remaining_q <= '0;
     end else if (rq_state_q == RQ_SETUP) begin
-      rq_seq_q <= rq_window_q + SEQ_W'(rq_skip_q);
+      rq_seq_q <= pass_wrap(rq_window_q + SEQ_W'(rq_skip_q), rq_blk_q.pass);
       rq_remaining_q <= TOTAL - rq_skip_q;
     end else if (rq_form) begin
-      rq_seq_q <= rq_seq_q + SEQ_W'(rq_chunk_q);
+      rq_seq_q <= pass_wrap(rq_seq_q + SEQ_W'(rq_chunk_q), rq_blk_q.pass);
       rq_remaining_q <= rq_remaining_q - rq_chunk_q;
     end
   end
@@ -530,7 +530,7 @@ module mfrb_fdmt_reader
       ret_beat_q  <= '0;
     end else if (mm_rd_rd_valid) begin
       ret_first_q <= mm_rd_rd_data.last;
-      ret_seq_q   <= ret_sample_end ? ret_seq + 1'b1 : ret_seq;
+      ret_seq_q   <= ret_sample_end ? pass_wrap(ret_seq + 1'b1, track_head.pass) : ret_seq;
       ret_beat_q  <= ret_sample_end ? '0 : ret_beat_q + 1'b1;
     end
   end
@@ -570,15 +570,15 @@ module mfrb_fdmt_reader
     if (!rst_n) begin
       r2_data_q <= '0;
       r2_seq_q <= '0;
+      r2_pass_q <= '0;
       r2_valid_from_q <= '0;
     end else if (r1_valid_q) begin
       r2_data_q <= r1_data_q;
       r2_seq_q <= r1_seq_q;
+      r2_pass_q <= r1_pass_q;
       r2_valid_from_q <= rw_all_ring_state[r1_beam_q][r1_pass_q].valid_from;
     end
   end
-
-  assign r2_distance = r2_seq_q - r2_valid_from_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -586,7 +586,7 @@ module mfrb_fdmt_reader
       r3_zero_q <= 1'b0;
     end else if (r2_valid_q) begin
       r3_data_q <= r2_data_q;
-      r3_zero_q <= r2_distance[SEQ_W-1];
+      r3_zero_q <= pass_before(r2_seq_q, r2_valid_from_q, r2_pass_q);
     end
   end
 

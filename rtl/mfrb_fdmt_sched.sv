@@ -32,7 +32,7 @@ module mfrb_fdmt_sched
   localparam int unsigned SLOT_PASSES = 1 << PASS_W;
   localparam int unsigned NUM_SLOTS = NUM_BEAMS * SLOT_PASSES;
   localparam int unsigned SLOT_W = BEAM_W + PASS_W;
-  localparam int unsigned BLK_W = SEQ_W - BLOCK_LEN_W;
+  localparam int unsigned BLK_W = BLOCK_NUM_W;
   localparam logic [BLOCK_LEN_W-1:0] OLDEST_LOW = BLOCK_LEN_W'(BLOCK_LEN - OVERLAP);
   localparam logic [BEAM_W-1:0] LAST_BEAM = BEAM_W'(NUM_BEAMS - 1);
   localparam logic [PASS_W-1:0] LAST_PASS = PASS_W'(NUM_PASSES - 1);
@@ -154,6 +154,7 @@ module mfrb_fdmt_sched
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
     for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pass
       localparam logic [SLOT_W-1:0] SLOT = {BEAM_W'(beam), PASS_W'(pass)};
+      localparam logic [PASS_W-1:0] PASS = PASS_W'(pass);
 
       ring_state_t             ring;
       logic                    stop;
@@ -222,7 +223,7 @@ module mfrb_fdmt_sched
           next_block_q[beam][pass] <= ring.epoch[SEQ_W-1:BLOCK_LEN_W];
           first_q[beam][pass] <= 1'b1;
         end else if (issue || skip) begin
-          next_block_q[beam][pass] <= next_block_q[beam][pass] + 1'b1;
+          next_block_q[beam][pass] <= block_wrap(next_block_q[beam][pass] + 1'b1, PASS);
           first_q[beam][pass] <= skip;
         end
       end
@@ -250,7 +251,7 @@ module mfrb_fdmt_sched
 
       // Mark the entry ready once its block is durable
       assign durable_block = ring.durable[SEQ_W-1:BLOCK_LEN_W];
-      assign margin = durable_block - next_block_q[beam][pass];
+      assign margin = block_diff(durable_block, next_block_q[beam][pass], PASS);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -262,7 +263,9 @@ module mfrb_fdmt_sched
       end
 
       // Publish the oldest sample the reader still needs
-      assign oldest_block = next_block_q[beam][pass] - BLK_W'(1) - BLK_W'(reading_q[beam][pass]);
+      assign oldest_block = block_wrap(
+          next_block_q[beam][pass] - BLK_W'(1) - BLK_W'(reading_q[beam][pass]), PASS
+      );
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -417,7 +420,7 @@ module mfrb_fdmt_sched
   always_comb begin
     logic [BLK_W-1:0] margin;
 
-    margin   = s2_durable_q - s2_block_q;
+    margin   = block_diff(s2_durable_q, s2_block_q, s2_slot_q[PASS_W-1:0]);
     s2_ready = s2_free_q && !margin[BLK_W-1] && (margin != '0);
   end
 

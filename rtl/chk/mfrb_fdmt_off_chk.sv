@@ -79,6 +79,8 @@ module mfrb_fdmt_off_chk
   read_t                  reads          [        $];
   int                     mark_owner     [        $];
   int unsigned            written        [NUM_BEAMS] [NUM_PASSES];
+  longint unsigned        last_raw       [NUM_BEAMS] [NUM_PASSES];
+  longint unsigned        raw_offset     [NUM_BEAMS] [NUM_PASSES];
   bit                     in_block;
 
   logic                   rd_fire;
@@ -322,21 +324,35 @@ module mfrb_fdmt_off_chk
       mark_owner.delete();
       in_block <= 1'b0;
       for (int b = 0; b < NUM_BEAMS; b++) begin
-        for (int p = 0; p < NUM_PASSES; p++) written[b][p] = 0;
+        for (int p = 0; p < NUM_PASSES; p++) begin
+          written[b][p] = 0;
+          last_raw[b][p] = 0;
+          raw_offset[b][p] = 0;
+        end
       end
     end else begin
       if (on_off_valid && !in_block) begin
-        block_t      blk;
-        int unsigned beam;
-        int unsigned pass;
+        block_t          blk;
+        int unsigned     beam;
+        int unsigned     pass;
+        longint unsigned raw;
 
         beam = int'(on_off_row.blk.beam);
         pass = int'(on_off_row.blk.pass);
-        if (on_off_row.blk.first) written[beam][pass] = 0;
+        raw = longint'(on_off_row.blk.start) / longint'(BLOCK_LEN);
+
+        // Count block numbers on past the sequence wrap within one run of blocks
+        if (on_off_row.blk.first) begin
+          written[beam][pass] = 0;
+          raw_offset[beam][pass] = 0;
+        end else if (raw < last_raw[beam][pass]) begin
+          raw_offset[beam][pass] += 64'(1) << (BLOCK_W - pass);
+        end
+        last_raw[beam][pass] = raw;
         blk = '{
             beam: beam,
             pass: pass,
-            index: longint'(on_off_row.blk.start) / longint'(BLOCK_LEN),
+            index: raw + raw_offset[beam][pass],
             lags: written[beam][pass],
             marks_written: 0,
             marks_done: 0,

@@ -41,11 +41,9 @@ module mfrb_fdmt_reader_chk
   localparam int unsigned PAGE_SHIFT = 12 - MEM_BEAT_SHIFT;
   localparam longint unsigned BEATS = longint'(SPEC_BEATS);
 
-  function automatic longint signed seq_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
-    logic [SEQ_W-1:0] diff;
-
-    diff = a - b;
-    return longint'($signed(diff));
+  function automatic longint signed pos_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
+                                             logic [PASS_W-1:0] pass);
+    return longint'($signed(pass_diff(a, b, pass)));
   endfunction
 
   logic            [BEAM_W-1:0] req_track_q_beam;
@@ -175,10 +173,10 @@ module mfrb_fdmt_reader_chk
 
   // Only durable samples of the epoch are read, checked as the request is formed
   a_req_durable :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_form |-> form_ring.started && (seq_diff(
-      form_ring.durable, rq_seq_q
-  ) >= longint'(rq_chunk_q)) && (seq_diff(
-      rq_seq_q, form_ring.epoch
+  assert property (@(posedge clk) disable iff (!rst_n) rq_form |-> form_ring.started && (pos_diff(
+      form_ring.durable, rq_seq_q, rq_blk_q.pass
+  ) >= longint'(rq_chunk_q)) && (pos_diff(
+      rq_seq_q, form_ring.epoch, rq_blk_q.pass
   ) >= 0));
 
   // Block framing: samples in order, SPEC_BEATS beats each, last on the final beat

@@ -38,6 +38,11 @@ module mfrb_fdmt_sched_chk
     return longint'($signed(diff));
   endfunction
 
+  function automatic longint signed pos_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
+                                             logic [PASS_W-1:0] pass);
+    return longint'($signed(pass_diff(a, b, pass)));
+  endfunction
+
   // Shadow of the blocks handed out
   logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            shadow_busy;
   logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            shadow_reading;
@@ -104,19 +109,19 @@ module mfrb_fdmt_sched_chk
     s3_issue |-> s3_blk.start[BLOCK_LEN_W-1:0] == '0);
 
   a_durable :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_issue |-> issue_ring.started && (seq_diff(
-      issue_ring.durable, s3_blk.start
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue |-> issue_ring.started && (pos_diff(
+      issue_ring.durable, s3_blk.start, s3_blk.pass
   ) >= longint'(BLOCK_LEN)));
 
   // The first block of an epoch holds the epoch sample
   a_epoch_first :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_issue |-> seq_diff(
-      s3_blk.start + SEQ_W'(BLOCK_LEN), issue_ring.epoch
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue |-> pos_diff(
+      s3_blk.start + SEQ_W'(BLOCK_LEN), issue_ring.epoch, s3_blk.pass
   ) > 0);
 
   a_epoch_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_issue && (seq_diff(
-      s3_blk.start, issue_ring.epoch
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue && (pos_diff(
+      s3_blk.start, issue_ring.epoch, s3_blk.pass
   ) <= 0) |-> s3_blk.first);
 
   // Blocks of one epoch in order
@@ -124,16 +129,16 @@ module mfrb_fdmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_issue && shadow_seen[s3_blk.beam][s3_blk.pass] &&
     (shadow_epoch[s3_blk.beam][s3_blk.pass] == issue_ring.epoch) |->
-    seq_diff(
-      s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass]
+    pos_diff(
+      s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass], s3_blk.pass
   ) >= longint'(BLOCK_LEN));
 
   a_next_not_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_issue && shadow_seen[s3_blk.beam][s3_blk.pass] &&
     (shadow_epoch[s3_blk.beam][s3_blk.pass] == issue_ring.epoch) &&
-    (seq_diff(
-      s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass]
+    (pos_diff(
+      s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass], s3_blk.pass
   ) == longint'(BLOCK_LEN)) |-> !s3_blk.first);
 
   // Completions and read releases belong to a block in flight
@@ -220,6 +225,8 @@ module mfrb_fdmt_sched_chk
   // The published oldest sample never asks for more than the reader needs
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
     for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pass
+      localparam logic [PASS_W-1:0] PASS = PASS_W'(pass);
+
       logic [SEQ_W-1:0] need;
       logic             steady;
 
@@ -231,8 +238,8 @@ module mfrb_fdmt_sched_chk
       assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
         shadow_reading[beam][pass] && steady && $past(
           steady
-      ) && rd_rw_oldest_valid[beam][pass] |-> seq_diff(
-          rd_rw_oldest[beam][pass], need
+      ) && rd_rw_oldest_valid[beam][pass] |-> pos_diff(
+          rd_rw_oldest[beam][pass], need, PASS
       ) <= 0);
 
       a_oldest_issue :
@@ -243,8 +250,8 @@ module mfrb_fdmt_sched_chk
           rw_all_ring_state[beam][pass].epoch
       ) && $past(
           $stable(rw_all_ring_state[beam][pass].epoch)
-      ) |-> seq_diff(
-          rd_rw_oldest[beam][pass], s3_blk.start - SEQ_W'(OVERLAP)
+      ) |-> pos_diff(
+          rd_rw_oldest[beam][pass], s3_blk.start - SEQ_W'(OVERLAP), PASS
       ) <= 0);
 
       // Forward only inside an epoch, allowing two cycles to follow a restart
@@ -258,8 +265,8 @@ module mfrb_fdmt_sched_chk
           $stable(rw_all_ring_state[beam][pass].epoch)
       ) && $past(
           $stable(rw_all_ring_state[beam][pass].epoch), 2
-      ) |-> seq_diff(
-          rd_rw_oldest[beam][pass], $past(rd_rw_oldest[beam][pass])
+      ) |-> pos_diff(
+          rd_rw_oldest[beam][pass], $past(rd_rw_oldest[beam][pass]), PASS
       ) >= 0);
     end
   end

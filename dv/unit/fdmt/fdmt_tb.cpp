@@ -111,6 +111,19 @@ uint64_t mix(uint64_t value) {
 
 uint32_t ring_depth(uint32_t pass) { return pass == 0 ? kHistDepth : kDecDepth; }
 
+// The bench keeps positions without wrapping. The design holds a pass-p
+// position modulo 2^(48-p) and a block number modulo 2^(43-p).
+uint64_t pos_mask(uint32_t pass) { return kSeqMask >> pass; }
+
+// Block number that places a block in the FDMT rings. A block after the
+// sequence wrap counts on from 2^(43-p) while its run of blocks began before it.
+uint64_t ring_index(uint32_t pass, uint64_t start, uint64_t since_first) {
+  const uint64_t range = (pos_mask(pass) + 1) / kBlock;
+  const uint64_t index = start / kBlock;
+  const uint64_t first = index - since_first;
+  return index % range + (index / range != first / range ? range : 0);
+}
+
 uint64_t ring_base(uint32_t pass) {
   const uint64_t pages[kPasses] = {kHistBase, kP1Base, kP2Base};
   return pages[pass] * kPageBytes;
@@ -251,6 +264,7 @@ class Bench {
   int test_order();
   int test_full_rows();
   int test_load();
+  int test_wrap();
 
   std::string test_;
   uint64_t seed_;
@@ -586,7 +600,7 @@ void Bench::drive() {
       if (shown[other].valid && shown[k].valid && shown[other].eff < shown[k].eff) ++rank;
     if (shown[k].valid) valid |= 1u << k;
     ranks |= rank << (2 * k);
-    put_bits(t.tb_bank_eff, k * kSeqBits, kSeqBits, shown[k].valid ? shown[k].eff : 0);
+    put_bits(t.tb_bank_eff, k * kSeqBits, kSeqBits, shown[k].valid ? shown[k].eff & kSeqMask : 0);
   }
   t.tb_bank_valid = valid;
   t.tb_bank_rank = ranks;
@@ -601,9 +615,9 @@ void Bench::drive() {
       const uint32_t index = beam * kPasses + p;
       const Lane& l = lane(beam, p);
       put_bits(t.tb_ring_started, index, 1, beams_[beam].started);
-      put_bits(t.tb_ring_epoch, index * kSeqBits, kSeqBits, l.epoch & kSeqMask);
-      put_bits(t.tb_ring_durable, index * kSeqBits, kSeqBits, l.durable & kSeqMask);
-      put_bits(t.tb_ring_valid_from, index * kSeqBits, kSeqBits, l.valid_from & kSeqMask);
+      put_bits(t.tb_ring_epoch, index * kSeqBits, kSeqBits, l.epoch & pos_mask(p));
+      put_bits(t.tb_ring_durable, index * kSeqBits, kSeqBits, l.durable & pos_mask(p));
+      put_bits(t.tb_ring_valid_from, index * kSeqBits, kSeqBits, l.valid_from & pos_mask(p));
     }
   }
 
@@ -641,7 +655,7 @@ void Bench::take_row() {
     return;
   }
   Lane& l = lane(beam, pass);
-  if (l.pending.empty() || l.pending.front().start != start) {
+  if (l.pending.empty() || (l.pending.front().start & pos_mask(pass)) != start) {
     fail(std::string("row of an unexpected block: ") + where +
          (l.pending.empty() ? ", no block pending" : ", expected block " + std::to_string(l.pending.front().start)));
     return;
@@ -757,7 +771,7 @@ void Bench::take_block_strobe(bool done) {
   Lane& l = lane(beam, pass);
   Block* block = nullptr;
   for (Block& b : l.pending) {
-    if (b.start == start) {
+    if ((b.start & pos_mask(pass)) == start) {
       block = &b;
       break;
     }
@@ -802,7 +816,7 @@ void Bench::check_done(Block& block) {
   uint32_t bad_slots = 0;
   for (uint32_t i = pass.onchip_last + 1; i < pass.iter.size(); ++i) {
     const Iteration& it = pass.iter[i];
-    const uint64_t slot = (block.start / kBlock) % it.ring_depth;
+    const uint64_t slot = ring_index(block.pass, block.start, block.since_first) % it.ring_depth;
     const uint64_t base = region + it.ring_base + slot * it.ring_slot_bytes;
     const std::vector<uint8_t>& expect = block.result.slots[i];
     for (uint32_t byte = 0; byte < it.ring_slot_bytes; ++byte) {
@@ -873,7 +887,7 @@ void Bench::take_ring_beat(uint64_t addr, bool write) {
         fail(text);
         return;
       }
-      const uint64_t index = block->start / kBlock;
+      const uint64_t index = ring_index(p, block->start, block->since_first);
       if (write) {
         if (slot != index % it.ring_depth) {
           std::snprintf(text, sizeof(text), "ring write of block %llu to slot %u, expected slot %llu",
@@ -997,7 +1011,8 @@ void Bench::sample() {
         any = true;
       }
     }
-    if (any && t.tb_fdmt_oldest_seq > bound) {
+    const uint64_t ahead = (t.tb_fdmt_oldest_seq - bound) & kSeqMask;
+    if (any && ahead != 0 && ahead < (uint64_t{1} << (kSeqBits - 1))) {
       ++seq_ahead_cycles_;
       seq_ahead_longest_ = std::max(seq_ahead_longest_, ++seq_ahead_run_);
       if (seq_ahead_run_ == 1 && oldest_faults_++ < 3) {
@@ -1029,7 +1044,7 @@ void Bench::sample() {
           break;
         }
       const uint64_t bound = next >= tables_.input_overlap() ? next - tables_.input_overlap() : 0;
-      if (((oldest - bound) & kSeqMask) < (uint64_t{1} << (kSeqBits - 1)) && oldest != bound &&
+      if (((oldest - bound) & pos_mask(p)) < (pos_mask(p) + 1) / 2 && oldest != (bound & pos_mask(p)) &&
           next >= l.epoch + kBlock) {
         if (oldest_faults_++ == 0) {
           char text[160];
@@ -1271,6 +1286,29 @@ int Bench::test_passes() {
     start_beam(beam, base + 200 * beam);
   }
   run_until_done(20000000);
+  return finish();
+}
+
+// Every beam across the 48-bit sequence wrap, so that each pass crosses the
+// wrap of its own positions with its rings already in use
+int Bench::test_wrap() {
+  const uint64_t wrap = kSeqMask + 1;
+  for (uint32_t beam = 0; beam < kBeams; ++beam) {
+    beams_[beam].end = wrap + 128 * (12 + beam);
+    start_beam(beam, wrap - 128 * 10 - 37 * beam);
+    run_cycles(500 + rng_() % 3000);
+  }
+  run_until_done(20000000);
+  uint32_t crossed = 0;
+  for (uint32_t beam = 0; beam < kBeams; ++beam) {
+    for (uint32_t p = 0; p < kPasses; ++p) {
+      const Lane& l = lane(beam, p);
+      if (l.next_block * kBlock > pos_mask(p) + 1 && l.pending.empty()) ++crossed;
+    }
+  }
+  std::printf("  %u of %u beams and passes finished their blocks past the sequence wrap\n", crossed,
+              kBeams * kPasses);
+  if (crossed != kBeams * kPasses) fail("a beam and pass did not finish its blocks past the wrap");
   return finish();
 }
 
@@ -1603,11 +1641,12 @@ int Bench::run() {
     if (test_ == "order") return test_order();
     if (test_ == "full_rows") return test_full_rows();
     if (test_ == "load") return test_load();
+    if (test_ == "wrap") return test_wrap();
   } catch (const std::exception& error) {
     std::printf("FAIL fdmt_%s: model stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL fdmt_%s: unknown test (basic stream passes restart overrun throughput order full_rows load)\n", test_.c_str());
+  std::printf("FAIL fdmt_%s: unknown test (basic stream passes restart overrun throughput order full_rows load wrap)\n", test_.c_str());
   return 2;
 }
 
