@@ -40,9 +40,22 @@ Time, blocks and banks
 ----------------------
 
 Sample ``s`` of pass ``p`` covers full-rate samples ``s * 2^p`` to ``s * 2^p +
-2^p - 1``, and its time is ``s * 2^p``. Every time in this document and in the
-records is a full-rate sequence number, compared modulo 2^48 by the signed
-difference. The DM trial index ``u`` is the unified row index of the FDMT rows
+2^p - 1``, and its time is ``s * 2^p`` modulo 2^48. Every time in this document
+and in the records is a full-rate sequence number, compared modulo 2^48 by the
+signed difference.
+
+The sample index ``s`` of pass ``p`` is the sequence number shifted right by
+``p``, so it lies below 2^(48-p) and wraps there. Every sum on sample indices
+of pass ``p`` (the next sample, the end of a gap, a fill position, the start
+of a read window) is reduced modulo 2^(48-p), and two of them are compared by
+their difference modulo 2^(48-p), of which bit ``47-p`` is the sign. Block
+numbers of pass ``p`` wrap at 2^(43-p) and are compared in the same way. A
+ring slot is the sample index or block number modulo the ring depth. The
+input rings, the history ring and the DM-time plane have power-of-two depths,
+so their addresses run on across the wrap without a jump. The FDMT rings are
+the exception given in *FDMT formulation*, section HBM rings.
+
+The DM trial index ``u`` is the unified row index of the FDMT rows
 (0 to ``R - 1``, with ``R = 2 * NUM_DELAYS``). Its pass and its delay ``d`` in
 samples of that pass follow from ``D = NUM_DELAYS``:
 

@@ -14,7 +14,11 @@ the dedispersion arithmetic, the FDMT ring layout and the companded byte code in
 All logic runs on one clock (``clk``, 600 MHz, so a 64 us sample period is
 38,400 cycles). The sequence number of a spectrum is its sample index, common to
 every beam. Sequence numbers are 48 bits wide and compared modulo 2^48, so
-"older" and "newer" refer to the signed 48-bit difference.
+"older" and "newer" refer to the signed 48-bit difference. A sample index of
+pass ``p`` (the sequence number shifted right by ``p``) is 48 - ``p`` bits
+wide, and the same rule holds for it modulo 2^(48-p). The search runs across
+the wrap of the sequence number like anywhere else, whatever the first
+sequence number of a beam.
 
 Configurations
 --------------
@@ -1091,7 +1095,9 @@ mod DEC_DEPTH) * NUM_CHANNELS``, and pass-2 sample ``k`` (full-rate samples
 8-bit samples of *Front-end processing*. A missing sample is written as zeros.
 
 The ring writer keeps three positions and a generation bit for each beam and
-pass, with positions in samples of that pass:
+pass, with positions in samples of that pass. A position of pass ``p`` is
+published modulo 2^(48-p) with its upper ``p`` bits zero, and ``max`` below
+means the later of two positions by the rule above:
 
 .. list-table::
    :header-rows: 1

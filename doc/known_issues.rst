@@ -147,7 +147,7 @@ Features not built or not measured
        for the tracker at 5-bit positions and a ring of 8 with the harness's
        limits on waiting, gapped and in-flight samples, which are smaller
        than the writer's. The top-level tests check the same properties on
-       the writer of the small configuration, with 48-bit positions.
+       the writer of the small configuration, with positions of 48 - p bits.
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` and ``mfrb_norm``, which pass
        at both corners. No other unit has been routed, and no unit has been
