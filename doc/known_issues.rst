@@ -76,12 +76,6 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
-   * - ``seq_wrap``
-     - Beam 0 alone, 200 spectra from sequence 2^48 - 100 through 99 at
-       reset register values. The ring writer checker's assertion
-       ``a_durable_complete`` fires at the wrap ("durable 281474976710654 of
-       beam 0 pass 0 passes incomplete sample 0"), because pass-p positions
-       wrap at 2^(48 - p) while the design compares them modulo 2^48.
 
 Features not built or not measured
 ----------------------------------

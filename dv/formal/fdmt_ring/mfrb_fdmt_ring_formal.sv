@@ -54,8 +54,8 @@ module mfrb_fdmt_ring_formal
     if (!past_valid_q) assume (!rst_n);
   end
 
-  // Blocks follow each other, or restart with a first block. The index
-  // never wraps, as a 43-bit block index never does.
+  // Blocks follow each other, or restart with a first block. The index never
+  // wraps here, and the slot count past the sequence wrap is left to simulation.
   assign next_index = (want_first || !started_q) ? first_index : index_q + 1'b1;
   assign alloc = rst_n && past_valid_q && want_block && !waiting_q && !busy && !ctx_valid &&
       !(started_q && !want_first && index_q == INDEX_LAST);
