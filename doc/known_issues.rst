@@ -315,6 +315,24 @@ Weaknesses
        depends on FDMT and back-end progress, which the ports do not show, so
        the live-commit test accepts either outcome of a commit that finds no
        free bank while a retirement is possible.
+   * - FDMT ring slots past the sequence wrap
+     - The slot unit counts block numbers on past one wrap after each block
+       with ``first`` set. A run of blocks without a ``first`` block that
+       crossed the wrap twice (2^48 samples, more than 500 years of input)
+       would jump a slot. ``formal_fdmt_ring`` runs the slot unit at a 3-bit
+       index that never wraps, so only ``fdmt_seq_wrap`` covers the count
+       past the wrap.
+   * - durable check after a resync
+     - The ring writer checker keeps incomplete samples by their distance
+       from the epoch of its own shadow, and it skips ``a_durable_complete``
+       for a beam and pass in the cycles after a resync until the tracker
+       publishes the same epoch, because until then
+       ``durable`` still belongs to the old epoch.
+   * - layout of the ring writer files
+     - ``mfrb_ring_pack.sv``, ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
+       ``mfrb_ring_track.sv``, ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
+       and ``mfrb_fdmt_reader_chk.sv`` differ from the output of ``make
+       format`` in their port and parameter indentation.
    * - cut-out timeout granularity
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk
