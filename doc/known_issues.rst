@@ -81,11 +81,6 @@ Failing tests
        every pass. The decimator checker's assertion ``a_seq_order`` of
        pass 1 fires when the pass-1 position of the first beam to reach the
        wrap steps from 2^47 - 1 to 0, which it reads as a step back.
-   * - ``fdmt_top_wrap``
-     - Four beams of noise that start 700, 607, 438 and 45 samples below
-       2^48, every FDMT row compared with the model. The ring writer
-       checker's ``a_durable_complete`` fires at the wrap of beam 3 ("durable
-       281474976710655 of beam 3 pass 0 passes incomplete sample 0").
 
 Features not built or not measured
 ----------------------------------

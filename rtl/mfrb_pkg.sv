@@ -29,8 +29,8 @@ package mfrb_pkg;
     return diff[SEQ_W-1];
   endfunction
 
-  // A pass-p position is the sequence number shifted right by p, so it wraps at
-  // 2^(SEQ_W-p). Its top p bits must be cleared after every add.
+  // Clear the top p bits of a pass-p position after every add. The position is
+  // the sequence number shifted right by p, so it wraps at 2^(SEQ_W-p).
   function automatic logic [SEQ_W-1:0] pass_wrap(input logic [SEQ_W-1:0] value,
                                                  input logic [PASS_W-1:0] pass);
     case (pass)

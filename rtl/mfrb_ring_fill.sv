@@ -121,7 +121,7 @@ module mfrb_ring_fill
     end
   end
 
-  // Pass of the loaded and held entries
+  // Take the pass of the loaded and held entries
   assign load_pass = load_entry_q[ENTRY_W-1:BEAM_W];
   assign cur_pass  = cur_entry_q[ENTRY_W-1:BEAM_W];
 

@@ -121,7 +121,7 @@ module mfrb_decim_chk
     a_seq_order :
     assert property (@(posedge clk) disable iff (!rst_n) fire |-> seq_ok);
 
-    // Positions of the pass lie below 2^(SEQ_W-pass)
+    // Keep every position of the pass below 2^(SEQ_W-pass)
     a_seq_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       fire && dec_rw_beat[pass].is_desc |-> desc.seq == pass_wrap(desc.seq, PASS_W'(pass)));

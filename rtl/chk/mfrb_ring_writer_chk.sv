@@ -66,8 +66,8 @@ module mfrb_ring_writer_chk
     return longint'($signed(pass_diff(a, b, pass)));
   endfunction
 
-  // Samples of an entry are kept by their distance from its epoch, so that
-  // the lowest key is the oldest sample across the sequence wrap
+  // Key the samples of an entry by their distance from its epoch, so that the
+  // lowest key is the oldest sample across the sequence wrap
   function automatic longint epoch_key(int entry, logic [SEQ_W-1:0] seq);
     return longint'(pass_wrap(seq - epoch_of[entry], PASS_W'(entry / NUM_BEAMS)));
   endfunction

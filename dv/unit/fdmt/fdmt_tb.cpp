@@ -111,12 +111,12 @@ uint64_t mix(uint64_t value) {
 
 uint32_t ring_depth(uint32_t pass) { return pass == 0 ? kHistDepth : kDecDepth; }
 
-// The bench keeps positions without wrapping. The design holds a pass-p
-// position modulo 2^(48-p) and a block number modulo 2^(43-p).
+// Reduce a pass-p position as the design holds it, modulo 2^(48-p). The bench
+// keeps positions without wrapping.
 uint64_t pos_mask(uint32_t pass) { return kSeqMask >> pass; }
 
-// Block number that places a block in the FDMT rings. A block after the
-// sequence wrap counts on from 2^(43-p) while its run of blocks began before it.
+// Find the block number that places a block in the FDMT rings. A block after
+// the sequence wrap counts on from 2^(43-p) while its run of blocks began before it.
 uint64_t ring_index(uint32_t pass, uint64_t start, uint64_t since_first) {
   const uint64_t range = (pos_mask(pass) + 1) / kBlock;
   const uint64_t index = start / kBlock;
