@@ -78,9 +78,14 @@ Failing tests
        as well.
    * - ``seq_wrap_search``
      - Four beams that start up to 1,700 samples below 2^48, with pulses in
-       every pass. The decimator checker's assertion ``a_seq_order`` of
-       pass 1 fires when the pass-1 position of the first beam to reach the
-       wrap steps from 2^47 - 1 to 0, which it reads as a step back.
+       every pass. The search runs across the wrap and every record of beams 0
+       to 2 equals the model, but the candidate, trigger and cut-out completion of
+       the pulse in beam 3, which starts 45 samples below 2^48, do not (the
+       time in their first word is 0x568 against 0x566 in the model), and
+       ``CNT_CAND_DROP_FULL`` and ``CNT_TRIG_DROP_FULL`` read 0 where the
+       model counts 1. ``fdmt_top_wrap`` finds every FDMT row of a beam
+       with the same start equal to the model, so the difference arises in
+       the back end.
 
 Features not built or not measured
 ----------------------------------
