@@ -349,7 +349,8 @@ class SearchBench {
       if (sent && spent < pace) step(pace - spent);
       if (next_seq % 500 == 0) {
         h_.progress("sample %llu sent, %zu model blocks, %zu records taken",
-                    (unsigned long long)(next_seq & mfrb::kSeqMask), chain.blocks().size(), arrivals.size());
+                    (unsigned long long)(next_seq & mfrb::kSeqMask), chain.blocks().size(),
+                    arrivals.size());
       }
     }
   }
@@ -1312,7 +1313,7 @@ void test_seq_wrap(TopHarness& h) {
              (unsigned long long)first);
   for (int64_t k = 0; k < 200; k++) h.send(h.beamformer.spectrum_packet(0, seq_add(first, k)));
 
-  // Wait for search idle, which the hang never reaches
+  // Wait for the search to go idle
   bench.settle(400000);
   uint32_t status = bench.read(MFRB_STATUS);
   h.check(status & MFRB_STATUS_SEARCH_IDLE, "STATUS 0x%02x without search idle after the wrap",
@@ -1353,15 +1354,16 @@ void test_seq_wrap_search(TopHarness& h) {
   bench.sky.add(2, wrap + 40, 1, 90 * scale, 40);
   bench.sky.add(0, wrap + 900, 8, 300 * scale, 30);
   bench.sky.add(1, wrap + 800, 16, 480 * scale, 30);
-  bench.sky.add(2, wrap + 700, 3, 160 * scale, 30);
-  bench.sky.add(3, wrap + 1380, 6, 200 * scale, 40);
+  bench.sky.add(2, wrap + 1000, 3, 160 * scale, 30);
+  bench.sky.add(3, wrap + 800, 5, 150 * scale, 40);
   for (const Pulse& p : bench.sky.pulses()) {
     h.progress("pulse %u beam %u: sweep %.0f from sequence %llu to %llu, width %u, S/N %.0f",
                p.id, p.beam, p.sweep, (unsigned long long)(p.first_sample() & mfrb::kSeqMask),
                (unsigned long long)(p.arrival & mfrb::kSeqMask), p.width, p.snr);
   }
 
-  uint64_t end = std::max<uint64_t>(traffic_end(bench), wrap + 1400);
+  // Feed up to 300 samples below the wrap
+  uint64_t end = std::max<uint64_t>(traffic_end(bench), wrap + 1300);
   bench.feed(wrap - 300 - bench.next_seq);
 
   // Commit an injector program in beam 2, effective just past the wrap
@@ -1370,11 +1372,12 @@ void test_seq_wrap_search(TopHarness& h) {
   h.write(MFRB_SH_INJ_START_LO(0), uint32_t(injected));
   h.write(MFRB_SH_INJ_START_HI(0), 0);
   h.write(MFRB_SH_INJ_SHAPE(0),
-          MFRB_INJ_TRIAL(200) | MFRB_INJ_WIDTH(8) | MFRB_INJ_AMPLITUDE(12));
+          MFRB_INJ_TRIAL(200) | MFRB_INJ_WIDTH(8) | MFRB_INJ_AMPLITUDE(7));
   mfrb::CommitDecision decision = h.commit(100);
   h.check(!decision.refused, "commit effective at sequence 100 refused, reason %u",
           decision.reason);
 
+  // Feed on past the wrap and compare every record
   bench.feed(end - bench.next_seq);
   bench.settle(1500000);
   bench.compare();
