@@ -81,7 +81,7 @@ Failing tests
        every pass. The search runs across the wrap and every record of beams 0
        to 2 equals the model, but the candidate, trigger and cut-out completion of
        the pulse in beam 3, which starts 45 samples below 2^48, do not (the
-       time in their first word is 0x568 against 0x566 in the model), and
+       time in their first word is 0x324 against 0x322 in the model), and
        ``CNT_CAND_DROP_FULL`` and ``CNT_TRIG_DROP_FULL`` read 0 where the
        model counts 1. ``fdmt_top_wrap`` finds every FDMT row of a beam
        with the same start equal to the model, so the difference arises in
