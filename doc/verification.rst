@@ -413,8 +413,8 @@ the rings, counters and records of each test are compared with the model.
    * - ``fdmt_top_wrap``
      - four beams of noise that start 700, 607, 438 and 45 samples below
        2^48 and run 700 periods past the wrap, every FDMT row of every pass
-       compared with the model. The test fails and is listed among the known
-       issues.
+       compared with the model. In the last run 246 blocks, 24,768 rows and
+       514,240 ring bytes equalled the model.
      - *Interface specification*: Sequence rules; *FDMT engines*: Block flow
 
    * - ``fe_commit_live``
@@ -490,7 +490,9 @@ the rings, counters and records of each test are compared with the model.
        sequence 2^48 - 100 through 99 as fast as ``s_axis`` takes them.
        ``CNT_BLOCKS`` must count the blocks after the wrap, ``STATUS`` must
        return to search idle, and every record and ring byte must equal the
-       model. The test fails and is listed among the known issues.
+       model. In the last run the search went idle 15,058 cycles after the
+       first spectrum, with 11 blocks (3 of pass 0 and 1 of pass 1 past the
+       wrap) and 22,400 ring bytes equal to the model.
      - *Interface specification*: Sequence rules; *Back-end rules*: Time,
        blocks and banks
    * - ``seq_wrap_search``
@@ -2356,7 +2358,8 @@ Checks
        memory model, equals the model's slot
    * - ring addresses
      - every client-2 beat lies in a ring of the running block of its beam and
-       pass, a write in slot ``b mod RING_DEPTH``, a read in a slot of a tile
+       pass, a write in slot ``b mod RING_DEPTH`` (``b`` counted on past the
+       sequence wrap), a read in a slot of a tile
        lag of one of the two rows of its beat, no beat read twice in a block
    * - ring beats
      - write beats per block equal the *FDMT formulation* figure; read beats
@@ -2413,6 +2416,17 @@ Tests
        all four block contexts of the off-chip engine stay in use while they
        wait for their completions. The test fails if fewer than three holds
        reach that state.
+   * - ``wrap``
+     - four beams started 1,280 to 1,391 full-rate samples below the 48-bit
+       sequence wrap and run 1,536 to 1,920 samples past it, so that every
+       pass crosses the wrap of its own positions with its rings in use and
+       finishes its blocks beyond it
+
+The harness keeps positions and block numbers without wrapping. It reduces a
+pass-``p`` position modulo 2^(48-p) wherever it drives or compares one at the
+design's ports, and it places a block in the FDMT rings by the block number
+that *FDMT formulation*, section HBM rings, counts on past the wrap. The model
+gets the unwrapped block numbers, so its history runs on across the wrap.
 
 ``dv/unit/fdmt/check_track.py`` reads the dump of ``basic`` and compares every
 pass-0 row with the NumPy reference: the rounded recursion word for word, and
@@ -3112,7 +3126,11 @@ Each pass gets its own stream, with the four beams interleaved at random:
 
 Every beam starts a few samples before the end of its ring, at a random 40-bit
 sequence number, so that slots wrap, and the three region bases are random
-pages. The memory side changes its behaviour in phases of 2,000 to 20,000
+pages. With ``+wrap`` (group ``ringwr_seq_wrap``) every beam starts instead up
+to 300 positions below the sequence wrap of its pass, 2^(48-p), so that
+spectra, gaps and resyncs all cross it. The reference keeps positions without
+wrapping and reduces them modulo 2^(48-p) wherever it compares them with the
+design, and the run fails unless every ring has crossed the wrap. The memory side changes its behaviour in phases of 2,000 to 20,000
 cycles: ready in every cycle, or in 90 %, 50 % or 15 % of the cycles, and
 response stalls of 1,000 to 9,000 cycles that fill the writer's completion
 queue. Completions come one a cycle in write order, at least two cycles after
@@ -3168,9 +3186,15 @@ equivalent, because that register holds zeros for a fill beat.
      - 5,692 and 45,391
      - 87
      - 11,565,056
+   * - ``ringwr_seq_wrap``
+     - 3
+     - 1,757,117
+     - 5,701 and 61,182
+     - 106
+     - 16,266,240
 
 Each group runs 2,000 items a pass. You run one with
-``dv/unit/ringwr/run.sh SEED [ITEMS]``. The build goes to ``build/ringwr``
+``dv/unit/ringwr/run.sh SEED [ITEMS] [wrap]``. The build goes to ``build/ringwr``
 unless ``RINGWR_VERIF_DIR`` names another folder. ``dv/unit/ringwr/coverage.vlt``
 turns the coverage counters of the primitives off in this build, because
 their counted lines are judged at the sizes of the small configuration.
