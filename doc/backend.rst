@@ -136,7 +136,9 @@ State      Meaning
 A hard reset and a search reset set every group to ``EMPTY``, and a block with
 ``first = 1`` does the same for the groups of its beam and pass. For each beam
 and pass the trial unit also records the block index ``E`` of the last block
-with ``first = 1``.
+with ``first = 1``. The count ``n - E`` of blocks since then is taken modulo
+2^(43-p), the range of pass-p block numbers, so the seed wait and the warm
+blocks run across the wrap of the block number like anywhere else.
 
 Just after an epoch the rows are not yet representative. A row of delay ``d``
 sums the input along a track that starts ``d`` samples before the row sample,
@@ -350,7 +352,8 @@ block writes 1,024 beats and reads 2,048.
 
 The slot of block ``n - 1`` is used only when that block was processed since
 the last block of the beam and pass with ``first = 1``, and likewise for block
-``n - 2``. A slot that is not used reads as zero and is not fetched. So a block
+``n - 2``. Both are taken modulo 2^(43-p), so block 0 after the wrap of the
+block number uses the two blocks before the wrap. A slot that is not used reads as zero and is not fetched. So a block
 with ``first = 1`` reads nothing, and the block after it reads only slot ``n -
 1``. The last write beat of every block is marked, and a read of slot ``n - 1``
 is not issued before that block's write completion has returned.

@@ -2914,6 +2914,10 @@ reference needs none.
        with restarts that move time back, gaps in the input, merges,
        evictions, triggers, window closes and late drops
      - none beyond the comparison
+   * - ``cluster_random_wrap``
+     - the stimulus of ``cluster_random``, started at 2^48 - 4,096 instead
+       of 2^21, so that every beam crosses the 48-bit wrap
+     - none beyond the comparison
 
 In the decide cycle the checker also compares the registered friend set,
 placement, floor test and time relations with a fresh search of the table
@@ -2930,7 +2934,8 @@ placements and ends with a ``PASS cluster_NAME`` or ``FAIL cluster_NAME``
 line.
 
 The figures below come from ``make test TESTS=cluster_back_to_back,``
-``cluster_freed_entry,cluster_last_free,cluster_random``, each test on seed 1.
+``cluster_freed_entry,cluster_last_free,cluster_random``, each test on seed 1,
+and from ``dv/unit/cluster/run.sh random_wrap 1``.
 
 .. table:: Results of the cluster unit testbench
 
@@ -2941,7 +2946,55 @@ The figures below come from ``make test TESTS=cluster_back_to_back,``
    ``cluster_freed_entry``   4        0          0           5
    ``cluster_last_free``     19       1          0           15
    ``cluster_random``        4,452    1,879      822         1,525
+   ``cluster_random_wrap``   4,452    1,879      822         1,525
    ========================  =======  =========  ==========  =============
+
+The wrap run gives the same figures as ``cluster_random``, because the
+clustering rules depend on times only through their differences.
+
+Trial context testbench
+-----------------------
+
+The trial unit counts the blocks since the epoch of each beam and pass in
+``mfrb_trial_ctx``, and that count decides the seed wait of every row group.
+The testbench ``dv/unit/trial`` drives ``mfrb_trial_ctx`` of the small
+configuration on its own, with its gap queue, and reads the age and the gap
+distance of each context when it is handed to the plane fetch. The expected
+age is the block count modulo 2^(43-p), saturated at 7, as *Back-end rules*,
+section Row statistics, gives it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``trial_ctx_wrap``
+     - in each pass, epochs 1 to 8 blocks before the end of the block number
+       range and 9 blocks after each, then a gap of full-rate samples 2^48 - 16
+       to 2^48 - 1 before pass-0 block 0
+     - every age equals the reference, and the gap distance of block 0 is 32
+   * - ``trial_ctx_random``
+     - 300 epochs in random passes and beams, half of them up to 14 blocks
+       before the wrap, each followed by 1 to 14 blocks
+     - every age equals the reference
+
+You run one test with its name and seed::
+
+   dv/unit/trial/run.sh wrap 1
+
+The script builds into ``build/trial_verif`` unless ``TRIAL_VERIF_DIR`` names
+another folder. Each test ends with a ``PASS trial_ctx_NAME`` or ``FAIL
+trial_ctx_NAME`` line.
+
+.. table:: Results of the trial context testbench, seed 1
+
+   ====================  ======  ======
+   Test                  Checks  Errors
+   ====================  ======  ======
+   ``trial_ctx_wrap``    241     0
+   ``trial_ctx_random``  2,734   0
+   ====================  ======  ======
 
 Corner-case testbenches
 -----------------------

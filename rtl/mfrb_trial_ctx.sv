@@ -47,6 +47,7 @@ module mfrb_trial_ctx
   logic [EPOCH_W-1:0] block_index;
   logic [EPOCH_W-1:0] epoch_s1;
   logic [EPOCH_W-AGE_W-1:0] epoch_high_inv_s1;
+  logic [EPOCH_W-AGE_W-1:0] high_keep_s1;
   logic [AGE_W:0] age_low_s1;
   logic high_same_s1;
   logic high_next_s1;
@@ -186,13 +187,17 @@ module mfrb_trial_ctx
   // subtracted. The age fits when the upper bits are equal, or differ by one
   // and the low bits borrow. a - b == 1 is tested as a + ~b == 0, which holds
   // exactly when a ^ ~b equals (a | ~b) << 1, so no long carry chain is
-  // needed.
+  // needed. Block numbers of pass p wrap at 2^(EPOCH_W - p), so both tests
+  // ignore the top p bits.
   assign epoch_s1 = blk_s1.first ? block_index : (epoch_known_s1 ? epoch_stored_s1 : '0);
   assign epoch_high_inv_s1 = ~epoch_s1[EPOCH_W-1:AGE_W];
+  assign high_keep_s1 = {(EPOCH_W - AGE_W) {1'b1}} >> blk_s1.pass;
   assign age_low_s1 = {1'b0, block_index[AGE_W-1:0]} - {1'b0, epoch_s1[AGE_W-1:0]};
-  assign high_same_s1 = block_index[EPOCH_W-1:AGE_W] == epoch_s1[EPOCH_W-1:AGE_W];
-  assign high_next_s1 = (block_index[EPOCH_W-1:AGE_W] ^ epoch_high_inv_s1) ==
-      ((block_index[EPOCH_W-1:AGE_W] | epoch_high_inv_s1) << 1);
+  assign high_same_s1 =
+      ((block_index[EPOCH_W-1:AGE_W] ^ epoch_s1[EPOCH_W-1:AGE_W]) & high_keep_s1) == '0;
+  assign high_next_s1 = (((block_index[EPOCH_W-1:AGE_W] ^ epoch_high_inv_s1) ^
+                          ((block_index[EPOCH_W-1:AGE_W] | epoch_high_inv_s1) << 1)) &
+                         high_keep_s1) == '0;
   assign age_s1 = (age_low_s1[AGE_W] ? high_next_s1 : high_same_s1) ? age_low_s1[AGE_W-1:0] : '1;
 
   // Fill a context with its age, its sample banks one cycle later and its gap

@@ -103,6 +103,7 @@ module mfrb_trial_chk
   logic marks_owed;
   logic in_row_ok;
   logic out_settled;
+  logic [EPOCH_W-1:0] out_age;
   block_t out_head;
   block_t wr_head;
 
@@ -152,10 +153,10 @@ module mfrb_trial_chk
                  ((out_head.start + SEQ_W'(BLOCK_LEN)) << out_head.pass) - SEQ_W'(1));
     out_order_ok = trl_clu_det.block_end ||
                    ((DM_W + 1)'(trl_clu_det.dm) > last_dm_q) || (last_dm_q == '1);
+    out_age = block_diff(out_head.start[SEQ_W-1:BLOCK_LEN_W],
+                         out_epoch_q[out_head.beam][out_head.pass], out_head.pass);
     out_settled = !out_head.first &&
-                  (out_head.start[SEQ_W-1:BLOCK_LEN_W] -
-                   out_epoch_q[out_head.beam][out_head.pass] >=
-                   EPOCH_W'(SEED_WAIT[trl_clu_det.dm[TRIAL_W-1:GROUP_ROW_W]]) +
+                  (out_age >= EPOCH_W'(SEED_WAIT[trl_clu_det.dm[TRIAL_W-1:GROUP_ROW_W]]) +
                        EPOCH_W'(TRIAL_WARM_BLOCKS + 1));
     marks_owed = mark_queue.size() != 0;
     wr_head = (wr_queue.size() != 0) ? wr_queue[0] : '0;
@@ -285,6 +286,12 @@ module mfrb_trial_chk
   m_in_aligned :
   assume property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     in_take |-> fdmt_trl_row.blk.start[BLOCK_LEN_W-1:0] == '0);
+
+  // Block starts lie in the range of their pass
+  m_in_range :
+  assume property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) in_take |-> pass_wrap(
+      fdmt_trl_row.blk.start, fdmt_trl_row.blk.pass
+  ) == fdmt_trl_row.blk.start);
 
   // Records: detections in row order, then one marker for each block in turn
   a_out_block :

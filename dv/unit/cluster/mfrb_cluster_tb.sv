@@ -6,6 +6,10 @@ module mfrb_cluster_tb;
   import mfrb_cluster_pkg::*;
 
   localparam logic [SEQ_W-1:0] TIME_BASE = SEQ_W'(64'h20_0000);
+
+  // Start the wrap test low enough that every beam crosses 2^48
+  localparam logic [SEQ_W-1:0] WRAP_BASE = SEQ_W'(-64'sd4096);
+
   localparam int unsigned DRAIN_CYCLES = 64;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned MEMBERS_LIMIT = 65535;
@@ -727,11 +731,12 @@ module mfrb_cluster_tb;
 
   // Random detections of every beam, with merges, evictions, triggers,
   // window closes, late drops and restarts, against the reference
-  task automatic test_random(input int unsigned blocks);
+  task automatic test_random(input int unsigned blocks, input logic [SEQ_W-1:0] base);
     logic [SEQ_W-1:0] beam_end[NUM_BEAMS];
     bit started[NUM_BEAMS];
-    beam_end = '{default: TIME_BASE + SEQ_W'(31)};
+    beam_end = '{default: base + SEQ_W'(31)};
     started = '{default: 1'b0};
+    $display("cluster: first block end %0h", base + SEQ_W'(31));
     for (int unsigned count = 0; count < blocks; count++) begin
       int unsigned beam;
       int unsigned pass;
@@ -759,6 +764,9 @@ module mfrb_cluster_tb;
       if (count % 100 == 99) begin
         $display("cluster: %0d of %0d blocks sent, %0d records", count + 1, blocks, seen.size());
       end
+    end
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      $display("cluster: beam %0d last block end %0h", beam, beam_end[beam]);
     end
     drain();
   endtask
@@ -790,7 +798,11 @@ module mfrb_cluster_tb;
       end
       "random": begin
         settings = '{time_link: 24, dm_link: 6, width_link: 2, max_window: 128, trig_thresh: 3500};
-        test_random(400);
+        test_random(400, TIME_BASE);
+      end
+      "random_wrap": begin
+        settings = '{time_link: 24, dm_link: 6, width_link: 2, max_window: 128, trig_thresh: 3500};
+        test_random(400, WRAP_BASE);
       end
       default: begin
         $display("FAIL cluster_%s: unknown test", test_name);
