@@ -2782,6 +2782,12 @@ Tests
        of the beam is being looked up, then at sample 2,000 after the old run
        has drained and with no early gap
      - the checks above
+   * - ``wrap``
+     - four beams with epochs 96 to 576 samples before 2^48 and one pulse
+       each after the wrap, at trials ``D - 1``, ``D``, ``3D/2 + 20`` and
+       ``2D - 1``, triggers off; the bench counts on past 2^48 and the design
+       gets every position reduced to the range of its pass
+     - every beam has a candidate near its pulse
 
 Running a test
 ~~~~~~~~~~~~~~
@@ -2862,6 +2868,11 @@ on its own pass condition.
      - pass
      - 23 gaps, 399 of 722 blocks with a gapped row group; before the fix
        the plane bytes of blocks of the new run differed from the model
+   * - ``wrap``
+     - pass
+     - 860 blocks, 743 detections, one candidate near each pulse, with passes
+       0 and 1 in beams 0 and 1, passes 1 and 2 in beam 2 and pass 2 in
+       beam 3
 
 Note that a row group reports only after its longest track lies after the
 epoch and four warm blocks have followed its seed, so noise alone raises no

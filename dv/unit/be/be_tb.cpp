@@ -51,6 +51,12 @@ void put_bits(VlWide<N>& wide, uint32_t lsb, uint32_t width, uint64_t value) {
   }
 }
 
+// The bench counts positions without a wrap, and the design gets them
+// reduced to the range of their pass
+uint64_t pass_wrap(uint64_t position, uint32_t pass) {
+  return position & ((uint64_t(1) << (kSeqBits - pass)) - 1);
+}
+
 template <std::size_t N>
 uint64_t get_bits(const VlWide<N>& wide, uint32_t lsb, uint32_t width) {
   uint64_t value = 0;
@@ -213,6 +219,7 @@ class Bench {
   int test_gap_stats();
   int test_gap_off();
   int test_gap_restart();
+  int test_wrap();
 
   std::vector<Candidate> received_candidates(uint32_t beam) const;
   std::vector<Candidate> near(uint32_t beam, uint64_t time, int64_t reach) const;
@@ -492,7 +499,7 @@ void Bench::drive() {
     const RowWords& words = row_queue_.front().second[row_index_];
     t.tb_row_beam = block.beam;
     t.tb_row_pass = block.pass;
-    t.tb_row_start = block.start;
+    t.tb_row_start = pass_wrap(block.start, block.pass);
     t.tb_row_first = block.first;
     t.tb_row_bank = 0;
     t.tb_row_index = first_row(dims_, block.pass) + row_index_;
@@ -503,8 +510,8 @@ void Bench::drive() {
   // Gap report
   t.tb_gap_valid = gap_valid_;
   t.tb_gap_beam = gap_beam_;
-  t.tb_gap_seq = gap_.first;
-  t.tb_gap_next = gap_.end;
+  t.tb_gap_seq = seq_wrap(int64_t(gap_.first));
+  t.tb_gap_next = seq_wrap(int64_t(gap_.end));
 
   t.m_axis_tready = tready_;
 
@@ -1820,6 +1827,39 @@ int Bench::test_gap_restart() {
   return finish(text);
 }
 
+// Pulses in every pass just after the 48-bit wrap, with epochs from one to
+// five pass-2 blocks before it. The bench keeps counting past 2^48 and the
+// design sees every position reduced to the range of its pass. Triggers are
+// off, because the cut-out checks of the bench do not follow the wrap.
+int Bench::test_wrap() {
+  const uint64_t wrap = uint64_t(1) << kSeqBits;
+  cfg_.trig_thresh = 0xFFFF;
+  apply_reset();
+  const uint32_t trials[] = {dims_.delays - 1, dims_.delays, 3 * dims_.delays / 2 + 20, 2 * dims_.delays - 1};
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    const uint64_t time = wrap + 1200 + 150 * beam;
+    sky_.add_pulse(Pulse{beam, time, trials[beam % 4], 4, sky_.amplitude_for(40, 4)});
+  }
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    const uint64_t epoch = wrap - 96 - 160 * beam;
+    start_beam(beam, epoch, wrap + kWarmUp + 1535);
+    std::printf("  beam %u: epoch 2^48 - %" PRIu64 ", pulse at trial %u\n", beam, wrap - epoch, trials[beam % 4]);
+  }
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  final_checks();
+
+  std::string figures;
+  for (uint32_t beam = 0; beam < dims_.beams; ++beam) {
+    const uint64_t time = seq_wrap(int64_t(wrap + 1200 + 150 * beam));
+    const std::vector<Candidate> found = near(beam, time, 400);
+    figures += "beam " + std::to_string(beam) + ": " + std::to_string(found.size()) + " candidates";
+    for (const Candidate& c : found) figures += " [" + describe(c) + "]";
+    figures += "; ";
+    if (found.empty()) fail("beam " + std::to_string(beam) + ": no candidate near the pulse after the wrap");
+  }
+  return finish(figures);
+}
+
 int Bench::run() {
   std::printf("be_%s seed=%" PRIu64 "\n", test_.c_str(), seed_);
   top_->clk = 0;
@@ -1838,11 +1878,12 @@ int Bench::run() {
     if (test_ == "gap_stats") return test_gap_stats();
     if (test_ == "gap_off") return test_gap_off();
     if (test_ == "gap_restart") return test_gap_restart();
+    if (test_ == "wrap") return test_wrap();
   } catch (const std::exception& error) {
     std::printf("FAIL be_%s: harness stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait gap_stats gap_off gap_restart)\n", test_.c_str());
+  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait gap_stats gap_off gap_restart wrap)\n", test_.c_str());
   return 2;
 }
 
