@@ -325,6 +325,13 @@ Weaknesses
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk
        boundary. *Back-end rules* describes the wait per sample.
+   * - cut-outs across the 48-bit wrap in the back-end testbench
+     - The back-end testbench counts positions past 2^48 without a wrap, and
+       its cut-out checks compare the model's wrapped span with those
+       counts, so ``be_wrap`` runs with triggers off. Admission and copy of a
+       span that crosses the wrap are not checked at unit level. The cut-out
+       unit holds only full-rate sequence numbers and pass-0 positions, which
+       it compares modulo 2^48.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.
