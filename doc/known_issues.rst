@@ -339,9 +339,8 @@ Weaknesses
      - The back-end testbench counts positions past 2^48 without a wrap, and
        its cut-out checks compare the model's wrapped span with those
        counts, so ``be_wrap`` runs with triggers off. Admission and copy of a
-       span that crosses the wrap are not checked at unit level. The cut-out
-       unit holds only full-rate sequence numbers and pass-0 positions, which
-       it compares modulo 2^48.
+       span next to the wrap are checked only at the top level, where
+       ``seq_wrap_search`` compares 8 cut-outs of pulses just after the wrap.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.
