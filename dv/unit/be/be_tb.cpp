@@ -1827,8 +1827,8 @@ int Bench::test_gap_restart() {
   return finish(text);
 }
 
-// Pulses in every pass just after the 48-bit wrap, with epochs from one to
-// five pass-2 blocks before it. The bench keeps counting past 2^48 and the
+// Pulses in every pass just after the 48-bit wrap, with epochs 96 to 576
+// samples before it. The bench keeps counting past 2^48 and the
 // design sees every position reduced to the range of its pass. Triggers are
 // off, because the cut-out checks of the bench do not follow the wrap.
 int Bench::test_wrap() {
