@@ -76,22 +76,16 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
-   * - ``seq_wrap``
-     - Beam 0 alone, 200 spectra from sequence 2^48 - 100 through 99 at
-       reset register values. The ring writer checker's assertion
-       ``a_durable_complete`` fires at the wrap ("durable 281474976710654 of
-       beam 0 pass 0 passes incomplete sample 0"), because pass-p positions
-       wrap at 2^(48 - p) while the design compares them modulo 2^48.
    * - ``seq_wrap_search``
      - Four beams that start up to 1,700 samples below 2^48, with pulses in
-       every pass. The decimator checker's assertion ``a_seq_order`` of
-       pass 1 fires when the pass-1 position of the first beam to reach the
-       wrap steps from 2^47 - 1 to 0, which it reads as a step back.
-   * - ``fdmt_top_wrap``
-     - Four beams of noise that start 700, 607, 438 and 45 samples below
-       2^48, every FDMT row compared with the model. The ring writer
-       checker's ``a_durable_complete`` fires at the wrap of beam 3 ("durable
-       281474976710655 of beam 3 pass 0 passes incomplete sample 0").
+       every pass. The search runs across the wrap and every record of beams 0
+       to 2 equals the model, but the candidate, trigger and cut-out completion of
+       the pulse in beam 3, which starts 45 samples below 2^48, do not (the
+       time in their first word is 0x568 against 0x566 in the model), and
+       ``CNT_CAND_DROP_FULL`` and ``CNT_TRIG_DROP_FULL`` read 0 where the
+       model counts 1. ``fdmt_top_wrap`` finds every FDMT row of a beam
+       with the same start equal to the model, so the difference arises in
+       the back end.
 
 Features not built or not measured
 ----------------------------------
@@ -331,6 +325,24 @@ Weaknesses
        depends on FDMT and back-end progress, which the ports do not show, so
        the live-commit test accepts either outcome of a commit that finds no
        free bank while a retirement is possible.
+   * - FDMT ring slots past the sequence wrap
+     - The slot unit counts block numbers on past one wrap after each block
+       with ``first`` set. A run of blocks without a ``first`` block that
+       crossed the wrap twice (2^48 samples, more than 500 years of input)
+       would jump a slot. ``formal_fdmt_ring`` runs the slot unit at a 3-bit
+       index that never wraps, so only ``fdmt_seq_wrap`` covers the count
+       past the wrap.
+   * - durable check after a resync
+     - The ring writer checker keeps incomplete samples by their distance
+       from the epoch of its own shadow, and it skips ``a_durable_complete``
+       for a beam and pass in the cycles after a resync until the tracker
+       publishes the same epoch, because until then
+       ``durable`` still belongs to the old epoch.
+   * - layout of the ring writer files
+     - ``mfrb_ring_pack.sv``, ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
+       ``mfrb_ring_track.sv``, ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
+       and ``mfrb_fdmt_reader_chk.sv`` differ from the output of ``make
+       format`` in their port and parameter indentation.
    * - cut-out timeout granularity
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk
