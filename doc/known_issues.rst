@@ -76,16 +76,6 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
-   * - ``seq_wrap_search``
-     - Four beams that start up to 1,700 samples below 2^48, with pulses in
-       every pass. The search runs across the wrap and every record of beams 0
-       to 2 equals the model, but the candidate, trigger and cut-out completion of
-       the pulse in beam 3, which starts 45 samples below 2^48, do not (the
-       time in their first word is 0x568 against 0x566 in the model), and
-       ``CNT_CAND_DROP_FULL`` and ``CNT_TRIG_DROP_FULL`` read 0 where the
-       model counts 1. ``fdmt_top_wrap`` finds every FDMT row of a beam
-       with the same start equal to the model, so the difference arises in
-       the back end.
 
 Features not built or not measured
 ----------------------------------
@@ -410,6 +400,13 @@ Weaknesses
        tested alone in ``counter_saturation``. Late drops are raised only
        below floors that evictions set within a pass-0 block, and no drop
        from a lagging pass is exercised.
+   * - sequence wrap in the other benches
+     - Only ``seq_wrap``, ``seq_wrap_search`` and ``fdmt_top_wrap`` start
+       beams below 2^48. The benches of the use-case, acceptance and
+       register tests and the survey sky of the model still keep sequence
+       numbers as plain integers, so they must not be started near the wrap.
+       A second wrap of one epoch is not tested, and the injected pulse of
+       ``seq_wrap_search`` lies wholly after the wrap.
    * - mutant runner
      - The mutant runner does not stop its test processes if it is itself
        killed.
