@@ -76,16 +76,6 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
-   * - ``seq_wrap_search``
-     - Four beams that start up to 1,700 samples below 2^48, with pulses in
-       every pass. The search runs across the wrap and every record of beams 0
-       to 2 equals the model, but the candidate, trigger and cut-out completion of
-       the pulse in beam 3, which starts 45 samples below 2^48, do not (the
-       time in their first word is 0x324 against 0x322 in the model), and
-       ``CNT_CAND_DROP_FULL`` and ``CNT_TRIG_DROP_FULL`` read 0 where the
-       model counts 1. ``fdmt_top_wrap`` finds every FDMT row of a beam
-       with the same start equal to the model, so the difference arises in
-       the back end.
 
    * - ``fe_gap_lag_all``
      - The gap item of each lag-filled beam holds the ring writer's input
@@ -378,6 +368,12 @@ Weaknesses
        bit. They agree because every start and resynchronization toggles the
        bit once and both clear with ``ctrl_all_clear``, but no assertion
        compares them.
+   * - cut-outs across the 48-bit wrap in the back-end testbench
+     - The back-end testbench counts positions past 2^48 without a wrap, and
+       its cut-out checks compare the model's wrapped span with those
+       counts, so ``be_wrap`` runs with triggers off. Admission and copy of a
+       span next to the wrap are checked only at the top level, where
+       ``seq_wrap_search`` compares 8 cut-outs of pulses just after the wrap.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.
