@@ -343,14 +343,21 @@ is high and ``s_axis_tready`` is low because the FIFO is full.
 ``IN_FIFO_HWM`` holds the highest FIFO level seen.
 
 The FIFO depth covers the longest stall that can remain behind it in real-time
-operation. The front end takes one spectrum per ``NUM_CHANNELS / 4`` cycles,
-so a full period of 32 spectra needs 8,192 cycles. The longest stall is a gap
-item that must wait for the same beam's previous ring fill, which is then
-finished ahead of the others. That fill is at most ``GAP_MAX`` samples in three
-passes, 1,792 spectra of 16 beats, or about 30,000 cycles with memory latency.
-At the real-time input rate of 32 KiB a period, the stall and one period of
-input that arrives back to back need about 3,700 entries, so the full
-configuration holds 4,096.
+operation. The front end takes one spectrum per ``NUM_CHANNELS / 4`` cycles, so
+a full period of 32 spectra needs 8,192 cycles. The ring writer takes a gap
+without waiting for any fill when the beam has no pending gap (*Front-end
+processing*, section Ring writing). A lag fill followed by the beam's own gap
+becomes one fill, or a fill and a pending gap, so an outage common to every beam
+causes no stall. A gap waits only when its beam and pass already hold a pending
+gap with a spectrum after it, or when it continues the pending gap beyond
+``GAP_MAX >> p`` samples of pass ``p``. It then waits for the active fill of its
+beam, which is finished ahead of the others and has at most ``GAP_MAX >> p``
+samples left in each pass ``p``. That is 1,792 spectra of 16 beats in the three
+passes, or about 30,000 cycles with memory latency. At the real-time input rate
+of 32 KiB a period, one such stall and one period of input that arrives back to
+back need about 3,700 entries, so the full configuration holds 4,096. Stalls of
+several beams that follow one another are not covered, and they need a beam to
+lose a third stretch of spectra while its own fill is still being written.
 
 Output stream
 -------------

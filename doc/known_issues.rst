@@ -319,6 +319,23 @@ Weaknesses
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk
        boundary. *Back-end rules* describes the wait per sample.
+   * - gap waits behind a pending gap
+     - A gap still waits at the ring writer when its beam and pass hold a
+       pending gap with a spectrum after it, or when it continues the pending
+       gap beyond ``GAP_MAX >> p`` samples of pass ``p``. The input FIFO covers
+       one such wait. Waits of several beams in turn are not covered. Each
+       needs a beam to lose a third stretch of spectra while its own fill is
+       still being written, which no test plays at the real rate.
+   * - ring writer gap tests
+     - The outage of every beam is tested in ``ringwr_lag_gap`` with four
+       beams of 1,024 channels. No top-level group runs it in the full
+       configuration at the real rate. The ``ring_ptr`` proof offers a gap
+       only while no fill is active, so extended fills and pending gaps are
+       checked by the ring writer testbench and the bound checkers alone.
+   * - pending gap cost
+     - The pending gap adds 69 flops to each beam and pass of the ring
+       writer, 6,624 in the full configuration. The changed ring writer has
+       not been synthesized, timed or placed.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.

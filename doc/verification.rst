@@ -3011,7 +3011,8 @@ checkers and the primitive checkers are bound as in the top level. The
 testbench plays the decimators on the three input streams and the memory
 manager on the client write port.
 
-Each pass gets its own stream, with the four beams interleaved at random:
+Each pass gets its own stream. In the ``random`` case the four beams are
+interleaved at random:
 
 - spectra of 256 beats of four channels, with short idle gaps;
 - gaps of 1, 2 or 1,024 samples or a random length, sometimes followed at
@@ -3035,9 +3036,11 @@ It checks:
 - a live beat carries its sample's bytes, channel ``c`` at byte ``c``, and a
   fill beat is zero with ``rw_mm_wr_fill`` set;
 - no beat is written twice, and every beat has all its byte strobes;
-- a fill beat never lands on a slot whose newer sample has been offered;
+- a fill beat never lands on a slot whose newer sample has been offered, and
+  never writes a sample once a sample a ring depth or more later has been
+  offered;
 - ``durable`` never covers a sample before every beat of it has its
-  completion or a newer sample has taken its slot;
+  completion or a sample a ring depth or more later has been offered;
 - every pass-0 gap is reported to the trial unit once, in order;
 - after the drain, the epoch, ``durable`` and ``valid_from`` of every ring,
   and the bytes of every slot whose newest sample is known.
@@ -3047,9 +3050,10 @@ comparison leaves out the fill samples of an epoch that ended. The count of
 spectra taken during a fill, one of the run figures, reads the trackers'
 fill flags by name. Nothing else is read from inside the design.
 
-The run fails unless it made multi-beat writes and fill writes, took spectra
-during a fill, skipped a fill sample whose slot a newer sample had taken, held
-beats under back-pressure and had 32 completions or more outstanding. With the bound checkers left out, five one-line faults applied
+The random run fails unless it made multi-beat writes and fill writes, took
+spectra during a fill, skipped a fill sample whose slot a newer sample had
+taken, held beats under back-pressure and had 32 completions or more
+outstanding. With the bound checkers left out, five one-line faults applied
 by hand on a copy of the RTL (beat index, completion before response, gap
 end, pass-1 slot, fill sample never skipped) were each caught by the
 reference. A sixth (fill data taken from the live data register) was
@@ -3066,19 +3070,46 @@ equivalent, because that register holds zeros for a fill beat.
      - Bytes compared at the end
    * - ``ringwr_full``
      - 1
-     - 1,661,524
-     - 5,685 and 59,948
-     - 173
-     - 14,772,224
+     - 1,279,313
+     - 5,657 and 56,902
+     - 1,524
+     - 21,280,768
    * - ``ringwr_full_seed_2``
      - 2
-     - 1,381,545
-     - 5,692 and 45,391
-     - 87
-     - 11,565,056
+     - 1,395,640
+     - 5,672 and 52,494
+     - 1,808
+     - 19,326,976
 
-Each group runs 2,000 items a pass. You run one with
-``dv/unit/ringwr/run.sh SEED [ITEMS]``. The build goes to ``build/ringwr``
+The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
+outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill
+(745, 1,024 and 600 samples in pass 0, halved in each later pass) and then a
+gap of their own (255, 300 and 1 samples) followed by a spectrum. Beam 1 ends
+with one extended fill, and beam 2 with a fill and a pending gap because its
+two gaps together exceed ``GAP_MAX >> p``. All four beams then send 24 rounds
+of spectra while the fills are written, and beams 1 and 3 take short gaps that
+become pending, one of them extended by a second gap. Beam 0 last takes a
+fill, a spectrum and a second gap twice, once behind a 100-sample fill and once
+with the write responses held until its spectra are written. The memory side
+is ready in every cycle. The case fails when any pass holds an offered beat
+off for more than 256 cycles, one spectrum time of the front end, and it also
+applies every check of the random run except the coverage figures above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Longest wait, passes 0, 1 and 2
+     - Cycles
+     - Live and fill samples
+   * - ``ringwr_lag_gap``
+     - 30, 34 and 50 cycles
+     - 96,028
+     - 342 and 5,496
+
+Each random group runs 2,000 items a pass. You run one with
+``dv/unit/ringwr/run.sh SEED [ITEMS] [CASE]``, where ``CASE`` is ``random``
+(the default) or ``lag_gap``. The build goes to ``build/ringwr``
 unless ``RINGWR_VERIF_DIR`` names another folder. ``dv/unit/ringwr/coverage.vlt``
 turns the coverage counters of the primitives off in this build, because
 their counted lines are judged at the sizes of the small configuration.
@@ -3171,7 +3202,8 @@ The ``ring_ptr`` proof is unbounded. Its harness offers the tracker what the
 packer, the fill engine and the issue stage can offer (up to 3 live samples
 waiting, gaps of up to 3 samples, 4 samples in flight, no sample accepted more
 than 6 ahead of ``durable``) and keeps every sample that is waiting or in
-flight. Strengthening invariants (the ``a_inv_*`` assertions, proved with the
+flight. It offers a gap only while no fill is active, so the extended fill and
+the pending gap are left to the ring writer testbench and the bound checkers. Strengthening invariants (the ``a_inv_*`` assertions, proved with the
 rest) tie the tracker's flops to that record:
 
 - the written position, the live count and the fill count of the tracker equal
@@ -4464,7 +4496,9 @@ dropped since. Run alone with ``make test COVERAGE=1``, the groups
 ``mfrb_ring_pack`` and ``mfrb_ring_track`` they take every line and arm,
 the formerly excluded ones included, except the arms of ``ctrl_all_clear``
 and ``ctrl_all_halt``, which the top-level groups take. The whole set has
-not run with coverage since.
+not run with coverage since, and the arms of ``mfrb_ring_track`` and
+``mfrb_ring_pack`` for extended fills and pending gaps, added later, have not
+run with coverage at all.
 
 The counters cost run time. With every source counted, the coverage harness
 ran ``fe_common_gap`` in 63.4 s of CPU time, against 35.6 s for the normal

@@ -3,37 +3,37 @@
 module mfrb_ring_pack
   import mfrb_pkg::*;
 #(
-    parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
+  parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        ctrl_all_clear,
-    input  logic                        wr_pack_drop,
-    input  logic                        dec_rw_valid,
-    input  dec_beat_t                   dec_rw_beat,
-    output logic                        rw_dec_ready,
-    input  logic      [  NUM_BEAMS-1:0] trk_pack_fill_active,
-    input  logic      [  NUM_BEAMS-1:0] trk_pack_quiet,
-    output logic                        pack_trk_resync,
-    output logic                        pack_trk_live,
-    output logic                        pack_trk_gap,
-    output logic      [     BEAM_W-1:0] pack_trk_beam,
-    output logic      [      SEQ_W-1:0] pack_trk_seq,
-    output logic      [      SEQ_W-1:0] pack_trk_next,
-    output logic      [      GAP_W-1:0] pack_trk_count,
-    output logic                        pack_trk_cancel,
-    output logic      [     BEAM_W-1:0] pack_trk_cancel_beam,
-    output logic                        pack_fill_urgent,
-    output logic      [     BEAM_W-1:0] pack_fill_urgent_beam,
-    output logic                        pack_iss_sample,
-    output logic                        pack_iss_valid,
-    output logic      [ AXI_DATA_W-1:0] pack_iss_data,
-    output logic      [     BEAM_W-1:0] pack_iss_beam,
-    output logic      [      SEQ_W-1:0] pack_iss_seq,
-    output logic      [SPEC_BEAT_W-1:0] pack_iss_index,
-    output logic                        pack_iss_last,
-    input  logic                        iss_pack_pop,
-    output logic                        pack_wr_idle
+  input  logic                                   clk,
+  input  logic                                   rst_n,
+  input  logic                                   ctrl_all_clear,
+  input  logic                                   wr_pack_drop,
+  input  logic                                   dec_rw_valid,
+  input  dec_beat_t                              dec_rw_beat,
+  output logic                                   rw_dec_ready,
+  input  logic      [  NUM_BEAMS-1:0][GAP_W-1:0] trk_pack_gap_room,
+  input  logic      [  NUM_BEAMS-1:0]            trk_pack_quiet,
+  output logic                                   pack_trk_resync,
+  output logic                                   pack_trk_live,
+  output logic                                   pack_trk_gap,
+  output logic      [     BEAM_W-1:0]            pack_trk_beam,
+  output logic      [      SEQ_W-1:0]            pack_trk_seq,
+  output logic      [      SEQ_W-1:0]            pack_trk_next,
+  output logic      [      GAP_W-1:0]            pack_trk_count,
+  output logic                                   pack_trk_cancel,
+  output logic      [     BEAM_W-1:0]            pack_trk_cancel_beam,
+  output logic                                   pack_fill_urgent,
+  output logic      [     BEAM_W-1:0]            pack_fill_urgent_beam,
+  output logic                                   pack_iss_sample,
+  output logic                                   pack_iss_valid,
+  output logic      [ AXI_DATA_W-1:0]            pack_iss_data,
+  output logic      [     BEAM_W-1:0]            pack_iss_beam,
+  output logic      [      SEQ_W-1:0]            pack_iss_seq,
+  output logic      [SPEC_BEAT_W-1:0]            pack_iss_index,
+  output logic                                   pack_iss_last,
+  input  logic                                   iss_pack_pop,
+  output logic                                   pack_wr_idle
 );
 
   localparam int unsigned LANE_BYTES = FE_LANES;
@@ -59,6 +59,7 @@ module mfrb_ring_pack
   logic                                       in_gap;
   logic                                       in_resync;
   logic                                       in_data;
+  logic                                       gap_fits;
   logic                                       gap_ok;
   logic                                       resync_ok;
   logic                                       take;
@@ -106,8 +107,9 @@ module mfrb_ring_pack
 
   // A gap or resync waits until every earlier beat of this pass has left, so
   // the fill and the new epoch are ordered behind the live writes before them.
-  assign gap_ok = fifo_empty && !event_gap_q && !event_resync_q &&
-                  !trk_pack_fill_active[in_desc.beam];
+  // A gap also waits while its beam holds no room for it.
+  assign gap_fits = in_desc.count <= trk_pack_gap_room[in_desc.beam];
+  assign gap_ok = fifo_empty && !event_gap_q && !event_resync_q && !event_live_q && gap_fits;
   assign resync_ok = fifo_empty && !event_gap_q && !event_resync_q && trk_pack_quiet[in_desc.beam];
 
   // Accept the beat
@@ -146,7 +148,7 @@ module mfrb_ring_pack
   assign take = dec_rw_valid && rw_dec_ready && !wr_pack_drop;
 
   // Ask for the fill of a waiting gap first, and cancel it for a resync
-  assign pack_fill_urgent = in_gap && !wr_pack_drop && trk_pack_fill_active[in_desc.beam];
+  assign pack_fill_urgent = in_gap && !wr_pack_drop && !gap_fits;
   assign pack_fill_urgent_beam = in_desc.beam;
   assign pack_trk_cancel = in_resync && !wr_pack_drop && !trk_pack_quiet[in_desc.beam];
   assign pack_trk_cancel_beam = in_desc.beam;
@@ -205,37 +207,37 @@ module mfrb_ring_pack
   // Hold up to two samples
   if (FIFO_DEPTH > 4) begin : g_ram_fifo
     mfrb_fifo_ram #(
-        .WIDTH($bits(pack_entry_t)),
-        .DEPTH(FIFO_DEPTH)
+      .WIDTH($bits(pack_entry_t)),
+      .DEPTH(FIFO_DEPTH)
     ) u_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (push),
-        .in_ready (fifo_in_ready),
-        .in_data  (fifo_in),
-        .out_valid(fifo_out_valid),
-        .out_ready(fifo_out_ready),
-        .out_data (fifo_out),
-        .level    (fifo_level),
-        .full     (fifo_full),
-        .empty    (fifo_empty)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data (fifo_out),
+      .level    (fifo_level),
+      .full     (fifo_full),
+      .empty    (fifo_empty)
     );
   end else begin : g_flop_fifo
     mfrb_fifo #(
-        .WIDTH($bits(pack_entry_t)),
-        .DEPTH(FIFO_DEPTH)
+      .WIDTH($bits(pack_entry_t)),
+      .DEPTH(FIFO_DEPTH)
     ) u_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (push),
-        .in_ready (fifo_in_ready),
-        .in_data  (fifo_in),
-        .out_valid(fifo_out_valid),
-        .out_ready(fifo_out_ready),
-        .out_data (fifo_out),
-        .level    (fifo_level),
-        .full     (fifo_full),
-        .empty    (fifo_empty)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data (fifo_out),
+      .level    (fifo_level),
+      .full     (fifo_full),
+      .empty    (fifo_empty)
     );
   end
 

@@ -1,39 +1,41 @@
 // Ring positions of one beam and pass
 
 module mfrb_ring_track #(
-    parameter int unsigned POS_W  = 48,
-    parameter int unsigned CNT_W  = 8,
-    parameter int unsigned FILL_W = 11
+  parameter int unsigned POS_W = 48,
+  parameter int unsigned CNT_W = 8,
+  parameter int unsigned FILL_W = 11,
+  parameter int unsigned FILL_MAX = 1024
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              ctrl_all_clear,
-    input  logic              pack_trk_resync,
-    input  logic              pack_trk_live,
-    input  logic              pack_trk_gap,
-    input  logic [ POS_W-1:0] pack_trk_seq,
-    input  logic [ POS_W-1:0] pack_trk_next,
-    input  logic [FILL_W-1:0] pack_trk_count,
-    input  logic              pack_trk_cancel,
-    input  logic              fill_trk_take,
-    input  logic              iss_trk_first,
-    input  logic [ POS_W-1:0] iss_trk_cand,
-    input  logic              cmp_trk_done,
-    input  logic              cmp_trk_live,
-    input  logic [ POS_W-1:0] cmp_trk_next,
-    input  logic              rd_trk_oldest_valid,
-    input  logic [ POS_W-1:0] rd_trk_oldest,
-    output logic              trk_started,
-    output logic              trk_generation,
-    output logic [ POS_W-1:0] trk_epoch,
-    output logic [ POS_W-1:0] trk_durable,
-    output logic [ POS_W-1:0] trk_valid_from,
-    output logic              trk_fill_active,
-    output logic              trk_fill_cancel,
-    output logic [FILL_W-1:0] trk_fill_left,
-    output logic [ POS_W-1:0] trk_fill_hi,
-    output logic              trk_quiet,
-    output logic              trk_overrun
+  input  logic              clk,
+  input  logic              rst_n,
+  input  logic              ctrl_all_clear,
+  input  logic              pack_trk_resync,
+  input  logic              pack_trk_live,
+  input  logic              pack_trk_gap,
+  input  logic [ POS_W-1:0] pack_trk_seq,
+  input  logic [ POS_W-1:0] pack_trk_next,
+  input  logic [FILL_W-1:0] pack_trk_count,
+  input  logic              pack_trk_cancel,
+  input  logic              fill_trk_take,
+  input  logic              iss_trk_first,
+  input  logic [ POS_W-1:0] iss_trk_cand,
+  input  logic              cmp_trk_done,
+  input  logic              cmp_trk_live,
+  input  logic [ POS_W-1:0] cmp_trk_next,
+  input  logic              rd_trk_oldest_valid,
+  input  logic [ POS_W-1:0] rd_trk_oldest,
+  output logic              trk_started,
+  output logic              trk_generation,
+  output logic [ POS_W-1:0] trk_epoch,
+  output logic [ POS_W-1:0] trk_durable,
+  output logic [ POS_W-1:0] trk_valid_from,
+  output logic              trk_fill_active,
+  output logic              trk_fill_cancel,
+  output logic [FILL_W-1:0] trk_fill_left,
+  output logic [ POS_W-1:0] trk_fill_hi,
+  output logic [FILL_W-1:0] trk_gap_room,
+  output logic              trk_quiet,
+  output logic              trk_overrun
 );
 
   logic              started_q;
@@ -51,6 +53,11 @@ module mfrb_ring_track #(
   logic [ POS_W-1:0] fill_hi_q;
   logic [FILL_W-1:0] fill_left_q;
   logic [FILL_W-1:0] fill_out_q;
+  logic              tail_q;
+  logic              pend_valid_q;
+  logic [ POS_W-1:0] pend_hi_q;
+  logic [FILL_W-1:0] pend_count_q;
+  logic [ CNT_W-1:0] pend_after_q;
   logic              update_q;
   logic              frozen_q;
   logic              raised_q;
@@ -61,7 +68,16 @@ module mfrb_ring_track #(
   logic              all_after;
   logic [ CNT_W-1:0] live_remaining;
   logic              live_jump;
+  logic              pend_all_after;
+  logic              pend_jump;
+  logic [  FILL_W:0] extend_sum;
+  logic              gap_new;
+  logic              gap_extend;
+  logic              gap_pend;
+  logic              gap_pend_extend;
   logic              fill_retire;
+  logic              promote;
+  logic [ CNT_W-1:0] pend_after_next;
   logic              raise;
   logic [ POS_W-1:0] durable_next;
   logic              any_event;
@@ -77,9 +93,27 @@ module mfrb_ring_track #(
   // The oldest pending live sample skips over the gap being filled
   assign live_jump = fill_active_q && !all_after && (live_remaining == live_after_q);
 
-  // Retire a finished or cancelled fill
-  assign fill_retire = fill_active_q && (fill_out_q == '0) &&
+  // Skip the pending gap too when every live sample left lies above it
+  assign pend_all_after = live_out_q == pend_after_q;
+  assign pend_jump = pend_valid_q && (live_remaining == pend_after_q);
+
+  // Place an accepted gap. A gap that directly continues the active fill is
+  // added to it while the samples left stay within FILL_MAX. Any other gap
+  // of a beam with an active fill becomes its pending gap, which the packer
+  // only extends, again while its size stays within FILL_MAX.
+  assign extend_sum = {1'b0, fill_left_q} + {1'b0, pack_trk_count};
+  assign gap_new = pack_trk_gap && !fill_active_q;
+  assign gap_extend = pack_trk_gap && fill_active_q && !pend_valid_q && tail_q &&
+                      (extend_sum <= (FILL_W + 1)'(FILL_MAX));
+  assign gap_pend = pack_trk_gap && fill_active_q && !pend_valid_q && !gap_extend;
+  assign gap_pend_extend = pack_trk_gap && pend_valid_q;
+
+  // Retire a finished or cancelled fill, one cycle after a gap that may extend it
+  assign fill_retire = fill_active_q && !pack_trk_gap && (fill_out_q == '0) &&
                        ((fill_left_q == '0) || fill_cancel_q);
+
+  // Start the pending gap after a finished fill, or drop it on a cancel
+  assign promote = fill_retire && pend_valid_q && !fill_cancel_q;
 
   // Epoch and started
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,10 +156,37 @@ module mfrb_ring_track #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_after_q <= '0;
-    end else if (ctrl_all_clear || pack_trk_gap) begin
+    end else if (ctrl_all_clear || gap_new) begin
       live_after_q <= '0;
+    end else if (promote) begin
+      live_after_q <= pend_after_next;
     end else if (fill_active_q && (pack_trk_live || (live_done && all_after))) begin
       live_after_q <= live_after_q + CNT_W'(pack_trk_live) - CNT_W'(live_done && all_after);
+    end
+  end
+
+  // Count the pending live samples above the pending gap
+  assign pend_after_next = pend_after_q + CNT_W'(pack_trk_live) -
+                           CNT_W'(live_done && pend_all_after);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_after_q <= '0;
+    end else if (ctrl_all_clear || gap_pend) begin
+      pend_after_q <= '0;
+    end else if (pend_valid_q && (pack_trk_live || (live_done && pend_all_after))) begin
+      pend_after_q <= pend_after_next;
+    end
+  end
+
+  // Note whether the newest item was a gap, which a following gap continues
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q <= 1'b0;
+    end else if (ctrl_all_clear || pack_trk_resync || pack_trk_live) begin
+      tail_q <= 1'b0;
+    end else if (pack_trk_gap) begin
+      tail_q <= 1'b1;
     end
   end
 
@@ -138,7 +199,13 @@ module mfrb_ring_track #(
     end else if (pack_trk_live && (live_remaining == '0)) begin
       live_lo_q <= pack_trk_seq;
     end else if (live_done && (live_remaining != '0)) begin
-      live_lo_q <= live_jump ? fill_hi_q : cmp_trk_next;
+      if (pend_jump) begin
+        live_lo_q <= pend_hi_q;
+      end else if (live_jump) begin
+        live_lo_q <= fill_hi_q;
+      end else begin
+        live_lo_q <= cmp_trk_next;
+      end
     end
   end
 
@@ -150,11 +217,11 @@ module mfrb_ring_track #(
     end else if (ctrl_all_clear) begin
       fill_active_q <= 1'b0;
       fill_cancel_q <= 1'b0;
-    end else if (pack_trk_gap) begin
+    end else if (gap_new) begin
       fill_active_q <= 1'b1;
       fill_cancel_q <= 1'b0;
     end else if (fill_retire) begin
-      fill_active_q <= 1'b0;
+      fill_active_q <= promote;
       fill_cancel_q <= 1'b0;
     end else if (pack_trk_cancel && fill_active_q) begin
       fill_cancel_q <= 1'b1;
@@ -166,8 +233,10 @@ module mfrb_ring_track #(
       fill_hi_q <= '0;
     end else if (ctrl_all_clear) begin
       fill_hi_q <= '0;
-    end else if (pack_trk_gap) begin
+    end else if (gap_new || gap_extend) begin
       fill_hi_q <= pack_trk_next;
+    end else if (promote) begin
+      fill_hi_q <= pend_hi_q;
     end
   end
 
@@ -176,8 +245,10 @@ module mfrb_ring_track #(
       fill_pos_q <= '0;
     end else if (ctrl_all_clear) begin
       fill_pos_q <= '0;
-    end else if (pack_trk_gap) begin
+    end else if (gap_new) begin
       fill_pos_q <= pack_trk_seq;
+    end else if (promote) begin
+      fill_pos_q <= pend_hi_q - POS_W'(pend_count_q);
     end else if (fill_done) begin
       fill_pos_q <= fill_pos_q + 1'b1;
     end
@@ -188,17 +259,50 @@ module mfrb_ring_track #(
       fill_left_q <= '0;
     end else if (ctrl_all_clear) begin
       fill_left_q <= '0;
-    end else if (pack_trk_gap) begin
+    end else if (gap_new) begin
       fill_left_q <= pack_trk_count;
+    end else if (gap_extend) begin
+      fill_left_q <= extend_sum[FILL_W-1:0] - FILL_W'(fill_trk_take);
+    end else if (promote) begin
+      fill_left_q <= pend_count_q;
     end else if (fill_trk_take) begin
       fill_left_q <= fill_left_q - 1'b1;
+    end
+  end
+
+  // Hold a later gap until the active fill is done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      pend_valid_q <= 1'b0;
+    end else if (gap_pend) begin
+      pend_valid_q <= 1'b1;
+    end else if (fill_retire) begin
+      pend_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_hi_q    <= '0;
+      pend_count_q <= '0;
+    end else if (ctrl_all_clear) begin
+      pend_hi_q    <= '0;
+      pend_count_q <= '0;
+    end else if (gap_pend) begin
+      pend_hi_q    <= pack_trk_next;
+      pend_count_q <= pack_trk_count;
+    end else if (gap_pend_extend) begin
+      pend_hi_q    <= pack_trk_next;
+      pend_count_q <= pend_count_q + pack_trk_count;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_out_q <= '0;
-    end else if (ctrl_all_clear || pack_trk_gap) begin
+    end else if (ctrl_all_clear) begin
       fill_out_q <= '0;
     end else if (fill_trk_take != fill_done) begin
       fill_out_q <= fill_trk_take ? fill_out_q + 1'b1 : fill_out_q - 1'b1;
@@ -310,5 +414,16 @@ module mfrb_ring_track #(
   assign trk_fill_hi = fill_hi_q;
   assign trk_quiet = (live_out_q == '0) && !fill_active_q;
   assign trk_overrun = overrun_q;
+
+  // Offer the samples that a new gap may bring without waiting
+  always_comb begin
+    if (!fill_active_q || (!fill_cancel_q && !pend_valid_q)) begin
+      trk_gap_room = '1;
+    end else if (!fill_cancel_q && tail_q && (pend_count_q < FILL_W'(FILL_MAX))) begin
+      trk_gap_room = FILL_W'(FILL_MAX) - pend_count_q;
+    end else begin
+      trk_gap_room = '0;
+    end
+  end
 
 endmodule

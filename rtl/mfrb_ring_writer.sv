@@ -91,9 +91,10 @@ module mfrb_ring_writer
   logic [NUM_ENTRIES-1:0]                             trk_fill_cancel;
   logic [NUM_ENTRIES-1:0][      GAP_W-1:0]            trk_fill_left;
   logic [NUM_ENTRIES-1:0][      SEQ_W-1:0]            trk_fill_hi;
+  logic [NUM_ENTRIES-1:0][      GAP_W-1:0]            trk_gap_room;
   logic [NUM_ENTRIES-1:0]                             trk_quiet;
   logic [NUM_ENTRIES-1:0]                             trk_overrun;
-  logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_fill_active;
+  logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][GAP_W-1:0] trk_pack_gap_room;
   logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_quiet;
   logic                                               done_err_unused;
 
@@ -110,7 +111,7 @@ module mfrb_ring_writer
       .dec_rw_valid         (dec_rw_valid[pass]),
       .dec_rw_beat          (dec_rw_beat[pass]),
       .rw_dec_ready         (rw_dec_ready[pass]),
-      .trk_pack_fill_active (trk_pack_fill_active[pass]),
+      .trk_pack_gap_room    (trk_pack_gap_room[pass]),
       .trk_pack_quiet       (trk_pack_quiet[pass]),
       .pack_trk_resync      (pack_trk_resync[pass]),
       .pack_trk_live        (pack_trk_live[pass]),
@@ -219,9 +220,10 @@ module mfrb_ring_writer
       assign done_hit  = cmp_trk_done && (cmp_trk_pass == PASS_ID) && (cmp_trk_beam == BEAM_ID);
 
       mfrb_ring_track #(
-        .POS_W (SEQ_W),
-        .CNT_W (LIVE_CNT_W),
-        .FILL_W(GAP_W)
+        .POS_W(SEQ_W),
+        .CNT_W(LIVE_CNT_W),
+        .FILL_W(GAP_W),
+        .FILL_MAX(GAP_MAX >> pass)
       ) u_track (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -250,11 +252,12 @@ module mfrb_ring_writer
         .trk_fill_cancel    (trk_fill_cancel[ENTRY]),
         .trk_fill_left      (trk_fill_left[ENTRY]),
         .trk_fill_hi        (trk_fill_hi[ENTRY]),
+        .trk_gap_room       (trk_gap_room[ENTRY]),
         .trk_quiet          (trk_quiet[ENTRY]),
         .trk_overrun        (trk_overrun[ENTRY])
       );
 
-      assign trk_pack_fill_active[pass][beam] = trk_fill_active[ENTRY];
+      assign trk_pack_gap_room[pass][beam] = trk_gap_room[ENTRY];
       assign trk_pack_quiet[pass][beam] = trk_quiet[ENTRY];
       assign trk_iss_valid_from[pass][beam] = rw_all_ring_state[beam][pass].valid_from;
     end

@@ -52,6 +52,7 @@ module mfrb_ring_ptr_formal #(
   logic                               fill_cancel;
   logic [      FILL_W-1:0]            fill_left;
   logic [       POS_W-1:0]            fill_hi;
+  logic [      FILL_W-1:0]            gap_room;
   logic                               quiet;
   logic                               overrun;
 
@@ -125,9 +126,10 @@ module mfrb_ring_ptr_formal #(
   assign done_next = flight_seq_q[0] + 1'b1;
 
   mfrb_ring_track #(
-    .POS_W (POS_W),
-    .CNT_W (CNT_W),
-    .FILL_W(FILL_W)
+    .POS_W   (POS_W),
+    .CNT_W   (CNT_W),
+    .FILL_W  (FILL_W),
+    .FILL_MAX(GAP_LIMIT)
   ) u_track (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -155,6 +157,7 @@ module mfrb_ring_ptr_formal #(
     .trk_fill_cancel    (fill_cancel),
     .trk_fill_left      (fill_left),
     .trk_fill_hi        (fill_hi),
+    .trk_gap_room       (gap_room),
     .trk_quiet          (quiet),
     .trk_overrun        (overrun)
   );
@@ -372,6 +375,9 @@ module mfrb_ring_ptr_formal #(
       a_inv_live_out : assert (u_track.live_out_q == CNT_W'(live_waiting_q + live_in_flight));
       a_inv_fill_out : assert (u_track.fill_out_q == FILL_W'(fill_in_flight));
       a_inv_fill_idle : assert (fill_active || (fill_in_flight == '0));
+
+      // Gaps arrive only while no fill is active, so none is ever pending
+      a_inv_no_pending : assert (!u_track.pend_valid_q);
       a_inv_started : assert (started || (known_q == '0));
       a_inv_idle_start :
       assert (started || ((live_waiting_q == '0) && (flight_count_q == '0) && !fill_active));

@@ -11,6 +11,9 @@ module mfrb_ringwr_tb;
   localparam int unsigned MAX_REPORTS = 20;
   localparam int unsigned DRAIN_CYCLES = 400000;
 
+  // An offered beat may wait for at most one spectrum time of the front end
+  localparam int unsigned WAIT_LIMIT = LANE_BEATS;
+
   typedef enum int {
     KIND_LIVE,
     KIND_FILL
@@ -33,6 +36,8 @@ module mfrb_ringwr_tb;
     bit [SAMPLE_BEATS-1:0] sent[longint unsigned];
     bit [SAMPLE_BEATS-1:0] acked[longint unsigned];
     bit offered[longint unsigned];
+    bit newest_any_valid;
+    longint unsigned newest_any;
 
     // Newest sample of every slot, and whether its bytes are certain
     longint unsigned slot_seq[longint unsigned];
@@ -46,6 +51,7 @@ module mfrb_ringwr_tb;
       this.base = base + longint'(beam) * this.depth * SAMPLE_BEATS;
       this.started = 1'b0;
       this.skipped = 0;
+      this.newest_any_valid = 1'b0;
     endfunction
 
     function longint unsigned slot_of(longint unsigned seq);
@@ -67,6 +73,7 @@ module mfrb_ringwr_tb;
       sent.delete();
       acked.delete();
       offered.delete();
+      newest_any_valid = 1'b0;
 
       // A fill of the old epoch may have been cut short
       foreach (slot_kind[slot]) begin
@@ -104,13 +111,10 @@ module mfrb_ringwr_tb;
       return newest;
     endfunction
 
-    // Written in full, or its slot taken by a newer sample already offered
+    // Written in full, or its slot given up to a sample offered a ring depth or more later
     function bit complete(longint unsigned seq);
       if (acked.exists(seq) && (acked[seq] == '1)) return 1'b1;
-      for (longint unsigned newer = seq + depth; newer < next; newer += depth) begin
-        if (offered.exists(newer)) return 1'b1;
-      end
-      return 1'b0;
+      return newest_any_valid && (newest_any >= seq + depth);
     endfunction
   endclass
 
@@ -167,6 +171,7 @@ module mfrb_ringwr_tb;
   int unsigned errors;
   int unsigned seed;
   int unsigned items;
+  string test_case;
   bit pass_done[NUM_PASSES];
 
   // Pressure on the memory side, changed in phases
@@ -189,6 +194,8 @@ module mfrb_ringwr_tb;
   int unsigned slots_reused;
   int unsigned fill_skipped;
   longint unsigned bytes_checked;
+  int unsigned wait_now[NUM_PASSES];
+  int unsigned wait_peak[NUM_PASSES];
 
   // Clock
   initial begin
@@ -292,8 +299,10 @@ module mfrb_ringwr_tb;
       bit taken;
       if (!ring.kind.exists(seq)) continue;
 
-      // A fill never lands on a slot that a newer sample has taken
+      // A fill never lands on a slot that a newer sample has taken, nor writes a
+      // sample that a sample a ring depth later has already passed
       taken = ring.newest_offered(seq) != seq;
+      if (fill && ring.newest_any_valid && ring.newest_any >= seq + ring.depth) continue;
       if (fill && ring.kind[seq] == KIND_FILL && data == '0 && !ring.sent[seq][index] && !taken) begin
         found = 1'b1;
         return seq;
@@ -325,7 +334,11 @@ module mfrb_ringwr_tb;
         r = decode_addr(longint'(rw_mm_wr_beat.addr), slot, index);
         if (r >= 0 && index == 0) begin
           seq = match_sample(rings[r], slot, index, rw_mm_wr_fill, rw_mm_wr_beat.data, found);
-          if (found) rings[r].offered[seq] = 1'b1;
+          if (found) begin
+            rings[r].offered[seq] = 1'b1;
+            if (!rings[r].newest_any_valid || seq > rings[r].newest_any) rings[r].newest_any = seq;
+            rings[r].newest_any_valid = 1'b1;
+          end
         end
       end
 
@@ -489,6 +502,34 @@ module mfrb_ringwr_tb;
     end
   end
 
+  // Name an offered beat for the progress report
+  function automatic string beat_name(dec_beat_t beat);
+    if (!beat.is_desc) return "a data beat";
+    case (beat.desc.kind)
+      FE_GAP: return "a gap";
+      FE_SPECTRUM: return "a spectrum";
+      default: return "a resync";
+    endcase
+  endfunction
+
+  // Measure the longest run of cycles in which an offered beat is held off
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        if (drive_valid[pass] && !rw_dec_ready[pass]) begin
+          wait_now[pass]++;
+          if (wait_now[pass] > wait_peak[pass]) wait_peak[pass] = wait_now[pass];
+          if (test_case == "lag_gap" && wait_now[pass] == WAIT_LIMIT + 1) begin
+            $display("ringwr: cycle %0d: pass %0d holds off %s of beam %0d", cycle, pass,
+                     beat_name(drive_beat[pass]), drive_beat[pass].desc.beam);
+          end
+        end else begin
+          wait_now[pass] = 0;
+        end
+      end
+    end
+  end
+
   // Offer one beat and wait until it is taken
   task automatic offer(int unsigned pass, dec_beat_t beat);
     drive_valid[pass] <= 1'b1;
@@ -605,6 +646,113 @@ module mfrb_ringwr_tb;
     pass_done[pass] = 1'b1;
   endtask
 
+  // Send one resync, gap or spectrum of a beam and record it in the reference
+  task automatic send_resync(int unsigned pass, int unsigned beam, longint unsigned seq);
+    offer(pass, descriptor(pass, FE_RESYNC, beam, seq, 0));
+    rings[ring_index(pass, beam)].accept_resync(seq);
+    resync_items++;
+  endtask
+
+  task automatic send_gap(int unsigned pass, int unsigned beam, int unsigned count);
+    Ring ring;
+    longint unsigned seq;
+    ring = rings[ring_index(pass, beam)];
+    seq  = ring.next;
+    offer(pass, descriptor(pass, FE_GAP, beam, seq, count));
+    for (int unsigned k = 0; k < count; k++) ring.accept_sample(seq + k, KIND_FILL);
+    if (pass == 0) gaps.push_back('{beam: beam, seq: seq, next: seq + count});
+    gap_items++;
+    fill_samples += count;
+  endtask
+
+  task automatic send_spectrum(int unsigned pass, int unsigned beam);
+    Ring ring;
+    longint unsigned seq;
+    ring = rings[ring_index(pass, beam)];
+    seq  = ring.next;
+    offer(pass, descriptor(pass, FE_SPECTRUM, beam, seq, 0));
+    ring.accept_sample(seq, KIND_LIVE);
+    if (u_dut.trk_fill_active != '0) live_during_fill++;
+    for (int unsigned lane_beat = 0; lane_beat < LANE_BEATS; lane_beat++) begin
+      dec_beat_t beat;
+      beat = '0;
+      beat.pass = PASS_W'(pass);
+      beat.last = lane_beat == LANE_BEATS - 1;
+      for (int unsigned lane = 0; lane < FE_LANES; lane++) begin
+        beat.sample[lane] = live_byte(pass, beam, seq, lane_beat * FE_LANES + lane);
+      end
+      offer(pass, beat);
+    end
+    live_samples++;
+  endtask
+
+  // Beam 0 moves ahead after an outage of every beam, so beams 1 to 3 get a
+  // lag fill and then a gap of their own, as ingest sends them. Beam 2 ends
+  // up with more missing samples in a row than one fill may hold, and beams 1 and 3 take
+  // short gaps later while their fills are still being written.
+  task automatic run_lag_gap(int unsigned pass);
+    longint unsigned first;
+    int unsigned lag[NUM_BEAMS];
+    int unsigned own[NUM_BEAMS];
+
+    lag = '{0, 745 >> pass, GAP_MAX >> pass, 600 >> pass};
+    own = '{0, 255 >> pass, 300 >> pass, 1};
+
+    // Start every beam a few samples before the end of its ring
+    first = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / rings[pass * NUM_BEAMS].depth;
+    first = (first + 1) * rings[pass * NUM_BEAMS].depth - 20;
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_resync(pass, beam, first);
+    repeat (2) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+
+    // Lag fills behind beam 0, then the own gap and spectrum of each beam
+    send_spectrum(pass, 0);
+    for (int unsigned beam = 1; beam < NUM_BEAMS; beam++) send_gap(pass, beam, lag[beam]);
+    for (int unsigned beam = 1; beam < NUM_BEAMS; beam++) begin
+      send_gap(pass, beam, own[beam]);
+      send_spectrum(pass, beam);
+    end
+    $display("ringwr: pass %0d, lag fills and gaps of beams 1 to 3 taken", pass);
+
+    // Keep every beam sending while the fills run
+    for (int unsigned round = 0; round < 24; round++) begin
+      if (round == 2) send_gap(pass, 1, 7);
+      if (round == 4) begin
+        send_gap(pass, 3, 5);
+        send_gap(pass, 3, 6);
+      end
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+    idle(pass, 1);
+    $display("ringwr: pass %0d, stream done, longest wait %0d cycles", pass, wait_peak[pass]);
+    pass_done[pass] = 1'b1;
+  endtask
+
+  // Give beam 0 a fill, a spectrum and a second gap, then two more spectra. The
+  // first fill is still open when the second gap arrives, so that gap waits
+  // as pending with spectra on both sides of it.
+  task automatic run_pending(int unsigned pass, int unsigned fill_count, int unsigned settle);
+    send_gap(pass, 0, fill_count);
+    idle(pass, settle);
+    send_spectrum(pass, 0);
+    send_gap(pass, 0, 2);
+    send_spectrum(pass, 0);
+    send_spectrum(pass, 0);
+    idle(pass, 1);
+  endtask
+
+  // Wait until the writer has nothing left to do
+  task automatic wait_idle();
+    int unsigned waited;
+    waited = 0;
+    while ((marks_due.size() > 0 || !rw_ctrl_idle || waited < 64) && waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= DRAIN_CYCLES) fail("the writer did not drain");
+  endtask
+
   // Compare every certain slot of every ring with the memory
   task automatic check_memory();
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -671,6 +819,7 @@ module mfrb_ringwr_tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("items=%d", items)) items = 2000;
+    if (!$value$plusargs("case=%s", test_case)) test_case = "random";
     void'($urandom(seed));
     cycle = 0;
     errors = 0;
@@ -695,9 +844,11 @@ module mfrb_ringwr_tb;
       drive_valid[pass] = 1'b0;
       drive_beat[pass]  = '0;
       pass_done[pass]   = 1'b0;
+      wait_now[pass]    = 0;
+      wait_peak[pass]   = 0;
     end
-    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, %0d items a pass",
-             NUM_CHANNELS, SAMPLE_BEATS, NUM_BEAMS, seed, items);
+    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, case %s", NUM_CHANNELS,
+             SAMPLE_BEATS, NUM_BEAMS, seed, test_case);
 
     // Give the asynchronous reset an edge before the first clock edge
     rst_n = 1'b1;
@@ -711,26 +862,53 @@ module mfrb_ringwr_tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    fork
-      run_pass(0);
-      run_pass(1);
-      run_pass(2);
-    join
+    if (test_case == "lag_gap") begin
+      // Keep the memory side open, so that every wait comes from the writer
+      phase_left = DRAIN_CYCLES;
+      ready_percent = 100;
+      delay_max = 8;
+      stall_left = 0;
+      fork
+        run_lag_gap(0);
+        run_lag_gap(1);
+        run_lag_gap(2);
+      join
+
+      // A long first fill that ends after the pending gap's spectra
+      $display("ringwr: pending gaps behind a long fill");
+      wait_idle();
+      fork
+        run_pending(0, 100, 1);
+        run_pending(1, 100, 1);
+        run_pending(2, 100, 1);
+      join
+
+      // A short first fill whose responses are held until every spectrum is written
+      $display("ringwr: pending gaps behind a fill with held responses");
+      wait_idle();
+      stall_left = 4000;
+      fork
+        run_pending(0, 4, 100);
+        run_pending(1, 4, 100);
+        run_pending(2, 4, 100);
+      join
+    end else if (test_case == "random") begin
+      $display("ringwr: %0d items a pass", items);
+      fork
+        run_pass(0);
+        run_pass(1);
+        run_pass(2);
+      join
+    end else begin
+      fail($sformatf("unknown case %s", test_case));
+    end
 
     // Drain with an open memory side
     stall_left = 0;
     phase_left = DRAIN_CYCLES;
     ready_percent = 100;
     delay_max = 8;
-    begin
-      int unsigned waited;
-      waited = 0;
-      while ((marks_due.size() > 0 || !rw_ctrl_idle || waited < 64) && waited < DRAIN_CYCLES) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (waited >= DRAIN_CYCLES) fail("the writer did not drain");
-    end
+    wait_idle();
     repeat (16) @(posedge clk);
 
     check_positions();
@@ -750,9 +928,21 @@ module mfrb_ringwr_tb;
     $display(
         "ringwr: %0d ring slots reused, %0d fill samples skipped, %0d bytes compared at the end",
         slots_reused, fill_skipped, bytes_checked);
-    if (later_beats == 0 || fill_beats == 0 || live_during_fill == 0 || marks_peak < 32 ||
-        held_beats == 0 || fill_skipped == 0) begin
+    if (test_case == "random" && (later_beats == 0 || fill_beats == 0 || live_during_fill == 0 ||
+                                  marks_peak < 32 || held_beats == 0 || fill_skipped == 0)) begin
       fail("the run missed a multi-beat write, a fill, a skip or back-pressure");
+    end
+
+    // Check how long the input streams were held off
+    if (test_case == "lag_gap") begin
+      $display("ringwr: longest wait of an offered beat %0d, %0d and %0d cycles, limit %0d",
+               wait_peak[0], wait_peak[1], wait_peak[2], WAIT_LIMIT);
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        if (wait_peak[pass] > WAIT_LIMIT) begin
+          fail($sformatf("pass %0d held an offered beat for %0d cycles", pass, wait_peak[pass]));
+        end
+      end
+      if (live_during_fill == 0 || fill_beats == 0) fail("the case wrote no spectrum during a fill");
     end
     if (errors == 0) begin
       $display("ringwr: PASS");

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Build and run the ring writer testbench at 1,024 channels
-# Usage: dv/unit/ringwr/run.sh SEED [ITEMS]
+# Usage: dv/unit/ringwr/run.sh SEED [ITEMS] [CASE]
 set -u
 
 seed=${1:-1}
 items=${2:-2000}
+test_case=${3:-random}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build="$root/${RINGWR_VERIF_DIR:-${BUILD:-build}/ringwr}"
 cd "$root"
@@ -36,13 +37,13 @@ sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_ram_1r1w.sv rtl/
     { tail -40 "$build/build.log"; echo "FAIL ringwr: build"; exit 2; }
 ) 9> "$build/.lock" || exit 2
 
-echo "ringwr: running seed $seed, $items items a pass"
-log="$build/run_$seed.log"
+echo "ringwr: running case $test_case, seed $seed"
+log="$build/run_${test_case}_$seed.log"
 timeout 900 "$build/obj/ringwr_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  +seed="$seed" +items="$items" | tee "$log"
+  +seed="$seed" +items="$items" +case="$test_case" | tee "$log"
 if grep -q "^ringwr: PASS" "$log"; then
-  echo "PASS ringwr seed $seed"
+  echo "PASS ringwr $test_case seed $seed"
   exit 0
 fi
-echo "FAIL ringwr seed $seed"
+echo "FAIL ringwr $test_case seed $seed"
 exit 1
