@@ -95,14 +95,6 @@ Failing tests
        (the first at cycle 364,297) and ``uc_cutout_time_refused`` at cycle
        179,187 in the admitted cut-out of beam 0, which passed before the
        model took the rule.
-   * - ``fe_gap_lag_all``
-     - The gap item of each lag-filled beam holds the ring writer's input
-       until that beam's fill is written, so the three fills hold every
-       spectrum in turn. ``CNT_IN_STALL`` reads 2,674, ``IN_FIFO_HWM`` 512 of
-       512, and a spectrum waits up to 5,927 cycles (beam 3, sample 6,099)
-       for its ring write. The sizing of *Interface specification*, Flow
-       control and the input FIFO, counts one such wait, for the same beam's
-       fill.
    * - ``accept_common_gap_realtime`` (``make accept``, outside CI)
      - The same fault at full size: after beam 0's packet at 51,001, beams 1
        to 31 are lag-filled and each brings a gap item that waits for its
