@@ -95,15 +95,6 @@ Failing tests
        (the first at cycle 364,297) and ``uc_cutout_time_refused`` at cycle
        179,187 in the admitted cut-out of beam 0, which passed before the
        model took the rule.
-   * - ``accept_common_gap_realtime`` (``make accept``, outside CI)
-     - The same fault at full size: after beam 0's packet at 51,001, beams 1
-       to 31 are lag-filled and each brings a gap item that waits for its
-       own fill. ``IN_FIFO_LEVEL`` reads 1,772 at the end of the first
-       period and 3,720 at the end of the second, the FIFO is full from the
-       third on, and ``CNT_IN_STALL`` reaches 37,826 after three periods and
-       267,495 after nine. ``CNT_GAP_SAMPLES`` (8,905) and
-       ``CNT_LAG_SAMPLES`` (23,095) add up to 32,000, and the rings equal
-       the model. The run took 8 minutes, build included.
 
 Features not built or not measured
 ----------------------------------
@@ -355,11 +346,13 @@ Weaknesses
        needs a beam to lose a third stretch of spectra while its own fill is
        still being written, which no test plays at the real rate.
    * - ring writer gap tests
-     - The outage of every beam is tested in ``ringwr_lag_gap`` with four
-       beams of 1,024 channels. No top-level group runs it in the full
-       configuration at the real rate. The ``ring_ptr`` proof offers a gap
-       only while no fill is active, so extended fills and pending gaps are
-       checked by the ring writer testbench and the bound checkers alone.
+     - The outage of every beam at the real rate and full size is run only by
+       ``accept_common_gap_realtime`` of ``make accept``, outside CI. CI runs
+       it in ``ringwr_lag_gap`` (four beams of 1,024 channels) and
+       ``fe_gap_lag_all`` (the small configuration, faster than the real
+       rate). The ``ring_ptr`` proof covers fills
+       extended by a directly following gap, but never a pending gap, which
+       the ring writer testbench and the bound checkers check alone.
    * - pending gap cost
      - The pending gap adds 69 flops to each beam and pass of the ring
        writer, 6,624 in the full configuration. The changed ring writer has

@@ -3256,13 +3256,17 @@ The ``ring_ptr`` proof is unbounded. Its harness offers the tracker what the
 packer, the fill engine and the issue stage can offer (up to 3 live samples
 waiting, gaps of up to 3 samples, 4 samples in flight, no sample accepted more
 than 6 ahead of ``durable``) and keeps every sample that is waiting or in
-flight. It offers a gap only while no fill is active, so the extended fill and
-the pending gap are left to the ring writer testbench and the bound checkers. Strengthening invariants (the ``a_inv_*`` assertions, proved with the
+flight. It offers a gap while no fill is active, or directly after a gap to extend
+the active fill within 3 samples, so a gap never becomes pending. The pending
+gap is left to the ring writer testbench and the bound checkers. Strengthening invariants (the ``a_inv_*`` assertions, proved with the
 rest) tie the tracker's flops to that record:
 
 - the written position, the live count and the fill count of the tracker equal
   those of the harness, and the fill samples in flight follow ``fill_pos`` one
   by one;
+- the tracker's note that the newest item was a gap equals the harness's, and
+  while it is set no live sample waits and the active fill ends at the written
+  position with no live sample above it;
 - while a gap is filled, the live samples written before it lead the queue of
   samples in flight and end just below ``fill_pos``, those accepted after it are
   consecutive from ``fill_hi`` up to the next live sample, and none of them

@@ -76,6 +76,8 @@ module mfrb_ring_ptr_formal #(
   logic                               do_resync;
   logic                               do_live;
   logic                               do_gap;
+  logic                               gap_fits;
+  logic                               gap_tail_q;
   logic                               do_issue_live;
   logic                               do_fill;
   logic                               do_issue;
@@ -107,7 +109,9 @@ module mfrb_ring_ptr_formal #(
 
   assign do_resync = rst_n && want_resync && quiet && (live_waiting_q == '0) &&
                      (flight_count_q == '0);
-  assign do_gap = rst_n && !do_resync && want_gap && started && !fill_active &&
+  assign gap_fits = !fill_active || (gap_tail_q && !fill_cancel && !(want_cancel && want_resync) &&
+                                      (32'(fill_left) + 32'(gap_count) <= GAP_LIMIT));
+  assign do_gap = rst_n && !do_resync && want_gap && started && gap_fits &&
                   (live_waiting_q == '0) && (gap_count != '0) && (32'(gap_count) <= GAP_LIMIT) &&
                   (32'(POS_W'(known_q + POS_W'(gap_count) - durable)) <= AHEAD_LIMIT);
   assign do_live = rst_n && !do_resync && !do_gap && want_live && started &&
@@ -161,6 +165,17 @@ module mfrb_ring_ptr_formal #(
     .trk_quiet          (quiet),
     .trk_overrun        (overrun)
   );
+
+  // Note whether the newest item was a gap, which a following gap extends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_tail_q <= 1'b0;
+    end else if (do_resync || do_live) begin
+      gap_tail_q <= 1'b0;
+    end else if (do_gap) begin
+      gap_tail_q <= 1'b1;
+    end
+  end
 
   // Follow the accepted and the written samples
   always_ff @(posedge clk or negedge rst_n) begin
@@ -367,7 +382,7 @@ module mfrb_ring_ptr_formal #(
       // Counts within the harness limits
       a_inv_flight_limit : assert (32'(flight_count_q) <= FLIGHT_DEPTH);
       a_inv_live_limit : assert (32'(live_waiting_q) <= LIVE_LIMIT);
-      a_inv_fill_limit : assert (32'(fill_left) + 32'(u_track.fill_out_q) <= GAP_LIMIT);
+      a_inv_fill_limit : assert (32'(fill_left) <= GAP_LIMIT);
 
       // Tracker counters against the harness
       a_inv_known : assert (u_track.known_q == known_q);
@@ -376,8 +391,13 @@ module mfrb_ring_ptr_formal #(
       a_inv_fill_out : assert (u_track.fill_out_q == FILL_W'(fill_in_flight));
       a_inv_fill_idle : assert (fill_active || (fill_in_flight == '0));
 
-      // Gaps arrive only while no fill is active, so none is ever pending
+      // A gap arrives only while no fill is active or to extend the active
+      // fill, so none is ever pending
       a_inv_no_pending : assert (!u_track.pend_valid_q);
+      a_inv_tail : assert (u_track.tail_q == gap_tail_q);
+      a_inv_tail_quiet : assert (!gap_tail_q || (live_waiting_q == '0));
+      a_inv_tail_after :
+      assert (!gap_tail_q || !fill_active || ((u_track.live_after_q == '0) && (fill_hi == known_q)));
       a_inv_started : assert (started || (known_q == '0));
       a_inv_idle_start :
       assert (started || ((live_waiting_q == '0) && (flight_count_q == '0) && !fill_active));
@@ -439,11 +459,13 @@ module mfrb_ring_ptr_formal #(
     end
   end
 
-  // Reach a filled gap with live samples behind it, and a raised valid_from
+  // Reach a filled gap with live samples behind it, a raised valid_from and a
+  // fill extended while its writes are in flight
   always_comb begin
     if (rst_n) begin
       c_fill_done : cover (u_track.fill_retire && !fill_cancel && (u_track.live_after_q != '0));
       c_valid_from_raised : cover (u_track.raise && (32'(POS_W'(valid_from - epoch)) >= DEPTH / 2));
+      c_fill_extended : cover (u_track.gap_extend && (u_track.fill_out_q != '0));
     end
   end
 

@@ -695,12 +695,12 @@ module mfrb_ringwr_tb;
     int unsigned lag[NUM_BEAMS];
     int unsigned own[NUM_BEAMS];
 
-    lag = '{0, 745 >> pass, GAP_MAX >> pass, 600 >> pass};
-    own = '{0, 255 >> pass, 300 >> pass, 1};
+    lag   = '{0, 745 >> pass, GAP_MAX >> pass, 600 >> pass};
+    own   = '{0, 255 >> pass, 300 >> pass, 1};
 
     // Start every beam a few samples before the end of its ring
-    first = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / rings[pass * NUM_BEAMS].depth;
-    first = (first + 1) * rings[pass * NUM_BEAMS].depth - 20;
+    first = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / rings[pass*NUM_BEAMS].depth;
+    first = (first + 1) * rings[pass*NUM_BEAMS].depth - 20;
     for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_resync(pass, beam, first);
     repeat (2) begin
       for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
@@ -847,8 +847,8 @@ module mfrb_ringwr_tb;
       wait_now[pass]    = 0;
       wait_peak[pass]   = 0;
     end
-    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, case %s", NUM_CHANNELS,
-             SAMPLE_BEATS, NUM_BEAMS, seed, test_case);
+    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, case %s",
+             NUM_CHANNELS, SAMPLE_BEATS, NUM_BEAMS, seed, test_case);
 
     // Give the asynchronous reset an edge before the first clock edge
     rst_n = 1'b1;
@@ -942,7 +942,8 @@ module mfrb_ringwr_tb;
           fail($sformatf("pass %0d held an offered beat for %0d cycles", pass, wait_peak[pass]));
         end
       end
-      if (live_during_fill == 0 || fill_beats == 0) fail("the case wrote no spectrum during a fill");
+      if (live_during_fill == 0 || fill_beats == 0)
+        fail("the case wrote no spectrum during a fill");
     end
     if (errors == 0) begin
       $display("ringwr: PASS");
