@@ -324,14 +324,14 @@ incomplete sample of the active fill, and the pending gap lies above that
 sample, so later spectra of the beam never become durable ahead of a fill
 below them. Spectra of every beam are written while the fills wait.
 
-A gap waits only in two cases: its beam and pass already hold a pending gap
-with a spectrum after it, or the gap continues the pending gap beyond the
-limit. The fill of that beam and pass then goes ahead of the others, and the
-gap is taken as soon as the fill is complete. Every gap also waits until the
-earlier samples of its pass have left the packer for memory, which takes a few
-tens of cycles. A resync waits until its beam and pass have no write
-outstanding. The part of a fill or pending gap that is not yet written when
-the resync arrives is dropped, because it belongs to the old epoch.
+A gap waits only in two cases: its beam and pass already hold a pending gap with
+a spectrum after it, or the gap continues the pending gap beyond the limit. The
+fill of that beam and pass then goes ahead of the others, and the gap is taken
+as soon as the fill is complete. Every gap also waits until the earlier samples
+of its pass have left the packer for memory. A resync waits until its beam and
+pass have no write outstanding. The part of a fill or pending gap that is not
+yet written when the resync arrives is dropped, because it belongs to the old
+epoch.
 
 Live writes can run more than one ring depth ahead of a slow fill. A fill
 sample that is already below ``valid_from`` when it would be written is
