@@ -3397,7 +3397,11 @@ The same properties run as concurrent assertions in the Verilator tests.
 
 ``mfrb_ring_track_chk`` follows the written position from the tracker's
 inputs, as the proof harness does, so the rule that ``durable`` and
-``valid_from`` never pass it is checked in every top-level test.
+``valid_from`` never pass it is checked in every top-level test. The same
+checker asserts that every gap fits the room the tracker offered when the
+packer took it (``a_gap_room``), and that a gap reaches a beam with a pending
+gap only to extend it (``a_gap_pending_tail``), because the tracker places a
+gap on these conditions without checking them again.
 
 Read progress in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -31,19 +31,23 @@ module mfrb_ring_track_chk #(
   input logic              trk_fill_cancel,
   input logic [FILL_W-1:0] trk_fill_left,
   input logic [ POS_W-1:0] trk_fill_hi,
+  input logic [FILL_W-1:0] trk_gap_room,
   input logic              trk_quiet,
-  input logic              trk_overrun
+  input logic              trk_overrun,
+  input logic              pend_valid_q,
+  input logic              tail_q
 );
 
   localparam logic [POS_W-1:0] HALF = POS_W'(1) << (POS_W - 1);
 
-  logic             raised_now;
-  logic [POS_W-1:0] ahead;
-  logic             checked_q;
-  logic             moved_guard_q;
-  logic [POS_W-1:0] valid_from_q;
-  logic             expect_q;
-  logic [POS_W-1:0] known_q;
+  logic              raised_now;
+  logic [ POS_W-1:0] ahead;
+  logic              checked_q;
+  logic              moved_guard_q;
+  logic [ POS_W-1:0] valid_from_q;
+  logic              expect_q;
+  logic [ POS_W-1:0] known_q;
+  logic [FILL_W-1:0] room_q;
 
   // Keep explicit previous values, because the tracker sits in a generate
   // loop and $past there reads the first instance
@@ -77,6 +81,24 @@ module mfrb_ring_track_chk #(
       known_q <= pack_trk_next;
     end
   end
+
+  // Keep the room offered in the cycle the packer took the gap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= '0;
+    end else begin
+      room_q <= trk_gap_room;
+    end
+  end
+
+  // A gap fits the room it was taken against, and reaches a beam that holds a
+  // pending gap only to extend it
+  a_gap_room :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    checked_q && pack_trk_gap |-> pack_trk_count <= room_q);
+
+  a_gap_pending_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_trk_gap && pend_valid_q |-> tail_q);
 
   // Durable and valid_from never pass the written position
   a_durable_known :
