@@ -348,15 +348,17 @@ Weaknesses
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
        ``accept_common_gap_realtime`` of ``make accept``, outside CI. CI runs
-       it in ``ringwr_lag_gap`` (four beams of 1,024 channels) and
+       the case in ``ringwr_lag_gap`` (four beams of 1,024 channels) and
        ``fe_gap_lag_all`` (the small configuration, faster than the real
-       rate). The ``ring_ptr`` proof covers fills
-       extended by a directly following gap, but never a pending gap, which
-       the ring writer testbench and the bound checkers check alone.
+       rate). The ``ring_ptr`` proof covers fills extended by a directly
+       following gap, but never a pending gap, which the ring writer
+       testbench and the bound checkers check alone.
    * - pending gap cost
      - The pending gap adds 69 flops to each beam and pass of the ring
-       writer, 6,624 in the full configuration. The changed ring writer has
-       not been synthesized, timed or placed.
+       writer, 6,624 in the full configuration. The room that each tracker
+       offers reaches ``rw_dec_ready`` through a beam select and an 11-bit
+       compare. The changed ring writer has not been synthesized, timed or
+       placed.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.
