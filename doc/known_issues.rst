@@ -77,23 +77,6 @@ Failing tests
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
 
-   * - ``fe_gap_lag_all``
-     - The gap item of each lag-filled beam holds the ring writer's input
-       until that beam's fill is written, so the three fills hold every
-       spectrum in turn. ``CNT_IN_STALL`` reads 2,674, ``IN_FIFO_HWM`` 512 of
-       512, and a spectrum waits up to 5,927 cycles (beam 3, sample 6,099)
-       for its ring write. The sizing of *Interface specification*, Flow
-       control and the input FIFO, counts one such wait, for the same beam's
-       fill.
-   * - ``accept_common_gap_realtime`` (``make accept``, outside CI)
-     - The same fault at full size: after beam 0's packet at 51,001, beams 1
-       to 31 are lag-filled and each brings a gap item that waits for its
-       own fill. ``IN_FIFO_LEVEL`` reads 1,772 at the end of the first
-       period and 3,720 at the end of the second, the FIFO is full from the
-       third on, and ``CNT_IN_STALL`` reaches 37,826 after three periods and
-       267,495 after nine. ``CNT_GAP_SAMPLES`` (8,905) and
-       ``CNT_LAG_SAMPLES`` (23,095) add up to 32,000, and the rings equal
-       the model. The run took 8 minutes, build included.
 
 Features not built or not measured
 ----------------------------------
@@ -374,6 +357,27 @@ Weaknesses
        counts, so ``be_wrap`` runs with triggers off. Admission and copy of a
        span next to the wrap are checked only at the top level, where
        ``seq_wrap_search`` compares 8 cut-outs of pulses just after the wrap.
+   * - gap waits behind a pending gap
+     - A gap still waits at the ring writer when its beam and pass hold a
+       pending gap with a spectrum after it, or when it continues the pending
+       gap beyond ``GAP_MAX >> p`` samples of pass ``p``. The input FIFO covers
+       one such wait. Waits of several beams in turn are not covered. Each
+       needs a beam to lose a third stretch of spectra while its own fill is
+       still being written, which no test plays at the real rate.
+   * - ring writer gap tests
+     - The outage of every beam at the real rate and full size is run only by
+       ``accept_common_gap_realtime`` of ``make accept``, outside CI. CI runs
+       the case in ``ringwr_lag_gap`` (four beams of 1,024 channels) and
+       ``fe_gap_lag_all`` (the small configuration, faster than the real
+       rate). The ``ring_ptr`` proof covers fills extended by a directly
+       following gap, but never a pending gap, which the ring writer
+       testbench and the bound checkers check alone.
+   * - pending gap cost
+     - The pending gap adds 69 flops to each beam and pass of the ring
+       writer, 6,624 in the full configuration. The room that each tracker
+       offers reaches ``rw_dec_ready`` through a beam select and an 11-bit
+       compare. The changed ring writer has not been synthesized, timed or
+       placed.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.
