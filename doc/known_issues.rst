@@ -297,6 +297,52 @@ Timing and area
        ``ctrl_all_bank_info`` from their ports straight into
        ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, and the other two
        have not been placed whole.
+   * - unit boundary budgets
+     - The port budgets of ``syn/constraint.sdc`` add up to one period on
+       every net between units, and the nets on a path through a unit have
+       their own shares. Every placed figure of the README timing table
+       except ``mfrb_ingest``, and every routed figure except the three
+       routed rows, was measured with the earlier budgets (30 % and 5 % of a
+       1,667 ps period at both ends of every port), so those units have not
+       been timed against the present budgets. The shares cover the ports of
+       the top-level units and of the FDMT units, which were searched for
+       paths from an input port to an output port. The ports between the
+       sub-modules of a unit that is placed by sub-module (the on-chip and
+       off-chip engines, the trial unit and the ring writer) were not
+       searched, and ``mfrb_fdmt_on_iter`` misses by 174.2 ps on such a path
+       (``out_seq_busy`` to ``seq_out_start``). The budgets hold for the
+       assembled block only while the clock reaches every unit's clock port
+       at the same time, and no skew of the top-level clock distribution is
+       budgeted.
+   * - assembled boundary timing
+     - ``make top-sta`` times a parent with its units' routed abstracts, but
+       only ``mfrb_out`` has a routed abstract, so the check fails for both
+       parents and the boundaries of the assembled block have not been
+       timed. Units placed by sub-module have no abstract of their own. The
+       top level holds about 16,000 cells of its own logic at the full size
+       (per-beam bookkeeping and the idle and oldest-sequence joins), which
+       no unit layout contains and only ``make top-sta`` would time.
+   * - ``mfrb_ingest`` input ready
+     - Placed with the present budgets, ``mfrb_ingest`` misses by 16.6 ps on
+       the path from ``ctrl_ing_commit_hold`` through the ready logic to
+       ``s_axis_tready`` (about 580 ps of logic after placement). The first
+       attempt, with those nets at shares of 25 % and 45 %, missed by
+       227.6 ps. The ready is combinational because the specification lets a
+       header shown in the access cycle of a ``COMMIT`` write be held.
+   * - ``mfrb_fdmt_off_code`` routing
+     - Global routing ended with congestion twice, with an overflow of 1,612
+       at 40 % utilization and 0.60 density and of 172 at 30 % and 0.45,
+       at about 23 % to 30 % average usage, so the unit has no routed
+       figure.
+   * - layout after the last design changes
+     - The sequence wrap, the context flags of the off-chip engine, the
+       pending gaps of the ring writer and the epoch count of cut-outs
+       changed ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
+       ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
+       ``mfrb_cluster`` and ``mfrb_cutout``. None of them has been
+       synthesized, placed or routed since. The ring writer adds 6,624 flops
+       at the full size and a beam select with an 11-bit compare on
+       ``rw_dec_ready``, and the off-chip slot unit one cycle.
    * - full elaboration memory
      - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.

@@ -3190,7 +3190,7 @@ interleaved at random:
 
 Every beam starts a few samples before the end of its ring, at a random 40-bit
 sequence number, so that slots wrap, and the three region bases are random
-pages. With ``+wrap`` (group ``ringwr_seq_wrap``) every beam starts instead up
+pages. In the case ``wrap`` (group ``ringwr_seq_wrap``) every beam starts instead up
 to 300 positions below the sequence wrap of its pass, 2^(48-p), so that
 spectra, gaps and resyncs all cross it. The reference keeps positions without
 wrapping and reduces them modulo 2^(48-p) wherever it compares them with the
@@ -3255,10 +3255,10 @@ equivalent, because that register holds zeros for a fill beat.
      - 19,326,976
    * - ``ringwr_seq_wrap``
      - 3
-     - 1,757,117
-     - 5,701 and 61,182
-     - 106
-     - 16,266,240
+     - 1,366,404
+     - 5,677 and 58,543
+     - 3,748
+     - 15,169,536
 
 The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
 outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill

@@ -181,7 +181,7 @@ a row says otherwise.
 | `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
 | `mfrb_trial_snr` | sub-module, full | 28,975 | 3,538 | +28.4 ps (+31.2 ps before the plane code rounded ties to the even level) | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_decim` | whole, full, partials on the pipelined wrapper, 5 um macro halo, 25 % utilization | 38,127 (64 macros) | 23,150 | +106.2 ps | `make synth UNIT=mfrb_decim CONFIG=full` |
-| `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts | 103,674 (96 macros) | 40,999 | +61.4 ps | `make synth UNIT=mfrb_ingest CONFIG=full` |
+| `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts, current budgets | 102,980 (96 macros) | 41,072 | -16.6 ps, missed (+61.4 ps with the earlier budgets) | `make synth UNIT=mfrb_ingest CONFIG=full` |
 | `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | `make synth UNIT=mfrb_inj CONFIG=full` |
 | `mfrb_cluster` | whole, full4, before its friend search and placement were registered and its table moved to the pipelined wrapper; the present unit is not yet placed | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | `make synth UNIT=mfrb_cluster CONFIG=full4` |
 
@@ -208,14 +208,22 @@ case for most units (see the known issues).
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `mfrb_norm` | whole, full | 29,417 | 3,733 | +100.0 ps, +897.7 ps | +74.8 ps, +32.3 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
-| `mfrb_out` | whole, full | 2,302 | 288 | +233.7 ps, +452.0 ps | +23.0 ps, +47.7 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
+| `mfrb_norm` | whole, full | 30,946 | 3,844 | +64.6 ps, +231.6 ps | +81.3 ps, +35.0 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
+| `mfrb_out` | whole, full | 3,610 | 383 | +67.3 ps, +209.9 ps | +35.1 ps, +24.3 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
+| `mfrb_fdmt_on_iter` | sub-module, full | 12,209 | 1,489 | -174.2 ps, -82.0 ps, missed | +34.6 ps, +18.5 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 
-Routed cells include the clock tree and hold buffers. Routing `mfrb_out` took
-68 minutes on a shared machine. The detailed routing of `mfrb_norm` was
-stopped once by the out-of-memory killer at 7.2 GB beside other jobs and then
-ran again from its global route on three threads, clearing 5,884 violations
-of its first pass in about 35 minutes. No other unit has been routed.
+Routed cells include the clock tree and hold buffers. The three routed rows
+were run with the current budgets, `mfrb_norm` and `mfrb_out` with the halt
+net still at a share of 25 % (now 20 %, which only adds slack to their
+inputs), and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`,
+which it did not need. With inputs taken to hold for only 20 ps, hold repair
+added 1,485 buffers to `mfrb_out` (2,095 cells before). Routing took about 30
+minutes for `mfrb_out` and 50 for `mfrb_norm`. `mfrb_fdmt_on_iter` misses on
+paths between its own ports (`out_seq_busy` to `seq_out_start`), which the
+share table does not yet cover for the ports between the sub-modules of a
+unit. `mfrb_fdmt_off_code` stopped at global routing with congestion twice
+(see the known issues). No other unit has been routed with the current
+budgets.
 
 ### 32-beam and full-size runs
 
