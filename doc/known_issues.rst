@@ -316,10 +316,11 @@ Timing and area
        budgeted.
    * - assembled boundary timing
      - ``make top-sta`` times a parent with its units' routed abstracts, but
-       only ``mfrb_out`` has a routed abstract, so the check fails for both
+       only ``mfrb_out`` has been routed since ``make pnr`` writes them, so
+       the check fails for both
        parents and the boundaries of the assembled block have not been
        timed. Units placed by sub-module have no abstract of their own. The
-       top level holds about 16,000 cells of its own logic at the full size
+       top level maps to about 14,700 cells of its own logic at the full size
        (per-beam bookkeeping and the idle and oldest-sequence joins), which
        no unit layout contains and only ``make top-sta`` would time.
    * - ``mfrb_ingest`` input ready
