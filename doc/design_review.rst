@@ -6,8 +6,8 @@ requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
 reading of the first landed RTL added R7 to R10, and later tests and probes
-added R11 to R19. Every row names tests that pass in ``make test`` or
-``make formal``. Where a figure also comes from a run outside CI that was
+added R11 to R24. Every row but R24, a timing budget covered by layout runs,
+names tests that pass in ``make test`` or ``make formal``. Where a figure also comes from a run outside CI that was
 shortened or not made, the row says so.
 
 .. list-table::
@@ -316,3 +316,64 @@ shortened or not made, the row says so.
        see while the back end lags far behind stays a known issue.
      - ``be_gap_off``, ``be_gap_restart`` (both failed before the fix),
        ``be_gap_stats``.
+   * - R20
+     - Beam 0 alone from sequence 2^48 - 100 across the wrap. A pass-p
+       position is the sequence number shifted right by p and wraps at
+       2^(48 - p), while every compare of positions and block numbers was
+       modulo 2^48, so pass 1 read the wrap as a step back, was never ready,
+       and the search of the beam stopped for good. The FDMT ring slots of a
+       depth that is not a power of two also jumped at the wrap.
+     - serious
+     - Positions and block numbers of a pass are reduced and compared modulo
+       their own range in every unit and checker, and ring slots count on
+       past the wrap (*Back-end rules*, Time, blocks and banks; *FDMT
+       formulation*, HBM rings).
+     - ``seq_wrap``, ``seq_wrap_search`` (every record and cut-out across the
+       wrap in all three passes), ``fdmt_top_wrap``, ``ringwr_seq_wrap``,
+       ``fdmt_seq_wrap``, ``trial_ctx_wrap``, ``be_wrap``.
+   * - R21
+     - Write responses held for 1,500 cycles with two beams running. The
+       off-chip engine's ring sweep and sequencer took a context again when
+       their pointers came round to it, because nothing recorded that it had
+       been taken, so ring reads were issued twice and later blocks read the
+       tiles of the wrong rows.
+     - serious
+     - A context's ready flag clears when the sweep takes it and its loaded
+       flag when the sequencer starts it, with assertions that each is taken
+       once per allocation.
+     - ``fdmt_bresp_stall``, ``fdmt_bresp_stall_random``, ``fdmt_write_hold``.
+   * - R22
+     - A gap of 1,000 samples in all 32 beams, then the real rate. Each
+       lag-filled beam's own gap item waited at the ring writer for that
+       beam's fill and held the whole pass stream, so the waits followed one
+       another and the input FIFO filled from the third period on.
+     - serious
+     - A gap that continues a beam's active fill extends it, and any other
+       gap of that beam waits as one pending gap without holding other beams
+       (*Front-end processing*, Ring writing; *Interface specification*,
+       Flow control and the input FIFO).
+     - ``ringwr_lag_gap``, ``fe_gap_lag_all``, and at full size
+       ``accept_common_gap_realtime`` of ``make accept``, outside CI.
+   * - R23
+     - An owed trigger of a cluster raised after its beam resynchronized
+       backwards, or restarted forwards, was admitted and its cut-out copied
+       the new epoch's spectra and completed with status 0.
+     - moderate
+     - Blocks, detections and triggers carry a count of the beam's epoch, and
+       admission marks a trigger of an earlier epoch stale, so its slot is
+       written as zeros and it completes with status 1 (*Back-end rules*,
+       Copy and completion).
+     - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``,
+       ``be_cutout_epoch``.
+   * - R24
+     - The unit port budgets allowed 70 % of the period on each side of a
+       boundary, left nothing for paths through a unit, and let a receiving
+       unit assume an input hold of 83.3 ps that no driving unit provided.
+     - serious
+     - Every net between units has one arrival share at both its ports, nets
+       on a path through a unit have their own shares, inputs are taken to
+       hold for 20 ps and outputs are held to it, and the period is
+       1,666.67 ps (``syn/constraint.sdc``).
+     - Layout runs, not tests: ``make pnr`` of ``mfrb_norm`` and ``mfrb_out``
+       pass at both corners with these budgets. ``make top-sta`` cannot yet
+       time the assembled boundaries (see the known issues).
