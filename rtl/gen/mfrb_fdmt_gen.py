@@ -67,7 +67,7 @@ RTL_SRAM = (
     ("cluster", "cluster table", 1, 512, 247),
     ("candidate queue", "candidate FIFO", 1, 256, 256),
     ("candidate queue", "trigger FIFO", 1, 16, 192),
-    ("cut-out", "request queue", 1, 256, 127),
+    ("cut-out", "request queue", 1, 256, 128),
     ("cut-out", "copy buffer", 1, 32, 512),
 )
 
