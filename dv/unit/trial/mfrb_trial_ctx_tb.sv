@@ -107,7 +107,8 @@ module mfrb_trial_ctx_tb;
     ptr = ctx_fetch_ptr;
     tag = ctx_in_tag;
     in_ctx_alloc = 1'b1;
-    in_ctx_blk = '{beam: BEAM_W'(beam), pass: PASS_W'(pass), start: start, first: first, bank: '0};
+    in_ctx_blk = '{beam: BEAM_W'(beam), pass: PASS_W'(pass), start: start, first: first, bank: '0,
+                   epoch_count: '0};
     @(negedge clk);
     in_ctx_alloc = 1'b0;
     waited = 0;
