@@ -28,6 +28,7 @@ COVERAGE_BENCHES = {
     "INGEST_VERIF_DIR": "ingest",
     "OFFCODE_VERIF_DIR": "offcode",
     "RINGWR_VERIF_DIR": "ringwr",
+    "TRIAL_VERIF_DIR": "trial",
 }
 UNLISTED_SECONDS = 120.0
 UNLISTED_BUILD = 60.0
