@@ -112,7 +112,8 @@ of their RTL and with `u_trial` part by part, but only 13 % of the cells of
 `u_fdmt` have run in the harness, on the netlist of an earlier tree. The reset
 check, which looks at every bit of the valid, ready, done and err outputs and
 at the valid fields of struct ports, passes on every unit alone and on
-`u_fdmt` part by part (24 instances). A run of `.ci/run` on a fresh clone of the current tree passed in 1,591 s
+`u_fdmt` part by part (24 instances), on the netlist of the tree before the
+sequence wrap, context flag, pending gap and cut-out epoch changes. A run of `.ci/run` on a fresh clone of the current tree passed in 1,591 s
 (27 minutes) on 8 cores, with no layout beside it: 130 test groups in 1,387 s
 (8,824 CPU seconds), the 36 mutant rows in 912 s, `make elab-small` 191 s
 and `make elab-full` 201 s. A run held to
