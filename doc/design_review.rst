@@ -329,7 +329,8 @@ shortened or not made, the row says so.
        past the wrap (*Back-end rules*, Time, blocks and banks; *FDMT
        formulation*, HBM rings).
      - ``seq_wrap``, ``seq_wrap_search`` (every record and cut-out across the
-       wrap in all three passes), ``fdmt_top_wrap``, ``ringwr_seq_wrap``,
+       wrap in all three passes), ``seq_wrap_inject`` (injected pulses across
+       the wrap in all three passes), ``fdmt_top_wrap``, ``ringwr_seq_wrap``,
        ``fdmt_seq_wrap``, ``trial_ctx_wrap``, ``be_wrap``.
    * - R21
      - Write responses held for 1,500 cycles with two beams running. The

@@ -403,7 +403,8 @@ Weaknesses
        its cut-out checks compare the model's wrapped span with those
        counts, so ``be_wrap`` runs with triggers off. Admission and copy of a
        span next to the wrap are checked only at the top level, where
-       ``seq_wrap_search`` compares 8 cut-outs of pulses just after the wrap.
+       ``seq_wrap_search`` compares 8 cut-outs of pulses just after the wrap
+       and ``seq_wrap_inject`` compares 7 cut-outs whose spans cross it.
    * - gap waits behind a pending gap
      - A gap still waits at the ring writer when its beam and pass hold a
        pending gap with a spectrum after it, or when it continues the pending
@@ -487,12 +488,32 @@ Weaknesses
        below floors that evictions set within a pass-0 block, and no drop
        from a lagging pass is exercised.
    * - sequence wrap in the other benches
-     - Only ``seq_wrap``, ``seq_wrap_search`` and ``fdmt_top_wrap`` start
-       beams below 2^48. The benches of the use-case, acceptance and
-       register tests and the survey sky of the model still keep sequence
-       numbers as plain integers, so they must not be started near the wrap.
-       A second wrap of one epoch is not tested, and the injected pulse of
-       ``seq_wrap_search`` lies wholly after the wrap.
+     - Only ``seq_wrap``, ``seq_wrap_search``, ``seq_wrap_inject`` and
+       ``fdmt_top_wrap`` start beams below 2^48. The benches of the use-case,
+       acceptance and register tests and the survey sky of the model still
+       keep sequence numbers as plain integers, so they must not be started
+       near the wrap. A second wrap of one epoch is not tested.
+       ``seq_wrap_inject`` places injected pulses of passes 0, 1 and 2 across
+       the wrap, one of them with its sweep starting before the wrap and its
+       arrival after it, in the small configuration only and with zero-DM
+       subtraction off, so the mean removal of injected pulses and the
+       injector's window bound of the full configuration are not run at the
+       wrap.
+   * - commits before the wrap after a reset
+     - After a hard or search reset bank 0 is effective at sequence 0, and a
+       commit must be beyond the newest set modulo 2^48. While the beams are
+       numbered between 2^47 and 2^48, every commit effective before the
+       wrap is therefore refused for reason 2, and a commit effective after
+       the wrap is accepted but takes effect only once the numbers wrap,
+       which can be up to 2^47 samples later. Such a beamformer can change
+       its configuration in operation only by a search reset.
+       ``seq_wrap_inject`` checks the refusal and loads its programs by a
+       search reset.
+   * - harness error messages
+     - The top-level harness prints only the first 40 failed checks and
+       counts the rest, so the summary of a late check, such as the count of
+       ring bytes that differ, can be missing from the log of a test that
+       fails early.
    * - mutant runner
      - The mutant runner does not stop its test processes if it is itself
        killed.

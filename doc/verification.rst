@@ -507,6 +507,26 @@ the rings, counters and records of each test are compared with the model.
        and every pulse must have a candidate.
      - *Interface specification*: Sequence rules, Configuration sets;
        *Back-end rules*: Time, blocks and banks
+   * - ``seq_wrap_inject``
+     - four beams that start 1,517, 1,890, 2,341 and 2,063 samples below
+       2^48, with one injector program each, loaded into bank 0 by a search
+       reset. The programs of beams 0, 1 and 2 arrive 6, 9 and 17 samples
+       below 2^48 at trials of passes 0, 1 and 2 (sweeps of 96, 224 and 448
+       samples, widths 16, 24 and 40), so their lowest channels run on past
+       the wrap. The program of beam 3 arrives at sequence 150 with a sweep of
+       384 samples, so its upper channels start 234 samples before the wrap.
+       While every beam is still before the wrap, a commit effective at
+       2^48 - 600 must be refused for reason 2, and a commit effective at
+       sequence 1 raises the amplitude of beam 3 from 6 to 8. The model's
+       injector is first checked against the rule of *Back-end rules*, Pulse
+       injector, worked out in the test from the band edges, on both sides of
+       the wrap. Every ring byte, record, cut-out byte and counter is then
+       compared with the model, every pulse must have a candidate and a
+       trigger, and at least one model cut-out must span the wrap. In the
+       last run 8 candidates, 7 triggers, 7 completions (each spanning the
+       wrap, 270,336 cut-out bytes) and 1,175,168 ring bytes equal the model.
+     - *Back-end rules*: Pulse injector, Time, blocks and banks; *Interface
+       specification*: Configuration sets
    * - ``uc_bad_input``
      - narrowband, broadband and zero-DM storms in every beam at once, missing,
        flagged, duplicated and saturated spectra, and a flood of 480 pulses in

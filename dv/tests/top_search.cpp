@@ -17,6 +17,7 @@
 
 #include "../../sw/mfrb_regs.h"
 #include "Vmfrb_top.h"
+#include "mfrb_model_inj.h"
 #include "mfrb_model_sky.h"
 #include "mfrb_search_model.h"
 #include "tb_top.h"
@@ -1404,6 +1405,184 @@ void test_seq_wrap_search(TopHarness& h) {
   h.check(best != nullptr, "no candidate near the injected pulse at sequence %llu",
           (unsigned long long)injected);
 }
+
+// Injector program placed relative to the sequence wrap
+struct WrapProgram {
+  uint32_t beam;
+  int64_t arrival;
+  uint32_t trial;
+  uint32_t width;
+  uint32_t amplitude;
+};
+
+// Sweep offsets of every channel edge by the injector rule, worked out here from
+// the band edges rather than taken from the model
+std::vector<int64_t> edge_offsets(uint32_t channels, int64_t sweep) {
+  std::vector<int64_t> out(channels + 1);
+  const long double low = std::pow((long double)kBandLow, -2.0L);
+  const long double span = low - std::pow((long double)kBandHigh, -2.0L);
+  for (uint32_t c = 0; c <= channels; c++) {
+    long double edge = kBandLow + (kBandHigh - kBandLow) * c / channels;
+    long double share = (low - std::pow(edge, -2.0L)) / span;
+    int64_t fraction = int64_t(std::floor(share * 1048576.0L + 0.5L));
+    if (c == channels) fraction = int64_t(1) << 20;
+    out[c] = (sweep * fraction + (int64_t(1) << 19)) >> 20;
+  }
+  return out;
+}
+
+// Full-rate sweep of a unified trial
+int64_t trial_sweep(uint32_t trial, uint32_t delays) {
+  if (trial < delays) return trial;
+  if (trial < delays * 3 / 2) return 2 * int64_t(trial) - delays;
+  return 4 * int64_t(trial) - 4 * int64_t(delays);
+}
+
+// Four beams with injected pulses whose footprints cross the wrap: three arrive
+// just below 2^48 at trials of passes 0, 1 and 2, and one arrives just after it
+// with its sweep starting before it
+void test_seq_wrap_inject(TopHarness& h) {
+  SearchBench bench(h);
+  const uint64_t wrap = uint64_t(1) << mfrb::kSeqBits;
+  const uint32_t delays = h.model.sizes().num_delays;
+  const uint32_t channels = h.model.sizes().num_channels;
+  const uint32_t beams = h.model.sizes().num_beams;
+
+  // Place one program a beam
+  const std::vector<WrapProgram> programs = {
+      {0, -6, delays * 3 / 4, 16, 4},
+      {1, -9, delays + delays * 3 / 8, 24, 4},
+      {2, -17, delays * 3 / 2 + delays * 3 / 8, 40, 3},
+      {3, 150, delays * 3 / 2 + delays / 4, 12, 6},
+  };
+  std::map<uint32_t, uint32_t> shadow = fidelity_shadow();
+  for (uint32_t p = 0; p < programs.size(); p++) {
+    const WrapProgram& w = programs[p];
+    uint64_t start = seq_add(0, w.arrival);
+    shadow[MFRB_SH_INJ_CTRL(p)] = MFRB_INJ_ENABLE | MFRB_INJ_BEAM(w.beam);
+    shadow[MFRB_SH_INJ_START_LO(p)] = uint32_t(start);
+    shadow[MFRB_SH_INJ_START_HI(p)] = uint32_t(start >> 32) & 0xFFFF;
+    shadow[MFRB_SH_INJ_SHAPE(p)] = MFRB_INJ_TRIAL(w.trial) | MFRB_INJ_WIDTH(w.width) |
+                                   MFRB_INJ_AMPLITUDE(w.amplitude);
+    h.progress("program %u: beam %u, arrival %llu, trial %u (sweep %lld), width %u, amplitude %u",
+               p, w.beam, (unsigned long long)start, w.trial,
+               (long long)trial_sweep(w.trial, delays), w.width, w.amplitude);
+  }
+
+  // Load the programs into bank 0 by the search reset, because a commit before
+  // the wrap is not above bank 0's effective sequence number 0 and is refused
+  bench.configure(shadow);
+
+  // Start every beam at its own distance from the wrap, off the block grid of every pass
+  const uint64_t offsets[] = {1517, 1890, 2341, 2063};
+  std::vector<uint64_t> starts;
+  uint64_t earliest = wrap;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    starts.push_back(wrap - offsets[beam % 4] - 5 * (beam / 4));
+    earliest = std::min(earliest, starts.back());
+    h.progress("beam %u starts at sequence %llu", beam, (unsigned long long)starts.back());
+  }
+  bench.next_seq = earliest;
+  bench.skip = [&](uint32_t beam, uint64_t seq) { return seq < starts[beam]; };
+
+  // Feed up to 700 samples below the wrap, ahead of every injected sample
+  bench.feed(wrap - 700 - bench.next_seq);
+
+  // Commit the same programs with a brighter pulse in beam 3
+  const uint32_t changed = 3;
+  const uint32_t brighter = 8;
+  const WrapProgram& last = programs[changed];
+  h.write(MFRB_SH_INJ_SHAPE(changed), MFRB_INJ_TRIAL(last.trial) | MFRB_INJ_WIDTH(last.width) |
+                                          MFRB_INJ_AMPLITUDE(brighter));
+
+  // Check that a set effective before the wrap is refused as not beyond the newest set
+  const uint64_t early = seq_add(0, -600);
+  mfrb::CommitDecision refusal = h.commit(early);
+  h.check(refusal.refused && refusal.reason == 2,
+          "commit effective at %llu: refused %u reason %u, expected a refusal for reason 2",
+          (unsigned long long)early, unsigned(refusal.refused), refusal.reason);
+
+  // Commit the set effective at sequence 1, so that the pulse of beam 3 changes
+  // amplitude at the wrap
+  mfrb::CommitDecision decision = h.commit(1);
+  h.check(!decision.refused, "commit effective at sequence 1 refused, reason %u",
+          decision.reason);
+  h.progress("program %u takes amplitude %u from sequence 1 on", changed, brighter);
+
+  // Check the model's injector against the rule on both sides of the wrap
+  mfrb::InjectorModel injector(h.model.sizes());
+  for (uint32_t p = 0; p < programs.size(); p++) {
+    const WrapProgram& w = programs[p];
+    int64_t sweep = trial_sweep(w.trial, delays);
+    std::vector<int64_t> off = edge_offsets(channels, sweep);
+    uint64_t before = 0;
+    uint64_t after = 0;
+    uint64_t wrong = 0;
+    for (int64_t s = w.arrival - sweep - 4; s < w.arrival + int64_t(w.width) + 4; s++) {
+      uint64_t seq = seq_add(0, s);
+      std::vector<int8_t> samples(channels, 0);
+      injector.apply(w.beam, seq, h.model.banks().set_for(seq), samples);
+      uint32_t amplitude = (p == changed && s >= 1) ? brighter : w.amplitude;
+      bool touched = false;
+      for (uint32_t c = 0; c < channels; c++) {
+        bool inside = w.arrival - off[c + 1] <= s && s < w.arrival - off[c] + int64_t(w.width);
+        int32_t want = inside ? int32_t(amplitude) : 0;
+        touched |= inside;
+        if (samples[c] != want && wrong++ < 3) {
+          h.check(false, "model injector beam %u sample %llu channel %u adds %d, rule %d", w.beam,
+                  (unsigned long long)seq, c, int(samples[c]), want);
+        }
+      }
+      if (touched) (s < 0 ? before : after)++;
+    }
+    h.progress("beam %u: the injected pulse covers %llu samples before the wrap and %llu after it",
+               w.beam, (unsigned long long)before, (unsigned long long)after);
+    h.check(wrong == 0, "model injector differs from the rule at %llu channel samples of beam %u",
+            (unsigned long long)wrong, w.beam);
+    h.check(before > 0 && after > 0, "injected pulse of beam %u does not cross the wrap", w.beam);
+  }
+
+  // Feed on across the wrap and compare every record and cut-out
+  bench.feed(wrap + 900 - bench.next_seq);
+  bench.settle(1500000);
+  bench.compare();
+
+  // Check that every pass ran blocks past the wrap
+  std::array<uint64_t, mfrb::kNumPasses> past = blocks_past_wrap(bench);
+  for (unsigned pass = 0; pass < mfrb::kNumPasses; pass++) {
+    h.progress("pass %u: %llu model blocks past the wrap", pass, (unsigned long long)past[pass]);
+    h.check(past[pass] > 0, "pass %u ran no block past the wrap", pass);
+  }
+
+  // Check a candidate, a trigger and a cut-out for every injected pulse
+  uint32_t straddling = 0;
+  for (const WrapProgram& w : programs) {
+    Pulse probe;
+    probe.beam = w.beam;
+    probe.arrival = seq_add(0, w.arrival);
+    probe.width = w.width;
+    const Arrival* best = bench.best_candidate(probe);
+    const Arrival* trigger = bench.first_trigger(probe);
+    h.progress("beam %u pulse at %llu: candidate S/N %.2f trial %d, model S/N %.2f, trigger %s",
+               w.beam, (unsigned long long)probe.arrival,
+               best ? SearchBench::snr_of(best->record) : 0.0,
+               best ? int(field(best->record.words[1], 52, 12)) : -1, bench.model_snr(probe),
+               trigger ? "raised" : "none");
+    h.check(best != nullptr, "no candidate near the injected pulse of beam %u", w.beam);
+    h.check(trigger != nullptr, "no trigger near the injected pulse of beam %u", w.beam);
+
+    for (const auto& cut : bench.chain.backend().cutouts()) {
+      if (cut.beam != w.beam) continue;
+      int64_t from_wrap = seq_diff(cut.span_start, 0);
+      bool crosses = from_wrap < 0 && from_wrap + int64_t(cut.samples) > 0;
+      straddling += crosses;
+      h.progress("beam %u model cut-out of %llu samples from %lld relative to the wrap%s", w.beam,
+                 (unsigned long long)cut.samples, (long long)from_wrap,
+                 crosses ? ", across it" : "");
+    }
+  }
+  h.check(straddling > 0, "no model cut-out spans the wrap");
+}
 }  // namespace
 
 const std::vector<TestEntry>& search_test_list() {
@@ -1426,6 +1605,8 @@ const std::vector<TestEntry>& search_test_list() {
       {"seq_wrap", "beam 0 across the 48-bit sequence wrap at reset values", test_seq_wrap},
       {"seq_wrap_search", "four beams and pulses in every pass across the sequence wrap",
        test_seq_wrap_search},
+      {"seq_wrap_inject", "injected pulses of every pass whose footprints cross the sequence wrap",
+       test_seq_wrap_inject},
   };
   return tests;
 }
