@@ -312,17 +312,38 @@ Timing and area
        searched, and ``mfrb_fdmt_on_iter`` misses by 174.2 ps on such a path
        (``out_seq_busy`` to ``seq_out_start``). The budgets hold for the
        assembled block only while the clock reaches every unit's clock port
-       at the same time, and no skew of the top-level clock distribution is
-       budgeted.
+       at the same time. They tolerate about 7 ps of skew between a driving
+       and a receiving unit (the 27 ps fast-corner clock-to-output of a flop
+       less the 20 ps hold budget), no top-level clock tree has been built,
+       and ``make top-sta`` takes the skew between clock pins as zero.
    * - assembled boundary timing
-     - ``make top-sta`` times a parent with its units' routed abstracts, but
-       only ``mfrb_out`` has been routed since ``make pnr`` writes them, so
-       the check fails for both
-       parents and the boundaries of the assembled block have not been
-       timed. Units placed by sub-module have no abstract of their own. The
-       top level maps to about 14,700 cells of its own logic at the full size
-       (per-beam bookkeeping and the idle and oldest-sequence joins), which
-       no unit layout contains and only ``make top-sta`` would time.
+     - ``make top-sta`` times a parent with its units' abstracts, and a unit
+       laid out by sub-module with the abstracts of its parts, but only
+       ``mfrb_out`` and ``mfrb_fdmt_on_iter`` have routed abstracts. The
+       check therefore fails for every parent, and no boundary of the
+       assembled block has been timed. It was run at the full size for
+       ``mfrb_fdmt_on`` (with the routed abstract of ``mfrb_fdmt_on_iter``),
+       ``mfrb_fdmt_off``, ``mfrb_trial`` and ``mfrb_ring_writer``, and each
+       run failed naming its parts without an abstract. The timing of a
+       boundary path and the hand-over of an abstract to the parent above
+       have only been tried with stand-in abstracts of fixed delays, which
+       the project does not contain. The parents' own logic is mapped
+       without placement, so its wires and fanout buffering are not timed,
+       although it is large in places: about 14,700 cells in the top level
+       (per-beam bookkeeping and the idle and oldest-sequence joins),
+       59,135 in ``mfrb_fdmt_off`` (with 23 macros), 19,344 in
+       ``mfrb_trial`` (with 9 macros) and 295,844 in ``mfrb_ring_writer``,
+       none of which a unit layout contains.
+   * - ring writer parts
+     - A part is laid out and timed with its default parameters. The
+       packers of passes 1 and 2 (``mfrb_ring_pack``) are timed with the
+       abstract of pass 0, although their sequence positions wrap at a
+       narrower width. The 96 ring trackers have port widths that differ by
+       pass, so they have no abstract and are mapped with the ring writer's
+       own logic, unplaced (295,844 cells and 42,528 flops with the rest of
+       that logic at the full size). An instance whose port widths differ from its
+       part's default makes ``make top-sta`` fail, so the trackers can only
+       become parts with an abstract for each pass under a name of its own.
    * - ``mfrb_ingest`` input ready
      - Placed with the present budgets, ``mfrb_ingest`` misses by 16.6 ps on
        the path from ``ctrl_ing_commit_hold`` through the ready logic to

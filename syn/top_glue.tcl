@@ -25,16 +25,23 @@ foreach lib [concat $libs [list $seq_lib]] {
   lappend lib_args -liberty $lib
 }
 
+# Read the RAM macros as black boxes
+# The parent's own FIFOs tile their RAMs onto the same macros as the unit layouts.
+foreach macro_lib [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
+  yosys read_liberty -lib $macro_lib
+}
+
 # Read the parent alone, every unit left as a black box
 set blackboxes {}
 foreach unit $units {
   lappend blackboxes --blackboxed-module $unit
 }
-yosys read_slang --unroll-limit=1000000 -f $file_list --top $parent {*}$blackboxes
+yosys read_slang --unroll-limit=1000000 -D MFRB_ASAP7_MACROS -f $file_list --top $parent {*}$blackboxes
 yosys hierarchy -check -top $parent
 
 # Map the glue logic to cells
 yosys synth -top $parent -flatten -run :fine
+yosys memory_map
 yosys opt -full
 yosys techmap
 yosys opt -fast
@@ -44,4 +51,20 @@ yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys setundef -zero
 yosys stat
+
+# Drop the parameters of the units, which the timer's netlist reader refuses
+# A unit's abstract is laid out with its default parameters, so every instance
+# of it is timed with that one abstract.
+foreach unit $units {
+  yosys tee -q -o $work_dir/params.txt dump t:$unit
+  set channel [open $work_dir/params.txt]
+  set names {}
+  foreach {match name} [regexp -all -inline -line {^\s*parameter \\(\S+)} [read $channel]] {
+    lappend names $name
+  }
+  close $channel
+  foreach name [lsort -unique $names] {
+    yosys setparam -unset $name t:$unit
+  }
+}
 yosys write_verilog -noattr -noexpr -nohex -nodec $work_dir/${parent}_glue.v

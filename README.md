@@ -85,7 +85,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
-| `make top-sta STA_PARENT=mfrb_top CONFIG=full` | times the unit boundaries of a parent with its units' routed abstracts at both corners |
+| `make top-sta STA_PARENT=mfrb_top CONFIG=full` | times the unit boundaries of a parent with its units' abstracts at both corners, and writes the parent's own abstract when it passes |
 | `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy, its RAM macros and the wrappers' flop arrays as black boxes |
 | `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist in the Verilator harness, or on the RTL top with the netlists of the units named in `GATE_UNITS` |
 | `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through a reset, traffic and a second reset, or does so for each unit named in `GATE_UNITS` |
@@ -201,11 +201,49 @@ extraction, and times the unit at the slow (`WC`) and fast
 before routing. `syn/pnr_report.py` reads the unit's reports and fails on a
 missing report or corner, a line it cannot read, negative setup or hold
 slack, a router DRC violation or an unrouted net. It also writes the unit's
-timing abstract at both corners. `make top-sta` (`STA_PARENT=mfrb_top` or
-`mfrb_fdmt`) maps the parent's own logic to cells with every unit as a black
-box and times it with the units' abstracts, setup at the slow corner and hold
-at the fast one. It fails while a unit has no routed abstract, which is the
-case for most units (see the known issues).
+timing abstract at both corners.
+
+`make top-sta STA_PARENT=parent` maps the parent's own logic to cells with
+every unit as a black box and times it with the units' abstracts, setup at the
+slow corner and hold at the fast one, with the clock propagated. A unit laid
+out by sub-module is itself a parent of its parts. When its check passes at a
+corner it writes its own abstract for that corner under `build/top_sta/`, and
+the parent above reads that abstract where the unit has no routed one. Run `mfrb_fdmt_on` and `mfrb_fdmt_off` before
+`mfrb_fdmt`, and `mfrb_fdmt`, `mfrb_trial` and `mfrb_ring_writer` before
+`mfrb_top`. The check fails and names every unit that has neither abstract,
+which is the case for most units (see the known issues).
+
+| Parent | Units read as abstracts | Also mapped with the parent's logic |
+|---|---|---|
+| `mfrb_top` | the 14 top-level units | reset synchronizer |
+| `mfrb_fdmt` | `_sched`, `_reader`, `_on`, `_off` | |
+| `mfrb_fdmt_on` | `_inbuf`, `_iter`, `_init`, `_lanes`, `_hist`, `_buf`, `_out` | |
+| `mfrb_fdmt_off` | `_slot`, `_iter`, `_lanes`, `_buf`, `_code`, `_write`, `_ring`, `_prefetch` | output FIFO |
+| `mfrb_trial` | `_ctx`, `_fetch`, `_stats`, `_snr`, `_wr`, `_box`, `_peak` | row FIFO, detection FIFO |
+| `mfrb_ring_writer` | `mfrb_ring_pack`, `_fill`, `_issue` | ring trackers (`mfrb_ring_track`) |
+
+A part is laid out with its default parameters, so its one abstract stands
+for every instance of it. The three packers differ only in their pass number
+and are timed with the abstract of pass 0. The trackers differ in position
+width by pass, so they are mapped with the ring writer's logic instead. The
+parent's FIFOs tile their RAMs onto the same macros as the unit layouts.
+
+An abstract's arcs are measured from its clock pin and contain the unit's own
+routed clock tree, whose insertion delay the abstract also records (57 to
+67 ps at the fast corner for `mfrb_out`, 65 to 94 ps for `mfrb_fdmt_on_iter`).
+The parent's netlist has no clock tree, so the check takes the clock to reach
+every unit's clock pin and every flop of the parent at the same time. It adds
+no clock uncertainty, because no top-level clock tree has been built to give
+a figure. The port budgets leave little room for skew between units. An input
+is taken to hold for 20 ps, and a flop at the fast corner changes its output
+about 27 ps after its clock, so the budgets tolerate about 7 ps of skew (the
+receiving unit's clock pin later than the driving unit's) on a port driven
+straight from a flop. Whatever margin a routed unit has beyond that is
+measured by this check, not promised by the budgets. The setup shares add up
+to exactly one period, so a receiving unit clocked early loses the skew from
+its own setup slack. A top-level clock tree must therefore be balanced to the
+units' clock pins rather than to their internal flops, whose insertion delays
+differ by tens of picoseconds.
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
