@@ -8,9 +8,10 @@ set abstract_paths $::env(MFRB_ABSTRACTS)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set corner_tag [dict get {WC SS BC FF} $corner]
 
-# Read the cells of the corner and the RAM macros
-foreach library [glob $lib_dir/asap7sc7p5t_*_RVT_${corner_tag}_nldm_*.lib*] {
-  read_liberty $library
+# Read the cells of the corner, the same releases the flow reads, and the RAM macros
+foreach group {AO_RVT_%s_nldm_211120.lib.gz INVBUF_RVT_%s_nldm_220122.lib.gz
+  OA_RVT_%s_nldm_211120.lib.gz SIMPLE_RVT_%s_nldm_211120.lib.gz SEQ_RVT_%s_nldm_220123.lib} {
+  read_liberty $lib_dir/asap7sc7p5t_[format $group $corner_tag]
 }
 foreach library [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
   read_liberty $library
