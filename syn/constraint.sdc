@@ -19,6 +19,8 @@ set default_share 0.40
 # where the names differ (the decimators' ports face the injector's nets). The
 # memory manager takes the valids of all its clients on one bus, at the latest
 # share of its drivers, so the earlier drivers keep some slack.
+# The reader's beat is gated by its sample count on a wide fanout, and the
+# on-chip input buffer only loads it into flops, so it arrives at 70 %.
 array set arrival_share {
   rst_n                   0.25
   rst_sync_n              0.25
@@ -52,6 +54,7 @@ array set arrival_share {
   m_axi_rready            0.45
   m_axi_bready            0.45
   rd_on_valid             0.45
+  rd_on_beat              0.70
   rd_sch_ready            0.45
   off_mm_rd_valid         0.45
   off_mm_wr_valid         0.45
