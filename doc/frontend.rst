@@ -17,7 +17,7 @@ Units
    * - Unit
      - Job
    * - ingest (``mfrb_ingest``)
-     - header checks, sequence rules, lag fill, input FIFO
+     - input buffer, header checks, sequence rules, lag fill, input FIFO
    * - RFI excision (``mfrb_rfi``)
      - channel statistics, masks, clipping, replacement, zero-DM subtraction
    * - normalization (``mfrb_norm``)
@@ -32,6 +32,31 @@ Units
 Ingest hands on three kinds of item: a spectrum, a gap of one or more missing
 samples, and a resync. Only a spectrum carries data. A missing sample never
 enters the statistics and is written to the rings as zero.
+
+Input buffer
+------------
+
+Ingest takes ``s_axis`` into a two-beat buffer (``mfrb_ingest_skid``), and
+``s_axis_tready`` is driven straight from a register, so no input of the unit
+reaches it through logic. The header checks, the FIFO room and the commit hold
+are applied to the beat at the buffer's output. An empty buffer hands an
+arriving beat on in the same cycle, so it adds no latency. The ready register
+is set for the next cycle when at most one beat will be left in the buffer,
+which keeps a stream of one beat a cycle moving. At a packet boundary it also
+needs ``CONTROL.ENABLE`` set and no search reset running, so intake closes one
+cycle after either changes. In the cycle of the search clear it is loaded as
+if the halt had ended, so that intake resumes in the next cycle, when it has.
+
+A beat taken while the commit hold is high is marked, and a marked header
+stays in the buffer until the hold ends. The marks are cleared whenever the
+hold is low. A header taken before the hold rose is passed on, and the commit
+waits for its decision. The buffer is always empty when a search clear comes,
+because the clear waits for ingest to go idle and for the open packet on
+``s_axis`` to end.
+
+At the full size the buffer has 264 flops: two beats of 128 data bits, each
+with its last flag and commit mark, a two-bit count, the ready register and
+the packet boundary flag.
 
 Input FIFO
 ----------

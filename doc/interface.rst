@@ -338,14 +338,20 @@ Flow control and the input FIFO
 Checked packets and gap and resync items are written to the input FIFO, which
 holds ``IN_FIFO_DEPTH`` entries of 128 bits. A packet enters the FIFO as it
 arrives and is committed at its last beat, or removed again when a length check
-fails. ``s_axis_tready`` is low while the block is in hard reset, while a
-software search reset runs, while ``CONTROL.ENABLE`` is 0 (at a packet boundary,
-so a packet that has started is taken whole), while the FIFO has no room for
-the next entry, and between packets while the lag check runs (a few cycles,
-plus one for each beam filled, and up to ``2 * NUM_BEAMS + 3`` cycles after a
-resync that moves a beam backward, because the newest position is then
-recomputed). ``CNT_IN_STALL`` counts the cycles in which ``s_axis_tvalid``
-is high and ``s_axis_tready`` is low because the FIFO is full.
+fails.
+
+Ingest takes ``s_axis`` beats into an input buffer of two beats and checks them
+as they leave it, and ``s_axis_tready`` comes from a register. The buffer holds
+the beats that cannot go on while the FIFO has no room for the next entry, and
+between packets while the lag check runs (a few cycles, plus one for each beam
+filled, and up to ``2 * NUM_BEAMS + 3`` cycles after a resync that moves a beam
+backward, because the newest position is then recomputed). Once it is full,
+``s_axis_tready`` is low. At a packet boundary ``s_axis_tready`` is also low
+from the cycle after a software search reset starts or ``CONTROL.ENABLE`` is
+cleared, so a packet that has started is taken whole, and it is low while the
+block is in hard reset. ``CNT_IN_STALL`` counts the cycles in which
+``s_axis_tvalid`` is high and ``s_axis_tready`` is low while the buffer is full
+and its oldest beat waits for room in the FIFO.
 ``IN_FIFO_HWM`` holds the highest FIFO level seen.
 
 The FIFO depth covers the longest stall that can remain behind it in real-time
@@ -810,15 +816,15 @@ a certain outcome waits for the progress first (``COMMIT_STATUS`` shows the
 valid banks). A commit is decided a few cycles after the write of ``COMMIT``,
 because ingest first finishes the header decision it has in flight. Every
 header taken on ``s_axis`` before the access cycle of the ``COMMIT`` write is
-decided first, so a packet it accepts counts in ``N``. A header shown in the
-access cycle or later is held until the commit is decided. A ``COMMIT`` write
-whose access cycle follows that of an earlier ``COMMIT`` write, up to that
-commit's decision, is ignored, and bit 3 of ``COMMIT_STATUS`` is set over that
-time.
+decided first, so a packet it accepts counts in ``N``. A header taken in the
+access cycle or later waits in the input buffer until the commit is decided.
+A ``COMMIT`` write whose access cycle follows that of an earlier ``COMMIT``
+write, up to that commit's decision, is ignored, and bit 3 of ``COMMIT_STATUS``
+is set over that time.
 
 After a hard reset or a search reset, bank 0 holds the shadow set as it then
 stands, with effective sequence number 0, and the other banks are free. A
-commit reaches every unit before ingest accepts the next header, so no item
+commit reaches every unit before ingest checks the next header, so no item
 with a sequence number at or above the effective one is ever processed with
 the older set.
 
@@ -1183,8 +1189,9 @@ While reset is asserted and until the synchronized reset is released, ``s_axis_t
 output and ``irq`` are low, and no port accepts a transfer. ``pready`` stays 1
 so that an APB access during reset completes, but it reads zero and writes
 nothing. The first cycle after the synchronized release accepts transfers on
-every port that is enabled. ``s_axis`` takes its first beat in the cycle after
-a write sets ``CONTROL.ENABLE``, because the register resets to 0.
+every port that is enabled. ``s_axis`` takes its first beat in the second cycle
+after the access cycle of a write that sets ``CONTROL.ENABLE``, because the
+register resets to 0 and ``s_axis_tready`` is registered behind it.
 
 An APB transfer is taken in its access cycle. A write whose setup cycle falls
 in reset and whose access cycle is the first cycle after the release is

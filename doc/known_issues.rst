@@ -323,13 +323,16 @@ Timing and area
        top level maps to about 14,700 cells of its own logic at the full size
        (per-beam bookkeeping and the idle and oldest-sequence joins), which
        no unit layout contains and only ``make top-sta`` would time.
-   * - ``mfrb_ingest`` input ready
-     - Placed with the present budgets, ``mfrb_ingest`` misses by 16.6 ps on
-       the path from ``ctrl_ing_commit_hold`` through the ready logic to
-       ``s_axis_tready`` (about 580 ps of logic after placement). The first
-       attempt, with those nets at shares of 25 % and 45 %, missed by
-       227.6 ps. The ready is combinational because the specification lets a
-       header shown in the access cycle of a ``COMMIT`` write be held.
+   * - ``mfrb_ingest`` placement
+     - The placed figure of ``mfrb_ingest`` in the README timing table
+       (-16.6 ps, on the path from ``ctrl_ing_commit_hold`` to
+       ``s_axis_tready``) was measured when that ready was combinational.
+       ``s_axis_tready`` now comes from the register of the input buffer,
+       and a Yosys search of the small build for paths from the unit's
+       input ports to its output ports finds none that ends at it, but the
+       unit has not been placed since, so its slack is unknown. That search
+       is not part of the tree or of CI, so nothing keeps a later change
+       from making the ready combinational again.
    * - ``mfrb_fdmt_off_code`` routing
      - Global routing ended with congestion twice, with an overflow of 1,612
        at 40 % utilization and 0.60 density and of 172 at 30 % and 0.45,

@@ -833,7 +833,7 @@ The register and reset tests gave these figures with seed 1.
      - pass
    * - ``regs_hard_reset``
      - reset with a write burst open, 5 writes and 3 reads outstanding; the
-       first beat taken one cycle after the ``ENABLE`` write
+       first beat taken two cycles after the ``ENABLE`` write
      - pass
    * - ``regs_search_reset``
      - reset written with a write burst open, 5 writes and 3 reads

@@ -3,30 +3,29 @@
 module mfrb_ingest_hdr
   import mfrb_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             ctrl_all_clear,
-    input  logic                             ctrl_all_halt,
-    input  logic                             ctrl_ing_enable,
-    input  logic                             ctrl_ing_commit_hold,
-    input  logic       [      IN_DATA_W-1:0] s_axis_tdata,
-    input  logic                             s_axis_tvalid,
-    output logic                             s_axis_tready,
-    input  logic                             s_axis_tlast,
-    input  logic       [IN_FIFO_LEVEL_W-1:0] fifo_level,
-    input  logic                             seq_hdr_idle,
-    input  logic                             seq_hdr_open,
-    input  logic                             seq_hdr_write,
-    output logic                             hdr_seq_valid,
-    output logic       [         BEAM_W-1:0] hdr_seq_beam,
-    output logic       [          SEQ_W-1:0] hdr_seq_number,
-    output logic       [        UFLAG_W-1:0] hdr_seq_flags,
-    output logic                             hdr_seq_end,
-    output logic                             hdr_seq_end_ok,
-    output logic                             hdr_fifo_valid,
-    output in_fifo_t                         hdr_fifo_entry,
-    output ing_event_t                       hdr_event,
-    output logic                             hdr_idle
+  input  logic                             clk,
+  input  logic                             rst_n,
+  input  logic                             ctrl_all_clear,
+  input  logic                             skid_hdr_valid,
+  input  logic       [      IN_DATA_W-1:0] skid_hdr_data,
+  input  logic                             skid_hdr_last,
+  input  logic                             skid_hdr_hold,
+  output logic                             hdr_skid_ready,
+  input  logic       [IN_FIFO_LEVEL_W-1:0] fifo_level,
+  input  logic                             seq_hdr_idle,
+  input  logic                             seq_hdr_open,
+  input  logic                             seq_hdr_write,
+  output logic                             hdr_seq_valid,
+  output logic       [         BEAM_W-1:0] hdr_seq_beam,
+  output logic       [          SEQ_W-1:0] hdr_seq_number,
+  output logic       [        UFLAG_W-1:0] hdr_seq_flags,
+  output logic                             hdr_seq_end,
+  output logic                             hdr_seq_end_ok,
+  output logic                             hdr_fifo_valid,
+  output in_fifo_t                         hdr_fifo_entry,
+  output ing_event_t                       hdr_event,
+  output logic                             hdr_room_wait,
+  output logic                             hdr_idle
 );
 
   localparam int unsigned COUNT_W = (IN_BEATS > 1) ? $clog2(IN_BEATS) : 1;
@@ -74,7 +73,6 @@ module mfrb_ingest_hdr
   phase_e                  phase_q;
   logic                    write_q;
   logic    [  COUNT_W-1:0] count_q;
-  logic                    booted_q;
   logic                    beat_valid_q;
   tag_e                    beat_tag_q;
   logic                    beat_write_q;
@@ -84,40 +82,31 @@ module mfrb_ingest_hdr
   assign header_room = fifo_level != LEVEL_FULL;
   assign data_room = (fifo_level < LEVEL_ALMOST_FULL) ||
                      ((fifo_level == LEVEL_ALMOST_FULL) && !hdr_fifo_valid);
-  assign header_ready = booted_q && seq_hdr_idle && ctrl_ing_enable && !ctrl_all_halt &&
-                        !ctrl_ing_commit_hold && header_room;
+  assign header_ready = seq_hdr_idle && !skid_hdr_hold && header_room;
 
   always_comb begin
     case (phase_q)
-      PH_HEADER:  s_axis_tready = header_ready;
-      PH_DATA:    s_axis_tready = !write_q || data_room;
-      PH_DISCARD: s_axis_tready = 1'b1;
-      default:    s_axis_tready = 1'b0;
+      PH_HEADER:  hdr_skid_ready = header_ready;
+      PH_DATA:    hdr_skid_ready = !write_q || data_room;
+      PH_DISCARD: hdr_skid_ready = 1'b1;
+      default:    hdr_skid_ready = 1'b0;
     endcase
   end
 
-  assign take = s_axis_tvalid && s_axis_tready;
+  assign take = skid_hdr_valid && hdr_skid_ready;
   assign count_final = count_q == COUNT_FINAL;
 
-  // Count cycles held off by a full FIFO
+  // Report a beat held back by a full FIFO
+  assign hdr_room_wait = skid_hdr_valid && (((phase_q == PH_HEADER) && !header_room) ||
+                                            ((phase_q == PH_DATA) && write_q && !data_room));
+
+  // Report the header outcomes
   always_comb begin
     hdr_event = '0;
-    hdr_event.in_stall = s_axis_tvalid && !s_axis_tready &&
-                         (((phase_q == PH_HEADER) && !header_room) ||
-                          ((phase_q == PH_DATA) && write_q && !data_room));
     hdr_event.hdr_err = header_check && (magic_bad || version_bad);
     hdr_event.beam_err = header_check && !magic_bad && !version_bad && beam_bad;
     hdr_event.len_err = (header_check && !magic_bad && !version_bad && !beam_bad && channels_bad) ||
                         (beat_valid_q && (beat_tag_q == TAG_HEADER_SHORT)) || beat_end_bad;
-  end
-
-  // Leave reset with intake closed for one cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      booted_q <= 1'b0;
-    end else if (!booted_q) begin
-      booted_q <= 1'b1;
-    end
   end
 
   // Step the packet phase
@@ -129,8 +118,8 @@ module mfrb_ingest_hdr
       PH_HEADER: begin
         if (take) begin
           register_beat = 1'b1;
-          tag_next = s_axis_tlast ? TAG_HEADER_SHORT : TAG_HEADER;
-          phase_next = s_axis_tlast ? PH_HEADER : PH_DECIDE;
+          tag_next = skid_hdr_last ? TAG_HEADER_SHORT : TAG_HEADER;
+          phase_next = skid_hdr_last ? PH_HEADER : PH_DECIDE;
         end
       end
       PH_DECIDE: begin
@@ -143,10 +132,10 @@ module mfrb_ingest_hdr
       PH_DATA: begin
         if (take) begin
           register_beat = 1'b1;
-          if (s_axis_tlast && count_final) begin
+          if (skid_hdr_last && count_final) begin
             tag_next   = TAG_END_OK;
             phase_next = PH_HEADER;
-          end else if (s_axis_tlast) begin
+          end else if (skid_hdr_last) begin
             tag_next   = TAG_END_SHORT;
             phase_next = PH_HEADER;
           end else if (count_final) begin
@@ -156,7 +145,7 @@ module mfrb_ingest_hdr
         end
       end
       default: begin
-        if (take && s_axis_tlast) begin
+        if (take && skid_hdr_last) begin
           phase_next = PH_HEADER;
         end
       end
@@ -202,7 +191,7 @@ module mfrb_ingest_hdr
 
   always_ff @(posedge clk) begin
     if (register_beat) begin
-      beat_data_q <= s_axis_tdata;
+      beat_data_q <= skid_hdr_data;
     end
   end
 

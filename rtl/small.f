@@ -52,6 +52,7 @@ rtl/mfrb_fifo.sv
 rtl/mfrb_fifo_ram.sv
 rtl/mfrb_ingest.sv
 rtl/mfrb_ingest_fifo.sv
+rtl/mfrb_ingest_skid.sv
 rtl/mfrb_ingest_hdr.sv
 rtl/mfrb_ingest_lag.sv
 rtl/mfrb_ingest_seq.sv

@@ -68,7 +68,6 @@ array set arrival_share {
   off_on_ready            0.55
   trl_ctrl_block_done     0.55
   prdata                  0.55
-  s_axis_tready           0.60
   ctrl_all_mem_cfg        0.55
   ctrl_ing_hwm_clear      0.55
   out_cq_candidate_ready  0.60

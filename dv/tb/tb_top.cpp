@@ -555,22 +555,22 @@ mfrb::CommitDecision TopHarness::commit_live(uint64_t eff, uint32_t delay, LiveC
   drive_apb(true, false, true, MFRB_COMMIT, 1, 0xF);
   tick();
   drive_apb(true, true, true, MFRB_COMMIT, 1, 0xF);
+
+  // A header taken at the access edge or later waits in the input buffer, so the
+  // model gets it after the commit, while an open packet finishes ahead of it
+  pass_open_packet_ = stream.mid_packet();
+  hold_model_ = true;
   tick();
   drive_apb(false, false, false, 0, 0, 0);
   live.access_edge = cycle_;
   model.apb_write(MFRB_COMMIT, 1, 0xF);
 
-  // Check that a header shown in the access cycle is held
-  check(header_taken_edge_ != live.access_edge, "packet header taken in the access cycle of COMMIT");
+  // Note where the last header fell
   if (header_shown_edge_ == live.access_edge) {
     live.header_position = 0;
   } else if (header_taken_edge_ != UINT64_MAX) {
     live.header_position = int64_t(live.access_edge - header_taken_edge_);
   }
-
-  // Let the packet whose header came before the access edge finish ahead of the commit
-  pass_open_packet_ = stream.mid_packet();
-  hold_model_ = true;
 
   uint32_t status = 0;
   uint64_t start = cycle_;

@@ -3,36 +3,42 @@
 module mfrb_ingest_chk
   import mfrb_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              ctrl_all_halt,
-    input logic                              ctrl_all_clear,
-    input logic                              ctrl_ing_enable,
-    input logic                              ctrl_ing_commit_hold,
-    input logic        [      IN_DATA_W-1:0] s_axis_tdata,
-    input logic                              s_axis_tvalid,
-    input logic                              s_axis_tready,
-    input logic                              s_axis_tlast,
-    input logic                              ing_rfi_valid,
-    input ing_item_t                         ing_rfi_item,
-    input logic                              rfi_ing_ready,
-    input logic                              ing_out_resync_valid,
-    input rec_resync_t                       ing_out_resync,
-    input logic                              out_ing_resync_ready,
-    input ing_event_t                        ing_ctrl_event,
-    input logic        [          SEQ_W-1:0] ing_ctrl_newest_seq,
-    input logic                              ing_ctrl_newest_valid,
-    input logic        [IN_FIFO_LEVEL_W-1:0] ing_ctrl_fifo_level,
-    input logic        [IN_FIFO_LEVEL_W-1:0] ing_ctrl_fifo_hwm,
-    input logic                              ing_ctrl_commit_ack,
-    input logic                              ing_ctrl_idle,
-    input logic                              fifo_wr_valid,
-    input logic                              hdr_fifo_valid,
-    input logic                              seq_fifo_valid,
-    input logic                              seq_fifo_commit,
-    input logic                              seq_fifo_rollback,
-    input logic                              seq_resync_valid,
-    input logic                              resync_drop
+  input logic                              clk,
+  input logic                              rst_n,
+  input logic                              ctrl_all_halt,
+  input logic                              ctrl_all_clear,
+  input logic                              ctrl_ing_enable,
+  input logic                              ctrl_ing_commit_hold,
+  input logic        [      IN_DATA_W-1:0] s_axis_tdata,
+  input logic                              s_axis_tvalid,
+  input logic                              s_axis_tready,
+  input logic                              s_axis_tlast,
+  input logic                              ing_rfi_valid,
+  input ing_item_t                         ing_rfi_item,
+  input logic                              rfi_ing_ready,
+  input logic                              ing_out_resync_valid,
+  input rec_resync_t                       ing_out_resync,
+  input logic                              out_ing_resync_ready,
+  input ing_event_t                        ing_ctrl_event,
+  input logic        [          SEQ_W-1:0] ing_ctrl_newest_seq,
+  input logic                              ing_ctrl_newest_valid,
+  input logic        [IN_FIFO_LEVEL_W-1:0] ing_ctrl_fifo_level,
+  input logic        [IN_FIFO_LEVEL_W-1:0] ing_ctrl_fifo_hwm,
+  input logic                              ing_ctrl_commit_ack,
+  input logic                              ing_ctrl_idle,
+  input logic                              skid_hdr_valid,
+  input logic        [      IN_DATA_W-1:0] skid_hdr_data,
+  input logic                              skid_hdr_last,
+  input logic                              hdr_skid_ready,
+  input logic                              skid_idle,
+  input logic                              commit_idle,
+  input logic                              fifo_wr_valid,
+  input logic                              hdr_fifo_valid,
+  input logic                              seq_fifo_valid,
+  input logic                              seq_fifo_commit,
+  input logic                              seq_fifo_rollback,
+  input logic                              seq_resync_valid,
+  input logic                              resync_drop
 );
 
   localparam int unsigned DESC_W = $bits(fe_desc_t);
@@ -47,6 +53,7 @@ module mfrb_ingest_chk
   } frame_e;
 
   logic                           take;
+  logic                           port_take;
   in_hdr_t                        header;
   logic                           header_good;
   logic                           close_now;
@@ -60,15 +67,47 @@ module mfrb_ingest_chk
 
   logic                           fields_unused;
   logic     [OUTCOME_LATENCY-1:0] clear_recent_q;
+  logic                           port_boundary_q;
+  logic     [                1:0] buffered_q;
+  logic     [                1:0] late_q;
+  logic                           late_head;
   frame_e                         frame_q;
   logic     [        COUNT_W-1:0] frame_beat_q;
   logic     [        COUNT_W-1:0] item_left_q;
   logic     [      NUM_BEAMS-1:0] beam_open_q;
-  logic     [          SEQ_W-1:0] beam_next_q    [NUM_BEAMS];
+  logic     [          SEQ_W-1:0] beam_next_q     [NUM_BEAMS];
 
-  // Model the packet framing of the input stream
-  assign take = s_axis_tvalid && s_axis_tready;
-  assign header = in_hdr_t'(s_axis_tdata);
+  // Count the beats waiting in the input buffer
+  assign port_take = s_axis_tvalid && s_axis_tready;
+  assign take = skid_hdr_valid && hdr_skid_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_boundary_q <= 1'b1;
+      buffered_q <= '0;
+    end else begin
+      if (port_take) begin
+        port_boundary_q <= s_axis_tlast;
+      end
+      buffered_q <= buffered_q + 2'(port_take) - 2'(take);
+    end
+  end
+
+  // Count the waiting beats taken since the commit hold rose
+  assign late_head = late_q == buffered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= '0;
+    end else if (!ctrl_ing_commit_hold) begin
+      late_q <= '0;
+    end else begin
+      late_q <= late_q + 2'(port_take) - 2'(take && late_head);
+    end
+  end
+
+  // Model the packet framing behind the input buffer
+  assign header = in_hdr_t'(skid_hdr_data);
   assign fields_unused = ^{header.reserved, header.flags, header.seq, desc.flags};
   assign header_good = (header.magic == HDR_MAGIC) && (header.version == HDR_VERSION) &&
                        (32'(header.beam) < NUM_BEAMS) &&
@@ -78,8 +117,8 @@ module mfrb_ingest_chk
     close_now = 1'b0;
     if (take) begin
       case (frame_q)
-        CHK_HEADER: close_now = s_axis_tlast || !header_good;
-        CHK_GOOD:   close_now = s_axis_tlast || (32'(frame_beat_q) == IN_BEATS - 1);
+        CHK_HEADER: close_now = skid_hdr_last || !header_good;
+        CHK_GOOD:   close_now = skid_hdr_last || (32'(frame_beat_q) == IN_BEATS - 1);
         default:    close_now = 1'b0;
       endcase
     end
@@ -96,20 +135,20 @@ module mfrb_ingest_chk
       case (frame_q)
         CHK_HEADER: begin
           frame_beat_q <= '0;
-          if (!s_axis_tlast) begin
+          if (!skid_hdr_last) begin
             frame_q <= header_good ? CHK_GOOD : CHK_TO_LAST;
           end
         end
         CHK_GOOD: begin
           frame_beat_q <= frame_beat_q + 1'b1;
-          if (s_axis_tlast) begin
+          if (skid_hdr_last) begin
             frame_q <= CHK_HEADER;
           end else if (32'(frame_beat_q) == IN_BEATS - 1) begin
             frame_q <= CHK_TO_LAST;
           end
         end
         default: begin
-          if (s_axis_tlast) begin
+          if (skid_hdr_last) begin
             frame_q <= CHK_HEADER;
           end
         end
@@ -232,11 +271,33 @@ module mfrb_ingest_chk
       ing_out_resync
   ));
 
-  // Intake closed at a packet boundary
+  // Intake closed at a packet boundary one cycle after the halt or disable,
+  // and open again from the cycle after the search clear
   a_halt_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) port_boundary_q && $past(
+      (ctrl_all_halt && !ctrl_all_clear) || !ctrl_ing_enable
+  ) |-> !s_axis_tready);
+
+  // Input buffer of two beats, passing a beat straight on when empty
+  a_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (frame_q == CHK_HEADER) && (ctrl_all_halt || !ctrl_ing_enable || ctrl_ing_commit_hold) |->
-      !s_axis_tready);
+    buffered_q <= 2'd2 && ((buffered_q == 2'd2) -> !s_axis_tready));
+
+  a_buffer_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_idle == (buffered_q == '0));
+
+  a_buffer_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skid_idle && skid_hdr_valid |-> port_take && (skid_hdr_data == s_axis_tdata) &&
+      (skid_hdr_last == s_axis_tlast));
+
+  a_buffer_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> skid_idle);
+
+  // Header taken during a commit hold not passed on before the hold ends
+  a_hold_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_ing_commit_hold && late_head && (frame_q == CHK_HEADER) |-> !take);
 
   // FIFO never written when full
   a_fifo_room :
@@ -267,10 +328,10 @@ module mfrb_ingest_chk
       close_now, OUTCOME_LATENCY
   ));
 
-  // Commit acknowledge only while no header moves
+  // Commit acknowledge only while no header moves behind the input buffer
   a_ack_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_ctrl_commit_ack |-> ctrl_ing_commit_hold && ing_ctrl_idle && !take);
+    ing_ctrl_commit_ack |-> ctrl_ing_commit_hold && commit_idle && !take);
 
   a_ack_final :
   assert property (@(posedge clk) disable iff (!rst_n) ing_ctrl_commit_ack && $past(
