@@ -161,12 +161,14 @@ fidelity-full:
 	done; \
 	exit $$status
 
-# 32-beam acceptance: work per period, the real-rate load, then a gap in every beam
+# 32-beam acceptance: work per period, the real-rate load, a gap in every beam,
+# then gaps that wait at the ring writer beam after beam
 accept:
 	@$(call require,verilator)
 	bash dv/tests/run_full_top.sh full accept_throughput 1
 	bash dv/tests/run_full_top.sh full accept_realtime 1
 	bash dv/tests/run_full_top.sh full accept_common_gap_realtime 1
+	bash dv/tests/run_full_top.sh full accept_gap_wait_realtime 1
 
 # Regenerate the FDMT constant tables
 tables:

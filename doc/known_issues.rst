@@ -56,6 +56,38 @@ Failing tests
        the dense sky places its pass-2 pulses last and about 600 samples apart,
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
+   * - ``accept_gap_wait_realtime`` (``make accept``, outside CI)
+     - Missed requirement: the input FIFO overflows at the real rate. Every
+       beam loses samples 50,001 to 51,000, then 51,004 to 51,007 and 51,012 to
+       51,015, with every pass off. The fills of missing samples are written
+       one beam at a time, every pass-0 fill first (periods 0 to 14, with no
+       pass-1 or pass-2 fill beat), so when the third gaps arrive with sample
+       51,016 every beam's pass-1 fill is still whole. By the rule of the ring
+       writer, each beam's pass-1 gap then waits behind its pending gap for
+       that fill, and the pass-1 fills of beams 0 to 31 follow one another at
+       about three beams a period. ``IN_FIFO_LEVEL`` is 983 at the end of
+       period 15, 2,865 at the end of period 16 and 4,096 from period 17 on.
+       ``CNT_IN_STALL`` reaches 398,605 by the end of period 27, against 0, and
+       ``IN_FIFO_HWM`` 4,096, against the specification's figure of 3,700. The
+       spectrum of beam 31 at 51,017 waits 374,056 cycles (9.74 periods) for
+       its pass-0 ring write. Every ring byte (58,982,400) and counter equals
+       the model. The run takes 6 to 14 minutes on two simulation threads.
+   * - ``fe_gap_wait_beams``
+     - The same stimulus in the small configuration at one period every 300
+       cycles. From period 16, after sample 51,016, the FIFO level grows by the
+       20 entries of every period until period 37 and is still 409 at the end
+       of the run, and ``IN_FIFO_HWM`` reaches 431 of 512 against a limit of
+       half the depth (256). ``CNT_IN_STALL`` stays 0, and every ring byte and
+       counter equals the model. While the input waits, the ring writer spends
+       about 1,500 beats on the pass-0 fills of beams 2 and 3 and about 110 on
+       the pass-1 fill of beam 0, whose pass-1 gap is the first that may wait,
+       so the fill of the waiting beam does not go ahead of the others here.
+       The pass-1 and pass-2 fills of the other beams then hold the input in
+       turn. The limit is the test's own and not the specification's. One wait
+       for a beam's fill of 1,792 single-beat samples, at the rate of about one
+       beat every 1.9 cycles seen in this run, and one period back to back come
+       to about 250 entries, so the limit leaves little margin for a design
+       that waits only once.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -410,7 +442,9 @@ Weaknesses
        gap beyond ``GAP_MAX >> p`` samples of pass ``p``. The input FIFO covers
        one such wait. Waits of several beams in turn are not covered. Each
        needs a beam to lose a third stretch of spectra while its own fill is
-       still being written, which no test plays at the real rate.
+       still being written. ``accept_gap_wait_realtime`` plays this at the
+       real rate and full size and ``fe_gap_wait_beams`` in CI, and both fail
+       (see Failing tests).
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
        ``accept_common_gap_realtime`` of ``make accept``, outside CI. CI runs
@@ -737,7 +771,8 @@ Weaknesses
      - ``fe_gap_lag_all`` prints the longest wait of a spectrum for its
        ring write but bounds only the input FIFO, because the specification
        gives no cycle figure for that wait in the small configuration.
-   * - search off in the common gap at the real rate
-     - ``accept_common_gap_realtime`` turns every pass off so that it ends
-       in minutes. The FDMT and trial traffic that would compete with the
-       fills for memory is therefore absent.
+   * - search off in the gap tests at the real rate
+     - ``accept_common_gap_realtime``, ``accept_gap_wait_realtime`` and
+       ``fe_gap_wait_beams`` turn every pass off so that they end in
+       minutes. The FDMT and trial traffic that would compete with the fills
+       for memory is therefore absent.

@@ -348,6 +348,19 @@ the rings, counters and records of each test are compared with the model.
        pass-0 ring write is printed.
      - *Front-end processing*: Ring writing; *Interface specification*:
        Flow control and the input FIFO
+   * - ``fe_gap_wait_beams``
+     - every beam at sample 50,000, after 4,000 cycles at 51,001, then one
+       period every 300 cycles with samples 51,004 to 51,007 and 51,012 to
+       51,015 missing in every beam, passes off. At this pace the live
+       spectra take the same share of the write bandwidth as 32 beams at the
+       real rate. The third gap of each beam and pass arrives while the fills
+       of the first run. ``CNT_IN_STALL`` must stay 0 and ``IN_FIFO_HWM`` at
+       or below half the depth, just above the 250 or so entries of one wait
+       for a beam's fill and a period back to back. The FIFO level, the ring beats of missing
+       samples by pass and beam in each period, and the longest wait of a
+       spectrum for its pass-0 ring write are printed.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Flow control and the input FIFO
    * - ``fe_lag_fill``
      - ``LAG_LIMIT`` clamping, a silent beam filled up to its cap and lost,
        then resynchronized
@@ -932,11 +945,11 @@ follow.
 Full-size runs
 --------------
 
-Three tests in ``dv/tests/top_accept.cpp`` run the top-level harness at full
-size. The ``full4`` build (``rtl/full4.f``) has four beams with the full
-channel and delay counts, and the ``full`` build (``rtl/full.f``) is the
-32-beam instance. A simulated period of 32 beams takes seconds, so these tests
-are not part of ``make test``.
+The tests of the table below, in ``dv/tests/top_accept.cpp``, run the
+top-level harness at full size. The ``full4`` build (``rtl/full4.f``) has
+four beams with the full channel and delay counts, and the ``full`` build
+(``rtl/full.f``) is the 32-beam instance. A simulated period of 32 beams
+takes seconds, so these tests are not part of ``make test``.
 
 Every test sends Gaussian noise (mean 64, sigma 5) into every beam from
 sample 4,096 on and adds dispersed boxcar pulses where the run is long enough
@@ -947,9 +960,10 @@ request and 20 % of the write responses stalled by up to 64 cycles. At the end
 every candidate, trigger and completion record of each beam and kind must
 equal the search model chain's in order, and ``CNT_BLOCKS`` must equal the
 model's block count. The end-of-test checks of the harness follow.
-``accept_common_gap_realtime`` differs: it sends the beamformer's own noise,
-turns every pass off through bank 0 and checks the front end only, so that it
-ends once the ring writer has filled the gaps.
+``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` differ: they
+send the beamformer's own noise, turn every pass off through bank 0 and check
+the front end only, so that they end once the ring writer has filled the
+gaps.
 
 .. list-table::
    :header-rows: 1
@@ -986,6 +1000,14 @@ ends once the ring writer has filled the gaps.
      - ``CNT_IN_STALL`` 0, ``IN_FIFO_LEVEL`` at most an eighth of the depth
        at the end of every period, ``CNT_GAP_SAMPLES`` plus
        ``CNT_LAG_SAMPLES`` equal to 32,000
+   * - ``accept_gap_wait_realtime``
+     - ``full``
+     - the stimulus of ``accept_common_gap_realtime``, then samples 51,004 to
+       51,007 and 51,012 to 51,015 missing in every beam while the fills run,
+       28 periods in all (``+periods=N``), as in ``fe_gap_wait_beams``
+     - ``CNT_IN_STALL`` 0, ``IN_FIFO_HWM`` at most 3,700 (one wait and one
+       period of input back to back), ``CNT_GAP_SAMPLES`` plus
+       ``CNT_LAG_SAMPLES`` equal to 32,256
 
 Work measures
 ~~~~~~~~~~~~~
@@ -1042,10 +1064,9 @@ and ``TOP_VERIF_THREADS=1`` without threads into ``build/top_full`` (or
 (``TOP_VERIF_FAST_OPT`` sets another level) and the constructors at ``-O1``.
 ``dv/tb/tb.mk`` keeps the build options in ``options.txt`` beside the binary
 and rebuilds the harness when they change. The small harness of ``make test``
-keeps ``-O1`` and one thread. ``make top-full4``
-runs ``full_search`` and ``make accept`` runs both acceptance tests with their
-defaults. ``make top-full4`` and ``make fidelity-full`` build the ``full4``
-harness under ``BUILD`` and honour ``TOP_VERIF_THREADS``, so both use one
+keeps ``-O1`` and one thread. ``make top-full4`` runs ``full_search`` and
+``make accept`` runs the four ``accept_`` tests with their defaults.
+``make top-full4`` and ``make fidelity-full`` build the ``full4`` harness under ``BUILD`` and honour ``TOP_VERIF_THREADS``, so both use one
 build.
 
 .. list-table::

@@ -7,11 +7,14 @@
 #include <cstdlib>
 #include <cstring>
 #include <ctime>
+#include <deque>
 #include <filesystem>
 #include <fstream>
 #include <numeric>
 #include <random>
 #include <string>
+#include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "../../sw/mfrb_regs.h"
@@ -836,6 +839,213 @@ void test_common_gap_realtime(TopHarness& h) {
           1000 * beams);
 }
 
+// Cycles from the last beat of each live spectrum to the pass-0 ring write of
+// its sample, and the ring beats of missing samples
+class LiveWait {
+ public:
+  explicit LiveWait(TopHarness& h) : h_(h) {
+    const mfrb::Sizes& sizes = h_.model.sizes();
+    for (unsigned pass = 0; pass < mfrb::kNumPasses; pass++) {
+      fill_beats_[pass].assign(sizes.num_beams, 0);
+    }
+    h_.on_edge = [this](const EdgeSample& edge) { observe(edge); };
+  }
+  ~LiveWait() { h_.on_edge = nullptr; }
+
+  // A decimated sample counts as live when any of its inputs is
+  void send(uint32_t beam, uint64_t seq) {
+    const mfrb::Sizes& sizes = h_.model.sizes();
+    h_.send(h_.beamformer.spectrum_packet(beam, seq));
+    sent_.push_back({beam, seq});
+    for (unsigned pass = 0; pass < mfrb::kNumPasses; pass++) {
+      live_.insert(slot_key(pass, beam, (seq >> pass) & (sizes.ring_depth(pass) - 1)));
+    }
+  }
+
+  uint64_t longest = 0;
+  uint32_t longest_beam = 0;
+  uint64_t longest_seq = 0;
+  uint64_t longest_taken = 0;
+  size_t waiting() const { return pending_.size(); }
+
+  // Fill beats of each pass and beam since the last call, as "beam:beats"
+  std::string take_fills() {
+    std::string text;
+    char item[32];
+    for (unsigned pass = 0; pass < mfrb::kNumPasses; pass++) {
+      std::snprintf(item, sizeof item, "%spass %u", pass ? ", " : "", pass);
+      text += item;
+      size_t length = text.size();
+      for (size_t beam = 0; beam < fill_beats_[pass].size(); beam++) {
+        uint64_t& beats = fill_beats_[pass][beam];
+        if (beats == 0) continue;
+        std::snprintf(item, sizeof item, " %zu:%llu", beam, (unsigned long long)beats);
+        text += item;
+        beats = 0;
+      }
+      if (text.size() == length) text += " none";
+    }
+    return text;
+  }
+
+ private:
+  struct Taken {
+    uint64_t edge;
+    uint32_t beam;
+    uint64_t seq;
+  };
+
+  static uint64_t slot_key(unsigned pass, uint64_t beam, uint64_t slot) {
+    return uint64_t(pass) << 56 | beam << 32 | slot;
+  }
+
+  void observe(const EdgeSample& edge) {
+    const mfrb::Sizes& sizes = h_.model.sizes();
+    if (edge.s_tvalid && edge.s_tready && edge.s_tlast && !sent_.empty()) {
+      auto [beam, seq] = sent_.front();
+      sent_.pop_front();
+      uint64_t depth = sizes.ring_depth(0);
+      uint64_t slot = beam * depth + (seq & (depth - 1));
+      pending_[h_.ring_bases()[0] + slot * sizes.num_channels] = {edge.edge, beam, seq};
+    }
+    if (!(edge.req.awvalid && edge.rsp.awready)) return;
+
+    for (uint32_t beat = 0; beat <= edge.req.awlen; beat++) {
+      uint64_t addr = edge.req.awaddr + uint64_t(beat) * AxiMem::kBeatBytes;
+
+      // Count a ring beat of no live sample as a fill beat
+      for (unsigned pass = 0; pass < mfrb::kNumPasses; pass++) {
+        uint64_t base = h_.ring_bases()[pass];
+        uint64_t span = uint64_t(sizes.ring_depth(pass)) * sizes.num_channels;
+        if (addr < base || addr >= base + span * sizes.num_beams) continue;
+        uint64_t beam = (addr - base) / span;
+        uint64_t slot = (addr - base) % span / sizes.num_channels;
+        if (!live_.count(slot_key(pass, beam, slot))) fill_beats_[pass][beam]++;
+      }
+
+      // Time the first pass-0 beat of a live spectrum
+      auto found = pending_.find(addr);
+      if (found == pending_.end()) continue;
+      uint64_t wait = edge.edge - found->second.edge;
+      if (wait > longest) {
+        longest = wait;
+        longest_beam = found->second.beam;
+        longest_seq = found->second.seq;
+        longest_taken = found->second.edge;
+      }
+      pending_.erase(found);
+    }
+  }
+
+  TopHarness& h_;
+  std::deque<std::pair<uint32_t, uint64_t>> sent_;
+  std::unordered_map<uint64_t, Taken> pending_;
+  std::unordered_set<uint64_t> live_;
+  std::vector<uint64_t> fill_beats_[mfrb::kNumPasses];
+};
+
+// Every beam loses samples 50,001 to 51,000, then 51,004 to 51,007 and 51,012
+// to 51,015 while its fill is still being written. The second stretch becomes
+// the pending gap of each beam and pass, and the third waits for the beam's
+// fill, one beam after another. The passes are off, so the fills have the
+// memory to themselves.
+void gap_wait_beams(TopHarness& h, uint64_t default_pace, uint64_t default_periods,
+                    uint32_t hwm_limit) {
+  const mfrb::Sizes& sizes = h.model.sizes();
+  const uint64_t pace = option("pace=", default_pace);
+  const uint32_t beams = sizes.num_beams;
+  const uint64_t periods = option("periods=", default_periods);
+  const uint64_t first = 51001;
+  const uint64_t outage = 1000;
+  const uint64_t stretch = 4;
+  const uint64_t second = 51004;
+  const uint64_t third = 51012;
+  h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles, (periods + 2) * pace + 8000000);
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+
+  // Turn every pass off through bank 0
+  h.write(MFRB_CONTROL, 0);
+  h.write(MFRB_SH_PASS_EN, 0);
+  h.search_reset();
+  h.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE);
+
+  // Start every beam at 50,000 and resume at 51,001 after 4,000 cycles
+  LiveWait wait(h);
+  h.progress("%u beams at 50000, at 51001 after 4,000 cycles, then one period every %llu cycles "
+             "with 51004 to 51007 and 51012 to 51015 missing",
+             beams, (unsigned long long)pace);
+  for (uint32_t beam = 0; beam < beams; beam++) wait.send(beam, first - outage - 1);
+  h.run(4000);
+
+  // Send the periods, silent where a stretch is missing
+  uint32_t worst_level = 0;
+  uint32_t stalled = 0;
+  uint32_t hwm = 0;
+  uint64_t last_sent = 0;
+  for (uint64_t period = 0; period < periods; period++) {
+    uint64_t begin = h.cycle();
+    uint64_t seq = first + period;
+    bool missing =
+        (seq >= second && seq < second + stretch) || (seq >= third && seq < third + stretch);
+    if (!missing) {
+      for (uint32_t beam = 0; beam < beams; beam++) wait.send(beam, seq);
+      last_sent = seq;
+    }
+
+    // Read the FIFO in the last six cycles of the period
+    uint64_t spent = h.cycle() - begin;
+    if (pace > spent + 6) h.run(pace - spent - 6);
+    uint32_t level = h.read(MFRB_IN_FIFO_LEVEL);
+    stalled = h.read(MFRB_CNT_IN_STALL);
+    hwm = h.read(MFRB_IN_FIFO_HWM);
+    worst_level = std::max(worst_level, level);
+    h.progress("period %llu, sample %llu%s: IN_FIFO_LEVEL %u, CNT_IN_STALL %u, IN_FIFO_HWM %u, "
+               "%zu packets queued, fill beats by beam: %s",
+               (unsigned long long)period, (unsigned long long)seq, missing ? " missing" : "",
+               level, stalled, hwm, h.stream.queued(), wait.take_fills().c_str());
+  }
+
+  // Check the FIFO while the spectra came at the pace
+  h.progress("input FIFO high-water mark %u of %u entries, highest level at a period end %u, "
+             "%u held cycles", hwm, sizes.in_fifo_depth, worst_level, stalled);
+  h.check(stalled == 0, "input held for %u cycles by a full FIFO", stalled);
+  h.check(hwm <= hwm_limit, "IN_FIFO_HWM reached %u of %u, limit %u", hwm, sizes.in_fifo_depth,
+          hwm_limit);
+
+  // Wait for the fills and every live write
+  h.progress("waiting for the gap fills");
+  h.wait_front_end_idle(8000000);
+  h.wait_for([&] { return wait.waiting() == 0; }, 400000, "the ring writes of every spectrum");
+  h.progress("longest wait of a live spectrum %llu cycles (%.2f periods), beam %u sample %llu, "
+             "taken at cycle %llu", (unsigned long long)wait.longest,
+             double(wait.longest) / double(pace), wait.longest_beam,
+             (unsigned long long)wait.longest_seq, (unsigned long long)wait.longest_taken);
+  uint32_t gaps = h.read(MFRB_CNT_GAP_SAMPLES);
+  uint32_t lags = h.read(MFRB_CNT_LAG_SAMPLES);
+
+  // Count a stretch once a spectrum after it has arrived
+  uint64_t missing_samples = outage * beams;
+  for (uint64_t start : {second, third}) {
+    if (start + stretch <= last_sent) missing_samples += stretch * beams;
+  }
+  h.progress("CNT_GAP_SAMPLES %u, CNT_LAG_SAMPLES %u", gaps, lags);
+  h.check(gaps + lags == missing_samples, "%u gap and lag samples, %llu missing", gaps + lags,
+          (unsigned long long)missing_samples);
+}
+
+// A period of 300 cycles gives the live spectra of the small build the same
+// share of the write bandwidth as 32 beams at the real rate, so the fills are
+// as far along when the third stretch ends. One wait for a beam's fill of
+// 1,792 single-beat samples and a period back to back come to about 250
+// entries at this pace, just below half the depth.
+void test_gap_wait_beams(TopHarness& h) {
+  gap_wait_beams(h, 300, 40, h.model.sizes().in_fifo_depth / 2);
+}
+
+// One wait and one period of input back to back need about 3,700 entries
+void test_gap_wait_realtime(TopHarness& h) { gap_wait_beams(h, kPeriodCycles, 28, 3700); }
+
 // Four beams at full size: pulses in every pass, the reported S/N against the
 // ideal matched filter, and trigger latencies
 void test_full_search(TopHarness& h) {
@@ -1042,6 +1252,11 @@ const std::vector<TestEntry>& accept_test_list() {
        test_realtime},
       {"accept_common_gap_realtime", "a gap in every beam, then input at the real rate",
        test_common_gap_realtime},
+      {"accept_gap_wait_realtime",
+       "three gaps in every beam at the real rate, the third while the fills run",
+       test_gap_wait_realtime},
+      {"fe_gap_wait_beams", "three gaps in every beam, the third while the fills run, small pace",
+       test_gap_wait_beams},
       {"full_search", "pulses in every pass at full size, fidelity and trigger latency",
        test_full_search},
       {"fidelity_full", "survey of dispersed pulses at full size against the ideal S/N",
