@@ -71,7 +71,8 @@ Failing tests
        ``IN_FIFO_HWM`` 4,096, against the specification's figure of 3,700. The
        spectrum of beam 31 at 51,017 waits 374,056 cycles (9.74 periods) for
        its pass-0 ring write. Every ring byte (58,982,400) and counter equals
-       the model. The run takes 6 to 14 minutes on two simulation threads.
+       the model. The run takes 3 to 14 minutes on two simulation threads,
+       depending on the load of the machine.
    * - ``fe_gap_wait_beams``
      - The same stimulus in the small configuration at one period every 300
        cycles. From period 16, after sample 51,016, the FIFO level grows by the
