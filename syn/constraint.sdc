@@ -77,6 +77,30 @@ array set arrival_share {
   out_dma_cutout_ready    0.60
 }
 
+# Ports between sub-modules
+# Units laid out sub-module by sub-module have shares on the nets between
+# their parts too. A busy, valid or block net that leaves a part through a few
+# gates after its flops arrives at 25 %, and the start, take or release it
+# gates in the next part leaves at 55 %. Every receiving part only loads the
+# later net into flops, so it keeps 45 % of the period for that.
+array set arrival_share {
+  inb_seq_valid           0.25
+  inb_seq_blk             0.25
+  ini_seq_busy            0.25
+  lan_seq_busy            0.25
+  hist_lan_busy           0.25
+  out_seq_busy            0.25
+  seq_hist_use            0.25
+  seq_inb_take            0.55
+  seq_inb_release         0.55
+  seq_ini_start           0.55
+  seq_ini_pass            0.55
+  seq_lan_start           0.55
+  seq_out_start           0.55
+  seq_out_complete        0.55
+  hist_rd_fire            0.55
+}
+
 # The receiving unit may assume that an input holds for 20 ps after the clock at
 # its port, less than the clock-to-output of the smallest flop at the fast
 # corner (about 27 ps). The driving unit is held to the same 20 ps by a negative
