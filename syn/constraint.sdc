@@ -79,26 +79,203 @@ array set arrival_share {
 
 # Ports between sub-modules
 # Units laid out sub-module by sub-module have shares on the nets between
-# their parts too. A busy, valid or block net that leaves a part through a few
-# gates after its flops arrives at 25 %, and the start, take or release it
-# gates in the next part leaves at 55 %. Every receiving part only loads the
-# later net into flops, so it keeps 45 % of the period for that.
+# their parts as well, and the parent's own logic between two parts counts as
+# a path through a unit. A net that a part drives from its flops through a few
+# gates arrives at 30 % (25 % for a bare flop where the next stage is long),
+# and a net that a part or the parent gates from such inputs in the same cycle
+# leaves at 60 %. The receiving part only loads the later nets into flops.
+# Names of the on-chip engine's sequencer ports are the same at both ends and
+# unique in the design, so they sit in the common table.
 array set arrival_share {
-  inb_seq_valid           0.25
-  inb_seq_blk             0.25
-  ini_seq_busy            0.25
-  lan_seq_busy            0.25
-  hist_lan_busy           0.25
-  out_seq_busy            0.25
-  seq_hist_use            0.25
-  seq_inb_take            0.55
-  seq_inb_release         0.55
-  seq_ini_start           0.55
-  seq_ini_pass            0.55
-  seq_lan_start           0.55
-  seq_out_start           0.55
-  seq_out_complete        0.55
-  hist_rd_fire            0.55
+  inb_seq_valid           0.30
+  inb_seq_blk             0.30
+  ini_seq_busy            0.30
+  lan_seq_busy            0.30
+  hist_lan_busy           0.30
+  out_seq_busy            0.30
+  seq_hist_use            0.30
+  seq_inb_take            0.60
+  seq_inb_release         0.60
+  seq_ini_start           0.60
+  seq_ini_pass            0.60
+  seq_lan_start           0.60
+  seq_out_start           0.60
+  seq_out_complete        0.60
+  hist_rd_fire            0.60
+}
+
+# The other sub-module ports are keyed by the module and the port, because
+# their names recur in other modules (busy, room, out_ready) or are the same at
+# both ends of a path through the parent's logic (iss_trk_first). The ring
+# writer's chain from the issue stage's busy flag through the drop, the
+# packer's valid and the issue stage's take to the trackers is the longest of
+# these, so its shares step up from 28 % to 70 %. A checker output fed from
+# the inputs (ctx_chk_gap_drop) drives nothing in the block and gets 75 %.
+array set unit_share {
+  mfrb_fdmt_off_slot/alloc_busy           0.30
+  mfrb_fdmt_off_slot/ctx_valid            0.30
+  mfrb_fdmt_off_slot/alloc_valid          0.60
+  mfrb_fdmt_off_iter/start_ready          0.30
+  mfrb_fdmt_off_iter/read_half            0.30
+  mfrb_fdmt_off_iter/last_iter            0.30
+  mfrb_fdmt_off_iter/op_valid             0.30
+  mfrb_fdmt_off_iter/op                   0.30
+  mfrb_fdmt_off_iter/start_valid          0.60
+  mfrb_fdmt_off_iter/start_half           0.60
+  mfrb_fdmt_off_lanes/op_valid            0.30
+  mfrb_fdmt_off_lanes/op                  0.30
+  mfrb_fdmt_off_lanes/busy                0.30
+  mfrb_fdmt_off_lanes/busy_store          0.30
+  mfrb_fdmt_off_lanes/held                0.30
+  mfrb_fdmt_off_lanes/res_valid           0.30
+  mfrb_fdmt_off_lanes/res                 0.30
+  mfrb_fdmt_off_lanes/out_room            0.40
+  mfrb_fdmt_off_lanes/buf_rd_en           0.65
+  mfrb_fdmt_off_lanes/rec_ready           0.65
+  mfrb_fdmt_off_buf/rd_en                 0.65
+  mfrb_fdmt_off_buf/wr_en                 0.60
+  mfrb_fdmt_off_buf/wr_half               0.60
+  mfrb_fdmt_off_buf/wr_addr               0.60
+  mfrb_fdmt_off_buf/wr_data               0.60
+  mfrb_fdmt_off_code/in_valid             0.60
+  mfrb_fdmt_off_code/in_scale             0.60
+  mfrb_fdmt_off_code/in_word              0.60
+  mfrb_fdmt_off_write/room                0.30
+  mfrb_fdmt_off_write/busy                0.30
+  mfrb_fdmt_off_write/quiet               0.30
+  mfrb_fdmt_off_write/code_valid          0.30
+  mfrb_fdmt_off_write/code_ready          0.60
+  mfrb_fdmt_off_ring/busy                 0.30
+  mfrb_fdmt_off_ring/run_valid            0.30
+  mfrb_fdmt_off_ring/run                  0.30
+  mfrb_fdmt_off_ring/swept_pairs          0.25
+  mfrb_fdmt_off_ring/ctx_valid            0.60
+  mfrb_fdmt_off_ring/run_ready            0.65
+  mfrb_fdmt_off_prefetch/swept_pairs      0.25
+  mfrb_fdmt_off_prefetch/run_valid        0.30
+  mfrb_fdmt_off_prefetch/run              0.30
+  mfrb_fdmt_off_prefetch/code_valid       0.30
+  mfrb_fdmt_off_prefetch/busy             0.37
+  mfrb_fdmt_off_prefetch/code_ready       0.60
+  mfrb_fdmt_off_prefetch/run_ready        0.65
+  mfrb_fdmt_off_prefetch/rec_ready        0.65
+  mfrb_fdmt_off_fifo/level                0.30
+  mfrb_fdmt_off_fifo/out_valid            0.30
+  mfrb_fdmt_off_fifo/out_data             0.30
+  mfrb_fdmt_off_fifo/in_valid             0.60
+  mfrb_fdmt_off_fifo/in_data              0.60
+  mfrb_fdmt_off_fifo/out_ready            0.65
+  mfrb_fdmt_on_inbuf/inb_ctrl_idle        0.30
+  mfrb_fdmt_on_iter/seq_ctrl_busy         0.30
+  mfrb_trial_ctx/ctx_in_room              0.30
+  mfrb_trial_ctx/ctx_in_tag               0.30
+  mfrb_trial_ctx/ctx_all                  0.30
+  mfrb_trial_ctx/ctx_ctrl_busy            0.30
+  mfrb_trial_ctx/in_ctx_alloc             0.60
+  mfrb_trial_ctx/ctx_chk_gap_restart      0.75
+  mfrb_trial_ctx/ctx_chk_gap_drop         0.75
+  mfrb_trial_gap/gap_chk_restart          0.75
+  mfrb_trial_gap/gap_chk_drop             0.75
+  mfrb_trial_fetch/buf_iss_ready          0.30
+  mfrb_trial_fetch/fetch_ctrl_busy        0.30
+  mfrb_trial_fetch/fetch_ctrl_mem_busy    0.30
+  mfrb_trial_fetch/iss_buf_next           0.60
+  mfrb_trial_fetch/wr_fetch_mark_sent     0.60
+  mfrb_trial_fetch/ctrl_plane_base        0.55
+  mfrb_trial_wr/wr_iss_ready              0.30
+  mfrb_trial_wr/wr_ctrl_busy              0.30
+  mfrb_trial_wr/wr_ctrl_mem_busy          0.30
+  mfrb_trial_wr/iss_wr_reserve            0.60
+  mfrb_trial_wr/ctrl_plane_base           0.55
+  mfrb_trial_stats/stat_ctrl_busy         0.30
+  mfrb_trial_stats/iss_stat_valid         0.60
+  mfrb_trial_stats/iss_stat_beam          0.60
+  mfrb_trial_stats/iss_stat_pass          0.60
+  mfrb_trial_stats/iss_stat_first         0.60
+  mfrb_trial_stats/iss_stat_age           0.60
+  mfrb_trial_stats/iss_stat_gap_dist      0.60
+  mfrb_trial_peak/peak_out_valid          0.30
+  mfrb_trial_peak/peak_out_best           0.30
+  mfrb_trial_peak/peak_out_info           0.30
+  mfrb_trial_peak/peak_ctrl_busy          0.30
+  mfrb_trial_box/box_ctrl_busy            0.30
+  mfrb_trial_snr/snr_ctrl_busy            0.30
+  mfrb_fifo_ram/in_ready                  0.30
+  mfrb_fifo_ram/out_valid                 0.30
+  mfrb_fifo_ram/out_data                  0.30
+  mfrb_fifo_ram/empty                     0.30
+  mfrb_fifo_ram/in_valid                  0.60
+  mfrb_fifo_ram/in_data                   0.60
+  mfrb_fifo_ram/out_ready                 0.60
+  mfrb_fifo/out_valid                     0.30
+  mfrb_fifo/out_data                      0.30
+  mfrb_fifo/empty                         0.30
+  mfrb_fifo/in_valid                      0.60
+  mfrb_fifo/in_data                       0.60
+  mfrb_fifo/out_ready                     0.60
+  mfrb_ring_track/trk_quiet               0.30
+  mfrb_ring_track/trk_gap_room            0.30
+  mfrb_ring_track/trk_fill_active         0.30
+  mfrb_ring_track/trk_fill_cancel         0.30
+  mfrb_ring_track/trk_overrun             0.30
+  mfrb_ring_track/cmp_trk_done            0.45
+  mfrb_ring_track/pack_trk_gap            0.45
+  mfrb_ring_track/pack_trk_live           0.45
+  mfrb_ring_track/pack_trk_resync         0.45
+  mfrb_ring_track/pack_trk_cancel         0.70
+  mfrb_ring_track/iss_trk_first           0.70
+  mfrb_ring_track/fill_trk_take           0.70
+  mfrb_ring_pack/trk_pack_quiet           0.30
+  mfrb_ring_pack/trk_pack_gap_room        0.30
+  mfrb_ring_pack/wr_pack_drop             0.35
+  mfrb_ring_pack/pack_trk_beam            0.30
+  mfrb_ring_pack/pack_trk_gap             0.30
+  mfrb_ring_pack/pack_trk_live            0.30
+  mfrb_ring_pack/pack_trk_resync          0.30
+  mfrb_ring_pack/pack_wr_idle             0.30
+  mfrb_ring_pack/pack_iss_sample          0.30
+  mfrb_ring_pack/pack_iss_valid           0.45
+  mfrb_ring_pack/pack_fill_urgent         0.60
+  mfrb_ring_pack/pack_fill_urgent_beam    0.60
+  mfrb_ring_pack/pack_trk_cancel          0.60
+  mfrb_ring_pack/pack_trk_cancel_beam     0.60
+  mfrb_ring_pack/iss_pack_pop             0.60
+  mfrb_ring_fill/trk_fill_active          0.30
+  mfrb_ring_fill/trk_fill_cancel          0.30
+  mfrb_ring_fill/fill_iss_entry           0.30
+  mfrb_ring_fill/fill_iss_valid           0.45
+  mfrb_ring_fill/pack_fill_urgent         0.60
+  mfrb_ring_fill/pack_fill_urgent_beam    0.60
+  mfrb_ring_fill/iss_fill_take            0.60
+  mfrb_ring_issue/iss_wr_busy             0.28
+  mfrb_ring_issue/iss_out_live            0.30
+  mfrb_ring_issue/rw_mm_wr_valid          0.30
+  mfrb_ring_issue/cmp_trk_done            0.30
+  mfrb_ring_issue/cmp_trk_beam            0.30
+  mfrb_ring_issue/cmp_trk_pass            0.30
+  mfrb_ring_issue/iss_trk_beam            0.30
+  mfrb_ring_issue/iss_trk_pass            0.30
+  mfrb_ring_issue/pack_iss_sample         0.30
+  mfrb_ring_issue/pack_iss_valid          0.45
+  mfrb_ring_issue/fill_iss_entry          0.30
+  mfrb_ring_issue/fill_iss_valid          0.45
+  mfrb_ring_issue/iss_fill_take           0.60
+  mfrb_ring_issue/iss_pack_pop            0.60
+  mfrb_ring_issue/iss_skip                0.60
+  mfrb_ring_issue/iss_trk_first           0.60
+  mfrb_cutout_adm/adm_busy                0.20
+  mfrb_cutout_adm/adm_cq_valid            0.20
+  mfrb_cutout_adm/ctrl_adm_release        0.55
+  mfrb_cutout_adm/ctrl_adm_slots          0.55
+  mfrb_cutout_copy/copy_idle              0.30
+  mfrb_cutout_copy/queue_copy_valid       0.30
+  mfrb_cutout_copy/copy_queue_ready       0.60
+  mfrb_cutout_copy/out_copy_ready         0.60
+  mfrb_cutout_copy/ctrl_copy_cutout_base  0.55
+  mfrb_cutout_copy/ctrl_copy_hist_base    0.55
+  mfrb_cutout_copy/ctrl_copy_slot_size    0.55
+  mfrb_cq_fifo/out_valid                  0.30
+  mfrb_cq_fifo/out_ready                  0.60
 }
 
 # The receiving unit may assume that an input holds for 20 ps after the clock at
@@ -110,10 +287,14 @@ set hold_budget 20.0
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 
-# Give each port the share of its net
+# Give each port the share of its net, looked up by unit and port first
 proc port_share {port} {
-  global arrival_share default_share
+  global arrival_share unit_share default_share
   set name [regsub {\[.*$} [get_name $port] {}]
+  set key [current_design]/$name
+  if {[info exists unit_share($key)]} {
+    return $unit_share($key)
+  }
   if {[info exists arrival_share($name)]} {
     return $arrival_share($name)
   }
