@@ -18,7 +18,10 @@ set default_share 0.40
 # logic between the two. Both ports of a net are listed under their own names
 # where the names differ (the decimators' ports face the injector's nets). The
 # memory manager takes the valids of all its clients on one bus, at the latest
-# share of its drivers, so the earlier drivers keep some slack.
+# share of its drivers, so the earlier drivers keep some slack. The memory
+# configuration carries its share into the units that take it under their own
+# port names, and the parents join the units' idle flags before the control
+# unit takes them, so the joined flags come later than their parts.
 array set arrival_share {
   rst_n                   0.25
   rst_sync_n              0.25
@@ -71,6 +74,12 @@ array set arrival_share {
   s_axis_tready           0.60
   ctrl_all_mem_cfg        0.55
   ctrl_ing_hwm_clear      0.55
+  ctrl_off_fdmt_base      0.55
+  ctrl_rw_hist_base       0.55
+  ctrl_rw_p1_base         0.55
+  ctrl_rw_p2_base         0.55
+  fdmt_ctrl_idle          0.52
+  be_ctrl_idle            0.60
   out_cq_candidate_ready  0.60
   out_cq_trigger_ready    0.60
   out_ing_resync_ready    0.60
@@ -111,6 +120,8 @@ array set arrival_share {
 # packer's valid and the issue stage's take to the trackers is the longest of
 # these, so its shares step up from 28 % to 70 %. A checker output fed from
 # the inputs (ctx_chk_gap_drop) drives nothing in the block and gets 75 %.
+# The scheduler's rd_rw_oldest passes the top level's own logic to the ring
+# writer's input of the same name, so the FDMT side is listed here.
 array set unit_share {
   mfrb_fdmt_off_slot/alloc_busy           0.30
   mfrb_fdmt_off_slot/ctx_valid            0.30
@@ -276,6 +287,11 @@ array set unit_share {
   mfrb_cutout_copy/ctrl_copy_slot_size    0.55
   mfrb_cq_fifo/out_valid                  0.30
   mfrb_cq_fifo/out_ready                  0.60
+  mfrb_fdmt_off_slot/fdmt_base            0.55
+  mfrb_fdmt_sched/rd_rw_oldest            0.30
+  mfrb_fdmt_sched/rd_rw_oldest_valid      0.30
+  mfrb_fdmt/rd_rw_oldest                  0.30
+  mfrb_fdmt/rd_rw_oldest_valid            0.30
 }
 
 # The receiving unit may assume that an input holds for 20 ps after the clock at
