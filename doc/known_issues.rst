@@ -305,12 +305,25 @@ Timing and area
        routed rows, was measured with the earlier budgets (30 % and 5 % of a
        1,667 ps period at both ends of every port), so those units have not
        been timed against the present budgets. The shares cover the ports of
-       the top-level units and of the FDMT units, which were searched for
-       paths from an input port to an output port. The ports between the
-       sub-modules of a unit that is placed by sub-module (the on-chip and
-       off-chip engines, the trial unit and the ring writer) were not
-       searched, and ``mfrb_fdmt_on_iter`` misses by 174.2 ps on such a path
-       (``out_seq_busy`` to ``seq_out_start``). The budgets hold for the
+       the top-level units, of the FDMT units and of the parts of every unit
+       laid out by sub-module (the on-chip and off-chip engines, the trial
+       unit, the ring writer and the cut-out unit). Each of these was searched
+       with Yosys in the small configuration for paths from an input port to
+       an output port, and so was the own logic of each parent with its units
+       or parts as black boxes. The search finds a path but not its depth, so
+       every net at a share of 30 % or less is taken to leave its part through
+       a few gates after a flop. That was measured only on the routed
+       ``mfrb_fdmt_on_iter``, where a flop-driven output needed 492 ps from the
+       clock edge, 140 ps of it clock latency, against the 500 ps of a 30 %
+       share. Two paths are tight and have not been placed. The off-chip
+       prefetch stage's busy flag leaves at 37 %, so the engine's idle join has
+       8 % of the period before ``off_ctrl_idle`` at 45 %. The ring writer's
+       chain from the issue stage's busy flag through the drop, the packers'
+       valid and the issue stage's takes to the trackers passes four parts and
+       the parent's logic in one cycle, and leaves the trackers 30 % of the
+       period. No path was found that one period cannot hold. The search
+       scripts are not part of the tree, so a change to the ports of a part is
+       not checked against the table. The budgets hold for the
        assembled block only while the clock reaches every unit's clock port
        at the same time, and no skew of the top-level clock distribution is
        budgeted.

@@ -161,7 +161,13 @@ lists it. The driving unit must deliver the net by that share, and the
 receiving unit takes it no earlier, so the two budgets add up to one period.
 Nets on a combinational path through a unit (the ready outputs of the output
 framing, the injector, the decimators and the ring writer, for example) have
-an earlier share at that unit's input and a later one at its output. For hold,
+an earlier share at that unit's input and a later one at its output. The
+units laid out by sub-module (the on-chip and off-chip FDMT engines, the trial
+unit, the ring writer and the cut-out unit) have shares on the nets between
+their parts as well, and the parent's own logic between two parts counts as
+a path through a unit. Most of these are listed by module and port, because
+port names such as `busy` recur across modules, and such a row takes
+precedence over a row of the port name alone. For hold,
 each input is taken to hold for 20 ps after the clock, below the fast-corner
 clock-to-output of a flop, and each output is held to the same 20 ps. These
 budgets hold for the assembled block when the clock reaches every unit's clock
@@ -219,10 +225,13 @@ net still at a share of 25 % (now 20 %, which only adds slack to their
 inputs), and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`,
 which it did not need. With inputs taken to hold for only 20 ps, hold repair
 added 1,485 buffers to `mfrb_out` (2,095 cells before). Routing took about 30
-minutes for `mfrb_out` and 50 for `mfrb_norm`. `mfrb_fdmt_on_iter` misses on
-paths between its own ports (`out_seq_busy` to `seq_out_start`), which the
-share table does not yet cover for the ports between the sub-modules of a
-unit. `mfrb_fdmt_off_code` stopped at global routing with congestion twice
+minutes for `mfrb_out` and 50 for `mfrb_norm`. `mfrb_fdmt_on_iter` was routed
+while its ports still had the default share at both ends, and it missed on
+`out_seq_busy` to `seq_out_start`, a path between two of its ports. Timed with
+OpenSTA on the same routed netlist and extracted parasitics under the present
+shares, it has +7.9 ps of setup slack at the slow corner and +236.2 ps at the
+fast one, and that path has +325.8 ps at the slow corner. It has not been
+routed again. `mfrb_fdmt_off_code` stopped at global routing with congestion twice
 (see the known issues). No other unit has been routed with the current
 budgets.
 
