@@ -27,11 +27,11 @@ require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; 
 require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
 
 .PHONY: help all lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept tables mutants model \
-  synth gate-netlist gate-sim gate-reset pnr top-sta format clean
+  synth gate-netlist gate-sim gate-reset pnr top-sta share-check format clean
 
 help:
 	@echo "targets: lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept tables"
-	@echo "  mutants model synth gate-netlist gate-sim gate-reset pnr top-sta format clean"
+	@echo "  mutants model synth gate-netlist gate-sim gate-reset pnr top-sta share-check format clean"
 	@echo "  make test TESTS=name,name runs some test groups, COVERAGE=1 on coverage builds"
 	@echo "  make synth UNIT=module CONFIG=small|full|full4 PARAMS=\"NAME VALUE ...\" synthesizes, places and times one unit"
 	@echo "  make pnr UNIT=module CONFIG=... routes the same unit and times it at both corners"
@@ -361,6 +361,37 @@ top-sta:
 	    MFRB_CORNER=$$corner MFRB_ABSTRACTS=$(STA_ABSTRACTS) MFRB_SDC=$(CURDIR)/syn/constraint.sdc \
 	    sta -no_init -no_splash -exit syn/top_sta.tcl || exit 1; \
 	done
+
+# Search every unit, part and parent for paths between ports, then check the
+# arrival shares of syn/constraint.sdc against them
+SHARE_UNITS := mfrb_ctrl mfrb_ingest mfrb_rfi mfrb_norm mfrb_inj mfrb_decim mfrb_ring_writer mfrb_trial \
+  mfrb_cluster mfrb_cq mfrb_cutout mfrb_out mfrb_mm mfrb_fdmt_sched mfrb_fdmt_reader mfrb_fdmt_on mfrb_fdmt_off \
+  mfrb_fdmt_on_inbuf mfrb_fdmt_on_iter mfrb_fdmt_on_init mfrb_fdmt_on_lanes mfrb_fdmt_on_hist mfrb_fdmt_on_buf \
+  mfrb_fdmt_on_out mfrb_fdmt_off_slot mfrb_fdmt_off_iter mfrb_fdmt_off_lanes mfrb_fdmt_off_buf \
+  mfrb_fdmt_off_code mfrb_fdmt_off_write mfrb_fdmt_off_ring mfrb_fdmt_off_prefetch mfrb_fdmt_off_fifo \
+  mfrb_trial_ctx mfrb_trial_gap mfrb_trial_fetch mfrb_trial_box mfrb_trial_peak mfrb_trial_snr \
+  mfrb_trial_stats mfrb_trial_wr mfrb_fifo mfrb_fifo_ram mfrb_ring_pack mfrb_ring_fill mfrb_ring_issue \
+  mfrb_ring_track mfrb_cutout_adm mfrb_cutout_copy mfrb_cq_fifo
+SHARE_PARENTS := mfrb_top mfrb_fdmt mfrb_fdmt_on mfrb_fdmt_off mfrb_trial mfrb_ring_writer mfrb_cutout
+SHARE_DIR = $(BUILD)/share
+SHARE_MEM_LIMIT ?= 3500000000
+
+share-check:
+	@$(call require,yosys)
+	@$(call require,$(PYTHON))
+	@$(call require_file,$(LIST_DIR)/small.f)
+	mkdir -p $(SHARE_DIR)
+	rm -f $(SHARE_DIR)/*.paths
+	for entry in $(addsuffix :unit,$(SHARE_UNITS)) $(addsuffix :parent,$(SHARE_PARENTS)); do \
+	  name=$${entry%:*}; mode=$${entry#*:}; \
+	  echo "share-check: searching $$name ($$mode)"; \
+	  MFRB_UNIT=$$name MFRB_MODE=$$mode MFRB_FILE_LIST=$(LIST_DIR)/small.f MFRB_OUT=$(SHARE_DIR)/$$name-$$mode.json \
+	    prlimit --as=$(SHARE_MEM_LIMIT) yosys -q -l $(SHARE_DIR)/$$name-$$mode.log -c syn/port_paths.tcl || exit 1; \
+	  $(PYTHON) syn/port_paths.py paths $(SHARE_DIR)/$$name-$$mode.json $$name $$mode \
+	    --out $(SHARE_DIR)/$$name-$$mode.paths || exit 1; \
+	  rm -f $(SHARE_DIR)/$$name-$$mode.json; \
+	done
+	$(PYTHON) syn/port_paths.py check syn/constraint.sdc $(SHARE_DIR)/*.paths
 
 # Format the given files in the house style
 format:

@@ -370,10 +370,12 @@ shortened or not made, the row says so.
        boundary, left nothing for paths through a unit, and let a receiving
        unit assume an input hold of 83.3 ps that no driving unit provided.
      - serious
-     - Every net between units has one arrival share at both its ports, nets
-       on a path through a unit have their own shares, inputs are taken to
-       hold for 20 ps and outputs are held to it, and the period is
-       1,666.67 ps (``syn/constraint.sdc``).
+     - Every net between units, or between the parts of a unit laid out by
+       sub-module, has one arrival share at both its ports, nets on a path
+       through a unit, a part or a parent's own logic have their own shares,
+       inputs are taken to hold for 20 ps and outputs are held to it, and the
+       period is 1,666.67 ps (``syn/constraint.sdc``).
      - Layout runs, not tests: ``make pnr`` of ``mfrb_norm`` and ``mfrb_out``
-       pass at both corners with these budgets. ``make top-sta`` cannot yet
-       time the assembled boundaries (see the known issues).
+       pass at both corners with these budgets. ``make share-check`` compares
+       the shares with a search of every path between ports. ``make top-sta``
+       cannot yet time the assembled boundaries (see the known issues).

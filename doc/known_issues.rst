@@ -321,9 +321,9 @@ Timing and area
        chain from the issue stage's busy flag through the drop, the packers'
        valid and the issue stage's takes to the trackers passes four parts and
        the parent's logic in one cycle, and leaves the trackers 30 % of the
-       period. No path was found that one period cannot hold. The search
-       scripts are not part of the tree, so a change to the ports of a part is
-       not checked against the table. The budgets hold for the
+       period. No path was found that one period cannot hold. ``make
+       share-check`` repeats the search and the comparison, but it is not
+       part of ``make test`` or CI. The budgets hold for the
        assembled block only while the clock reaches every unit's clock port
        at the same time, and no skew of the top-level clock distribution is
        budgeted.
