@@ -79,6 +79,7 @@ array set arrival_share {
   ctrl_rw_p1_base         0.55
   ctrl_rw_p2_base         0.55
   fdmt_ctrl_idle          0.52
+  on_ctrl_idle            0.45
   be_ctrl_idle            0.60
   out_cq_candidate_ready  0.60
   out_cq_trigger_ready    0.60
@@ -176,8 +177,8 @@ array set unit_share {
   mfrb_fdmt_off_fifo/in_valid             0.60
   mfrb_fdmt_off_fifo/in_data              0.60
   mfrb_fdmt_off_fifo/out_ready            0.65
-  mfrb_fdmt_on_inbuf/inb_ctrl_idle        0.30
-  mfrb_fdmt_on_iter/seq_ctrl_busy         0.30
+  mfrb_fdmt_on_inbuf/inb_ctrl_idle        0.35
+  mfrb_fdmt_on_iter/seq_ctrl_busy         0.35
   mfrb_trial_ctx/ctx_in_room              0.30
   mfrb_trial_ctx/ctx_in_tag               0.30
   mfrb_trial_ctx/ctx_all                  0.30

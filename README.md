@@ -230,9 +230,10 @@ minutes for `mfrb_out` and 50 for `mfrb_norm`. `mfrb_fdmt_on_iter` was routed
 while its ports still had the default share at both ends, and it missed on
 `out_seq_busy` to `seq_out_start`, a path between two of its ports. Timed with
 OpenSTA on the same routed netlist and extracted parasitics under the present
-shares, it has +7.9 ps of setup slack at the slow corner and +236.2 ps at the
-fast one, and that path has +325.8 ps at the slow corner. It has not been
-routed again. `mfrb_fdmt_off_code` stopped at global routing with congestion twice
+shares, it has +91.2 ps of setup slack at the slow corner and +319.6 ps at the
+fast one, and that path has +325.8 ps at the slow corner. Hold slack is
+unchanged. The same timing with the earlier shares gives -174.2 ps and
+-84.2 ps. It has not been routed again. `mfrb_fdmt_off_code` stopped at global routing with congestion twice
 (see the known issues). No other unit has been routed with the current
 budgets.
 
