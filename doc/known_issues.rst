@@ -313,20 +313,22 @@ Timing and area
        or parts as black boxes. The search finds a path but not its depth, so
        every net at a share of 30 % or less is taken to leave its part through
        a few gates after a flop. That was measured only on the routed
-       ``mfrb_fdmt_on_iter``, where a flop-driven output needed 492 ps from the
-       clock edge, 140 ps of it clock latency, against the 500 ps of a 30 %
-       share. Two paths are tight and have not been placed. The off-chip
-       prefetch stage's busy flag leaves at 37 %, so the engine's idle join has
-       8 % of the period before ``off_ctrl_idle`` at 45 %. The ring writer's
-       chain from the issue stage's busy flag through the drop, the packers'
-       valid and the issue stage's takes to the trackers passes four parts and
-       the parent's logic in one cycle, and leaves the trackers 30 % of the
-       period. No path was found that one period cannot hold. ``make
-       share-check`` repeats the search and the comparison, but it is not
-       part of ``make test`` or CI. The budgets hold for the
-       assembled block only while the clock reaches every unit's clock port
-       at the same time, and no skew of the top-level clock distribution is
-       budgeted.
+       ``mfrb_fdmt_on_iter``, where a flop-driven output through two gates
+       needed 492 ps from the clock edge, 140 ps of it clock latency, so a
+       30 % share (500 ps) leaves such an output little room. Two paths are
+       tight and have not been placed. The off-chip prefetch stage's busy flag
+       leaves at 37 %, so the engine's idle join has 8 % of the period before
+       ``off_ctrl_idle`` at 45 %. The ring writer's chain from the issue
+       stage's busy flag through the drop, the packers' valid and the issue
+       stage's takes to the trackers passes four parts and the parent's logic
+       in one cycle, and leaves the trackers 30 % of the period. No path was
+       found that one period cannot hold. The placed ``mfrb_trial_stats`` and
+       ``mfrb_trial_snr`` have not been timed under the shares of their
+       parts' ports. ``make share-check`` repeats the search and the
+       comparison, but it is not part of ``make test`` or CI. The budgets hold
+       for the assembled block only while the clock reaches every unit's
+       clock port at the same time, and no skew of the top-level clock
+       distribution is budgeted.
    * - assembled boundary timing
      - ``make top-sta`` times a parent with its units' routed abstracts, but
        only ``mfrb_out`` has been routed since ``make pnr`` writes them, so

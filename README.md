@@ -198,8 +198,11 @@ and timing script before `make synth` ran them end to end, and before the
 ring code rounded ties to the even level. The rows of `mfrb_norm`, `mfrb_out`,
 `mfrb_fdmt_reader`, `mfrb_fdmt_on_iter` and `mfrb_fdmt_off_code` were placed
 before the shared configuration gained the decimator halo, the pin-sized dies
-and the hold margin, none of which applies to them. Units and sub-modules
-without a row have no placed figure (see the known issues).
+and the hold margin, none of which applies to them. The placement of
+`mfrb_fdmt_off_code` from its routing attempt, timed with OpenROAD under the
+present shares, has +104.1 ps at the slow corner (+413.8 ps under the budgets
+it was placed with), because its inputs now arrive at 60 %. Units and
+sub-modules without a row have no placed figure (see the known issues).
 
 `make pnr` runs the same flow steps as `make synth`, continues from its
 placement where one exists, goes on through clock tree synthesis, routing and
