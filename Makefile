@@ -367,8 +367,9 @@ top-sta:
 SHARE_UNITS := mfrb_ctrl mfrb_ingest mfrb_rfi mfrb_norm mfrb_inj mfrb_decim mfrb_ring_writer mfrb_trial \
   mfrb_cluster mfrb_cq mfrb_cutout mfrb_out mfrb_mm mfrb_fdmt_sched mfrb_fdmt_reader mfrb_fdmt_on mfrb_fdmt_off \
   mfrb_fdmt_on_inbuf mfrb_fdmt_on_iter mfrb_fdmt_on_init mfrb_fdmt_on_lanes mfrb_fdmt_on_hist mfrb_fdmt_on_buf \
-  mfrb_fdmt_on_out mfrb_fdmt_off_slot mfrb_fdmt_off_iter mfrb_fdmt_off_lanes mfrb_fdmt_off_buf \
-  mfrb_fdmt_off_code mfrb_fdmt_off_write mfrb_fdmt_off_ring mfrb_fdmt_off_prefetch mfrb_fdmt_off_fifo \
+  mfrb_fdmt_on_out mfrb_fdmt_on_subq mfrb_fdmt_on_hist_col mfrb_fdmt_off_slot mfrb_fdmt_off_iter \
+  mfrb_fdmt_off_lanes mfrb_fdmt_off_buf mfrb_fdmt_off_code mfrb_fdmt_off_write mfrb_fdmt_off_ring \
+  mfrb_fdmt_off_prefetch mfrb_fdmt_off_fifo \
   mfrb_trial_ctx mfrb_trial_gap mfrb_trial_fetch mfrb_trial_box mfrb_trial_peak mfrb_trial_snr \
   mfrb_trial_stats mfrb_trial_wr mfrb_fifo mfrb_fifo_ram mfrb_ring_pack mfrb_ring_fill mfrb_ring_issue \
   mfrb_ring_track mfrb_cutout_adm mfrb_cutout_copy mfrb_cq_fifo
