@@ -256,10 +256,12 @@ array set unit_share {
   mfrb_ring_fill/trk_fill_cancel          0.30
   mfrb_ring_fill/fill_iss_entry           0.30
   mfrb_ring_fill/fill_iss_valid           0.45
+  mfrb_ring_fill/fill_wr_busy             0.30
   mfrb_ring_fill/pack_fill_urgent         0.60
   mfrb_ring_fill/pack_fill_urgent_beam    0.60
   mfrb_ring_fill/iss_fill_take            0.60
   mfrb_ring_issue/iss_wr_busy             0.28
+  mfrb_ring_issue/iss_wr_pending          0.30
   mfrb_ring_issue/iss_out_live            0.30
   mfrb_ring_issue/rw_mm_wr_valid          0.30
   mfrb_ring_issue/cmp_trk_done            0.30
