@@ -338,17 +338,33 @@ Timing and area
        routed rows, was measured with the earlier budgets (30 % and 5 % of a
        1,667 ps period at both ends of every port), so those units have not
        been timed against the present budgets. The shares cover the ports of
-       the top-level units and of the FDMT units, which were searched for
-       paths from an input port to an output port. The ports between the
-       sub-modules of a unit that is placed by sub-module (the on-chip and
-       off-chip engines, the trial unit and the ring writer) were not
-       searched, and ``mfrb_fdmt_on_iter`` misses by 174.2 ps on such a path
-       (``out_seq_busy`` to ``seq_out_start``). The budgets hold for the
-       assembled block only while the clock reaches every unit's clock port
-       at the same time. They tolerate about 7 ps of skew between a driving
-       and a receiving unit (the 27 ps fast-corner clock-to-output of a flop
-       less the 20 ps hold budget), no top-level clock tree has been built,
-       and ``make top-sta`` takes the skew between clock pins as zero.
+       the top-level units, of the FDMT units and of the parts of every unit
+       laid out by sub-module (the on-chip and off-chip engines, the trial
+       unit, the ring writer and the cut-out unit). Each of these was searched
+       with Yosys in the small configuration for paths from an input port to
+       an output port, and so was the own logic of each parent with its units
+       or parts as black boxes. The search finds a path but not its depth, so
+       every net at a share of 30 % or less is taken to leave its part through
+       a few gates after a flop. That was measured only on the routed
+       ``mfrb_fdmt_on_iter``, where a flop-driven output through two gates
+       needed 492 ps from the clock edge, 140 ps of it clock latency, so a
+       30 % share (500 ps) leaves such an output little room. Two paths are
+       tight and have not been placed. The off-chip prefetch stage's busy flag
+       leaves at 37 %, so the engine's idle join has 8 % of the period before
+       ``off_ctrl_idle`` at 45 %. The ring writer's chain from the issue
+       stage's busy flag through the drop, the packers' valid and the issue
+       stage's takes to the trackers passes four parts and the parent's logic
+       in one cycle, and leaves the trackers 30 % of the period. No path was
+       found that one period cannot hold. The placed ``mfrb_trial_stats`` and
+       ``mfrb_trial_snr`` have not been timed under the shares of their
+       parts' ports. ``make share-check`` repeats the search and the
+       comparison, but it is not part of ``make test`` or CI. The budgets hold
+       for the assembled block only while the clock reaches every unit's
+       clock port at the same time. They tolerate about 7 ps of skew between
+       a driving and a receiving unit (the 27 ps fast-corner clock-to-output
+       of a flop less the 20 ps hold budget), no top-level clock tree has
+       been built, and ``make top-sta`` takes the skew between clock pins as
+       zero.
    * - assembled boundary timing
      - ``make top-sta`` times a parent with its units' abstracts, and a unit
        laid out by sub-module with the abstracts of its parts, but only

@@ -86,6 +86,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
 | `make top-sta STA_PARENT=mfrb_top CONFIG=full` | times the unit boundaries of a parent with its units' abstracts at both corners, and writes the parent's own abstract when it passes |
+| `make share-check` | searches every unit, every part of a unit laid out by sub-module and the own logic of every parent (with its units or parts as black boxes) for paths between ports in the small configuration, and fails where the arrival shares of `syn/constraint.sdc` leave less than 10 % of the period across a unit or part, less than 5 % across a parent's logic, a later share at the driving end of a plain wire, or a row that names no port (about a minute) |
 | `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy, its RAM macros and the wrappers' flop arrays as black boxes |
 | `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist in the Verilator harness, or on the RTL top with the netlists of the units named in `GATE_UNITS` |
 | `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through a reset, traffic and a second reset, or does so for each unit named in `GATE_UNITS` |
@@ -161,7 +162,13 @@ lists it. The driving unit must deliver the net by that share, and the
 receiving unit takes it no earlier, so the two budgets add up to one period.
 Nets on a combinational path through a unit (the ready outputs of the output
 framing, the injector, the decimators and the ring writer, for example) have
-an earlier share at that unit's input and a later one at its output. For hold,
+an earlier share at that unit's input and a later one at its output. The
+units laid out by sub-module (the on-chip and off-chip FDMT engines, the trial
+unit, the ring writer and the cut-out unit) have shares on the nets between
+their parts as well, and the parent's own logic between two parts counts as
+a path through a unit. Most of these are listed by module and port, because
+port names such as `busy` recur across modules, and such a row takes
+precedence over a row of the port name alone. For hold,
 each input is taken to hold for 20 ps after the clock, below the fast-corner
 clock-to-output of a flop, and each output is held to the same 20 ps. These
 budgets hold for the assembled block when the clock reaches every unit's clock
@@ -191,8 +198,11 @@ and timing script before `make synth` ran them end to end, and before the
 ring code rounded ties to the even level. The rows of `mfrb_norm`, `mfrb_out`,
 `mfrb_fdmt_reader`, `mfrb_fdmt_on_iter` and `mfrb_fdmt_off_code` were placed
 before the shared configuration gained the decimator halo, the pin-sized dies
-and the hold margin, none of which applies to them. Units and sub-modules
-without a row have no placed figure (see the known issues).
+and the hold margin, none of which applies to them. The placement of
+`mfrb_fdmt_off_code` from its routing attempt, timed with OpenROAD under the
+present shares, has +104.1 ps at the slow corner (+413.8 ps under the budgets
+it was placed with), because its inputs now arrive at 60 %. Units and
+sub-modules without a row have no placed figure (see the known issues).
 
 `make pnr` runs the same flow steps as `make synth`, continues from its
 placement where one exists, goes on through clock tree synthesis, routing and
@@ -257,10 +267,14 @@ net still at a share of 25 % (now 20 %, which only adds slack to their
 inputs), and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`,
 which it did not need. With inputs taken to hold for only 20 ps, hold repair
 added 1,485 buffers to `mfrb_out` (2,095 cells before). Routing took about 30
-minutes for `mfrb_out` and 50 for `mfrb_norm`. `mfrb_fdmt_on_iter` misses on
-paths between its own ports (`out_seq_busy` to `seq_out_start`), which the
-share table does not yet cover for the ports between the sub-modules of a
-unit. `mfrb_fdmt_off_code` stopped at global routing with congestion twice
+minutes for `mfrb_out` and 50 for `mfrb_norm`. `mfrb_fdmt_on_iter` was routed
+while its ports still had the default share at both ends, and it missed on
+`out_seq_busy` to `seq_out_start`, a path between two of its ports. Timed with
+OpenSTA on the same routed netlist and extracted parasitics under the present
+shares, it has +91.2 ps of setup slack at the slow corner and +319.6 ps at the
+fast one, and that path has +325.8 ps at the slow corner. Hold slack is
+unchanged. The same timing with the earlier shares gives -174.2 ps and
+-84.2 ps. It has not been routed again. `mfrb_fdmt_off_code` stopped at global routing with congestion twice
 (see the known issues). No other unit has been routed with the current
 budgets.
 
