@@ -22,8 +22,9 @@ set default_share 0.40
 # configuration carries its share into the units that take it under their own
 # port names, and the parents join the units' idle flags before the control
 # unit takes them, so the joined flags come later than their parts.
-# The reader's beat is gated by its sample count on a wide fanout, and the
-# on-chip input buffer only loads it into flops, so it arrives at 70 %.
+# The reader's beat and valid are gated by its sample count on a wide fanout,
+# and the on-chip input buffer only loads them into flops, so they arrive at
+# 70 % and 60 %.
 array set arrival_share {
   rst_n                   0.25
   rst_sync_n              0.25
@@ -56,7 +57,7 @@ array set arrival_share {
   ing_ctrl_commit_ack     0.45
   m_axi_rready            0.45
   m_axi_bready            0.45
-  rd_on_valid             0.45
+  rd_on_valid             0.60
   rd_on_beat              0.70
   rd_sch_ready            0.45
   off_mm_rd_valid         0.45
