@@ -358,7 +358,12 @@ Timing and area
        found that one period cannot hold. The placed ``mfrb_trial_stats`` and
        ``mfrb_trial_snr`` have not been timed under the shares of their
        parts' ports. ``make share-check`` repeats the search and the
-       comparison, but it is not part of ``make test`` or CI. The budgets hold
+       comparison in CI, in the small configuration only, and requires 10 %
+       of the period across a unit or part. Two paths have less than 15 %
+       (``wr_pack_drop`` to ``pack_iss_valid`` in ``mfrb_ring_pack`` and
+       ``swept_pairs`` to ``busy`` in ``mfrb_fdmt_off_prefetch``). The search
+       takes every bit of an arithmetic, compare or select cell to depend on
+       every input bit, so it can report a path that does not exist. The budgets hold
        for the assembled block only while the clock reaches every unit's
        clock port at the same time. They tolerate about 7 ps of skew between
        a driving and a receiving unit (the 27 ps fast-corner clock-to-output

@@ -4303,9 +4303,14 @@ a time rather than six builds at once.
      - at once on 8 cores, after the small elaboration below
      - 2
      - 1
+   * - share-check
+     - ``make share-check``
+     - at once on 8 cores, after lint below
+     - 1
+     - 1
    * - elab-small
      - ``make elab-small``
-     - at once on 8 cores, after lint below
+     - at once on 8 cores, after the share check below
      - 1
      - 1
    * - elab-full

@@ -92,10 +92,10 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make gate-reset` | starts that netlist from X in Icarus Verilog and checks that every control output is known through a reset, traffic and a second reset, or does so for each unit named in `GATE_UNITS` |
 
 Continuous integration runs `bash .ci/run`, which installs what is missing
-(ccache among it) and runs `make test COVERAGE=1`, `make lint`, `make formal`,
+(ccache among it) and runs `make test COVERAGE=1`, `make lint`, `make share-check`, `make formal`,
 `make elab-small`, `make elab-full` and `make mutants` beside each other, with the
-job counts sized from `nproc`. Below 8 cores lint, the small elaboration and
-the proofs run one after another. The mutants start when lint ends, and the full
+job counts sized from `nproc`. Below 8 cores lint, the share check, the small
+elaboration and the proofs run one after another. The mutants start when lint ends, and the full
 elaboration waits for the proofs, the small elaboration and the full4 FDMT test
 so that it never runs beside another large job. When the tests end,
 `make coverage-report` judges the coverage that they left. The script prints
