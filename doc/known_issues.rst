@@ -314,6 +314,16 @@ Timing and area
        assembled block only while the clock reaches every unit's clock port
        at the same time, and no skew of the top-level clock distribution is
        budgeted.
+   * - hold repair on unit inputs
+     - Every input of a unit is taken to hold only 20 ps past the clock
+       port, while the unit's own clock tree delays its flops by far more
+       (about 250 ps at the fast corner and 360 ps at the slow one in
+       ``mfrb_fdmt_off_code``). Hold repair therefore puts a chain of
+       buffers on every input bit that reaches a flop directly, and the
+       clock tree delay of the driving unit, which holds the same net in the
+       assembled block, is credited to neither end. A budget that credited
+       part of it would remove most of these buffers, but it changes the
+       constraints of every unit and has not been tried.
    * - assembled boundary timing
      - ``make top-sta`` times a parent with its units' routed abstracts, but
        only ``mfrb_out`` has been routed since ``make pnr`` writes them, so
@@ -331,10 +341,16 @@ Timing and area
        227.6 ps. The ready is combinational because the specification lets a
        header shown in the access cycle of a ``COMMIT`` write be held.
    * - ``mfrb_fdmt_off_code`` routing
-     - Global routing ended with congestion twice, with an overflow of 1,612
-       at 40 % utilization and 0.60 density and of 172 at 30 % and 0.45,
-       at about 23 % to 30 % average usage, so the unit has no routed
-       figure.
+     - Global routing passes at the shared 40 % utilization and 0.60
+       density with no overflow (18 % average usage), and the unit has not
+       been routed in detail. The overflow of the earlier runs lay in strips
+       of hold buffers along the input pins (18,855 BUFx2 on 1,033 input
+       endpoints). With the library's hold buffers allowed for this unit,
+       hold repair adds 4,692 buffers instead, nearly all HB4xp67, and the
+       flow's port buffers come out as HB3xp67. The platform leaves its xp
+       cells out to ease congestion. Every pin of the placed unit has an
+       access point, but only detailed routing will show whether these cells
+       route cleanly.
    * - layout after the last design changes
      - The sequence wrap, the context flags of the off-chip engine, the
        pending gaps of the ring writer and the epoch count of cut-outs

@@ -84,12 +84,19 @@ export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
 endif
 
-# The ring code unit placed at 40 % utilization and 0.60 density left local
-# global-routing overflow on every layer from M2 to M7 (1,612 in all at 30 %
-# average usage), so it is spread further.
+# The ring code unit registers its 1,024 input word bits directly, and hold is
+# repaired on each of them against the unit's own clock tree (about 250 ps at
+# the fast corner), because inputs are taken to hold only 20 ps past the clock
+# port. With BUFx2 as the hold buffer this took 18,855 buffers, about 18 on
+# every input bit, packed into strips along the input pins, and global routing
+# overflowed there even at 30 % utilization. The library's hold buffers
+# (HB1xp67 to HB4xp67) give about twice the delay of BUFx2 for the same area,
+# so they are taken off the platform's list of unused cells for this unit,
+# while its other xp cells stay excluded. Hold repair then adds about 4,700
+# HB4xp67, and the flow's port buffers become HB3xp67.
 ifeq ($(UNIT),mfrb_fdmt_off_code)
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.45
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
+  *xp5_ASAP7* *xp75_ASAP7* AOI31xp67* INVxp67* NAND2xp67* NOR2xp67* OAI31xp67* SDF* ICG*
 endif
 
 # The peak finder's die at 40 % utilization has about 3,020 pin sites for its 3,064

@@ -178,7 +178,7 @@ a row says otherwise.
 | `mfrb_mm` | whole, full, reorder buffer on the pipelined wrapper, registered write pull | 174,746 (117 macros) | 56,047 | -49.2 ps, missed, measured before its configuration inputs were registered and its burst heads and write data staged (was -261.1 ps before the earlier changes) | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
-| `mfrb_fdmt_off_code` | sub-module, full | 37,971 | 4,548 | +377 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
+| `mfrb_fdmt_off_code` | sub-module, full, library hold buffers, current budgets | 41,959 | 5,045 | +433.9 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
 | `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
 | `mfrb_trial_snr` | sub-module, full | 28,975 | 3,538 | +28.4 ps (+31.2 ps before the plane code rounded ties to the even level) | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_decim` | whole, full, partials on the pipelined wrapper, 5 um macro halo, 25 % utilization | 38,127 (64 macros) | 23,150 | +106.2 ps | `make synth UNIT=mfrb_decim CONFIG=full` |
@@ -186,12 +186,10 @@ a row says otherwise.
 | `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | `make synth UNIT=mfrb_inj CONFIG=full` |
 | `mfrb_cluster` | whole, full4, before its friend search and placement were registered and its table moved to the pipelined wrapper; the present unit is not yet placed | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | `make synth UNIT=mfrb_cluster CONFIG=full4` |
 
-The `mfrb_fdmt_off_code` row was run with the same flow steps, configuration
-and timing script before `make synth` ran them end to end, and before the
-ring code rounded ties to the even level. The rows of `mfrb_norm`, `mfrb_out`,
-`mfrb_fdmt_reader`, `mfrb_fdmt_on_iter` and `mfrb_fdmt_off_code` were placed
-before the shared configuration gained the decimator halo, the pin-sized dies
-and the hold margin, none of which applies to them. Units and sub-modules
+The rows of `mfrb_norm`, `mfrb_out`, `mfrb_fdmt_reader` and
+`mfrb_fdmt_on_iter` were placed before the shared configuration gained the
+decimator halo, the pin-sized dies and the hold margin, none of which applies
+to them. Units and sub-modules
 without a row have no placed figure (see the known issues).
 
 `make pnr` runs the same flow steps as `make synth`, continues from its
@@ -222,9 +220,9 @@ added 1,485 buffers to `mfrb_out` (2,095 cells before). Routing took about 30
 minutes for `mfrb_out` and 50 for `mfrb_norm`. `mfrb_fdmt_on_iter` misses on
 paths between its own ports (`out_seq_busy` to `seq_out_start`), which the
 share table does not yet cover for the ports between the sub-modules of a
-unit. `mfrb_fdmt_off_code` stopped at global routing with congestion twice
-(see the known issues). No other unit has been routed with the current
-budgets.
+unit. `mfrb_fdmt_off_code` passes global routing with no overflow and has
+not been routed in detail (see the known issues). No other unit has been
+routed with the current budgets.
 
 ### 32-beam and full-size runs
 
