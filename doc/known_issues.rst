@@ -370,6 +370,16 @@ Timing and area
        of a flop less the 20 ps hold budget), no top-level clock tree has
        been built, and ``make top-sta`` takes the skew between clock pins as
        zero.
+   * - hold repair on unit inputs
+     - Every input of a unit is taken to hold only 20 ps past the clock
+       port, while the unit's own clock tree delays its flops by far more
+       (about 250 ps at the fast corner and 360 ps at the slow one in
+       ``mfrb_fdmt_off_code``). Hold repair therefore puts a chain of
+       buffers on every input bit that reaches a flop directly, and the
+       clock tree delay of the driving unit, which holds the same net in the
+       assembled block, is credited to neither end. A budget that credited
+       part of it would remove most of these buffers, but it changes the
+       constraints of every unit and has not been tried.
    * - assembled boundary timing
      - ``make top-sta`` times a parent with its units' abstracts, and a unit
        laid out by sub-module with the abstracts of its parts, but only
@@ -409,10 +419,16 @@ Timing and area
        is not part of the tree or of CI, so nothing keeps a later change
        from making the ready combinational again.
    * - ``mfrb_fdmt_off_code`` routing
-     - Global routing ended with congestion twice, with an overflow of 1,612
-       at 40 % utilization and 0.60 density and of 172 at 30 % and 0.45,
-       at about 23 % to 30 % average usage, so the unit has no routed
-       figure.
+     - Global routing passes at the shared 40 % utilization and 0.60
+       density with no overflow (18 % average usage), and the unit has not
+       been routed in detail. The overflow of the earlier runs lay in strips
+       of hold buffers along the input pins (18,855 BUFx2 on 1,033 input
+       endpoints). With the library's hold buffers allowed for this unit,
+       hold repair adds 4,692 buffers instead, nearly all HB4xp67, and the
+       flow's port buffers come out as HB3xp67. The platform leaves its xp
+       cells out to ease congestion. Every pin of the placed unit has an
+       access point, but only detailed routing will show whether these cells
+       route cleanly.
    * - layout after the last design changes
      - The sequence wrap, the context flags of the off-chip engine, the
        pending gaps of the ring writer and the epoch count of cut-outs
