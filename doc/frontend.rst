@@ -364,6 +364,19 @@ skipped and counts as complete, because its slot belongs to a newer sample.
 That sample is a live one, or a sample of the pending gap that is written
 later.
 
+Each pass enters the ring writer through a two-entry input buffer in its
+packer (``mfrb_ring_pack``). ``rw_dec_ready`` is driven straight from the
+buffer's register, and the decimator's valid and beat only enter flops. The
+rules above apply to the item at the buffer's output, so an item reaches the
+packer one cycle after it is taken. The buffer takes one beat a cycle while its
+output moves. An item that waits at the output holds the items of its pass
+behind it, and ``rw_dec_ready`` goes low once both entries are full. While the
+ring writer drops its input during a search reset, the buffer hands on one
+beat a cycle to be dropped. The search clear does not empty the buffer, so
+``rw_ctrl_idle`` stays low while any buffer holds a beat, during a search reset
+too. At the full size the three buffers add 615 flops: two entries of 100 bits
+per pass (the item without its pass and flags) and five control flops.
+
 Bank selection
 --------------
 

@@ -354,6 +354,13 @@ Timing and area
        unit has not been placed since, so its slack is unknown. That search
        is not part of the tree or of CI, so nothing keeps a later change
        from making the ready combinational again.
+   * - ring writer input ready
+     - ``rw_dec_ready`` comes from the register of each packer's input
+       buffer, and a Yosys search of the small build for paths from the input
+       ports of ``mfrb_ring_pack`` and ``mfrb_ring_writer`` to their output
+       ports finds none that ends at it. That search is not part of the tree
+       or of CI, so nothing keeps a later change from making the ready
+       combinational again.
    * - ``mfrb_fdmt_off_code`` routing
      - Global routing ended with congestion twice, with an overflow of 1,612
        at 40 % utilization and 0.60 density and of 172 at 30 % and 0.45,
@@ -366,8 +373,11 @@ Timing and area
        ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
        ``mfrb_cluster`` and ``mfrb_cutout``. None of them has been
        synthesized, placed or routed since. The ring writer adds 6,624 flops
-       at the full size and a beam select with an 11-bit compare on
-       ``rw_dec_ready``, and the off-chip slot unit one cycle.
+       at the full size for the pending gaps and 615 for the input buffers of
+       its packers, and the off-chip slot unit one cycle. ``syn/constraint.sdc``
+       lets ``dec_rw_valid`` and ``dec_rw_beat`` arrive at 55 % of the
+       period, which relies on those buffers, and neither the decimators nor
+       the packers have been laid out against it.
    * - full elaboration memory
      - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
@@ -402,7 +412,7 @@ Weaknesses
        publishes the same epoch, because until then
        ``durable`` still belongs to the old epoch.
    * - layout of the ring writer files
-     - ``mfrb_ring_pack.sv``, ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
+     - ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
        ``mfrb_ring_track.sv``, ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
        and ``mfrb_fdmt_reader_chk.sv`` differ from the output of ``make
        format`` in their port and parameter indentation.
@@ -447,9 +457,9 @@ Weaknesses
    * - pending gap cost
      - The pending gap adds 69 flops to each beam and pass of the ring
        writer, 6,624 in the full configuration. The room that each tracker
-       offers reaches ``rw_dec_ready`` through a beam select and an 11-bit
-       compare. The changed ring writer has not been synthesized, timed or
-       placed.
+       offers reaches the pop of the packer's input buffer through a beam
+       select and an 11-bit compare. The changed ring writer has not been
+       synthesized, timed or placed.
    * - trial checker settled test
      - The trial checker's test that a row group has settled passes without
        checking when the block difference it uses is negative, which no

@@ -3195,8 +3195,8 @@ Ring writer testbench
 
 ``dv/unit/ringwr/mfrb_ringwr_tb.sv`` runs ``mfrb_ring_writer`` and its
 sub-modules with the ``full4`` configuration package, four beams of 1,024
-channels, so every sample is written as 16 beats. The ring writer and tracker
-checkers and the primitive checkers are bound as in the top level. The
+channels, so every sample is written as 16 beats. The ring writer, packer and
+tracker checkers and the primitive checkers are bound as in the top level. The
 testbench plays the decimators on the three input streams and the memory
 manager on the client write port.
 
@@ -3225,7 +3225,8 @@ The reference follows *Interface specification*, section Input rings, and
 It checks:
 
 - every beat address lies in a ring, at a beat of the slot of a sample of the
-  current epoch;
+  current epoch, or of an earlier epoch while a resync is still on its way
+  through the writer;
 - a live beat carries its sample's bytes, channel ``c`` at byte ``c``, and a
   fill beat is zero with ``rw_mm_wr_fill`` set;
 - no beat is written twice, and every beat has all its byte strobes;
@@ -3239,7 +3240,11 @@ It checks:
   and the bytes of every slot whose newest sample is known.
 
 The part of a fill that a resync cuts short is dropped, so the final
-comparison leaves out the fill samples of an epoch that ended. The count of
+comparison leaves out the fill samples of an epoch that ended. A resync is
+taken into the packer's input buffer and waits there for the old
+epoch's writes, so those writes can follow its handshake. The reference keeps
+the unwritten samples of earlier epochs and matches a beat against them first,
+until the ring's ``generation`` has changed once for every resync offered. The count of
 spectra taken during a fill, one of the run figures, reads the trackers'
 fill flags by name. Nothing else is read from inside the design.
 
@@ -3263,22 +3268,22 @@ equivalent, because that register holds zeros for a fill beat.
      - Bytes compared at the end
    * - ``ringwr_full``
      - 1
-     - 1,279,313
-     - 5,657 and 56,902
-     - 1,524
-     - 21,280,768
+     - 1,125,252
+     - 5,689 and 55,837
+     - 6,067
+     - 8,799,232
    * - ``ringwr_full_seed_2``
      - 2
-     - 1,395,640
-     - 5,672 and 52,494
-     - 1,808
-     - 19,326,976
+     - 1,096,566
+     - 5,704 and 59,501
+     - 3,183
+     - 13,593,600
    * - ``ringwr_seq_wrap``
      - 3
-     - 1,366,404
-     - 5,677 and 58,543
-     - 3,748
-     - 15,169,536
+     - 1,409,350
+     - 5,692 and 59,330
+     - 2,231
+     - 25,114,624
 
 The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
 outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill
@@ -3303,7 +3308,7 @@ applies every check of the random run except the coverage figures above.
      - Live and fill samples
    * - ``ringwr_lag_gap``
      - 30, 34 and 50 cycles
-     - 96,028
+     - 96,032
      - 342 and 5,496
 
 Each random group runs 2,000 items a pass. You run one with

@@ -3,8 +3,8 @@
 module mfrb_ring_pack
   import mfrb_pkg::*;
 #(
-    parameter int unsigned PASS        = 0,
-    parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
+  parameter int unsigned PASS        = 0,
+  parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
 ) (
   input  logic                                   clk,
   input  logic                                   rst_n,
@@ -34,6 +34,9 @@ module mfrb_ring_pack
   output logic      [SPEC_BEAT_W-1:0]            pack_iss_index,
   output logic                                   pack_iss_last,
   input  logic                                   iss_pack_pop,
+  output logic                                   pack_wr_take,
+  output fe_desc_t                               pack_wr_desc,
+  output logic                                   pack_wr_buffered,
   output logic                                   pack_wr_idle
 );
 
@@ -44,6 +47,8 @@ module mfrb_ring_pack
   localparam int unsigned FIFO_DEPTH = 2 * SPEC_BEATS;
   localparam int unsigned FIFO_LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SAMPLES_W = 2;
+  localparam int unsigned BUFFER_DEPTH = 2;
+  localparam int unsigned BUFFER_LEVEL_W = $clog2(BUFFER_DEPTH + 1);
   localparam logic [WORD_BEAT_W-1:0] WORD_LAST = WORD_BEAT_W'(WORD_BEATS - 1);
   localparam logic [SPEC_BEAT_W-1:0] SPEC_LAST = SPEC_BEAT_W'(SPEC_BEATS - 1);
 
@@ -55,56 +60,105 @@ module mfrb_ring_pack
     logic last;
   } pack_entry_t;
 
-  fe_desc_t                                   in_desc;
-  logic                                       in_spectrum;
-  logic                                       in_gap;
-  logic                                       in_resync;
-  logic                                       in_data;
-  logic                                       gap_fits;
-  logic                                       gap_ok;
-  logic                                       resync_ok;
-  logic                                       take;
-  logic                                       event_load;
-  logic        [ WORD_BEAT_W-1:0]             lane_index;
-  logic        [ SPEC_BEAT_W-1:0]             word_index;
-  logic                                       word_done;
-  logic                                       push;
-  logic                                       push_last;
-  logic                                       pop;
-  logic                                       pop_last;
+  typedef struct packed {
+    logic is_desc;
+    logic last;
+    fe_kind_e kind;
+    logic [BEAM_W-1:0] beam;
+    logic [SEQ_W-1:0] seq;
+    logic [GAP_W-1:0] count;
+    logic [FE_LANES-1:0][7:0] sample;
+  } buffer_entry_t;
 
-  logic                                       awake_q;
-  logic                                       data_phase_q;
-  logic        [   FE_BEAT_W-1:0]             fe_count_q;
-  logic        [      BEAM_W-1:0]             beam_q;
-  logic        [       SEQ_W-1:0]             seq_q;
-  logic        [  WORD_BEATS-1:0][LANE_W-1:0] word_q;
-  logic        [   SAMPLES_W-1:0]             samples_q;
+  buffer_entry_t                                  buffer_in;
+  buffer_entry_t                                  buffer_out;
+  logic                                           buffer_valid;
+  logic                                           buffer_ready;
+  logic          [BUFFER_LEVEL_W-1:0]             buffer_level;
+  logic                                           buffer_full;
+  logic                                           buffer_empty;
 
-  logic                                       event_resync_q;
-  logic                                       event_live_q;
-  logic                                       event_gap_q;
-  logic        [      BEAM_W-1:0]             event_beam_q;
-  logic        [       SEQ_W-1:0]             event_seq_q;
-  logic        [       SEQ_W-1:0]             event_next_q;
-  logic        [       GAP_W-1:0]             event_count_q;
+  fe_desc_t                                       in_desc;
+  logic                                           in_spectrum;
+  logic                                           in_gap;
+  logic                                           in_resync;
+  logic                                           in_data;
+  logic                                           gap_fits;
+  logic                                           gap_ok;
+  logic                                           resync_ok;
+  logic                                           take;
+  logic                                           event_load;
+  logic          [   WORD_BEAT_W-1:0]             lane_index;
+  logic          [   SPEC_BEAT_W-1:0]             word_index;
+  logic                                           word_done;
+  logic                                           push;
+  logic                                           push_last;
+  logic                                           pop;
+  logic                                           pop_last;
 
-  pack_entry_t                                fifo_in;
-  pack_entry_t                                fifo_out;
-  logic                                       fifo_in_ready;
-  logic                                       fifo_out_valid;
-  logic                                       fifo_out_ready;
-  logic        [FIFO_LEVEL_W-1:0]             fifo_level;
-  logic                                       fifo_full;
-  logic                                       fifo_empty;
-  logic                                       fifo_unused;
+  logic                                           data_phase_q;
+  logic          [     FE_BEAT_W-1:0]             fe_count_q;
+  logic          [        BEAM_W-1:0]             beam_q;
+  logic          [         SEQ_W-1:0]             seq_q;
+  logic          [    WORD_BEATS-1:0][LANE_W-1:0] word_q;
+  logic          [     SAMPLES_W-1:0]             samples_q;
 
-  // Decode the offered beat
-  assign in_desc = dec_rw_beat.desc;
-  assign in_spectrum = dec_rw_valid && dec_rw_beat.is_desc && (in_desc.kind == FE_SPECTRUM);
-  assign in_gap = dec_rw_valid && dec_rw_beat.is_desc && (in_desc.kind == FE_GAP);
-  assign in_resync = dec_rw_valid && dec_rw_beat.is_desc && (in_desc.kind == FE_RESYNC);
-  assign in_data = dec_rw_valid && !dec_rw_beat.is_desc;
+  logic                                           event_resync_q;
+  logic                                           event_live_q;
+  logic                                           event_gap_q;
+  logic          [        BEAM_W-1:0]             event_beam_q;
+  logic          [         SEQ_W-1:0]             event_seq_q;
+  logic          [         SEQ_W-1:0]             event_next_q;
+  logic          [         GAP_W-1:0]             event_count_q;
+
+  pack_entry_t                                    fifo_in;
+  pack_entry_t                                    fifo_out;
+  logic                                           fifo_in_ready;
+  logic                                           fifo_out_valid;
+  logic                                           fifo_out_ready;
+  logic          [  FIFO_LEVEL_W-1:0]             fifo_level;
+  logic                                           fifo_full;
+  logic                                           fifo_empty;
+  logic                                           fifo_unused;
+
+  // Register the offered beats in a two-entry buffer. rw_dec_ready comes
+  // from its register and the beat only enters flops, so the decimators can
+  // deliver it late in the cycle.
+  assign buffer_in.is_desc = dec_rw_beat.is_desc;
+  assign buffer_in.last = dec_rw_beat.last;
+  assign buffer_in.kind = dec_rw_beat.desc.kind;
+  assign buffer_in.beam = dec_rw_beat.desc.beam;
+  assign buffer_in.seq = dec_rw_beat.desc.seq;
+  assign buffer_in.count = dec_rw_beat.desc.count;
+  assign buffer_in.sample = dec_rw_beat.sample;
+
+  mfrb_fifo #(
+    .WIDTH($bits(buffer_entry_t)),
+    .DEPTH(BUFFER_DEPTH)
+  ) u_buffer (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (dec_rw_valid),
+    .in_ready (rw_dec_ready),
+    .in_data  (buffer_in),
+    .out_valid(buffer_valid),
+    .out_ready(buffer_ready),
+    .out_data (buffer_out),
+    .level    (buffer_level),
+    .full     (buffer_full),
+    .empty    (buffer_empty)
+  );
+
+  // Decode the buffered beat
+  assign in_desc.kind = buffer_out.kind;
+  assign in_desc.beam = buffer_out.beam;
+  assign in_desc.seq = buffer_out.seq;
+  assign in_desc.count = buffer_out.count;
+  assign in_desc.flags = '0;
+  assign in_spectrum = buffer_valid && buffer_out.is_desc && (in_desc.kind == FE_SPECTRUM);
+  assign in_gap = buffer_valid && buffer_out.is_desc && (in_desc.kind == FE_GAP);
+  assign in_resync = buffer_valid && buffer_out.is_desc && (in_desc.kind == FE_RESYNC);
+  assign in_data = buffer_valid && !buffer_out.is_desc;
 
   // A gap or resync waits until every earlier beat of this pass has left, so
   // the fill and the new epoch are ordered behind the live writes before them.
@@ -122,31 +176,21 @@ module mfrb_ring_pack
   end
   assign word_done = lane_index == WORD_LAST;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awake_q <= 1'b0;
-    end else if (!awake_q) begin
-      awake_q <= 1'b1;
-    end
-  end
-
   always_comb begin
-    if (!awake_q) begin
-      rw_dec_ready = 1'b0;
-    end else if (wr_pack_drop) begin
-      rw_dec_ready = 1'b1;
-    end else if (!dec_rw_beat.is_desc) begin
-      rw_dec_ready = !word_done || fifo_in_ready;
+    if (wr_pack_drop) begin
+      buffer_ready = 1'b1;
+    end else if (!buffer_out.is_desc) begin
+      buffer_ready = !word_done || fifo_in_ready;
     end else if (in_desc.kind == FE_GAP) begin
-      rw_dec_ready = gap_ok;
+      buffer_ready = gap_ok;
     end else if (in_desc.kind == FE_RESYNC) begin
-      rw_dec_ready = resync_ok;
+      buffer_ready = resync_ok;
     end else begin
-      rw_dec_ready = 1'b1;
+      buffer_ready = 1'b1;
     end
   end
 
-  assign take = dec_rw_valid && rw_dec_ready && !wr_pack_drop;
+  assign take = buffer_valid && buffer_ready && !wr_pack_drop;
 
   // Ask for the fill of a waiting gap first, and cancel it for a resync
   assign pack_fill_urgent = in_gap && !wr_pack_drop && !gap_fits;
@@ -163,11 +207,11 @@ module mfrb_ring_pack
       data_phase_q <= 1'b0;
       fe_count_q   <= '0;
     end else if (take) begin
-      if (dec_rw_beat.is_desc) begin
+      if (buffer_out.is_desc) begin
         data_phase_q <= in_desc.kind == FE_SPECTRUM;
         fe_count_q   <= '0;
       end else begin
-        data_phase_q <= !dec_rw_beat.last;
+        data_phase_q <= !buffer_out.last;
         fe_count_q   <= fe_count_q + 1'b1;
       end
     end
@@ -189,13 +233,13 @@ module mfrb_ring_pack
   // Gather four channels a beat into a memory word
   always_ff @(posedge clk) begin
     if (take && in_data) begin
-      word_q[lane_index] <= dec_rw_beat.sample;
+      word_q[lane_index] <= buffer_out.sample;
     end
   end
 
   always_comb begin
     fifo_in.data = word_q;
-    fifo_in.data[lane_index*LANE_W+:LANE_W] = dec_rw_beat.sample;
+    fifo_in.data[lane_index*LANE_W+:LANE_W] = buffer_out.sample;
     fifo_in.beam = beam_q;
     fifo_in.seq = seq_q;
     fifo_in.index = word_index;
@@ -267,7 +311,7 @@ module mfrb_ring_pack
   assign pack_iss_last = fifo_out.last;
 
   // Register the position events
-  assign event_load = take && dec_rw_beat.is_desc;
+  assign event_load = take && buffer_out.is_desc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -299,8 +343,10 @@ module mfrb_ring_pack
     end else if (event_load) begin
       event_beam_q <= in_desc.beam;
       event_seq_q <= in_desc.seq;
-      event_next_q <= pass_wrap((in_desc.kind == FE_GAP) ? in_desc.seq + SEQ_W'(in_desc.count) :
-                                                           in_desc.seq + 1'b1, PASS_W'(PASS));
+      event_next_q <= pass_wrap(
+          (in_desc.kind == FE_GAP) ? in_desc.seq + SEQ_W'(in_desc.count) : in_desc.seq + 1'b1,
+          PASS_W'(PASS)
+      );
       event_count_q <= in_desc.count;
     end
   end
@@ -313,8 +359,14 @@ module mfrb_ring_pack
   assign pack_trk_next = event_next_q;
   assign pack_trk_count = event_count_q;
 
-  assign fifo_unused = fifo_full || (|fifo_level) || (|dec_rw_beat.pass) || (|in_desc.flags);
+  // Show the taken descriptors to the checker
+  assign pack_wr_take = event_load;
+  assign pack_wr_desc = in_desc;
 
+  assign fifo_unused = fifo_full || (|fifo_level) || buffer_full || (|buffer_level) ||
+                       (|dec_rw_beat.pass) || (|dec_rw_beat.desc.flags);
+
+  assign pack_wr_buffered = !buffer_empty;
   assign pack_wr_idle = fifo_empty && !data_phase_q && (samples_q == '0) &&
                         !event_resync_q && !event_live_q && !event_gap_q;
 

@@ -36,67 +36,70 @@ module mfrb_ring_writer
   localparam int unsigned LIVE_CNT_W = 8;
 
   // Packer outputs
-  logic [ NUM_PASSES-1:0]                             pack_trk_resync;
-  logic [ NUM_PASSES-1:0]                             pack_trk_live;
-  logic [ NUM_PASSES-1:0]                             pack_trk_gap;
-  logic [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_trk_beam;
-  logic [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_trk_seq;
-  logic [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_trk_next;
-  logic [ NUM_PASSES-1:0][      GAP_W-1:0]            pack_trk_count;
-  logic [ NUM_PASSES-1:0]                             pack_trk_cancel;
-  logic [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_trk_cancel_beam;
-  logic [ NUM_PASSES-1:0]                             pack_fill_urgent;
-  logic [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_fill_urgent_beam;
-  logic [ NUM_PASSES-1:0]                             pack_iss_sample;
-  logic [ NUM_PASSES-1:0]                             pack_iss_valid;
-  logic [ NUM_PASSES-1:0][ AXI_DATA_W-1:0]            pack_iss_data;
-  logic [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_iss_beam;
-  logic [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_iss_seq;
-  logic [ NUM_PASSES-1:0][SPEC_BEAT_W-1:0]            pack_iss_index;
-  logic [ NUM_PASSES-1:0]                             pack_iss_last;
-  logic [ NUM_PASSES-1:0]                             iss_pack_pop;
-  logic [ NUM_PASSES-1:0]                             pack_wr_idle;
-  logic                                               wr_pack_drop;
+  logic     [ NUM_PASSES-1:0]                             pack_trk_resync;
+  logic     [ NUM_PASSES-1:0]                             pack_trk_live;
+  logic     [ NUM_PASSES-1:0]                             pack_trk_gap;
+  logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_trk_beam;
+  logic     [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_trk_seq;
+  logic     [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_trk_next;
+  logic     [ NUM_PASSES-1:0][      GAP_W-1:0]            pack_trk_count;
+  logic     [ NUM_PASSES-1:0]                             pack_trk_cancel;
+  logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_trk_cancel_beam;
+  logic     [ NUM_PASSES-1:0]                             pack_fill_urgent;
+  logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_fill_urgent_beam;
+  logic     [ NUM_PASSES-1:0]                             pack_iss_sample;
+  logic     [ NUM_PASSES-1:0]                             pack_iss_valid;
+  logic     [ NUM_PASSES-1:0][ AXI_DATA_W-1:0]            pack_iss_data;
+  logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_iss_beam;
+  logic     [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_iss_seq;
+  logic     [ NUM_PASSES-1:0][SPEC_BEAT_W-1:0]            pack_iss_index;
+  logic     [ NUM_PASSES-1:0]                             pack_iss_last;
+  logic     [ NUM_PASSES-1:0]                             iss_pack_pop;
+  logic     [ NUM_PASSES-1:0]                             pack_wr_take;
+  fe_desc_t [ NUM_PASSES-1:0]                             pack_wr_desc;
+  logic     [ NUM_PASSES-1:0]                             pack_wr_buffered;
+  logic     [ NUM_PASSES-1:0]                             pack_wr_idle;
+  logic                                                   wr_pack_drop;
 
   // Fill engine
-  logic                                               fill_iss_valid;
-  logic [    ENTRY_W-1:0]                             fill_iss_entry;
-  logic [      SEQ_W-1:0]                             fill_iss_seq;
-  logic                                               iss_fill_take;
-  logic                                               fill_wr_busy;
+  logic                                                   fill_iss_valid;
+  logic     [    ENTRY_W-1:0]                             fill_iss_entry;
+  logic     [      SEQ_W-1:0]                             fill_iss_seq;
+  logic                                                   iss_fill_take;
+  logic                                                   fill_wr_busy;
 
   // Issue and completion
-  logic                                               iss_trk_first;
-  logic [     PASS_W-1:0]                             iss_trk_pass;
-  logic [     BEAM_W-1:0]                             iss_trk_beam;
-  logic [      SEQ_W-1:0]                             iss_trk_cand;
-  logic                                               cmp_trk_done;
-  logic [     PASS_W-1:0]                             cmp_trk_pass;
-  logic [     BEAM_W-1:0]                             cmp_trk_beam;
-  logic                                               cmp_trk_live;
-  logic [      SEQ_W-1:0]                             cmp_trk_next;
-  logic [     PASS_W-1:0]                             iss_out_pass;
-  logic [     BEAM_W-1:0]                             iss_out_beam;
-  logic [      SEQ_W-1:0]                             iss_out_seq;
-  logic [SPEC_BEAT_W-1:0]                             iss_out_index;
-  logic                                               iss_out_live;
-  logic                                               iss_skip;
-  logic [      SEQ_W-1:0]                             iss_skip_seq;
-  logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][SEQ_W-1:0] trk_iss_valid_from;
-  logic                                               iss_wr_busy;
-  logic                                               iss_wr_pending;
+  logic                                                   iss_trk_first;
+  logic     [     PASS_W-1:0]                             iss_trk_pass;
+  logic     [     BEAM_W-1:0]                             iss_trk_beam;
+  logic     [      SEQ_W-1:0]                             iss_trk_cand;
+  logic                                                   cmp_trk_done;
+  logic     [     PASS_W-1:0]                             cmp_trk_pass;
+  logic     [     BEAM_W-1:0]                             cmp_trk_beam;
+  logic                                                   cmp_trk_live;
+  logic     [      SEQ_W-1:0]                             cmp_trk_next;
+  logic     [     PASS_W-1:0]                             iss_out_pass;
+  logic     [     BEAM_W-1:0]                             iss_out_beam;
+  logic     [      SEQ_W-1:0]                             iss_out_seq;
+  logic     [SPEC_BEAT_W-1:0]                             iss_out_index;
+  logic                                                   iss_out_live;
+  logic                                                   iss_skip;
+  logic     [      SEQ_W-1:0]                             iss_skip_seq;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][SEQ_W-1:0] trk_iss_valid_from;
+  logic                                                   iss_wr_busy;
+  logic                                                   iss_wr_pending;
 
   // Tracker outputs by entry
-  logic [NUM_ENTRIES-1:0]                             trk_fill_active;
-  logic [NUM_ENTRIES-1:0]                             trk_fill_cancel;
-  logic [NUM_ENTRIES-1:0][      GAP_W-1:0]            trk_fill_left;
-  logic [NUM_ENTRIES-1:0][      SEQ_W-1:0]            trk_fill_hi;
-  logic [NUM_ENTRIES-1:0][      GAP_W-1:0]            trk_gap_room;
-  logic [NUM_ENTRIES-1:0]                             trk_quiet;
-  logic [NUM_ENTRIES-1:0]                             trk_overrun;
-  logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][GAP_W-1:0] trk_pack_gap_room;
-  logic [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_quiet;
-  logic                                               done_err_unused;
+  logic     [NUM_ENTRIES-1:0]                             trk_fill_active;
+  logic     [NUM_ENTRIES-1:0]                             trk_fill_cancel;
+  logic     [NUM_ENTRIES-1:0][      GAP_W-1:0]            trk_fill_left;
+  logic     [NUM_ENTRIES-1:0][      SEQ_W-1:0]            trk_fill_hi;
+  logic     [NUM_ENTRIES-1:0][      GAP_W-1:0]            trk_gap_room;
+  logic     [NUM_ENTRIES-1:0]                             trk_quiet;
+  logic     [NUM_ENTRIES-1:0]                             trk_overrun;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][GAP_W-1:0] trk_pack_gap_room;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_quiet;
+  logic                                                   done_err_unused;
 
   // Drop the remaining input once the last started sample has gone out
   assign wr_pack_drop = ctrl_all_halt && !iss_wr_busy;
@@ -134,6 +137,9 @@ module mfrb_ring_writer
       .pack_iss_index       (pack_iss_index[pass]),
       .pack_iss_last        (pack_iss_last[pass]),
       .iss_pack_pop         (iss_pack_pop[pass]),
+      .pack_wr_take         (pack_wr_take[pass]),
+      .pack_wr_desc         (pack_wr_desc[pass]),
+      .pack_wr_buffered     (pack_wr_buffered[pass]),
       .pack_wr_idle         (pack_wr_idle[pass])
     );
   end
@@ -284,10 +290,12 @@ module mfrb_ring_writer
   // A failed write is counted by the memory manager and still completes the sample
   assign done_err_unused = mm_rw_wr_done_err || (|iss_out_index) ||
                            (|iss_out_pass) || (|iss_out_beam) || (|iss_out_seq) ||
-                           iss_skip || (|iss_skip_seq);
+                           iss_skip || (|iss_skip_seq) || (|pack_wr_take) || (|pack_wr_desc);
 
-  // Nothing in flight, and while halted nothing more will start
-  assign rw_ctrl_idle = !iss_wr_busy && !iss_wr_pending &&
+  // Nothing in flight or buffered, and while halted nothing more will start.
+  // The input buffers count even while halted, because the clear does not
+  // empty them.
+  assign rw_ctrl_idle = !iss_wr_busy && !iss_wr_pending && !(|pack_wr_buffered) &&
                         (ctrl_all_halt || ((&pack_wr_idle) && !fill_wr_busy && !(|trk_fill_active)));
 
   // Tell the trial unit of every full-rate gap as it is accepted

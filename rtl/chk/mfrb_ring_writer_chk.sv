@@ -32,7 +32,9 @@ module mfrb_ring_writer_chk
   input logic                                                     iss_skip,
   input logic        [      SEQ_W-1:0]                            iss_skip_seq,
   input logic        [     PASS_W-1:0]                            iss_trk_pass,
-  input logic        [     BEAM_W-1:0]                            iss_trk_beam
+  input logic        [     BEAM_W-1:0]                            iss_trk_beam,
+  input logic        [ NUM_PASSES-1:0]                            pack_wr_take,
+  input fe_desc_t    [ NUM_PASSES-1:0]                            pack_wr_desc
 );
 
   localparam int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS;
@@ -248,15 +250,14 @@ module mfrb_ring_writer_chk
         end
       end
 
-      // Shadow the samples accepted but not yet complete
+      // Shadow the samples that the packers took but that are not yet complete
       for (int pass = 0; pass < NUM_PASSES; pass++) begin
         fe_desc_t desc;
         int entry;
 
-        desc  = dec_rw_beat[pass].desc;
+        desc  = pack_wr_desc[pass];
         entry = entry_of(pass, int'(desc.beam));
-        if (dec_rw_valid[pass] && rw_dec_ready[pass] && dec_rw_beat[pass].is_desc &&
-            !ctrl_all_halt) begin
+        if (pack_wr_take[pass] && !ctrl_all_halt) begin
           case (desc.kind)
             FE_RESYNC: begin
               incomplete[entry].delete();

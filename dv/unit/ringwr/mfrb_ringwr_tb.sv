@@ -40,6 +40,15 @@ module mfrb_ringwr_tb;
     bit newest_any_valid;
     longint unsigned newest_any;
 
+    // Unwritten samples of earlier epochs. The writer takes a resync from its
+    // input buffer only after the old epoch's writes, so they are still matched
+    // until it publishes the generation of every resync offered.
+    kind_e old_kind[longint unsigned];
+    bit [SAMPLE_BEATS-1:0] old_sent[longint unsigned];
+    int unsigned resyncs;
+    int unsigned generations;
+    bit generation;
+
     // Newest sample of every slot, and whether its bytes are certain
     longint unsigned slot_seq[longint unsigned];
     kind_e slot_kind[longint unsigned];
@@ -54,6 +63,9 @@ module mfrb_ringwr_tb;
       this.started = 1'b0;
       this.skipped = 0;
       this.newest_any_valid = 1'b0;
+      this.resyncs = 0;
+      this.generations = 0;
+      this.generation = 1'b0;
     endfunction
 
     function longint unsigned slot_of(longint unsigned seq);
@@ -76,6 +88,13 @@ module mfrb_ringwr_tb;
 
     function void accept_resync(longint unsigned seq);
       skipped += count_skipped();
+      foreach (kind[old]) begin
+        if (sent[old] != '1) begin
+          old_kind[old] = kind[old];
+          old_sent[old] = sent[old];
+        end
+      end
+      resyncs++;
       started = 1'b1;
       epoch = seq;
       next = seq;
@@ -135,6 +154,7 @@ module mfrb_ringwr_tb;
     longint unsigned seq;
     int unsigned index;
     bit mark;
+    bit retired;
   } written_t;
 
   // Full-rate gap reported to the trial unit
@@ -302,9 +322,23 @@ module mfrb_ringwr_tb;
   // beats of one slot are told apart by the samples offered since.
   function automatic longint unsigned match_sample(Ring ring, longint unsigned slot,
                                                    int unsigned index, bit fill,
-                                                   logic [AXI_DATA_W-1:0] data, output bit found);
+                                                   logic [AXI_DATA_W-1:0] data, output bit found,
+                                                   output bit retired);
     longint unsigned first;
-    found = 1'b0;
+    found   = 1'b0;
+    retired = 1'b0;
+
+    // Try the earlier epochs first, whose writes all come before the current one's
+    foreach (ring.old_kind[seq]) begin
+      if (ring.slot_of(seq) != slot) continue;
+      if ((fill && ring.old_kind[seq] == KIND_FILL && data == '0 && !ring.old_sent[seq][index]) ||
+          (!fill && ring.old_kind[seq] == KIND_LIVE && data == live_beat(ring, seq, index))) begin
+        found   = 1'b1;
+        retired = 1'b1;
+        return seq;
+      end
+    end
+
     if (!ring.started || ring.next == ring.epoch) return 0;
     first = ring.epoch + ((slot + ring.depth - ring.slot_of(ring.epoch)) % ring.depth);
     for (longint unsigned seq = first; seq < ring.next; seq += ring.depth) begin
@@ -341,12 +375,14 @@ module mfrb_ringwr_tb;
         int unsigned index;
         int r;
         bit found;
+        bit retired;
         longint unsigned seq;
 
         r = decode_addr(longint'(rw_mm_wr_beat.addr), slot, index);
         if (r >= 0 && index == 0) begin
-          seq = match_sample(rings[r], slot, index, rw_mm_wr_fill, rw_mm_wr_beat.data, found);
-          if (found) begin
+          seq = match_sample(rings[r], slot, index, rw_mm_wr_fill, rw_mm_wr_beat.data, found,
+                             retired);
+          if (found && !retired) begin
             rings[r].offered[seq] = 1'b1;
             if (!rings[r].newest_any_valid || seq > rings[r].newest_any) rings[r].newest_any = seq;
             rings[r].newest_any_valid = 1'b1;
@@ -360,13 +396,15 @@ module mfrb_ringwr_tb;
         int unsigned index;
         int r;
         bit found;
+        bit retired;
         longint unsigned seq;
 
         r = decode_addr(longint'(rw_mm_wr_beat.addr), slot, index);
         if (r < 0) begin
           fail($sformatf("write to beat address 0x%0h outside every ring", rw_mm_wr_beat.addr));
         end else begin
-          seq = match_sample(rings[r], slot, index, rw_mm_wr_fill, rw_mm_wr_beat.data, found);
+          seq = match_sample(rings[r], slot, index, rw_mm_wr_fill, rw_mm_wr_beat.data, found,
+                             retired);
           if (!found) begin
             fail($sformatf(
                  "%s beat %0d of pass %0d beam %0d slot %0d matches no sample offered",
@@ -376,6 +414,8 @@ module mfrb_ringwr_tb;
                  rings[r].beam,
                  slot
                  ));
+          end else if (retired) begin
+            rings[r].old_sent[seq][index] = 1'b1;
           end else begin
             if (rings[r].sent[seq][index]) begin
               fail($sformatf("beat %0d of sample %0d written twice", index, seq));
@@ -385,7 +425,8 @@ module mfrb_ringwr_tb;
           if (rw_mm_wr_beat.strb != '1) fail("write without every byte strobe");
           if (index != 0) later_beats++;
           if (rw_mm_wr_fill) fill_beats++;
-          written.push_back('{ring: r, seq: seq, index: index, mark: rw_mm_wr_beat.mark});
+          written.push_back('{ring: r, seq: seq, index: index, mark: rw_mm_wr_beat.mark,
+                              retired: retired});
         end
         memory[longint'(rw_mm_wr_beat.addr)] = rw_mm_wr_beat.data;
         if (rw_mm_wr_beat.mark) begin
@@ -411,7 +452,7 @@ module mfrb_ringwr_tb;
             break;
           end
           beat = written.pop_front();
-          if (rings[beat.ring].acked.exists(beat.seq)) begin
+          if (!beat.retired && rings[beat.ring].acked.exists(beat.seq)) begin
             rings[beat.ring].acked[beat.seq][beat.index] = 1'b1;
           end
           if (beat.mark) break;
@@ -450,6 +491,24 @@ module mfrb_ringwr_tb;
         phase_left--;
       end
       mm_rw_wr_ready <= $urandom_range(1, 100) <= ready_percent;
+    end
+  end
+
+  // Forget the earlier epochs once the writer has taken every resync offered
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ring_state_t state;
+        state = rw_all_ring_state[rings[r].beam][rings[r].pass];
+        if (state.generation != rings[r].generation) begin
+          rings[r].generation = state.generation;
+          rings[r].generations++;
+        end
+        if (rings[r].generations == rings[r].resyncs && rings[r].old_kind.size() != 0) begin
+          rings[r].old_kind.delete();
+          rings[r].old_sent.delete();
+        end
+      end
     end
   end
 

@@ -16,7 +16,8 @@ sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_ram_1r1w.sv rtl/
   rtl/mfrb_fifo_ram.sv rtl/mfrb_ring_pack.sv rtl/mfrb_ring_fill.sv rtl/mfrb_ring_issue.sv
   rtl/mfrb_ring_track.sv rtl/mfrb_ring_writer.sv
   rtl/chk/mfrb_fifo_chk.sv rtl/chk/mfrb_ram_chk.sv rtl/chk/mfrb_prim_bind.sv
-  rtl/chk/mfrb_ring_writer_chk.sv rtl/chk/mfrb_ring_track_chk.sv "$build/ring_bind.sv"
+  rtl/chk/mfrb_ring_writer_chk.sv rtl/chk/mfrb_ring_pack_chk.sv rtl/chk/mfrb_ring_track_chk.sv
+  "$build/ring_bind.sv"
   dv/unit/ringwr/mfrb_ringwr_tb.sv)
 
 # Build under a lock so that parallel runs share one binary
@@ -25,9 +26,9 @@ sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_ram_1r1w.sv rtl/
   echo "ringwr: building in ${build#"$root"/}"
 
   # Take the ring checker binds from the shared bind file
-  awk '/^bind mfrb_ring_(writer|track) /{keep = 1} keep {print} keep && /;$/{keep = 0}' \
+  awk '/^bind mfrb_ring_(writer|pack|track) /{keep = 1} keep {print} keep && /;$/{keep = 0}' \
     rtl/chk/mfrb_bind.sv > "$build/ring_bind.sv"
-  if [ "$(grep -c '^bind' "$build/ring_bind.sv")" -ne 2 ]; then
+  if [ "$(grep -c '^bind' "$build/ring_bind.sv")" -ne 3 ]; then
     echo "FAIL ringwr: the ring checker binds are not in rtl/chk/mfrb_bind.sv"
     exit 2
   fi

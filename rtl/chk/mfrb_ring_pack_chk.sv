@@ -1,0 +1,53 @@
+// Ring packer checker
+
+module mfrb_ring_pack_chk #(
+  parameter  int unsigned BUFFER_DEPTH   = 2,
+  localparam int unsigned BUFFER_LEVEL_W = $clog2(BUFFER_DEPTH + 1)
+) (
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic                      ctrl_all_clear,
+  input logic                      wr_pack_drop,
+  input logic                      dec_rw_valid,
+  input logic                      rw_dec_ready,
+  input logic                      buffer_valid,
+  input logic                      buffer_ready,
+  input logic [BUFFER_LEVEL_W-1:0] buffer_level,
+  input logic                      buffer_empty,
+  input logic                      pack_wr_buffered
+);
+
+  localparam logic [BUFFER_LEVEL_W-1:0] LEVEL_FULL = BUFFER_LEVEL_W'(BUFFER_DEPTH);
+
+  // Never more than two beats
+  a_buffer_level :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_level <= LEVEL_FULL);
+
+  a_buffer_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (buffer_level == LEVEL_FULL) |-> !rw_dec_ready);
+
+  a_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_wr_buffered == (buffer_level != '0));
+
+  // Drained without a decision while dropping
+  a_drop_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_pack_drop |-> buffer_ready);
+
+  // Empty at a clear and after it. The clear does not touch the buffer, so
+  // no beat may arrive in the clear cycle.
+  a_clear_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> buffer_empty && !buffer_valid);
+
+  a_clear_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_all_clear |-> !(dec_rw_valid && rw_dec_ready));
+
+  a_clear_after :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |=> buffer_empty);
+
+  // Both entries used
+  c_buffer_full :
+  cover property (@(posedge clk) disable iff (!rst_n) buffer_level == LEVEL_FULL);
+
+endmodule
