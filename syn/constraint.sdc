@@ -21,6 +21,8 @@ set default_share 0.40
 # share of its drivers, so the earlier drivers keep some slack.
 # The reader's beat is gated by its sample count on a wide fanout, and the
 # on-chip input buffer only loads it into flops, so it arrives at 70 %.
+# The ring writer takes the decimators' beats into an input buffer with a
+# registered ready, so those beats arrive late and the ready keeps the default.
 array set arrival_share {
   rst_n                   0.25
   rst_sync_n              0.25
@@ -47,7 +49,8 @@ array set arrival_share {
   inj_dec_beat            0.25
   dma_cq_adm_valid        0.20
   dma_cq_adm_busy         0.20
-  dec_rw_beat             0.30
+  dec_rw_valid            0.55
+  dec_rw_beat             0.55
   on_off_valid            0.30
   clu_trl_ready           0.30
   ing_ctrl_commit_ack     0.45
@@ -67,7 +70,6 @@ array set arrival_share {
   inj_nrm_ready           0.55
   dec_nrm_ready           0.55
   dec_inj_ready           0.55
-  rw_dec_ready            0.55
   off_on_ready            0.55
   trl_ctrl_block_done     0.55
   prdata                  0.55
