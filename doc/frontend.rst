@@ -240,7 +240,7 @@ twelve register-file macros in four rows of three) and is read directly, with
 a read latency of one cycle. Every macro column keeps its own copy of the row
 of the last read, so a row select drives only the 64 bits of its column.
 
-In the small configuration the front end takes 18.46 cycles a spectrum over
+In the small configuration the front end takes 18.41 cycles a spectrum over
 1,200 spectra sent back to back, against the 17 items of a 64-channel
 spectrum (``make test``, ``fe_normal``).
 
