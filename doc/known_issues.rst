@@ -411,6 +411,13 @@ Weaknesses
        for a beam and pass in the cycles after a resync until the tracker
        publishes the same epoch, because until then
        ``durable`` still belongs to the old epoch.
+   * - ring writer input buffer at a clear
+     - The search clear does not reset the packers' input buffers. They are
+       empty at the clear because ``rw_ctrl_idle`` counts them, and no beat
+       arrives in the clear cycle because the decimators are idle by then.
+       ``mfrb_ring_pack_chk`` asserts both, but only the search reset groups
+       of the top level reach a clear, and the ring writer testbench never
+       clears.
    * - layout of the ring writer files
      - ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
        ``mfrb_ring_track.sv``, ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
