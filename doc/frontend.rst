@@ -240,7 +240,7 @@ twelve register-file macros in four rows of three) and is read directly, with
 a read latency of one cycle. Every macro column keeps its own copy of the row
 of the last read, so a row select drives only the 64 bits of its column.
 
-In the small configuration the front end takes 18.46 cycles a spectrum over
+In the small configuration the front end takes 18.41 cycles a spectrum over
 1,200 spectra sent back to back, against the 17 items of a 64-channel
 spectrum (``make test``, ``fe_normal``).
 
@@ -363,6 +363,19 @@ sample that is already below ``valid_from`` when it would be written is
 skipped and counts as complete, because its slot belongs to a newer sample.
 That sample is a live one, or a sample of the pending gap that is written
 later.
+
+Each pass enters the ring writer through a two-entry input buffer in its
+packer (``mfrb_ring_pack``). ``rw_dec_ready`` is driven straight from the
+buffer's register, and the decimator's valid and beat only enter flops. The
+rules above apply to the item at the buffer's output, so an item reaches the
+packer one cycle after it is taken. The buffer takes one beat a cycle while its
+output moves. An item that waits at the output holds the items of its pass
+behind it, and ``rw_dec_ready`` goes low once both entries are full. While the
+ring writer drops its input during a search reset, the buffer hands on one
+beat a cycle to be dropped. The search clear does not empty the buffer, so
+``rw_ctrl_idle`` stays low while any buffer holds a beat, during a search reset
+too. At the full size the three buffers add 615 flops: two entries of 100 bits
+per pass (the item without its pass and flags) and five control flops.
 
 Bank selection
 --------------

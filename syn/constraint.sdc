@@ -25,6 +25,8 @@ set default_share 0.40
 # The reader's beat and valid are gated by its sample count on a wide fanout,
 # and the on-chip input buffer only loads them into flops, so they arrive at
 # 70 % and 60 %.
+# The ring writer takes the decimators' beats into an input buffer with a
+# registered ready, so those beats arrive late and the ready keeps the default.
 array set arrival_share {
   rst_n                   0.25
   rst_sync_n              0.25
@@ -51,7 +53,8 @@ array set arrival_share {
   inj_dec_beat            0.25
   dma_cq_adm_valid        0.20
   dma_cq_adm_busy         0.20
-  dec_rw_beat             0.30
+  dec_rw_valid            0.55
+  dec_rw_beat             0.55
   on_off_valid            0.30
   clu_trl_ready           0.30
   ing_ctrl_commit_ack     0.45
@@ -71,7 +74,6 @@ array set arrival_share {
   inj_nrm_ready           0.55
   dec_nrm_ready           0.55
   dec_inj_ready           0.55
-  rw_dec_ready            0.55
   off_on_ready            0.55
   trl_ctrl_block_done     0.55
   prdata                  0.55
@@ -123,7 +125,8 @@ array set arrival_share {
 # writer's chain from the issue stage's busy flag through the drop, the
 # packer's valid and the issue stage's take to the trackers is the longest of
 # these, so its shares step up from 28 % to 70 %. A checker output fed from
-# the inputs (ctx_chk_gap_drop) drives nothing in the block and gets 75 %.
+# the inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block and
+# gets 75 %.
 # The scheduler's rd_rw_oldest passes the top level's own logic to the ring
 # writer's input of the same name, so the FDMT side is listed here.
 array set unit_share {
@@ -248,6 +251,9 @@ array set unit_share {
   mfrb_ring_pack/pack_trk_live            0.30
   mfrb_ring_pack/pack_trk_resync          0.30
   mfrb_ring_pack/pack_wr_idle             0.30
+  mfrb_ring_pack/pack_wr_buffered         0.30
+  mfrb_ring_pack/pack_wr_take             0.75
+  mfrb_ring_pack/pack_wr_desc             0.75
   mfrb_ring_pack/pack_iss_sample          0.30
   mfrb_ring_pack/pack_iss_valid           0.45
   mfrb_ring_pack/pack_fill_urgent         0.60
