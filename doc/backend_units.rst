@@ -418,7 +418,9 @@ this count itself, adding one whenever the generation bit of the beam's pass-0
 ring changes, and clears it with ``ctrl_all_clear``, so it follows the count
 that the scheduler gives every block. The count includes a change in the same
 cycle, so it always agrees with the epoch that the stage reads beside it. A
-stale trigger is admitted, refused and counted like any other.
+stale trigger is admitted, refused and counted like any other. Both counters
+step on the same clock edge, and the checker ``mfrb_epoch_count_chk``, bound at
+the top level, asserts that they are equal for every beam in every cycle.
 
 The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
 ``CUTOUT_SLOTS``. Both counts are registered in the unit, so the rule uses the

@@ -392,12 +392,6 @@ Weaknesses
        the issue of its block and its admission is taken for one of the
        current epoch, and its slot is copied from the new epoch. No test
        reaches this case.
-   * - two counts of a beam's epochs
-     - The scheduler and cut-out admission each count a beam's epochs, the
-       first from the restarts it sees and the second from the generation
-       bit. They agree because every start and resynchronization toggles the
-       bit once and both clear with ``ctrl_all_clear``, but no assertion
-       compares them.
    * - cut-outs across the 48-bit wrap in the back-end testbench
      - The back-end testbench counts positions past 2^48 without a wrap, and
        its cut-out checks compare the model's wrapped span with those

@@ -40,9 +40,7 @@ bind mfrb_ring_track mfrb_ring_track_chk #(
   .POS_W (POS_W),
   .FILL_W(FILL_W)
 ) u_ring_track_chk (.*);
-bind mfrb_mm_rd_tracker mfrb_mm_rd_tracker_chk #(
-  .NUM_IDS(NUM_IDS)
-) u_rd_tracker_chk (.*);
+bind mfrb_mm_rd_tracker mfrb_mm_rd_tracker_chk #(.NUM_IDS(NUM_IDS)) u_rd_tracker_chk (.*);
 
 // The off-chip engine checker also watches internal queues of its submodules
 bind mfrb_fdmt_off mfrb_fdmt_off_chk u_fdmt_off_chk (
@@ -115,6 +113,15 @@ bind mfrb_top mfrb_row_order_chk u_row_order_chk (
   .valid(fdmt_trl_valid),
   .ready(trl_fdmt_ready),
   .row  (fdmt_trl_row)
+);
+
+// The scheduler and the cut-out admission count every beam's epochs apart.
+// The checker reads both counters by hierarchical name from the top level.
+bind mfrb_top mfrb_epoch_count_chk u_epoch_count_chk (
+  .clk        (clk),
+  .rst_n      (rst_sync_n),
+  .sched_count(u_fdmt.u_sched.epoch_count_q),
+  .adm_count  (u_cutout.u_adm.epoch_count_q)
 );
 
 // Test plan cover points on the nets of the top level
