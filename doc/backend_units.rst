@@ -1099,6 +1099,10 @@ Checker
 * the records of each block follow the blocks in arrival order, with
   detections in increasing ``u`` (so at most one a row block) and exactly one
   block-end marker carrying the block key and ``first``,
+* a block with ``first = 0`` comes after a ``first = 1`` block of its beam and
+  pass since the last reset or clear and starts no earlier than that block, so
+  the detection test below never takes a negative block difference for a
+  large one,
 * a detection of group ``g`` comes from a block at least ``SEED_WAIT[g] + 5``
   blocks after the last ``first = 1`` block of its beam and pass,
 * every read is a 16-beat burst aligned on a row group, inside the plane, of a

@@ -419,10 +419,6 @@ Weaknesses
        offers reaches ``rw_dec_ready`` through a beam select and an 11-bit
        compare. The changed ring writer has not been synthesized, timed or
        placed.
-   * - trial checker settled test
-     - The trial checker's test that a row group has settled passes without
-       checking when the block difference it uses is negative, which no
-       block order should give but which no assertion rules out.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.

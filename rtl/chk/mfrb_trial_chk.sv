@@ -90,6 +90,7 @@ module mfrb_trial_chk
   int unsigned rd_outstanding_q;
   logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][3:0] slot_ok_q;
   logic [NUM_BEAMS-1:0][NUM_PASSES-1:0][EPOCH_W-1:0] out_epoch_q;
+  logic [NUM_BEAMS-1:0][NUM_PASSES-1:0] out_epoch_seen_q;
 
   logic [MEM_ADDR_W-1:0] plane_first;
   logic [MEM_ADDR_W-1:0] rd_offset;
@@ -103,6 +104,7 @@ module mfrb_trial_chk
   logic marks_owed;
   logic in_row_ok;
   logic out_settled;
+  logic out_in_epoch;
   logic [EPOCH_W-1:0] out_age;
   block_t out_head;
   block_t wr_head;
@@ -155,7 +157,9 @@ module mfrb_trial_chk
                    ((DM_W + 1)'(trl_clu_det.dm) > last_dm_q) || (last_dm_q == '1);
     out_age = block_diff(out_head.start[SEQ_W-1:BLOCK_LEN_W],
                          out_epoch_q[out_head.beam][out_head.pass], out_head.pass);
-    out_settled = !out_head.first &&
+    out_in_epoch = !out_head.first && out_epoch_seen_q[out_head.beam][out_head.pass] &&
+                   !out_age[EPOCH_W-1];
+    out_settled = out_in_epoch &&
                   (out_age >= EPOCH_W'(SEED_WAIT[trl_clu_det.dm[TRIAL_W-1:GROUP_ROW_W]]) +
                        EPOCH_W'(TRIAL_WARM_BLOCKS + 1));
     marks_owed = mark_queue.size() != 0;
@@ -178,6 +182,7 @@ module mfrb_trial_chk
       rd_outstanding_q <= 0;
       slot_ok_q <= '0;
       out_epoch_q <= '0;
+      out_epoch_seen_q <= '0;
     end else if (ctrl_all_clear) begin
       expect_first_q <= 1'b1;
       next_row_q <= '0;
@@ -189,6 +194,7 @@ module mfrb_trial_chk
       rd_outstanding_q <= 0;
       slot_ok_q <= '0;
       out_epoch_q <= '0;
+      out_epoch_seen_q <= '0;
     end else begin
       if (in_take) begin
         expect_first_q <= fdmt_trl_row.last;
@@ -211,6 +217,7 @@ module mfrb_trial_chk
           last_dm_q <= '1;
           if (out_head.first) begin
             out_epoch_q[out_head.beam][out_head.pass] <= out_head.start[SEQ_W-1:BLOCK_LEN_W];
+            out_epoch_seen_q[out_head.beam][out_head.pass] <= 1'b1;
           end
           if (out_queue.size() != 0) begin
             void'(out_queue.pop_front());
@@ -303,6 +310,23 @@ module mfrb_trial_chk
   a_out_width :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     out_take && !trl_clu_det.block_end |-> trl_clu_det.width < 4'(NUM_WIDTHS));
+
+  // A later block of an epoch never starts before the epoch's first block. The
+  // settled test below reads a negative age as unsettled, not as a large one.
+  a_out_in_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    out_take && trl_clu_det.block_end && !out_head.first |-> out_in_epoch)
+  else
+    $error(
+        "block %0d of beam %0d pass %0d is %0d blocks from its epoch's first block %0d",
+        out_head.start[SEQ_W-1:BLOCK_LEN_W],
+        out_head.beam,
+        out_head.pass,
+        $signed(
+            out_age
+        ),
+        out_epoch_q[out_head.beam][out_head.pass]
+    );
 
   // A row group reports only from the second block after its seed
   a_out_settled :
