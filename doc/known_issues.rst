@@ -684,9 +684,7 @@ Weaknesses
    * - unread undriven variables
      - ``make elab`` lists the nets that only an x constant drives after
        ``opt_clean`` has removed the unread ones, so a variable that nothing
-       drives and nothing reads is found only by lint. In the small build,
-       12 bits of ``walk_s1_q`` in ``mfrb_fdmt_off_ring`` (the per-lane pair
-       fields, which the second stage writes over) are of this kind.
+       drives and nothing reads is found only by lint.
    * - pulse placement copies
      - ``place_by_pass`` exists twice, in ``dv/tests/top_accept.cpp`` and in
        ``dv/model/mfrb_model_sky.cpp``.

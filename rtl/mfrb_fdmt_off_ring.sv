@@ -45,6 +45,17 @@ module mfrb_fdmt_off_ring
     logic [MEM_ADDR_W-1:0] ring_base;
   } walk_t;
 
+  // Pair and geometry before its tile lags are read
+  typedef struct packed {
+    logic last;
+    logic [PAIR_W-1:0] pair;
+    logic [PF_CNT_W-1:0] count;
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] depth;
+    logic [SLOT_BEATS_W-1:0] slot_beats;
+    logic [MEM_ADDR_W-1:0] ring_base;
+  } walk_s1_t;
+
   // Run on its way to a request
   typedef struct packed {
     off_run_t run;
@@ -70,7 +81,7 @@ module mfrb_fdmt_off_ring
   logic                                                walk_issue;
   logic                                                walk_room;
   logic     [           WALK_STAGES:1]                 walk_valid_q;
-  walk_t                                               walk_s1_q;
+  walk_s1_t                                            walk_s1_q;
   logic     [               LANES-1:0][RING_ROW_W-1:0] row_s1_q;
   logic                                                odd_s1_q;
   logic     [               LAG_W-1:0]                 limit_s1_q;
@@ -176,7 +187,7 @@ module mfrb_fdmt_off_ring
   // Stage 1, address the slot table rows of the pair
   always_ff @(posedge clk) begin
     if (walk_issue) begin
-      walk_s1_q.info.last <= pair_q == pairs_q - 1'b1;
+      walk_s1_q.last <= pair_q == pairs_q - 1'b1;
       walk_s1_q.pair <= pair_q;
       walk_s1_q.count <= count_q;
       walk_s1_q.slot <= ctx_q.slot[iter_q];
@@ -196,7 +207,13 @@ module mfrb_fdmt_off_ring
   // first block
   always_ff @(posedge clk) begin
     if (walk_valid_q[1]) begin
-      walk_s2_q <= walk_s1_q;
+      walk_s2_q.info.last <= walk_s1_q.last;
+      walk_s2_q.pair <= walk_s1_q.pair;
+      walk_s2_q.count <= walk_s1_q.count;
+      walk_s2_q.slot <= walk_s1_q.slot;
+      walk_s2_q.depth <= walk_s1_q.depth;
+      walk_s2_q.slot_beats <= walk_s1_q.slot_beats;
+      walk_s2_q.ring_base <= walk_s1_q.ring_base;
       for (int l = 0; l < LANES; l++) begin
         logic [LAG_W-1:0] first;
         logic [LAG_W-1:0] final_lag;
