@@ -685,6 +685,11 @@ Weaknesses
      - ``make elab`` lists the nets that only an x constant drives after
        ``opt_clean`` has removed the unread ones, so a variable that nothing
        drives and nothing reads is found only by lint.
+   * - unread context fields of the ring walk
+     - In ``mfrb_fdmt_off_ring`` the context register ``ctx_q`` holds the
+       whole block descriptor, of which only the pass is read, and slot
+       offsets that are never read. These bits are driven, kept out of lint
+       only by the module's unused-signal sink, and removed by synthesis.
    * - pulse placement copies
      - ``place_by_pass`` exists twice, in ``dv/tests/top_accept.cpp`` and in
        ``dv/model/mfrb_model_sky.cpp``.

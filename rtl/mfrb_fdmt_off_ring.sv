@@ -56,6 +56,14 @@ module mfrb_fdmt_off_ring
     logic [MEM_ADDR_W-1:0] ring_base;
   } walk_s1_t;
 
+  // Ring geometry of the open runs
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] depth;
+    logic [SLOT_BEATS_W-1:0] slot_beats;
+    logic [MEM_ADDR_W-1:0] ring_base;
+  } geom_t;
+
   // Run on its way to a request
   typedef struct packed {
     off_run_t run;
@@ -97,7 +105,7 @@ module mfrb_fdmt_off_ring
   logic     [               MAX_LAG:1][      PF_W-1:0] start_count_q;
   logic                                                flush_q;
   logic     [              PAIR_W-1:0]                 end_q;
-  walk_t                                               geom_q;
+  geom_t                                               geom_q;
   logic     [               MAX_LAG:1]                 need;
   logic     [               MAX_LAG:1]                 closing;
   logic     [               LAG_W-1:0]                 close_lag;
@@ -297,8 +305,11 @@ module mfrb_fdmt_off_ring
 
   always_ff @(posedge clk) begin
     if (head_pop) begin
-      geom_q <= head;
-      end_q  <= head.pair + 1'b1;
+      geom_q.slot <= head.slot;
+      geom_q.depth <= head.depth;
+      geom_q.slot_beats <= head.slot_beats;
+      geom_q.ring_base <= head.ring_base;
+      end_q <= head.pair + 1'b1;
       for (int j = 1; j <= MAX_LAG; j++) begin
         if (need[j] && !open_q[j]) begin
           start_q[j] <= head.pair;
@@ -421,8 +432,7 @@ module mfrb_fdmt_off_ring
 
   // The queues fill only against credits, and a context or run carries
   // more than the walk needs
-  assign ring_unused = walk_ready || req_ready || (|ctx_q.blk) || (|ctx_q.slot_off) ||
-      (|geom_q.info) || (|geom_q.pair) || (|geom_q.count);
+  assign ring_unused = walk_ready || req_ready || (|ctx_q.blk) || (|ctx_q.slot_off);
 
   assign busy = active_q || (walk_valid_q != '0) || head_valid || flush_q || (open_q != '0) ||
       (req_valid_q != '0) || req_head_valid || (desc_level != '0);
