@@ -418,7 +418,9 @@ this count itself, adding one whenever the generation bit of the beam's pass-0
 ring changes, and clears it with ``ctrl_all_clear``, so it follows the count
 that the scheduler gives every block. The count includes a change in the same
 cycle, so it always agrees with the epoch that the stage reads beside it. A
-stale trigger is admitted, refused and counted like any other.
+stale trigger is admitted, refused and counted like any other. Both counters
+step on the same clock edge, and the checker ``mfrb_epoch_count_chk``, bound at
+the top level, asserts that they are equal for every beam in every cycle.
 
 The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
 ``CUTOUT_SLOTS``. Both counts are registered in the unit, so the rule uses the
@@ -1097,6 +1099,10 @@ Checker
 * the records of each block follow the blocks in arrival order, with
   detections in increasing ``u`` (so at most one a row block) and exactly one
   block-end marker carrying the block key and ``first``,
+* a block with ``first = 0`` comes after a ``first = 1`` block of its beam and
+  pass since the last reset or clear and starts no earlier than that block, so
+  the detection test below never takes a negative block difference for a
+  large one,
 * a detection of group ``g`` comes from a block at least ``SEED_WAIT[g] + 5``
   blocks after the last ``first = 1`` block of its beam and pass,
 * every read is a 16-beat burst aligned on a row group, inside the plane, of a

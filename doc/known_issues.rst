@@ -503,12 +503,6 @@ Weaknesses
        the issue of its block and its admission is taken for one of the
        current epoch, and its slot is copied from the new epoch. No test
        reaches this case.
-   * - two counts of a beam's epochs
-     - The scheduler and cut-out admission each count a beam's epochs, the
-       first from the restarts it sees and the second from the generation
-       bit. They agree because every start and resynchronization toggles the
-       bit once and both clear with ``ctrl_all_clear``, but no assertion
-       compares them.
    * - cut-outs across the 48-bit wrap in the back-end testbench
      - The back-end testbench counts positions past 2^48 without a wrap, and
        its cut-out checks compare the model's wrapped span with those
@@ -539,10 +533,6 @@ Weaknesses
        offers reaches the pop of the packer's input buffer through a beam
        select and an 11-bit compare. The changed ring writer has not been
        synthesized, timed or placed.
-   * - trial checker settled test
-     - The trial checker's test that a row group has settled passes without
-       checking when the block difference it uses is negative, which no
-       block order should give but which no assertion rules out.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.
@@ -828,9 +818,12 @@ Weaknesses
    * - unread undriven variables
      - ``make elab`` lists the nets that only an x constant drives after
        ``opt_clean`` has removed the unread ones, so a variable that nothing
-       drives and nothing reads is found only by lint. In the small build,
-       12 bits of ``walk_s1_q`` in ``mfrb_fdmt_off_ring`` (the per-lane pair
-       fields, which the second stage writes over) are of this kind.
+       drives and nothing reads is found only by lint.
+   * - unread context fields of the ring walk
+     - In ``mfrb_fdmt_off_ring`` the context register ``ctx_q`` holds the
+       whole block descriptor, of which only the pass is read, and slot
+       offsets that are never read. These bits are driven, kept out of lint
+       only by the module's unused-signal sink, and removed by synthesis.
    * - pulse placement copies
      - ``place_by_pass`` exists twice, in ``dv/tests/top_accept.cpp`` and in
        ``dv/model/mfrb_model_sky.cpp``.

@@ -45,6 +45,25 @@ module mfrb_fdmt_off_ring
     logic [MEM_ADDR_W-1:0] ring_base;
   } walk_t;
 
+  // Pair and geometry before its tile lags are read
+  typedef struct packed {
+    logic last;
+    logic [PAIR_W-1:0] pair;
+    logic [PF_CNT_W-1:0] count;
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] depth;
+    logic [SLOT_BEATS_W-1:0] slot_beats;
+    logic [MEM_ADDR_W-1:0] ring_base;
+  } walk_s1_t;
+
+  // Ring geometry of the open runs
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [SLOT_W-1:0] depth;
+    logic [SLOT_BEATS_W-1:0] slot_beats;
+    logic [MEM_ADDR_W-1:0] ring_base;
+  } geom_t;
+
   // Run on its way to a request
   typedef struct packed {
     off_run_t run;
@@ -70,7 +89,7 @@ module mfrb_fdmt_off_ring
   logic                                                walk_issue;
   logic                                                walk_room;
   logic     [           WALK_STAGES:1]                 walk_valid_q;
-  walk_t                                               walk_s1_q;
+  walk_s1_t                                            walk_s1_q;
   logic     [               LANES-1:0][RING_ROW_W-1:0] row_s1_q;
   logic                                                odd_s1_q;
   logic     [               LAG_W-1:0]                 limit_s1_q;
@@ -86,7 +105,7 @@ module mfrb_fdmt_off_ring
   logic     [               MAX_LAG:1][      PF_W-1:0] start_count_q;
   logic                                                flush_q;
   logic     [              PAIR_W-1:0]                 end_q;
-  walk_t                                               geom_q;
+  geom_t                                               geom_q;
   logic     [               MAX_LAG:1]                 need;
   logic     [               MAX_LAG:1]                 closing;
   logic     [               LAG_W-1:0]                 close_lag;
@@ -176,7 +195,7 @@ module mfrb_fdmt_off_ring
   // Stage 1, address the slot table rows of the pair
   always_ff @(posedge clk) begin
     if (walk_issue) begin
-      walk_s1_q.info.last <= pair_q == pairs_q - 1'b1;
+      walk_s1_q.last <= pair_q == pairs_q - 1'b1;
       walk_s1_q.pair <= pair_q;
       walk_s1_q.count <= count_q;
       walk_s1_q.slot <= ctx_q.slot[iter_q];
@@ -196,7 +215,13 @@ module mfrb_fdmt_off_ring
   // first block
   always_ff @(posedge clk) begin
     if (walk_valid_q[1]) begin
-      walk_s2_q <= walk_s1_q;
+      walk_s2_q.info.last <= walk_s1_q.last;
+      walk_s2_q.pair <= walk_s1_q.pair;
+      walk_s2_q.count <= walk_s1_q.count;
+      walk_s2_q.slot <= walk_s1_q.slot;
+      walk_s2_q.depth <= walk_s1_q.depth;
+      walk_s2_q.slot_beats <= walk_s1_q.slot_beats;
+      walk_s2_q.ring_base <= walk_s1_q.ring_base;
       for (int l = 0; l < LANES; l++) begin
         logic [LAG_W-1:0] first;
         logic [LAG_W-1:0] final_lag;
@@ -280,8 +305,11 @@ module mfrb_fdmt_off_ring
 
   always_ff @(posedge clk) begin
     if (head_pop) begin
-      geom_q <= head;
-      end_q  <= head.pair + 1'b1;
+      geom_q.slot <= head.slot;
+      geom_q.depth <= head.depth;
+      geom_q.slot_beats <= head.slot_beats;
+      geom_q.ring_base <= head.ring_base;
+      end_q <= head.pair + 1'b1;
       for (int j = 1; j <= MAX_LAG; j++) begin
         if (need[j] && !open_q[j]) begin
           start_q[j] <= head.pair;
@@ -404,8 +432,7 @@ module mfrb_fdmt_off_ring
 
   // The queues fill only against credits, and a context or run carries
   // more than the walk needs
-  assign ring_unused = walk_ready || req_ready || (|ctx_q.blk) || (|ctx_q.slot_off) ||
-      (|geom_q.info) || (|geom_q.pair) || (|geom_q.count);
+  assign ring_unused = walk_ready || req_ready || (|ctx_q.blk) || (|ctx_q.slot_off);
 
   assign busy = active_q || (walk_valid_q != '0) || head_valid || flush_q || (open_q != '0) ||
       (req_valid_q != '0) || req_head_valid || (desc_level != '0);
