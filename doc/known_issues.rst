@@ -370,16 +370,31 @@ Timing and area
        of a flop less the 20 ps hold budget), no top-level clock tree has
        been built, and ``make top-sta`` takes the skew between clock pins as
        zero.
-   * - hold repair on unit inputs
-     - Every input of a unit is taken to hold only 20 ps past the clock
-       port, while the unit's own clock tree delays its flops by far more
-       (about 250 ps at the fast corner and 360 ps at the slow one in
-       ``mfrb_fdmt_off_code``). Hold repair therefore puts a chain of
-       buffers on every input bit that reaches a flop directly, and the
-       clock tree delay of the driving unit, which holds the same net in the
-       assembled block, is credited to neither end. A budget that credited
-       part of it would remove most of these buffers, but it changes the
-       constraints of every unit and has not been tried.
+   * - clock insertion at unit ports
+     - The port budgets are measured from the clock at a unit's clock port,
+       while the unit's own clock tree reaches its flops much later: 140 ps
+       in ``mfrb_fdmt_on_iter``, about 274 ps in ``mfrb_ring_pack``, 395 ps
+       in ``mfrb_fdmt_reader`` at the four-beam size and 715 ps in
+       ``mfrb_decim`` at the slow corner. Every output therefore loses that
+       delay from its share, and every input that reaches a flop directly
+       needs hold buffers for it, because an input is taken to hold only
+       20 ps past the port. The clock tree delay of the driving unit, which
+       holds the same net in the assembled block, is credited to neither
+       end. After clock tree synthesis ``mfrb_decim`` misses by 442.7 ps on
+       ``dec_ctrl_idle`` (a flop and a few gates against 40 % of the
+       period), and its hold repair leaves -346.0 ps on the input beat into
+       the pass-0 FIFO. ``mfrb_ring_pack`` misses by 69.1 ps after global
+       routing on ``pack_wr_idle`` (30 %), and ``mfrb_fdmt_off_code`` got
+       18,855 hold buffers before it used the library's hold cells. The
+       customary remedy, not yet made, is to give the ports a virtual clock
+       whose latency is the unit's own clock insertion at each corner, so
+       that the budgets are measured from the unit's flops, and to build the
+       top-level clock tree so that every unit's flops are clocked at the
+       same time, which ``make top-sta`` would then have to model with a
+       latency at each unit's clock pin. OpenSTA applies such a latency to
+       the port paths alone while the unit's own clock is propagated (tried
+       on a single flop), but one latency serves both corners in the flow's
+       repair steps, so the fast-corner value needs a step of its own.
    * - assembled boundary timing
      - ``make top-sta`` times a parent with its units' abstracts, and a unit
        laid out by sub-module with the abstracts of its parts, but only
