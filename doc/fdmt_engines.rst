@@ -761,16 +761,16 @@ seed: ``fdmt_throughput`` in the small configuration and ``fdmt_full_rows`` in
 the four-beam full-size configuration (``make test
 TESTS=fdmt_throughput,fdmt_full_rows``).
 
-=============  =====================================  ========  ========
-Test           Figure                                 Before    After
-=============  =====================================  ========  ========
-throughput     busy cycles per block                  406       406
-throughput     cycles between done strobes            403.5     403.5
-throughput     cycles of a block in the engine        463.0     466.7
-full rows      busy cycles per block                  8,915     8,915
-full rows      cycles between done strobes            9,833.9   9,818.4
-full rows      cycles of a pass-0 block in the engine 11,228.3  11,239.8
-=============  =====================================  ========  ========
+=============  ======================================  ========  ========
+Test           Figure                                  Before    After
+=============  ======================================  ========  ========
+throughput     busy cycles per block                   406       406
+throughput     cycles between done strobes             403.5     403.5
+throughput     cycles of a block in the engine         463.0     466.7
+full rows      busy cycles per block                   8,915     8,915
+full rows      cycles between done strobes             9,833.9   9,818.4
+full rows      cycles of a pass-0 block in the engine  11,228.3  11,239.8
+=============  ======================================  ========  ========
 
 The busy cycles are the test's ``busy_per_block``. The time between done
 strobes is the mean over the second half of the run, and the time in the
@@ -785,16 +785,16 @@ write registers of the on-chip buffers and after both, and the figures are
 taken in the same way. The tree had changed since the table above, so its
 figures differ a little from the new ones.
 
-=============  =====================================  ========  ========
-Test           Figure                                 Before    After
-=============  =====================================  ========  ========
-throughput     busy cycles per block                  409       409
-throughput     cycles between done strobes            408.0     408.1
-throughput     cycles of a block in the engine        465.5     467.8
-full rows      busy cycles per block                  8,916     8,916
-full rows      cycles between done strobes            9,820.9   9,820.7
-full rows      cycles of a pass-0 block in the engine 11,238.7  11,222.8
-=============  =====================================  ========  ========
+=============  ======================================  ========  ========
+Test           Figure                                  Before    After
+=============  ======================================  ========  ========
+throughput     busy cycles per block                   409       409
+throughput     cycles between done strobes             408.0     408.1
+throughput     cycles of a block in the engine         465.5     467.8
+full rows      busy cycles per block                   8,916     8,916
+full rows      cycles between done strobes             9,820.9   9,820.7
+full rows      cycles of a pass-0 block in the engine  11,238.7  11,222.8
+=============  ======================================  ========  ========
 
 Checks
 ^^^^^^

@@ -146,26 +146,26 @@ Features not built or not measured
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
    * - CI time
-     - The last run of ``.ci/run`` on 8 cores, on a fresh clone of the
-       current tree, passed in 1,568 s, inside the 30 minutes aimed at, with
-       two placements beside it for about its first half. The 113 test
-       groups took 1,412 s (8,200 CPU seconds) and the 36 mutant rows
-       1,073 s. The last run held to two cores (``taskset``, so ``nproc``
-       gave 2) was on an earlier tree with 95 test groups and passed in
-       5,214 s (87 minutes). The present tree adds 18 groups, about 1,000
-       CPU seconds of tests, so a two-core run is estimated at 95 to 105
-       minutes, under the 120-minute limit but not measured. The full
-       elaboration (about 11.4 GB) is the largest process, and a machine with
-       less memory than this one has not been tried.
+     - The last run of ``.ci/run`` on 8 cores, on a fresh clone of the tree
+       before the share check joined CI and before the input buffers of
+       ingest and the ring writer, ``seq_wrap_inject`` and
+       ``fe_gap_wait_beams``, passed in 1,591 s, inside the 30 minutes aimed
+       at, with no layout beside it. The 130 test groups took 1,387 s
+       (8,824 CPU seconds) and the 36 mutant rows 912 s. The last run held
+       to two cores (``taskset``, so ``nproc`` gave 2) was on an earlier tree
+       with 95 test groups and passed in 5,214 s (87 minutes). A two-core run
+       of a tree with the larger test set has not been made or estimated.
+       The full elaboration (about 11.4 GB) is the largest process, and a
+       machine with less memory than this one has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
-       the 94 counted groups, it reached 99.1 % of lines (7,718 of 7,789)
-       and 98.7 % of branches (3,434 of 3,480), every file at 90 % or more,
-       and all 40 test plan cover points. Nineteen long or model-only groups
-       are not counted. The saturation and code scale 0 arms of
-       ``mfrb_fdmt_off_code`` and the multi-beat arms of ``mfrb_ring_issue``
-       are no longer excluded, because ``offcode_ring`` and the
-       ``ringwr_full`` groups run them with coverage.
+       the 111 counted groups, it reached 99.2 % of lines and 98.8 % of
+       branches, every file at 90 % or more, and all 40 test plan cover
+       points. Nineteen long or model-only groups are not counted. The
+       saturation and code scale 0 arms of ``mfrb_fdmt_off_code`` and the
+       multi-beat arms of ``mfrb_ring_issue`` are no longer excluded, because
+       ``offcode_ring`` and the ``ringwr_full`` groups run them with
+       coverage.
    * - proofs
      - Candidate order and the single use of each input spectrum are checked
        in simulation only. The read progress proof covers the read tracker
@@ -184,13 +184,12 @@ Features not built or not measured
        the writer of the small configuration, with positions of 48 - p bits.
    * - layout
      - ``make pnr`` has routed ``mfrb_out`` and ``mfrb_norm``, which pass
-       at both corners. No other unit has been routed, and no unit has been
-       routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full
-       size) and the first routing of ``mfrb_norm`` were stopped by the
-       out-of-memory killer in detailed routing, at 6.1 and 7.2 GB, while
-       other large jobs ran beside them.
-       A routing of ``mfrb_fdmt_on_iter`` was stopped for time in detailed
-       routing, with 1,534 violations left after the first iteration.
+       at both corners, and ``mfrb_fdmt_on_iter``, which missed setup under
+       the port shares it was routed with (README, section Timing). No other
+       unit has been routed, and no unit has been routed at the reduced
+       sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
+       ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
+       routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.
        ``make gate-netlist`` completes in 23 minutes at 2.30 GB resident
        and gives 1.82 million cells (337,017 flops), 486 macros and 53
        wrapper arrays kept as black boxes for the small top. Neither
@@ -334,13 +333,14 @@ Timing and area
      - The port budgets of ``syn/constraint.sdc`` add up to one period on
        every net between units, and the nets on a path through a unit have
        their own shares. Every placed figure of the README timing table
-       except ``mfrb_ingest``, and every routed figure except the three
-       routed rows, was measured with the earlier budgets (30 % and 5 % of a
-       1,667 ps period at both ends of every port), so those units have not
-       been timed against the present budgets. The shares cover the ports of
-       the top-level units, of the FDMT units and of the parts of every unit
-       laid out by sub-module (the on-chip and off-chip engines, the trial
-       unit, the ring writer and the cut-out unit). Each of these was searched
+       except those of ``mfrb_ingest`` and ``mfrb_fdmt_off_code`` was
+       measured with the earlier budgets (30 % and 5 % of a 1,667 ps period
+       at both ends of every port), so those units have not been timed
+       against the present budgets. The three routed rows were run with the
+       present budgets. The shares cover the ports of the top-level units,
+       of the FDMT units and of the parts of every unit laid out by
+       sub-module (the on-chip and off-chip engines, the trial unit, the
+       ring writer and the cut-out unit). Each of these was searched
        with Yosys in the small configuration for paths from an input port to
        an output port, and so was the own logic of each parent with its units
        or parts as black boxes. The search finds a path but not its depth, so
@@ -430,16 +430,20 @@ Timing and area
        ``s_axis_tready`` now comes from the register of the input buffer,
        and a Yosys search of the small build for paths from the unit's
        input ports to its output ports finds none that ends at it, but the
-       unit has not been placed since, so its slack is unknown. That search
-       is not part of the tree or of CI, so nothing keeps a later change
-       from making the ready combinational again.
+       unit has not been placed since, so its slack is unknown. ``make
+       share-check`` repeats that search in CI. The ready keeps the default
+       share of 40 %, so the check fails on a new path to it from an input
+       whose share is above 30 % (the ``s_axis`` inputs among them), but not
+       from an earlier input such as ``ctrl_ing_commit_hold`` (20 %).
    * - ring writer input ready
      - ``rw_dec_ready`` comes from the register of each packer's input
        buffer, and a Yosys search of the small build for paths from the input
        ports of ``mfrb_ring_pack`` and ``mfrb_ring_writer`` to their output
-       ports finds none that ends at it. That search is not part of the tree
-       or of CI, so nothing keeps a later change from making the ready
-       combinational again.
+       ports finds none that ends at it. ``make share-check`` repeats that
+       search in CI. The ready keeps the default share of 40 %, so the check
+       fails on a new path to it from an input whose share is above 30 %
+       (``dec_rw_valid`` and ``dec_rw_beat`` among them), but not from the
+       trackers' flags (30 %) or ``ctrl_all_clear`` (25 %).
    * - ``mfrb_fdmt_off_code`` routing
      - Global routing passes at the shared 40 % utilization and 0.60
        density with no overflow (18 % average usage), and the unit has not
@@ -457,12 +461,12 @@ Timing and area
        changed ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
        ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
        ``mfrb_cluster`` and ``mfrb_cutout``. None of them has been
-       synthesized, placed or routed since. The ring writer adds 6,624 flops
-       at the full size for the pending gaps and 615 for the input buffers of
-       its packers, and the off-chip slot unit one cycle. ``syn/constraint.sdc``
-       lets ``dec_rw_valid`` and ``dec_rw_beat`` arrive at 55 % of the
-       period, which relies on those buffers, and neither the decimators nor
-       the packers have been laid out against it.
+       synthesized, placed or routed since. The ring writer adds the flops of
+       the pending gaps (pending gap cost, below) and 615 for the input
+       buffers of its packers, and the off-chip slot unit one cycle.
+       ``syn/constraint.sdc`` lets ``dec_rw_valid`` and ``dec_rw_beat`` arrive
+       at 55 % of the period, which relies on those buffers, and neither the
+       decimators nor the packers have been laid out against it.
    * - full elaboration memory
      - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
@@ -536,10 +540,11 @@ Weaknesses
        (see Failing tests).
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
-       ``accept_common_gap_realtime`` of ``make accept``, outside CI. CI runs
-       the case in ``ringwr_lag_gap`` (four beams of 1,024 channels) and
-       ``fe_gap_lag_all`` (the small configuration, faster than the real
-       rate). The ``ring_ptr`` proof covers fills extended by a directly
+       ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` of
+       ``make accept``, outside CI, and the second fails (see Failing
+       tests). CI runs the case in ``ringwr_lag_gap`` (four beams of 1,024
+       channels) and ``fe_gap_lag_all`` (the small configuration, faster than
+       the real rate). The ``ring_ptr`` proof covers fills extended by a directly
        following gap, but never a pending gap, which the ring writer
        testbench and the bound checkers check alone.
    * - pending gap cost

@@ -787,7 +787,8 @@ The use-case tests gave these figures with seed 1.
      - pass
    * - ``uc_reset_traffic``
      - The hard reset met 6 reads and a write burst open, and the first
-       header was taken one cycle after the ``ENABLE`` write. The search
+       header was taken one cycle after the ``ENABLE`` write, on the tree
+       before ``s_axis_tready`` was registered. The search
        reset, written with 2 reads and 4 write bursts outstanding, finished
        190 cycles later, and the waiting header was taken at the edge of the
        last ``CONTROL`` read that still showed it busy, which the register
@@ -4275,10 +4276,10 @@ builds, so the coverage stage only merges and judges the data that they leave.
 The script sizes the stages from ``nproc``. The tests take all but two cores
 (at least 2), because the coverage builds make them most of the work. Lint
 and the proofs take 2 jobs each on 8 cores or more and 1 below, and the
-mutants always take 2. On 8 cores or more lint, the small elaboration and the
-proofs start together. Below 8 cores they run one after another on one job,
-so that a 2-core machine carries the tests, one side stage and the mutants at
-a time rather than six builds at once.
+mutants always take 2. On 8 cores or more lint, the share check, the small
+elaboration and the proofs start together. Below 8 cores they run one after
+another on one job, so that a 2-core machine carries the tests, one side stage
+and the mutants at a time rather than six builds at once.
 
 .. list-table::
    :header-rows: 1

@@ -114,12 +114,14 @@ of their RTL and with `u_trial` part by part, but only 13 % of the cells of
 check, which looks at every bit of the valid, ready, done and err outputs and
 at the valid fields of struct ports, passes on every unit alone and on
 `u_fdmt` part by part (24 instances), on the netlist of the tree before the
-sequence wrap, context flag, pending gap and cut-out epoch changes. A run of `.ci/run` on a fresh clone of the current tree passed in 1,591 s
+sequence wrap, context flag, pending gap and cut-out epoch changes. A run of `.ci/run` on a fresh clone of an earlier tree, before the share
+check joined CI and before the input buffers of ingest and the ring writer,
+`seq_wrap_inject` and `fe_gap_wait_beams`, passed in 1,591 s
 (27 minutes) on 8 cores, with no layout beside it: 130 test groups in 1,387 s
 (8,824 CPU seconds), the 36 mutant rows in 912 s, `make elab-small` 191 s
 and `make elab-full` 201 s. A run held to
 two cores (`nproc` giving 2) passed in 87 minutes on an earlier tree with 95
-groups, and has not been repeated on this one (see the known issues).
+groups, and has not been repeated since (see the known issues).
 
 ## Measured results
 
@@ -161,7 +163,7 @@ between two units has one arrival share of the period, 40 % unless the file
 lists it. The driving unit must deliver the net by that share, and the
 receiving unit takes it no earlier, so the two budgets add up to one period.
 Nets on a combinational path through a unit (the ready outputs of the output
-framing, the injector, the decimators and the ring writer, for example) have
+framing, the injector and the decimators, for example) have
 an earlier share at that unit's input and a later one at its output. The
 units laid out by sub-module (the on-chip and off-chip FDMT engines, the trial
 unit, the ring writer and the cut-out unit) have shares on the nets between
