@@ -123,6 +123,7 @@ MFRB_PORT_PINS.mfrb_ctrl.full := 16425
 MFRB_PORT_PINS.mfrb_cutout.full := 17460
 MFRB_PORT_PINS.mfrb_fdmt_on_init.full := 19768
 MFRB_PORT_PINS.mfrb_fdmt_on_inbuf.full := 18570
+MFRB_PORT_PINS.mfrb_ring_fill.full := 5936
 MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
 MFRB_PINS_PER_UM := 146
 MFRB_CORE_MARGIN := 2.16
