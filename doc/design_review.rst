@@ -7,7 +7,8 @@ severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
 reading of the first landed RTL added R7 to R10, and later tests and probes
 added R11 to R24. Every row but R24, a timing budget covered by layout runs,
-names tests that pass in ``make test`` or ``make formal``. Where a figure also comes from a run outside CI that was
+names tests that pass in ``make test`` or ``make formal``, and R22 also names
+the tests of the case it leaves open. Where a figure also comes from a run outside CI that was
 shortened or not made, the row says so.
 
 .. list-table::
@@ -354,7 +355,11 @@ shortened or not made, the row says so.
        (*Front-end processing*, Ring writing; *Interface specification*,
        Flow control and the input FIFO).
      - ``ringwr_lag_gap``, ``fe_gap_lag_all``, and at full size
-       ``accept_common_gap_realtime`` of ``make accept``, outside CI.
+       ``accept_common_gap_realtime`` of ``make accept``, outside CI. A gap
+       that arrives while its beam already holds a pending gap with a
+       spectrum after it still waits, and in every beam in turn that fills
+       the input FIFO (``fe_gap_wait_beams`` and ``accept_gap_wait_realtime``
+       fail, see the known issues).
    * - R23
      - An owed trigger of a cluster raised after its beam resynchronized
        backwards, or restarted forwards, was admitted and its cut-out copied
@@ -376,7 +381,9 @@ shortened or not made, the row says so.
        through a unit, a part or a parent's own logic have their own shares,
        inputs are taken to hold for 20 ps and outputs are held to it, and the
        period is 1,666.67 ps (``syn/constraint.sdc``).
-     - Layout runs, not tests: ``make pnr`` of ``mfrb_norm`` and ``mfrb_out``
-       pass at both corners with these budgets. ``make share-check`` compares
+     - Layout runs, not tests: ``make pnr`` of ``mfrb_norm``, ``mfrb_out``
+       and ``mfrb_fdmt_on_iter`` pass at both corners with these budgets,
+       and ``mfrb_ring_pack`` misses at the slow corner (README, section
+       Timing). ``make share-check`` compares
        the shares with a search of every path between ports. ``make top-sta``
        cannot yet time the assembled boundaries (see the known issues).

@@ -183,16 +183,20 @@ Features not built or not measured
        than the writer's. The top-level tests check the same properties on
        the writer of the small configuration, with positions of 48 - p bits.
    * - layout
-     - ``make pnr`` has routed ``mfrb_out`` and ``mfrb_norm``, which pass
-       at both corners, and ``mfrb_fdmt_on_iter``, which missed setup under
-       the port shares it was routed with (README, section Timing). No other
-       unit has been routed, and no unit has been routed at the reduced
-       sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
+     - ``make pnr`` has routed ``mfrb_out``, ``mfrb_norm`` and
+       ``mfrb_fdmt_on_iter``, which pass at both corners, and
+       ``mfrb_ring_pack``, which misses setup at the slow corner (README,
+       section Timing). The detailed routing of ``mfrb_fdmt_reader`` at the
+       four-beam size was stopped by the out-of-memory killer at 11.8 GB
+       beside two other layouts, and ``mfrb_decim`` was stopped after clock
+       tree synthesis with both setup and hold missed (clock insertion at
+       unit ports, below). No other unit has been routed, and no unit has
+       been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
        ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
        routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.
-       ``make gate-netlist`` completes in 23 minutes at 2.30 GB resident
-       and gives 1.82 million cells (337,017 flops), 486 macros and 53
-       wrapper arrays kept as black boxes for the small top. Neither
+       ``make gate-netlist`` completes in 23 minutes at 2.32 GB resident
+       and gives 1,831,141 cells (338,879 flops), 486 macros and 53 wrapper
+       arrays kept as black boxes for the small top. Neither
        simulator holds the whole netlist within 8 GiB (Verilator
        stopped at 8.35 GB while reading it, Icarus at 8.38 GB while
        elaborating it), so ``make gate-sim`` and ``make gate-reset`` have not

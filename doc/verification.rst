@@ -3868,13 +3868,13 @@ Every run below was made on the shared 8-core machine with a load average of
      - Result
      - Make target
    * - netlist of the small top, wrapper arrays as black boxes
-     - passes in 23 min 6 s (1,424 s of processor time, 2.30 GB peak
-       resident). 415 modules read, 247 copies merged, 168 modules
-       synthesized. 13 wrapper arrays are kept, which the netlist instantiates
-       53 times as ``mfrb_ram_store``, and 51 other arrays are mapped to flops.
-       The netlist holds 1,817,794 standard cells, 337,017 of them flops
-       (22,269 with an asynchronous reset), 486 RAM macros and the 53 arrays,
-       with 270,053 um2 of cell area outside them
+     - passes in 22 min 50 s (1,550 s of processor time, 2.32 GB peak
+       resident). 245 module copies merged. 13 wrapper arrays are kept,
+       which the netlist instantiates 53 times as ``mfrb_ram_store``, and 52
+       other arrays are mapped to flops. The netlist holds 1,831,141 standard
+       cells, 338,879 of them flops (23,076 with an asynchronous reset), 486
+       RAM macros and the 53 arrays, with 271,908 um2 of cell area outside
+       them
      - ``make gate-netlist``
    * - ``fe_normal`` on the whole netlist
      - not done. The first build stopped on a line of more than 40,000

@@ -104,7 +104,7 @@ of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
 `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
 `make gate-netlist` keeps every RAM macro and every wrapper's flop array as a
-black box and took 23 minutes at 2.30 GB, for 1.82 million cells, 486 macros
+black box and took 23 minutes at 2.32 GB, for 1.83 million cells, 486 macros
 and 53 arrays. Neither simulator holds that netlist within
 8 GiB, so `make gate-sim` and `make gate-reset` run on unit netlists cut from
 it (`GATE_UNITS=...`, see the verification document, section Gate-level
@@ -113,8 +113,7 @@ of their RTL and with `u_trial` part by part, but only 13 % of the cells of
 `u_fdmt` have run in the harness, on the netlist of an earlier tree. The reset
 check, which looks at every bit of the valid, ready, done and err outputs and
 at the valid fields of struct ports, passes on every unit alone and on
-`u_fdmt` part by part (24 instances), on the netlist of the tree before the
-sequence wrap, context flag, pending gap and cut-out epoch changes. A run of `.ci/run` on a fresh clone of an earlier tree, before the share
+`u_fdmt` part by part (24 instances), on the netlist of the present RTL. A run of `.ci/run` on a fresh clone of an earlier tree, before the share
 check joined CI and before the input buffers of ingest and the ring writer,
 `seq_wrap_inject` and `fe_gap_wait_beams`, passed in 1,591 s
 (27 minutes) on 8 cores, with no layout beside it: 130 test groups in 1,387 s
@@ -191,7 +190,7 @@ a row says otherwise.
 | `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
 | `mfrb_trial_snr` | sub-module, full | 28,975 | 3,538 | +28.4 ps (+31.2 ps before the plane code rounded ties to the even level) | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_decim` | whole, full, partials on the pipelined wrapper, 5 um macro halo, 25 % utilization | 38,127 (64 macros) | 23,150 | +106.2 ps | `make synth UNIT=mfrb_decim CONFIG=full` |
-| `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts, current budgets | 102,980 (96 macros) | 41,072 | -16.6 ps, missed, measured before `s_axis_tready` was registered (+61.4 ps with the earlier budgets) | `make synth UNIT=mfrb_ingest CONFIG=full` |
+| `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts, registered input ready, current budgets | 104,898 (96 macros) | 41,186 | -28.7 ps, missed, on `ing_ctrl_beam_exp` (-16.6 ps and -227.6 ps before `s_axis_tready` was registered, +61.4 ps with the earlier budgets) | `make synth UNIT=mfrb_ingest CONFIG=full` |
 | `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | `make synth UNIT=mfrb_inj CONFIG=full` |
 | `mfrb_cluster` | whole, full4, before its friend search and placement were registered and its table moved to the pipelined wrapper; the present unit is not yet placed | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | `make synth UNIT=mfrb_cluster CONFIG=full4` |
 
@@ -252,30 +251,43 @@ measured by this check, not promised by the budgets. The setup shares add up
 to exactly one period, so a receiving unit clocked early loses the skew from
 its own setup slack. A top-level clock tree must therefore be balanced to the
 units' clock pins rather than to their internal flops, whose insertion delays
-differ by tens of picoseconds.
+differ by hundreds of picoseconds (140 ps in `mfrb_fdmt_on_iter` and 715 ps
+in `mfrb_decim` at the slow corner).
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `mfrb_norm` | whole, full | 30,946 | 3,844 | +64.6 ps, +231.6 ps | +81.3 ps, +35.0 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_out` | whole, full | 3,610 | 383 | +67.3 ps, +209.9 ps | +35.1 ps, +24.3 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
-| `mfrb_fdmt_on_iter` | sub-module, full | 12,209 | 1,489 | -174.2 ps, -82.0 ps, missed | +34.6 ps, +18.5 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
+| `mfrb_fdmt_on_iter` | sub-module, full | 12,262 | 1,501 | +106.9 ps, +278.6 ps | +83.6 ps, +38.4 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
+| `mfrb_ring_pack` | sub-module, full | 18,414 (13 macros) | 3,753 | -29.1 ps, +70.9 ps, missed | +97.3 ps, +18.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
+@@OFFCODE@@
+Routed cells include the clock tree and hold buffers. `mfrb_norm` and
+`mfrb_out` were routed with the current budgets except for the halt net,
+then at a share of 25 % (now 20 %, which only adds slack to their inputs),
+and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`, which it
+did not need. `mfrb_fdmt_on_iter` was routed while its sequencer's nets had
+shares of 25 % and 55 % (now 30 % and 60 %) and before the engine's idle
+flags had shares of their own. The other rows were routed with the current
+budgets. With inputs taken to hold for only 20 ps, hold repair added 1,485
+buffers to `mfrb_out` (2,095 cells before). Routing took about 30 minutes for
+`mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`.
 
-Routed cells include the clock tree and hold buffers. The three routed rows
-were run with the current budgets, `mfrb_norm` and `mfrb_out` with the halt
-net still at a share of 25 % (now 20 %, which only adds slack to their
-inputs), and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`,
-which it did not need. With inputs taken to hold for only 20 ps, hold repair
-added 1,485 buffers to `mfrb_out` (2,095 cells before). Routing took about 30
-minutes for `mfrb_out` and 50 for `mfrb_norm`. `mfrb_fdmt_on_iter` was routed
-while its ports still had the default share at both ends, and it missed on
-`out_seq_busy` to `seq_out_start`, a path between two of its ports. Timed with
-OpenSTA on the same routed netlist and extracted parasitics under the present
-shares, it has +91.2 ps of setup slack at the slow corner and +319.6 ps at the
-fast one, and that path has +325.8 ps at the slow corner. Hold slack is
-unchanged. The same timing with the earlier shares gives -174.2 ps and
--84.2 ps. It has not been routed again. `mfrb_fdmt_off_code` passes global routing with no overflow and has not
-been routed in detail (see the known issues). No other unit has been routed with the current
-budgets.
+`mfrb_ring_pack` misses on the path from `wr_pack_drop` to `pack_iss_valid`,
+which the share table gives 10 % of the period, because the ring writer's
+chain from the issue stage's busy flag to the trackers crosses four parts in
+one cycle. Three more units ran with the current budgets and did not finish.
+`mfrb_fdmt_reader` (four-beam size) had +4.9 ps of setup slack and met hold
+after global routing, and its detailed routing was stopped by the
+out-of-memory killer at 11.8 GB beside other layouts. `mfrb_decim` was
+stopped after clock tree synthesis at -442.7 ps of setup slack on
+`dec_ctrl_idle` and -346.0 ps of hold slack on the input beat into the
+pass-0 FIFO, and an earlier run, with `dec_rw_beat` at a share of 30 %,
+stood at -348.8 ps on that output during repair after global routing. Both
+units lose their clock insertion delay (395 ps and 715 ps at the slow corner)
+from every output share and must pad every registered input for hold (see
+the known issues, clock insertion at unit ports). `mfrb_ingest` misses after
+placement (table above), so it was not routed. No other unit has been routed
+with the current budgets.
 
 ### 32-beam and full-size runs
 
