@@ -260,7 +260,6 @@ in `mfrb_decim` at the slow corner).
 | `mfrb_out` | whole, full | 3,610 | 383 | +67.3 ps, +209.9 ps | +35.1 ps, +24.3 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 12,262 | 1,501 | +106.9 ps, +278.6 ps | +83.6 ps, +38.4 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_ring_pack` | sub-module, full | 18,414 (13 macros) | 3,753 | -29.1 ps, +70.9 ps, missed | +97.3 ps, +18.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
-@@OFFCODE@@
 Routed cells include the clock tree and hold buffers. `mfrb_norm` and
 `mfrb_out` were routed with the current budgets except for the halt net,
 then at a share of 25 % (now 20 %, which only adds slack to their inputs),
@@ -275,7 +274,7 @@ buffers to `mfrb_out` (2,095 cells before). Routing took about 30 minutes for
 `mfrb_ring_pack` misses on the path from `wr_pack_drop` to `pack_iss_valid`,
 which the share table gives 10 % of the period, because the ring writer's
 chain from the issue stage's busy flag to the trackers crosses four parts in
-one cycle. Three more units ran with the current budgets and did not finish.
+one cycle. Five more units ran with the current budgets and did not finish.
 `mfrb_fdmt_reader` (four-beam size) had +4.9 ps of setup slack and met hold
 after global routing, and its detailed routing was stopped by the
 out-of-memory killer at 11.8 GB beside other layouts. `mfrb_decim` was
@@ -285,7 +284,12 @@ pass-0 FIFO, and an earlier run, with `dec_rw_beat` at a share of 30 %,
 stood at -348.8 ps on that output during repair after global routing. Both
 units lose their clock insertion delay (395 ps and 715 ps at the slow corner)
 from every output share and must pad every registered input for hold (see
-the known issues, clock insertion at unit ports). `mfrb_ingest` misses after
+the known issues, clock insertion at unit ports). `mfrb_fdmt_off_code`, with the
+library's hold cells, passed global routing with no overflow but had -23.9 ps
+of setup slack on an input word register after it, and `mfrb_ring_fill`, on a
+die sized for its 5,936 pins, had -226.1 ps on `fill_iss_valid` (45 %). Both
+were stopped for time in detailed routing, `mfrb_fdmt_off_code` with 1,878
+violations left after its second iteration. `mfrb_ingest` misses after
 placement (table above), so it was not routed. No other unit has been routed
 with the current budgets.
 
