@@ -274,7 +274,7 @@ buffers to `mfrb_out` (2,095 cells before). Routing took about 30 minutes for
 `mfrb_ring_pack` misses on the path from `wr_pack_drop` to `pack_iss_valid`,
 which the share table gives 10 % of the period, because the ring writer's
 chain from the issue stage's busy flag to the trackers crosses four parts in
-one cycle. Five more units ran with the current budgets and did not finish.
+one cycle. Four more units ran with the current budgets and did not finish.
 `mfrb_fdmt_reader` (four-beam size) had +4.9 ps of setup slack and met hold
 after global routing, and its detailed routing was stopped by the
 out-of-memory killer at 11.8 GB beside other layouts. `mfrb_decim` was
