@@ -236,7 +236,13 @@ Timing and area
        placed yet.
        ``mfrb_cluster`` missed at the four-beam size before its decision was
        pipelined, and the new unit has not been placed (clustering unit
-       below).
+       below). With the present budgets, ``mfrb_ingest`` misses by 28.7 ps
+       after placement on ``ing_ctrl_beam_exp``, a flop driving an output at
+       a share of 25 % across the die (the third attempt, after -227.6 ps
+       and -16.6 ps with a combinational input ready), ``mfrb_ring_pack``
+       misses by 29.1 ps after routing, and ``mfrb_decim`` missed twice
+       before routing (clock insertion at unit ports, below). The figures
+       are in the README, section Timing.
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
        ingest input FIFO, the decimator partials and the off-chip iteration
@@ -461,16 +467,19 @@ Timing and area
        route cleanly.
    * - layout after the last design changes
      - The sequence wrap, the context flags of the off-chip engine, the
-       pending gaps of the ring writer and the epoch count of cut-outs
-       changed ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
-       ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
-       ``mfrb_cluster`` and ``mfrb_cutout``. None of them has been
-       synthesized, placed or routed since. The ring writer adds the flops of
-       the pending gaps (pending gap cost, below) and 615 for the input
-       buffers of its packers, and the off-chip slot unit one cycle.
-       ``syn/constraint.sdc`` lets ``dec_rw_valid`` and ``dec_rw_beat`` arrive
-       at 55 % of the period, which relies on those buffers, and neither the
-       decimators nor the packers have been laid out against it.
+       pending gaps and input buffers of the ring writer and the epoch count
+       of cut-outs changed ``mfrb_decim``, ``mfrb_ring_writer``,
+       ``mfrb_fdmt_sched``, ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``,
+       ``mfrb_trial``, ``mfrb_cluster`` and ``mfrb_cutout``. Of these,
+       ``mfrb_decim``, ``mfrb_fdmt_reader``, ``mfrb_ring_pack``,
+       ``mfrb_ring_fill`` and ``mfrb_fdmt_off_code`` have been laid out
+       since, and only ``mfrb_ring_pack`` was routed to the end, missing
+       setup (README, section Timing). The scheduler, the trial parts, the
+       clustering and cut-out units, the other off-chip parts and the ring
+       issue stage have not been synthesized or placed since. The ring
+       writer adds the flops of the pending gaps (pending gap cost, below)
+       and 615 for the input buffers of its packers, and the off-chip slot
+       unit one cycle.
    * - full elaboration memory
      - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
