@@ -434,13 +434,10 @@ Timing and area
        part's default makes ``make top-sta`` fail, so the trackers can only
        become parts with an abstract for each pass under a name of its own.
    * - ``mfrb_ingest`` placement
-     - The placed figure of ``mfrb_ingest`` in the README timing table
-       (-16.6 ps, on the path from ``ctrl_ing_commit_hold`` to
-       ``s_axis_tready``) was measured when that ready was combinational.
-       ``s_axis_tready`` now comes from the register of the input buffer,
-       and a Yosys search of the small build for paths from the unit's
-       input ports to its output ports finds none that ends at it, but the
-       unit has not been placed since, so its slack is unknown. ``make
+     - ``s_axis_tready`` comes from the register of the input buffer, and a
+       Yosys search of the small build for paths from the unit's input ports
+       to its output ports finds none that ends at it. Placed again, the
+       unit misses on another path (units that miss timing, above). ``make
        share-check`` repeats that search in CI. The ready keeps the default
        share of 40 %, so the check fails on a new path to it from an input
        whose share is above 30 % (the ``s_axis`` inputs among them), but not
@@ -456,15 +453,18 @@ Timing and area
        trackers' flags (30 %) or ``ctrl_all_clear`` (25 %).
    * - ``mfrb_fdmt_off_code`` routing
      - Global routing passes at the shared 40 % utilization and 0.60
-       density with no overflow (18 % average usage), and the unit has not
-       been routed in detail. The overflow of the earlier runs lay in strips
+       density with no overflow (18 % average usage). With the present
+       budgets the unit had -23.9 ps of setup slack on an input word
+       register after global routing, and its detailed routing was stopped
+       for time with 1,878 violations left after the second iteration, so it
+       has no routed figure. The overflow of the earlier runs lay in strips
        of hold buffers along the input pins (18,855 BUFx2 on 1,033 input
        endpoints). With the library's hold buffers allowed for this unit,
        hold repair adds 4,692 buffers instead, nearly all HB4xp67, and the
        flow's port buffers come out as HB3xp67. The platform leaves its xp
        cells out to ease congestion. Every pin of the placed unit has an
-       access point, but only detailed routing will show whether these cells
-       route cleanly.
+       access point, but no detailed routing has finished to show whether
+       these cells route cleanly.
    * - layout after the last design changes
      - The sequence wrap, the context flags of the off-chip engine, the
        pending gaps and input buffers of the ring writer and the epoch count
