@@ -146,21 +146,21 @@ Features not built or not measured
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
    * - CI time
-     - The last run of ``.ci/run`` on 8 cores, on a fresh clone of the tree
-       before the share check joined CI and before the input buffers of
-       ingest and the ring writer, ``seq_wrap_inject`` and
-       ``fe_gap_wait_beams``, passed in 1,591 s, inside the 30 minutes aimed
-       at, with no layout beside it. The 130 test groups took 1,387 s
-       (8,824 CPU seconds) and the 36 mutant rows 912 s. The last run held
-       to two cores (``taskset``, so ``nproc`` gave 2) was on an earlier tree
-       with 95 test groups and passed in 5,214 s (87 minutes). A two-core run
-       of a tree with the larger test set has not been made or estimated.
-       The full elaboration (about 11.4 GB) is the largest process, and a
-       machine with less memory than this one has not been tried.
+     - The last run of ``.ci/run`` on 8 cores, on a fresh clone of the
+       present tree, passed in 1,653 s, inside the 30 minutes aimed at, with
+       no layout beside it. The 132 test groups took 1,484 s (9,384 CPU
+       seconds) and the 36 mutant rows 973 s, and the run used 11,955 CPU
+       seconds in all. The last run held to two cores (``taskset``, so
+       ``nproc`` gave 2) was on an earlier tree with 95 test groups and
+       passed in 5,214 s (87 minutes). At the present work a two-core run
+       needs at least 100 minutes, close to the 120-minute limit, and it has
+       not been measured. The full elaboration (about 11.4 GB) is the largest
+       process, and a machine with less memory than this one has not been
+       tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
-       the 111 counted groups, it reached 99.2 % of lines and 98.8 % of
-       branches, every file at 90 % or more, and all 40 test plan cover
+       the 113 counted groups, it reached 99.2 % of lines (7,864 of 7,925)
+       and 98.8 % of branches (3,506 of 3,547), every file at 90 % or more, and all 40 test plan cover
        points. Nineteen long or model-only groups are not counted. The
        saturation and code scale 0 arms of ``mfrb_fdmt_off_code`` and the
        multi-beat arms of ``mfrb_ring_issue`` are no longer excluded, because

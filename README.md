@@ -113,14 +113,14 @@ of their RTL and with `u_trial` part by part, but only 13 % of the cells of
 `u_fdmt` have run in the harness, on the netlist of an earlier tree. The reset
 check, which looks at every bit of the valid, ready, done and err outputs and
 at the valid fields of struct ports, passes on every unit alone and on
-`u_fdmt` part by part (24 instances), on the netlist of the present RTL. A run of `.ci/run` on a fresh clone of an earlier tree, before the share
-check joined CI and before the input buffers of ingest and the ring writer,
-`seq_wrap_inject` and `fe_gap_wait_beams`, passed in 1,591 s
-(27 minutes) on 8 cores, with no layout beside it: 130 test groups in 1,387 s
-(8,824 CPU seconds), the 36 mutant rows in 912 s, `make elab-small` 191 s
-and `make elab-full` 201 s. A run held to
-two cores (`nproc` giving 2) passed in 87 minutes on an earlier tree with 95
-groups, and has not been repeated since (see the known issues).
+`u_fdmt` part by part (24 instances), on the netlist of the present RTL. A run of `.ci/run` on a fresh clone of the present tree
+passed in 1,653 s (28 minutes) on 8 cores with no layout beside it: 132 test
+groups in 1,484 s (9,384 CPU seconds, one known-issue failure), the 36 mutant
+rows in 973 s, `make share-check` 216 s, `make elab-small` 262 s and `make
+elab-full` 166 s. A run held to two cores (`nproc` giving 2) passed in 87
+minutes on an earlier tree with 95 groups and has not been repeated since.
+The present run used 11,955 CPU seconds in all, so a two-core run needs at
+least 100 minutes (see the known issues).
 
 ## Measured results
 
@@ -143,7 +143,7 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.8 % overall over the 111 counted groups of the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.8 % overall (7,864 of 7,925 lines, 3,506 of 3,547 branches) over the 113 counted groups of the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
