@@ -583,6 +583,16 @@ def run(args):
             members = {row["id"] for row in groups[name]}
             queue([item for item in numbered if item[1]["id"] in members])
         results = [futures[index].result() for index in range(1, len(rows) + 1)]
+
+    # Rows of a shared build whose harness did not build are run once more, one
+    # at a time, because the rows of one build run side by side and a clash
+    # there is no verdict on the mutant
+    for position, result in enumerate(results):
+        row = rows[position]
+        if result["result"] == "build error" and row["id"] in schema_of:
+            print(f"run: {row['id']} did not build beside another row, running it alone",
+                  flush=True)
+            results[position] = one((position + 1, row))
     with report_path.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=["id", "test", "result", "seconds"])
         writer.writeheader()

@@ -25,8 +25,11 @@ TOP_VERIF_DEPS := $(TOP_VERIF_CPP) $(wildcard dv/model/*.h dv/model/be/*.h dv/mo
 # OPT_GLOBAL of the generated makefile, so set it empty when those are to apply.
 TOP_VERIF_CFLAGS := $(TOP_VERIF_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb $(TOP_VERIF_DEFS)
 
-# Rebuild when the build options change, not only the sources
-TOP_VERIF_OPTIONS := $(strip $(TOP_VERIF_THREADS) $(TOP_VERIF_VFLAGS) $(TOP_VERIF_CFLAGS) $(TOP_VERIF_MAKEFLAGS))
+# Rebuild when the build options change, not only the sources. The stamp leaves
+# out this tree's own path, because the mutant runs share one build from trees
+# of links at other paths, and a rebuild from each of them at once would clash.
+TOP_VERIF_OPTIONS := $(strip $(TOP_VERIF_THREADS) $(TOP_VERIF_VFLAGS) \
+  $(subst $(CURDIR)/,,$(TOP_VERIF_CFLAGS)) $(TOP_VERIF_MAKEFLAGS))
 TOP_VERIF_STAMP := $(TOP_VERIF_DIR)/options.txt
 ifneq ($(TOP_VERIF_OPTIONS),$(strip $(file < $(TOP_VERIF_STAMP))))
 $(shell mkdir -p $(TOP_VERIF_DIR))
