@@ -228,6 +228,10 @@ module mfrb_ringwr_tb;
   longint unsigned bytes_checked;
   int unsigned wait_now[NUM_PASSES];
   int unsigned wait_peak[NUM_PASSES];
+  int unsigned open_cycles;
+  int unsigned open_beats;
+  int unsigned run_now;
+  int unsigned run_peak;
 
   // Clock
   initial begin
@@ -491,6 +495,22 @@ module mfrb_ringwr_tb;
         phase_left--;
       end
       mm_rw_wr_ready <= $urandom_range(1, 100) <= ready_percent;
+    end
+  end
+
+  // Measure the write rate while a fill is open and the memory side is ready
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.trk_fill_active != '0 && mm_rw_wr_ready) begin
+        open_cycles++;
+        if (rw_mm_wr_valid) open_beats++;
+      end
+      if (rw_mm_wr_valid && mm_rw_wr_ready) begin
+        run_now++;
+        if (run_now > run_peak) run_peak = run_now;
+      end else begin
+        run_now = 0;
+      end
     end
   end
 
@@ -923,6 +943,10 @@ module mfrb_ringwr_tb;
       wait_now[pass]    = 0;
       wait_peak[pass]   = 0;
     end
+    open_cycles = 0;
+    open_beats = 0;
+    run_now = 0;
+    run_peak = 0;
     $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, %0d items a pass, case %s%s",
              NUM_CHANNELS, SAMPLE_BEATS, NUM_BEAMS, seed, items, test_case,
              wrap_mode ? ", starting below the sequence wrap" : "");
@@ -1005,6 +1029,12 @@ module mfrb_ringwr_tb;
     $display(
         "ringwr: %0d ring slots reused, %0d fill samples skipped, %0d bytes compared at the end",
         slots_reused, fill_skipped, bytes_checked);
+    if (open_cycles > 0) begin
+      $display("ringwr: %0d beats in %0d ready cycles with a fill open, %0d.%03d a cycle",
+               open_beats, open_cycles, open_beats / open_cycles,
+               (open_beats % open_cycles) * 1000 / open_cycles);
+    end
+    $display("ringwr: %0d beats in the longest run of back-to-back writes", run_peak);
     if (wrap_mode) begin
       int unsigned crossed;
       crossed = 0;
