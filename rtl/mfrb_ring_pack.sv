@@ -303,7 +303,7 @@ module mfrb_ring_pack
   end
 
   assign pack_iss_sample = samples_q != '0;
-  assign pack_iss_valid = fifo_out_valid && !wr_pack_drop;
+  assign pack_iss_valid = fifo_out_valid;
   assign pack_iss_data = fifo_out.data;
   assign pack_iss_beam = fifo_out.beam;
   assign pack_iss_seq = fifo_out.seq;
