@@ -353,8 +353,8 @@ A gap waits only in two cases: its beam and pass already hold a pending gap with
 a spectrum after it, or the gap continues the pending gap beyond the limit. The
 fill of that beam and pass then goes ahead of the others, and the gap is taken
 as soon as the fill is complete. Every gap also waits until the earlier samples
-of its pass have left the packer for memory. A resync waits until its beam and
-pass have no write outstanding. The part of a fill or pending gap that is not
+of its pass have left the packer. A resync waits until its beam and pass have
+no write outstanding. The part of a fill or pending gap that is not
 yet written when the resync arrives is dropped, because it belongs to the old
 epoch.
 
@@ -376,6 +376,25 @@ beat a cycle to be dropped. The search clear does not empty the buffer, so
 ``rw_ctrl_idle`` stays low while any buffer holds a beat, during a search reset
 too. At the full size the three buffers add 615 flops: two entries of 100 bits
 per pass (the item without its pass and flags) and five control flops.
+
+The issue stage (``mfrb_ring_issue``) takes the beats of each packer and the
+samples of the fill engine (``mfrb_ring_fill``) into two-entry buffers of its
+own. Their registered readies are the takes (``iss_pack_pop`` and
+``iss_fill_take``), so a take never depends on a valid of the same cycle, and
+the second entry keeps one beat a cycle flowing. A live sample may start
+once it is whole, either because its last beat is held in the issue stage or
+because the packer counts a whole sample. The fill engine offers one sample at
+a time from a register and reports it to the tracker as taken in the next
+cycle. A fill sample offered just before a cancel is still written, and the
+tracker keeps the fill open until it completes. During a search reset the
+issue stage raises the drop (``wr_pack_drop``) from a register, one cycle after
+its last started sample has gone out, and the packers and the issue stage's
+buffers then discard what they hold. Every handshake signal between the
+packers, the fill engine and the issue stage thus comes from a flop, and a
+receiving part only loads it into flops, except that the packer also gates its
+urgent and cancel requests with the drop. Counted from the RTL at the full
+size, the issue stage's buffers and drop add 3,569 flops, nearly all of them
+the two held beats of 570 bits per pass, and the fill engine's offer adds 57.
 
 Bank selection
 --------------

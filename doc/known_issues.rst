@@ -182,11 +182,16 @@ Features not built or not measured
        limits on waiting, gapped and in-flight samples, which are smaller
        than the writer's. The top-level tests check the same properties on
        the writer of the small configuration, with positions of 48 - p bits.
+       The harness also hands the tracker a fill take in the cycle that the
+       tracker's flags allow it, while the fill engine reports a take one
+       cycle after it offered the sample, so the proof does not cover a take
+       that arrives together with a cancel. That case is left to simulation,
+       and no run has been shown to reach it.
    * - layout
      - ``make pnr`` has routed ``mfrb_out``, ``mfrb_norm`` and
        ``mfrb_fdmt_on_iter``, which pass at both corners, and
-       ``mfrb_ring_pack``, which misses setup at the slow corner (README,
-       section Timing). The detailed routing of ``mfrb_fdmt_reader`` at the
+       ``mfrb_ring_pack``, which missed setup at the slow corner before the
+       ring writer's handshake was registered (README, section Timing). The detailed routing of ``mfrb_fdmt_reader`` at the
        four-beam size was stopped by the out-of-memory killer at 11.8 GB
        beside two other layouts, and ``mfrb_decim`` was stopped after clock
        tree synthesis with both setup and hold missed (clock insertion at
@@ -240,7 +245,8 @@ Timing and area
        after placement on ``ing_ctrl_beam_exp``, a flop driving an output at
        a share of 25 % across the die (the third attempt, after -227.6 ps
        and -16.6 ps with a combinational input ready), ``mfrb_ring_pack``
-       misses by 29.1 ps after routing, and ``mfrb_decim`` missed twice
+       missed by 29.1 ps after routing on a path that the registered ring
+       writer handshake has since removed, and ``mfrb_decim`` missed twice
        before routing (clock insertion at unit ports, below). The figures
        are in the README, section Timing.
    * - RAMs read directly on many macros
@@ -358,20 +364,20 @@ Timing and area
        a few gates after a flop. That was measured only on the routed
        ``mfrb_fdmt_on_iter``, where a flop-driven output through two gates
        needed 492 ps from the clock edge, 140 ps of it clock latency, so a
-       30 % share (500 ps) leaves such an output little room. Two paths are
-       tight and have not been placed. The off-chip prefetch stage's busy flag
+       30 % share (500 ps) leaves such an output little room. One path is
+       tight and has not been placed. The off-chip prefetch stage's busy flag
        leaves at 37 %, so the engine's idle join has 8 % of the period before
-       ``off_ctrl_idle`` at 45 %. The ring writer's chain from the issue
-       stage's busy flag through the drop, the packers' valid and the issue
-       stage's takes to the trackers passes four parts and the parent's logic
-       in one cycle, and leaves the trackers 30 % of the period. No path was
-       found that one period cannot hold. The placed ``mfrb_trial_stats`` and
+       ``off_ctrl_idle`` at 45 %. In the ring writer the packer still turns
+       the trackers' room and quiet flags and the issue stage's drop into its
+       urgent and cancel requests in the same cycle, so those paths cross the
+       packer between two other parts (30 % of the period in the packer and
+       10 % in the parent's decode before the trackers). No path was found
+       that one period cannot hold. The placed ``mfrb_trial_stats`` and
        ``mfrb_trial_snr`` have not been timed under the shares of their
        parts' ports. ``make share-check`` repeats the search and the
        comparison in CI, in the small configuration only, and requires 10 %
-       of the period across a unit or part. Two paths have less than 15 %
-       (``wr_pack_drop`` to ``pack_iss_valid`` in ``mfrb_ring_pack`` and
-       ``swept_pairs`` to ``busy`` in ``mfrb_fdmt_off_prefetch``). The search
+       of the period across a unit or part. One path has less than 15 %
+       (``swept_pairs`` to ``busy`` in ``mfrb_fdmt_off_prefetch``). The search
        takes every bit of an arithmetic, compare or select cell to depend on
        every input bit, so it can report a path that does not exist. The budgets hold
        for the assembled block only while the clock reaches every unit's
@@ -479,7 +485,12 @@ Timing and area
        issue stage have not been synthesized or placed since. The ring
        writer adds the flops of the pending gaps (pending gap cost, below)
        and 615 for the input buffers of its packers, and the off-chip slot
-       unit one cycle.
+       unit one cycle. The registered handshake between the ring writer's
+       parts then changed ``mfrb_ring_pack``, ``mfrb_ring_fill`` and
+       ``mfrb_ring_issue`` again and added 3,626 flops at the full size
+       (counted from the RTL), so the routed figure of ``mfrb_ring_pack`` and
+       the placed one of ``mfrb_ring_fill`` predate it, and none of the three
+       parts has been laid out with it.
    * - full elaboration memory
      - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
@@ -520,11 +531,20 @@ Weaknesses
        ``mfrb_ring_pack_chk`` asserts both, but only the search reset groups
        of the top level reach a clear, and the ring writer testbench never
        clears.
-   * - layout of the ring writer files
-     - ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
-       ``mfrb_ring_track.sv``, ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
-       and ``mfrb_fdmt_reader_chk.sv`` differ from the output of ``make
-       format`` in their port and parameter indentation.
+   * - packer FIFO at a search clear
+     - While the block is halted, ``rw_ctrl_idle`` counts the packers' input
+       buffers but not their sample FIFOs, which the drop empties at one beat
+       a cycle and the clear does not reset. At the full size such a FIFO
+       holds up to 32 beats when the drop begins, and the control unit clears
+       three cycles after every unit is idle, so a clear that soon after the
+       drop would leave beats of the old search at the head of a pass. This
+       was found by reading and has not been shown in a run. The search reset
+       groups of the top level use the small configuration, whose FIFOs hold
+       two beats, and the ring writer testbench never clears.
+   * - layout of the reader and decimator files
+     - ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv`` and
+       ``mfrb_fdmt_reader_chk.sv`` differ from the output of ``make format``
+       in their port and parameter indentation.
    * - cut-out timeout granularity
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk

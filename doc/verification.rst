@@ -3267,8 +3267,8 @@ taken into the packer's input buffer and waits there for the old
 epoch's writes, so those writes can follow its handshake. The reference keeps
 the unwritten samples of earlier epochs and matches a beat against them first,
 until the ring's ``generation`` has changed once for every resync offered. The count of
-spectra taken during a fill, one of the run figures, reads the trackers'
-fill flags by name. Nothing else is read from inside the design.
+spectra taken during a fill and the write rate, two of the run figures, read the
+trackers' fill flags by name. Nothing else is read from inside the design.
 
 The random run fails unless it made multi-beat writes and fill writes, took
 spectra during a fill, skipped a fill sample whose slot a newer sample had
@@ -3290,22 +3290,22 @@ equivalent, because that register holds zeros for a fill beat.
      - Bytes compared at the end
    * - ``ringwr_full``
      - 1
-     - 1,125,252
-     - 5,689 and 55,837
-     - 6,067
-     - 8,799,232
+     - 1,285,851
+     - 5,712 and 57,641
+     - 3,002
+     - 12,890,112
    * - ``ringwr_full_seed_2``
      - 2
-     - 1,096,566
-     - 5,704 and 59,501
-     - 3,183
-     - 13,593,600
+     - 1,603,154
+     - 5,670 and 65,336
+     - 2,988
+     - 23,955,456
    * - ``ringwr_seq_wrap``
      - 3
-     - 1,409,350
-     - 5,692 and 59,330
-     - 2,231
-     - 25,114,624
+     - 976,023
+     - 5,727 and 44,416
+     - 611
+     - 11,521,024
 
 The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
 outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill
@@ -3320,6 +3320,11 @@ with the write responses held until its spectra are written. The memory side
 is ready in every cycle. The case fails when any pass holds an offered beat
 off for more than 256 cycles, one spectrum time of the front end, and it also
 applies every check of the random run except the coverage figures above.
+Every run also reports the write rate: the beats written in the cycles in
+which a fill is open and the memory side is ready, divided by those cycles,
+and the longest run of beats written back to back. The figure is only
+reported, and it stays below one because a fill is still open while its last
+writes wait for their completions.
 
 .. list-table::
    :header-rows: 1
@@ -3328,10 +3333,12 @@ applies every check of the random run except the coverage figures above.
      - Longest wait, passes 0, 1 and 2
      - Cycles
      - Live and fill samples
+     - Write rate with a fill open
    * - ``ringwr_lag_gap``
-     - 30, 34 and 50 cycles
-     - 96,032
+     - 30, 35 and 51 cycles
+     - 96,019
      - 342 and 5,496
+     - 0.993 beats a cycle, 87,376 beats in the longest run
 
 Each random group runs 2,000 items a pass. You run one with
 ``dv/unit/ringwr/run.sh SEED [ITEMS] [CASE]``, where ``CASE`` is ``random``

@@ -3,27 +3,29 @@
 module mfrb_ring_fill
   import mfrb_pkg::*;
 #(
-    parameter  int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS,
-    localparam int unsigned ENTRY_W     = PASS_W + BEAM_W
+  parameter  int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS,
+  localparam int unsigned ENTRY_W     = PASS_W + BEAM_W
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               ctrl_all_clear,
-    input  logic                               ctrl_all_halt,
-    input  logic [NUM_ENTRIES-1:0]             trk_fill_active,
-    input  logic [NUM_ENTRIES-1:0]             trk_fill_cancel,
-    input  logic [NUM_ENTRIES-1:0][ GAP_W-1:0] trk_fill_left,
-    input  logic [NUM_ENTRIES-1:0][ SEQ_W-1:0] trk_fill_hi,
-    input  logic [ NUM_PASSES-1:0]             pack_fill_urgent,
-    input  logic [ NUM_PASSES-1:0][BEAM_W-1:0] pack_fill_urgent_beam,
-    output logic                               fill_iss_valid,
-    output logic [    ENTRY_W-1:0]             fill_iss_entry,
-    output logic [      SEQ_W-1:0]             fill_iss_seq,
-    input  logic                               iss_fill_take,
-    output logic                               fill_wr_busy
+  input  logic                               clk,
+  input  logic                               rst_n,
+  input  logic                               ctrl_all_clear,
+  input  logic                               ctrl_all_halt,
+  input  logic [NUM_ENTRIES-1:0]             trk_fill_active,
+  input  logic [NUM_ENTRIES-1:0]             trk_fill_cancel,
+  input  logic [NUM_ENTRIES-1:0][ GAP_W-1:0] trk_fill_left,
+  input  logic [NUM_ENTRIES-1:0][ SEQ_W-1:0] trk_fill_hi,
+  input  logic [ NUM_PASSES-1:0]             pack_fill_urgent,
+  input  logic [ NUM_PASSES-1:0][BEAM_W-1:0] pack_fill_urgent_beam,
+  output logic                               fill_iss_valid,
+  output logic [    ENTRY_W-1:0]             fill_iss_entry,
+  output logic [      SEQ_W-1:0]             fill_iss_seq,
+  input  logic                               iss_fill_take,
+  output logic                               fill_trk_take,
+  output logic                               fill_wr_busy
 );
 
   logic [NUM_ENTRIES-1:0] eligible;
+  logic [NUM_ENTRIES-1:0] reported;
   logic                   urgent_any;
   logic [    ENTRY_W-1:0] urgent_entry;
   logic                   pick_found;
@@ -46,11 +48,21 @@ module mfrb_ring_fill
   logic                   cur_end;
   logic [     PASS_W-1:0] load_pass;
   logic [     PASS_W-1:0] cur_pass;
+  logic                   offer_taken;
+  logic                   offer_load;
 
-  // Entries with samples still to write
+  logic                   offer_valid_q;
+  logic [    ENTRY_W-1:0] offer_entry_q;
+  logic [      SEQ_W-1:0] offer_seq_q;
+  logic                   take_q;
+
+  // Entries with samples still to write. The tracker counts a take one
+  // cycle after the sample was offered, so a sample just reported is taken
+  // off its count here.
   for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_eligible
+    assign reported[entry] = take_q && (offer_entry_q == ENTRY_W'(entry));
     assign eligible[entry] = trk_fill_active[entry] && !trk_fill_cancel[entry] &&
-                             (trk_fill_left[entry] != '0);
+                             (trk_fill_left[entry] != GAP_W'(reported[entry]));
   end
 
   // A gap that holds up its pass goes first
@@ -123,17 +135,16 @@ module mfrb_ring_fill
 
   // Take the pass of the loaded and held entries
   assign load_pass = load_entry_q[ENTRY_W-1:BEAM_W];
-  assign cur_pass  = cur_entry_q[ENTRY_W-1:BEAM_W];
+  assign cur_pass = cur_entry_q[ENTRY_W-1:BEAM_W];
 
-  // Present the next sample of the held entry
+  // Move the next sample of the held entry into the offer register
   assign cur_ok = cur_valid_q && trk_fill_active[cur_entry_q] && !trk_fill_cancel[cur_entry_q] &&
                   (cur_left_q != '0);
-  assign fill_iss_valid = cur_ok && !ctrl_all_halt;
-  assign fill_iss_entry = cur_entry_q;
-  assign fill_iss_seq = cur_seq_q;
+  assign offer_taken = offer_valid_q && iss_fill_take;
+  assign offer_load = cur_ok && !ctrl_all_halt && (!offer_valid_q || offer_taken);
 
   assign cur_preempt = urgent_any && (urgent_entry != cur_entry_q);
-  assign cur_end = !cur_ok || cur_preempt || (iss_fill_take && (cur_left_q == GAP_W'(1)));
+  assign cur_end = !cur_ok || cur_preempt || (offer_load && (cur_left_q == GAP_W'(1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,12 +171,52 @@ module mfrb_ring_fill
       cur_entry_q <= load_entry_q;
       cur_seq_q   <= pass_wrap(load_hi_q - SEQ_W'(load_left_q), load_pass);
       cur_left_q  <= load_left_q;
-    end else if (iss_fill_take) begin
+    end else if (offer_load) begin
       cur_seq_q  <= pass_wrap(cur_seq_q + 1'b1, cur_pass);
       cur_left_q <= cur_left_q - 1'b1;
     end
   end
 
-  assign fill_wr_busy = cur_valid_q || pick_valid_q || load_valid_q;
+  // Offer one sample from a flop. The tracker counts it as taken in the next
+  // cycle, so a cancel that arrives meanwhile still lets it be written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      offer_valid_q <= 1'b0;
+    end else if (offer_load || offer_taken) begin
+      offer_valid_q <= offer_load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_entry_q <= '0;
+      offer_seq_q   <= '0;
+    end else if (ctrl_all_clear) begin
+      offer_entry_q <= '0;
+      offer_seq_q   <= '0;
+    end else if (offer_load) begin
+      offer_entry_q <= cur_entry_q;
+      offer_seq_q   <= cur_seq_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      take_q <= 1'b0;
+    end else if (take_q || offer_load) begin
+      take_q <= offer_load;
+    end
+  end
+
+  assign fill_iss_valid = offer_valid_q;
+  assign fill_iss_entry = offer_entry_q;
+  assign fill_iss_seq   = offer_seq_q;
+  assign fill_trk_take  = take_q;
+
+  assign fill_wr_busy   = cur_valid_q || pick_valid_q || load_valid_q || offer_valid_q;
 
 endmodule

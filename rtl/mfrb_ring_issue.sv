@@ -3,51 +3,52 @@
 module mfrb_ring_issue
   import mfrb_pkg::*;
 #(
-    parameter  int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1,
-    localparam int unsigned ENTRY_W     = PASS_W + BEAM_W
+  parameter  int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1,
+  localparam int unsigned ENTRY_W     = PASS_W + BEAM_W
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-    input  logic                                                      ctrl_all_clear,
-    input  logic                                                      ctrl_all_halt,
-    input  logic        [     PAGE_W-1:0]                             ctrl_rw_hist_base,
-    input  logic        [     PAGE_W-1:0]                             ctrl_rw_p1_base,
-    input  logic        [     PAGE_W-1:0]                             ctrl_rw_p2_base,
-    input  logic        [ NUM_PASSES-1:0]                             pack_iss_sample,
-    input  logic        [ NUM_PASSES-1:0]                             pack_iss_valid,
-    input  logic        [ NUM_PASSES-1:0][ AXI_DATA_W-1:0]            pack_iss_data,
-    input  logic        [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_iss_beam,
-    input  logic        [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_iss_seq,
-    input  logic        [ NUM_PASSES-1:0][SPEC_BEAT_W-1:0]            pack_iss_index,
-    input  logic        [ NUM_PASSES-1:0]                             pack_iss_last,
-    output logic        [ NUM_PASSES-1:0]                             iss_pack_pop,
-    input  logic                                                      fill_iss_valid,
-    input  logic        [    ENTRY_W-1:0]                             fill_iss_entry,
-    input  logic        [      SEQ_W-1:0]                             fill_iss_seq,
-    output logic                                                      iss_fill_take,
-    input  logic        [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][SEQ_W-1:0] trk_iss_valid_from,
-    output logic                                                      rw_mm_wr_valid,
-    output mm_wr_beat_t                                               rw_mm_wr_beat,
-    input  logic                                                      mm_rw_wr_ready,
-    input  logic                                                      mm_rw_wr_done,
-    output logic                                                      iss_trk_first,
-    output logic        [     PASS_W-1:0]                             iss_trk_pass,
-    output logic        [     BEAM_W-1:0]                             iss_trk_beam,
-    output logic        [      SEQ_W-1:0]                             iss_trk_cand,
-    output logic                                                      cmp_trk_done,
-    output logic        [     PASS_W-1:0]                             cmp_trk_pass,
-    output logic        [     BEAM_W-1:0]                             cmp_trk_beam,
-    output logic                                                      cmp_trk_live,
-    output logic        [      SEQ_W-1:0]                             cmp_trk_next,
-    output logic        [     PASS_W-1:0]                             iss_out_pass,
-    output logic        [     BEAM_W-1:0]                             iss_out_beam,
-    output logic        [      SEQ_W-1:0]                             iss_out_seq,
-    output logic        [SPEC_BEAT_W-1:0]                             iss_out_index,
-    output logic                                                      iss_out_live,
-    output logic                                                      iss_skip,
-    output logic        [      SEQ_W-1:0]                             iss_skip_seq,
-    output logic                                                      iss_wr_busy,
-    output logic                                                      iss_wr_pending
+  input  logic                                                      clk,
+  input  logic                                                      rst_n,
+  input  logic                                                      ctrl_all_clear,
+  input  logic                                                      ctrl_all_halt,
+  input  logic        [     PAGE_W-1:0]                             ctrl_rw_hist_base,
+  input  logic        [     PAGE_W-1:0]                             ctrl_rw_p1_base,
+  input  logic        [     PAGE_W-1:0]                             ctrl_rw_p2_base,
+  input  logic        [ NUM_PASSES-1:0]                             pack_iss_sample,
+  input  logic        [ NUM_PASSES-1:0]                             pack_iss_valid,
+  input  logic        [ NUM_PASSES-1:0][ AXI_DATA_W-1:0]            pack_iss_data,
+  input  logic        [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_iss_beam,
+  input  logic        [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_iss_seq,
+  input  logic        [ NUM_PASSES-1:0][SPEC_BEAT_W-1:0]            pack_iss_index,
+  input  logic        [ NUM_PASSES-1:0]                             pack_iss_last,
+  output logic        [ NUM_PASSES-1:0]                             iss_pack_pop,
+  input  logic                                                      fill_iss_valid,
+  input  logic        [    ENTRY_W-1:0]                             fill_iss_entry,
+  input  logic        [      SEQ_W-1:0]                             fill_iss_seq,
+  output logic                                                      iss_fill_take,
+  input  logic        [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][SEQ_W-1:0] trk_iss_valid_from,
+  output logic                                                      rw_mm_wr_valid,
+  output mm_wr_beat_t                                               rw_mm_wr_beat,
+  input  logic                                                      mm_rw_wr_ready,
+  input  logic                                                      mm_rw_wr_done,
+  output logic                                                      iss_trk_first,
+  output logic        [     PASS_W-1:0]                             iss_trk_pass,
+  output logic        [     BEAM_W-1:0]                             iss_trk_beam,
+  output logic        [      SEQ_W-1:0]                             iss_trk_cand,
+  output logic                                                      cmp_trk_done,
+  output logic        [     PASS_W-1:0]                             cmp_trk_pass,
+  output logic        [     BEAM_W-1:0]                             cmp_trk_beam,
+  output logic                                                      cmp_trk_live,
+  output logic        [      SEQ_W-1:0]                             cmp_trk_next,
+  output logic        [     PASS_W-1:0]                             iss_out_pass,
+  output logic        [     BEAM_W-1:0]                             iss_out_beam,
+  output logic        [      SEQ_W-1:0]                             iss_out_seq,
+  output logic        [SPEC_BEAT_W-1:0]                             iss_out_index,
+  output logic                                                      iss_out_live,
+  output logic                                                      iss_skip,
+  output logic        [      SEQ_W-1:0]                             iss_skip_seq,
+  output logic                                                      iss_wr_busy,
+  output logic                                                      iss_wr_pending,
+  output logic                                                      iss_wr_drop
 );
 
   localparam int unsigned HIST_DEPTH_W = $clog2(HIST_DEPTH);
@@ -57,6 +58,8 @@ module mfrb_ring_issue
   localparam int unsigned COMP_DEPTH = 64;
   localparam int unsigned COMP_LEVEL_W = $clog2(COMP_DEPTH + 1);
   localparam int unsigned PEND_W = COMP_LEVEL_W + 1;
+  localparam int unsigned HELD_DEPTH = 2;
+  localparam int unsigned HELD_LEVEL_W = $clog2(HELD_DEPTH + 1);
   localparam logic [SPEC_BEAT_W-1:0] SPEC_LAST = SPEC_BEAT_W'(SPEC_BEATS - 1);
 
   typedef enum logic [1:0] {
@@ -64,6 +67,21 @@ module mfrb_ring_issue
     SRC_LIVE,
     SRC_FILL
   } src_e;
+
+  // Beat of one pass taken from its packer
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [BEAM_W-1:0] beam;
+    logic [SEQ_W-1:0] seq;
+    logic [SPEC_BEAT_W-1:0] index;
+    logic last;
+  } live_beat_t;
+
+  // Fill sample taken from the fill engine
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic [SEQ_W-1:0]   seq;
+  } fill_sample_t;
 
   // Completion order record of one marked beat
   typedef struct packed {
@@ -74,86 +92,185 @@ module mfrb_ring_issue
     logic [SEQ_W-1:0] seq;
   } comp_t;
 
-  src_e                           src_q;
-  logic        [      PASS_W-1:0] src_pass_q;
-  logic        [      BEAM_W-1:0] fill_beam_q;
-  logic        [       SEQ_W-1:0] fill_seq_q;
-  logic        [ SPEC_BEAT_W-1:0] fill_index_q;
+  src_e                            src_q;
+  logic         [      PASS_W-1:0] src_pass_q;
+  logic         [      BEAM_W-1:0] fill_beam_q;
+  logic         [       SEQ_W-1:0] fill_seq_q;
+  logic         [ SPEC_BEAT_W-1:0] fill_index_q;
 
-  logic                           live_any;
-  logic        [      PASS_W-1:0] live_pass;
-  logic                           start_live;
-  logic                           start_fill;
-  logic                           cont_live;
-  logic                           cont_fill;
-  logic                           a_load;
-  logic                           a_free;
-  logic                           b_load;
-  logic                           b_write;
-  logic        [      PASS_W-1:0] fill_pass;
-  logic        [      BEAM_W-1:0] fill_beam;
-  logic        [       SEQ_W-1:0] fill_floor;
-  logic                           fill_below_floor;
-  logic                           fill_below_a;
-  logic                           fill_ahead_in_a;
-  logic                           fill_superseded;
+  live_beat_t   [  NUM_PASSES-1:0] live_in;
+  live_beat_t   [  NUM_PASSES-1:0] live_head;
+  logic         [  NUM_PASSES-1:0] live_push;
+  logic         [  NUM_PASSES-1:0] live_valid;
+  logic         [  NUM_PASSES-1:0] live_pop;
+  logic         [  NUM_PASSES-1:0] live_release;
+  logic         [  NUM_PASSES-1:0] live_empty;
+  logic         [  NUM_PASSES-1:0] live_whole;
+  logic         [  NUM_PASSES-1:0] live_unused;
+  fill_sample_t                    fill_in;
+  fill_sample_t                    fill_head;
+  logic                            fill_push;
+  logic                            fill_valid;
+  logic                            fill_release;
+  logic         [HELD_LEVEL_W-1:0] fill_level;
+  logic                            fill_full;
+  logic                            fill_empty;
+  logic                            held_unused;
+  logic                            sending;
+  logic                            drop_q;
 
-  logic                           a_valid_q;
-  logic        [      PASS_W-1:0] a_pass_q;
-  logic        [      BEAM_W-1:0] a_beam_q;
-  logic        [       SEQ_W-1:0] a_seq_q;
-  logic        [       SEQ_W-1:0] a_cand_q;
-  logic        [ SPEC_BEAT_W-1:0] a_index_q;
-  logic                           a_first_q;
-  logic                           a_last_q;
-  logic                           a_live_q;
-  logic                           a_skip_q;
-  logic        [  AXI_DATA_W-1:0] a_data_q;
+  logic                            live_any;
+  logic         [      PASS_W-1:0] live_pass;
+  logic                            start_live;
+  logic                            start_fill;
+  logic                            cont_live;
+  logic                            cont_fill;
+  logic                            a_load;
+  logic                            a_free;
+  logic                            b_load;
+  logic                            b_write;
+  logic         [      PASS_W-1:0] fill_pass;
+  logic         [      BEAM_W-1:0] fill_beam;
+  logic         [       SEQ_W-1:0] fill_floor;
+  logic                            fill_below_floor;
+  logic                            fill_below_a;
+  logic                            fill_ahead_in_a;
+  logic                            fill_superseded;
 
-  logic        [      PASS_W-1:0] next_pass;
-  logic        [      BEAM_W-1:0] next_beam;
-  logic        [       SEQ_W-1:0] next_seq;
-  logic        [ SPEC_BEAT_W-1:0] next_index;
-  logic                           next_last;
-  logic                           next_live;
-  logic                           next_skip;
-  logic        [  AXI_DATA_W-1:0] next_data;
-  logic        [       SEQ_W-1:0] next_cand;
+  logic                            a_valid_q;
+  logic         [      PASS_W-1:0] a_pass_q;
+  logic         [      BEAM_W-1:0] a_beam_q;
+  logic         [       SEQ_W-1:0] a_seq_q;
+  logic         [       SEQ_W-1:0] a_cand_q;
+  logic         [ SPEC_BEAT_W-1:0] a_index_q;
+  logic                            a_first_q;
+  logic                            a_last_q;
+  logic                            a_live_q;
+  logic                            a_skip_q;
+  logic         [  AXI_DATA_W-1:0] a_data_q;
 
-  logic        [  MEM_ADDR_W-1:0] a_base;
-  logic        [  MEM_ADDR_W-1:0] a_offset;
+  logic         [      PASS_W-1:0] next_pass;
+  logic         [      BEAM_W-1:0] next_beam;
+  logic         [       SEQ_W-1:0] next_seq;
+  logic         [ SPEC_BEAT_W-1:0] next_index;
+  logic                            next_last;
+  logic                            next_live;
+  logic                            next_skip;
+  logic         [  AXI_DATA_W-1:0] next_data;
+  logic         [       SEQ_W-1:0] next_cand;
 
-  logic                           b_valid_q;
-  mm_wr_beat_t                    b_beat_q;
-  logic        [      PASS_W-1:0] b_pass_q;
-  logic        [      BEAM_W-1:0] b_beam_q;
-  logic        [       SEQ_W-1:0] b_seq_q;
-  logic        [ SPEC_BEAT_W-1:0] b_index_q;
-  logic                           b_live_q;
+  logic         [  MEM_ADDR_W-1:0] a_base;
+  logic         [  MEM_ADDR_W-1:0] a_offset;
 
-  comp_t                          comp_in;
-  comp_t                          comp_out;
-  logic                           comp_push;
-  logic                           comp_in_ready;
-  logic                           comp_out_valid;
-  logic                           comp_pop;
-  logic                           comp_pop_write;
-  logic        [COMP_LEVEL_W-1:0] comp_level;
-  logic                           comp_full;
-  logic                           comp_empty;
-  logic        [      PEND_W-1:0] pend_q;
+  logic                            b_valid_q;
+  mm_wr_beat_t                     b_beat_q;
+  logic         [      PASS_W-1:0] b_pass_q;
+  logic         [      BEAM_W-1:0] b_beam_q;
+  logic         [       SEQ_W-1:0] b_seq_q;
+  logic         [ SPEC_BEAT_W-1:0] b_index_q;
+  logic                            b_live_q;
 
-  logic                           cmp_valid_q;
-  comp_t                          cmp_q;
-  logic        [       SEQ_W-1:0] cmp_next_q;
-  logic                           comp_unused;
+  comp_t                           comp_in;
+  comp_t                           comp_out;
+  logic                            comp_push;
+  logic                            comp_in_ready;
+  logic                            comp_out_valid;
+  logic                            comp_pop;
+  logic                            comp_pop_write;
+  logic         [COMP_LEVEL_W-1:0] comp_level;
+  logic                            comp_full;
+  logic                            comp_empty;
+  logic         [      PEND_W-1:0] pend_q;
 
-  // Lowest pass with a whole sample waiting
+  logic                            cmp_valid_q;
+  comp_t                           cmp_q;
+  logic         [       SEQ_W-1:0] cmp_next_q;
+  logic                            comp_unused;
+
+  // Hold two beats of every pass and two fill samples. The takes are the
+  // buffers' registered readies, so the valids of the packers and the fill
+  // engine only enter flops here, and the second entry keeps a beat a cycle
+  // flowing.
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_live
+    logic [HELD_LEVEL_W-1:0] level;
+    logic                    full;
+    logic                    last_in;
+    logic                    last_out;
+    logic [HELD_LEVEL_W-1:0] lasts_q;
+
+    assign live_in[pass].data = pack_iss_data[pass];
+    assign live_in[pass].beam = pack_iss_beam[pass];
+    assign live_in[pass].seq = pack_iss_seq[pass];
+    assign live_in[pass].index = pack_iss_index[pass];
+    assign live_in[pass].last = pack_iss_last[pass];
+    assign live_push[pass] = pack_iss_valid[pass] && !drop_q;
+    assign live_release[pass] = live_pop[pass] || drop_q;
+
+    mfrb_fifo #(
+      .WIDTH($bits(live_beat_t)),
+      .DEPTH(HELD_DEPTH)
+    ) u_live (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (live_push[pass]),
+      .in_ready (iss_pack_pop[pass]),
+      .in_data  (live_in[pass]),
+      .out_valid(live_valid[pass]),
+      .out_ready(live_release[pass]),
+      .out_data (live_head[pass]),
+      .level    (level),
+      .full     (full),
+      .empty    (live_empty[pass])
+    );
+
+    // Count the held beats that end a sample
+    assign last_in  = live_push[pass] && iss_pack_pop[pass] && pack_iss_last[pass];
+    assign last_out = live_valid[pass] && live_release[pass] && live_head[pass].last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lasts_q <= '0;
+      end else if (ctrl_all_clear) begin
+        lasts_q <= '0;
+      end else if (last_in != last_out) begin
+        lasts_q <= last_in ? lasts_q + 1'b1 : lasts_q - 1'b1;
+      end
+    end
+
+    // The head sample is whole once its last beat is held here, or else
+    // once the packer counts a whole sample, which is then the head sample
+    assign live_whole[pass]  = (lasts_q != '0) || pack_iss_sample[pass];
+    assign live_unused[pass] = (|level) || full;
+  end
+
+  assign fill_in.entry = fill_iss_entry;
+  assign fill_in.seq = fill_iss_seq;
+  assign fill_push = fill_iss_valid && !drop_q;
+  assign fill_release = start_fill || drop_q;
+
+  mfrb_fifo #(
+    .WIDTH($bits(fill_sample_t)),
+    .DEPTH(HELD_DEPTH)
+  ) u_fill (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (fill_push),
+    .in_ready (iss_fill_take),
+    .in_data  (fill_in),
+    .out_valid(fill_valid),
+    .out_ready(fill_release),
+    .out_data (fill_head),
+    .level    (fill_level),
+    .full     (fill_full),
+    .empty    (fill_empty)
+  );
+
+  // Lowest pass with a whole sample held
   always_comb begin
     live_any  = 1'b0;
     live_pass = '0;
     for (int pass = NUM_PASSES - 1; pass >= 0; pass--) begin
-      if (pack_iss_sample[pass] && pack_iss_valid[pass]) begin
+      if (live_valid[pass] && live_whole[pass]) begin
         live_any  = 1'b1;
         live_pass = PASS_W'(pass);
       end
@@ -164,29 +281,27 @@ module mfrb_ring_issue
   // Live samples take precedence at every sample boundary.
   assign a_free = !a_valid_q || b_load;
   assign start_live = (src_q == SRC_NONE) && a_free && !ctrl_all_halt && live_any;
-  assign start_fill = (src_q == SRC_NONE) && a_free && !ctrl_all_halt && !live_any &&
-                      fill_iss_valid;
-  assign cont_live = (src_q == SRC_LIVE) && a_free && pack_iss_valid[src_pass_q];
+  assign start_fill = (src_q == SRC_NONE) && a_free && !ctrl_all_halt && !live_any && fill_valid;
+  assign cont_live = (src_q == SRC_LIVE) && a_free && live_valid[src_pass_q];
   assign cont_fill = (src_q == SRC_FILL) && a_free;
   assign a_load = start_live || start_fill || cont_live || cont_fill;
-  assign iss_fill_take = start_fill;
 
   always_comb begin
-    iss_pack_pop = '0;
+    live_pop = '0;
     if (start_live) begin
-      iss_pack_pop[live_pass] = 1'b1;
+      live_pop[live_pass] = 1'b1;
     end else if (cont_live) begin
-      iss_pack_pop[src_pass_q] = 1'b1;
+      live_pop[src_pass_q] = 1'b1;
     end
   end
 
   // Find a fill sample whose slot already holds a newer live sample
-  assign fill_pass = fill_iss_entry[ENTRY_W-1:BEAM_W];
-  assign fill_beam = fill_iss_entry[BEAM_W-1:0];
+  assign fill_pass = fill_head.entry[ENTRY_W-1:BEAM_W];
+  assign fill_beam = fill_head.entry[BEAM_W-1:0];
   assign fill_floor = trk_iss_valid_from[fill_pass][fill_beam];
 
-  assign fill_below_floor = pass_before(fill_iss_seq, fill_floor, fill_pass);
-  assign fill_below_a = pass_before(fill_iss_seq, a_cand_q, fill_pass);
+  assign fill_below_floor = pass_before(fill_head.seq, fill_floor, fill_pass);
+  assign fill_below_a = pass_before(fill_head.seq, a_cand_q, fill_pass);
 
   // The sample in stage A has not raised valid_from yet
   assign fill_ahead_in_a = a_valid_q && a_first_q && (a_pass_q == fill_pass) &&
@@ -206,16 +321,16 @@ module mfrb_ring_issue
     next_data  = '0;
     if (start_live || cont_live) begin
       next_pass  = start_live ? live_pass : src_pass_q;
-      next_beam  = pack_iss_beam[next_pass];
-      next_seq   = pack_iss_seq[next_pass];
-      next_index = pack_iss_index[next_pass];
-      next_last  = pack_iss_last[next_pass];
+      next_beam  = live_head[next_pass].beam;
+      next_seq   = live_head[next_pass].seq;
+      next_index = live_head[next_pass].index;
+      next_last  = live_head[next_pass].last;
       next_live  = 1'b1;
-      next_data  = pack_iss_data[next_pass];
+      next_data  = live_head[next_pass].data;
     end else if (start_fill) begin
-      next_pass = fill_iss_entry[ENTRY_W-1:BEAM_W];
-      next_beam = fill_iss_entry[BEAM_W-1:0];
-      next_seq  = fill_iss_seq;
+      next_pass = fill_pass;
+      next_beam = fill_beam;
+      next_seq  = fill_head.seq;
       next_skip = fill_superseded;
       next_last = (SPEC_BEATS == 1) || fill_superseded;
     end else begin
@@ -359,20 +474,20 @@ module mfrb_ring_issue
   end
 
   mfrb_fifo_ram #(
-      .WIDTH($bits(comp_t)),
-      .DEPTH(COMP_DEPTH)
+    .WIDTH($bits(comp_t)),
+    .DEPTH(COMP_DEPTH)
   ) u_comp_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (comp_push),
-      .in_ready (comp_in_ready),
-      .in_data  (comp_in),
-      .out_valid(comp_out_valid),
-      .out_ready(comp_pop),
-      .out_data (comp_out),
-      .level    (comp_level),
-      .full     (comp_full),
-      .empty    (comp_empty)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (comp_push),
+    .in_ready (comp_in_ready),
+    .in_data  (comp_in),
+    .out_valid(comp_out_valid),
+    .out_ready(comp_pop),
+    .out_data (comp_out),
+    .level    (comp_level),
+    .full     (comp_full),
+    .empty    (comp_empty)
   );
 
   // A skipped sample completes when it reaches the head
@@ -424,7 +539,25 @@ module mfrb_ring_issue
 
   assign comp_unused = comp_full || (|comp_level) || (|cmp_q.seq) || cmp_q.skip;
 
-  assign iss_wr_busy = (src_q != SRC_NONE) || a_valid_q || b_valid_q;
+  // Drop the held and remaining input while halted, once the last started
+  // sample has gone out. The drop comes from a flop, so the packers and this
+  // stage see it early in the cycle.
+  assign sending = (src_q != SRC_NONE) || a_valid_q || b_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      drop_q <= 1'b0;
+    end else if (drop_q || ctrl_all_halt) begin
+      drop_q <= ctrl_all_halt && !sending;
+    end
+  end
+
+  assign iss_wr_drop = drop_q;
+  assign iss_wr_busy = sending || !(&live_empty) || !fill_empty;
   assign iss_wr_pending = !comp_empty || (pend_q != '0) || cmp_valid_q;
+
+  assign held_unused = (|fill_level) || fill_full || (|live_unused);
 
 endmodule

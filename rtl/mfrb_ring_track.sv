@@ -108,8 +108,10 @@ module mfrb_ring_track #(
   assign gap_pend = pack_trk_gap && fill_active_q && !pend_valid_q && !gap_extend;
   assign gap_pend_extend = pack_trk_gap && pend_valid_q;
 
-  // Retire a finished or cancelled fill, one cycle after a gap that may extend it
-  assign fill_retire = fill_active_q && !pack_trk_gap && (fill_out_q == '0) &&
+  // Retire a finished or cancelled fill, one cycle after a gap that may extend
+  // it. A take arrives one cycle after the fill engine offered the sample, and
+  // may meet a cancel, so it holds the fill open until the sample completes.
+  assign fill_retire = fill_active_q && !pack_trk_gap && !fill_trk_take && (fill_out_q == '0) &&
                        ((fill_left_q == '0) || fill_cancel_q);
 
   // Start the pending gap after a finished fill, or drop it on a cancel

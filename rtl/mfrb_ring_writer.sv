@@ -66,6 +66,7 @@ module mfrb_ring_writer
   logic     [    ENTRY_W-1:0]                             fill_iss_entry;
   logic     [      SEQ_W-1:0]                             fill_iss_seq;
   logic                                                   iss_fill_take;
+  logic                                                   fill_trk_take;
   logic                                                   fill_wr_busy;
 
   // Issue and completion
@@ -88,6 +89,7 @@ module mfrb_ring_writer
   logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][SEQ_W-1:0] trk_iss_valid_from;
   logic                                                   iss_wr_busy;
   logic                                                   iss_wr_pending;
+  logic                                                   iss_wr_drop;
 
   // Tracker outputs by entry
   logic     [NUM_ENTRIES-1:0]                             trk_fill_active;
@@ -101,8 +103,8 @@ module mfrb_ring_writer
   logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_quiet;
   logic                                                   done_err_unused;
 
-  // Drop the remaining input once the last started sample has gone out
-  assign wr_pack_drop = ctrl_all_halt && !iss_wr_busy;
+  // Drop the input while halted, from the issue stage's flop
+  assign wr_pack_drop = iss_wr_drop;
 
   // One packer per pass
   for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_pack
@@ -160,6 +162,7 @@ module mfrb_ring_writer
     .fill_iss_entry       (fill_iss_entry),
     .fill_iss_seq         (fill_iss_seq),
     .iss_fill_take        (iss_fill_take),
+    .fill_trk_take        (fill_trk_take),
     .fill_wr_busy         (fill_wr_busy)
   );
 
@@ -206,7 +209,8 @@ module mfrb_ring_writer
     .iss_skip          (iss_skip),
     .iss_skip_seq      (iss_skip_seq),
     .iss_wr_busy       (iss_wr_busy),
-    .iss_wr_pending    (iss_wr_pending)
+    .iss_wr_pending    (iss_wr_pending),
+    .iss_wr_drop       (iss_wr_drop)
   );
 
   // Positions of every beam and pass
@@ -228,7 +232,7 @@ module mfrb_ring_writer
 
       // Decode the events of this entry
       assign pack_hit  = pack_trk_beam[pass] == BEAM_ID;
-      assign fill_hit  = iss_fill_take && (fill_iss_entry == ENTRY_W'({PASS_ID, BEAM_ID}));
+      assign fill_hit  = fill_trk_take && (fill_iss_entry == ENTRY_W'({PASS_ID, BEAM_ID}));
       assign issue_hit = iss_trk_first && (iss_trk_pass == PASS_ID) && (iss_trk_beam == BEAM_ID);
       assign done_hit  = cmp_trk_done && (cmp_trk_pass == PASS_ID) && (cmp_trk_beam == BEAM_ID);
 

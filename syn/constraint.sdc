@@ -122,11 +122,14 @@ array set arrival_share {
 # The other sub-module ports are keyed by the module and the port, because
 # their names recur in other modules (busy, room, out_ready) or are the same at
 # both ends of a path through the parent's logic (iss_trk_first). The ring
-# writer's chain from the issue stage's busy flag through the drop, the
-# packer's valid and the issue stage's take to the trackers is the longest of
-# these, so its shares step up from 28 % to 70 %. A checker output fed from
-# the inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block and
-# gets 75 %.
+# writer's packers and fill engine hand their beats and samples to the issue
+# stage through registers. The drop, the valids, the takes and the fill
+# engine's take report leave their parts from flops at 20 %. The issue stage
+# and the fill engine only load them into flops, and the packer also gates its
+# urgent and cancel requests with the drop. The parent decodes the take report
+# for the trackers, which take it at 40 %. A checker output fed from the
+# inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block and gets
+# 75 %.
 # The scheduler's rd_rw_oldest passes the top level's own logic to the ring
 # writer's input of the same name, so the FDMT side is listed here.
 array set unit_share {
@@ -242,10 +245,10 @@ array set unit_share {
   mfrb_ring_track/pack_trk_resync         0.45
   mfrb_ring_track/pack_trk_cancel         0.70
   mfrb_ring_track/iss_trk_first           0.70
-  mfrb_ring_track/fill_trk_take           0.70
+  mfrb_ring_track/fill_trk_take           0.40
   mfrb_ring_pack/trk_pack_quiet           0.30
   mfrb_ring_pack/trk_pack_gap_room        0.30
-  mfrb_ring_pack/wr_pack_drop             0.35
+  mfrb_ring_pack/wr_pack_drop             0.20
   mfrb_ring_pack/pack_trk_beam            0.30
   mfrb_ring_pack/pack_trk_gap             0.30
   mfrb_ring_pack/pack_trk_live            0.30
@@ -255,22 +258,25 @@ array set unit_share {
   mfrb_ring_pack/pack_wr_take             0.75
   mfrb_ring_pack/pack_wr_desc             0.75
   mfrb_ring_pack/pack_iss_sample          0.30
-  mfrb_ring_pack/pack_iss_valid           0.45
+  mfrb_ring_pack/pack_iss_valid           0.20
   mfrb_ring_pack/pack_fill_urgent         0.60
   mfrb_ring_pack/pack_fill_urgent_beam    0.60
   mfrb_ring_pack/pack_trk_cancel          0.60
   mfrb_ring_pack/pack_trk_cancel_beam     0.60
-  mfrb_ring_pack/iss_pack_pop             0.60
+  mfrb_ring_pack/iss_pack_pop             0.20
   mfrb_ring_fill/trk_fill_active          0.30
   mfrb_ring_fill/trk_fill_cancel          0.30
-  mfrb_ring_fill/fill_iss_entry           0.30
-  mfrb_ring_fill/fill_iss_valid           0.45
+  mfrb_ring_fill/fill_iss_entry           0.20
+  mfrb_ring_fill/fill_iss_valid           0.20
+  mfrb_ring_fill/fill_iss_seq             0.20
+  mfrb_ring_fill/fill_trk_take            0.20
   mfrb_ring_fill/fill_wr_busy             0.30
   mfrb_ring_fill/pack_fill_urgent         0.60
   mfrb_ring_fill/pack_fill_urgent_beam    0.60
-  mfrb_ring_fill/iss_fill_take            0.60
-  mfrb_ring_issue/iss_wr_busy             0.28
+  mfrb_ring_fill/iss_fill_take            0.20
+  mfrb_ring_issue/iss_wr_busy             0.30
   mfrb_ring_issue/iss_wr_pending          0.30
+  mfrb_ring_issue/iss_wr_drop             0.20
   mfrb_ring_issue/iss_out_live            0.30
   mfrb_ring_issue/rw_mm_wr_valid          0.30
   mfrb_ring_issue/cmp_trk_done            0.30
@@ -279,11 +285,12 @@ array set unit_share {
   mfrb_ring_issue/iss_trk_beam            0.30
   mfrb_ring_issue/iss_trk_pass            0.30
   mfrb_ring_issue/pack_iss_sample         0.30
-  mfrb_ring_issue/pack_iss_valid          0.45
-  mfrb_ring_issue/fill_iss_entry          0.30
-  mfrb_ring_issue/fill_iss_valid          0.45
-  mfrb_ring_issue/iss_fill_take           0.60
-  mfrb_ring_issue/iss_pack_pop            0.60
+  mfrb_ring_issue/pack_iss_valid          0.20
+  mfrb_ring_issue/fill_iss_entry          0.20
+  mfrb_ring_issue/fill_iss_valid          0.20
+  mfrb_ring_issue/fill_iss_seq            0.20
+  mfrb_ring_issue/iss_fill_take           0.20
+  mfrb_ring_issue/iss_pack_pop            0.20
   mfrb_ring_issue/iss_skip                0.60
   mfrb_ring_issue/iss_trk_first           0.60
   mfrb_cutout_adm/adm_busy                0.20

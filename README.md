@@ -271,10 +271,12 @@ budgets. With inputs taken to hold for only 20 ps, hold repair added 1,485
 buffers to `mfrb_out` (2,095 cells before). Routing took about 30 minutes for
 `mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`.
 
-`mfrb_ring_pack` misses on the path from `wr_pack_drop` to `pack_iss_valid`,
-which the share table gives 10 % of the period, because the ring writer's
-chain from the issue stage's busy flag to the trackers crosses four parts in
-one cycle. Four more units ran with the current budgets and did not finish.
+`mfrb_ring_pack` missed on the path from `wr_pack_drop` to `pack_iss_valid`,
+which the share table then gave 10 % of the period, because the ring writer's
+chain from the issue stage's busy flag to the trackers crossed four parts in
+one cycle. The handshake between the ring writer's parts is now registered,
+that path is gone, and neither `mfrb_ring_pack` nor `mfrb_ring_fill` has been
+laid out since. Four more units ran with the current budgets and did not finish.
 `mfrb_fdmt_reader` (four-beam size) had +4.9 ps of setup slack and met hold
 after global routing, and its detailed routing was stopped by the
 out-of-memory killer at 11.8 GB beside other layouts. `mfrb_decim` was
@@ -287,7 +289,8 @@ from every output share and must pad every registered input for hold (see
 the known issues, clock insertion at unit ports). `mfrb_fdmt_off_code`, with the
 library's hold cells, passed global routing with no overflow but had -23.9 ps
 of setup slack on an input word register after it, and `mfrb_ring_fill`, on a
-die sized for its 5,936 pins, had -226.1 ps on `fill_iss_valid` (45 %). Both
+die sized for its 5,936 pins, had -226.1 ps on `fill_iss_valid` (then 45 %
+and combinational, now a flop). Both
 were stopped for time in detailed routing, `mfrb_fdmt_off_code` with 1,878
 violations left after its second iteration. `mfrb_ingest` misses after
 placement (table above), so it was not routed. No other unit has been routed
