@@ -77,7 +77,7 @@ Failing tests
      - The same stimulus in the small configuration at one period every 300
        cycles. From period 16, after sample 51,016, the FIFO level grows by the
        20 entries of every period until period 37 and is still 409 at the end
-       of the run, and ``IN_FIFO_HWM`` reaches 431 of 512 against a limit of
+       of the run, and ``IN_FIFO_HWM`` reaches 430 of 512 against a limit of
        half the depth (256). ``CNT_IN_STALL`` stays 0, and every ring byte and
        counter equals the model. While the input waits, the ring writer spends
        about 1,500 beats on the pass-0 fills of beams 2 and 3 and about 110 on
