@@ -149,12 +149,17 @@ Features not built or not measured
      - The last run of ``.ci/run`` on 8 cores, on a fresh clone of the
        present tree, passed in 1,653 s, inside the 30 minutes aimed at, with
        no layout beside it. The 132 test groups took 1,484 s (9,384 CPU
-       seconds) and the 36 mutant rows 973 s, and the run used 11,955 CPU
+       seconds) and the 36 mutant rows 973 s, and the run used 11,959 CPU
        seconds in all. The last run held to two cores (``taskset``, so
        ``nproc`` gave 2) was on an earlier tree with 95 test groups and
-       passed in 5,214 s (87 minutes). At the present work a two-core run
-       needs at least 100 minutes, close to the 120-minute limit, and it has
-       not been measured. The full elaboration (about 11.4 GB) is the largest
+       passed in 5,214 s (87 minutes). ``fdmt_full_rows`` has since moved to
+       one thread, which saved 333 of its 378 CPU seconds of run time at a
+       load near 9. In CI the four-thread group ran ten times as long, and
+       its CPU time there was not recorded, so a two-core run is estimated
+       at up to about 97 minutes, still close to the 120-minute limit. No change that cuts a third of the CPU time
+       without weakening a check has been found. Coverage builds at ``-O2``
+       gave no gain on the top-level harness (verification document, section
+       CPU time). The full elaboration (about 11.4 GB) is the largest
        process, and a machine with less memory than this one has not been
        tried.
    * - coverage in CI
@@ -875,8 +880,9 @@ Weaknesses
        ``-O2`` ran no faster than ``-O1`` while it takes several times longer
        to build. ``TOP_VERIF_THREADS=1`` and ``TOP_VERIF_FAST_OPT=-O1``
        select the faster top-level build there, and ``FDMT_THREADS=1``
-       builds the FDMT testbench without threads. The four-thread build has
-       not been timed on an idle machine.
+       builds the FDMT testbench without threads. ``make test`` sets
+       ``FDMT_THREADS=1``, so only ``make fdmt-full`` uses four threads. The
+       four-thread build has not been timed on an idle machine.
    * - FDMT ring tiles at the top level
      - ``fdmt_bresp_stall`` and ``fdmt_bresp_stall_random`` compare every
        ring slot with the model at the end of the run, so a tile that was

@@ -2592,7 +2592,9 @@ The ``full4`` and ``full`` builds are compiled at ``-O2`` with four Verilator
 threads into ``build/fdmt_verif/full4_t4`` and ``build/fdmt_verif/full_t4``,
 where the dumps of their tests go too. ``FDMT_THREADS=1`` builds without
 threads into ``build/fdmt_verif/full4`` and ``build/fdmt_verif/full``. A
-change of these options removes the old objects first.
+change of these options removes the old objects first. ``make test`` sets
+``FDMT_THREADS=1`` unless you set it yourself, so ``fdmt_full_rows`` runs on
+one thread beside the other groups.
 
 The test first brings every ring to the state it has in continuous operation,
 through the ports alone. It commits three banks: pass 2 alone from the epoch,
@@ -4552,6 +4554,92 @@ stages took:
 The tests set the end. The CPU time of all stages is about 10,400 s, below
 the 11,720 s of the estimate above. The run does not show which stage took
 less.
+
+CPU time
+~~~~~~~~
+
+The last run of ``.ci/run`` on 8 cores used 11,959 CPU seconds: 9,384 in
+the tests, 1,888 in the mutants and 687 in the other stages. A 2-core machine
+cannot finish it faster than half of that, about 100 minutes, so the CPU
+seconds of the run matter more than its wall time there.
+
+``fdmt_full_rows`` was built with four Verilator threads in that run and took
+1,484 s of wall time, the longest group by far. Its threads meet at every
+evaluation and wait for each other by spinning, so a thread that loses its
+core holds up the other three while they burn theirs. The test runner therefore
+sets ``FDMT_THREADS=1`` for every group it starts, unless you set it
+yourself. The figures below were measured on the shared machine, with a
+load average of 9 to 12 on 8 cores, and both builds printed the same result
+line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``fdmt_full_rows``
+     - Four threads
+     - One thread
+   * - first 250,000 cycles
+     - 89.5 CPU s in 29 s
+     - 11.2 CPU s in 11 s
+   * - whole run, 1,051,729 cycles
+     - 378 CPU s in 132 s
+     - 45 CPU s in 45 s
+   * - build and run, as the group
+     - not measured
+     - 318 CPU s in 205 s
+
+Coverage builds with the evaluation at ``-O2``, the constructors at ``-O0``
+and the split functions in place were measured against the present ``-O1``
+builds, group by group in CPU seconds. They gave no gain on the top-level
+harness, which runs most of the counted work, so the coverage builds stay at
+``-O1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build or group
+     - ``-O1``
+     - ``-O2``
+   * - top-level coverage harness, build with 2 jobs
+     - 263
+     - 254
+   * - ``fdmt_top_gaps``
+     - 43.9
+     - 44.6
+   * - ``search_normal``
+     - 159.9
+     - 156.6
+   * - ``fe_gaps``
+     - 169.7
+     - 169.3
+   * - ``be_noise``
+     - 43.9
+     - 37.9
+   * - ``be_straddle``
+     - 16.8
+     - 16.0
+   * - ``fdmt_passes``
+     - 20.2
+     - 22.4
+   * - ``fdmt_stream``
+     - 40.9
+     - 40.6
+
+A profile of ``search_normal`` on the top-level coverage harness puts 12 % of
+its time in the run-time assertion control of Verilator
+(``assertCtlGet`` and ``assertOnMask``), which every concurrent assertion
+calls, and spreads the rest over the generated evaluation code. No build
+option removes that share without turning assertions off.
+
+The whole run has not been repeated since these measurements, on 8 cores or
+on 2. Taking the 11,959 CPU seconds of the last run less the 333 measured on
+the ``fdmt_full_rows`` run gives about 11,600 CPU seconds, or about 97
+minutes on 2 cores when every stage keeps both cores busy. That is an upper
+estimate in two respects. The four-thread group took ten times the wall time
+in CI that it took in the measurement above, so it used more CPU there than
+the 378 s measured, and the mutant rows of the top-level harness no longer
+rebuild it in turn, which the last run still did. Neither saving has been
+measured.
 
 Earlier runs
 ~~~~~~~~~~~~

@@ -139,8 +139,14 @@ def coverage_environment(folder, name):
 
 
 def build_environment(extra=None):
-    """Let the Verilator builds share objects through ccache where it is installed."""
+    """Return the environment of a group, with one FDMT thread and ccache where it is installed."""
     env = dict(os.environ, TMPDIR="/tmp", **(extra or {}))
+
+    # Build the full-size FDMT testbench without threads. Its threads meet at
+    # every evaluation, so beside other groups they spent their cores waiting.
+    env.setdefault("FDMT_THREADS", "1")
+
+    # Share objects between the Verilator builds
     if shutil.which("ccache") and "OBJCACHE" not in env:
         env["OBJCACHE"] = "ccache"
         env.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))

@@ -119,8 +119,10 @@ groups in 1,484 s (9,384 CPU seconds, one known-issue failure), the 36 mutant
 rows in 973 s, `make share-check` 216 s, `make elab-small` 262 s and `make
 elab-full` 166 s. A run held to two cores (`nproc` giving 2) passed in 87
 minutes on an earlier tree with 95 groups and has not been repeated since.
-The present run used 11,955 CPU seconds in all, so a two-core run needs at
-least 100 minutes (see the known issues).
+That run used 11,959 CPU seconds in all. The tests now run `fdmt_full_rows`
+on one thread, whose run took 45 CPU seconds against 378 on four threads,
+both measured on 8 shared cores at a load near 9. A two-core run is estimated
+at up to about 97 minutes and has not been measured (see the known issues).
 
 ## Measured results
 
