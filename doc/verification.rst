@@ -4625,6 +4625,12 @@ harness, which runs most of the counted work, so the coverage builds stay at
      - 40.9
      - 40.6
 
+Every build of the run goes through ccache, which starts empty in a fresh
+clone. Built with two jobs through an empty cache, the top-level coverage
+harness took 253 CPU seconds against 263 without ccache, so a cache that
+finds nothing costs no measurable time. The hits that the mutant builds find
+within a run have not been measured.
+
 A profile of ``search_normal`` on the top-level coverage harness puts 12 % of
 its time in the run-time assertion control of Verilator
 (``assertCtlGet`` and ``assertOnMask``), which every concurrent assertion
