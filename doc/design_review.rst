@@ -6,9 +6,9 @@ requirements and the plan. Each finding below gives the failing case, its
 severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
 reading of the first landed RTL added R7 to R10, and later tests and probes
-added R11 to R24. Every row but R24, a timing budget covered by layout runs,
-names tests that pass in ``make test`` or ``make formal``, and R22 also names
-the tests of the case it leaves open. Where a figure also comes from a run outside CI that was
+added R11 to R25. Every row but R24, a timing budget covered by layout runs,
+names tests that pass in ``make test`` or ``make formal``, and R25 also names
+the case it leaves open. Where a figure also comes from a run outside CI that was
 shortened or not made, the row says so.
 
 .. list-table::
@@ -355,11 +355,8 @@ shortened or not made, the row says so.
        (*Front-end processing*, Ring writing; *Interface specification*,
        Flow control and the input FIFO).
      - ``ringwr_lag_gap``, ``fe_gap_lag_all``, and at full size
-       ``accept_common_gap_realtime`` of ``make accept``, outside CI. A gap
-       that arrives while its beam already holds a pending gap with a
-       spectrum after it still waits, and in every beam in turn that fills
-       the input FIFO (``fe_gap_wait_beams`` and ``accept_gap_wait_realtime``
-       fail, see the known issues).
+       ``accept_common_gap_realtime`` of ``make accept``, outside CI. The
+       case of a third gap is row R25.
    * - R23
      - An owed trigger of a cluster raised after its beam resynchronized
        backwards, or restarted forwards, was admitted and its cut-out copied
@@ -387,3 +384,17 @@ shortened or not made, the row says so.
        Timing). ``make share-check`` compares
        the shares with a search of every path between ports. ``make top-sta``
        cannot yet time the assembled boundaries (see the known issues).
+   * - R25
+     - The outage of R22, then samples 51,004 to 51,007 and 51,012 to 51,015
+       lost in every beam while the fills run. The third gap of each beam
+       waited at the ring writer behind its pending gap for the beam's first
+       fill, so the beams waited in turn and the input FIFO filled at the real
+       rate.
+     - serious
+     - Each beam and pass holds two pending gaps, filled in order, and a gap
+       that continues the newest gap of its beam extends it (*Front-end
+       processing*, Ring writing). A gap now waits only when the beam loses
+       a fourth stretch while its first fill is written (see the known
+       issues).
+     - ``ringwr_third_gap``, ``fe_gap_wait_beams``. The full-size
+       ``accept_gap_wait_realtime`` has not run on this design.

@@ -338,30 +338,33 @@ sample write that raises ``valid_from`` above the oldest sample the reader
 needs. The reader then uses zeros for that sample, as *Interface
 specification*, section Concurrent requests, requires.
 
-Each beam and pass has one active fill and can hold one pending gap. A gap
-that directly follows the active fill, with no spectrum of the beam between
-them, is added to that fill as long as no more than ``GAP_MAX >> p`` samples
-of pass ``p`` are left to write. Any other gap of a beam with an active fill
-becomes its pending gap, and a gap that directly follows the pending gap is
-added to it within the same limit. The pending gap is filled once every write
-of the active fill has its completion. ``durable`` never passes the first
-incomplete sample of the active fill, and the pending gap lies above that
-sample, so later spectra of the beam never become durable ahead of a fill
-below them. Spectra of every beam are written while the fills wait.
+Each beam and pass has one active fill and two pending gap entries, which are
+filled in the order the gaps arrived. A gap that directly follows the newest
+gap of its beam, with no spectrum of the beam between them, is added to that
+gap (the active fill or the newest pending entry) as long as it then holds no
+more than ``GAP_MAX >> p`` samples of pass ``p`` left to write. Any other gap
+of a beam with an active fill takes the next free entry. Once every write of
+the active fill has its completion, the older entry becomes the active fill
+and the newer one moves up. ``durable`` never passes the first incomplete
+sample of the active fill, and the pending gaps lie above that sample, so
+later spectra of the beam never become durable ahead of a fill below them.
+Spectra of every beam are written while the fills wait.
 
-A gap waits only in two cases: its beam and pass already hold a pending gap with
-a spectrum after it, or the gap continues the pending gap beyond the limit. The
-fill of that beam and pass then goes ahead of the others, and the gap is taken
-as soon as the fill is complete. Every gap also waits until the earlier samples
-of its pass have left the packer for memory. A resync waits until its beam and
-pass have no write outstanding. The part of a fill or pending gap that is not
-yet written when the resync arrives is dropped, because it belongs to the old
+A gap waits only when both entries of its beam and pass are in use and it does
+not extend the newer one within the limit. This needs the beam to lose a fourth
+stretch of samples, or a third after a stretch longer than the limit, while its
+first fill is still being written. The fill of
+that beam and pass then goes ahead of the others, and the gap is taken as soon
+as that fill is complete. Every gap also waits until the earlier samples of its
+pass have left the packer for memory. A resync waits until its beam and pass
+have no write outstanding. The part of a fill or pending gap that is not yet
+written when the resync arrives is dropped, because it belongs to the old
 epoch.
 
 Live writes can run more than one ring depth ahead of a slow fill. A fill
 sample that is already below ``valid_from`` when it would be written is
 skipped and counts as complete, because its slot belongs to a newer sample.
-That sample is a live one, or a sample of the pending gap that is written
+That sample is a live one, or a sample of a pending gap that is written
 later.
 
 Each pass enters the ring writer through a two-entry input buffer in its

@@ -57,38 +57,15 @@ Failing tests
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
    * - ``accept_gap_wait_realtime`` (``make accept``, outside CI)
-     - Missed requirement: the input FIFO overflows at the real rate. Every
-       beam loses samples 50,001 to 51,000, then 51,004 to 51,007 and 51,012 to
-       51,015, with every pass off. The fills of missing samples are written
-       one beam at a time, every pass-0 fill first (periods 0 to 14, with no
-       pass-1 or pass-2 fill beat), so when the third gaps arrive with sample
-       51,016 every beam's pass-1 fill is still whole. By the rule of the ring
-       writer, each beam's pass-1 gap then waits behind its pending gap for
-       that fill, and the pass-1 fills of beams 0 to 31 follow one another at
-       about three beams a period. ``IN_FIFO_LEVEL`` is 983 at the end of
-       period 15, 2,865 at the end of period 16 and 4,096 from period 17 on.
-       ``CNT_IN_STALL`` reaches 398,605 by the end of period 27, against 0, and
-       ``IN_FIFO_HWM`` 4,096, against the specification's figure of 3,700. The
-       spectrum of beam 31 at 51,017 waits 374,056 cycles (9.74 periods) for
-       its pass-0 ring write. Every ring byte (58,982,400) and counter equals
-       the model. The run takes 3 to 14 minutes on two simulation threads,
-       depending on the load of the machine.
-   * - ``fe_gap_wait_beams``
-     - The same stimulus in the small configuration at one period every 300
-       cycles. From period 16, after sample 51,016, the FIFO level grows by the
-       20 entries of every period until period 37 and is still 409 at the end
-       of the run, and ``IN_FIFO_HWM`` reaches 431 of 512 against a limit of
-       half the depth (256). ``CNT_IN_STALL`` stays 0, and every ring byte and
-       counter equals the model. While the input waits, the ring writer spends
-       about 1,500 beats on the pass-0 fills of beams 2 and 3 and about 110 on
-       the pass-1 fill of beam 0, whose pass-1 gap is the first that may wait,
-       so the fill of the waiting beam does not go ahead of the others here.
-       The pass-1 and pass-2 fills of the other beams then hold the input in
-       turn. The limit is the test's own and not the specification's. One wait
-       for a beam's fill of 1,792 single-beat samples, at the rate of about one
-       beat every 1.9 cycles seen in this run, and one period back to back come
-       to about 250 entries, so the limit leaves little margin for a design
-       that waits only once.
+     - Not run on the present ring writer. Every beam loses samples 50,001
+       to 51,000, then 51,004 to 51,007 and 51,012 to 51,015, with every pass
+       off. The third gap of each beam and pass takes the second pending entry
+       of the ring writer, and
+       ``fe_gap_wait_beams``, the same stimulus in the small configuration,
+       passes. The run needs the machine's long simulation slot (3 to 14
+       minutes on two simulation threads, depending on the load). Until it
+       has run, the pass rule of the specification (no input stall,
+       ``IN_FIFO_HWM`` at most 3,700) is not shown at full size.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -522,7 +499,7 @@ Weaknesses
        clears.
    * - layout of the ring writer files
      - ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
-       ``mfrb_ring_track.sv``, ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
+       ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
        and ``mfrb_fdmt_reader_chk.sv`` differ from the output of ``make
        format`` in their port and parameter indentation.
    * - cut-out timeout granularity
@@ -542,29 +519,39 @@ Weaknesses
        span next to the wrap are checked only at the top level, where
        ``seq_wrap_search`` compares 8 cut-outs of pulses just after the wrap
        and ``seq_wrap_inject`` compares 7 cut-outs whose spans cross it.
-   * - gap waits behind a pending gap
-     - A gap still waits at the ring writer when its beam and pass hold a
-       pending gap with a spectrum after it, or when it continues the pending
-       gap beyond ``GAP_MAX >> p`` samples of pass ``p``. The input FIFO covers
-       one such wait. Waits of several beams in turn are not covered. Each
-       needs a beam to lose a third stretch of spectra while its own fill is
-       still being written. ``accept_gap_wait_realtime`` plays this at the
-       real rate and full size and ``fe_gap_wait_beams`` in CI, and both fail
-       (see Failing tests).
+   * - gap waits behind two pending gaps
+     - A gap still waits at the ring writer when both pending entries of its
+       beam and pass are in use and it does not continue the newer one within
+       ``GAP_MAX >> p`` samples of pass ``p``, that is when a beam loses a
+       fourth stretch of spectra, or a third after a stretch longer than that
+       limit, while its first fill is still being written.
+       The wait lasts until that fill is complete, which the fill engine then
+       writes first, and it is not counted. The input FIFO covers one such
+       wait. Waits of several beams in turn are not covered, and no test
+       plays them. Any fixed number of entries leaves this case, because after
+       an outage of every beam the fills of the last beams can take tens of
+       periods, and a beam can lose a stretch in each of them. Entries sized
+       from that backlog would belong in a RAM shared by the beams of a pass.
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
        ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` of
-       ``make accept``, outside CI, and the second fails (see Failing
-       tests). CI runs the case in ``ringwr_lag_gap`` (four beams of 1,024
-       channels) and ``fe_gap_lag_all`` (the small configuration, faster than
-       the real rate). The ``ring_ptr`` proof covers fills extended by a directly
-       following gap, but never a pending gap, which the ring writer
-       testbench and the bound checkers check alone.
+       ``make accept``, outside CI, and the second has not run on the present
+       ring writer (see Failing tests). CI runs the case in ``ringwr_lag_gap``
+       and ``ringwr_third_gap`` (four beams of 1,024 channels),
+       ``fe_gap_lag_all`` and ``fe_gap_wait_beams`` (the small configuration,
+       faster than the real rate). The ``ring_ptr`` proof covers fills
+       extended by a directly following gap, but never a pending gap, which
+       the ring writer testbench and the bound checkers check alone.
    * - pending gap cost
-     - The pending gap adds 69 flops to each beam and pass of the ring
-       writer, 6,624 in the full configuration. The room that each tracker
-       offers reaches the pop of the packer's input buffer through a beam
-       select and an 11-bit compare. The changed ring writer has not been
+     - The first pending gap adds 69 flops to each beam and pass of the ring
+       writer, 6,624 in the full configuration. The second entry adds its
+       valid bit, end position (``48 - p`` bits in pass ``p``), size (11 bits)
+       and live count (8 bits), 66 to 68 flops a beam and pass and 6,432 in
+       the full configuration, so the pending gaps cost 13,056 flops there.
+       The room that each tracker offers reaches the pop of the packer's
+       input buffer through a select of the newer entry's size, a beam
+       select and an 11-bit compare, and the oldest live position picks among
+       two entries' live counts. The changed ring writer has not been
        synthesized, timed or placed.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no

@@ -3290,22 +3290,22 @@ equivalent, because that register holds zeros for a fill beat.
      - Bytes compared at the end
    * - ``ringwr_full``
      - 1
-     - 1,125,252
-     - 5,689 and 55,837
-     - 6,067
-     - 8,799,232
+     - 987,808
+     - 5,665 and 61,304
+     - 6,669
+     - 10,492,928
    * - ``ringwr_full_seed_2``
      - 2
-     - 1,096,566
-     - 5,704 and 59,501
-     - 3,183
-     - 13,593,600
+     - 1,072,279
+     - 5,659 and 55,293
+     - 2,993
+     - 8,727,552
    * - ``ringwr_seq_wrap``
      - 3
-     - 1,409,350
-     - 5,692 and 59,330
-     - 2,231
-     - 25,114,624
+     - 964,530
+     - 5,676 and 48,870
+     - 5,909
+     - 11,699,200
 
 The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
 outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill
@@ -3333,10 +3333,35 @@ applies every check of the random run except the coverage figures above.
      - 96,032
      - 342 and 5,496
 
+The ``third_gap`` case plays, in every pass at once, an outage of every beam
+followed by two short losses while the fills run. Every beam gets a gap of
+``GAP_MAX >> p`` samples, a spectrum, a gap of 4 samples and a spectrum, so
+that it holds a long fill and a pending gap with a spectrum after it. Each beam
+then loses a third stretch of 3 samples while its first fill is still active,
+which the case checks through the trackers' fill flags. Beam 0 gets a gap of 2
+more samples directly after its third one, which extends the newer entry while
+both are in use. Sixteen rounds of spectra follow. The memory
+side is ready in every cycle, and the case fails when any pass holds an offered
+beat off for more than 256 cycles, as ``lag_gap`` does, and applies the same
+checks. With a single pending gap per beam and pass the third gaps waited for
+the long fills, and the longest waits were 16,417, 72,491 and 101,961 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Longest wait, passes 0, 1 and 2
+     - Cycles
+     - Live and fill samples
+   * - ``ringwr_third_gap``
+     - 30, 32 and 48 cycles
+     - 121,913
+     - 252 and 7,258
+
 Each random group runs 2,000 items a pass. You run one with
 ``dv/unit/ringwr/run.sh SEED [ITEMS] [CASE]``, where ``CASE`` is ``random``
-(the default), ``lag_gap`` or ``wrap`` (a random run that starts every ring
-below the sequence wrap of its pass). The build goes to ``build/ringwr``
+(the default), ``lag_gap``, ``third_gap`` or ``wrap`` (a random run that
+starts every ring below the sequence wrap of its pass). The build goes to ``build/ringwr``
 unless ``RINGWR_VERIF_DIR`` names another folder. ``dv/unit/ringwr/coverage.vlt``
 turns the coverage counters of the primitives off in this build, because
 their counted lines are judged at the sizes of the small configuration.
@@ -3572,9 +3597,13 @@ The same properties run as concurrent assertions in the Verilator tests.
 inputs, as the proof harness does, so the rule that ``durable`` and
 ``valid_from`` never pass it is checked in every top-level test. The same
 checker asserts that every gap fits the room the tracker offered when the
-packer took it (``a_gap_room``), and that a gap reaches a beam with a pending
-gap only to extend it (``a_gap_pending_tail``), because the tracker places a
-gap on these conditions without checking them again.
+packer took it (``a_gap_room``), and that a gap reaches a beam whose two
+pending entries are in use only to extend the newer one
+(``a_gap_pending_tail``), because the tracker places a gap on these conditions
+without checking them again. ``a_room_open`` asserts that the room is unlimited
+whenever an entry is free, and ``a_gap_held`` of ``mfrb_ring_pack_chk`` that
+the packer holds a gap only while it does not fit or earlier items of its pass
+are still on their way to memory.
 
 Read progress in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,7 +4,8 @@ module mfrb_ring_track #(
   parameter int unsigned POS_W = 48,
   parameter int unsigned CNT_W = 8,
   parameter int unsigned FILL_W = 11,
-  parameter int unsigned FILL_MAX = 1024
+  parameter int unsigned FILL_MAX = 1024,
+  parameter int unsigned PEND_DEPTH = 2
 ) (
   input  logic              clk,
   input  logic              rst_n,
@@ -38,49 +39,56 @@ module mfrb_ring_track #(
   output logic              trk_overrun
 );
 
-  logic              started_q;
-  logic [ POS_W-1:0] epoch_q;
-  logic              generation_q;
-  logic [ POS_W-1:0] known_q;
-  logic [ POS_W-1:0] durable_q;
-  logic [ POS_W-1:0] valid_from_q;
-  logic [ CNT_W-1:0] live_out_q;
-  logic [ CNT_W-1:0] live_after_q;
-  logic [ POS_W-1:0] live_lo_q;
-  logic              fill_active_q;
-  logic              fill_cancel_q;
-  logic [ POS_W-1:0] fill_pos_q;
-  logic [ POS_W-1:0] fill_hi_q;
-  logic [FILL_W-1:0] fill_left_q;
-  logic [FILL_W-1:0] fill_out_q;
-  logic              tail_q;
-  logic              pend_valid_q;
-  logic [ POS_W-1:0] pend_hi_q;
-  logic [FILL_W-1:0] pend_count_q;
-  logic [ CNT_W-1:0] pend_after_q;
-  logic              update_q;
-  logic              frozen_q;
-  logic              raised_q;
-  logic              overrun_q;
+  logic                              started_q;
+  logic [     POS_W-1:0]             epoch_q;
+  logic                              generation_q;
+  logic [     POS_W-1:0]             known_q;
+  logic [     POS_W-1:0]             durable_q;
+  logic [     POS_W-1:0]             valid_from_q;
+  logic [     CNT_W-1:0]             live_out_q;
+  logic [     CNT_W-1:0]             live_after_q;
+  logic [     POS_W-1:0]             live_lo_q;
+  logic                              fill_active_q;
+  logic                              fill_cancel_q;
+  logic [     POS_W-1:0]             fill_pos_q;
+  logic [     POS_W-1:0]             fill_hi_q;
+  logic [    FILL_W-1:0]             fill_left_q;
+  logic [    FILL_W-1:0]             fill_out_q;
+  logic                              tail_q;
+  logic [PEND_DEPTH-1:0]             pend_valid_q;
+  logic [PEND_DEPTH-1:0][ POS_W-1:0] pend_hi_q;
+  logic [PEND_DEPTH-1:0][FILL_W-1:0] pend_count_q;
+  logic [PEND_DEPTH-1:0][ CNT_W-1:0] pend_after_q;
+  logic                              update_q;
+  logic                              frozen_q;
+  logic                              raised_q;
+  logic                              overrun_q;
 
-  logic              live_done;
-  logic              fill_done;
-  logic              all_after;
-  logic [ CNT_W-1:0] live_remaining;
-  logic              live_jump;
-  logic              pend_all_after;
-  logic              pend_jump;
-  logic [  FILL_W:0] extend_sum;
-  logic              gap_new;
-  logic              gap_extend;
-  logic              gap_pend;
-  logic              gap_pend_extend;
-  logic              fill_retire;
-  logic              promote;
-  logic [ CNT_W-1:0] pend_after_next;
-  logic              raise;
-  logic [ POS_W-1:0] durable_next;
-  logic              any_event;
+  logic                              live_done;
+  logic                              fill_done;
+  logic                              all_after;
+  logic [     CNT_W-1:0]             live_remaining;
+  logic                              live_jump;
+  logic [PEND_DEPTH-1:0]             pend_all_after;
+  logic [PEND_DEPTH-1:0][ CNT_W-1:0] pend_after_next;
+  logic [PEND_DEPTH-1:0]             pend_newest;
+  logic [PEND_DEPTH-1:0]             pend_free;
+  logic                              pend_any;
+  logic                              pend_full;
+  logic [    FILL_W-1:0]             newest_count;
+  logic                              pend_jump;
+  logic [     POS_W-1:0]             pend_jump_hi;
+  logic [      FILL_W:0]             extend_sum;
+  logic [      FILL_W:0]             pend_sum;
+  logic                              gap_new;
+  logic                              gap_extend;
+  logic                              gap_pend;
+  logic                              gap_pend_extend;
+  logic                              fill_retire;
+  logic                              promote;
+  logic                              raise;
+  logic [     POS_W-1:0]             durable_next;
+  logic                              any_event;
 
   // Classify the completion
   assign live_done = cmp_trk_done && cmp_trk_live;
@@ -93,27 +101,71 @@ module mfrb_ring_track #(
   // The oldest pending live sample skips over the gap being filled
   assign live_jump = fill_active_q && !all_after && (live_remaining == live_after_q);
 
-  // Skip the pending gap too when every live sample left lies above it
-  assign pend_all_after = live_out_q == pend_after_q;
-  assign pend_jump = pend_valid_q && (live_remaining == pend_after_q);
+  // Find the newest pending gap and the first free entry. Entry 0 is the
+  // oldest, and the valid bits fill from it upward.
+  assign pend_any = pend_valid_q[0];
+  assign pend_full = pend_valid_q[PEND_DEPTH-1];
 
-  // Place an accepted gap. A gap that directly continues the active fill is
-  // added to it while the samples left stay within FILL_MAX. Any other gap
-  // of a beam with an active fill becomes its pending gap, which the packer
-  // only extends, again while its size stays within FILL_MAX.
+  for (genvar entry = 0; entry < PEND_DEPTH; entry++) begin : g_pend_find
+    if (entry == PEND_DEPTH - 1) begin : g_last
+      assign pend_newest[entry] = pend_valid_q[entry];
+    end else begin : g_inner
+      assign pend_newest[entry] = pend_valid_q[entry] && !pend_valid_q[entry+1];
+    end
+    if (entry == 0) begin : g_first
+      assign pend_free[entry] = !pend_valid_q[entry];
+    end else begin : g_later
+      assign pend_free[entry] = pend_valid_q[entry-1] && !pend_valid_q[entry];
+    end
+  end
+
+  always_comb begin
+    newest_count = '0;
+    for (int entry = 0; entry < PEND_DEPTH; entry++) begin
+      if (pend_newest[entry]) begin
+        newest_count = pend_count_q[entry];
+      end
+    end
+  end
+
+  // Skip pending gaps too when every live sample left lies above them. The
+  // newest such gap wins, because gaps with no live sample between them are
+  // passed together.
+  always_comb begin
+    pend_jump    = 1'b0;
+    pend_jump_hi = '0;
+    for (int entry = 0; entry < PEND_DEPTH; entry++) begin
+      pend_all_after[entry] = live_out_q == pend_after_q[entry];
+      pend_after_next[entry] = pend_after_q[entry] + CNT_W'(pack_trk_live) -
+                               CNT_W'(live_done && pend_all_after[entry]);
+      if (pend_valid_q[entry] && (live_remaining == pend_after_q[entry])) begin
+        pend_jump    = 1'b1;
+        pend_jump_hi = pend_hi_q[entry];
+      end
+    end
+  end
+
+  // Place an accepted gap. A gap that directly continues the newest gap of
+  // the beam (the active fill or the newest pending gap) is added to it while
+  // its size stays within FILL_MAX. Any other gap of a beam with an active
+  // fill takes the next free pending entry. The packer holds a gap back only
+  // when every entry is in use and the gap does not extend the newest.
   assign extend_sum = {1'b0, fill_left_q} + {1'b0, pack_trk_count};
+  assign pend_sum = {1'b0, newest_count} + {1'b0, pack_trk_count};
   assign gap_new = pack_trk_gap && !fill_active_q;
-  assign gap_extend = pack_trk_gap && fill_active_q && !pend_valid_q && tail_q &&
+  assign gap_extend = pack_trk_gap && fill_active_q && !pend_any && tail_q &&
                       (extend_sum <= (FILL_W + 1)'(FILL_MAX));
-  assign gap_pend = pack_trk_gap && fill_active_q && !pend_valid_q && !gap_extend;
-  assign gap_pend_extend = pack_trk_gap && pend_valid_q;
+  assign gap_pend_extend = pack_trk_gap && fill_active_q && pend_any && tail_q &&
+                           (pend_sum <= (FILL_W + 1)'(FILL_MAX));
+  assign gap_pend = pack_trk_gap && fill_active_q && !gap_extend && !gap_pend_extend;
 
   // Retire a finished or cancelled fill, one cycle after a gap that may extend it
   assign fill_retire = fill_active_q && !pack_trk_gap && (fill_out_q == '0) &&
                        ((fill_left_q == '0) || fill_cancel_q);
 
-  // Start the pending gap after a finished fill, or drop it on a cancel
-  assign promote = fill_retire && pend_valid_q && !fill_cancel_q;
+  // Start the oldest pending gap after a finished fill, or drop them all on a
+  // cancel
+  assign promote = fill_retire && pend_any && !fill_cancel_q;
 
   // Epoch and started
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,23 +211,33 @@ module mfrb_ring_track #(
     end else if (ctrl_all_clear || gap_new) begin
       live_after_q <= '0;
     end else if (promote) begin
-      live_after_q <= pend_after_next;
+      live_after_q <= pend_after_next[0];
     end else if (fill_active_q && (pack_trk_live || (live_done && all_after))) begin
       live_after_q <= live_after_q + CNT_W'(pack_trk_live) - CNT_W'(live_done && all_after);
     end
   end
 
-  // Count the pending live samples above the pending gap
-  assign pend_after_next = pend_after_q + CNT_W'(pack_trk_live) -
-                           CNT_W'(live_done && pend_all_after);
+  // Count the pending live samples above each pending gap
+  for (genvar entry = 0; entry < PEND_DEPTH; entry++) begin : g_pend_after
+    logic [CNT_W-1:0] shift_after;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_after_q <= '0;
-    end else if (ctrl_all_clear || gap_pend) begin
-      pend_after_q <= '0;
-    end else if (pend_valid_q && (pack_trk_live || (live_done && pend_all_after))) begin
-      pend_after_q <= pend_after_next;
+    if (entry == PEND_DEPTH - 1) begin : g_last
+      assign shift_after = '0;
+    end else begin : g_inner
+      assign shift_after = pend_after_next[entry+1];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pend_after_q[entry] <= '0;
+      end else if (ctrl_all_clear || (gap_pend && pend_free[entry])) begin
+        pend_after_q[entry] <= '0;
+      end else if (promote) begin
+        pend_after_q[entry] <= shift_after;
+      end else if (pend_valid_q[entry] &&
+                   (pack_trk_live || (live_done && pend_all_after[entry]))) begin
+        pend_after_q[entry] <= pend_after_next[entry];
+      end
     end
   end
 
@@ -200,7 +262,7 @@ module mfrb_ring_track #(
       live_lo_q <= pack_trk_seq;
     end else if (live_done && (live_remaining != '0)) begin
       if (pend_jump) begin
-        live_lo_q <= pend_hi_q;
+        live_lo_q <= pend_jump_hi;
       end else if (live_jump) begin
         live_lo_q <= fill_hi_q;
       end else begin
@@ -236,7 +298,7 @@ module mfrb_ring_track #(
     end else if (gap_new || gap_extend) begin
       fill_hi_q <= pack_trk_next;
     end else if (promote) begin
-      fill_hi_q <= pend_hi_q;
+      fill_hi_q <= pend_hi_q[0];
     end
   end
 
@@ -248,7 +310,7 @@ module mfrb_ring_track #(
     end else if (gap_new) begin
       fill_pos_q <= pack_trk_seq;
     end else if (promote) begin
-      fill_pos_q <= pend_hi_q - POS_W'(pend_count_q);
+      fill_pos_q <= pend_hi_q[0] - POS_W'(pend_count_q[0]);
     end else if (fill_done) begin
       fill_pos_q <= fill_pos_q + 1'b1;
     end
@@ -264,38 +326,55 @@ module mfrb_ring_track #(
     end else if (gap_extend) begin
       fill_left_q <= extend_sum[FILL_W-1:0] - FILL_W'(fill_trk_take);
     end else if (promote) begin
-      fill_left_q <= pend_count_q;
+      fill_left_q <= pend_count_q[0];
     end else if (fill_trk_take) begin
       fill_left_q <= fill_left_q - 1'b1;
     end
   end
 
-  // Hold a later gap until the active fill is done
+  // Hold later gaps in order until the fills below them are done. A retire
+  // moves every entry down by one, and a cancel drops them all.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_valid_q <= 1'b0;
+      pend_valid_q <= '0;
     end else if (ctrl_all_clear) begin
-      pend_valid_q <= 1'b0;
+      pend_valid_q <= '0;
     end else if (gap_pend) begin
-      pend_valid_q <= 1'b1;
+      pend_valid_q <= pend_valid_q | pend_free;
     end else if (fill_retire) begin
-      pend_valid_q <= 1'b0;
+      pend_valid_q <= fill_cancel_q ? '0 : pend_valid_q >> 1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_hi_q    <= '0;
-      pend_count_q <= '0;
-    end else if (ctrl_all_clear) begin
-      pend_hi_q    <= '0;
-      pend_count_q <= '0;
-    end else if (gap_pend) begin
-      pend_hi_q    <= pack_trk_next;
-      pend_count_q <= pack_trk_count;
-    end else if (gap_pend_extend) begin
-      pend_hi_q    <= pack_trk_next;
-      pend_count_q <= pend_count_q + pack_trk_count;
+  for (genvar entry = 0; entry < PEND_DEPTH; entry++) begin : g_pend_range
+    logic [ POS_W-1:0] shift_hi;
+    logic [FILL_W-1:0] shift_count;
+
+    if (entry == PEND_DEPTH - 1) begin : g_last
+      assign shift_hi    = '0;
+      assign shift_count = '0;
+    end else begin : g_inner
+      assign shift_hi    = pend_hi_q[entry+1];
+      assign shift_count = pend_count_q[entry+1];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pend_hi_q[entry]    <= '0;
+        pend_count_q[entry] <= '0;
+      end else if (ctrl_all_clear) begin
+        pend_hi_q[entry]    <= '0;
+        pend_count_q[entry] <= '0;
+      end else if (gap_pend && pend_free[entry]) begin
+        pend_hi_q[entry]    <= pack_trk_next;
+        pend_count_q[entry] <= pack_trk_count;
+      end else if (gap_pend_extend && pend_newest[entry]) begin
+        pend_hi_q[entry]    <= pack_trk_next;
+        pend_count_q[entry] <= pend_sum[FILL_W-1:0];
+      end else if (promote) begin
+        pend_hi_q[entry]    <= shift_hi;
+        pend_count_q[entry] <= shift_count;
+      end
     end
   end
 
@@ -417,10 +496,10 @@ module mfrb_ring_track #(
 
   // Offer the samples that a new gap may bring without waiting
   always_comb begin
-    if (!fill_active_q || (!fill_cancel_q && !pend_valid_q)) begin
+    if (!fill_active_q || (!fill_cancel_q && !pend_full)) begin
       trk_gap_room = '1;
-    end else if (!fill_cancel_q && tail_q && (pend_count_q < FILL_W'(FILL_MAX))) begin
-      trk_gap_room = FILL_W'(FILL_MAX) - pend_count_q;
+    end else if (!fill_cancel_q && tail_q && (newest_count < FILL_W'(FILL_MAX))) begin
+      trk_gap_room = FILL_W'(FILL_MAX) - newest_count;
     end else begin
       trk_gap_room = '0;
     end

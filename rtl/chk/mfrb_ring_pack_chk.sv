@@ -14,7 +14,13 @@ module mfrb_ring_pack_chk #(
   input logic                      buffer_ready,
   input logic [BUFFER_LEVEL_W-1:0] buffer_level,
   input logic                      buffer_empty,
-  input logic                      pack_wr_buffered
+  input logic                      pack_wr_buffered,
+  input logic                      in_gap,
+  input logic                      gap_fits,
+  input logic                      fifo_empty,
+  input logic                      event_resync_q,
+  input logic                      event_live_q,
+  input logic                      event_gap_q
 );
 
   localparam logic [BUFFER_LEVEL_W-1:0] LEVEL_FULL = BUFFER_LEVEL_W'(BUFFER_DEPTH);
@@ -45,6 +51,16 @@ module mfrb_ring_pack_chk #(
 
   a_clear_after :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |=> buffer_empty);
+
+  // A gap is held only while its beam has no room for it or earlier items of
+  // the pass are still on their way
+  a_gap_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_gap && !wr_pack_drop && !buffer_ready |->
+      !gap_fits || !fifo_empty || event_resync_q || event_live_q || event_gap_q);
+
+  c_gap_no_room :
+  cover property (@(posedge clk) disable iff (!rst_n) in_gap && !gap_fits);
 
   // Both entries used
   c_buffer_full :

@@ -34,7 +34,9 @@ module mfrb_ring_track_chk #(
   input logic [FILL_W-1:0] trk_gap_room,
   input logic              trk_quiet,
   input logic              trk_overrun,
-  input logic              pend_valid_q,
+  input logic              pend_any,
+  input logic              pend_full,
+  input logic              gap_pend,
   input logic              tail_q
 );
 
@@ -91,14 +93,28 @@ module mfrb_ring_track_chk #(
     end
   end
 
-  // A gap fits the room it was taken against, and reaches a beam that holds a
-  // pending gap only to extend it
+  // A gap fits the room it was taken against, and reaches a beam whose pending
+  // entries are all in use only to extend the newest
   a_gap_room :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     checked_q && pack_trk_gap |-> pack_trk_count <= room_q);
 
   a_gap_pending_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_trk_gap && pend_valid_q |-> tail_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_trk_gap && pend_full |-> tail_q && !gap_pend);
+
+  // A gap is held back only while every pending entry is in use or a resync
+  // cancels the fill
+  a_room_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !trk_fill_active || (!trk_fill_cancel && !pend_full) |-> trk_gap_room == '1);
+
+  // Take a gap while another is already pending, and use every entry
+  c_gap_behind_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_pend && pend_any);
+
+  c_pending_full :
+  cover property (@(posedge clk) disable iff (!rst_n) pend_full && pack_trk_gap);
 
   // Durable and valid_from never pass the written position
   a_durable_known :

@@ -227,6 +227,8 @@ module mfrb_ringwr_tb;
   int unsigned fill_skipped;
   longint unsigned bytes_checked;
   int unsigned wait_now[NUM_PASSES];
+  bit wait_bounded;
+  int unsigned third_gaps;
   int unsigned wait_peak[NUM_PASSES];
 
   // Clock
@@ -591,7 +593,7 @@ module mfrb_ringwr_tb;
         if (drive_valid[pass] && !rw_dec_ready[pass]) begin
           wait_now[pass]++;
           if (wait_now[pass] > wait_peak[pass]) wait_peak[pass] = wait_now[pass];
-          if (test_case == "lag_gap" && wait_now[pass] == WAIT_LIMIT + 1) begin
+          if (wait_bounded && wait_now[pass] == WAIT_LIMIT + 1) begin
             $display("ringwr: cycle %0d: pass %0d holds off %s of beam %0d", cycle, pass,
                      beat_name(drive_beat[pass]), drive_beat[pass].desc.beam);
           end
@@ -803,6 +805,52 @@ module mfrb_ringwr_tb;
     pass_done[pass] = 1'b1;
   endtask
 
+  // Every beam holds a long fill and a pending gap with a spectrum after it
+  // when it loses a third stretch of samples, as after an outage of every beam
+  // and two short losses that follow it
+  task automatic run_third_gap(int unsigned pass);
+    longint unsigned first;
+
+    // Start every beam a few samples before the end of its ring
+    first = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / rings[pass*NUM_BEAMS].depth;
+    first = (first + 1) * rings[pass*NUM_BEAMS].depth - 20;
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_resync(pass, beam, first);
+    repeat (2) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+
+    // Long fills, then a short gap of every beam with spectra on both sides
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_gap(pass, beam, GAP_MAX >> pass);
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+      send_gap(pass, beam, 4);
+      send_spectrum(pass, beam);
+    end
+
+    // Lose a third stretch in every beam while the long fills still run
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+      if (!u_dut.trk_fill_active[ring_index(pass, beam)]) begin
+        fail($sformatf("pass %0d beam %0d finished its first fill before the third gap", pass,
+                       beam));
+      end
+      send_gap(pass, beam, 3);
+      third_gaps++;
+
+      // Continue the newest gap of beam 0 while every entry is in use
+      if (beam == 0) send_gap(pass, beam, 2);
+      send_spectrum(pass, beam);
+    end
+    $display("ringwr: pass %0d, third gaps of every beam taken", pass);
+
+    // Keep every beam sending while the fills run
+    for (int unsigned round = 0; round < 16; round++) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+    idle(pass, 1);
+    $display("ringwr: pass %0d, stream done, longest wait %0d cycles", pass, wait_peak[pass]);
+    pass_done[pass] = 1'b1;
+  endtask
+
   // Give beam 0 a fill, a spectrum and a second gap, then two more spectra. The
   // first fill is still open when the second gap arrives, so that gap waits
   // as pending with spectra on both sides of it.
@@ -896,6 +944,8 @@ module mfrb_ringwr_tb;
     if (!$value$plusargs("case=%s", test_case)) test_case = "random";
     wrap_mode = test_case == "wrap";
     if (wrap_mode) test_case = "random";
+    wait_bounded = (test_case == "lag_gap") || (test_case == "third_gap");
+    third_gaps = 0;
     void'($urandom(seed));
     cycle = 0;
     errors = 0;
@@ -969,6 +1019,16 @@ module mfrb_ringwr_tb;
         run_pending(1, 4, 100);
         run_pending(2, 4, 100);
       join
+    end else if (test_case == "third_gap") begin
+      phase_left = DRAIN_CYCLES;
+      ready_percent = 100;
+      delay_max = 8;
+      stall_left = 0;
+      fork
+        run_third_gap(0);
+        run_third_gap(1);
+        run_third_gap(2);
+      join
     end else if (test_case == "random") begin
       $display("ringwr: %0d items a pass", items);
       fork
@@ -1019,7 +1079,7 @@ module mfrb_ringwr_tb;
     end
 
     // Check how long the input streams were held off
-    if (test_case == "lag_gap") begin
+    if (wait_bounded) begin
       $display("ringwr: longest wait of an offered beat %0d, %0d and %0d cycles, limit %0d",
                wait_peak[0], wait_peak[1], wait_peak[2], WAIT_LIMIT);
       for (int pass = 0; pass < NUM_PASSES; pass++) begin
@@ -1029,6 +1089,8 @@ module mfrb_ringwr_tb;
       end
       if (live_during_fill == 0 || fill_beats == 0)
         fail("the case wrote no spectrum during a fill");
+      if (test_case == "third_gap" && third_gaps != NUM_PASSES * NUM_BEAMS)
+        fail($sformatf("%0d third gaps taken", third_gaps));
     end
     if (errors == 0) begin
       $display("ringwr: PASS");
