@@ -306,14 +306,28 @@ array set unit_share {
   mfrb_fdmt/rd_rw_oldest_valid            0.30
 }
 
-# The receiving unit may assume that an input holds for 20 ps after the clock at
-# its port, less than the clock-to-output of the smallest flop at the fast
-# corner (about 27 ps). The driving unit is held to the same 20 ps by a negative
-# minimum output delay. Both budgets take the clock to reach every unit's clock
-# port at the same time.
+# The receiving unit may assume that an input holds for 20 ps after the
+# reference clock, less than the clock-to-output of the smallest flop at the
+# fast corner (about 27 ps). The driving unit is held to the same 20 ps by a
+# negative minimum output delay.
 set hold_budget 20.0
 
-create_clock -name clk -period $clock_period [get_ports $clock_port]
+# Create the clock once
+# The flow reads this file again after clock tree synthesis to move the budgets
+# onto a reference flop, and the clock must then stay propagated.
+if {[llength [get_clocks -quiet clk]] == 0} {
+  create_clock -name clk -period $clock_period [get_ports $clock_port]
+}
+
+# Measure the budgets from the reference flop
+# Until clock tree synthesis the clock is ideal and the budgets start at the
+# clock port. From then on syn/clock_reference.tcl names the register clock pin
+# nearest the unit's mean clock arrival, and every port is timed from that
+# pin's own arrival at each corner.
+set reference_args {}
+if {[info exists port_reference_pin] && $port_reference_pin ne ""} {
+  set reference_args [list -reference_pin [get_pins $port_reference_pin]]
+}
 
 # Give each port the share of its net, looked up by unit and port first
 proc port_share {port} {
@@ -330,10 +344,10 @@ proc port_share {port} {
 }
 
 foreach port [all_inputs -no_clocks] {
-  set_input_delay -max [expr {$clock_period * [port_share $port]}] -clock clk $port
-  set_input_delay -min $hold_budget -clock clk $port
+  set_input_delay -max [expr {$clock_period * [port_share $port]}] -clock clk {*}$reference_args $port
+  set_input_delay -min $hold_budget -clock clk {*}$reference_args $port
 }
 foreach port [all_outputs] {
-  set_output_delay -max [expr {$clock_period * (1.0 - [port_share $port])}] -clock clk $port
-  set_output_delay -min [expr {-$hold_budget}] -clock clk $port
+  set_output_delay -max [expr {$clock_period * (1.0 - [port_share $port])}] -clock clk {*}$reference_args $port
+  set_output_delay -min [expr {-$hold_budget}] -clock clk {*}$reference_args $port
 }

@@ -33,7 +33,8 @@ def read_figures(path, corners):
     # Require every figure of every corner
     expected = list(COUNT_FIELDS) + ["area"]
     for corner in corners:
-        expected += [f"setup_slack_{corner}", f"hold_slack_{corner}"]
+        expected += [f"setup_slack_{corner}", f"hold_slack_{corner}",
+                     f"clock_insertion_early_{corner}", f"clock_insertion_late_{corner}"]
     missing = [name for name in expected if name not in figures]
     if missing:
         fail(f"{path.name} lacks {', '.join(missing)}")
@@ -75,7 +76,9 @@ def main():
     for corner in args.corners:
         print(f"pnr: {args.unit} corner {corner} worst setup slack "
               f"{figures[f'setup_slack_{corner}']:.1f} ps, worst hold slack "
-              f"{figures[f'hold_slack_{corner}']:.1f} ps")
+              f"{figures[f'hold_slack_{corner}']:.1f} ps, reference clock arrival "
+              f"{figures[f'clock_insertion_early_{corner}']:.1f} to "
+              f"{figures[f'clock_insertion_late_{corner}']:.1f} ps")
     print(f"pnr: {args.unit} router DRC violations {drc}, unrouted nets "
           f"{figures['unrouted_nets']}")
 

@@ -20,6 +20,11 @@ read_spef $spef_file
 set_propagated_clock [all_clocks]
 puts "route_sta: routed design of $::env(DESIGN_NAME) loaded"
 
+# Time the ports from the routed clock tree
+# The reference flop is picked again on the extracted parasitics.
+source [file join [file dirname [info script]] clock_reference.tcl]
+set reference_pin [clock_reference_apply]
+
 # Count cells and area
 # Well taps and fillers are physical only and are left out.
 set block [ord::get_db_block]
@@ -65,6 +70,10 @@ foreach corner $::env(CORNERS) {
     }
   }
   lappend figures setup_slack_$corner [format %.1f $setup] hold_slack_$corner [format %.1f $hold]
+  lassign [clock_reference_arrival $reference_pin $corner] early late
+  set insertion($corner) [list $early $late]
+  lappend figures clock_insertion_early_$corner [format %.1f $early] clock_insertion_late_$corner \
+    [format %.1f $late]
   report_checks -path_delay max -scenes $corner -group_path_count 3 -format full_clock_expanded \
     -fields {fanout capacitance slew} -digits 1 >> $paths_file
   report_checks -path_delay min -scenes $corner -group_path_count 3 -format full_clock_expanded \
@@ -73,10 +82,23 @@ foreach corner $::env(CORNERS) {
 
 # Write the unit's timing abstract at each corner
 # The assembled boundary check (make top-sta) times the parent's netlist with
-# these abstracts in place of the units.
+# these abstracts in place of the units. It places each unit's clock pin by the
+# reference arrival, which goes into the library comment.
 foreach corner $::env(CORNERS) {
+  set abstract $reports_dir/abstract_$corner.lib
   write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
-    -cell_name $::env(DESIGN_NAME) $reports_dir/abstract_$corner.lib
+    -cell_name $::env(DESIGN_NAME) $abstract
+  set channel [open $abstract]
+  set text [read $channel]
+  close $channel
+  set comment [format {comment : "clock insertion early %.2f late %.2f ps";} {*}$insertion($corner)]
+  if {![regsub {comment\s*:\s*"[^"]*";} $text $comment text]} {
+    puts "route_sta: FAIL, no library comment in $abstract"
+    exit 1
+  }
+  set channel [open $abstract w]
+  puts -nonewline $channel $text
+  close $channel
 }
 
 # Write one figure a line
