@@ -186,7 +186,8 @@ Features not built or not measured
      - ``make pnr`` has routed ``mfrb_out``, ``mfrb_norm`` and
        ``mfrb_fdmt_on_iter``, which pass at both corners, and
        ``mfrb_ring_pack``, which misses setup at the slow corner (README,
-       section Timing). The detailed routing of ``mfrb_fdmt_reader`` at the
+       section Timing). Only ``mfrb_out`` has been routed again since the
+       port budgets moved to the reference flop, and it passes. The detailed routing of ``mfrb_fdmt_reader`` at the
        four-beam size was stopped by the out-of-memory killer at 11.8 GB
        beside two other layouts, and ``mfrb_decim`` was stopped after clock
        tree synthesis with both setup and hold missed (clock insertion at
@@ -373,50 +374,61 @@ Timing and area
        (``wr_pack_drop`` to ``pack_iss_valid`` in ``mfrb_ring_pack`` and
        ``swept_pairs`` to ``busy`` in ``mfrb_fdmt_off_prefetch``). The search
        takes every bit of an arithmetic, compare or select cell to depend on
-       every input bit, so it can report a path that does not exist. The budgets hold
-       for the assembled block only while the clock reaches every unit's
-       clock port at the same time. They tolerate about 7 ps of skew between
-       a driving and a receiving unit (the 27 ps fast-corner clock-to-output
-       of a flop less the 20 ps hold budget), no top-level clock tree has
-       been built, and ``make top-sta`` takes the skew between clock pins as
-       zero.
+       every input bit, so it can report a path that does not exist. The
+       budgets hold for the assembled block only when the top-level clock
+       tree clocks every unit's reference flop at the same time (clock
+       insertion at unit ports, below), and no top-level clock tree has been
+       built.
    * - clock insertion at unit ports
-     - The port budgets are measured from the clock at a unit's clock port,
-       while the unit's own clock tree reaches its flops much later: 140 ps
-       in ``mfrb_fdmt_on_iter``, about 274 ps in ``mfrb_ring_pack``, 395 ps
-       in ``mfrb_fdmt_reader`` at the four-beam size and 715 ps in
-       ``mfrb_decim`` at the slow corner. Every output therefore loses that
-       delay from its share, and every input that reaches a flop directly
-       needs hold buffers for it, because an input is taken to hold only
-       20 ps past the port. The clock tree delay of the driving unit, which
-       holds the same net in the assembled block, is credited to neither
-       end. After clock tree synthesis ``mfrb_decim`` misses by 442.7 ps on
-       ``dec_ctrl_idle`` (a flop and a few gates against 40 % of the
-       period), and its hold repair leaves -346.0 ps on the input beat into
-       the pass-0 FIFO. ``mfrb_ring_pack`` misses by 69.1 ps after global
-       routing on ``pack_wr_idle`` (30 %), and ``mfrb_fdmt_off_code`` got
-       18,855 hold buffers before it used the library's hold cells. The
-       customary remedy, not yet made, is to give the ports a virtual clock
-       whose latency is the unit's own clock insertion at each corner, so
-       that the budgets are measured from the unit's flops, and to build the
-       top-level clock tree so that every unit's flops are clocked at the
-       same time, which ``make top-sta`` would then have to model with a
-       latency at each unit's clock pin. OpenSTA applies such a latency to
-       the port paths alone while the unit's own clock is propagated (tried
-       on a single flop), but one latency serves both corners in the flow's
-       repair steps, so the fast-corner value needs a step of its own.
+     - From clock tree synthesis on, every port is timed from the unit's
+       reference flop, the register clock pin nearest the mean slow-corner
+       arrival (README, section Timing), so a unit's clock insertion no
+       longer comes off its output shares or onto its input hold. What a
+       port still sees is the unit's own skew about the reference.
+       In the five databases timed again under the rule, the register
+       clock pins spread from 110.3 to 124.5 ps in ``mfrb_out`` and from
+       206.5 to 311.0 ps in ``mfrb_decim`` (after clock tree synthesis) at
+       the slow corner.
+       Only ``mfrb_out`` has been laid out again under the rule. It passes
+       at both corners with one hold buffer where the earlier rule needed
+       1,485. Every other routed figure in the README was laid out under
+       the earlier rule, which measured the budgets from the clock port,
+       with hold buffers sized for it. Those units have only been timed
+       again under the new rule, and ``mfrb_norm``, ``mfrb_ring_pack`` and
+       ``mfrb_decim`` then miss setup on inputs that carry those buffers.
+       The reference is picked by its slow-corner arrival, so at the fast
+       corner it can sit off the mean by up to the unit's skew. The flow
+       re-reads ``syn/constraint.sdc`` to move the budgets onto the
+       reference, so that file must keep creating its clock only when none
+       exists.
    * - assembled boundary timing
      - ``make top-sta`` times a parent with its units' abstracts, and a unit
-       laid out by sub-module with the abstracts of its parts, but only
-       ``mfrb_out`` and ``mfrb_fdmt_on_iter`` have routed abstracts. The
-       check therefore fails for every parent, and no boundary of the
-       assembled block has been timed. It was run at the full size for
-       ``mfrb_fdmt_on`` (with the routed abstract of ``mfrb_fdmt_on_iter``),
-       ``mfrb_fdmt_off``, ``mfrb_trial`` and ``mfrb_ring_writer``, and each
-       run failed naming its parts without an abstract. The timing of a
-       boundary path and the hand-over of an abstract to the parent above
-       have only been tried with stand-in abstracts of fixed delays, which
-       the project does not contain. The parents' own logic is mapped
+       laid out by sub-module with the abstracts of its parts. Each unit's
+       clock pin is placed ahead of the parent's clock port by the reference
+       arrival in its abstract, which models a top-level tree balanced to
+       every unit's reference flop. That tree has not been built, and its
+       skew and uncertainty are not budgeted. An abstract without the
+       insertion figure makes the check fail, which is the case for every
+       abstract written before the figure existed. Only ``mfrb_out``, laid
+       out again under the present rule, has a routed abstract with the
+       figure, so the check fails for every parent and no boundary of the
+       assembled block has been timed. At the full size ``mfrb_fdmt_on``
+       fails at both corners naming its six parts without an abstract, when
+       it reads an abstract of ``mfrb_fdmt_on_iter`` written from its routed
+       database under the present rule. With the abstract of the earlier
+       ``mfrb_fdmt_on_iter`` layout it also names that part as lacking the
+       figure. The earlier runs for ``mfrb_fdmt_off``, ``mfrb_trial`` and
+       ``mfrb_ring_writer`` failed naming their parts and have not been
+       repeated. The placement of the clock pins has only been tried on a
+       small netlist with an abstract of ``mfrb_out`` between two of the
+       parent's flops, which the project does not contain. There the
+       unit's clock pin was reached 121.4 ps (slow corner) and 57.9 ps (fast
+       corner) ahead of the parent's flops. A parent's own abstract is
+       written without an insertion figure, because the timer leaves the
+       clock pins' latencies out of it, so its arcs from a unit are late by
+       that unit's insertion. The parent above fails on such an abstract,
+       and no parent can yet be timed with the abstract of a parent below
+       it. The parents' own logic is mapped
        without placement, so its wires and fanout buffering are not timed,
        although it is large in places: about 14,700 cells in the top level
        (per-beam bookkeeping and the idle and oldest-sequence joins),

@@ -18,7 +18,10 @@ foreach library [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
 }
 
 # Read one abstract a unit, a routed one ahead of one written by the unit's own run
+# The abstract's comment gives the clock arrival at the unit's reference flop,
+# early and late. Setup takes the late figure and hold the early one.
 set missing {}
+set unmeasured {}
 foreach unit $units {
   set found {}
   foreach pattern $abstract_paths {
@@ -32,23 +35,65 @@ foreach unit $units {
     lappend missing $unit
     continue
   }
-  puts "top-sta: $unit from $found"
+  set channel [open $found]
+  set text [read $channel]
+  close $channel
+  if {![regexp {comment\s*:\s*"clock insertion early ([-0-9.]+) late ([-0-9.]+) ps"} $text -> early late]} {
+    lappend unmeasured $unit
+    continue
+  }
+  set insertion($unit) [expr {$corner eq "WC" ? $late : $early}]
+  puts "top-sta: $unit from $found, clock insertion $insertion($unit) ps"
   read_liberty $found
 }
 if {[llength $missing]} {
   puts "top-sta: FAIL, no routed abstract and no passing top-sta of its own at corner $corner for: $missing"
+}
+if {[llength $unmeasured]} {
+  puts "top-sta: FAIL, no clock insertion figure in the abstract at corner $corner for: $unmeasured"
+}
+if {[llength $missing] || [llength $unmeasured]} {
   exit 1
 }
 
 # Time the parent with the clock propagated
-# The glue has no clock tree, so the clock reaches every unit's clock pin and
-# every flop of the parent at the same time. Each abstract's arcs are measured
-# from its clock pin and already hold its own routed clock tree. With an ideal
-# clock the timer would take that tree off the capture time a second time, which
-# hides it from hold.
+# The glue has no clock tree. Each abstract's arcs already hold the unit's own
+# routed tree, which an ideal clock would count a second time.
 read_verilog $work_dir/${parent}_glue.v
 link_design $parent
 read_sdc $::env(MFRB_SDC)
+
+# Place every unit's clock pin ahead of the parent's flops
+# Each unit pin gets a clock of its own with the unit's insertion as a negative
+# source latency, so that the unit's reference flop is clocked together with
+# the parent's flops at the clock port. This is the top-level tree balanced to
+# every unit's reference flop.
+set clock_source [lindex [get_property [get_clocks clk] sources] 0]
+set unplaced {}
+foreach cell [get_cells *] {
+  set unit [get_property $cell ref_name]
+  if {![info exists insertion($unit)]} {
+    continue
+  }
+  set instance [get_full_name $cell]
+  set pin {}
+  foreach candidate [get_pins -of_objects $cell] {
+    if {[get_property $candidate lib_pin_name] eq "clk"} {
+      set pin $candidate
+    }
+  }
+  if {$pin eq ""} {
+    lappend unplaced $instance
+    continue
+  }
+  set name clk_[regsub -all {[^A-Za-z0-9_]} $instance _]
+  create_generated_clock -name $name -source $clock_source -divide_by 1 $pin
+  set_clock_latency -source [expr {-$insertion($unit)}] [get_clocks $name]
+}
+if {[llength $unplaced]} {
+  puts "top-sta: FAIL, no clk pin on: $unplaced"
+  exit 1
+}
 set_propagated_clock [all_clocks]
 if {$corner eq "WC"} {
   set kind max
@@ -69,5 +114,9 @@ if {$slack < 0} {
 }
 
 # Write the parent's abstract for the parent above it
+# The timer writes the abstract with every unit's clock pin at the parent's
+# clock port, leaving out the latency that placed it ahead. The abstract
+# therefore gets no insertion figure, and the parent above fails on it rather
+# than read arcs that are late by each unit's insertion.
 write_timing_model -library_name ${parent}_$corner -cell_name $parent $work_dir/abstract_$corner.lib
-puts "top-sta: abstract written to $work_dir/abstract_$corner.lib"
+puts "top-sta: abstract written to $work_dir/abstract_$corner.lib without an insertion figure"

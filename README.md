@@ -171,9 +171,10 @@ a path through a unit. Most of these are listed by module and port, because
 port names such as `busy` recur across modules, and such a row takes
 precedence over a row of the port name alone. For hold,
 each input is taken to hold for 20 ps after the clock, below the fast-corner
-clock-to-output of a flop, and each output is held to the same 20 ps. These
-budgets hold for the assembled block when the clock reaches every unit's clock
-port at the same time. The placed rows below were measured with the earlier
+clock-to-output of a flop, and each output is held to the same 20 ps. Before
+clock tree synthesis the clock is ideal, so the budgets start at the clock
+port. After it they start at the unit's own flops (see `make pnr` below). The
+placed rows below were measured with the earlier
 budgets (input and output delays of 30 % and 5 % of a 1,667 ps period), unless
 a row says otherwise.
 
@@ -211,6 +212,23 @@ missing report or corner, a line it cannot read, negative setup or hold
 slack, a router DRC violation or an unrouted net. It also writes the unit's
 timing abstract at both corners.
 
+From clock tree synthesis on, every port is timed from a reference flop
+instead of the clock port. The reference is the register clock pin whose
+slow-corner arrival is nearest the mean over all of the unit's register clock
+pins (as `all_registers -clock_pins` gives them). `syn/repair_hook.tcl` picks it before the
+timing repair after clock tree synthesis and again after global routing, and
+`syn/route_sta.tcl` picks it once more on the extracted parasitics. The port
+delays then name that clock pin with `-reference_pin`, so each budget starts
+at the pin's own arrival at each corner, early or late as the check needs.
+A latency on a virtual clock would instead hold one value for both corners,
+and the flow's repair steps fix setup and hold at both corners in one pass,
+so the fast-corner hold repair would see the slow-corner insertion or the
+reverse. The mean is used because it splits the unit's own skew evenly. A
+flop clocked later than the reference loses setup on its outputs and needs
+hold buffers on its inputs, and an earlier one needs hold buffers on outputs
+driven straight from it. `syn/pnr_report.py` prints the reference arrival at
+each corner and fails when it is missing.
+
 `make top-sta STA_PARENT=parent` maps the parent's own logic to cells with
 every unit as a black box and times it with the units' abstracts, setup at the
 slow corner and hold at the fast one, with the clock propagated. A unit laid
@@ -219,7 +237,8 @@ corner it writes its own abstract for that corner under `build/top_sta/`, and
 the parent above reads that abstract where the unit has no routed one. Run `mfrb_fdmt_on` and `mfrb_fdmt_off` before
 `mfrb_fdmt`, and `mfrb_fdmt`, `mfrb_trial` and `mfrb_ring_writer` before
 `mfrb_top`. The check fails and names every unit that has neither abstract,
-which is the case for most units (see the known issues).
+which is the case for most units (see the known issues), and every unit whose
+abstract has no insertion figure (below).
 
 | Parent | Units read as abstracts | Also mapped with the parent's logic |
 |---|---|---|
@@ -237,27 +256,35 @@ width by pass, so they are mapped with the ring writer's logic instead. The
 parent's FIFOs tile their RAMs onto the same macros as the unit layouts.
 
 An abstract's arcs are measured from its clock pin and contain the unit's own
-routed clock tree, whose insertion delay the abstract also records (57 to
-67 ps at the fast corner for `mfrb_out`, 65 to 94 ps for `mfrb_fdmt_on_iter`).
-The parent's netlist has no clock tree, so the check takes the clock to reach
-every unit's clock pin and every flop of the parent at the same time. It adds
-no clock uncertainty, because no top-level clock tree has been built to give
-a figure. The port budgets leave little room for skew between units. An input
-is taken to hold for 20 ps, and a flop at the fast corner changes its output
-about 27 ps after its clock, so the budgets tolerate about 7 ps of skew (the
-receiving unit's clock pin later than the driving unit's) on a port driven
-straight from a flop. Whatever margin a routed unit has beyond that is
-measured by this check, not promised by the budgets. The setup shares add up
-to exactly one period, so a receiving unit clocked early loses the skew from
-its own setup slack. A top-level clock tree must therefore be balanced to the
-units' clock pins rather than to their internal flops, whose insertion delays
-differ by hundreds of picoseconds (140 ps in `mfrb_fdmt_on_iter` and 715 ps
-in `mfrb_decim` at the slow corner).
+routed clock tree. `syn/route_sta.tcl` writes the early and late clock arrival
+at the reference flop into the library comment of each corner's abstract (for
+`mfrb_out` at the fast corner, `clock insertion early 57.91 late 62.00 ps`).
+The check places every unit's clock pin that much ahead of the parent's clock
+port, the late figure for setup and the early one for hold, and clocks the
+parent's own flops at the port. This models a top-level clock tree that
+clocks every unit's reference flop and every flop of the parent at the same
+time, which is how that tree must be balanced. Each unit's clock pin gets a
+generated clock of its own whose source latency is minus the insertion. A
+parent's own abstract is written without an insertion figure, because the
+timer leaves those latencies out of it and its arcs from a unit are late by
+that unit's insertion. The parent above therefore fails on it (see the known
+issues). No clock uncertainty is added, because no top-level clock tree has
+been built to give a figure.
+
+Hold between units rests on the 20 ps on both sides of a net. The receiving
+unit takes every input to hold for 20 ps after its reference flop's clock, and
+the driving unit's own hold check keeps every output from changing earlier
+than 20 ps after its reference flop's clock, at both corners. Both reference
+flops are clocked together in the assembled block, so a unit's input minimum
+delay never exceeds what the driving unit's fastest flop-to-port path gives.
+In the re-timed units below, the fastest output changes 53.0 to 60.8 ps after
+the reference flop's clock at the fast corner.
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `mfrb_norm` | whole, full | 30,946 | 3,844 | +64.6 ps, +231.6 ps | +81.3 ps, +35.0 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_out` | whole, full | 3,610 | 383 | +67.3 ps, +209.9 ps | +35.1 ps, +24.3 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
+| `mfrb_out` | whole, full, present clock rule | 2,125 | 275 | +78.6 ps, +212.2 ps | +25.3 ps, +19.0 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 12,262 | 1,501 | +106.9 ps, +278.6 ps | +83.6 ps, +38.4 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_ring_pack` | sub-module, full | 18,414 (13 macros) | 3,753 | -29.1 ps, +70.9 ps, missed | +97.3 ps, +18.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
 Routed cells include the clock tree and hold buffers. `mfrb_norm` and
@@ -267,9 +294,47 @@ and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`, which it
 did not need. `mfrb_fdmt_on_iter` was routed while its sequencer's nets had
 shares of 25 % and 55 % (now 30 % and 60 %) and before the engine's idle
 flags had shares of their own. The other rows were routed with the current
-budgets. With inputs taken to hold for only 20 ps, hold repair added 1,485
-buffers to `mfrb_out` (2,095 cells before). Routing took about 30 minutes for
-`mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`.
+budgets. Every row but the second `mfrb_out` row was routed under the earlier
+clock rule, with the port budgets measured from the clock port, so hold repair
+padded each registered input for the whole clock insertion (1,485 buffers in
+`mfrb_out`, 2,095 cells before). Routing took about 30 minutes for
+`mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`. The placed
+rows of the first table are not affected, because the clock is ideal until
+clock tree synthesis.
+
+The second `mfrb_out` row is a layout from synthesis under the present rule,
+run on one core beside other jobs. Its hold repair inserted one buffer after
+clock tree synthesis (on the reset input) and none after global routing, and
+the whole run took 11 minutes, 8 of them in detailed routing at 1.2 GB. The
+reference flop's clock arrived at 111.4 to 120.5 ps at the slow corner and
+57.6 to 61.8 ps at the fast one.
+
+The routed databases were timed again under the present rule without a new
+layout (`syn/route_sta.tcl` with the shares of `syn/constraint.sdc` and the
+reference flop, against the same shares from the clock port). The columns
+from the clock port use the present shares, so they can differ from the routed
+table above. The `mfrb_decim` row is its database after clock tree synthesis and repair, from
+the run that was stopped, with placement parasitics.
+
+| Unit | Reference clock arrival, slow and fast | Setup slack, slow and fast, from the clock port | Setup slack, slow and fast, from the reference | Hold slack, slow and fast, from the clock port | Hold slack, slow and fast, from the reference | Fastest output after the reference, fast corner |
+|---|---|---|---|---|---|---|
+| `mfrb_out` | 112.4 to 121.4 ps, 57.9 to 62.0 ps | +67.3 ps, +209.9 ps | +67.3 ps, +209.9 ps | +35.1 ps, +24.3 ps | +103.3 ps, +38.8 ps | 58.8 ps |
+| `mfrb_norm` | 177.1 to 190.0 ps, 107.7 to 116.0 ps | +64.6 ps, +231.6 ps | -103.5 ps, +347.7 ps | +81.3 ps, +35.0 ps | +81.3 ps, +33.0 ps | 53.0 ps |
+| `mfrb_fdmt_on_iter` | 126.2 to 140.1 ps, 69.8 to 77.2 ps | +97.9 ps, +325.0 ps | +106.9 ps, +325.0 ps | +83.6 ps, +38.4 ps | +83.6 ps, +36.7 ps | 56.7 ps |
+| `mfrb_ring_pack` | 208.6 to 222.3 ps, 123.0 to 131.3 ps | -29.1 ps, +70.9 ps | -200.6 ps, +70.9 ps | +97.3 ps, +18.8 ps | +97.1 ps, +18.8 ps | 55.4 ps |
+| `mfrb_decim` | 288.1 to 299.5 ps, 158.0 to 164.1 ps | -846.8 ps, +49.9 ps | -1,146.3 ps, +49.9 ps | +76.0 ps, +38.4 ps | +76.0 ps, +38.4 ps | 60.8 ps |
+
+The reference arrival is the early and the late figure at each corner. The
+new setup misses of `mfrb_norm`, `mfrb_ring_pack` and `mfrb_decim` lie on
+inputs that still carry the hold buffers of the earlier rule (11 buffers and
+about 320 ps on `dec_nrm_ready` into the output ring of `mfrb_norm`, 10
+buffers and about 280 ps on `iss_pack_pop` into the FIFO stage of
+`mfrb_ring_pack`). Timed from the reference, such inputs have hold slack to
+spare (at least +201.5 ps at the fast corner on the registered inputs of
+`mfrb_decim`), so a new layout will not insert those buffers. The worst output of
+`mfrb_ring_pack` (`pack_iss_valid`, -29.1 ps) is fed from an input and does
+not move. In `mfrb_decim`, `dec_ctrl_idle` arrives 689.8 ps after the clock
+port, -23.1 ps from the clock port and +276.3 ps from the reference.
 
 `mfrb_ring_pack` misses on the path from `wr_pack_drop` to `pack_iss_valid`,
 which the share table gives 10 % of the period, because the ring writer's
@@ -282,9 +347,9 @@ stopped after clock tree synthesis at -442.7 ps of setup slack on
 `dec_ctrl_idle` and -346.0 ps of hold slack on the input beat into the
 pass-0 FIFO, and an earlier run, with `dec_rw_beat` at a share of 30 %,
 stood at -348.8 ps on that output during repair after global routing. Both
-units lose their clock insertion delay (395 ps and 715 ps at the slow corner)
-from every output share and must pad every registered input for hold (see
-the known issues, clock insertion at unit ports). `mfrb_fdmt_off_code`, with the
+ran under the earlier rule, which took their clock insertion (395 ps and
+715 ps at the slow corner) off every output share and padded every registered
+input for hold by it. `mfrb_fdmt_off_code`, with the
 library's hold cells, passed global routing with no overflow but had -23.9 ps
 of setup slack on an input word register after it, and `mfrb_ring_fill`, on a
 die sized for its 5,936 pins, had -226.1 ps on `fill_iss_valid` (45 %). Both
