@@ -3292,22 +3292,22 @@ equivalent, because that register holds zeros for a fill beat.
      - Bytes compared at the end
    * - ``ringwr_full``
      - 1
-     - 987,808
-     - 5,665 and 61,304
-     - 6,669
-     - 10,492,928
+     - 1,074,673
+     - 5,678 and 57,167
+     - 2,347
+     - 11,172,864
    * - ``ringwr_full_seed_2``
      - 2
-     - 1,072,279
-     - 5,659 and 55,293
-     - 2,993
-     - 8,727,552
+     - 915,548
+     - 5,723 and 48,206
+     - 2,631
+     - 14,885,888
    * - ``ringwr_seq_wrap``
      - 3
-     - 964,530
-     - 5,676 and 48,870
-     - 5,909
-     - 11,699,200
+     - 802,488
+     - 5,710 and 50,850
+     - 3,047
+     - 6,410,240
 
 The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
 outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill
@@ -3363,8 +3363,8 @@ the long fills, and the longest waits were 16,417, 72,491 and 101,961 cycles.
      - Cycles
      - Live and fill samples
    * - ``ringwr_third_gap``
-     - 30, 32 and 48 cycles
-     - 121,913
+     - 30, 31 and 47 cycles
+     - 121,931
      - 252 and 7,258
 
 Each random group runs 2,000 items a pass. You run one with
