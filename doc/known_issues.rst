@@ -98,20 +98,22 @@ Features not built or not measured
    * - Item
      - State
    * - 32-beam acceptance run
-     - Not run as specified (4,096 periods). The ``full`` harness simulated
-       at most 5,010 cycles a second (four Verilator threads, load near 8)
-       and 4,000 to 4,400 cycles a CPU second without threads at ``-O1`` and
-       at ``-O2`` (40 periods of ``accept_realtime``), so the real-rate run
-       needs 9 hours or more against the target of 3.5 hours (12,500 cycles a
-       second), and the harness cannot yet save and restore its state with
-       the model. Shortened runs of
-       ``make accept`` on the tree before the injector gave 20,736 cycles a
-       period over a window of 128 periods after 64 periods of warm-up
-       (target 30,720 over 1,024), and at the real rate over 72 periods an
-       input FIFO high-water mark of 1,500 of 4,096, 6.78 GB/s and a mean
-       read burst of 14.96 beats. Those windows cover the start-up after the
-       epoch, before pass 2 reports, so they are not steady-state figures,
-       and no trigger latency exists at 32 beams.
+     - Not run as specified (4,096 periods). The real-rate run at 38,400
+       cycles a period is 157 million cycles, and the ``full`` harness
+       simulates 3,700 to 8,900 cycles a second on four Verilator threads,
+       depending on the load of the machine, so it needs 5 to 12 hours, and
+       the harness cannot save and restore its state with the model. With
+       spectra offered as fast as taken, ``accept_throughput`` fed 1,088
+       periods (64 of warm-up and one window of 1,024) in 24.5 million cycles,
+       66 minutes with its build, on the tree before the ring writer's handshake was
+       registered. It gave 22,397 cycles a period against 30,720, 15.66 GB/s
+       and a mean read burst of 12.14 beats, with every record and ring byte
+       equal to the model. The specified four windows were not run. The
+       real-rate figures (72 periods of ``accept_realtime``, input FIFO
+       high-water mark 1,500 of 4,096, 6.78 GB/s, mean read burst 14.96
+       beats) come from the tree before the injector and cover the start-up
+       after the epoch, before pass 2 reports. No trigger latency exists at 32
+       beams.
    * - SRAM budget per unit
      - ``make synth`` reports each unit's macro count, but no run compares
        the macro bits of the synthesized units with the SRAM budget of *FDMT

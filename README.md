@@ -290,6 +290,7 @@ the reference flop's clock at the fast corner.
 | `mfrb_out` | whole, full, present clock rule | 2,125 | 275 | +78.6 ps, +212.2 ps | +25.3 ps, +19.0 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 12,262 | 1,501 | +106.9 ps, +278.6 ps | +83.6 ps, +38.4 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_ring_pack` | sub-module, full | 18,414 (13 macros) | 3,753 | -29.1 ps, +70.9 ps, missed | +97.3 ps, +18.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
+| `mfrb_fdmt_reader` | whole, full4 | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
 Routed cells include the clock tree and hold buffers. `mfrb_norm` and
 `mfrb_out` were routed with the current budgets except for the halt net,
 then at a share of 25 % (now 20 %, which only adds slack to their inputs),
@@ -344,15 +345,17 @@ which the share table then gave 10 % of the period, because the ring writer's
 chain from the issue stage's busy flag to the trackers crossed four parts in
 one cycle. The handshake between the ring writer's parts is now registered,
 that path is gone, and neither `mfrb_ring_pack` nor `mfrb_ring_fill` has been
-laid out since. Four more units ran with the current budgets and did not finish.
-`mfrb_fdmt_reader` (four-beam size) had +4.9 ps of setup slack and met hold
-after global routing, and its detailed routing was stopped by the
-out-of-memory killer at 11.8 GB beside other layouts. `mfrb_decim` was
+laid out since. `mfrb_fdmt_reader` (four-beam size) misses by 45.5 ps at the
+slow corner on the memory configuration (`ctrl_all_mem_cfg`, 55 %) into the
+request address register, a path that carries 14 hold buffers of the earlier
+rule (about 450 ps). Its detailed routing took 91 minutes on two cores and
+14.8 GB. Three more units ran with the current budgets and did not finish.
+`mfrb_decim` was
 stopped after clock tree synthesis at -442.7 ps of setup slack on
 `dec_ctrl_idle` and -346.0 ps of hold slack on the input beat into the
 pass-0 FIFO, and an earlier run, with `dec_rw_beat` at a share of 30 %,
-stood at -348.8 ps on that output during repair after global routing. Both
-ran under the earlier rule, which took their clock insertion (395 ps and
+stood at -348.8 ps on that output during repair after global routing. It and
+the reader ran under the earlier rule, which took their clock insertion (395 ps and
 715 ps at the slow corner) off every output share and padded every registered
 input for hold by it. `mfrb_fdmt_off_code`, with the
 library's hold cells, passed global routing with no overflow but had -23.9 ps
@@ -366,9 +369,14 @@ with the current budgets.
 
 ### 32-beam and full-size runs
 
-The 32-beam figures come from shortened runs on the tree before the injector
-and the row-statistics rules of the last two changes, and none of them is the
-specified acceptance run. The four-beam full-size search ran with the earlier
+The work per period and the memory traffic with spectra offered as fast as
+taken come from one window of 1,024 periods after 64 periods of warm-up, on
+the tree before the ring writer's handshake was registered and its second
+pending gap was added. That run fed 1,088 of the 4,096 periods of the
+specified acceptance run, and its 68 records and 62,390,272 ring bytes
+equalled the model. The real-rate figures of `accept_realtime` come from a
+shortened run on the tree before the injector and the row-statistics rules,
+and none of the 32-beam runs is the specified acceptance run. The four-beam full-size search ran with the earlier
 reset channel mean weight of 1/64 and before its stimulus waited out the row
 warm-up. The 2,000-pulse surveys of each sky ran on the model only, the
 clear sky in 12 parts merged into one score, on the current row rules (a
@@ -384,7 +392,8 @@ tests show leave the block rate unchanged.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 20,736 cycles over 128 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=128`) |
+| work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 22,397 cycles over 1,024 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=1024 +windows=1`) |
+| memory traffic and mean read burst over the same 1,024 periods, as bytes per period at the real rate | under 24 GB/s, at least 8 beats | 15.66 GB/s (9,245 read and 6,415 written beats a period), 12.14 beats | `make accept` (`accept_throughput`, `+warmup=64 +window=1024 +windows=1`) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
 | input stall and FIFO level after a 1,000-sample gap in every beam, 32 beams, 8 periods at the real rate (search off) | no stall, level at most 512 entries at every period end | no stall, level 0 at every period end, high-water mark 2,628 from the two bursts of 32 packets that open the test | `make accept` (`accept_common_gap_realtime`) |
