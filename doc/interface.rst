@@ -802,18 +802,32 @@ or, when every valid bank starts later, the valid bank with the smallest
 effective sequence number. A block that straddles an effective sample therefore
 uses the old set before it and the new set after it.
 
+The set that a hard or search reset loads into bank 0 has no effective sequence
+number of its own. It is taken for every sample before the effective sequence
+number of the oldest committed set, and for every sample while it is the only
+valid set. In the bank choice above it therefore counts as earlier than every
+committed set, and the fallback to the smallest effective sequence number
+applies only once it has been freed. For example, if a set is committed at
+2^48 - 600 after a reset, samples from 2^48 - 600 on, past the wrap, take the
+committed set, while samples 2^47 - 600 to 2^48 - 601 take the reset set.
+
 A commit is refused when its effective sequence number is not above the newest
 ingested sequence number (``N - 1``), when it is not above the effective
 sequence number of the newest committed set, or when no bank is free. When
 more than one applies, ``COMMIT_STATUS`` reports the lowest-numbered reason.
-Before any beam has started, reason 1 does not apply. An accepted commit takes
-the lowest-numbered free bank. A refused commit changes no bank. It sets ``COMMIT_STATUS.REFUSED`` with the reason,
-``COMMIT_REFUSED`` and ``CNT_COMMIT_REFUSED``. A bank is freed when every beam
-and pass has passed the effective sequence number of the next newer set, that
-is, when no sample older than it is left anywhere in the search. Whether a bank
-is free at a given moment depends on processing progress, so a test that needs
-a certain outcome waits for the progress first (``COMMIT_STATUS`` shows the
-valid banks). A commit is decided a few cycles after the write of ``COMMIT``,
+Before any beam has started, reason 1 does not apply. While the set loaded by
+the last reset is the newest valid set, reason 2 does not apply, so the first
+commit after a reset is refused only when it is not above ``N - 1``. An
+accepted commit takes the lowest-numbered free bank. A refused commit changes
+no bank. It sets ``COMMIT_STATUS.REFUSED`` with the reason, ``COMMIT_REFUSED``
+and ``CNT_COMMIT_REFUSED``. A bank is freed when every beam and pass has passed
+the effective sequence number of the next newer set, that is, when no sample
+older than it is left anywhere in the search. The set loaded by a reset is
+freed by the same rule, and a commit that later takes bank 0 makes it an
+ordinary bank with that commit's effective sequence number. Whether a bank is
+free at a given moment depends on processing progress, so a test that needs a
+certain outcome waits for the progress first (``COMMIT_STATUS`` shows the valid
+banks). A commit is decided a few cycles after the write of ``COMMIT``,
 because ingest first finishes the header decision it has in flight. Every
 header taken on ``s_axis`` before the access cycle of the ``COMMIT`` write is
 decided first, so a packet it accepts counts in ``N``. A header taken in the
@@ -823,10 +837,11 @@ write, up to that commit's decision, is ignored, and bit 3 of ``COMMIT_STATUS``
 is set over that time.
 
 After a hard reset or a search reset, bank 0 holds the shadow set as it then
-stands, with effective sequence number 0, and the other banks are free. A
-commit reaches every unit before ingest checks the next header, so no item
-with a sequence number at or above the effective one is ever processed with
-the older set.
+stands, and the other banks are free. ``BANK_EFF_LO[0]`` and
+``BANK_EFF_HI[0]`` read 0 for that set, although it has no effective sequence
+number. A commit reaches every unit before ingest checks the next header, so
+no item with a sequence number at or above the effective one is ever processed
+with the older set.
 
 .. list-table::
    :header-rows: 1
@@ -1222,9 +1237,10 @@ windows, the cut-out finish times, and the resync, candidate, trigger and
 cut-out queues. Records still in a queue are dropped. Cut-outs queued or being
 copied are dropped without a completion record, their slots stay taken until
 software releases them, and ``CUTOUT_FILL`` and the slot pointer keep their
-values. Bank 0 is then loaded from the shadow set with effective sequence
-number 0. ``SEARCH_RESET`` reads 0 again, ``SEARCH_RESET_DONE`` is set, and
-intake resumes in the next cycle if ``CONTROL.ENABLE`` is 1.
+values. Bank 0 is then loaded from the shadow set as after a hard reset, with
+no effective sequence number (Configuration sets). ``SEARCH_RESET`` reads 0
+again, ``SEARCH_RESET_DONE`` is set, and intake resumes in the next cycle if
+``CONTROL.ENABLE`` is 1.
 
 A search reset returns ``COMMIT_STATUS`` to its reset value 0x100. Loading bank
 0 from the shadow set acts as a commit into bank 0, and the other banks are

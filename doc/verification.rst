@@ -529,7 +529,8 @@ the rings, counters and records of each test are compared with the model.
        the wrap. The program of beam 3 arrives at sequence 150 with a sweep of
        384 samples, so its upper channels start 234 samples before the wrap.
        While every beam is still before the wrap, a commit effective at
-       2^48 - 600 must be refused for reason 2, and a commit effective at
+       2^48 - 600 must not be refused for reason 2, because the set that the
+       search reset loaded bounds no commit, and a commit effective at
        sequence 1 raises the amplitude of beam 3 from 6 to 8. The model's
        injector is first checked against the rule of *Back-end rules*, Pulse
        injector, worked out in the test from the band edges, on both sides of
@@ -3157,7 +3158,7 @@ trial_ctx_NAME`` line.
 Corner-case testbenches
 -----------------------
 
-Five small test groups cover behaviour that the unit testbenches do not reach.
+Six small test groups cover behaviour that the unit testbenches do not reach.
 They are listed in ``dv/unit/mutkill/tests.list``, which the test runner reads
 after ``dv/tests/tests.list``. The simulations are SystemVerilog testbenches
 built with ``verilator --binary`` by ``dv/unit/mutkill/run.sh``, which you call
@@ -3186,6 +3187,18 @@ with a test name and a seed, like the other runners. The build goes to
      - bank 0 stays valid while one live beam is still before the effective
        sequence number of the newer set, and is freed once every live beam has
        passed it, with the laggard as the first, a middle or the last beam
+   * - ``ctrl_corner_reset_wrap``
+     - ``mfrb_ctrl``, ``mfrb_bank_sel``
+     - with every beam 1,000 samples below 2^48 after a hard reset, a commit at
+       2^48 - 2,000 is refused for reason 1, a commit at 2^48 - 600 is
+       accepted, a second one there is refused for reason 2 and one at 1 is
+       accepted. ``COMMIT_STATUS`` reads 0x100 and ``BANK_EFF_LO[0]`` and
+       ``BANK_EFF_HI[0]`` read 0 after the reset. The selector takes the reset
+       set at 2^48 - 700 and at 2^47, and the committed sets from their own
+       effective samples on across the wrap. Once every beam has passed 2^48 -
+       600, bank 0 is freed, a commit at 100 takes it as an ordinary set, and
+       samples 50 and 100 take banks 2 and 0. After a search reset the same
+       holds for a commit at 2^48 - 400.
    * - ``cluster_corner_table_swap``
      - ``mfrb_cluster``
      - over 28 blocks of the four beams in a mixed order, a table swap is

@@ -17,10 +17,12 @@ module mfrb_bank_sel
   logic any_started_s0;
 
   // Compare the sample with every effective sequence number
+  // A set loaded by a reset counts as started for every sample. It holds rank
+  // 0, so every started committed set still wins over it.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_started_s0[bank] = ctrl_bank_info[bank].valid &&
-          !seq_before(sel_seq_s0, ctrl_bank_info[bank].eff);
+          (ctrl_bank_info[bank].reset_loaded || !seq_before(sel_seq_s0, ctrl_bank_info[bank].eff));
     end
   end
 

@@ -45,18 +45,18 @@ module mfrb_ctrl_bank
   logic [SEQ_W-1:0] ingest_seq_q;
   logic ingest_valid_q;
   logic [SEQ_W-1:0] newest_eff_q;
-  logic any_valid_q;
+  logic newest_numbered_q;
   logic beyond_ingest_q;
   logic beyond_set_q;
   logic have_free_q;
   logic [BANK_W-1:0] free_bank_q;
   logic [BANK_W-1:0] valid_count_q;
 
-  logic any_valid;
   logic have_free;
   logic [BANK_W-1:0] free_bank;
   logic [BANK_W-1:0] valid_count;
   logic [SEQ_W-1:0] newest_eff;
+  logic newest_numbered;
   logic [SEQ_W-1:0] second_eff;
   logic second_valid;
   logic [BANK_W-1:0] oldest_bank;
@@ -70,11 +70,11 @@ module mfrb_ctrl_bank
 
   // Summarize the bank table
   always_comb begin
-    any_valid = 1'b0;
     have_free = 1'b0;
     free_bank = '0;
     valid_count = '0;
     newest_eff = '0;
+    newest_numbered = 1'b0;
     second_eff = '0;
     second_valid = 1'b0;
     oldest_bank = '0;
@@ -86,7 +86,6 @@ module mfrb_ctrl_bank
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (info_q[bank].valid) begin
-        any_valid   = 1'b1;
         valid_count = valid_count + BANK_W'(1);
         if (info_q[bank].rank == '0) begin
           oldest_bank = BANK_W'(bank);
@@ -100,6 +99,7 @@ module mfrb_ctrl_bank
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (info_q[bank].valid && info_q[bank].rank == valid_count - BANK_W'(1)) begin
         newest_eff = info_q[bank].eff;
+        newest_numbered = !info_q[bank].reset_loaded;
       end
     end
   end
@@ -184,16 +184,19 @@ module mfrb_ctrl_bank
       ingest_seq_q <= '0;
       ingest_valid_q <= 1'b0;
       newest_eff_q <= '0;
-      any_valid_q <= 1'b0;
+      newest_numbered_q <= 1'b0;
     end else if (state_q == BANK_HOLD) begin
       ingest_seq_q <= ing_ctrl_newest_seq;
       ingest_valid_q <= ing_ctrl_newest_valid;
       newest_eff_q <= newest_eff;
-      any_valid_q <= any_valid;
+      newest_numbered_q <= newest_numbered;
     end
   end
 
   // Compare with ingest and the newest set
+  // A set loaded by a reset bounds no commit. Its effective sequence number
+  // reads 0 but is not one, and a bound of 0 would refuse every commit before
+  // the wrap while the beams are numbered from 2^47 up.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beyond_ingest_q <= 1'b0;
@@ -203,7 +206,7 @@ module mfrb_ctrl_bank
       valid_count_q <= '0;
     end else if (state_q == BANK_COMPARE) begin
       beyond_ingest_q <= !ingest_valid_q || seq_before(ingest_seq_q, commit_seq_q);
-      beyond_set_q <= !any_valid_q || seq_before(newest_eff_q, commit_seq_q);
+      beyond_set_q <= !newest_numbered_q || seq_before(newest_eff_q, commit_seq_q);
       have_free_q <= have_free;
       free_bank_q <= free_bank;
       valid_count_q <= valid_count;
@@ -217,15 +220,18 @@ module mfrb_ctrl_bank
     end else if (state_q == BANK_INIT) begin
       info_q <= '0;
       info_q[0].valid <= 1'b1;
+      info_q[0].reset_loaded <= 1'b1;
     end else if (state_q == BANK_DECIDE && accept) begin
       info_q[free_bank_q].valid <= 1'b1;
-      info_q[free_bank_q].rank  <= valid_count_q;
-      info_q[free_bank_q].eff   <= commit_seq_q;
+      info_q[free_bank_q].reset_loaded <= 1'b0;
+      info_q[free_bank_q].rank <= valid_count_q;
+      info_q[free_bank_q].eff <= commit_seq_q;
     end else if (retire) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (BANK_W'(bank) == oldest_bank) begin
           info_q[bank].valid <= 1'b0;
-          info_q[bank].rank  <= '0;
+          info_q[bank].reset_loaded <= 1'b0;
+          info_q[bank].rank <= '0;
         end else if (info_q[bank].valid) begin
           info_q[bank].rank <= info_q[bank].rank - BANK_W'(1);
         end

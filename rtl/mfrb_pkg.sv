@@ -280,9 +280,12 @@ package mfrb_pkg;
   } cfg_set_t;
 
   // Commit broadcast and bank table
-  // Rank orders the valid banks by effective sequence number, 0 oldest
+  // Rank orders the valid banks by effective sequence number, 0 oldest. A set
+  // loaded by a reset has no effective sequence number (eff reads 0) and holds
+  // rank 0 until it is freed.
   typedef struct packed {
     logic valid;
+    logic reset_loaded;
     logic [BANK_W-1:0] rank;
     logic [SEQ_W-1:0] eff;
   } bank_info_t;

@@ -33,6 +33,7 @@ module mfrb_ctrl_chk
   logic [NUM_BANKS:0] valid_count;
   logic ranks_unique;
   logic ranks_ordered;
+  logic reset_sets_oldest;
   logic booted_q;
   logic release_access;
   logic history_q;
@@ -42,11 +43,16 @@ module mfrb_ctrl_chk
 
   // Summarize the bank table
   always_comb begin
-    valid_count   = '0;
-    ranks_unique  = 1'b1;
+    valid_count = '0;
+    ranks_unique = 1'b1;
     ranks_ordered = 1'b1;
+    reset_sets_oldest = 1'b1;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_valid[bank] = ctrl_all_bank_info[bank].valid;
+      if (ctrl_all_bank_info[bank].reset_loaded && (!bank_valid[bank] ||
+          ctrl_all_bank_info[bank].rank != '0 || ctrl_all_bank_info[bank].eff != '0)) begin
+        reset_sets_oldest = 1'b0;
+      end
       valid_count = valid_count + (NUM_BANKS + 1)'(bank_valid[bank]);
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -55,7 +61,8 @@ module mfrb_ctrl_chk
           if (ctrl_all_bank_info[bank].rank == ctrl_all_bank_info[other].rank) begin
             ranks_unique = 1'b0;
           end
-          if (ctrl_all_bank_info[bank].rank < ctrl_all_bank_info[other].rank && !seq_before(
+          if (!ctrl_all_bank_info[bank].reset_loaded &&
+              ctrl_all_bank_info[bank].rank < ctrl_all_bank_info[other].rank && !seq_before(
                   ctrl_all_bank_info[bank].eff, ctrl_all_bank_info[other].eff
               )) begin
             ranks_ordered = 1'b0;
@@ -90,11 +97,14 @@ module mfrb_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !release_access |-> ctrl_all_mem_cfg.cutout_release == mem_cfg_q.cutout_release);
 
-  // Valid banks have distinct ranks ordered by effective sample
+  // Valid banks have distinct ranks, and committed sets are ordered by effective sample
   banks_unique :
   assert property (@(posedge clk) disable iff (!rst_n) ranks_unique);
   banks_ordered :
   assert property (@(posedge clk) disable iff (!rst_n) ranks_ordered);
+  // A set loaded by a reset is valid, oldest and reads effective sample 0
+  banks_reset_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_sets_oldest);
   banks_rank_range :
   assert property (@(posedge clk) disable iff (!rst_n) valid_count <= (NUM_BANKS + 1)'(NUM_BANKS));
 

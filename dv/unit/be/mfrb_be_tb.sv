@@ -142,8 +142,9 @@ module mfrb_be_tb
     ctrl_all_commit.set        = commit_set;
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
       ctrl_all_bank_info[bank].valid = tb_bank_valid[bank];
-      ctrl_all_bank_info[bank].rank  = tb_bank_rank[bank];
-      ctrl_all_bank_info[bank].eff   = tb_bank_eff[bank];
+      ctrl_all_bank_info[bank].reset_loaded = 1'b0;
+      ctrl_all_bank_info[bank].rank = tb_bank_rank[bank];
+      ctrl_all_bank_info[bank].eff = tb_bank_eff[bank];
     end
     ctrl_all_mem_cfg                  = '0;
     ctrl_all_mem_cfg.hist_base        = tb_hist_base;

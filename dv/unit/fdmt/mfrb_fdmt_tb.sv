@@ -125,8 +125,9 @@ module mfrb_fdmt_tb
     ctrl_all_commit.set.pass_en = tb_commit_pass_en;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       ctrl_all_bank_info[bank].valid = tb_bank_valid[bank];
-      ctrl_all_bank_info[bank].rank  = tb_bank_rank[bank];
-      ctrl_all_bank_info[bank].eff   = tb_bank_eff[bank];
+      ctrl_all_bank_info[bank].reset_loaded = 1'b0;
+      ctrl_all_bank_info[bank].rank = tb_bank_rank[bank];
+      ctrl_all_bank_info[bank].eff = tb_bank_eff[bank];
     end
     ctrl_all_mem_cfg = '0;
     ctrl_all_mem_cfg.hist_base = tb_hist_base;

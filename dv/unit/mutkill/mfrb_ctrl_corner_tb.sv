@@ -7,6 +7,7 @@ module mfrb_ctrl_corner_tb;
 
   localparam int unsigned SETTLE_CYCLES = 4 * IN_FIFO_DEPTH + 1024 + 64;
   localparam int unsigned RETIRE_WAIT = 64;
+  localparam logic [SEQ_W-1:0] SEQ_LAST = '1;
 
   logic                                          clk;
   logic                                          rst_n;
@@ -46,6 +47,12 @@ module mfrb_ctrl_corner_tb;
   logic        [          31:0]                  ctrl_rfi_seed;
   ring_state_t [ NUM_BEAMS-1:0][ NUM_PASSES-1:0] ring_state;
   logic        [MM_CLIENTS-2:0][MM_WEIGHT_W-1:0] ctrl_mm_weight;
+  mm_status_t                                    mm_status;
+
+  // Bank choice of one sample
+  logic                                          choice_enable;
+  logic        [     SEQ_W-1:0]                  choice_seq;
+  logic        [    BANK_W-1:0]                  choice_bank;
 
   initial begin
     clk = 1'b0;
@@ -97,12 +104,13 @@ module mfrb_ctrl_corner_tb;
     .ctrl_rfi_seed        (ctrl_rfi_seed),
     .rfi_ctrl_idle        (1'b1),
     .nrm_ctrl_idle        (1'b1),
+    .inj_ctrl_idle        (1'b1),
     .dec_ctrl_idle        (1'b1),
     .rw_ctrl_idle         (1'b1),
     .rw_ctrl_overrun      (1'b0),
     .rw_all_ring_state    (ring_state),
     .ctrl_mm_weight       (ctrl_mm_weight),
-    .mm_ctrl_status       ('0),
+    .mm_ctrl_status       (mm_status),
     .mm_ctrl_rd_err       (1'b0),
     .mm_ctrl_wr_err       (1'b0),
     .be_ctrl_event        ('0),
@@ -111,6 +119,15 @@ module mfrb_ctrl_corner_tb;
     .be_ctrl_idle         (1'b1),
     .out_ctrl_idle        (1'b1),
     .dma_ctrl_fill        ('0)
+  );
+
+  mfrb_bank_sel u_bank_sel (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sel_enable_s0 (choice_enable),
+    .sel_seq_s0    (choice_seq),
+    .ctrl_bank_info(ctrl_all_bank_info),
+    .sel_bank_s1   (choice_bank)
   );
 
   // Ingest acknowledges a held commit at once
@@ -141,6 +158,21 @@ module mfrb_ctrl_corner_tb;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [REG_ADDR_W-1:0] address, output logic [31:0] data);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = address;
+    pstrb = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    data = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
   endtask
 
   function automatic logic [NUM_BANKS-1:0] valid_banks();
@@ -234,6 +266,120 @@ module mfrb_ctrl_corner_tb;
     retire_run(4'b0110, 2, "middle beams, beam 2 lags");
   endtask
 
+  // Check the outcome of the last commit in COMMIT_STATUS
+  task automatic expect_commit(input logic refused, input logic [1:0] reason, input string label);
+    logic [31:0] status;
+    apb_read(REG_COMMIT_STATUS, status);
+    $display("ctrl_corner: %s: COMMIT_STATUS 0x%03h", label, status);
+    if (status[0] != refused || (refused && status[2:1] != reason)) begin
+      fail($sformatf(
+           "%s: COMMIT_STATUS 0x%03h, expected refused %0d reason %0d",
+           label,
+           status,
+           refused,
+           reason
+           ));
+    end
+  endtask
+
+  // Check the bank that the shared selector picks for one sample
+  task automatic expect_choice(input logic [SEQ_W-1:0] sample, input logic [BANK_W-1:0] bank,
+                               input string label);
+    @(negedge clk);
+    choice_enable = 1'b1;
+    choice_seq = sample;
+    @(negedge clk);
+    choice_enable = 1'b0;
+    $display("ctrl_corner: %s: sample 0x%012h takes bank %0d", label, sample, choice_bank);
+    if (choice_bank != bank) begin
+      fail($sformatf(
+           "%s: sample 0x%012h takes bank %0d, expected %0d", label, sample, choice_bank, bank));
+    end
+  endtask
+
+  // Beams numbered just below 2^48 commit across the wrap after a hard reset
+  // and after a search reset
+  task automatic test_reset_wrap();
+    logic [NUM_BEAMS-1:0][SEQ_W-1:0] position;
+    logic [31:0] value;
+    logic [SEQ_W-1:0] early;
+
+    // Start every beam 1,000 samples below the wrap
+    @(negedge clk);
+    rst_n = 1'b0;
+    ing_ctrl_started = '0;
+    for (int beam = 0; beam < NUM_BEAMS; beam++) position[beam] = SEQ_LAST - SEQ_W'(999 - beam);
+    set_durable(position);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    ing_ctrl_started = '1;
+    repeat (SETTLE_CYCLES) @(negedge clk);
+    expect_banks(4'b0001, "after the hard reset");
+    apb_read(REG_COMMIT_STATUS, value);
+    if (value != 32'h100)
+      fail($sformatf("COMMIT_STATUS 0x%03h after reset, expected 0x100", value));
+    apb_read(REG_BANK_EFF_BASE, value);
+    if (value != '0) fail($sformatf("BANK_EFF_LO[0] 0x%08h after reset, expected 0", value));
+    apb_read(REG_BANK_EFF_BASE + REG_ADDR_W'(4), value);
+    if (value != '0) fail($sformatf("BANK_EFF_HI[0] 0x%08h after reset, expected 0", value));
+
+    // Refuse a set that is not beyond the newest ingested sample
+    commit_at(SEQ_LAST - SEQ_W'(1999));
+    expect_commit(1'b1, 2'd1, "commit at 2^48 - 2000");
+    expect_banks(4'b0001, "after the refusal");
+
+    // Accept a set before the wrap, above the set loaded by the reset
+    early = SEQ_LAST - SEQ_W'(599);
+    commit_at(early);
+    expect_commit(1'b0, 2'd0, "commit at 2^48 - 600");
+    expect_banks(4'b0011, "after the commit before the wrap");
+    expect_choice(early - SEQ_W'(100), 2'd0, "before the first committed set");
+    expect_choice(early, 2'd1, "at the first committed set");
+    expect_choice(SEQ_W'(5), 2'd1, "past the wrap");
+    expect_choice(SEQ_W'(1) << (SEQ_W - 1), 2'd0, "half the range from the committed set");
+
+    // Refuse a set that is not beyond the newest committed set
+    commit_at(early);
+    expect_commit(1'b1, 2'd2, "second commit at 2^48 - 600");
+
+    // Accept a set past the wrap
+    commit_at(SEQ_W'(1));
+    expect_commit(1'b0, 2'd0, "commit at 1");
+    expect_banks(4'b0111, "after the commit past the wrap");
+    expect_choice(SEQ_W'(0), 2'd1, "sample 0");
+    expect_choice(SEQ_W'(1), 2'd2, "sample 1");
+
+    // Free the set loaded by the reset once every beam has passed the next set
+    for (int beam = 0; beam < NUM_BEAMS; beam++) position[beam] = SEQ_LAST - SEQ_W'(499 - beam);
+    set_durable(position);
+    expect_banks(4'b0110, "every beam past 2^48 - 600");
+    expect_choice(early - SEQ_W'(100), 2'd1, "before every set once bank 0 is free");
+
+    // Take bank 0 as an ordinary set
+    commit_at(SEQ_W'(100));
+    expect_commit(1'b0, 2'd0, "commit at 100");
+    expect_banks(4'b0111, "after the commit into bank 0");
+    expect_choice(SEQ_W'(50), 2'd2, "between the sets past the wrap");
+    expect_choice(SEQ_W'(100), 2'd0, "at the set in bank 0");
+    apb_read(REG_BANK_EFF_BASE, value);
+    if (value != 32'd100) fail($sformatf("BANK_EFF_LO[0] %0d, expected 100", value));
+
+    // Load bank 0 again by a search reset and commit before the wrap
+    apb_write(REG_CONTROL, 32'h2);
+    repeat (16) @(negedge clk);
+    expect_banks(4'b0001, "after the search reset");
+    apb_read(REG_COMMIT_STATUS, value);
+    if (value != 32'h100) begin
+      fail($sformatf("COMMIT_STATUS 0x%03h after the search reset, expected 0x100", value));
+    end
+    commit_at(SEQ_LAST - SEQ_W'(399));
+    expect_commit(1'b0, 2'd0, "commit at 2^48 - 400 after the search reset");
+    expect_banks(4'b0011, "after the commit that follows the search reset");
+    expect_choice(SEQ_LAST - SEQ_W'(499), 2'd0, "before the set after the search reset");
+    expect_choice(SEQ_LAST - SEQ_W'(399), 2'd1, "at the set after the search reset");
+  endtask
+
   initial begin
     errors = 0;
     rst_n = 1'b0;
@@ -246,11 +392,16 @@ module mfrb_ctrl_corner_tb;
     ing_ctrl_started = '0;
     ing_ctrl_newest_seq = '0;
     ring_state = '0;
+    mm_status = '0;
+    mm_status.idle = 1'b1;
+    choice_enable = 1'b0;
+    choice_seq = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     $display("ctrl_corner: test %s", test_name);
 
     case (test_name)
       "bank_retire": test_bank_retire();
+      "reset_wrap":  test_reset_wrap();
       default: begin
         $display("FAIL ctrl_corner_%s: unknown test", test_name);
         $fatal(2);

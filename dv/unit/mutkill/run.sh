@@ -17,9 +17,9 @@ case "$test_name" in
     bench=mm_corner
     sources=("${common[@]}" rtl/mfrb_ram_*.sv rtl/mfrb_fifo*.sv rtl/mfrb_mm_arb.sv rtl/mfrb_mm_wr_done.sv
       rtl/chk/mfrb_fifo_chk.sv rtl/chk/mfrb_ram_chk.sv rtl/chk/mfrb_prim_bind.sv) ;;
-  bank_retire)
+  bank_retire | reset_wrap)
     bench=ctrl_corner
-    sources=("${common[@]}" rtl/mfrb_reg_pkg.sv rtl/mfrb_ctrl*.sv rtl/chk/mfrb_ctrl_chk.sv
+    sources=("${common[@]}" rtl/mfrb_reg_pkg.sv rtl/mfrb_ctrl*.sv rtl/mfrb_bank_sel.sv rtl/chk/mfrb_ctrl_chk.sv
       "$build/ctrl_bind.sv") ;;
   table_swap)
     bench=cluster_corner
