@@ -89,6 +89,17 @@ Failing tests
        beat every 1.9 cycles seen in this run, and one period back to back come
        to about 250 entries, so the limit leaves little margin for a design
        that waits only once.
+   * - ``seq_wrap_inject``
+     - The test and the C++ model still follow the earlier rule, under which
+       the set loaded by a search reset was effective at sequence 0 and bounded
+       every commit. The block now accepts the commit at 2^48 - 600 that the
+       test expects to be refused for reason 2 and takes it into bank 1, while
+       the model refuses it. From there the model differs from the block
+       wherever that set is used: the brighter pulse of beam 3 starts at
+       2^48 - 600 in the block and at 1 in the model, so 9 of 1,175,168 ring
+       bytes, one candidate record and ``CNT_CAND_DROP_FULL`` differ (23
+       errors in all). The test and the model must take the rule of the
+       interface specification, Configuration sets.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -635,16 +646,6 @@ Weaknesses
        subtraction off, so the mean removal of injected pulses and the
        injector's window bound of the full configuration are not run at the
        wrap.
-   * - commits before the wrap after a reset
-     - After a hard or search reset bank 0 is effective at sequence 0, and a
-       commit must be beyond the newest set modulo 2^48. While the beams are
-       numbered between 2^47 and 2^48, every commit effective before the
-       wrap is therefore refused for reason 2, and a commit effective after
-       the wrap is accepted but takes effect only once the numbers wrap,
-       which can be up to 2^47 samples later. Such a beamformer can change
-       its configuration in operation only by a search reset.
-       ``seq_wrap_inject`` checks the refusal and loads its programs by a
-       search reset.
    * - harness error messages
      - The top-level harness prints only the first 40 failed checks and
        counts the rest, so the summary of a late check, such as the count of
