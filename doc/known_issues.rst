@@ -66,6 +66,31 @@ Failing tests
        minutes on two simulation threads, depending on the load). Until it
        has run, the pass rule of the specification (no input stall,
        ``IN_FIFO_HWM`` at most 3,700) is not shown at full size.
+   * - ``fe_gap_pending_lengths``
+     - Beam 0 loses 1,024 samples, sends one spectrum, loses 840, sends one
+       and loses 1, and beams 1 and 2 do the same with other lengths (see the
+       verification document). The third gap of each beam arrives while its
+       beam holds a pending gap with a spectrum after it, so it waits at the
+       ring writer for that beam's fill and holds the pass stream. The FIFO
+       level reaches 57 by period 16, and ``IN_FIFO_HWM`` 135 against the
+       bound of one period of input (36). ``CNT_IN_STALL`` stays 0, and every
+       ring byte and counter equals the model.
+   * - ``fe_gap_pending_four``
+     - Every beam loses 1,000 samples and then single samples three times,
+       each gap closed by one spectrum. The third gap of each beam waits for
+       its beam's fill, and the FIFO level reaches 108 at the end of period 16
+       and ``IN_FIFO_HWM`` 249 against the bound of one period of input (36).
+       ``CNT_IN_STALL`` stays 0, and every ring byte and counter equals the
+       model.
+   * - ``fe_gap_pending_lag``
+     - Beams 0 to 2 get a lag-fill item and a gap of 1,025 to 1,027 samples
+       in all, one spectrum after a lag fill and gap of 700 samples. The gap
+       continues the pending gap beyond ``GAP_MAX >> p`` and waits for the
+       beam's fill, and so do the third gaps that follow. The FIFO level
+       grows from period 16 to 437 at the end of period 56, and
+       ``IN_FIFO_HWM`` reaches 447 of 512 against the bound of 36.
+       ``CNT_IN_STALL`` stays 0, and every ring byte and counter equals the
+       model.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -929,3 +954,20 @@ Weaknesses
        ``fe_gap_wait_beams`` turn every pass off so that they end in
        minutes. The FDMT and trial traffic that would compete with the fills
        for memory is therefore absent.
+   * - ring overruns behind a pending gap
+     - A beam whose active fill and pending gap both hold ``GAP_MAX``
+       samples spans the whole pass-1 ring. A live write after them can
+       therefore overwrite the start of the unfinished fill, which counts in
+       ``CNT_RING_OVERRUN`` against the oldest position of the scheduler, with
+       the pass off too. The front-end model does not predict that counter,
+       and the end-of-test check compares it with 0, so the
+       ``fe_gap_pending`` groups keep the stretches of a beam within two
+       pass-1 ring depths and do not run that case.
+   * - reach of the pending-gap tests
+     - Which beam's fill the ring writer serves first is not specified, so
+       ``fe_gap_pending_lengths`` and ``fe_gap_pending_lag`` check only that
+       at least one beam reaches its third gap with earlier fills unfinished.
+       They print, for every stretch, how many earlier fills of its beam were
+       unfinished when it closed. Only ``fe_gap_pending_order``,
+       ``fe_gap_pending_memory`` and ``fe_gap_pending_wrap`` force the case
+       in every beam.

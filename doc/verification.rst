@@ -361,6 +361,67 @@ the rings, counters and records of each test are compared with the model.
        spectrum for its pass-0 ring write are printed.
      - *Front-end processing*: Ring writing; *Interface specification*:
        Flow control and the input FIFO
+   * - ``fe_gap_pending_order``
+     - ``LAG_LIMIT`` 1,024, every pass off, write responses after 4 to 12
+       cycles, one period every 300 cycles. Every beam loses 1,000 samples,
+       sends one spectrum, and its next packet jumps 1 to 8 samples ahead, with
+       the packets of each period in beam order, in reversed order and at
+       random. The second gap closes two periods after the first, before the
+       1,000 pass-0 beats of the first fill can have been issued, and the test
+       checks this from the ring writes. Because live spectra never wait
+       behind a fill, the front end empties the FIFO within each period
+       (``NUM_BEAMS * NUM_CHANNELS / 4`` cycles, one more for each item and at
+       most 64 for a held write response). ``IN_FIFO_HWM`` must therefore stay
+       within one period of input, ``NUM_BEAMS * (1 + NUM_CHANNELS / 16 +
+       NUM_BEAMS)`` entries (36), which counts a header, the data beats, a gap
+       item and a lag-fill item for every other beam per packet, and
+       ``CNT_IN_STALL`` must stay 0. The other ``fe_gap_pending`` groups use
+       the same bounds.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Missing samples, Flow control and the input FIFO
+   * - ``fe_gap_pending_four``
+     - as ``fe_gap_pending_order`` in random order, with four gaps a beam of
+       1,000, 1, 1 and 1 samples, each closed by one spectrum, so that the
+       fourth closes three periods after the first while every beam's first
+       fill runs
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Flow control and the input FIFO
+   * - ``fe_gap_pending_lengths``
+     - ``LAG_LIMIT`` 1,024, every pass off, the memory model's random
+       write-response stalls. Three gaps a beam, each after one spectrum:
+       1,024, 840 and 1 samples in beam 0, 600, 1,024 and 200 in beam 1, and
+       3, 1,021 and 600 in beam 2. Beam 3 loses 1,000 and 800 samples and then
+       moves back 3,000 samples and resynchronizes while its fills run.
+       Packets go out lowest sequence number first, so that no beam lags by
+       more than ``LAG_LIMIT``. At least one beam must close its third gap
+       with both earlier fills unfinished.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Sequence rules, Flow control and the input FIFO
+   * - ``fe_gap_pending_lag``
+     - ``LAG_LIMIT`` 16, every pass off, the memory model's random
+       write-response stalls. Beam 3 moves 700 samples ahead first in its
+       period, so the other beams are lag-filled and then bring a gap of their
+       own. One spectrum later beams 0 to 2 miss one to three samples and beam
+       3 moves 1,024 ahead, so that beams 0 to 2 get a lag-fill item and a gap
+       that directly follow each other and together pass ``GAP_MAX >> p`` in
+       every pass ``p`` (1,025 to 1,027 samples). One spectrum later the beams
+       lose 3, 20, 5 and 2 samples, the 20 partly by lag fill. At least one
+       beam must close its second and its third stretch with a fill
+       unfinished.
+     - *Front-end processing*: Ring writing; *Interface specification*: Lag
+       fill, Flow control and the input FIFO
+   * - ``fe_gap_pending_memory``
+     - as ``fe_gap_pending_order`` with every pass on, so that the reads of
+       the search compete with the fills, and with the memory model's read
+       latency of 80 to 160 cycles and random write-response stalls of up to
+       64 cycles
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Flow control and the input FIFO
+   * - ``fe_gap_pending_wrap``
+     - as ``fe_gap_pending_order`` in random and reversed order from sequence
+       2^48 - 620, so that the first gap of every beam crosses the 48-bit wrap
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Sequence rules
    * - ``fe_lag_fill``
      - ``LAG_LIMIT`` clamping, a silent beam filled up to its cap and lost,
        then resynchronized
