@@ -402,7 +402,7 @@ void test_gap_pending_lengths(TopHarness& h) {
   plan.periods(40, Order::kAscending);
   plan.end_phase("three gaps a beam");
 
-  // Beams 0 and 1 lose their third stretch with two fills still unwritten
+  // Check that a beam met its third gap with two fills unwritten
   plan.report();
   uint32_t both = plan.overlapped(2, 2);
   h.progress("%u beams closed their third stretch with two fills unfinished", both);
