@@ -66,31 +66,21 @@ Failing tests
        minutes on two simulation threads, depending on the load). Until it
        has run, the pass rule of the specification (no input stall,
        ``IN_FIFO_HWM`` at most 3,700) is not shown at full size.
-   * - ``fe_gap_pending_lengths``
-     - Beam 0 loses 1,024 samples, sends one spectrum, loses 840, sends one
-       and loses 1, and beams 1 and 2 do the same with other lengths (see the
-       verification document). The third gap of each beam arrives while its
-       beam holds a pending gap with a spectrum after it, so it waits at the
-       ring writer for that beam's fill and holds the pass stream. The FIFO
-       level reaches 57 by period 16, and ``IN_FIFO_HWM`` 135 against the
-       bound of one period of input (36). ``CNT_IN_STALL`` stays 0, and every
-       ring byte and counter equals the model.
    * - ``fe_gap_pending_four``
      - Every beam loses 1,000 samples and then single samples three times,
-       each gap closed by one spectrum. The third gap of each beam waits for
-       its beam's fill, and the FIFO level reaches 108 at the end of period 16
-       and ``IN_FIFO_HWM`` 249 against the bound of one period of input (36).
-       ``CNT_IN_STALL`` stays 0, and every ring byte and counter equals the
-       model.
+       each gap closed by one spectrum. The fourth gap of each beam finds both
+       pending entries of its beam and pass in use, waits for the beam's
+       fill and holds the pass stream, and the beams wait in turn. The FIFO
+       level is 87 at the end of period 16, and ``IN_FIFO_HWM`` reaches 227
+       against the bound of one period of input (36). ``CNT_IN_STALL`` stays
+       0, and every ring byte and counter equals the model.
    * - ``fe_gap_pending_lag``
      - Beams 0 to 2 get a lag-fill item and a gap of 1,025 to 1,027 samples
-       in all, one spectrum after a lag fill and gap of 700 samples. The gap
-       continues the pending gap beyond ``GAP_MAX >> p`` and waits for the
-       beam's fill, and so do the third gaps that follow. The FIFO level
-       grows from period 16 to 437 at the end of period 56, and
-       ``IN_FIFO_HWM`` reaches 447 of 512 against the bound of 36.
-       ``CNT_IN_STALL`` stays 0, and every ring byte and counter equals the
-       model.
+       in all, one spectrum after a lag fill and gap of 700 samples, so the
+       second stretch takes both pending entries. The third stretch, one
+       spectrum later, waits for the beam's fill. ``IN_FIFO_HWM`` reaches 62
+       against the bound of 36. ``CNT_IN_STALL`` stays 0, and every ring byte
+       and counter equals the model.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -591,11 +581,13 @@ Weaknesses
        limit, while its first fill is still being written.
        The wait lasts until that fill is complete, which the fill engine then
        writes first, and it is not counted. The input FIFO covers one such
-       wait. Waits of several beams in turn are not covered, and no test
-       plays them. Any fixed number of entries leaves this case, because after
-       an outage of every beam the fills of the last beams can take tens of
-       periods, and a beam can lose a stretch in each of them. Entries sized
-       from that backlog would belong in a RAM shared by the beams of a pass.
+       wait. Waits of several beams in turn are not covered.
+       ``fe_gap_pending_four`` and ``fe_gap_pending_lag`` play them and fail
+       (see Failing tests). Any fixed number of entries leaves this case,
+       because after an outage of every beam the fills of the last beams can
+       take tens of periods, and a beam can lose a stretch in each of them.
+       Entries sized from that backlog would belong in a RAM shared by the
+       beams of a pass.
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
        ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` of
