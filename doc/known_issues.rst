@@ -77,6 +77,21 @@ Failing tests
        bytes, one candidate record and ``CNT_CAND_DROP_FULL`` differ (23
        errors in all). The test and the model must take the rule of the
        interface specification, Configuration sets.
+   * - ``fe_gap_pending_four``
+     - Every beam loses 1,000 samples and then single samples three times,
+       each gap closed by one spectrum. The fourth gap of each beam finds both
+       pending entries of its beam and pass in use, waits for the beam's
+       fill and holds the pass stream, and the beams wait in turn. The FIFO
+       level is 87 at the end of period 16, and ``IN_FIFO_HWM`` reaches 227
+       against the bound of one period of input (36). ``CNT_IN_STALL`` stays
+       0, and every ring byte and counter equals the model.
+   * - ``fe_gap_pending_lag``
+     - Beams 0 to 2 get a lag-fill item and a gap of 1,025 to 1,027 samples
+       in all, one spectrum after a lag fill and gap of 700 samples, so the
+       second stretch takes both pending entries. The third stretch, one
+       spectrum later, waits for the beam's fill. ``IN_FIFO_HWM`` reaches 62
+       against the bound of 36. ``CNT_IN_STALL`` stays 0, and every ring byte
+       and counter equals the model.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -579,11 +594,13 @@ Weaknesses
        limit, while its first fill is still being written.
        The wait lasts until that fill is complete, which the fill engine then
        writes first, and it is not counted. The input FIFO covers one such
-       wait. Waits of several beams in turn are not covered, and no test
-       plays them. Any fixed number of entries leaves this case, because after
-       an outage of every beam the fills of the last beams can take tens of
-       periods, and a beam can lose a stretch in each of them. Entries sized
-       from that backlog would belong in a RAM shared by the beams of a pass.
+       wait. Waits of several beams in turn are not covered.
+       ``fe_gap_pending_four`` and ``fe_gap_pending_lag`` play them and fail
+       (see Failing tests). Any fixed number of entries leaves this case,
+       because after an outage of every beam the fills of the last beams can
+       take tens of periods, and a beam can lose a stretch in each of them.
+       Entries sized from that backlog would belong in a RAM shared by the
+       beams of a pass.
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
        ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` of
@@ -932,3 +949,20 @@ Weaknesses
        ``fe_gap_wait_beams`` turn every pass off so that they end in
        minutes. The FDMT and trial traffic that would compete with the fills
        for memory is therefore absent.
+   * - ring overruns behind a pending gap
+     - A beam whose active fill and pending gap both hold ``GAP_MAX``
+       samples spans the whole pass-1 ring. A live write after them can
+       therefore overwrite the start of the unfinished fill, which counts in
+       ``CNT_RING_OVERRUN`` against the oldest position of the scheduler, with
+       the pass off too. The front-end model does not predict that counter,
+       and the end-of-test check compares it with 0, so the
+       ``fe_gap_pending`` groups keep the stretches of a beam within two
+       pass-1 ring depths and do not run that case.
+   * - reach of the pending-gap tests
+     - Which beam's fill the ring writer serves first is not specified, so
+       ``fe_gap_pending_lengths`` and ``fe_gap_pending_lag`` check only that
+       at least one beam reaches its third gap with earlier fills unfinished.
+       They print, for every stretch, how many earlier fills of its beam were
+       unfinished when it closed. Only ``fe_gap_pending_order``,
+       ``fe_gap_pending_memory`` and ``fe_gap_pending_wrap`` force the case
+       in every beam.
