@@ -528,9 +528,11 @@ the rings, counters and records of each test are compared with the model.
        samples, widths 16, 24 and 40), so their lowest channels run on past
        the wrap. The program of beam 3 arrives at sequence 150 with a sweep of
        384 samples, so its upper channels start 234 samples before the wrap.
-       While every beam is still before the wrap, a commit effective at
-       2^48 - 600 must be refused for reason 2, and a commit effective at
-       sequence 1 raises the amplitude of beam 3 from 6 to 8. The model's
+       While every beam is still before the wrap, a commit of the same
+       programs effective at 2^48 - 600 must be accepted, because the set
+       loaded by the reset has no effective sequence number of its own, and a
+       commit effective at sequence 1 raises the amplitude of beam 3 from 6
+       to 8. The model's
        injector is first checked against the rule of *Back-end rules*, Pulse
        injector, worked out in the test from the band edges, on both sides of
        the wrap. Every ring byte, record, cut-out byte and counter is then
@@ -540,6 +542,50 @@ the rings, counters and records of each test are compared with the model.
        wrap, 270,336 cut-out bytes) and 1,175,168 ring bytes equal the model.
      - *Back-end rules*: Pulse injector, Time, blocks and banks; *Interface
        specification*: Configuration sets
+   * - ``bank_wrap_commit``
+     - four beams from 2^48 - 3,000 with the set loaded by a search reset in
+       bank 0. Each set masks another quarter of the band, so the history
+       ring shows which set every sample took, and the set in force across
+       sequence numbers 200 to 899 has a detection threshold of S/N 64. A
+       commit behind the stream must be refused for reason 1, commits
+       effective at 2^48 - 1,200 and at 200 must be accepted into banks 1
+       and 2, and one at 2^48 - 1,300 must then be refused for reason 2. Bank
+       0 must still be valid while every beam is short of 2^48 - 1,200 and
+       must be freed once every beam is at 500, and a commit effective at 900
+       must then take it, with ``BANK_EFF`` of bank 0 reading 900. Every
+       record is compared with the model, every ring sample must show the
+       quarter of the set that the rule gives it, and each of five pulses
+       (one across the wrap) must have a candidate exactly when its set
+       detects it. ``COMMIT_STATUS`` and ``BANK_EFF`` are checked after
+       every step.
+     - *Interface specification*: Configuration sets; *Back-end rules*:
+       Time, blocks and banks
+   * - ``bank_wrap_search_reset``
+     - four beams from 2^47 + 10, where 0 is ahead of every sample, with a
+       commit ahead of the stream that must be accepted and one below it that
+       must be refused for reason 2. With the beams started and two sets
+       valid, a search reset must bring ``COMMIT_STATUS`` back to 0x100 and
+       ``BANK_EFF`` of bank 0 to 0. The beams then start again at
+       2^48 - 2,600, and commits effective at 2^48 - 900 and at 300 must be
+       accepted. Records, ring samples and pulses are checked as in
+       ``bank_wrap_commit`` in both runs, with the back-end counters cleared
+       between them.
+     - *Interface specification*: Configuration sets, Search reset
+   * - ``bank_small_seq``
+     - four beams from sequence 1,000. A commit behind the stream must be
+       refused for reason 1, one at 1,700 accepted, and commits at 1,600 and
+       1,700 refused for reason 2, and every ring sample must show the set
+       that the rule gives it. These numbers are far below 2^47, where the
+       reset-loaded set and a set effective from 0 give the same outcome.
+     - *Interface specification*: Configuration sets
+   * - ``bank_wrap_no_free``
+     - four beams from 2^48 - 1,400. Commits effective at 2^48 - 900,
+       2^48 - 500 and 100 fill banks 1 to 3, and a commit at 500 must be
+       refused for reason 3, one at 2^48 - 950 for reason 2 and one at
+       2^48 - 1,200 for reason 1. Once every beam is at 2^48 - 600, bank 0
+       must be freed and the commit at 500 must take it. Records, ring samples
+       and a pulse across the wrap are checked as in ``bank_wrap_commit``.
+     - *Interface specification*: Configuration sets
    * - ``uc_bad_input``
      - narrowband, broadband and zero-DM storms in every beam at once, missing,
        flagged, duplicated and saturated spectra, and a flood of 480 pulses in
@@ -719,8 +765,8 @@ the rings, counters and records of each test are compared with the model.
    * - ``regs_commit_status_reset``
      - a commit accepted and one refused, a search reset, two commits
        accepted and another search reset, with ``COMMIT_STATUS`` compared with
-       the model after each step and read as 0x100 after each reset, bank 0's
-       effective sequence number 0 and the refusal kept in its event and
+       the model after each step and read as 0x100 after each reset,
+       ``BANK_EFF`` of bank 0 reading 0 and the refusal kept in its event and
        counter
      - *Interface specification*: Search reset, Configuration sets
    * - ``regs_flagged_event``

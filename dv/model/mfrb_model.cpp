@@ -123,7 +123,9 @@ CommitDecision MfrbModel::decide_commit() const {
   if (ingest_.newest_valid() && seq_diff(commit_seq_, seq_add(ingest_.newest(), -1)) <= 0) {
     d.reasons |= 1u << 1;
   }
-  if (newest >= 0 && seq_diff(commit_seq_, banks_.bank(uint32_t(newest)).eff) <= 0) {
+  // The reset-loaded set has no effective sequence number to compare with
+  if (newest >= 0 && !banks_.bank(uint32_t(newest)).from_reset &&
+      seq_diff(commit_seq_, banks_.bank(uint32_t(newest)).eff) <= 0) {
     d.reasons |= 1u << 2;
   }
   if (!banks_.any_free()) d.reasons |= 1u << 3;
@@ -149,6 +151,7 @@ void MfrbModel::apply_commit(const CommitDecision& d, uint32_t k) {
   }
   Bank& bank = banks_.bank(k);
   bank.valid = true;
+  bank.from_reset = false;
   bank.eff = d.eff;
   bank.set = shadow_;
   last_commit_bank_ = k;

@@ -13,6 +13,8 @@ namespace mfrb {
 
 struct Bank {
   bool valid = false;
+  // Loaded by a hard or search reset, earlier than every committed set
+  bool from_reset = false;
   uint64_t eff = 0;
   ConfigSet set;
 };
@@ -22,44 +24,59 @@ class BankTable {
   void reset(const ConfigSet& shadow) {
     for (Bank& bank : banks_) bank = Bank{};
     banks_[0].valid = true;
+    banks_[0].from_reset = true;
     banks_[0].eff = 0;
     banks_[0].set = shadow;
   }
 
-  // Valid bank with the largest eff not above seq, else the oldest valid bank
+  // Committed bank with the largest eff not above seq, else the reset-loaded
+  // bank, else the committed bank with the smallest eff
   uint32_t select(uint64_t seq) const {
     int best = -1;
     int oldest = -1;
+    int loaded = -1;
     for (uint32_t k = 0; k < kNumBanks; k++) {
       const Bank& bank = banks_[k];
       if (!bank.valid) continue;
+      if (bank.from_reset) {
+        loaded = int(k);
+        continue;
+      }
       if (seq_diff(seq, bank.eff) >= 0 && (best < 0 || seq_diff(bank.eff, banks_[best].eff) > 0)) {
         best = int(k);
       }
       if (oldest < 0 || seq_diff(bank.eff, banks_[oldest].eff) < 0) oldest = int(k);
     }
-    return uint32_t(best >= 0 ? best : (oldest >= 0 ? oldest : 0));
+    if (best >= 0) return uint32_t(best);
+    if (loaded >= 0) return uint32_t(loaded);
+    return uint32_t(oldest >= 0 ? oldest : 0);
   }
 
   const ConfigSet& set_for(uint64_t seq) const { return banks_[select(seq)].set; }
 
+  // Newest committed set, or the reset-loaded set while no committed set is valid
   int newest() const {
     int best = -1;
     for (uint32_t k = 0; k < kNumBanks; k++) {
-      if (banks_[k].valid && (best < 0 || seq_diff(banks_[k].eff, banks_[best].eff) > 0)) {
+      const Bank& bank = banks_[k];
+      if (!bank.valid) continue;
+      if (best < 0 || (banks_[best].from_reset && !bank.from_reset) ||
+          (!bank.from_reset && seq_diff(bank.eff, banks_[best].eff) > 0)) {
         best = int(k);
       }
     }
     return best;
   }
 
-  // Effective sequence number of the next newer set, or -1
+  // Bank of the next newer set, or -1. Every committed set is newer than the
+  // reset-loaded one.
   int next_newer(uint32_t k) const {
     int best = -1;
     for (uint32_t j = 0; j < kNumBanks; j++) {
-      if (!banks_[j].valid || j == k) continue;
-      if (seq_diff(banks_[j].eff, banks_[k].eff) <= 0) continue;
-      if (best < 0 || seq_diff(banks_[j].eff, banks_[best].eff) < 0) best = int(j);
+      const Bank& bank = banks_[j];
+      if (!bank.valid || j == k || bank.from_reset) continue;
+      if (!banks_[k].from_reset && seq_diff(bank.eff, banks_[k].eff) <= 0) continue;
+      if (best < 0 || seq_diff(bank.eff, banks_[best].eff) < 0) best = int(j);
     }
     return best;
   }

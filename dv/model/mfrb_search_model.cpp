@@ -126,6 +126,7 @@ void SearchModel::load_banks(const BankTable& banks) {
   be::BankTable& target = backend_.banks();
   for (uint32_t k = 0; k < kNumBanks; k++) {
     target.valid[k] = banks.bank(k).valid;
+    target.from_reset[k] = banks.bank(k).from_reset;
     target.eff[k] = banks.bank(k).eff;
     target.set[k] = backend_set(banks.bank(k).set);
   }

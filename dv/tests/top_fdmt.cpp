@@ -356,14 +356,15 @@ class FdmtMonitor {
     }
   }
 
+  // The first set is the one loaded by the reset, which comes before every
+  // committed set and stays in the list
   static const PassSet& set_for(const std::vector<PassSet>& sets, uint64_t seq) {
     const PassSet* best = nullptr;
-    const PassSet* oldest = &sets.front();
-    for (const PassSet& set : sets) {
+    for (size_t k = 1; k < sets.size(); k++) {
+      const PassSet& set = sets[k];
       if (seq_diff(seq, set.eff) >= 0 && (!best || seq_diff(set.eff, best->eff) > 0)) best = &set;
-      if (seq_diff(set.eff, oldest->eff) < 0) oldest = &set;
     }
-    return best ? *best : *oldest;
+    return best ? *best : sets.front();
   }
 
   struct Expected {

@@ -261,6 +261,11 @@ class SearchBench {
     h_.write(MFRB_RFI_SEED, kSeedWord);
     for (const auto& entry : shadow) h_.write(entry.first, entry.second);
     h_.search_reset();
+    adopt();
+  }
+
+  // Take the block over after a search reset, with the slot ring of configure()
+  void adopt() {
     mfrb::CutoutSetup setup;
     setup.slots = kSlots;
     setup.slot_pages = kSlotPages;
@@ -1469,8 +1474,7 @@ void test_seq_wrap_inject(TopHarness& h) {
                (long long)trial_sweep(w.trial, delays), w.width, w.amplitude);
   }
 
-  // Load the programs into bank 0 by the search reset, because a commit before
-  // the wrap is not above bank 0's effective sequence number 0 and is refused
+  // Load the programs into bank 0 by the search reset
   bench.configure(shadow);
 
   // Start every beam at its own distance from the wrap, off the block grid of every pass
@@ -1488,22 +1492,20 @@ void test_seq_wrap_inject(TopHarness& h) {
   // Feed up to 700 samples below the wrap, ahead of every injected sample
   bench.feed(wrap - 700 - bench.next_seq);
 
-  // Commit the same programs with a brighter pulse in beam 3
+  // Commit the same programs effective before the wrap. The reset-loaded set in
+  // bank 0 has no effective sequence number to be above, so it is accepted.
+  const uint64_t early = seq_add(0, -600);
+  mfrb::CommitDecision early_commit = h.commit(early);
+  h.check(!early_commit.refused, "commit effective at %llu refused, reason %u",
+          (unsigned long long)early, early_commit.reason);
+
+  // Commit a brighter pulse in beam 3 effective at sequence 1, so that it changes
+  // amplitude at the wrap
   const uint32_t changed = 3;
   const uint32_t brighter = 8;
   const WrapProgram& last = programs[changed];
   h.write(MFRB_SH_INJ_SHAPE(changed), MFRB_INJ_TRIAL(last.trial) | MFRB_INJ_WIDTH(last.width) |
                                           MFRB_INJ_AMPLITUDE(brighter));
-
-  // Check that a set effective before the wrap is refused as not beyond the newest set
-  const uint64_t early = seq_add(0, -600);
-  mfrb::CommitDecision refusal = h.commit(early);
-  h.check(refusal.refused && refusal.reason == 2,
-          "commit effective at %llu: refused %u reason %u, expected a refusal for reason 2",
-          (unsigned long long)early, unsigned(refusal.refused), refusal.reason);
-
-  // Commit the set effective at sequence 1, so that the pulse of beam 3 changes
-  // amplitude at the wrap
   mfrb::CommitDecision decision = h.commit(1);
   h.check(!decision.refused, "commit effective at sequence 1 refused, reason %u",
           decision.reason);
@@ -1583,6 +1585,360 @@ void test_seq_wrap_inject(TopHarness& h) {
   }
   h.check(straddling > 0, "no model cut-out spans the wrap");
 }
+
+// Configuration set that blanks one quarter of the band, so that the history
+// ring shows which set each sample took. Effective samples are on the bench's
+// unwrapped axis, where 2^48 follows 2^48 - 1.
+struct BandSet {
+  uint64_t eff;
+  int quarter;
+  uint32_t trial_thresh;
+};
+
+constexpr int kNoQuarter = -1;
+constexpr int kSeveralQuarters = 4;
+constexpr uint32_t kThreshNormal = 0x0800;
+// S/N 64, above every pulse of these tests
+constexpr uint32_t kThreshNone = 0x4000;
+
+std::map<uint32_t, uint32_t> band_shadow(const TopHarness& h, const BandSet& set) {
+  const uint32_t channels = h.model.sizes().num_channels;
+  std::map<uint32_t, uint32_t> shadow = fidelity_shadow();
+  for (uint32_t word = 0; word < channels / 32; word++) shadow[MFRB_SH_MASK(word)] = 0;
+  if (set.quarter != kNoQuarter) {
+    const uint32_t first = uint32_t(set.quarter) * channels / 4;
+    for (uint32_t c = first; c < first + channels / 4; c++) {
+      shadow[MFRB_SH_MASK(c / 32)] |= 1u << (c % 32);
+    }
+  }
+  shadow[MFRB_SH_TRIAL_THRESH] = set.trial_thresh;
+  return shadow;
+}
+
+void write_band_set(TopHarness& h, const BandSet& set) {
+  for (const auto& entry : band_shadow(h, set)) h.write(entry.first, entry.second);
+}
+
+// Commit once the search model has run every durable block, so that none of its
+// blocks meets a bank that this commit finds freed
+mfrb::CommitDecision commit_at(TopHarness& h, SearchBench& bench, uint64_t eff) {
+  h.wait_front_end_idle();
+  bench.poll();
+  return h.commit(eff & mfrb::kSeqMask);
+}
+
+// Reason 0 for an accepted commit
+void expect_outcome(TopHarness& h, const mfrb::CommitDecision& decision, uint64_t eff,
+                    uint32_t reason) {
+  bool ok = decision.refused == (reason != 0) && (!decision.refused || decision.reason == reason);
+  h.check(ok, "commit effective at %llu %s (reason %u), expected %s %u",
+          (unsigned long long)(eff & mfrb::kSeqMask), decision.refused ? "refused" : "accepted",
+          decision.refused ? decision.reason : 0, reason ? "refusal for reason" : "acceptance",
+          reason);
+}
+
+// Valid banks are compared only where care has a bit set
+void expect_commit_status(TopHarness& h, bool refused, uint32_t reason, uint32_t bank,
+                          uint32_t valid, uint32_t care, const char* when) {
+  uint32_t want = (refused ? 1u | (reason << 1) : 0u) | (bank << 4) | (valid << 8);
+  uint32_t mask = MFRB_COMMIT_STATUS_REFUSED | MFRB_COMMIT_STATUS_PENDING | (3u << 4) |
+                  (care << 8) | (refused ? 3u << 1 : 0u);
+  uint32_t status = h.read(MFRB_COMMIT_STATUS);
+  h.check((status & mask) == (want & mask),
+          "COMMIT_STATUS 0x%03x %s, expected 0x%03x in bits 0x%03x", status, when, want & mask,
+          mask);
+  h.progress("COMMIT_STATUS 0x%03x %s", status, when);
+}
+
+void expect_bank_eff(TopHarness& h, uint32_t bank, uint64_t eff) {
+  uint64_t value = h.read(MFRB_BANK_EFF_LO(bank)) |
+                   (uint64_t(h.read(MFRB_BANK_EFF_HI(bank)) & 0xFFFF) << 32);
+  h.check(value == (eff & mfrb::kSeqMask), "BANK_EFF of bank %u reads %llu, expected %llu", bank,
+          (unsigned long long)value, (unsigned long long)(eff & mfrb::kSeqMask));
+}
+
+// Let the stream run dry and wait for the block to free a bank
+void wait_bank_free(TopHarness& h, SearchBench& bench, uint32_t bank) {
+  h.wait_front_end_idle();
+  uint64_t start = h.cycle();
+  while (MFRB_COMMIT_STATUS_VALID_BANKS(h.read(MFRB_COMMIT_STATUS)) >> bank & 1) {
+    if (h.cycle() - start > 200000) {
+      h.check(false, "bank %u still valid %llu cycles after the search went idle", bank,
+              (unsigned long long)(h.cycle() - start));
+      return;
+    }
+    bench.step(256);
+  }
+  h.progress("bank %u freed", bank);
+}
+
+// Each set applies from its effective sample up to the next set's. The history
+// ring of every beam must show exactly the blank quarter of that set.
+void check_band_sets(TopHarness& h, const std::vector<BandSet>& sets, uint64_t from, uint64_t to) {
+  const uint32_t channels = h.model.sizes().num_channels;
+  const uint32_t width = channels / 4;
+  const uint64_t depth = h.model.sizes().ring_depth(0);
+  const uint64_t base = h.ring_bases()[0];
+  uint64_t wrong = 0;
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    std::vector<uint64_t> matched(sets.size(), 0);
+    size_t k = 0;
+    for (uint64_t seq = from; seq < to; seq++) {
+      while (k + 1 < sets.size() && sets[k + 1].eff <= seq) k++;
+      uint64_t index = seq & mfrb::kSeqMask;
+      uint64_t address = base + (beam * depth + (index & (depth - 1))) * channels;
+
+      // Find the quarter whose every channel reads zero
+      int blank = kNoQuarter;
+      for (uint32_t quarter = 0; quarter < 4; quarter++) {
+        bool zero = true;
+        for (uint32_t c = quarter * width; c < (quarter + 1) * width && zero; c++) {
+          zero = h.mem.peek(address + c) == 0;
+        }
+        if (zero) blank = blank == kNoQuarter ? int(quarter) : kSeveralQuarters;
+      }
+      if (blank == sets[k].quarter) {
+        matched[k]++;
+      } else if (wrong++ < 6) {
+        h.check(false, "beam %u sample %llu: blank quarter %d, the set effective at %llu blanks %d",
+                beam, (unsigned long long)index, blank,
+                (unsigned long long)(sets[k].eff & mfrb::kSeqMask), sets[k].quarter);
+      }
+    }
+    std::string counts;
+    for (size_t j = 0; j < sets.size(); j++) {
+      counts += " " + std::to_string(matched[j]) + " from " +
+                std::to_string(sets[j].eff & mfrb::kSeqMask);
+    }
+    h.progress("beam %u: samples that took the expected set:%s", beam, counts.c_str());
+  }
+  h.check(wrong == 0, "%llu ring samples took another set than the rule gives",
+          (unsigned long long)wrong);
+}
+
+// A pulse is found exactly when the set in force at its arrival detects
+void check_pulses(TopHarness& h, SearchBench& bench, const std::vector<BandSet>& sets) {
+  for (const Pulse& p : bench.sky.pulses()) {
+    size_t k = 0;
+    while (k + 1 < sets.size() && sets[k + 1].eff <= p.arrival) k++;
+    bool detects = sets[k].trial_thresh != kThreshNone;
+    const Arrival* best = bench.best_candidate(p);
+    h.progress("pulse %u beam %u at %llu, set from %llu: candidate %s, S/N %.2f, model S/N %.2f",
+               p.id, p.beam, (unsigned long long)(p.arrival & mfrb::kSeqMask),
+               (unsigned long long)(sets[k].eff & mfrb::kSeqMask), best ? "found" : "none",
+               best ? SearchBench::snr_of(best->record) : 0.0, bench.model_snr(p));
+    h.check((best != nullptr) == detects, "pulse %u at %llu: %s, the set in force %s it", p.id,
+            (unsigned long long)(p.arrival & mfrb::kSeqMask), best ? "found" : "not found",
+            detects ? "detects" : "does not detect");
+  }
+}
+
+// Back-end counters that compare() reads, cleared so that it can run again
+void clear_backend_counters(TopHarness& h) {
+  for (uint32_t addr = MFRB_CNT_CANDIDATES; addr <= MFRB_CNT_CUTOUT_TIMEOUT; addr += 4) {
+    h.write(addr, 0);
+  }
+}
+
+// Beams from 2^48 - 3,000, with the reset-loaded set in bank 0 and sets
+// committed before the wrap and after it
+void test_bank_wrap_commit(TopHarness& h) {
+  SearchBench bench(h);
+  const uint64_t wrap = uint64_t(1) << mfrb::kSeqBits;
+  const uint64_t start = wrap - 3000;
+  const double scale = sweep_scale(h);
+  const std::vector<BandSet> sets = {{start, kNoQuarter, kThreshNormal},
+                                     {wrap - 1200, 1, kThreshNormal},
+                                     {wrap + 200, 2, kThreshNone},
+                                     {wrap + 900, 3, kThreshNormal}};
+  bench.configure(band_shadow(h, sets[0]));
+  bench.next_seq = start;
+  h.progress("every beam from sequence %llu", (unsigned long long)start);
+
+  // Place a pulse inside every set, one of them across the wrap
+  bench.sky.add(0, wrap - 1500, 4, 60 * scale, 40);
+  bench.sky.add(1, wrap - 700, 2, 80 * scale, 40);
+  bench.sky.add(2, wrap + 40, 3, 90 * scale, 40);
+  bench.sky.add(3, wrap + 550, 4, 70 * scale, 40);
+  bench.sky.add(0, wrap + 1300, 2, 60 * scale, 40);
+
+  // Check the registers with the reset-loaded set alone
+  bench.feed(400);
+  h.wait_front_end_idle();
+  expect_commit_status(h, false, 0, 0, 0x1, 0xF, "with the reset-loaded set alone");
+  expect_bank_eff(h, 0, 0);
+
+  // Refuse a set behind the stream
+  mfrb::CommitDecision behind = commit_at(h, bench, start + 100);
+  expect_outcome(h, behind, start + 100, 1);
+
+  // Commit a set before the wrap and one after it
+  write_band_set(h, sets[1]);
+  expect_outcome(h, commit_at(h, bench, sets[1].eff), sets[1].eff, 0);
+  expect_commit_status(h, false, 0, 1, 0x3, 0xF, "after the set before the wrap");
+  write_band_set(h, sets[2]);
+  expect_outcome(h, commit_at(h, bench, sets[2].eff), sets[2].eff, 0);
+  expect_commit_status(h, false, 0, 2, 0x7, 0xF, "after the set past the wrap");
+  expect_bank_eff(h, 0, 0);
+  expect_bank_eff(h, 1, sets[1].eff);
+  expect_bank_eff(h, 2, sets[2].eff);
+
+  // Refuse a set between the two for reason 2
+  mfrb::CommitDecision between = commit_at(h, bench, wrap - 1300);
+  expect_outcome(h, between, wrap - 1300, 2);
+  expect_commit_status(h, true, 2, 2, 0x7, 0xF, "after a refusal for reason 2");
+
+  // Check that bank 0 stays until every beam has passed the first committed set
+  bench.feed(wrap - 1250 - bench.next_seq);
+  h.wait_front_end_idle();
+  expect_commit_status(h, true, 2, 2, 0x7, 0x1, "with every beam short of the first committed set");
+  bench.feed(wrap + 500 - bench.next_seq);
+  wait_bank_free(h, bench, 0);
+
+  // Commit the last set, which takes bank 0 as an ordinary bank
+  write_band_set(h, sets[3]);
+  expect_outcome(h, commit_at(h, bench, sets[3].eff), sets[3].eff, 0);
+  expect_commit_status(h, false, 0, 0, 0x5, 0x5, "after the set that took bank 0");
+  expect_bank_eff(h, 0, sets[3].eff);
+
+  // Feed on, then compare every record and the set of every sample
+  bench.feed(wrap + 1700 - bench.next_seq);
+  bench.settle(1500000);
+  bench.compare();
+  check_band_sets(h, sets, start, wrap + 1700);
+  check_pulses(h, bench, sets);
+}
+
+// A run between 2^47 and 2^48, where 0 is ahead of every sample, then a search
+// reset and a second run across the wrap
+void test_bank_wrap_search_reset(TopHarness& h) {
+  const uint64_t wrap = uint64_t(1) << mfrb::kSeqBits;
+  const uint64_t half = wrap / 2;
+  const double scale = sweep_scale(h);
+
+  // Run from 2^47 + 10 with one set committed ahead of the stream
+  {
+    SearchBench first(h);
+    const std::vector<BandSet> sets = {{half + 10, kNoQuarter, kThreshNormal},
+                                       {half + 800, 1, kThreshNormal}};
+    first.configure(band_shadow(h, sets[0]));
+    first.next_seq = half + 10;
+    h.progress("first run: every beam from sequence %llu", (unsigned long long)first.next_seq);
+    first.feed(600);
+    h.wait_front_end_idle();
+    expect_commit_status(h, false, 0, 0, 0x1, 0xF, "with the reset-loaded set alone");
+    write_band_set(h, sets[1]);
+    expect_outcome(h, commit_at(h, first, sets[1].eff), sets[1].eff, 0);
+    expect_outcome(h, commit_at(h, first, half + 700), half + 700, 2);
+    expect_commit_status(h, true, 2, 1, 0x3, 0xF, "after a refusal for reason 2");
+    expect_bank_eff(h, 1, sets[1].eff);
+    first.feed(half + 1200 - first.next_seq);
+    first.settle(1500000);
+    first.compare();
+    check_band_sets(h, sets, half + 10, half + 1200);
+  }
+
+  // Reset the search with the beams started and two sets in the banks
+  SearchBench second(h);
+  const uint64_t start = wrap - 2600;
+  const std::vector<BandSet> sets = {{start, kNoQuarter, kThreshNormal},
+                                     {wrap - 900, 2, kThreshNormal},
+                                     {wrap + 300, 3, kThreshNone}};
+  clear_backend_counters(h);
+  write_band_set(h, sets[0]);
+  h.search_reset();
+  second.adopt();
+  expect_commit_status(h, false, 0, 0, 0x1, 0xF, "after the search reset");
+  expect_bank_eff(h, 0, 0);
+
+  // Start the beams again below the wrap and commit on both sides of it
+  second.next_seq = start;
+  h.progress("second run: every beam from sequence %llu", (unsigned long long)start);
+  second.sky.add(0, wrap - 1100, 4, 60 * scale, 40);
+  second.sky.add(1, wrap - 400, 2, 80 * scale, 40);
+  second.sky.add(2, wrap + 40, 3, 90 * scale, 40);
+  second.sky.add(3, wrap + 600, 4, 70 * scale, 40);
+  second.feed(300);
+  write_band_set(h, sets[1]);
+  expect_outcome(h, commit_at(h, second, sets[1].eff), sets[1].eff, 0);
+  write_band_set(h, sets[2]);
+  expect_outcome(h, commit_at(h, second, sets[2].eff), sets[2].eff, 0);
+  expect_commit_status(h, false, 0, 2, 0x7, 0xF, "after the commits of the second run");
+  expect_bank_eff(h, 1, sets[1].eff);
+  expect_bank_eff(h, 2, sets[2].eff);
+
+  // Feed across the wrap and compare
+  second.feed(wrap + 1000 - second.next_seq);
+  second.settle(1500000);
+  second.compare();
+  check_band_sets(h, sets, start, wrap + 1000);
+  check_pulses(h, second, sets);
+}
+
+// Small sequence numbers, where the rule gives what it always gave
+void test_bank_small_seq(TopHarness& h) {
+  SearchBench bench(h);
+  const std::vector<BandSet> sets = {{1000, kNoQuarter, kThreshNormal}, {1700, 1, kThreshNormal}};
+  bench.configure(band_shadow(h, sets[0]));
+  bench.next_seq = sets[0].eff;
+  bench.feed(400);
+  expect_outcome(h, commit_at(h, bench, 1300), 1300, 1);
+  write_band_set(h, sets[1]);
+  expect_outcome(h, commit_at(h, bench, sets[1].eff), sets[1].eff, 0);
+  expect_outcome(h, commit_at(h, bench, 1600), 1600, 2);
+  expect_outcome(h, commit_at(h, bench, 1700), 1700, 2);
+  expect_commit_status(h, true, 2, 1, 0x3, 0xF, "after a refusal for reason 2");
+  bench.feed(2100 - bench.next_seq);
+  bench.settle(1500000);
+  bench.compare();
+  check_band_sets(h, sets, sets[0].eff, 2100);
+}
+
+// Every bank in use near the wrap, then bank 0 freed and taken again
+void test_bank_wrap_no_free(TopHarness& h) {
+  SearchBench bench(h);
+  const uint64_t wrap = uint64_t(1) << mfrb::kSeqBits;
+  const uint64_t start = wrap - 1400;
+  const std::vector<BandSet> sets = {{start, kNoQuarter, kThreshNormal},
+                                     {wrap - 900, 1, kThreshNormal},
+                                     {wrap - 500, 2, kThreshNormal},
+                                     {wrap + 100, 3, kThreshNormal},
+                                     {wrap + 500, 0, kThreshNormal}};
+  bench.configure(band_shadow(h, sets[0]));
+  bench.next_seq = start;
+  h.progress("every beam from sequence %llu", (unsigned long long)start);
+  bench.sky.add(1, wrap + 30, 4, 80 * sweep_scale(h), 40);
+  bench.feed(300);
+
+  // Fill banks 1 to 3
+  for (uint32_t k = 1; k <= 3; k++) {
+    write_band_set(h, sets[k]);
+    expect_outcome(h, commit_at(h, bench, sets[k].eff), sets[k].eff, 0);
+  }
+  expect_commit_status(h, false, 0, 3, 0xF, 0xF, "with every bank in use");
+
+  // Refuse for reason 3 alone, then with reason 2 and with reason 1 as well
+  write_band_set(h, sets[4]);
+  expect_outcome(h, commit_at(h, bench, sets[4].eff), sets[4].eff, 3);
+  expect_commit_status(h, true, 3, 3, 0xF, 0xF, "after a refusal for reason 3");
+  expect_outcome(h, commit_at(h, bench, wrap - 950), wrap - 950, 2);
+  expect_outcome(h, commit_at(h, bench, wrap - 1200), wrap - 1200, 1);
+  for (uint32_t k = 0; k < 4; k++) expect_bank_eff(h, k, k ? sets[k].eff : 0);
+
+  // Free bank 0 and commit the refused set into it
+  bench.feed(wrap - 600 - bench.next_seq);
+  wait_bank_free(h, bench, 0);
+  expect_outcome(h, commit_at(h, bench, sets[4].eff), sets[4].eff, 0);
+  expect_commit_status(h, false, 0, 0, 0xF, 0xF, "after the set that took bank 0");
+  expect_bank_eff(h, 0, sets[4].eff);
+
+  // Feed across the wrap and compare
+  bench.feed(wrap + 800 - bench.next_seq);
+  bench.settle(1500000);
+  bench.compare();
+  check_band_sets(h, sets, start, wrap + 800);
+  check_pulses(h, bench, sets);
+}
 }  // namespace
 
 const std::vector<TestEntry>& search_test_list() {
@@ -1607,6 +1963,13 @@ const std::vector<TestEntry>& search_test_list() {
        test_seq_wrap_search},
       {"seq_wrap_inject", "injected pulses of every pass whose footprints cross the sequence wrap",
        test_seq_wrap_inject},
+      {"bank_wrap_commit", "sets committed on both sides of the wrap after the reset-loaded set",
+       test_bank_wrap_commit},
+      {"bank_wrap_search_reset", "commits above 2^47, a search reset, then commits across the wrap",
+       test_bank_wrap_search_reset},
+      {"bank_small_seq", "commits at small sequence numbers after a reset", test_bank_small_seq},
+      {"bank_wrap_no_free", "every bank in use near the wrap, then bank 0 freed and taken",
+       test_bank_wrap_no_free},
   };
   return tests;
 }

@@ -38,10 +38,15 @@ const PlaneCodes& plane_codes() {
 uint32_t BankTable::choose(uint64_t seq) const {
   int best = -1;
   for (uint32_t bank = 0; bank < kBanks; ++bank) {
-    if (!valid[bank] || seq_less(seq, eff[bank])) continue;
+    if (!valid[bank] || from_reset[bank] || seq_less(seq, eff[bank])) continue;
     if (best < 0 || seq_less(eff[best], eff[bank])) best = int(bank);
   }
   if (best >= 0) return uint32_t(best);
+
+  // Fall back to the reset-loaded set, then to the oldest committed set
+  for (uint32_t bank = 0; bank < kBanks; ++bank) {
+    if (valid[bank] && from_reset[bank]) return bank;
+  }
   for (uint32_t bank = 0; bank < kBanks; ++bank) {
     if (!valid[bank]) continue;
     if (best < 0 || seq_less(eff[bank], eff[best])) best = int(bank);
@@ -57,6 +62,7 @@ double WidthStats::sigma() const {
 
 Model::Model(const Dims& dims) : dims_(dims), tables_(dims), beams_(dims.beams) {
   banks_.valid[0] = true;
+  banks_.from_reset[0] = true;
   for (BeamState& state : beams_) {
     state.mean.assign(dims.rows(), 0);
     state.scale.assign(dims.rows(), uint32_t(kScaleFloor));

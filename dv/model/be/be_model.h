@@ -27,6 +27,8 @@ struct CfgSet {
 
 struct BankTable {
   std::array<bool, kBanks> valid{};
+  // Set loaded by a reset, earlier than every committed set
+  std::array<bool, kBanks> from_reset{};
   std::array<uint64_t, kBanks> eff{};
   std::array<CfgSet, kBanks> set{};
 
