@@ -902,3 +902,12 @@ Weaknesses
        ``fe_gap_wait_beams`` turn every pass off so that they end in
        minutes. The FDMT and trial traffic that would compete with the fills
        for memory is therefore absent.
+   * - reset-loaded set near the wrap
+     - The ``bank_*`` tests show which set a sample took through the static
+       mask of pass 0 and the detection threshold. Every set they commit
+       enables all three passes, so the pass enable of a block near the wrap
+       after a reset is compared with the model only through ``CNT_BLOCKS``
+       and the records, never by a set that turns a pass off. The search
+       reset of ``bank_wrap_search_reset`` is written with the stream
+       stopped and the search idle, so a search reset under traffic is
+       tested only at small sequence numbers (``uc_reset_traffic``).
