@@ -66,17 +66,6 @@ Failing tests
        minutes on two simulation threads, depending on the load). Until it
        has run, the pass rule of the specification (no input stall,
        ``IN_FIFO_HWM`` at most 3,700) is not shown at full size.
-   * - ``seq_wrap_inject``
-     - The test and the C++ model still follow the earlier rule, under which
-       the set loaded by a search reset was effective at sequence 0 and bounded
-       every commit. The block now accepts the commit at 2^48 - 600 that the
-       test expects to be refused for reason 2 and takes it into bank 1, while
-       the model refuses it. From there the model differs from the block
-       wherever that set is used: the brighter pulse of beam 3 starts at
-       2^48 - 600 in the block and at 1 in the model, so 9 of 1,175,168 ring
-       bytes, one candidate record and ``CNT_CAND_DROP_FULL`` differ (23
-       errors in all). The test and the model must take the rule of the
-       interface specification, Configuration sets.
    * - ``fe_gap_pending_four``
      - Every beam loses 1,000 samples and then single samples three times,
        each gap closed by one spectrum. The fourth gap of each beam finds both
@@ -966,3 +955,12 @@ Weaknesses
        unfinished when it closed. Only ``fe_gap_pending_order``,
        ``fe_gap_pending_memory`` and ``fe_gap_pending_wrap`` force the case
        in every beam.
+   * - reset-loaded set near the wrap
+     - The ``bank_*`` tests show which set a sample took through the static
+       mask of pass 0 and the detection threshold. Every set they commit
+       enables all three passes, so the pass enable of a block near the wrap
+       after a reset is compared with the model only through ``CNT_BLOCKS``
+       and the records, never by a set that turns a pass off. The search
+       reset of ``bank_wrap_search_reset`` is written with the stream
+       stopped and the search idle, so a search reset under traffic is
+       tested only at small sequence numbers (``uc_reset_traffic``).
