@@ -396,5 +396,6 @@ shortened or not made, the row says so.
        processing*, Ring writing). A gap now waits only when the beam loses
        a fourth stretch while its first fill is written (see the known
        issues).
-     - ``ringwr_third_gap``, ``fe_gap_wait_beams``. The full-size
-       ``accept_gap_wait_realtime`` has not run on this design.
+     - ``ringwr_third_gap``, ``fe_gap_wait_beams`` and, at full size,
+       ``accept_gap_wait_realtime`` (no stall, high-water mark 2,628 of
+       4,096).

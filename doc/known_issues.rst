@@ -56,16 +56,6 @@ Failing tests
        the dense sky places its pass-2 pulses last and about 600 samples apart,
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
-   * - ``accept_gap_wait_realtime`` (``make accept``, outside CI)
-     - Not run on the present ring writer. Every beam loses samples 50,001
-       to 51,000, then 51,004 to 51,007 and 51,012 to 51,015, with every pass
-       off. The third gap of each beam and pass takes the second pending entry
-       of the ring writer, and
-       ``fe_gap_wait_beams``, the same stimulus in the small configuration,
-       passes. The run needs the machine's long simulation slot (3 to 14
-       minutes on two simulation threads, depending on the load). Until it
-       has run, the pass rule of the specification (no input stall,
-       ``IN_FIFO_HWM`` at most 3,700) is not shown at full size.
    * - ``fe_gap_pending_four``
      - Every beam loses 1,000 samples and then single samples three times,
        each gap closed by one spectrum. The fourth gap of each beam finds both
@@ -585,7 +575,10 @@ Weaknesses
        writes first, and it is not counted. The input FIFO covers one such
        wait. Waits of several beams in turn are not covered.
        ``fe_gap_pending_four`` and ``fe_gap_pending_lag`` play them and fail
-       (see Failing tests). Any fixed number of entries leaves this case,
+       (see Failing tests), while the three stretches of every beam in
+       ``accept_gap_wait_realtime`` at full size and the real rate pass with
+       no stall. This is the second design of the pending gaps to leave such a
+       case. Any fixed number of entries leaves this case,
        because after an outage of every beam the fills of the last beams can
        take tens of periods, and a beam can lose a stretch in each of them.
        Entries sized from that backlog would belong in a RAM shared by the
@@ -593,8 +586,7 @@ Weaknesses
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
        ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` of
-       ``make accept``, outside CI, and the second has not run on the present
-       ring writer (see Failing tests). CI runs the case in ``ringwr_lag_gap``
+       ``make accept``, outside CI. CI runs the case in ``ringwr_lag_gap``
        and ``ringwr_third_gap`` (four beams of 1,024 channels),
        ``fe_gap_lag_all`` and ``fe_gap_wait_beams`` (the small configuration,
        faster than the real rate). The ``ring_ptr`` proof covers fills
