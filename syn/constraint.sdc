@@ -127,7 +127,10 @@ array set arrival_share {
 # engine's take report leave their parts from flops at 20 %. The issue stage
 # and the fill engine only load them into flops, and the packer also gates its
 # urgent and cancel requests with the drop. The parent decodes the take report
-# for the trackers, which take it at 40 %. A checker output fed from the
+# for the trackers, which take it at 40 %. The trackers' quiet flag and gap
+# room come from their own flops through a gate and a subtraction, so they
+# reach the packers at 15 % and 20 %, and the packers have the rest up to 60 %
+# for their urgent and cancel requests. A checker output fed from the
 # inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block and gets
 # 75 %.
 # The scheduler's rd_rw_oldest passes the top level's own logic to the ring
@@ -234,8 +237,8 @@ array set unit_share {
   mfrb_fifo/in_valid                      0.60
   mfrb_fifo/in_data                       0.60
   mfrb_fifo/out_ready                     0.60
-  mfrb_ring_track/trk_quiet               0.30
-  mfrb_ring_track/trk_gap_room            0.30
+  mfrb_ring_track/trk_quiet               0.15
+  mfrb_ring_track/trk_gap_room            0.20
   mfrb_ring_track/trk_fill_active         0.30
   mfrb_ring_track/trk_fill_cancel         0.30
   mfrb_ring_track/trk_overrun             0.30
@@ -246,8 +249,8 @@ array set unit_share {
   mfrb_ring_track/pack_trk_cancel         0.70
   mfrb_ring_track/iss_trk_first           0.70
   mfrb_ring_track/fill_trk_take           0.40
-  mfrb_ring_pack/trk_pack_quiet           0.30
-  mfrb_ring_pack/trk_pack_gap_room        0.30
+  mfrb_ring_pack/trk_pack_quiet           0.15
+  mfrb_ring_pack/trk_pack_gap_room        0.20
   mfrb_ring_pack/wr_pack_drop             0.20
   mfrb_ring_pack/pack_trk_beam            0.30
   mfrb_ring_pack/pack_trk_gap             0.30
