@@ -177,17 +177,17 @@ Features not built or not measured
        that arrives together with a cancel. That case is left to simulation,
        and no run has been shown to reach it.
    * - layout
-     - ``make pnr`` has routed ``mfrb_out``, ``mfrb_norm`` and
-       ``mfrb_fdmt_on_iter``, which pass at both corners, and
-       ``mfrb_ring_pack``, which missed setup at the slow corner before the
-       ring writer's handshake was registered (README, section Timing). Only
-       ``mfrb_out`` has been routed again since the port budgets moved to the
-       reference flop, and it passes. The detailed routing of ``mfrb_fdmt_reader`` at the
-       four-beam size was stopped by the out-of-memory killer at 11.8 GB
-       beside two other layouts, and ``mfrb_decim`` was stopped after clock
-       tree synthesis with both setup and hold missed (clock insertion at
-       unit ports, below). No other unit has been routed, and no unit has
-       been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
+     - ``make pnr`` has routed ``mfrb_out``, ``mfrb_norm``,
+       ``mfrb_fdmt_on_iter``, ``mfrb_ring_pack`` and ``mfrb_ring_fill``,
+       which pass at both corners, and ``mfrb_fdmt_reader`` at the four-beam
+       size, which misses by 45.5 ps at the slow corner on an input that
+       carries the hold buffers of the earlier clock rule (README, section
+       Timing). ``mfrb_out``, ``mfrb_ring_pack`` and ``mfrb_ring_fill`` were
+       routed with the port budgets measured from the reference flop, the
+       others under the earlier rule. ``mfrb_decim`` was stopped after clock
+       tree synthesis with both setup and hold missed under the earlier rule
+       (clock insertion at unit ports, below). No other unit has been routed,
+       and no unit has been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
        ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
        routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.
        ``make gate-netlist`` completes in 23 minutes at 2.32 GB resident
@@ -235,9 +235,7 @@ Timing and area
        below). With the present budgets, ``mfrb_ingest`` misses by 28.7 ps
        after placement on ``ing_ctrl_beam_exp``, a flop driving an output at
        a share of 25 % across the die (the third attempt, after -227.6 ps
-       and -16.6 ps with a combinational input ready), ``mfrb_ring_pack``
-       missed by 29.1 ps after routing on a path that the registered ring
-       writer handshake has since removed, and ``mfrb_decim`` missed twice
+       and -16.6 ps with a combinational input ready), and ``mfrb_decim`` missed twice
        before routing (clock insertion at unit ports, below). The figures
        are in the README, section Timing.
    * - RAMs read directly on many macros
@@ -385,9 +383,10 @@ Timing and area
        clock pins spread from 110.3 to 124.5 ps in ``mfrb_out`` and from
        206.5 to 311.0 ps in ``mfrb_decim`` (after clock tree synthesis) at
        the slow corner.
-       Only ``mfrb_out`` has been laid out again under the rule. It passes
-       at both corners with one hold buffer where the earlier rule needed
-       1,485. Every other routed figure in the README was laid out under
+       ``mfrb_out``, ``mfrb_ring_pack`` and ``mfrb_ring_fill`` have been laid
+       out under the rule and pass at both corners, ``mfrb_out`` with one hold
+       buffer where the earlier rule needed 1,485. Every other routed figure
+       in the README was laid out under
        the earlier rule, which measured the budgets from the clock port,
        with hold buffers sized for it. Those units have only been timed
        again under the new rule, and ``mfrb_norm``, ``mfrb_ring_pack`` and
@@ -481,8 +480,7 @@ Timing and area
        ``mfrb_trial``, ``mfrb_cluster`` and ``mfrb_cutout``. Of these,
        ``mfrb_decim``, ``mfrb_fdmt_reader``, ``mfrb_ring_pack``,
        ``mfrb_ring_fill`` and ``mfrb_fdmt_off_code`` have been laid out
-       since, and only ``mfrb_ring_pack`` was routed to the end, missing
-       setup (README, section Timing). The scheduler, the trial parts, the
+       since (README, section Timing). The scheduler, the trial parts, the
        clustering and cut-out units, the other off-chip parts and the ring
        issue stage have not been synthesized or placed since. The ring
        writer adds the flops of the pending gaps (pending gap cost, below)
@@ -490,9 +488,10 @@ Timing and area
        unit one cycle. The registered handshake between the ring writer's
        parts then changed ``mfrb_ring_pack``, ``mfrb_ring_fill`` and
        ``mfrb_ring_issue`` again and added 3,626 flops at the full size
-       (counted from the RTL), so the routed figure of ``mfrb_ring_pack`` and
-       the placed one of ``mfrb_ring_fill`` predate it, and none of the three
-       parts has been laid out with it.
+       (counted from the RTL). ``mfrb_ring_pack`` and ``mfrb_ring_fill`` were
+       laid out with it and pass, and ``mfrb_ring_issue``, which holds most of
+       those flops, has not been laid out. The reset-loaded bank flag adds 4
+       flops to ``mfrb_ctrl``, which has not been laid out.
    * - full elaboration memory
      - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.

@@ -289,7 +289,8 @@ the reference flop's clock at the fast corner.
 | `mfrb_out` | whole, full | 3,610 | 383 | +67.3 ps, +209.9 ps | +35.1 ps, +24.3 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
 | `mfrb_out` | whole, full, present clock rule | 2,125 | 275 | +78.6 ps, +212.2 ps | +25.3 ps, +19.0 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full | 12,262 | 1,501 | +106.9 ps, +278.6 ps | +83.6 ps, +38.4 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
-| `mfrb_ring_pack` | sub-module, full | 18,414 (13 macros) | 3,753 | -29.1 ps, +70.9 ps, missed | +97.3 ps, +18.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
+| `mfrb_ring_pack` | sub-module, full, present clock rule | 16,178 (13 macros) | 3,586 | +96.4 ps, +229.2 ps | +38.5 ps, +23.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
+| `mfrb_ring_fill` | sub-module, full, present clock rule | 20,164 | 1,746 | +21.6 ps, +249.2 ps | +36.4 ps, +29.9 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
 Routed cells include the clock tree and hold buffers. `mfrb_norm` and
 `mfrb_out` were routed with the current budgets except for the halt net,
@@ -298,8 +299,8 @@ and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`, which it
 did not need. `mfrb_fdmt_on_iter` was routed while its sequencer's nets had
 shares of 25 % and 55 % (now 30 % and 60 %) and before the engine's idle
 flags had shares of their own. The other rows were routed with the current
-budgets. Every row but the second `mfrb_out` row was routed under the earlier
-clock rule, with the port budgets measured from the clock port, so hold repair
+budgets. Every row but the second `mfrb_out` row and the rows of
+`mfrb_ring_pack` and `mfrb_ring_fill` was routed under the earlier clock rule, with the port budgets measured from the clock port, so hold repair
 padded each registered input for the whole clock insertion (1,485 buffers in
 `mfrb_out`, 2,095 cells before). Routing took about 30 minutes for
 `mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`. The placed
@@ -344,8 +345,11 @@ port, -23.1 ps from the clock port and +276.3 ps from the reference.
 which the share table then gave 10 % of the period, because the ring writer's
 chain from the issue stage's busy flag to the trackers crossed four parts in
 one cycle. The handshake between the ring writer's parts is now registered,
-that path is gone, and neither `mfrb_ring_pack` nor `mfrb_ring_fill` has been
-laid out since. `mfrb_fdmt_reader` (four-beam size) misses by 45.5 ps at the
+and the trackers' quiet flag and gap room reach the packers at 15 % and 20 %.
+Both parts were then laid out from synthesis under the present rule on two and
+three cores beside other jobs and pass (70 minutes for `mfrb_ring_fill`, 53 of
+them in detailed routing at 10.6 GB, and 33 minutes for `mfrb_ring_pack`).
+`mfrb_ring_issue` has not been laid out. `mfrb_fdmt_reader` (four-beam size) misses by 45.5 ps at the
 slow corner on the memory configuration (`ctrl_all_mem_cfg`, 55 %) into the
 request address register, a path that carries 14 hold buffers of the earlier
 rule (about 450 ps). Its detailed routing took 91 minutes on two cores and
