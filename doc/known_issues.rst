@@ -131,25 +131,22 @@ Features not built or not measured
        Runs on other seeds).
    * - CI time
      - The last run of ``.ci/run`` on 8 cores, on a fresh clone of the
-       present tree, passed in 1,653 s, inside the 30 minutes aimed at, with
-       no layout beside it. The 132 test groups took 1,484 s (9,384 CPU
-       seconds) and the 36 mutant rows 973 s, and the run used 11,959 CPU
-       seconds in all. The last run held to two cores (``taskset``, so
-       ``nproc`` gave 2) was on an earlier tree with 95 test groups and
-       passed in 5,214 s (87 minutes). ``fdmt_full_rows`` has since moved to
-       one thread, which saved 333 of its 378 CPU seconds of run time at a
-       load near 9. In CI the four-thread group ran ten times as long, and
-       its CPU time there was not recorded, so a two-core run is estimated
-       at up to about 97 minutes, still close to the 120-minute limit. No change that cuts a third of the CPU time
-       without weakening a check has been found. Coverage builds at ``-O2``
+       present tree, passed in 1,488 s, inside the 30 minutes aimed at, with
+       no layout beside it. The 144 test groups took 1,484 s (8,818 CPU
+       seconds) and the 36 mutant rows 916 s, and the run used 11,204 CPU
+       seconds in all, so a two-core run needs at least about 93 minutes,
+       close to the 120-minute limit. The last run held to two cores
+       (``taskset``, so ``nproc`` gave 2) was on an earlier tree with 95 test
+       groups and passed in 5,214 s (87 minutes). No change that cuts a third
+       of the CPU time without weakening a check has been found. Coverage builds at ``-O2``
        gave no gain on the top-level harness (verification document, section
        CPU time). The full elaboration (about 11.4 GB) is the largest
        process, and a machine with less memory than this one has not been
        tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
-       the 113 counted groups, it reached 99.2 % of lines (7,864 of 7,925)
-       and 98.8 % of branches (3,506 of 3,547), every file at 90 % or more, and all 40 test plan cover
+       the 125 counted groups, it reached 99.2 % of lines (7,934 of 7,995)
+       and 98.9 % of branches (3,536 of 3,577), every file at 90 % or more, and all 40 test plan cover
        points. Nineteen long or model-only groups are not counted. The
        saturation and code scale 0 arms of ``mfrb_fdmt_off_code`` and the
        multi-beat arms of ``mfrb_ring_issue`` are no longer excluded, because

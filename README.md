@@ -114,15 +114,13 @@ of their RTL and with `u_trial` part by part, but only 13 % of the cells of
 check, which looks at every bit of the valid, ready, done and err outputs and
 at the valid fields of struct ports, passes on every unit alone and on
 `u_fdmt` part by part (24 instances), on the netlist of the present RTL. A run of `.ci/run` on a fresh clone of the present tree
-passed in 1,653 s (28 minutes) on 8 cores with no layout beside it: 132 test
-groups in 1,484 s (9,384 CPU seconds, one known-issue failure), the 36 mutant
-rows in 973 s, `make share-check` 216 s, `make elab-small` 262 s and `make
-elab-full` 166 s. A run held to two cores (`nproc` giving 2) passed in 87
-minutes on an earlier tree with 95 groups and has not been repeated since.
-That run used 11,959 CPU seconds in all. The tests now run `fdmt_full_rows`
-on one thread, whose run took 45 CPU seconds against 378 on four threads,
-both measured on 8 shared cores at a load near 9. A two-core run is estimated
-at up to about 97 minutes and has not been measured (see the known issues).
+passed in 1,488 s (25 minutes) on 8 cores with no layout beside it: 144 test
+groups in 1,484 s (8,818 CPU seconds, two known-issue failures), the 36 mutant
+rows in 916 s, `make share-check` 224 s, `make elab-small` 274 s and `make
+elab-full` 344 s. That run used 11,204 CPU seconds in all, so a run held to
+two cores needs at least about 93 minutes. A two-core run passed in 87
+minutes on an earlier tree with 95 groups and has not been repeated since
+(see the known issues).
 
 ## Measured results
 
@@ -146,7 +144,7 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.8 % overall (7,864 of 7,925 lines, 3,506 of 3,547 branches) over the 113 counted groups of the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.9 % overall (7,934 of 7,995 lines, 3,536 of 3,577 branches) over the 125 counted groups of the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
