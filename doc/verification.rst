@@ -4714,10 +4714,10 @@ less.
 CPU time
 ~~~~~~~~
 
-The last run of ``.ci/run`` on 8 cores used 11,959 CPU seconds: 9,384 in
-the tests, 1,888 in the mutants and 687 in the other stages. A 2-core machine
-cannot finish it faster than half of that, about 100 minutes, so the CPU
-seconds of the run matter more than its wall time there.
+A run of ``.ci/run`` on 8 cores before the change below used 11,959 CPU
+seconds: 9,384 in the tests, 1,888 in the mutants and 687 in the other
+stages. A 2-core machine cannot finish it faster than half of that, about 100
+minutes, so the CPU seconds of the run matter more than its wall time there.
 
 ``fdmt_full_rows`` was built with four Verilator threads in that run and took
 1,484 s of wall time, the longest group by far. Its threads meet at every
@@ -4793,15 +4793,9 @@ its time in the run-time assertion control of Verilator
 calls, and spreads the rest over the generated evaluation code. No build
 option removes that share without turning assertions off.
 
-The whole run has not been repeated since these measurements, on 8 cores or
-on 2. Taking the 11,959 CPU seconds of the last run less the 333 measured on
-the ``fdmt_full_rows`` run gives about 11,600 CPU seconds, or about 97
-minutes on 2 cores when every stage keeps both cores busy. That is an upper
-estimate in two respects. The four-thread group took ten times the wall time
-in CI that it took in the measurement above, so it used more CPU there than
-the 378 s measured, and the mutant rows of the top-level harness no longer
-rebuild it in turn, which the last run still did. Neither saving has been
-measured.
+The whole run on 8 cores after the change, with 144 groups against 132, used
+11,204 CPU seconds (8,818 in the tests and 1,713 in the mutants), so a run on
+2 cores needs at least about 93 minutes. It has not been run on 2 cores.
 
 Earlier runs
 ~~~~~~~~~~~~
