@@ -392,7 +392,7 @@ SHARE_UNITS := mfrb_ctrl mfrb_ingest mfrb_rfi mfrb_norm mfrb_inj mfrb_decim mfrb
   mfrb_fdmt_off_prefetch mfrb_fdmt_off_fifo \
   mfrb_trial_ctx mfrb_trial_gap mfrb_trial_fetch mfrb_trial_box mfrb_trial_peak mfrb_trial_snr \
   mfrb_trial_stats mfrb_trial_wr mfrb_fifo mfrb_fifo_ram mfrb_ring_pack mfrb_ring_fill mfrb_ring_issue \
-  mfrb_ring_track mfrb_cutout_adm mfrb_cutout_copy mfrb_cq_fifo
+  mfrb_ring_track mfrb_ring_gapq mfrb_cutout_adm mfrb_cutout_copy mfrb_cq_fifo
 SHARE_PARENTS := mfrb_top mfrb_fdmt mfrb_fdmt_on mfrb_fdmt_off mfrb_trial mfrb_ring_writer mfrb_cutout
 SHARE_DIR = $(BUILD)/share
 SHARE_MEM_LIMIT ?= 3500000000

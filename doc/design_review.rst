@@ -392,10 +392,11 @@ shortened or not made, the row says so.
        rate.
      - serious
      - Each beam and pass holds two pending gaps, filled in order, and a gap
-       that continues the newest gap of its beam extends it (*Front-end
-       processing*, Ring writing). A gap now waits only when the beam loses
-       a fourth stretch while its first fill is written (see the known
-       issues).
-     - ``ringwr_third_gap``, ``fe_gap_wait_beams`` and, at full size,
-       ``accept_gap_wait_realtime`` (no stall, high-water mark 2,628 of
-       4,096).
+       that continues the newest gap of its beam extends it. A gap that finds
+       no room there goes to an overflow gap queue of its pass, and it waits
+       only while that queue is full (*Front-end processing*, Ring writing).
+     - ``ringwr_third_gap``, the ``ringwr_queue`` groups,
+       ``fe_gap_wait_beams``, ``fe_gap_pending_four``,
+       ``fe_gap_pending_lag`` and, at full size with the two pending gaps
+       alone, ``accept_gap_wait_realtime`` (no stall, high-water mark 2,628
+       of 4,096).

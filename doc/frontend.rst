@@ -350,22 +350,35 @@ sample of the active fill, and the pending gaps lie above that sample, so
 later spectra of the beam never become durable ahead of a fill below them.
 Spectra of every beam are written while the fills wait.
 
-A gap waits only when both entries of its beam and pass are in use and it does
-not extend the newer one within the limit. This needs the beam to lose a fourth
-stretch of samples, or a third after a stretch longer than the limit, while its
-first fill is still being written. The fill of
-that beam and pass then goes ahead of the others, and the gap is taken as soon
-as that fill is complete. Every gap also waits until the earlier samples of its
-pass have left the packer for memory. A resync waits until its beam and pass
-have no write outstanding. The part of a fill or pending gap that is not yet
-written when the resync arrives is dropped, because it belongs to the old
-epoch.
+A gap that finds both entries of its beam in use, and does not extend the
+newer one, goes to the overflow gap queue of its pass (``mfrb_ring_gapq``).
+Every later gap of that beam follows it there while the beam has a gap in the
+queue or is filling one taken from it, so the gaps of a beam stay in order.
+The queue keeps the beam, first sample and size of each gap in a RAM of
+``GAP_QUEUE_DEPTH`` entries and never merges two gaps. ``GAP_QUEUE_DEPTH`` is
+8 in the small configuration, 128 in the four-beam configuration and 1,024 at
+the full size. The head of the queue is handed to the tracker of its beam as
+the new active fill once that beam has no fill of its own. While the head
+waits for a fill, the queue asks the fill engine to write that fill ahead of
+the others. ``durable`` of a beam with queued gaps stays at or below the first
+sample of its oldest one. A gap waits at the packer only while the queue of
+its pass is full, and the spectra behind it then wait too.
+
+Every gap also waits until the earlier samples of its pass have left the
+packer for memory. A resync waits until its beam and pass have no write
+outstanding. While it waits, the active fill of its beam is cancelled and the
+beam's queued gaps are marked as left over from the old epoch. A beam that had
+queued gaps then keeps its ``durable`` until the resync. The queue drops the leftover gaps when they
+reach its head, without filling them, and the gaps of the new epoch queue
+behind them. The part of a fill or pending gap that is not yet written when
+the resync arrives is dropped, because it belongs to the old epoch. A search
+clear empties the queues.
 
 Live writes can run more than one ring depth ahead of a slow fill. A fill
 sample that is already below ``valid_from`` when it would be written is
 skipped and counts as complete, because its slot belongs to a newer sample.
-That sample is a live one, or a sample of a pending gap that is written
-later.
+That sample is a live one, or a sample of a pending or queued gap that is
+written later.
 
 Each pass enters the ring writer through a two-entry input buffer in its
 packer (``mfrb_ring_pack``). ``rw_dec_ready`` is driven straight from the
@@ -395,9 +408,29 @@ its last started sample has gone out, and the packers and the issue stage's
 buffers then discard what they hold. Every handshake signal between the
 packers, the fill engine and the issue stage thus comes from a flop, and a
 receiving part only loads it into flops, except that the packer also gates its
-urgent and cancel requests with the drop. Counted from the RTL at the full
+cancel request with the drop. Counted from the RTL at the full
 size, the issue stage's buffers and drop add 3,569 flops, nearly all of them
 the two held beats of 570 bits per pass, and the fill engine's offer adds 57.
+
+At the full size the overflow gap queues cost three RAMs of 1,024 entries of
+64 bits, each tiled onto eight 128 x 64 register-file macros, and 7,365 flops
+counted from the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Flops
+   * - Queue pointers, counts, head and hand-over registers (214 a pass)
+     - 642
+   * - Tracker queue count, leftover count, queued-fill flag and durable
+       bound (71, 70 and 69 a beam in passes 0, 1 and 2)
+     - 6,720
+   * - Packer queue flag (one a pass)
+     - 3
+
+The queue hands its head to the trackers from registers, and the trackers'
+queued flag reaches the packer from their own flops.
 
 Bank selection
 --------------

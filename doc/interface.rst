@@ -324,8 +324,9 @@ through the statistics. It is written to every ring as zero, exactly as a
 normalized spectrum of zeros would be, and it changes no RFI statistic. Gaps
 travel through the front end as one item per gap, so a long gap costs the
 front end one cycle, and the ring writer fills the ring in the background. A
-gap item holds up the spectra behind it only in the one case given under Flow
-control and the input FIFO.
+gap item holds up the spectra behind it only while the overflow gap queue of
+its pass is full, and the queue is sized to stay below that in real-time
+operation (see Flow control and the input FIFO).
 
 A missing sample belongs to the epoch of its beam in which it was inserted. A
 start or resynchronization begins a new epoch, and the missing samples of
@@ -358,23 +359,19 @@ and its oldest beat waits for room in the FIFO.
 
 The FIFO depth covers the longest stall that can remain behind it in real-time
 operation. The front end takes one spectrum per ``NUM_CHANNELS / 4`` cycles, so
-a full period of 32 spectra needs 8,192 cycles. The ring writer keeps an
-active fill and two pending gaps for each beam and pass (*Front-end
-processing*, section Ring writing). A lag fill followed by the beam's own gap
-becomes one fill, or a fill and a pending gap when together they hold more
-than ``GAP_MAX >> p`` samples of pass ``p``, so an outage common to every beam
-causes no stall. Every beam can then lose two further stretches of spectra
-while those fills are written, or one after an outage that takes two entries,
-without a stall. A gap waits only when both pending gaps of its beam and pass
-are in use and it does not continue the newer one within the limit. It then
-waits for the active fill of its beam, which is finished ahead of the others
-and has at most ``GAP_MAX >> p`` samples left in each pass ``p``. That is 1,792 spectra of 16 beats in the three passes, or about
-30,000 cycles with memory latency. At the real-time input rate of 32 KiB a
-period, one such stall and one period of input that arrives back to back need
-about 3,700 entries, so the full configuration holds 4,096. Stalls of several
-beams that follow one another are not covered. Each of them needs its beam to
-lose a fourth stretch of spectra, or a third after an outage that takes two
-entries, while its first fill is still being written.
+a full period of 32 spectra needs 8,192 cycles. A gap item never waits for a
+fill. The ring writer places it in an entry of its beam or in the overflow gap
+queue of its pass (*Front-end processing*, section Ring writing), and it waits
+only while that queue is full. In real-time operation a beam adds at most one
+queued gap a period, for a stretch of spectra it loses or for a lag fill while
+it is silent, and it adds them only while fills of an earlier loss remain. The largest fill backlog follows an outage of every beam.
+It holds ``GAP_MAX >> p`` samples of every beam in each pass ``p``, 917,504
+beats at the full size, which the ring writer writes in about 25 periods of
+38,400 cycles at the real rate. One pass therefore holds fewer than 800 queued
+gaps, and the full configuration gives each queue 1,024 entries. Without a
+wait for a fill, one period of input that arrives back to back (about 2,100
+entries) is the largest amount the FIFO must hold, and the full configuration
+holds 4,096.
 
 Output stream
 -------------

@@ -56,21 +56,6 @@ Failing tests
        the dense sky places its pass-2 pulses last and about 600 samples apart,
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
-   * - ``fe_gap_pending_four``
-     - Every beam loses 1,000 samples and then single samples three times,
-       each gap closed by one spectrum. The fourth gap of each beam finds both
-       pending entries of its beam and pass in use, waits for the beam's
-       fill and holds the pass stream, and the beams wait in turn. The FIFO
-       level is 87 at the end of period 16, and ``IN_FIFO_HWM`` reaches 227
-       against the bound of one period of input (36). ``CNT_IN_STALL`` stays
-       0, and every ring byte and counter equals the model.
-   * - ``fe_gap_pending_lag``
-     - Beams 0 to 2 get a lag-fill item and a gap of 1,025 to 1,027 samples
-       in all, one spectrum after a lag fill and gap of 700 samples, so the
-       second stretch takes both pending entries. The third stretch, one
-       spectrum later, waits for the beam's fill. ``IN_FIFO_HWM`` reaches 62
-       against the bound of 36. ``CNT_IN_STALL`` stays 0, and every ring byte
-       and counter equals the model.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -526,19 +511,23 @@ Weaknesses
      - The search clear does not reset the packers' input buffers. They are
        empty at the clear because ``rw_ctrl_idle`` counts them, and no beat
        arrives in the clear cycle because the decimators are idle by then.
-       ``mfrb_ring_pack_chk`` asserts both, but only the search reset groups
-       of the top level reach a clear, and the ring writer testbench never
-       clears.
+       ``mfrb_ring_pack_chk`` asserts both. The search reset groups of the
+       top level and the ``queue_clear`` case of the ring writer testbench
+       reach a clear.
    * - packer FIFO at a search clear
      - While the block is halted, ``rw_ctrl_idle`` counts the packers' input
        buffers but not their sample FIFOs, which the drop empties at one beat
        a cycle and the clear does not reset. At the full size such a FIFO
        holds up to 32 beats when the drop begins, and the control unit clears
        three cycles after every unit is idle, so a clear that soon after the
-       drop would leave beats of the old search at the head of a pass. This
-       was found by reading and has not been shown in a run. The search reset
-       groups of the top level use the small configuration, whose FIFOs hold
-       two beats, and the ring writer testbench never clears.
+       drop would leave beats of the old search at the head of a pass. The
+       ``queue_clear`` case of the ring writer testbench (four beams of 1,024
+       channels) shows it when it clears in the cycle after ``rw_ctrl_idle``
+       rises: a pass-2 FIFO still holds beats, its next resync waits for
+       them and the run stops at its time limit. The case therefore waits
+       ``2 * SPEC_BEATS + 8`` cycles before the clear. The search reset
+       groups of the top level use the small configuration, whose FIFOs
+       hold two beats.
    * - layout of the ring writer files
      - ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
        ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
@@ -561,33 +550,20 @@ Weaknesses
        span next to the wrap are checked only at the top level, where
        ``seq_wrap_search`` compares 8 cut-outs of pulses just after the wrap
        and ``seq_wrap_inject`` compares 7 cut-outs whose spans cross it.
-   * - gap waits behind two pending gaps
-     - A gap still waits at the ring writer when both pending entries of its
-       beam and pass are in use and it does not continue the newer one within
-       ``GAP_MAX >> p`` samples of pass ``p``, that is when a beam loses a
-       fourth stretch of spectra, or a third after a stretch longer than that
-       limit, while its first fill is still being written.
-       The wait lasts until that fill is complete, which the fill engine then
-       writes first, and it is not counted. The input FIFO covers one such
-       wait. Waits of several beams in turn are not covered.
-       ``fe_gap_pending_four`` and ``fe_gap_pending_lag`` play them and fail
-       (see Failing tests), while the three stretches of every beam in
-       ``accept_gap_wait_realtime`` at full size and the real rate pass with
-       no stall. This is the second design of the pending gaps to leave such a
-       case. Any fixed number of entries leaves this case,
-       because after an outage of every beam the fills of the last beams can
-       take tens of periods, and a beam can lose a stretch in each of them.
-       Entries sized from that backlog would belong in a RAM shared by the
-       beams of a pass.
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
        ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` of
-       ``make accept``, outside CI. CI runs the case in ``ringwr_lag_gap``
-       and ``ringwr_third_gap`` (four beams of 1,024 channels),
-       ``fe_gap_lag_all`` and ``fe_gap_wait_beams`` (the small configuration,
-       faster than the real rate). The ``ring_ptr`` proof covers fills
-       extended by a directly following gap, but never a pending gap, which
-       the ring writer testbench and the bound checkers check alone.
+       ``make accept``, outside CI. CI runs the case in ``ringwr_lag_gap``,
+       ``ringwr_third_gap`` and the ``ringwr_queue`` groups (four beams of
+       1,024 channels), ``fe_gap_lag_all``, ``fe_gap_wait_beams`` and the
+       ``fe_gap_pending`` groups (the small configuration, faster than the
+       real rate). The ``ring_ptr`` proof covers fills extended by a
+       directly following gap, but never a pending or queued gap, which the
+       ring writer testbench and the bound checkers check alone. The depth
+       of the full-size gap queue rests on the fill backlog estimated in
+       *Interface specification*, section Flow control and the input FIFO,
+       and no run at full size has measured the number of queued gaps. Neither
+       acceptance run has been repeated with the overflow gap queues.
    * - pending gap cost
      - The first pending gap adds 69 flops to each beam and pass of the ring
        writer, 6,624 in the full configuration. The second entry adds its
@@ -598,7 +574,8 @@ Weaknesses
        input buffer through a select of the newer entry's size, a beam
        select and an 11-bit compare, and the oldest live position picks among
        two entries' live counts. The changed ring writer has not been
-       synthesized, timed or placed.
+       synthesized, timed or placed, and neither have the overflow gap
+       queues, their hand-over to the trackers or their urgent request.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.

@@ -3487,10 +3487,75 @@ the long fills, and the longest waits were 16,417, 72,491 and 101,961 cycles.
      - 121,931
      - 252 and 7,258
 
+The ``queue`` cases drive the overflow gap queues, with the memory side ready
+in every cycle except in ``queue_resync``, which keeps the random pressure of
+the ``random`` case. Each starts as ``third_gap`` does, so that every beam
+holds a long fill and both pending gaps when its later gaps arrive.
+
+- ``queue_gaps``: every beam then loses a fourth stretch of 2 samples and a
+  fifth of 1 sample, each closed by a spectrum, while its first fill is still
+  active. Both go to the queue, and the case fails when any pass holds an
+  offered beat off for more than 256 cycles.
+- ``queue_wrap``: as ``queue_gaps``, with every beam started
+  ``(GAP_MAX >> p) + 8`` positions below the sequence wrap of its pass, so
+  that the long fill crosses it and the queued gaps lie beyond it.
+- ``queue_full``: beam 0 then sends ``GAP_QUEUE_DEPTH + 6`` gaps of one
+  sample back to back. The queue of every pass must fill and its packer must
+  then wait for room, and the wait limit applies until the queue fills. In
+  the run below the packers waited 13,946, 24,489 and 30,088 cycles in all
+  for room.
+- ``queue_resync``: the fourth gaps (200 samples shifted right by ``p`` in
+  beam 1) and fifth gaps go to the queue. Beam 2 then resyncs while its
+  queued gaps wait behind those of beams 0 and 1, and it queues gaps of its
+  new epoch behind them. Beam 1 resyncs once its queued gap of 200 samples
+  is being filled.
+- ``queue_clear``: ``queue_gaps``, then a halt with gaps still queued in at
+  least one pass and a clear, then ``queue_wrap``. After the clear every
+  queue must be empty, every fill inactive and every ring unstarted, and the
+  wait limit applies throughout.
+
+Every ``queue`` case also fails unless each pass queued at least
+``NUM_BEAMS`` gaps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Longest wait, passes 0, 1 and 2
+     - Cycles
+     - Live and fill samples
+     - Gaps queued a pass
+   * - ``ringwr_queue_gaps``
+     - 30, 31 and 47 cycles
+     - 122,811
+     - 276 and 7,288
+     - 8
+   * - ``ringwr_queue_wrap``
+     - 30, 31 and 47 cycles
+     - 122,812
+     - 276 and 7,288
+     - 8
+   * - ``ringwr_queue_full``
+     - 30, 31 and 47 cycles before the queue filled
+     - 125,947
+     - 108 and 7,654
+     - 134
+   * - ``ringwr_queue_resync``
+     - not bounded
+     - 184,957
+     - 198 and 9,466
+     - 10
+   * - ``ringwr_queue_clear``
+     - 30, 31 and 47 cycles
+     - 147,080
+     - 552 and 14,576
+     - 16
+
 Each random group runs 2,000 items a pass. You run one with
 ``dv/unit/ringwr/run.sh SEED [ITEMS] [CASE]``, where ``CASE`` is ``random``
-(the default), ``lag_gap``, ``third_gap`` or ``wrap`` (a random run that
-starts every ring below the sequence wrap of its pass). The build goes to ``build/ringwr``
+(the default), ``lag_gap``, ``third_gap``, one of the ``queue`` cases above or
+``wrap`` (a random run that starts every ring below the sequence wrap of its
+pass). The build goes to ``build/ringwr``
 unless ``RINGWR_VERIF_DIR`` names another folder. ``dv/unit/ringwr/coverage.vlt``
 turns the coverage counters of the primitives off in this build, because
 their counted lines are judged at the sizes of the small configuration.

@@ -19,6 +19,9 @@ package mfrb_pkg;
   localparam int unsigned DEC_DEPTH = 1024;
   localparam int unsigned GAP_MAX = 1024;
   localparam int unsigned GAP_W = $clog2(GAP_MAX) + 1;
+
+  // Count of one beam's gaps in an overflow gap queue, with its head and hand-over
+  localparam int unsigned GAP_QUEUE_W = $clog2(GAP_QUEUE_DEPTH + 3);
   localparam int unsigned NUM_BANKS = 4;
   localparam int unsigned BANK_W = 2;
 

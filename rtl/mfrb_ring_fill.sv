@@ -14,8 +14,8 @@ module mfrb_ring_fill
   input  logic [NUM_ENTRIES-1:0]             trk_fill_cancel,
   input  logic [NUM_ENTRIES-1:0][ GAP_W-1:0] trk_fill_left,
   input  logic [NUM_ENTRIES-1:0][ SEQ_W-1:0] trk_fill_hi,
-  input  logic [ NUM_PASSES-1:0]             pack_fill_urgent,
-  input  logic [ NUM_PASSES-1:0][BEAM_W-1:0] pack_fill_urgent_beam,
+  input  logic [ NUM_PASSES-1:0]             gapq_fill_urgent,
+  input  logic [ NUM_PASSES-1:0][BEAM_W-1:0] gapq_fill_urgent_beam,
   output logic                               fill_iss_valid,
   output logic [    ENTRY_W-1:0]             fill_iss_entry,
   output logic [      SEQ_W-1:0]             fill_iss_seq,
@@ -65,15 +65,15 @@ module mfrb_ring_fill
                              (trk_fill_left[entry] != GAP_W'(reported[entry]));
   end
 
-  // A gap that holds up its pass goes first
+  // The fill that holds up the head of a gap queue goes first
   always_comb begin
     urgent_any   = 1'b0;
     urgent_entry = '0;
     for (int pass = NUM_PASSES - 1; pass >= 0; pass--) begin
       logic [ENTRY_W-1:0] entry;
 
-      entry = ENTRY_W'({PASS_W'(pass), pack_fill_urgent_beam[pass]});
-      if (pack_fill_urgent[pass] && eligible[entry]) begin
+      entry = ENTRY_W'({PASS_W'(pass), gapq_fill_urgent_beam[pass]});
+      if (gapq_fill_urgent[pass] && eligible[entry]) begin
         urgent_any   = 1'b1;
         urgent_entry = entry;
       end

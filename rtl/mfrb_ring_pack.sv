@@ -15,17 +15,18 @@ module mfrb_ring_pack
   output logic                                   rw_dec_ready,
   input  logic      [  NUM_BEAMS-1:0][GAP_W-1:0] trk_pack_gap_room,
   input  logic      [  NUM_BEAMS-1:0]            trk_pack_quiet,
+  input  logic      [  NUM_BEAMS-1:0]            trk_pack_queued,
+  input  logic                                   gapq_pack_room,
   output logic                                   pack_trk_resync,
   output logic                                   pack_trk_live,
   output logic                                   pack_trk_gap,
+  output logic                                   pack_trk_queue,
   output logic      [     BEAM_W-1:0]            pack_trk_beam,
   output logic      [      SEQ_W-1:0]            pack_trk_seq,
   output logic      [      SEQ_W-1:0]            pack_trk_next,
   output logic      [      GAP_W-1:0]            pack_trk_count,
   output logic                                   pack_trk_cancel,
   output logic      [     BEAM_W-1:0]            pack_trk_cancel_beam,
-  output logic                                   pack_fill_urgent,
-  output logic      [     BEAM_W-1:0]            pack_fill_urgent_beam,
   output logic                                   pack_iss_sample,
   output logic                                   pack_iss_valid,
   output logic      [ AXI_DATA_W-1:0]            pack_iss_data,
@@ -84,6 +85,7 @@ module mfrb_ring_pack
   logic                                           in_resync;
   logic                                           in_data;
   logic                                           gap_fits;
+  logic                                           gap_queue;
   logic                                           gap_ok;
   logic                                           resync_ok;
   logic                                           take;
@@ -106,6 +108,7 @@ module mfrb_ring_pack
   logic                                           event_resync_q;
   logic                                           event_live_q;
   logic                                           event_gap_q;
+  logic                                           event_queue_q;
   logic          [        BEAM_W-1:0]             event_beam_q;
   logic          [         SEQ_W-1:0]             event_seq_q;
   logic          [         SEQ_W-1:0]             event_next_q;
@@ -162,9 +165,13 @@ module mfrb_ring_pack
 
   // A gap or resync waits until every earlier beat of this pass has left, so
   // the fill and the new epoch are ordered behind the live writes before them.
-  // A gap also waits while its beam holds no room for it.
+  // A gap that its beam has no room for goes to the overflow queue, and so
+  // does every later gap of the beam while it has entries there. Such a gap
+  // waits only while the queue is full.
   assign gap_fits = in_desc.count <= trk_pack_gap_room[in_desc.beam];
-  assign gap_ok = fifo_empty && !event_gap_q && !event_resync_q && !event_live_q && gap_fits;
+  assign gap_queue = !gap_fits || trk_pack_queued[in_desc.beam];
+  assign gap_ok = fifo_empty && !event_gap_q && !event_resync_q && !event_live_q &&
+                  (!gap_queue || gapq_pack_room);
   assign resync_ok = fifo_empty && !event_gap_q && !event_resync_q && trk_pack_quiet[in_desc.beam];
 
   // Accept the beat
@@ -192,9 +199,7 @@ module mfrb_ring_pack
 
   assign take = buffer_valid && buffer_ready && !wr_pack_drop;
 
-  // Ask for the fill of a waiting gap first, and cancel it for a resync
-  assign pack_fill_urgent = in_gap && !wr_pack_drop && !gap_fits;
-  assign pack_fill_urgent_beam = in_desc.beam;
+  // Cancel the fills and queued gaps of a beam for its resync
   assign pack_trk_cancel = in_resync && !wr_pack_drop && !trk_pack_quiet[in_desc.beam];
   assign pack_trk_cancel_beam = in_desc.beam;
 
@@ -318,14 +323,17 @@ module mfrb_ring_pack
       event_resync_q <= 1'b0;
       event_live_q <= 1'b0;
       event_gap_q <= 1'b0;
+      event_queue_q <= 1'b0;
     end else if (ctrl_all_clear) begin
       event_resync_q <= 1'b0;
       event_live_q <= 1'b0;
       event_gap_q <= 1'b0;
+      event_queue_q <= 1'b0;
     end else if (event_load || event_resync_q || event_live_q || event_gap_q) begin
       event_resync_q <= event_load && (in_desc.kind == FE_RESYNC);
       event_live_q <= event_load && (in_desc.kind == FE_SPECTRUM);
       event_gap_q <= event_load && (in_desc.kind == FE_GAP);
+      event_queue_q <= take && in_gap && gap_queue;
     end
   end
 
@@ -354,6 +362,7 @@ module mfrb_ring_pack
   assign pack_trk_resync = event_resync_q;
   assign pack_trk_live = event_live_q;
   assign pack_trk_gap = event_gap_q;
+  assign pack_trk_queue = event_queue_q;
   assign pack_trk_beam = event_beam_q;
   assign pack_trk_seq = event_seq_q;
   assign pack_trk_next = event_next_q;

@@ -5,7 +5,8 @@ module mfrb_ring_track #(
   parameter int unsigned CNT_W = 8,
   parameter int unsigned FILL_W = 11,
   parameter int unsigned FILL_MAX = 1024,
-  parameter int unsigned PEND_DEPTH = 2
+  parameter int unsigned PEND_DEPTH = 2,
+  parameter int unsigned QUEUE_W = 11
 ) (
   input  logic              clk,
   input  logic              rst_n,
@@ -13,10 +14,15 @@ module mfrb_ring_track #(
   input  logic              pack_trk_resync,
   input  logic              pack_trk_live,
   input  logic              pack_trk_gap,
+  input  logic              pack_trk_queue,
   input  logic [ POS_W-1:0] pack_trk_seq,
   input  logic [ POS_W-1:0] pack_trk_next,
   input  logic [FILL_W-1:0] pack_trk_count,
   input  logic              pack_trk_cancel,
+  input  logic              gapq_trk_take,
+  input  logic [ POS_W-1:0] gapq_trk_seq,
+  input  logic [ POS_W-1:0] gapq_trk_next,
+  input  logic [FILL_W-1:0] gapq_trk_count,
   input  logic              fill_trk_take,
   input  logic              iss_trk_first,
   input  logic [ POS_W-1:0] iss_trk_cand,
@@ -36,6 +42,8 @@ module mfrb_ring_track #(
   output logic [ POS_W-1:0] trk_fill_hi,
   output logic [FILL_W-1:0] trk_gap_room,
   output logic              trk_quiet,
+  output logic              trk_queued,
+  output logic              trk_skip,
   output logic              trk_overrun
 );
 
@@ -63,6 +71,10 @@ module mfrb_ring_track #(
   logic                              frozen_q;
   logic                              raised_q;
   logic                              overrun_q;
+  logic [   QUEUE_W-1:0]             queue_count_q;
+  logic [   QUEUE_W-1:0]             queue_skip_q;
+  logic                              queue_fill_q;
+  logic [     POS_W-1:0]             queue_cap_q;
 
   logic                              live_done;
   logic                              fill_done;
@@ -84,6 +96,13 @@ module mfrb_ring_track #(
   logic                              gap_extend;
   logic                              gap_pend;
   logic                              gap_pend_extend;
+  logic                              gap_track;
+  logic                              gap_push;
+  logic                              queue_flush;
+  logic                              queue_start;
+  logic                              cap_on;
+  logic [     POS_W-1:0]             cap;
+  logic [     POS_W-1:0]             durable_free;
   logic                              fill_retire;
   logic                              promote;
   logic                              raise;
@@ -152,12 +171,65 @@ module mfrb_ring_track #(
   // when every entry is in use and the gap does not extend the newest.
   assign extend_sum = {1'b0, fill_left_q} + {1'b0, pack_trk_count};
   assign pend_sum = {1'b0, newest_count} + {1'b0, pack_trk_count};
-  assign gap_new = pack_trk_gap && !fill_active_q;
-  assign gap_extend = pack_trk_gap && fill_active_q && !pend_any && tail_q &&
+  assign gap_track = pack_trk_gap && !pack_trk_queue;
+  assign gap_new = gap_track && !fill_active_q;
+  assign gap_extend = gap_track && fill_active_q && !pend_any && tail_q &&
                       (extend_sum <= (FILL_W + 1)'(FILL_MAX));
-  assign gap_pend_extend = pack_trk_gap && fill_active_q && pend_any && tail_q &&
+  assign gap_pend_extend = gap_track && fill_active_q && pend_any && tail_q &&
                            (pend_sum <= (FILL_W + 1)'(FILL_MAX));
-  assign gap_pend = pack_trk_gap && fill_active_q && !gap_extend && !gap_pend_extend;
+  assign gap_pend = gap_track && fill_active_q && !gap_extend && !gap_pend_extend;
+
+  // Count the gaps of the beam in the overflow queue. A resync, and the
+  // cancel that comes before it, turn them into leftovers that are dropped as
+  // they reach the head. A gap handed over in the same cycle is dropped too.
+  assign gap_push = pack_trk_gap && pack_trk_queue;
+  assign queue_flush = pack_trk_resync || (pack_trk_cancel && (queue_count_q != '0));
+  assign queue_start = gapq_trk_take && (queue_skip_q == '0) && !queue_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count_q <= '0;
+      queue_skip_q  <= '0;
+    end else if (ctrl_all_clear) begin
+      queue_count_q <= '0;
+      queue_skip_q  <= '0;
+    end else if (queue_flush) begin
+      queue_count_q <= '0;
+      queue_skip_q  <= queue_skip_q + queue_count_q + QUEUE_W'(gap_push) - QUEUE_W'(gapq_trk_take);
+    end else if (gap_push || gapq_trk_take) begin
+      queue_count_q <= queue_count_q + QUEUE_W'(gap_push) - QUEUE_W'(queue_start);
+      queue_skip_q  <= queue_skip_q - QUEUE_W'(gapq_trk_take && !queue_start);
+    end
+  end
+
+  // Note whether the active fill came from the queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_fill_q <= 1'b0;
+    end else if (ctrl_all_clear || gap_new || fill_retire) begin
+      queue_fill_q <= 1'b0;
+    end else if (queue_start) begin
+      queue_fill_q <= 1'b1;
+    end
+  end
+
+  // Hold durable below the oldest queued gap. The end of a finished queued
+  // fill is a safe bound until the next one starts, because the queue keeps
+  // the gaps of a beam in order.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_cap_q <= '0;
+    end else if (ctrl_all_clear) begin
+      queue_cap_q <= '0;
+    end else if (gap_push && (queue_count_q == '0) && !queue_fill_q) begin
+      queue_cap_q <= pack_trk_seq;
+    end else if (fill_retire && queue_fill_q) begin
+      queue_cap_q <= fill_hi_q;
+    end
+  end
+
+  assign cap_on = (queue_count_q != '0) || queue_fill_q;
+  assign cap = queue_fill_q ? fill_pos_q : queue_cap_q;
 
   // Retire a finished or cancelled fill, one cycle after a gap that may extend
   // it. A take arrives one cycle after the fill engine offered the sample, and
@@ -210,7 +282,7 @@ module mfrb_ring_track #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_after_q <= '0;
-    end else if (ctrl_all_clear || gap_new) begin
+    end else if (ctrl_all_clear || gap_new || queue_start) begin
       live_after_q <= '0;
     end else if (promote) begin
       live_after_q <= pend_after_next[0];
@@ -281,7 +353,7 @@ module mfrb_ring_track #(
     end else if (ctrl_all_clear) begin
       fill_active_q <= 1'b0;
       fill_cancel_q <= 1'b0;
-    end else if (gap_new) begin
+    end else if (gap_new || queue_start) begin
       fill_active_q <= 1'b1;
       fill_cancel_q <= 1'b0;
     end else if (fill_retire) begin
@@ -299,6 +371,8 @@ module mfrb_ring_track #(
       fill_hi_q <= '0;
     end else if (gap_new || gap_extend) begin
       fill_hi_q <= pack_trk_next;
+    end else if (queue_start) begin
+      fill_hi_q <= gapq_trk_next;
     end else if (promote) begin
       fill_hi_q <= pend_hi_q[0];
     end
@@ -311,6 +385,8 @@ module mfrb_ring_track #(
       fill_pos_q <= '0;
     end else if (gap_new) begin
       fill_pos_q <= pack_trk_seq;
+    end else if (queue_start) begin
+      fill_pos_q <= gapq_trk_seq;
     end else if (promote) begin
       fill_pos_q <= pend_hi_q[0] - POS_W'(pend_count_q[0]);
     end else if (fill_done) begin
@@ -325,6 +401,8 @@ module mfrb_ring_track #(
       fill_left_q <= '0;
     end else if (gap_new) begin
       fill_left_q <= pack_trk_count;
+    end else if (queue_start) begin
+      fill_left_q <= gapq_trk_count;
     end else if (gap_extend) begin
       fill_left_q <= extend_sum[FILL_W-1:0] - FILL_W'(fill_trk_take);
     end else if (promote) begin
@@ -397,13 +475,13 @@ module mfrb_ring_track #(
       frozen_q <= 1'b0;
     end else if (ctrl_all_clear || pack_trk_resync) begin
       frozen_q <= 1'b0;
-    end else if (fill_retire && fill_cancel_q) begin
+    end else if ((fill_retire && fill_cancel_q) || queue_flush) begin
       frozen_q <= 1'b1;
     end
   end
 
   // Recompute durable after every change
-  assign any_event = pack_trk_live || pack_trk_gap || cmp_trk_done || fill_retire;
+  assign any_event = pack_trk_live || pack_trk_gap || cmp_trk_done || fill_retire || gapq_trk_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -417,13 +495,17 @@ module mfrb_ring_track #(
 
   always_comb begin
     if (fill_active_q && all_after) begin
-      durable_next = fill_pos_q;
+      durable_free = fill_pos_q;
     end else if (live_out_q != '0) begin
-      durable_next = live_lo_q;
+      durable_free = live_lo_q;
     end else begin
-      durable_next = known_q;
+      durable_free = known_q;
     end
   end
+
+  // The live count above a queued fill starts at its hand-over and misses the
+  // spectra taken while the gap waited, so the cap also covers that fill
+  assign durable_next = (cap_on && ($signed(cap - durable_free) < 0)) ? cap : durable_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,7 +575,9 @@ module mfrb_ring_track #(
   assign trk_fill_cancel = fill_cancel_q;
   assign trk_fill_left = fill_left_q;
   assign trk_fill_hi = fill_hi_q;
-  assign trk_quiet = (live_out_q == '0) && !fill_active_q;
+  assign trk_quiet = (live_out_q == '0) && !fill_active_q && (queue_count_q == '0);
+  assign trk_queued = cap_on;
+  assign trk_skip = queue_skip_q != '0;
   assign trk_overrun = overrun_q;
 
   // Offer the samples that a new gap may bring without waiting

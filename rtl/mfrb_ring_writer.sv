@@ -39,14 +39,13 @@ module mfrb_ring_writer
   logic     [ NUM_PASSES-1:0]                             pack_trk_resync;
   logic     [ NUM_PASSES-1:0]                             pack_trk_live;
   logic     [ NUM_PASSES-1:0]                             pack_trk_gap;
+  logic     [ NUM_PASSES-1:0]                             pack_trk_queue;
   logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_trk_beam;
   logic     [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_trk_seq;
   logic     [ NUM_PASSES-1:0][      SEQ_W-1:0]            pack_trk_next;
   logic     [ NUM_PASSES-1:0][      GAP_W-1:0]            pack_trk_count;
   logic     [ NUM_PASSES-1:0]                             pack_trk_cancel;
   logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_trk_cancel_beam;
-  logic     [ NUM_PASSES-1:0]                             pack_fill_urgent;
-  logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            pack_fill_urgent_beam;
   logic     [ NUM_PASSES-1:0]                             pack_iss_sample;
   logic     [ NUM_PASSES-1:0]                             pack_iss_valid;
   logic     [ NUM_PASSES-1:0][ AXI_DATA_W-1:0]            pack_iss_data;
@@ -60,6 +59,20 @@ module mfrb_ring_writer
   logic     [ NUM_PASSES-1:0]                             pack_wr_buffered;
   logic     [ NUM_PASSES-1:0]                             pack_wr_idle;
   logic                                                   wr_pack_drop;
+
+  // Overflow gap queues
+  logic     [ NUM_PASSES-1:0]                             pack_gapq_push;
+  logic     [ NUM_PASSES-1:0]                             gapq_pack_room;
+  logic     [ NUM_PASSES-1:0]                             gapq_trk_take;
+  logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            gapq_trk_beam;
+  logic     [ NUM_PASSES-1:0][      SEQ_W-1:0]            gapq_trk_seq;
+  logic     [ NUM_PASSES-1:0][      SEQ_W-1:0]            gapq_trk_next;
+  logic     [ NUM_PASSES-1:0][      GAP_W-1:0]            gapq_trk_count;
+  logic     [ NUM_PASSES-1:0]                             gapq_fill_urgent;
+  logic     [ NUM_PASSES-1:0][     BEAM_W-1:0]            gapq_fill_urgent_beam;
+  logic     [ NUM_PASSES-1:0]                             gapq_wr_empty;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_gapq_active;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_gapq_skip;
 
   // Fill engine
   logic                                                   fill_iss_valid;
@@ -101,6 +114,7 @@ module mfrb_ring_writer
   logic     [NUM_ENTRIES-1:0]                             trk_overrun;
   logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][GAP_W-1:0] trk_pack_gap_room;
   logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_quiet;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_queued;
   logic                                                   done_err_unused;
 
   // Drop the input while halted, from the issue stage's flop
@@ -111,38 +125,65 @@ module mfrb_ring_writer
     mfrb_ring_pack #(
       .PASS(pass)
     ) u_pack (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_all_clear      (ctrl_all_clear),
+      .wr_pack_drop        (wr_pack_drop),
+      .dec_rw_valid        (dec_rw_valid[pass]),
+      .dec_rw_beat         (dec_rw_beat[pass]),
+      .rw_dec_ready        (rw_dec_ready[pass]),
+      .trk_pack_gap_room   (trk_pack_gap_room[pass]),
+      .trk_pack_quiet      (trk_pack_quiet[pass]),
+      .trk_pack_queued     (trk_pack_queued[pass]),
+      .gapq_pack_room      (gapq_pack_room[pass]),
+      .pack_trk_resync     (pack_trk_resync[pass]),
+      .pack_trk_live       (pack_trk_live[pass]),
+      .pack_trk_gap        (pack_trk_gap[pass]),
+      .pack_trk_queue      (pack_trk_queue[pass]),
+      .pack_trk_beam       (pack_trk_beam[pass]),
+      .pack_trk_seq        (pack_trk_seq[pass]),
+      .pack_trk_next       (pack_trk_next[pass]),
+      .pack_trk_count      (pack_trk_count[pass]),
+      .pack_trk_cancel     (pack_trk_cancel[pass]),
+      .pack_trk_cancel_beam(pack_trk_cancel_beam[pass]),
+      .pack_iss_sample     (pack_iss_sample[pass]),
+      .pack_iss_valid      (pack_iss_valid[pass]),
+      .pack_iss_data       (pack_iss_data[pass]),
+      .pack_iss_beam       (pack_iss_beam[pass]),
+      .pack_iss_seq        (pack_iss_seq[pass]),
+      .pack_iss_index      (pack_iss_index[pass]),
+      .pack_iss_last       (pack_iss_last[pass]),
+      .iss_pack_pop        (iss_pack_pop[pass]),
+      .pack_wr_take        (pack_wr_take[pass]),
+      .pack_wr_desc        (pack_wr_desc[pass]),
+      .pack_wr_buffered    (pack_wr_buffered[pass]),
+      .pack_wr_idle        (pack_wr_idle[pass])
+    );
+
+    // Push the gaps that the packer sends to the queue
+    assign pack_gapq_push[pass] = pack_trk_gap[pass] && pack_trk_queue[pass];
+
+    mfrb_ring_gapq #(
+      .PASS(pass)
+    ) u_gapq (
       .clk                  (clk),
       .rst_n                (rst_n),
       .ctrl_all_clear       (ctrl_all_clear),
-      .wr_pack_drop         (wr_pack_drop),
-      .dec_rw_valid         (dec_rw_valid[pass]),
-      .dec_rw_beat          (dec_rw_beat[pass]),
-      .rw_dec_ready         (rw_dec_ready[pass]),
-      .trk_pack_gap_room    (trk_pack_gap_room[pass]),
-      .trk_pack_quiet       (trk_pack_quiet[pass]),
-      .pack_trk_resync      (pack_trk_resync[pass]),
-      .pack_trk_live        (pack_trk_live[pass]),
-      .pack_trk_gap         (pack_trk_gap[pass]),
-      .pack_trk_beam        (pack_trk_beam[pass]),
-      .pack_trk_seq         (pack_trk_seq[pass]),
-      .pack_trk_next        (pack_trk_next[pass]),
-      .pack_trk_count       (pack_trk_count[pass]),
-      .pack_trk_cancel      (pack_trk_cancel[pass]),
-      .pack_trk_cancel_beam (pack_trk_cancel_beam[pass]),
-      .pack_fill_urgent     (pack_fill_urgent[pass]),
-      .pack_fill_urgent_beam(pack_fill_urgent_beam[pass]),
-      .pack_iss_sample      (pack_iss_sample[pass]),
-      .pack_iss_valid       (pack_iss_valid[pass]),
-      .pack_iss_data        (pack_iss_data[pass]),
-      .pack_iss_beam        (pack_iss_beam[pass]),
-      .pack_iss_seq         (pack_iss_seq[pass]),
-      .pack_iss_index       (pack_iss_index[pass]),
-      .pack_iss_last        (pack_iss_last[pass]),
-      .iss_pack_pop         (iss_pack_pop[pass]),
-      .pack_wr_take         (pack_wr_take[pass]),
-      .pack_wr_desc         (pack_wr_desc[pass]),
-      .pack_wr_buffered     (pack_wr_buffered[pass]),
-      .pack_wr_idle         (pack_wr_idle[pass])
+      .pack_gapq_push       (pack_gapq_push[pass]),
+      .pack_gapq_beam       (pack_trk_beam[pass]),
+      .pack_gapq_seq        (pack_trk_seq[pass]),
+      .pack_gapq_count      (pack_trk_count[pass]),
+      .gapq_pack_room       (gapq_pack_room[pass]),
+      .trk_gapq_active      (trk_gapq_active[pass]),
+      .trk_gapq_skip        (trk_gapq_skip[pass]),
+      .gapq_trk_take        (gapq_trk_take[pass]),
+      .gapq_trk_beam        (gapq_trk_beam[pass]),
+      .gapq_trk_seq         (gapq_trk_seq[pass]),
+      .gapq_trk_next        (gapq_trk_next[pass]),
+      .gapq_trk_count       (gapq_trk_count[pass]),
+      .gapq_fill_urgent     (gapq_fill_urgent[pass]),
+      .gapq_fill_urgent_beam(gapq_fill_urgent_beam[pass]),
+      .gapq_wr_empty        (gapq_wr_empty[pass])
     );
   end
 
@@ -156,8 +197,8 @@ module mfrb_ring_writer
     .trk_fill_cancel      (trk_fill_cancel),
     .trk_fill_left        (trk_fill_left),
     .trk_fill_hi          (trk_fill_hi),
-    .pack_fill_urgent     (pack_fill_urgent),
-    .pack_fill_urgent_beam(pack_fill_urgent_beam),
+    .gapq_fill_urgent     (gapq_fill_urgent),
+    .gapq_fill_urgent_beam(gapq_fill_urgent_beam),
     .fill_iss_valid       (fill_iss_valid),
     .fill_iss_entry       (fill_iss_entry),
     .fill_iss_seq         (fill_iss_seq),
@@ -222,6 +263,7 @@ module mfrb_ring_writer
       localparam int unsigned POS_W = SEQ_W - pass;
 
       logic             pack_hit;
+      logic             queue_hit;
       logic             fill_hit;
       logic             issue_hit;
       logic             done_hit;
@@ -232,6 +274,7 @@ module mfrb_ring_writer
 
       // Decode the events of this entry
       assign pack_hit  = pack_trk_beam[pass] == BEAM_ID;
+      assign queue_hit = gapq_trk_take[pass] && (gapq_trk_beam[pass] == BEAM_ID);
       assign fill_hit  = fill_trk_take && (fill_iss_entry == ENTRY_W'({PASS_ID, BEAM_ID}));
       assign issue_hit = iss_trk_first && (iss_trk_pass == PASS_ID) && (iss_trk_beam == BEAM_ID);
       assign done_hit  = cmp_trk_done && (cmp_trk_pass == PASS_ID) && (cmp_trk_beam == BEAM_ID);
@@ -241,7 +284,8 @@ module mfrb_ring_writer
         .POS_W   (POS_W),
         .CNT_W   (LIVE_CNT_W),
         .FILL_W  (GAP_W),
-        .FILL_MAX(GAP_MAX >> pass)
+        .FILL_MAX(GAP_MAX >> pass),
+        .QUEUE_W (GAP_QUEUE_W)
       ) u_track (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -249,10 +293,15 @@ module mfrb_ring_writer
         .pack_trk_resync    (pack_trk_resync[pass] && pack_hit),
         .pack_trk_live      (pack_trk_live[pass] && pack_hit),
         .pack_trk_gap       (pack_trk_gap[pass] && pack_hit),
+        .pack_trk_queue     (pack_trk_queue[pass]),
         .pack_trk_seq       (pack_trk_seq[pass][POS_W-1:0]),
         .pack_trk_next      (pack_trk_next[pass][POS_W-1:0]),
         .pack_trk_count     (pack_trk_count[pass]),
         .pack_trk_cancel    (pack_trk_cancel[pass] && (pack_trk_cancel_beam[pass] == BEAM_ID)),
+        .gapq_trk_take      (queue_hit),
+        .gapq_trk_seq       (gapq_trk_seq[pass][POS_W-1:0]),
+        .gapq_trk_next      (gapq_trk_next[pass][POS_W-1:0]),
+        .gapq_trk_count     (gapq_trk_count[pass]),
         .fill_trk_take      (fill_hit),
         .iss_trk_first      (issue_hit),
         .iss_trk_cand       (iss_trk_cand[POS_W-1:0]),
@@ -272,6 +321,8 @@ module mfrb_ring_writer
         .trk_fill_hi        (fill_hi),
         .trk_gap_room       (trk_gap_room[ENTRY]),
         .trk_quiet          (trk_quiet[ENTRY]),
+        .trk_queued         (trk_pack_queued[pass][beam]),
+        .trk_skip           (trk_gapq_skip[pass][beam]),
         .trk_overrun        (trk_overrun[ENTRY])
       );
 
@@ -281,6 +332,7 @@ module mfrb_ring_writer
       assign trk_fill_hi[ENTRY] = SEQ_W'(fill_hi);
       assign trk_pack_gap_room[pass][beam] = trk_gap_room[ENTRY];
       assign trk_pack_quiet[pass][beam] = trk_quiet[ENTRY];
+      assign trk_gapq_active[pass][beam] = trk_fill_active[ENTRY];
       assign trk_iss_valid_from[pass][beam] = rw_all_ring_state[beam][pass].valid_from;
     end
   end
@@ -300,7 +352,8 @@ module mfrb_ring_writer
   // The input buffers count even while halted, because the clear does not
   // empty them.
   assign rw_ctrl_idle = !iss_wr_busy && !iss_wr_pending && !(|pack_wr_buffered) &&
-                        (ctrl_all_halt || ((&pack_wr_idle) && !fill_wr_busy && !(|trk_fill_active)));
+                        (ctrl_all_halt || ((&pack_wr_idle) && (&gapq_wr_empty) && !fill_wr_busy &&
+                                           !(|trk_fill_active)));
 
   // Tell the trial unit of every full-rate gap as it is accepted
   assign rw_trl_gap_valid = pack_trk_gap[0];

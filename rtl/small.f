@@ -78,6 +78,7 @@ rtl/mfrb_rfi_stats.sv
 rtl/mfrb_rfi_unpack.sv
 rtl/mfrb_rfi_zdm.sv
 rtl/mfrb_ring_fill.sv
+rtl/mfrb_ring_gapq.sv
 rtl/mfrb_ring_issue.sv
 rtl/mfrb_ring_pack.sv
 rtl/mfrb_ring_track.sv

@@ -126,11 +126,14 @@ array set arrival_share {
 # stage through registers. The drop, the valids, the takes and the fill
 # engine's take report leave their parts from flops at 20 %. The issue stage
 # and the fill engine only load them into flops, and the packer also gates its
-# urgent and cancel requests with the drop. The parent decodes the take report
-# for the trackers, which take it at 40 %. The trackers' quiet flag and gap
-# room come from their own flops through a gate and a subtraction, so they
-# reach the packers at 15 % and 20 %, and the packers have the rest up to 60 %
-# for their urgent and cancel requests. A checker output fed from the
+# cancel request with the drop. The parent decodes the take report
+# for the trackers, which take it at 40 %. The trackers' quiet flag, queued
+# flag and gap room come from their own flops through a gate and a
+# subtraction, so they reach the packers at 15 % and 20 %, and the packers
+# have the rest up to 60 % for their cancel request. The parent's gap queues
+# hand their heads to the trackers from flops, and their urgent request
+# selects a tracker's fill flag by the head's beam, so it reaches the fill
+# engine at 60 % as the packers' request did before. A checker output fed from the
 # inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block and gets
 # 75 %.
 # The scheduler's rd_rw_oldest passes the top level's own logic to the ring
@@ -242,6 +245,10 @@ array set unit_share {
   mfrb_ring_track/trk_fill_active         0.30
   mfrb_ring_track/trk_fill_cancel         0.30
   mfrb_ring_track/trk_overrun             0.30
+  mfrb_ring_track/trk_queued              0.15
+  mfrb_ring_track/trk_skip                0.15
+  mfrb_ring_track/pack_trk_queue          0.30
+  mfrb_ring_track/gapq_trk_take           0.45
   mfrb_ring_track/cmp_trk_done            0.45
   mfrb_ring_track/pack_trk_gap            0.45
   mfrb_ring_track/pack_trk_live           0.45
@@ -251,6 +258,9 @@ array set unit_share {
   mfrb_ring_track/fill_trk_take           0.40
   mfrb_ring_pack/trk_pack_quiet           0.15
   mfrb_ring_pack/trk_pack_gap_room        0.20
+  mfrb_ring_pack/trk_pack_queued          0.15
+  mfrb_ring_pack/gapq_pack_room           0.15
+  mfrb_ring_pack/pack_trk_queue           0.30
   mfrb_ring_pack/wr_pack_drop             0.20
   mfrb_ring_pack/pack_trk_beam            0.30
   mfrb_ring_pack/pack_trk_gap             0.30
@@ -262,8 +272,6 @@ array set unit_share {
   mfrb_ring_pack/pack_wr_desc             0.75
   mfrb_ring_pack/pack_iss_sample          0.30
   mfrb_ring_pack/pack_iss_valid           0.20
-  mfrb_ring_pack/pack_fill_urgent         0.60
-  mfrb_ring_pack/pack_fill_urgent_beam    0.60
   mfrb_ring_pack/pack_trk_cancel          0.60
   mfrb_ring_pack/pack_trk_cancel_beam     0.60
   mfrb_ring_pack/iss_pack_pop             0.20
@@ -274,8 +282,13 @@ array set unit_share {
   mfrb_ring_fill/fill_iss_seq             0.20
   mfrb_ring_fill/fill_trk_take            0.20
   mfrb_ring_fill/fill_wr_busy             0.30
-  mfrb_ring_fill/pack_fill_urgent         0.60
-  mfrb_ring_fill/pack_fill_urgent_beam    0.60
+  mfrb_ring_fill/gapq_fill_urgent         0.60
+  mfrb_ring_fill/gapq_fill_urgent_beam    0.60
+  mfrb_ring_gapq/trk_gapq_active          0.30
+  mfrb_ring_gapq/trk_gapq_skip            0.15
+  mfrb_ring_gapq/gapq_pack_room           0.15
+  mfrb_ring_gapq/gapq_fill_urgent         0.60
+  mfrb_ring_gapq/gapq_fill_urgent_beam    0.60
   mfrb_ring_fill/iss_fill_take            0.20
   mfrb_ring_issue/iss_wr_busy             0.30
   mfrb_ring_issue/iss_wr_pending          0.30

@@ -17,10 +17,13 @@ module mfrb_ring_pack_chk #(
   input logic                      pack_wr_buffered,
   input logic                      in_gap,
   input logic                      gap_fits,
+  input logic                      gap_queue,
+  input logic                      gapq_pack_room,
   input logic                      fifo_empty,
   input logic                      event_resync_q,
   input logic                      event_live_q,
-  input logic                      event_gap_q
+  input logic                      event_gap_q,
+  input logic                      event_queue_q
 );
 
   localparam logic [BUFFER_LEVEL_W-1:0] LEVEL_FULL = BUFFER_LEVEL_W'(BUFFER_DEPTH);
@@ -52,15 +55,24 @@ module mfrb_ring_pack_chk #(
   a_clear_after :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |=> buffer_empty);
 
-  // A gap is held only while its beam has no room for it or earlier items of
-  // the pass are still on their way
+  // A gap is held only while the overflow queue it needs is full or earlier
+  // items of the pass are still on their way
   a_gap_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_gap && !wr_pack_drop && !buffer_ready |->
-      !gap_fits || !fifo_empty || event_resync_q || event_live_q || event_gap_q);
+      (gap_queue && !gapq_pack_room) || !fifo_empty || event_resync_q || event_live_q ||
+      event_gap_q);
+
+  // A gap that its beam has no room for never reaches the tracker
+  a_gap_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_gap && buffer_ready && !wr_pack_drop && !gap_fits |=> event_queue_q);
 
   c_gap_no_room :
   cover property (@(posedge clk) disable iff (!rst_n) in_gap && !gap_fits);
+
+  c_gap_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) in_gap && gap_queue && !gapq_pack_room);
 
   // Both entries used
   c_buffer_full :

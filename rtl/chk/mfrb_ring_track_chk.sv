@@ -1,43 +1,51 @@
 // Ring tracker checker
 
 module mfrb_ring_track_chk #(
-  parameter int unsigned POS_W  = 48,
-  parameter int unsigned FILL_W = 11
+  parameter int unsigned POS_W   = 48,
+  parameter int unsigned FILL_W  = 11,
+  parameter int unsigned QUEUE_W = 11
 ) (
-  input logic              clk,
-  input logic              rst_n,
-  input logic              ctrl_all_clear,
-  input logic              pack_trk_resync,
-  input logic              pack_trk_live,
-  input logic              pack_trk_gap,
-  input logic [ POS_W-1:0] pack_trk_seq,
-  input logic [ POS_W-1:0] pack_trk_next,
-  input logic [FILL_W-1:0] pack_trk_count,
-  input logic              pack_trk_cancel,
-  input logic              fill_trk_take,
-  input logic              iss_trk_first,
-  input logic [ POS_W-1:0] iss_trk_cand,
-  input logic              cmp_trk_done,
-  input logic              cmp_trk_live,
-  input logic [ POS_W-1:0] cmp_trk_next,
-  input logic              rd_trk_oldest_valid,
-  input logic [ POS_W-1:0] rd_trk_oldest,
-  input logic              trk_started,
-  input logic              trk_generation,
-  input logic [ POS_W-1:0] trk_epoch,
-  input logic [ POS_W-1:0] trk_durable,
-  input logic [ POS_W-1:0] trk_valid_from,
-  input logic              trk_fill_active,
-  input logic              trk_fill_cancel,
-  input logic [FILL_W-1:0] trk_fill_left,
-  input logic [ POS_W-1:0] trk_fill_hi,
-  input logic [FILL_W-1:0] trk_gap_room,
-  input logic              trk_quiet,
-  input logic              trk_overrun,
-  input logic              pend_any,
-  input logic              pend_full,
-  input logic              gap_pend,
-  input logic              tail_q
+  input logic               clk,
+  input logic               rst_n,
+  input logic               ctrl_all_clear,
+  input logic               pack_trk_resync,
+  input logic               pack_trk_live,
+  input logic               pack_trk_gap,
+  input logic               pack_trk_queue,
+  input logic [  POS_W-1:0] pack_trk_seq,
+  input logic [  POS_W-1:0] pack_trk_next,
+  input logic [ FILL_W-1:0] pack_trk_count,
+  input logic               pack_trk_cancel,
+  input logic               fill_trk_take,
+  input logic               iss_trk_first,
+  input logic [  POS_W-1:0] iss_trk_cand,
+  input logic               cmp_trk_done,
+  input logic               cmp_trk_live,
+  input logic [  POS_W-1:0] cmp_trk_next,
+  input logic               rd_trk_oldest_valid,
+  input logic [  POS_W-1:0] rd_trk_oldest,
+  input logic               trk_started,
+  input logic               trk_generation,
+  input logic [  POS_W-1:0] trk_epoch,
+  input logic [  POS_W-1:0] trk_durable,
+  input logic [  POS_W-1:0] trk_valid_from,
+  input logic               trk_fill_active,
+  input logic               trk_fill_cancel,
+  input logic [ FILL_W-1:0] trk_fill_left,
+  input logic [  POS_W-1:0] trk_fill_hi,
+  input logic [ FILL_W-1:0] trk_gap_room,
+  input logic               trk_quiet,
+  input logic               trk_overrun,
+  input logic               pend_any,
+  input logic               pend_full,
+  input logic               gap_pend,
+  input logic               tail_q,
+  input logic               trk_queued,
+  input logic               queue_start,
+  input logic [QUEUE_W-1:0] queue_count_q,
+  input logic               cap_on,
+  input logic [  POS_W-1:0] cap,
+  input logic               frozen_q
 );
 
   localparam logic [POS_W-1:0] HALF = POS_W'(1) << (POS_W - 1);
@@ -97,11 +105,33 @@ module mfrb_ring_track_chk #(
   // entries are all in use only to extend the newest
   a_gap_room :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
-    checked_q && pack_trk_gap |-> pack_trk_count <= room_q);
+    checked_q && pack_trk_gap && !pack_trk_queue |-> pack_trk_count <= room_q);
 
   a_gap_pending_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_trk_gap && pend_full |-> tail_q && !gap_pend);
+    pack_trk_gap && !pack_trk_queue && pend_full |-> tail_q && !gap_pend);
+
+  // A gap reaches the fill registers only while none of the beam waits in
+  // the queue, and a queued gap starts only on an idle beam
+  a_gap_behind_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_trk_gap && !pack_trk_queue |-> !trk_queued);
+
+  a_queue_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_start |-> !trk_fill_active);
+
+  // A resync finds no fill and no queued gap of its own epoch
+  a_resync_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_trk_resync |-> !trk_fill_active && (queue_count_q == '0));
+
+  // Durable stays at or below the oldest queued gap
+  a_durable_cap :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    checked_q && cap_on && !frozen_q |-> (cap - trk_durable) < HALF);
+
+  c_queue_start :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_start);
 
   // A gap is held back only while every pending entry is in use or a resync
   // cancels the fill

@@ -34,7 +34,18 @@ module mfrb_ring_writer_chk
   input logic        [     PASS_W-1:0]                            iss_trk_pass,
   input logic        [     BEAM_W-1:0]                            iss_trk_beam,
   input logic        [ NUM_PASSES-1:0]                            pack_wr_take,
-  input fe_desc_t    [ NUM_PASSES-1:0]                            pack_wr_desc
+  input fe_desc_t    [ NUM_PASSES-1:0]                            pack_wr_desc,
+  input logic        [ NUM_PASSES-1:0]                            pack_gapq_push,
+  input logic        [ NUM_PASSES-1:0]                            gapq_pack_room,
+  input logic        [ NUM_PASSES-1:0][    BEAM_W-1:0]            pack_trk_beam,
+  input logic        [ NUM_PASSES-1:0][     SEQ_W-1:0]            pack_trk_seq,
+  input logic        [ NUM_PASSES-1:0][     GAP_W-1:0]            pack_trk_count,
+  input logic        [ NUM_PASSES-1:0]                            gapq_trk_take,
+  input logic        [ NUM_PASSES-1:0][    BEAM_W-1:0]            gapq_trk_beam,
+  input logic        [ NUM_PASSES-1:0][     SEQ_W-1:0]            gapq_trk_seq,
+  input logic        [ NUM_PASSES-1:0][     SEQ_W-1:0]            gapq_trk_next,
+  input logic        [ NUM_PASSES-1:0][     GAP_W-1:0]            gapq_trk_count,
+  input logic        [ NUM_PASSES-1:0]                            gapq_wr_empty
 );
 
   localparam int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS;
@@ -44,6 +55,12 @@ module mfrb_ring_writer_chk
     int entry;
     longint seq;
   } mark_t;
+
+  typedef struct {
+    int beam;
+    logic [SEQ_W-1:0] seq;
+    logic [GAP_W-1:0] count;
+  } queued_t;
 
   logic                              mm_fire;
   logic                              mm_mark;
@@ -62,6 +79,8 @@ module mfrb_ring_writer_chk
   logic            [      SEQ_W-1:0] epoch_of          [NUM_ENTRIES];
   logic            [NUM_ENTRIES-1:0] durable_ok;
   int                                done_without_mark;
+  queued_t                           queued            [ NUM_PASSES] [$];
+  logic            [ NUM_PASSES-1:0] queue_ok;
 
   function automatic longint signed pos_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
                                              logic [PASS_W-1:0] pass);
@@ -293,6 +312,64 @@ module mfrb_ring_writer_chk
         end
       end
     end
+  end
+
+  // Every queued gap leaves its queue once, in the order it came
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      for (int pass = 0; pass < NUM_PASSES; pass++) queued[pass].delete();
+      queue_ok <= '1;
+    end else begin
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        queue_ok[pass] <= 1'b1;
+        if (gapq_trk_take[pass]) begin
+          queued_t head;
+
+          if (queued[pass].size() == 0) begin
+            queue_ok[pass] <= 1'b0;
+            $display("%t pass %0d gap queue hands over an entry it never took", $time, pass);
+          end else begin
+            head = queued[pass].pop_front();
+            if ((int'(gapq_trk_beam[pass]) != head.beam) || (gapq_trk_seq[pass] != head.seq) ||
+                (gapq_trk_count[pass] != head.count) ||
+                (gapq_trk_next[pass] != pass_wrap(
+                    head.seq + SEQ_W'(head.count), PASS_W'(pass)
+                ))) begin
+              queue_ok[pass] <= 1'b0;
+              $display("%t pass %0d gap queue hands over beam %0d at %0d, expected beam %0d at %0d",
+                       $time, pass, gapq_trk_beam[pass], gapq_trk_seq[pass], head.beam, head.seq);
+            end
+          end
+        end
+        if (pack_gapq_push[pass]) begin
+          queued[pass].push_back('{beam: int'(pack_trk_beam[pass]), seq: pack_trk_seq[pass],
+                                 count: pack_trk_count[pass]});
+        end
+      end
+    end
+  end
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) &queue_ok);
+
+  // The packer pushes only into room, and an idle writer holds no queued gap
+  logic [NUM_PASSES-1:0] room_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q <= '0;
+    end else begin
+      room_q <= gapq_pack_room;
+    end
+  end
+
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_queue
+    a_queue_room :
+    assert property (@(posedge clk) disable iff (!rst_n) pack_gapq_push[pass] |-> room_q[pass]);
+
+    a_queue_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rw_ctrl_idle && !ctrl_all_halt |-> gapq_wr_empty[pass]);
   end
 
   // Sampled one cycle late, against the set as it stood

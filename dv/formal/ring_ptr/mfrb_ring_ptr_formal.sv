@@ -141,10 +141,15 @@ module mfrb_ring_ptr_formal #(
     .pack_trk_resync    (do_resync),
     .pack_trk_live      (do_live),
     .pack_trk_gap       (do_gap),
+    .pack_trk_queue     (1'b0),
     .pack_trk_seq       (do_resync ? new_epoch : known_q),
     .pack_trk_next      (event_next),
     .pack_trk_count     (gap_count),
     .pack_trk_cancel    (want_cancel && want_resync),
+    .gapq_trk_take      (1'b0),
+    .gapq_trk_seq       ('0),
+    .gapq_trk_next      ('0),
+    .gapq_trk_count     ('0),
     .fill_trk_take      (do_fill),
     .iss_trk_first      (do_issue),
     .iss_trk_cand       (issue_cand),
@@ -163,6 +168,8 @@ module mfrb_ring_ptr_formal #(
     .trk_fill_hi        (fill_hi),
     .trk_gap_room       (gap_room),
     .trk_quiet          (quiet),
+    .trk_queued         (),
+    .trk_skip           (),
     .trk_overrun        (overrun)
   );
 
@@ -394,6 +401,11 @@ module mfrb_ring_ptr_formal #(
       // A gap arrives only while no fill is active or to extend the active
       // fill, so none is ever pending
       a_inv_no_pending : assert (!u_track.pend_valid_q);
+
+      // No gap goes to the overflow queue here
+      a_inv_no_queue :
+      assert ((u_track.queue_count_q == '0) && (u_track.queue_skip_q == '0) &&
+              !u_track.queue_fill_q);
       a_inv_tail : assert (u_track.tail_q == gap_tail_q);
       a_inv_tail_quiet : assert (!gap_tail_q || (live_waiting_q == '0));
       a_inv_tail_after :

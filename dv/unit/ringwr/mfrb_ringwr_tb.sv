@@ -131,6 +131,23 @@ module mfrb_ringwr_tb;
       return count;
     endfunction
 
+    // Forget every epoch after a search clear. Writes that the clear cut short
+    // leave their slots uncertain.
+    function void clear();
+      started = 1'b0;
+      kind.delete();
+      sent.delete();
+      acked.delete();
+      offered.delete();
+      old_kind.delete();
+      old_sent.delete();
+      newest_any_valid = 1'b0;
+      resyncs = 0;
+      generations = 0;
+      generation = 1'b0;
+      foreach (slot_certain[slot]) slot_certain[slot] = 1'b0;
+    endfunction
+
     // Newest sample offered in the slot of a sample
     function longint unsigned newest_offered(longint unsigned seq);
       longint unsigned newest;
@@ -229,6 +246,11 @@ module mfrb_ringwr_tb;
   int unsigned wait_now[NUM_PASSES];
   bit wait_bounded;
   int unsigned third_gaps;
+  int unsigned late_gaps;
+  int unsigned queued_gaps[NUM_PASSES];
+  bit queue_filled[NUM_PASSES];
+  bit wait_open[NUM_PASSES];
+  int unsigned full_wait[NUM_PASSES];
   int unsigned wait_peak[NUM_PASSES];
   int unsigned open_cycles;
   int unsigned open_beats;
@@ -596,6 +618,36 @@ module mfrb_ringwr_tb;
     end
   end
 
+  // Note the trackers that fill a gap handed over from their queue
+  bit queue_fill_seen[NUM_RINGS];
+
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_fill_watch
+    for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          queue_fill_seen[pass*NUM_BEAMS+beam] = 1'b0;
+        end else if (u_dut.g_pass[pass].g_beam[beam].u_track.queue_fill_q) begin
+          queue_fill_seen[pass*NUM_BEAMS+beam] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the gaps sent to the overflow queues and note a full queue
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_queue_watch
+    always @(posedge clk) begin
+      if (rst_n && cycle > 8) begin
+        if (u_dut.pack_gapq_push[pass]) queued_gaps[pass]++;
+        if (!u_dut.gapq_pack_room[pass] && !queue_filled[pass]) begin
+          queue_filled[pass] = 1'b1;
+          wait_open[pass] = 1'b0;
+          $display("ringwr: cycle %0d: pass %0d gap queue full after %0d gaps", cycle, pass,
+                   queued_gaps[pass]);
+        end
+      end
+    end
+  end
+
   // Name an offered beat for the progress report
   function automatic string beat_name(dec_beat_t beat);
     if (!beat.is_desc) return "a data beat";
@@ -610,7 +662,8 @@ module mfrb_ringwr_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int pass = 0; pass < NUM_PASSES; pass++) begin
-        if (drive_valid[pass] && !rw_dec_ready[pass]) begin
+        if (drive_valid[pass] && !rw_dec_ready[pass] && !wait_open[pass]) full_wait[pass]++;
+        if (drive_valid[pass] && !rw_dec_ready[pass] && wait_open[pass]) begin
           wait_now[pass]++;
           if (wait_now[pass] > wait_peak[pass]) wait_peak[pass] = wait_now[pass];
           if (wait_bounded && wait_now[pass] == WAIT_LIMIT + 1) begin
@@ -871,6 +924,128 @@ module mfrb_ringwr_tb;
     pass_done[pass] = 1'b1;
   endtask
 
+  // Start every beam of a pass and give it a long fill and two pending gaps,
+  // each closed by a spectrum. Near the sequence wrap the long fill crosses it.
+  task automatic start_long_fills(int unsigned pass, bit wrap);
+    longint unsigned first;
+    Ring ring;
+
+    ring = rings[pass*NUM_BEAMS];
+    if (wrap) begin
+      first = ring.range - longint'(GAP_MAX >> pass) - 8;
+    end else begin
+      first = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / ring.depth;
+      first = (first + 1) * ring.depth - 20;
+    end
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_resync(pass, beam, first);
+    repeat (2) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_gap(pass, beam, GAP_MAX >> pass);
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    for (int unsigned count = 4; count >= 3; count--) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+        send_gap(pass, beam, count);
+        send_spectrum(pass, beam);
+      end
+    end
+  endtask
+
+  // Lose a fourth and a fifth stretch in every beam while the long fills
+  // run. Both go to the overflow queue, and no offered beat may wait.
+  task automatic run_queue_gaps(int unsigned pass, bit wrap);
+    start_long_fills(pass, wrap);
+    for (int unsigned count = 2; count >= 1; count--) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+        if (!u_dut.trk_fill_active[ring_index(pass, beam)]) begin
+          fail($sformatf("pass %0d beam %0d finished its first fill before gap %0d", pass, beam,
+                         6 - count));
+        end
+        send_gap(pass, beam, count);
+        late_gaps++;
+        send_spectrum(pass, beam);
+      end
+    end
+    $display("ringwr: pass %0d, fourth and fifth gaps of every beam taken", pass);
+    for (int unsigned round = 0; round < 16; round++) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+    idle(pass, 1);
+    $display("ringwr: pass %0d, stream done, longest wait %0d cycles", pass, wait_peak[pass]);
+    pass_done[pass] = 1'b1;
+  endtask
+
+  // Fill the queue of a pass with single-sample gaps of beam 0 that follow
+  // one another, so that the packer must wait for room
+  task automatic run_queue_full(int unsigned pass);
+    start_long_fills(pass, 1'b0);
+    for (int unsigned gap = 0; gap < GAP_QUEUE_DEPTH + 6; gap++) begin
+      if (!queue_filled[pass]) late_gaps++;
+      send_gap(pass, 0, 1);
+    end
+    wait_open[pass] = 1'b0;
+    $display("ringwr: pass %0d, %0d single gaps of beam 0 taken", pass, GAP_QUEUE_DEPTH + 6);
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+    idle(pass, 1);
+    pass_done[pass] = 1'b1;
+  endtask
+
+  // Wait until a beam fills a gap from its queue, with the stream idle
+  task automatic wait_queue_fill(int unsigned pass, int unsigned beam);
+    int unsigned waited;
+    idle(pass, 1);
+    waited = 0;
+    while (!queue_fill_seen[ring_index(pass, beam)] && waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= DRAIN_CYCLES) fail($sformatf("pass %0d beam %0d never started a queued gap",
+                                               pass, beam));
+  endtask
+
+  // Resynchronize beams that hold queued gaps. Beam 2 restarts while its
+  // entries wait behind others and then queues gaps of its new epoch behind
+  // them. Beam 1 restarts once a long queued gap of its own is being filled.
+  task automatic run_queue_resync(int unsigned pass);
+    Ring ring;
+
+    start_long_fills(pass, 1'b0);
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+      send_gap(pass, beam, (beam == 1) ? (200 >> pass) : 2);
+      send_spectrum(pass, beam);
+    end
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) begin
+      send_gap(pass, beam, 1);
+      late_gaps++;
+      send_spectrum(pass, beam);
+    end
+
+    // Restart beam 2 and queue new gaps behind its dropped ones
+    ring = rings[ring_index(pass, 2)];
+    send_resync(pass, 2, ring.next + 50);
+    send_spectrum(pass, 2);
+    send_gap(pass, 2, GAP_MAX >> pass);
+    for (int unsigned count = 5; count >= 2; count--) begin
+      send_spectrum(pass, 2);
+      send_gap(pass, 2, count);
+    end
+    send_spectrum(pass, 2);
+    $display("ringwr: pass %0d, beam 2 restarted with queued gaps", pass);
+
+    // Restart beam 1 while its queued gap is written
+    wait_queue_fill(pass, 1);
+    ring = rings[ring_index(pass, 1)];
+    send_resync(pass, 1, ring.next + 7);
+    $display("ringwr: pass %0d, beam 1 restarted during a queued fill", pass);
+    for (int unsigned round = 0; round < 8; round++) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+    idle(pass, 1);
+    pass_done[pass] = 1'b1;
+  endtask
+
   // Give beam 0 a fill, a spectrum and a second gap, then two more spectra. The
   // first fill is still open when the second gap arrives, so that gap waits
   // as pending with spectra on both sides of it.
@@ -882,6 +1057,50 @@ module mfrb_ringwr_tb;
     send_spectrum(pass, 0);
     send_spectrum(pass, 0);
     idle(pass, 1);
+  endtask
+
+  // Halt with gaps still queued, clear as the control unit does, and forget
+  // every epoch of the reference
+  task automatic clear_search();
+    int unsigned waited;
+    int unsigned queued;
+
+    queued = 0;
+    for (int pass = 0; pass < NUM_PASSES; pass++) begin
+      queued += (u_dut.gapq_wr_empty[pass] == 1'b0) ? 1 : 0;
+    end
+    ctrl_all_halt <= 1'b1;
+    @(posedge clk);
+    waited = 0;
+    while (!rw_ctrl_idle && waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= DRAIN_CYCLES) fail("the writer never settled for the clear");
+
+    // Let the drop empty the packers' sample FIFOs, which rw_ctrl_idle does
+    // not count while halted and the clear does not reset
+    repeat (2 * SAMPLE_BEATS + 8) @(posedge clk);
+    for (int pass = 0; pass < NUM_PASSES; pass++) begin
+      queued += (u_dut.gapq_wr_empty[pass] == 1'b0) ? 1 : 0;
+    end
+    $display("ringwr: cycle %0d: clear with %0d queues holding gaps", cycle, queued);
+    if (queued == 0) fail("no gap was queued at the clear");
+    ctrl_all_clear <= 1'b1;
+    @(posedge clk);
+    ctrl_all_clear <= 1'b0;
+    ctrl_all_halt  <= 1'b0;
+    @(posedge clk);
+    if (u_dut.gapq_wr_empty != '1) fail("a gap queue kept entries through the clear");
+    if (u_dut.trk_fill_active != '0) fail("a fill stayed active through the clear");
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (rw_all_ring_state[rings[r].beam][rings[r].pass].started) begin
+        fail($sformatf("pass %0d beam %0d still started after the clear", rings[r].pass,
+                       rings[r].beam));
+      end
+      rings[r].clear();
+    end
+    for (int pass = 0; pass < NUM_PASSES; pass++) pass_done[pass] = 1'b0;
   endtask
 
   // Wait until the writer has nothing left to do
@@ -964,8 +1183,11 @@ module mfrb_ringwr_tb;
     if (!$value$plusargs("case=%s", test_case)) test_case = "random";
     wrap_mode = test_case == "wrap";
     if (wrap_mode) test_case = "random";
-    wait_bounded = (test_case == "lag_gap") || (test_case == "third_gap");
+    wait_bounded = (test_case == "lag_gap") || (test_case == "third_gap") ||
+        (test_case == "queue_gaps") || (test_case == "queue_wrap") ||
+        (test_case == "queue_full") || (test_case == "queue_clear");
     third_gaps = 0;
+    late_gaps = 0;
     void'($urandom(seed));
     cycle = 0;
     errors = 0;
@@ -992,6 +1214,10 @@ module mfrb_ringwr_tb;
       pass_done[pass]   = 1'b0;
       wait_now[pass]    = 0;
       wait_peak[pass]   = 0;
+      queued_gaps[pass] = 0;
+      queue_filled[pass] = 1'b0;
+      wait_open[pass]   = 1'b1;
+      full_wait[pass]   = 0;
     end
     open_cycles = 0;
     open_beats = 0;
@@ -1052,6 +1278,48 @@ module mfrb_ringwr_tb;
         run_third_gap(0);
         run_third_gap(1);
         run_third_gap(2);
+      join
+    end else if (test_case == "queue_gaps" || test_case == "queue_wrap") begin
+      phase_left = DRAIN_CYCLES;
+      ready_percent = 100;
+      delay_max = 8;
+      stall_left = 0;
+      fork
+        run_queue_gaps(0, test_case == "queue_wrap");
+        run_queue_gaps(1, test_case == "queue_wrap");
+        run_queue_gaps(2, test_case == "queue_wrap");
+      join
+    end else if (test_case == "queue_full") begin
+      phase_left = DRAIN_CYCLES;
+      ready_percent = 100;
+      delay_max = 8;
+      stall_left = 0;
+      fork
+        run_queue_full(0);
+        run_queue_full(1);
+        run_queue_full(2);
+      join
+    end else if (test_case == "queue_resync") begin
+      fork
+        run_queue_resync(0);
+        run_queue_resync(1);
+        run_queue_resync(2);
+      join
+    end else if (test_case == "queue_clear") begin
+      phase_left = DRAIN_CYCLES;
+      ready_percent = 100;
+      delay_max = 8;
+      stall_left = 0;
+      fork
+        run_queue_gaps(0, 1'b0);
+        run_queue_gaps(1, 1'b0);
+        run_queue_gaps(2, 1'b0);
+      join
+      clear_search();
+      fork
+        run_queue_gaps(0, 1'b1);
+        run_queue_gaps(1, 1'b1);
+        run_queue_gaps(2, 1'b1);
       join
     end else if (test_case == "random") begin
       $display("ringwr: %0d items a pass", items);
@@ -1121,6 +1389,22 @@ module mfrb_ringwr_tb;
         fail("the case wrote no spectrum during a fill");
       if (test_case == "third_gap" && third_gaps != NUM_PASSES * NUM_BEAMS)
         fail($sformatf("%0d third gaps taken", third_gaps));
+    end
+    if (test_case.substr(0, 4) == "queue") begin
+      $display("ringwr: %0d, %0d and %0d gaps queued, %0d late gaps sent", queued_gaps[0],
+               queued_gaps[1], queued_gaps[2], late_gaps);
+      $display("ringwr: %0d, %0d and %0d cycles of waiting for room in a full queue",
+               full_wait[0], full_wait[1], full_wait[2]);
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        if (queued_gaps[pass] < NUM_BEAMS) fail($sformatf("pass %0d queued %0d gaps", pass,
+                                                          queued_gaps[pass]));
+        if ((test_case == "queue_full") != queue_filled[pass]) begin
+          fail($sformatf("pass %0d queue %s full", pass, queue_filled[pass] ? "was" : "never"));
+        end
+        if (test_case == "queue_full" && full_wait[pass] == 0) begin
+          fail($sformatf("pass %0d never waited for room in its queue", pass));
+        end
+      end
     end
     if (errors == 0) begin
       $display("ringwr: PASS");

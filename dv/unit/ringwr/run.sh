@@ -13,7 +13,8 @@ mkdir -p "$build"
 
 # Four beams of the full configuration keep the build small
 sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_ram_1r1w.sv rtl/mfrb_fifo.sv
-  rtl/mfrb_fifo_ram.sv rtl/mfrb_ring_pack.sv rtl/mfrb_ring_fill.sv rtl/mfrb_ring_issue.sv
+  rtl/mfrb_fifo_ram.sv rtl/mfrb_ring_pack.sv rtl/mfrb_ring_fill.sv rtl/mfrb_ring_gapq.sv
+  rtl/mfrb_ring_issue.sv
   rtl/mfrb_ring_track.sv rtl/mfrb_ring_writer.sv
   rtl/chk/mfrb_fifo_chk.sv rtl/chk/mfrb_ram_chk.sv rtl/chk/mfrb_prim_bind.sv
   rtl/chk/mfrb_ring_writer_chk.sv rtl/chk/mfrb_ring_pack_chk.sv rtl/chk/mfrb_ring_track_chk.sv

@@ -11,4 +11,7 @@ package mfrb_cfg_pkg;
   // Input FIFO sized from the worst stall of the specification
   localparam int unsigned IN_FIFO_DEPTH = 4096;
 
+  // Overflow gap queue of each ring writer pass, sized from the fill backlog
+  localparam int unsigned GAP_QUEUE_DEPTH = 1024;
+
 endpackage

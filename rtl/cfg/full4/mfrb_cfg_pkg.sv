@@ -11,4 +11,7 @@ package mfrb_cfg_pkg;
   // Scale the input FIFO with the beam count, because the input rate per period does
   localparam int unsigned IN_FIFO_DEPTH = 512;
 
+  // Scale the overflow gap queue with the beam count for the same reason
+  localparam int unsigned GAP_QUEUE_DEPTH = 128;
+
 endpackage
