@@ -162,13 +162,16 @@ fidelity-full:
 	exit $$status
 
 # 32-beam acceptance: work per period, the real-rate load, a gap in every beam,
-# then gaps that wait at the ring writer beam after beam
+# then gaps that wait at the ring writer beam after beam, then an outage
+# followed by three or five single losses in every beam with the search on
 accept:
 	@$(call require,verilator)
 	bash dv/tests/run_full_top.sh full accept_throughput 1
 	bash dv/tests/run_full_top.sh full accept_realtime 1
 	bash dv/tests/run_full_top.sh full accept_common_gap_realtime 1
 	bash dv/tests/run_full_top.sh full accept_gap_wait_realtime 1
+	bash dv/tests/run_full_top.sh full accept_gap_flap_realtime 1
+	bash dv/tests/run_full_top.sh full accept_gap_flap_five_realtime 1
 
 # Regenerate the FDMT constant tables
 tables:

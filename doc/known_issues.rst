@@ -71,6 +71,21 @@ Failing tests
        spectrum later, waits for the beam's fill. ``IN_FIFO_HWM`` reaches 62
        against the bound of 36. ``CNT_IN_STALL`` stays 0, and every ring byte
        and counter equals the model.
+   * - ``fe_gap_queue_beam``, ``fe_gap_queue_all``, ``fe_gap_queue_resync``,
+       ``fe_gap_queue_clear``, ``fe_gap_queue_wrap`` and ``fe_gap_queue_full``
+     - A beam loses an outage and then further stretches, each ending on a
+       multiple of 4 so that every pass has a gap, while its first fill is
+       written. The fourth and every later gap of the beam find both pending
+       entries of their pass in use and wait for the beam's fill at the head
+       of the pass, so beams with unfinished fills wait in turn. With one
+       beam losing 4 and 5 stretches ``IN_FIFO_HWM`` stays at 44, but with 8
+       it reaches 77 against the bound of one period of input (63). With
+       every beam losing 4, 5 and 8 stretches it reaches 482, 504 and 512
+       (bound 72), and the input stalls for 873 cycles in the last case. The
+       resync group reaches 512 (bound 81) with a stall of 5,026 cycles, and
+       the search-reset, wrap and full-queue groups reach 504 to 509 (bound
+       72) in every bounded phase. Every ring byte, counter and resync record
+       equals the model, and no fill dropped by the search reset is written.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -570,10 +585,10 @@ Weaknesses
        The wait lasts until that fill is complete, which the fill engine then
        writes first, and it is not counted. The input FIFO covers one such
        wait. Waits of several beams in turn are not covered.
-       ``fe_gap_pending_four`` and ``fe_gap_pending_lag`` play them and fail
-       (see Failing tests), while the three stretches of every beam in
-       ``accept_gap_wait_realtime`` at full size and the real rate pass with
-       no stall. This is the second design of the pending gaps to leave such a
+       ``fe_gap_pending_four``, ``fe_gap_pending_lag`` and the
+       ``fe_gap_queue`` groups play them and fail (see Failing tests), while
+       the three stretches of every beam in ``accept_gap_wait_realtime`` at
+       full size and the real rate pass with no stall. This is the second design of the pending gaps to leave such a
        case. Any fixed number of entries leaves this case,
        because after an outage of every beam the fills of the last beams can
        take tens of periods, and a beam can lose a stretch in each of them.
@@ -581,11 +596,12 @@ Weaknesses
        beams of a pass.
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
-       ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` of
+       ``accept_common_gap_realtime``, ``accept_gap_wait_realtime``,
+       ``accept_gap_flap_realtime`` and ``accept_gap_flap_five_realtime`` of
        ``make accept``, outside CI. CI runs the case in ``ringwr_lag_gap``
        and ``ringwr_third_gap`` (four beams of 1,024 channels),
-       ``fe_gap_lag_all`` and ``fe_gap_wait_beams`` (the small configuration,
-       faster than the real rate). The ``ring_ptr`` proof covers fills
+       ``fe_gap_lag_all``, ``fe_gap_wait_beams`` and the ``fe_gap_queue``
+       groups (the small configuration, faster than the real rate). The ``ring_ptr`` proof covers fills
        extended by a directly following gap, but never a pending gap, which
        the ring writer testbench and the bound checkers check alone.
    * - pending gap cost

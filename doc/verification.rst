@@ -422,6 +422,63 @@ the rings, counters and records of each test are compared with the model.
        2^48 - 620, so that the first gap of every beam crosses the 48-bit wrap
      - *Front-end processing*: Ring writing; *Interface specification*:
        Sequence rules
+   * - ``fe_gap_queue_beam``
+     - ``LAG_LIMIT`` 1,024, every pass off, write responses after 4 to 12
+       cycles, one period every 300 cycles. Beam 0, then beam 1, then beam 3
+       loses 600 samples and then 3, 4 and 7 further stretches of 4 to 7
+       samples, up to four stretches in one period, while the other beams
+       send every sample. Every stretch ends on a multiple of 4, so every
+       pass has a gap. The last stretch must close while the beam's first
+       fill is unfinished, as seen from the ring writes.
+       ``CNT_IN_STALL`` must stay 0 and ``IN_FIFO_HWM`` within one period of
+       input, counted as in ``fe_gap_pending_order`` for the most packets
+       that one period sends (seven here, 63 entries).
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Missing samples, Flow control and the input FIFO
+   * - ``fe_gap_queue_all``
+     - as ``fe_gap_queue_beam`` with every beam losing 1,000 to 1,003
+       samples and then 3, 4 and 7 further stretches, two a period, in beam
+       order, reversed order and random order (eight packets a period, 72
+       entries). Every beam's last stretch must close while its first fill
+       is unfinished.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Flow control and the input FIFO
+   * - ``fe_gap_queue_resync``
+     - as ``fe_gap_queue_all`` with the memory model's random write-response
+       stalls. Every beam loses 4 stretches and beam 2 loses 5. With more
+       than three fills of each unfinished, beam 2 moves 4,000 samples back
+       and beam 1 moves 2,100 samples ahead, and both resynchronize one
+       packet later. Beam 2 then loses two stretches in its new epoch. Both
+       moves leave the other beams more than ``LAG_LIMIT + GAP_MAX`` behind
+       the newest beam, so no beam is lag-filled.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Sequence rules, Flow control and the input FIFO
+   * - ``fe_gap_queue_clear``
+     - every beam loses 5 stretches as in ``fe_gap_queue_all``, and a search
+       reset follows while more than three fills of every beam are
+       unfinished. No pass-0 ring beat of a dropped fill may be issued after
+       the reset. The restarted beams then lose 5 stretches each under the
+       bounds above.
+     - *Interface specification*: Search reset, Flow control and the input
+       FIFO; *Front-end processing*: Ring writing
+   * - ``fe_gap_queue_wrap``
+     - as ``fe_gap_queue_clear`` without the reset, from sequence 2^48 -
+       1,036, so that the outage ends just below the wrap and the fifth
+       stretch crosses it in every pass, then 5 more stretches a beam after
+       the wrap
+     - *Interface specification*: Sequence rules, Flow control and the input
+       FIFO
+   * - ``fe_gap_queue_full``
+     - 5 stretches a beam under the bounds above, then 900 samples and 7
+       stretches of 100 to 103 samples in every beam within four periods,
+       20 gaps a pass beyond the active fill and two pending entries of
+       every beam. Here the input may stall, but every packet must be taken
+       and the ring bytes and counters must equal the model. Then 5
+       stretches a beam again under the bounds above. A beam's stretches
+       stay within one pass-1 ring depth, so that no live write overtakes an
+       unfinished fill.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Flow control and the input FIFO
    * - ``fe_lag_fill``
      - ``LAG_LIMIT`` clamping, a silent beam filled up to its cap and lost,
        then resynchronized
@@ -1092,7 +1149,11 @@ model's block count. The end-of-test checks of the harness follow.
 ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` differ: they
 send the beamformer's own noise, turn every pass off through bank 0 and check
 the front end only, so that they end once the ring writer has filled the
-gaps.
+gaps. ``accept_gap_flap_realtime`` and ``accept_gap_flap_five_realtime`` also
+send that noise and check the front end, but leave every pass on, so that the
+search reads compete with the fills. Their ring bytes, counters and resync
+records are compared with the front-end model, and the search records are
+counted but not compared.
 
 .. list-table::
    :header-rows: 1
@@ -1137,6 +1198,22 @@ gaps.
      - ``CNT_IN_STALL`` 0, ``IN_FIFO_HWM`` at most 3,700 (one wait and one
        period of input back to back), ``CNT_GAP_SAMPLES`` plus
        ``CNT_LAG_SAMPLES`` equal to 32,256
+   * - ``accept_gap_flap_realtime``
+     - ``full``
+     - every register at its reset value, so the search runs. Every beam at
+       sample 50,000, then at 51,001 at cycle T0 = 4,000, then a spectrum of
+       every beam at T0 + 38,400 k with samples 51,003, 51,005 and 51,007
+       for k = 1 to 3 and 51,008 on from k = 4, up to k = 10
+     - ``CNT_IN_STALL`` 0, ``IN_FIFO_LEVEL`` 0 at the end of every period,
+       ``IN_FIFO_HWM`` at most 2,144 (the 32 packets of one period with a gap
+       and a lag-fill item for every beam) from T0 + 38,400 on, after the two
+       opening bursts, ``CNT_GAP_SAMPLES`` plus ``CNT_LAG_SAMPLES`` equal to
+       32,096
+   * - ``accept_gap_flap_five_realtime``
+     - ``full``
+     - as ``accept_gap_flap_realtime`` with five single losses a beam
+       (51,003 to 51,011 in steps of 2), up to k = 12
+     - as ``accept_gap_flap_realtime``, with 32,160 missing samples
 
 Work measures
 ~~~~~~~~~~~~~

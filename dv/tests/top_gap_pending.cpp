@@ -45,18 +45,27 @@ struct Stretch {
   uint64_t issued = 0;
   bool closed = false;
   bool dropped = false;
+  // Dropped by a search reset, so that no ring beat may be issued for it
+  bool cleared = false;
   // Earlier stretches of the beam whose fill was unfinished when this one closed
   uint32_t unfinished_before = 0;
+  // Index of the oldest of them, or -1
+  int64_t oldest_unfinished = -1;
 };
 
 // Per-beam sequence plan, the stretches it leaves, and the FIFO bound checks
 class GapPlan {
  public:
-  GapPlan(TopHarness& h, uint64_t first)
-      : h_(h), beams_(h.model.sizes().num_beams), channels_(h.model.sizes().num_channels) {
+  GapPlan(TopHarness& h, uint64_t first, uint64_t pace = kPace)
+      : h_(h),
+        beams_(h.model.sizes().num_beams),
+        channels_(h.model.sizes().num_channels),
+        pace_(pace) {
     next_.assign(beams_, first);
     silent_.assign(beams_, 0);
     open_.assign(beams_, -1);
+    flaps_.assign(beams_, 0);
+    flap_samples_.assign(beams_, 4);
     h_.on_edge = [this](const EdgeSample& edge) { observe(edge); };
   }
   ~GapPlan() { h_.on_edge = nullptr; }
@@ -64,26 +73,72 @@ class GapPlan {
   // Entries that one period of input can put into the input FIFO: per packet a
   // header, NUM_CHANNELS / 16 data beats, one gap or resync item and a lag-fill
   // item for each other beam
-  uint32_t period_entries() const { return beams_ * (1 + channels_ / 16 + beams_); }
+  uint32_t period_entries() const { return busiest() * (1 + channels_ / 16 + beams_); }
 
   // Fill beats of each pass stay behind live spectra, so with no gap holding
   // the stream the front end empties the FIFO within each period: a period
-  // takes it NUM_BEAMS * NUM_CHANNELS / 4 cycles plus one a gap item, and a
-  // held write response at most kLongestResponseStall more, well inside kPace.
+  // takes it NUM_CHANNELS / 4 cycles a packet plus one an item, and a held
+  // write response at most kLongestResponseStall more, well inside the pace.
   // The mark therefore never passes one period of input.
   uint32_t hwm_limit() const {
-    uint64_t front_end = uint64_t(beams_) * (channels_ / 4 + beams_ + 1) + kLongestResponseStall;
-    h_.check(front_end < kPace, "a period of %llu cycles at the front end does not fit the pace",
+    uint64_t front_end = uint64_t(busiest()) * (channels_ / 4 + beams_ + 1) + kLongestResponseStall;
+    h_.check(front_end < pace_, "a period of %llu cycles at the front end does not fit the pace",
              (unsigned long long)front_end);
     return period_entries();
   }
 
   uint64_t next(uint32_t beam) const { return next_[beam]; }
   const std::vector<Stretch>& stretches() const { return stretches_; }
+  uint32_t worst_level() const { return worst_level_; }
+  void progress_every(uint64_t periods) { progress_every_ = periods; }
 
   // The beam's next packet jumps ahead, so it brings a gap
   void skip(uint32_t beam, uint64_t samples) {
     for (uint64_t k = 0; k < samples; k++) miss(beam);
+  }
+
+  // Skip at least the given number of samples, up to the next multiple of 4,
+  // so that the stretch leaves a gap in every pass
+  void lose(uint32_t beam, uint64_t samples = 4) {
+    uint64_t end = seq_add(next_[beam], int64_t(samples));
+    skip(beam, samples + (4 - end % 4) % 4);
+  }
+
+  // In the next period the beam sends the given number of spectra more, each
+  // after a stretch lost by lose()
+  void flap(uint32_t beam, uint32_t stretches, uint64_t samples = 4) {
+    flaps_[beam] = stretches;
+    flap_samples_[beam] = samples;
+  }
+
+  // Move a beam ahead by more than GAP_MAX, which also holds one packet and
+  // resynchronizes the beam at the next one
+  void jump_ahead(uint32_t beam, uint64_t samples) {
+    jump_back(beam, 0);
+    next_[beam] = seq_add(next_[beam], int64_t(samples));
+  }
+
+  // A search reset drops every fill, and each beam starts again at its next
+  // packet
+  void forget() {
+    for (Stretch& s : stretches_) {
+      if (!s.dropped && s.issued < s.count) s.cleared = true;
+      s.dropped = true;
+    }
+    open_.assign(beams_, -1);
+  }
+
+  // Pass-0 beats issued for fills that a search reset dropped
+  uint64_t stray_beats() const { return stray_beats_; }
+
+  // Unfinished fills of a beam, counting stretches from index from on
+  uint32_t unfinished(uint32_t beam, size_t from = 0) const {
+    uint32_t count = 0;
+    for (size_t k = from; k < stretches_.size(); k++) {
+      const Stretch& s = stretches_[k];
+      if (s.beam == beam && s.closed && !s.dropped && s.issued < s.count) count++;
+    }
+    return count;
   }
 
   // The beam sends nothing for some periods while its time runs on
@@ -100,9 +155,12 @@ class GapPlan {
     next_[beam] = seq_add(next_[beam], -int64_t(samples));
   }
 
-  // One period, each beam sending its next sample or missing it
-  void period(Order order) {
+  // One period, each beam sending its next sample or missing it. A length
+  // other than 0 takes the place of the pace.
+  void period(Order order, uint64_t length = 0) {
     uint64_t begin = h_.cycle();
+    uint64_t pace = length ? length : pace_;
+    uint32_t packets = 0;
     std::vector<uint32_t> beams(beams_);
     std::iota(beams.begin(), beams.end(), 0);
     if (order == Order::kReverse) std::reverse(beams.begin(), beams.end());
@@ -119,17 +177,23 @@ class GapPlan {
         miss(beam);
         continue;
       }
-      close(beam);
-      h_.send(h_.beamformer.spectrum_packet(beam, next_[beam]));
-      next_[beam] = seq_add(next_[beam], 1);
+      for (uint32_t k = 0; k <= flaps_[beam]; k++) {
+        if (k > 0) lose(beam, flap_samples_[beam]);
+        close(beam);
+        h_.send(h_.beamformer.spectrum_packet(beam, next_[beam]));
+        next_[beam] = seq_add(next_[beam], 1);
+        packets++;
+      }
+      flaps_[beam] = 0;
     }
+    busiest_ = std::max(busiest_, packets);
 
     // Read the FIFO in the last cycles of the period
     uint64_t spent = h_.cycle() - begin;
-    if (kPace > spent + 6) h_.run(kPace - spent - 6);
+    if (pace > spent + 6) h_.run(pace - spent - 6);
     uint32_t level = h_.read(MFRB_IN_FIFO_LEVEL);
     worst_level_ = std::max(worst_level_, level);
-    if (periods_++ % 8 == 0) {
+    if (periods_++ % progress_every_ == 0) {
       h_.progress("period %llu: IN_FIFO_LEVEL %u, IN_FIFO_HWM %u, CNT_IN_STALL %u",
                   (unsigned long long)periods_ - 1, level, h_.read(MFRB_IN_FIFO_HWM),
                   h_.read(MFRB_CNT_IN_STALL) - stall_base_);
@@ -146,19 +210,25 @@ class GapPlan {
     h_.write(MFRB_IN_FIFO_HWM, 0);
     stall_base_ = h_.read(MFRB_CNT_IN_STALL);
     worst_level_ = 0;
+    busiest_ = 0;
+    most_beyond_ = 0;
     h_.progress("%s", what);
   }
 
-  // Check the stall and the mark against their bounds once the fills are done
-  void end_phase(const char* what) {
+  // Check the stall and the mark against their bounds, unless the phase may
+  // fill the overflow queue, then wait for the fills
+  void end_phase(const char* what, bool bounded = true) {
     uint32_t stalled = h_.read(MFRB_CNT_IN_STALL) - stall_base_;
     uint32_t hwm = h_.read(MFRB_IN_FIFO_HWM);
     uint32_t limit = hwm_limit();
     h_.progress("%s: CNT_IN_STALL %u, IN_FIFO_HWM %u of %u (limit %u), highest level at a period "
-                "end %u",
-                what, stalled, hwm, h_.model.sizes().in_fifo_depth, limit, worst_level_);
-    h_.check(stalled == 0, "%s: input held for %u cycles by a full FIFO", what, stalled);
-    h_.check(hwm <= limit, "%s: IN_FIFO_HWM reached %u, limit %u", what, hwm, limit);
+                "end %u, up to %u pass-0 gaps beyond the three of each tracker",
+                what, stalled, hwm, h_.model.sizes().in_fifo_depth, limit, worst_level_,
+                most_beyond_);
+    if (bounded) {
+      h_.check(stalled == 0, "%s: input held for %u cycles by a full FIFO", what, stalled);
+      h_.check(hwm <= limit, "%s: IN_FIFO_HWM reached %u, limit %u", what, hwm, limit);
+    }
     h_.progress("%s: waiting for the fills", what);
     h_.wait_front_end_idle(4000000);
   }
@@ -173,6 +243,21 @@ class GapPlan {
         if (s.beam != beam || !s.closed) continue;
         if (seen++ == index && s.unfinished_before >= earlier) beams++;
       }
+    }
+    return beams;
+  }
+
+  // Beams whose stretch of that index, counted from stretch from on, closed
+  // while the fill of their first stretch from there on was unfinished
+  uint32_t during_first_fill(size_t from, size_t index) const {
+    uint32_t beams = 0;
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      std::vector<size_t> own;
+      for (size_t k = from; k < stretches_.size(); k++) {
+        if (stretches_[k].beam == beam && stretches_[k].closed) own.push_back(k);
+      }
+      if (own.size() <= index) continue;
+      if (stretches_[own[index]].oldest_unfinished == int64_t(own[0])) beams++;
     }
     return beams;
   }
@@ -218,11 +303,22 @@ class GapPlan {
     Stretch& s = stretches_[size_t(open_[beam])];
     s.closed = true;
     missing_ += s.count;
-    for (const Stretch& earlier : stretches_) {
+    for (size_t k = 0; k < stretches_.size(); k++) {
+      const Stretch& earlier = stretches_[k];
       if (&earlier == &s || earlier.beam != beam || earlier.dropped || !earlier.closed) continue;
-      if (earlier.issued < earlier.count) s.unfinished_before++;
+      if (earlier.issued >= earlier.count) continue;
+      if (s.unfinished_before++ == 0) s.oldest_unfinished = int64_t(k);
     }
     open_[beam] = -1;
+
+    // Count the unfinished gaps that an active fill and two pending entries
+    // cannot hold
+    uint32_t beyond = 0;
+    for (uint32_t b = 0; b < beams_; b++) {
+      uint32_t count = unfinished(b);
+      if (count > 3) beyond += count - 3;
+    }
+    most_beyond_ = std::max(most_beyond_, beyond);
   }
 
   // Count the pass-0 ring beats that fall in a stretch
@@ -240,18 +336,33 @@ class GapPlan {
       // A full-size spectrum spans several beats, so count its first beat only
       if ((addr - base) % channels_ != 0) continue;
       for (Stretch& s : stretches_) {
-        if (s.beam != beam || s.dropped) continue;
-        if (((slot - s.first) & (depth - 1)) < s.count) s.issued++;
+        if (s.beam != beam || (s.dropped && !s.cleared)) continue;
+        if (((slot - s.first) & (depth - 1)) >= s.count) continue;
+        if (s.cleared) {
+          stray_beats_++;
+        } else {
+          s.issued++;
+        }
       }
     }
   }
 
+  // Most packets sent in one period of the phase, and at least one a beam
+  uint32_t busiest() const { return std::max(beams_, busiest_); }
+
   TopHarness& h_;
   uint32_t beams_;
   uint32_t channels_;
+  uint64_t pace_;
+  uint64_t progress_every_ = 8;
+  uint32_t busiest_ = 0;
+  uint32_t most_beyond_ = 0;
+  uint64_t stray_beats_ = 0;
   std::vector<uint64_t> next_;
   std::vector<uint64_t> silent_;
   std::vector<int64_t> open_;
+  std::vector<uint32_t> flaps_;
+  std::vector<uint64_t> flap_samples_;
   std::vector<Stretch> stretches_;
   uint64_t missing_ = 0;
   uint64_t periods_ = 0;
@@ -459,6 +570,323 @@ void test_gap_pending_lag(TopHarness& h) {
   plan.check_counts();
 }
 
+// Every beam given loses an outage and then further stretches of at least the
+// given length, each ending on a multiple of 4 so that every pass has a gap.
+// The outage closes with the first spectrum of the next period, and after it
+// a beam closes up to the given number of stretches a period.
+size_t outage_and_stretches(GapPlan& plan, const std::vector<uint32_t>& beams, uint32_t stretches,
+                            uint32_t per_period, Order order, uint64_t samples = 4,
+                            uint64_t outage = 1000) {
+  size_t from = plan.stretches().size();
+  for (uint32_t beam : beams) plan.lose(beam, outage);
+  uint32_t closed = 1;
+  bool first = true;
+  while (closed < stretches) {
+    uint32_t now = std::min(stretches - closed, first ? per_period - 1 : per_period);
+    for (uint32_t beam : beams) {
+      if (!first) plan.lose(beam, samples);
+      plan.flap(beam, first ? now : now - 1, samples);
+    }
+    plan.period(order);
+    closed += now;
+    first = false;
+  }
+  if (first) plan.period(order);
+  return from;
+}
+
+std::vector<uint32_t> every_beam(TopHarness& h) {
+  std::vector<uint32_t> beams(h.model.sizes().num_beams);
+  std::iota(beams.begin(), beams.end(), 0);
+  return beams;
+}
+
+// Check that the last stretch of each beam given closed while the beam's
+// first fill from stretch from on was unfinished
+void check_during_first_fill(TopHarness& h, GapPlan& plan, size_t from, uint32_t stretches,
+                             uint32_t beams) {
+  uint32_t seen = plan.during_first_fill(from, stretches - 1);
+  h.progress("%u of %u beams closed stretch %u while their first fill ran", seen, beams,
+             stretches);
+  h.check(seen == beams, "%u of %u beams closed stretch %u while their first fill ran", seen,
+          beams, stretches);
+}
+
+// One beam at a time loses 600 samples and then three, four and seven more
+// stretches, four a period, while the other beams send every sample. The
+// stretches close within two periods, before the W channel can have carried
+// the 1,050 beats of the outage's fill. The outage is kept short so that the
+// other beams lag the flapping one by less than LAG_LIMIT 1,024 and are never
+// lag-filled.
+void test_gap_queue_beam(TopHarness& h) {
+  configure(h, false, 1024);
+  h.mem.set_write_latency(4, 12);
+  GapPlan plan(h, 40000);
+  plan.periods(8, Order::kForward);
+
+  const uint32_t cases[3][2] = {{0, 4}, {1, 5}, {3, 8}};
+  for (const auto& c : cases) {
+    char what[80];
+    std::snprintf(what, sizeof what, "beam %u loses %u stretches during its first fill", c[0],
+                  c[1]);
+    plan.start_phase(what);
+    size_t from = outage_and_stretches(plan, {c[0]}, c[1], 4, Order::kRandom, 4, 600);
+    plan.periods(40, Order::kRandom);
+    plan.end_phase(what);
+    check_during_first_fill(h, plan, from, c[1], 1);
+  }
+  plan.report();
+  plan.check_counts();
+}
+
+// Every beam loses an outage and then three, four and seven more stretches,
+// two a period, in three orders of the beams
+void test_gap_queue_all(TopHarness& h) {
+  const uint32_t beams = h.model.sizes().num_beams;
+  configure(h, false, 1024);
+  h.mem.set_write_latency(4, 12);
+  GapPlan plan(h, 40000);
+  plan.periods(8, Order::kForward);
+
+  const uint32_t counts[3] = {4, 5, 8};
+  const Order orders[3] = {Order::kForward, Order::kReverse, Order::kRandom};
+  for (int k = 0; k < 3; k++) {
+    char what[80];
+    std::snprintf(what, sizeof what, "every beam loses %u stretches during its first fill, %s",
+                  counts[k], order_name(orders[k]));
+    plan.start_phase(what);
+    size_t from = outage_and_stretches(plan, every_beam(h), counts[k], 2, orders[k]);
+    plan.periods(48, orders[k]);
+    plan.end_phase(what);
+    check_during_first_fill(h, plan, from, counts[k], beams);
+  }
+  plan.report();
+  plan.check_counts();
+}
+
+// Every beam loses an outage and three stretches, beam 2 four. Then, while
+// their later gaps wait, beam 2 moves 4,000 samples back and beam 1 2,100
+// samples ahead, and each resynchronizes at its next packet. Beam 2 loses two
+// stretches in its new epoch. The memory model stalls write responses at
+// random. Both moves leave the other beams more than LAG_LIMIT + GAP_MAX
+// behind the newest one, so that no beam is lag-filled.
+void test_gap_queue_resync(TopHarness& h) {
+  const uint32_t beams = h.model.sizes().num_beams;
+  configure(h, false, 1024);
+  GapPlan plan(h, 60000);
+  plan.periods(8, Order::kForward);
+
+  const char* what = "resyncs back and ahead while gaps wait";
+  plan.start_phase(what);
+  size_t from = outage_and_stretches(plan, every_beam(h), 2, 2, Order::kForward);
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    plan.lose(beam);
+    plan.flap(beam, beam == 2 ? 2 : 1);
+  }
+  plan.period(Order::kForward);
+
+  // Move beams 2 and 1 with gaps beyond their trackers
+  for (uint32_t beam : {2u, 1u}) {
+    uint32_t waiting = plan.unfinished(beam, from);
+    h.progress("beam %u moves with %u unfinished fills", beam, waiting);
+    h.check(waiting >= 4, "beam %u had %u unfinished fills when it moved", beam, waiting);
+  }
+  plan.jump_back(2, 4000);
+  plan.jump_ahead(1, 2100);
+  plan.period(Order::kForward);
+  plan.period(Order::kForward);
+
+  // Lose two stretches in the new epoch of beam 2
+  plan.lose(2);
+  plan.flap(2, 1);
+  plan.periods(48, Order::kForward);
+  plan.end_phase(what);
+
+  check_during_first_fill(h, plan, from, 4, beams);
+  plan.report();
+  plan.check_counts();
+}
+
+// Every beam loses an outage and four stretches, and a search reset comes
+// while the later gaps wait. No ring beat of a dropped fill may be issued
+// after the reset. The same loss pattern then runs on the restarted beams.
+void test_gap_queue_clear(TopHarness& h) {
+  const uint32_t beams = h.model.sizes().num_beams;
+  configure(h, false, 1024);
+  h.mem.set_write_latency(4, 12);
+  GapPlan plan(h, 80000);
+  plan.periods(8, Order::kForward);
+
+  plan.start_phase("every beam loses 5 stretches, then a search reset");
+  size_t from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom);
+  uint32_t waiting = 0;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    waiting += plan.unfinished(beam, from) > 3 ? 1 : 0;
+  }
+  h.progress("%u of %u beams have more than three unfinished fills at the reset", waiting, beams);
+  h.check(waiting == beams, "%u of %u beams had more than three unfinished fills at the reset",
+          waiting, beams);
+  h.search_reset();
+  plan.forget();
+
+  plan.periods(8, Order::kForward);
+  const char* what = "every beam loses 5 stretches after the reset";
+  plan.start_phase(what);
+  from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom);
+  plan.periods(48, Order::kRandom);
+  plan.end_phase(what);
+  check_during_first_fill(h, plan, from, 5, beams);
+  h.progress("%llu pass-0 beats issued for fills dropped by the reset",
+             (unsigned long long)plan.stray_beats());
+  h.check(plan.stray_beats() == 0, "%llu pass-0 beats issued for fills dropped by the reset",
+          (unsigned long long)plan.stray_beats());
+  plan.report();
+  plan.check_counts();
+}
+
+// The outage of every beam ends just below 2^48, and its last stretch runs
+// across the wrap of every pass while the fills below it are written
+void test_gap_queue_wrap(TopHarness& h) {
+  const uint32_t beams = h.model.sizes().num_beams;
+  configure(h, false, 1024);
+  h.mem.set_write_latency(4, 12);
+  GapPlan plan(h, seq_add(0, -1036));
+  plan.periods(8, Order::kForward);
+  h.progress("beams at %llu, the stretches after the outage cross the wrap",
+             (unsigned long long)plan.next(0));
+
+  const char* what = "every beam loses 5 stretches across the wrap";
+  plan.start_phase(what);
+  size_t from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom);
+  plan.periods(48, Order::kRandom);
+  plan.end_phase(what);
+  check_during_first_fill(h, plan, from, 5, beams);
+  const Stretch& last = plan.stretches().back();
+  h.check(last.first > seq_add(0, -8) && last.first + last.count > seq_add(0, -1),
+          "the last stretch, %llu missing from %llu, does not cross the wrap",
+          (unsigned long long)last.count, (unsigned long long)last.first);
+
+  what = "every beam loses 5 stretches after the wrap";
+  plan.start_phase(what);
+  from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kReverse);
+  plan.periods(48, Order::kReverse);
+  plan.end_phase(what);
+  check_during_first_fill(h, plan, from, 5, beams);
+  plan.report();
+  plan.check_counts();
+}
+
+// Between two phases under the usual bounds, every beam loses 900 samples and
+// then seven stretches of 100 samples or more, two a period. Each pass then
+// has 20 gaps beyond the trackers within four periods, more than its overflow
+// queue holds, and their fills take many periods. Here a gap may wait and the
+// input may stall, but every packet must be taken and the rings must stay
+// right. A beam's stretches stay within one pass-1 ring depth, because a live
+// write that overtakes an unfinished fill counts in CNT_RING_OVERRUN, which
+// the front-end model does not predict.
+void test_gap_queue_full(TopHarness& h) {
+  const uint32_t beams = h.model.sizes().num_beams;
+  configure(h, false, 1024);
+  h.mem.set_write_latency(4, 12);
+  GapPlan plan(h, 20000);
+  plan.periods(8, Order::kForward);
+
+  const char* what = "every beam loses 5 stretches before the queue fills";
+  plan.start_phase(what);
+  size_t from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom);
+  plan.periods(48, Order::kRandom);
+  plan.end_phase(what);
+  check_during_first_fill(h, plan, from, 5, beams);
+
+  what = "every beam loses 900 samples and 7 stretches of 100";
+  plan.start_phase(what);
+  outage_and_stretches(plan, every_beam(h), 8, 2, Order::kRandom, 100, 900);
+  plan.periods(40, Order::kRandom);
+  plan.end_phase(what, false);
+  h.check(h.stream.idle(), "%zu packets still queued after the fills", h.stream.queued());
+
+  what = "every beam loses 5 stretches after the queue drained";
+  plan.start_phase(what);
+  from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kForward);
+  plan.periods(48, Order::kForward);
+  plan.end_phase(what);
+  check_during_first_fill(h, plan, from, 5, beams);
+  plan.report();
+  plan.check_counts();
+}
+
+// Full size at the real rate: every beam at 50,000, 4,000 cycles later at
+// 51,001 (an outage of 1,000 samples), then in each of the next periods every
+// beam loses one spectrum, as a link that flaps, and from then on sends every
+// sample. Every register keeps its reset value, so the search runs.
+void gap_flap_realtime(TopHarness& h, uint32_t losses) {
+  const mfrb::Sizes& sizes = h.model.sizes();
+  const uint32_t beams = sizes.num_beams;
+  const uint64_t pace = 38400;
+  const uint64_t periods = std::max<uint64_t>(losses + 7, 10);
+  h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles, (periods + 2) * pace + 8000000);
+  configure(h, true, 256);
+
+  // Entries of one period of input, the 32 packets with a gap item and a
+  // lag-fill item for every beam. The front end takes a period in 8,192
+  // cycles and nothing may hold the stream behind a fill, so the FIFO is
+  // empty at every period end and never holds more than this.
+  const uint32_t hwm_limit = beams * (1 + sizes.num_channels / 16) + 2 * beams;
+
+  // Send 50,000 and, at T0, 51,001
+  GapPlan plan(h, 50000, pace);
+  plan.progress_every(1);
+  h.progress("%u beams at 50000, at 51001 after 4,000 cycles, then %u single losses a beam in "
+             "the periods that follow, %llu periods in all",
+             beams, losses, (unsigned long long)periods);
+  // Each period ends with eight cycles of register reads, which are kept
+  // ahead of the next burst so that every burst starts on its exact cycle
+  const uint64_t t0 = h.cycle() + 4000;
+  plan.period(Order::kForward, 4000 - 16);
+  for (uint32_t beam = 0; beam < beams; beam++) plan.skip(beam, 1000);
+
+  // Send one spectrum a beam at T0 + 38,400 k
+  uint32_t opening_hwm = 0;
+  for (uint64_t k = 0; k <= periods; k++) {
+    if (k == 1) {
+      opening_hwm = h.read(MFRB_IN_FIFO_HWM);
+      h.write(MFRB_IN_FIFO_HWM, 0);
+    }
+    uint64_t at = t0 + pace * k;
+    h.check(h.cycle() <= at, "burst %llu due at cycle %llu, now %llu", (unsigned long long)k,
+            (unsigned long long)at, (unsigned long long)h.cycle());
+    if (at > h.cycle()) h.run(at - h.cycle());
+    if (k >= 1 && k <= losses) {
+      for (uint32_t beam = 0; beam < beams; beam++) plan.skip(beam, 1);
+    }
+    plan.period(Order::kForward, pace - 16);
+  }
+
+  // Check the input while the spectra came at the real rate
+  uint32_t stalled = h.read(MFRB_CNT_IN_STALL);
+  uint32_t hwm = h.read(MFRB_IN_FIFO_HWM);
+  h.progress("IN_FIFO_HWM %u over the two opening bursts, %u of %u after them (limit %u), "
+             "highest level at a period end %u, CNT_IN_STALL %u",
+             opening_hwm, hwm, sizes.in_fifo_depth, hwm_limit, plan.worst_level(), stalled);
+  h.check(stalled == 0, "input held for %u cycles by a full FIFO", stalled);
+  h.check(hwm <= hwm_limit, "IN_FIFO_HWM reached %u of %u after the opening, limit %u", hwm,
+          sizes.in_fifo_depth, hwm_limit);
+  h.check(plan.worst_level() == 0, "IN_FIFO_LEVEL %u at the end of a period",
+          plan.worst_level());
+
+  // Wait for the fills
+  h.progress("waiting for the fills");
+  h.wait_front_end_idle(8000000);
+  uint32_t last = plan.during_first_fill(0, losses);
+  h.progress("%u of %u beams lost their last spectrum while the fill of the outage ran", last,
+             beams);
+  h.check(last >= 1, "no beam lost its last spectrum while the fill of its outage ran");
+  plan.check_counts();
+}
+
+void test_gap_flap_realtime(TopHarness& h) { gap_flap_realtime(h, 3); }
+void test_gap_flap_five_realtime(TopHarness& h) { gap_flap_realtime(h, 5); }
+
 }  // namespace
 
 const std::vector<TestEntry>& gap_pending_test_list() {
@@ -475,6 +903,23 @@ const std::vector<TestEntry>& gap_pending_test_list() {
        test_gap_pending_memory},
       {"fe_gap_pending_wrap", "a second gap during the first fill across the 2^48 wrap",
        test_gap_pending_wrap},
+      {"fe_gap_queue_beam", "one beam loses 4, 5 and 8 stretches during its first fill",
+       test_gap_queue_beam},
+      {"fe_gap_queue_all", "every beam loses 4, 5 and 8 stretches during its first fill",
+       test_gap_queue_all},
+      {"fe_gap_queue_resync", "resyncs back and ahead while a beam's gaps wait",
+       test_gap_queue_resync},
+      {"fe_gap_queue_clear", "a search reset while gaps wait", test_gap_queue_clear},
+      {"fe_gap_queue_wrap", "stretches across the 2^48 wrap while the fills run",
+       test_gap_queue_wrap},
+      {"fe_gap_queue_full", "more gaps than the overflow queue holds, then normal losses",
+       test_gap_queue_full},
+      {"accept_gap_flap_realtime",
+       "an outage and three single losses in every beam at the real rate, full size",
+       test_gap_flap_realtime},
+      {"accept_gap_flap_five_realtime",
+       "an outage and five single losses in every beam at the real rate, full size",
+       test_gap_flap_five_realtime},
   };
   return tests;
 }
