@@ -82,7 +82,7 @@ Failing tests
        it reaches 77 against the bound of one period of input (63). With
        every beam losing 4, 5 and 8 stretches it reaches 482, 504 and 512
        (bound 72), and the input stalls for 873 cycles in the last case. The
-       resync group reaches 512 (bound 81) with a stall of 5,026 cycles, and
+       resync group reaches 512 (bound 81) with a stall of 4,364 cycles, and
        the search-reset, wrap and full-queue groups reach 504 to 509 (bound
        72) in every bounded phase. Every ring byte, counter and resync record
        equals the model, and no fill dropped by the search reset is written.

@@ -445,27 +445,28 @@ the rings, counters and records of each test are compared with the model.
        Flow control and the input FIFO
    * - ``fe_gap_queue_resync``
      - as ``fe_gap_queue_all`` with the memory model's random write-response
-       stalls. Every beam loses 4 stretches and beam 2 loses 5. With more
-       than three fills of each unfinished, beam 2 moves 4,000 samples back
-       and beam 1 moves 2,100 samples ahead, and both resynchronize one
-       packet later. Beam 2 then loses two stretches in its new epoch. Both
-       moves leave the other beams more than ``LAG_LIMIT + GAP_MAX`` behind
-       the newest beam, so no beam is lag-filled.
+       stalls. Every beam loses 900 to 903 samples and 3 stretches of 100 to
+       103 samples, and beam 2 loses 4. With more than three fills of each
+       unfinished, beam 2 moves 4,000 samples back and beam 1 moves 2,400
+       samples ahead, and both resynchronize one packet later. Beam 2 then
+       loses two stretches in its new epoch. Both moves leave the other beams
+       more than ``LAG_LIMIT + GAP_MAX`` behind the newest beam, so no beam is
+       lag-filled.
      - *Front-end processing*: Ring writing; *Interface specification*:
        Sequence rules, Flow control and the input FIFO
    * - ``fe_gap_queue_clear``
-     - every beam loses 5 stretches as in ``fe_gap_queue_all``, and a search
-       reset follows while more than three fills of every beam are
-       unfinished. No pass-0 ring beat of a dropped fill may be issued after
-       the reset. The restarted beams then lose 5 stretches each under the
-       bounds above.
+     - every beam loses 900 to 903 samples and 4 stretches of 100 to 103
+       samples, two a period, and a search reset follows while more than three
+       fills of every beam are unfinished. No pass-0 ring beat of a dropped
+       fill may be issued after the reset. The restarted beams then lose an
+       outage and 4 short stretches each under the bounds above.
      - *Interface specification*: Search reset, Flow control and the input
        FIFO; *Front-end processing*: Ring writing
    * - ``fe_gap_queue_wrap``
-     - as ``fe_gap_queue_clear`` without the reset, from sequence 2^48 -
-       1,036, so that the outage ends just below the wrap and the fifth
-       stretch crosses it in every pass, then 5 more stretches a beam after
-       the wrap
+     - as ``fe_gap_queue_all`` with 5 stretches a beam, starting 1,036 samples
+       below 2^48, so that the outage ends just below the wrap and the fifth
+       stretch crosses it in every pass, then 5 more stretches a beam after the
+       wrap
      - *Interface specification*: Sequence rules, Flow control and the input
        FIFO
    * - ``fe_gap_queue_full``
@@ -1201,9 +1202,9 @@ counted but not compared.
    * - ``accept_gap_flap_realtime``
      - ``full``
      - every register at its reset value, so the search runs. Every beam at
-       sample 50,000, then at 51,001 at cycle T0 = 4,000, then a spectrum of
-       every beam at T0 + 38,400 k with samples 51,003, 51,005 and 51,007
-       for k = 1 to 3 and 51,008 on from k = 4, up to k = 10
+       sample 50,000, then at 51,001 at T0, 4,000 cycles later, then a
+       spectrum of every beam at T0 + 38,400 k with samples 51,003, 51,005
+       and 51,007 for k = 1 to 3 and 51,008 on from k = 4, up to k = 10
      - ``CNT_IN_STALL`` 0, ``IN_FIFO_LEVEL`` 0 at the end of every period,
        ``IN_FIFO_HWM`` at most 2,144 (the 32 packets of one period with a gap
        and a lag-fill item for every beam) from T0 + 38,400 on, after the two

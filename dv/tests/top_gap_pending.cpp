@@ -664,10 +664,12 @@ void test_gap_queue_all(TopHarness& h) {
   plan.check_counts();
 }
 
-// Every beam loses an outage and three stretches, beam 2 four. Then, while
-// their later gaps wait, beam 2 moves 4,000 samples back and beam 1 2,100
-// samples ahead, and each resynchronizes at its next packet. Beam 2 loses two
-// stretches in its new epoch. The memory model stalls write responses at
+// Every beam loses 900 samples and three stretches of 100 samples or more,
+// beam 2 four. The stretches are long so that their fills cannot be finished
+// by the time the beams move, and the outage is short so that no beam lags by
+// more than LAG_LIMIT 1,024 in the period that closes it. Then, while their later gaps wait, beam 2 moves 4,000
+// samples back and beam 1 2,400 samples ahead, and each resynchronizes at its
+// next packet. Beam 2 loses two short stretches in its new epoch. The memory model stalls write responses at
 // random. Both moves leave the other beams more than LAG_LIMIT + GAP_MAX
 // behind the newest one, so that no beam is lag-filled.
 void test_gap_queue_resync(TopHarness& h) {
@@ -678,10 +680,10 @@ void test_gap_queue_resync(TopHarness& h) {
 
   const char* what = "resyncs back and ahead while gaps wait";
   plan.start_phase(what);
-  size_t from = outage_and_stretches(plan, every_beam(h), 2, 2, Order::kForward);
+  size_t from = outage_and_stretches(plan, every_beam(h), 2, 2, Order::kForward, 100, 900);
   for (uint32_t beam = 0; beam < beams; beam++) {
-    plan.lose(beam);
-    plan.flap(beam, beam == 2 ? 2 : 1);
+    plan.lose(beam, 100);
+    plan.flap(beam, beam == 2 ? 2 : 1, 100);
   }
   plan.period(Order::kForward);
 
@@ -692,7 +694,7 @@ void test_gap_queue_resync(TopHarness& h) {
     h.check(waiting >= 4, "beam %u had %u unfinished fills when it moved", beam, waiting);
   }
   plan.jump_back(2, 4000);
-  plan.jump_ahead(1, 2100);
+  plan.jump_ahead(1, 2400);
   plan.period(Order::kForward);
   plan.period(Order::kForward);
 
@@ -707,9 +709,11 @@ void test_gap_queue_resync(TopHarness& h) {
   plan.check_counts();
 }
 
-// Every beam loses an outage and four stretches, and a search reset comes
-// while the later gaps wait. No ring beat of a dropped fill may be issued
-// after the reset. The same loss pattern then runs on the restarted beams.
+// Every beam loses 900 samples and four stretches of 100 samples or more, and
+// a search reset comes while the later gaps wait. The stretches are long so
+// that their fills cannot be finished by the time of the reset. No ring beat
+// of a dropped fill may be issued after the reset. The restarted beams then
+// lose an outage and four short stretches.
 void test_gap_queue_clear(TopHarness& h) {
   const uint32_t beams = h.model.sizes().num_beams;
   configure(h, false, 1024);
@@ -718,7 +722,7 @@ void test_gap_queue_clear(TopHarness& h) {
   plan.periods(8, Order::kForward);
 
   plan.start_phase("every beam loses 5 stretches, then a search reset");
-  size_t from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom);
+  size_t from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom, 100, 900);
   uint32_t waiting = 0;
   for (uint32_t beam = 0; beam < beams; beam++) {
     waiting += plan.unfinished(beam, from) > 3 ? 1 : 0;
