@@ -612,6 +612,20 @@ void check_during_first_fill(TopHarness& h, GapPlan& plan, size_t from, uint32_t
           beams, stretches);
 }
 
+// Every beam loses an outage and short stretches, two a period, under the
+// stall and FIFO bounds
+void every_beam_phase(TopHarness& h, GapPlan& plan, uint32_t stretches, Order order,
+                      const char* where) {
+  char what[96];
+  std::snprintf(what, sizeof what, "every beam loses %u stretches %s, %s", stretches, where,
+                order_name(order));
+  plan.start_phase(what);
+  size_t from = outage_and_stretches(plan, every_beam(h), stretches, 2, order);
+  plan.periods(48, order);
+  plan.end_phase(what);
+  check_during_first_fill(h, plan, from, stretches, h.model.sizes().num_beams);
+}
+
 // One beam at a time loses 600 samples and then three, four and seven more
 // stretches, four a period, while the other beams send every sample. The
 // stretches close within two periods, before the W channel can have carried
@@ -642,24 +656,14 @@ void test_gap_queue_beam(TopHarness& h) {
 // Every beam loses an outage and then three, four and seven more stretches,
 // two a period, in three orders of the beams
 void test_gap_queue_all(TopHarness& h) {
-  const uint32_t beams = h.model.sizes().num_beams;
   configure(h, false, 1024);
   h.mem.set_write_latency(4, 12);
   GapPlan plan(h, 40000);
   plan.periods(8, Order::kForward);
 
-  const uint32_t counts[3] = {4, 5, 8};
-  const Order orders[3] = {Order::kForward, Order::kReverse, Order::kRandom};
-  for (int k = 0; k < 3; k++) {
-    char what[80];
-    std::snprintf(what, sizeof what, "every beam loses %u stretches during its first fill, %s",
-                  counts[k], order_name(orders[k]));
-    plan.start_phase(what);
-    size_t from = outage_and_stretches(plan, every_beam(h), counts[k], 2, orders[k]);
-    plan.periods(48, orders[k]);
-    plan.end_phase(what);
-    check_during_first_fill(h, plan, from, counts[k], beams);
-  }
+  every_beam_phase(h, plan, 4, Order::kForward, "during its first fill");
+  every_beam_phase(h, plan, 5, Order::kReverse, "during its first fill");
+  every_beam_phase(h, plan, 8, Order::kRandom, "during its first fill");
   plan.report();
   plan.check_counts();
 }
@@ -734,12 +738,7 @@ void test_gap_queue_clear(TopHarness& h) {
   plan.forget();
 
   plan.periods(8, Order::kForward);
-  const char* what = "every beam loses 5 stretches after the reset";
-  plan.start_phase(what);
-  from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom);
-  plan.periods(48, Order::kRandom);
-  plan.end_phase(what);
-  check_during_first_fill(h, plan, from, 5, beams);
+  every_beam_phase(h, plan, 5, Order::kRandom, "after the reset");
   h.progress("%llu pass-0 beats issued for fills dropped by the reset",
              (unsigned long long)plan.stray_beats());
   h.check(plan.stray_beats() == 0, "%llu pass-0 beats issued for fills dropped by the reset",
@@ -751,7 +750,6 @@ void test_gap_queue_clear(TopHarness& h) {
 // The outage of every beam ends just below 2^48, and its last stretch runs
 // across the wrap of every pass while the fills below it are written
 void test_gap_queue_wrap(TopHarness& h) {
-  const uint32_t beams = h.model.sizes().num_beams;
   configure(h, false, 1024);
   h.mem.set_write_latency(4, 12);
   GapPlan plan(h, seq_add(0, -1036));
@@ -759,23 +757,13 @@ void test_gap_queue_wrap(TopHarness& h) {
   h.progress("beams at %llu, the stretches after the outage cross the wrap",
              (unsigned long long)plan.next(0));
 
-  const char* what = "every beam loses 5 stretches across the wrap";
-  plan.start_phase(what);
-  size_t from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom);
-  plan.periods(48, Order::kRandom);
-  plan.end_phase(what);
-  check_during_first_fill(h, plan, from, 5, beams);
+  every_beam_phase(h, plan, 5, Order::kRandom, "across the wrap");
   const Stretch& last = plan.stretches().back();
   h.check(last.first > seq_add(0, -8) && last.first + last.count > seq_add(0, -1),
           "the last stretch, %llu missing from %llu, does not cross the wrap",
           (unsigned long long)last.count, (unsigned long long)last.first);
 
-  what = "every beam loses 5 stretches after the wrap";
-  plan.start_phase(what);
-  from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kReverse);
-  plan.periods(48, Order::kReverse);
-  plan.end_phase(what);
-  check_during_first_fill(h, plan, from, 5, beams);
+  every_beam_phase(h, plan, 5, Order::kReverse, "after the wrap");
   plan.report();
   plan.check_counts();
 }
@@ -789,32 +777,21 @@ void test_gap_queue_wrap(TopHarness& h) {
 // write that overtakes an unfinished fill counts in CNT_RING_OVERRUN, which
 // the front-end model does not predict.
 void test_gap_queue_full(TopHarness& h) {
-  const uint32_t beams = h.model.sizes().num_beams;
   configure(h, false, 1024);
   h.mem.set_write_latency(4, 12);
   GapPlan plan(h, 20000);
   plan.periods(8, Order::kForward);
 
-  const char* what = "every beam loses 5 stretches before the queue fills";
-  plan.start_phase(what);
-  size_t from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kRandom);
-  plan.periods(48, Order::kRandom);
-  plan.end_phase(what);
-  check_during_first_fill(h, plan, from, 5, beams);
+  every_beam_phase(h, plan, 5, Order::kRandom, "before the queue fills");
 
-  what = "every beam loses 900 samples and 7 stretches of 100";
+  const char* what = "every beam loses 900 samples and 7 stretches of 100";
   plan.start_phase(what);
   outage_and_stretches(plan, every_beam(h), 8, 2, Order::kRandom, 100, 900);
   plan.periods(40, Order::kRandom);
   plan.end_phase(what, false);
   h.check(h.stream.idle(), "%zu packets still queued after the fills", h.stream.queued());
 
-  what = "every beam loses 5 stretches after the queue drained";
-  plan.start_phase(what);
-  from = outage_and_stretches(plan, every_beam(h), 5, 2, Order::kForward);
-  plan.periods(48, Order::kForward);
-  plan.end_phase(what);
-  check_during_first_fill(h, plan, from, 5, beams);
+  every_beam_phase(h, plan, 5, Order::kForward, "after the queue drained");
   plan.report();
   plan.check_counts();
 }
