@@ -72,7 +72,8 @@ Failing tests
        against the bound of 36. ``CNT_IN_STALL`` stays 0, and every ring byte
        and counter equals the model.
    * - ``fe_gap_queue_beam``, ``fe_gap_queue_all``, ``fe_gap_queue_resync``,
-       ``fe_gap_queue_clear``, ``fe_gap_queue_wrap`` and ``fe_gap_queue_full``
+       ``fe_gap_queue_clear``, ``fe_gap_queue_wrap``, ``fe_gap_queue_full``
+       and ``fe_gap_queue_lag``
      - A beam loses an outage and then further stretches, each ending on a
        multiple of 4 so that every pass has a gap, while its first fill is
        written. The fourth and every later gap of the beam find both pending
@@ -83,8 +84,8 @@ Failing tests
        every beam losing 4, 5 and 8 stretches it reaches 482, 504 and 512
        (bound 72), and the input stalls for 873 cycles in the last case. The
        resync group reaches 512 (bound 81) with a stall of 4,364 cycles, and
-       the search-reset, wrap and full-queue groups reach 504 to 509 (bound
-       72) in every bounded phase. Every ring byte, counter and resync record
+       the search-reset, wrap, full-queue and lag-fill groups reach 504 to
+       509 (bound 72) in every bounded phase. Every ring byte, counter and resync record
        equals the model, and no fill dropped by the search reset is written.
    * - ``accept_gap_flap_realtime`` and ``accept_gap_flap_five_realtime``
        (``make accept``, outside CI)

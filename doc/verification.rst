@@ -480,6 +480,13 @@ the rings, counters and records of each test are compared with the model.
        unfinished fill.
      - *Front-end processing*: Ring writing; *Interface specification*:
        Flow control and the input FIFO
+   * - ``fe_gap_queue_lag``
+     - as ``fe_gap_queue_all`` with 5 stretches a beam, ``LAG_LIMIT`` 32 and
+       beam 3 first in every period, so that its packet after the outage
+       lag-fills the other beams by about 970 samples before their own gap
+       of 32. A period moves ``N`` by at most 16 samples afterwards, so no
+       later stretch is lag-filled. ``CNT_LAG_SAMPLES`` must not be 0.
+     - *Interface specification*: Lag fill, Flow control and the input FIFO
    * - ``fe_lag_fill``
      - ``LAG_LIMIT`` clamping, a silent beam filled up to its cap and lost,
        then resynchronized

@@ -796,6 +796,24 @@ void test_gap_queue_full(TopHarness& h) {
   plan.check_counts();
 }
 
+// LAG_LIMIT 32, and beam 3 is first in every period, so its packet after the
+// outage lag-fills the other beams by about 970 samples before their own gap
+// of 32 follows. Every beam then loses four more stretches, two a period,
+// while those fills run. A period moves N by at most 16 samples, so no later
+// stretch is lag-filled.
+void test_gap_queue_lag(TopHarness& h) {
+  configure(h, false, 32);
+  h.mem.set_write_latency(4, 12);
+  GapPlan plan(h, 30000);
+  plan.periods(8, Order::kReverse);
+  every_beam_phase(h, plan, 5, Order::kReverse, "after a lag fill");
+  uint32_t lags = h.read(MFRB_CNT_LAG_SAMPLES);
+  h.progress("CNT_LAG_SAMPLES %u", lags);
+  h.check(lags > 0, "no beam was lag-filled");
+  plan.report();
+  plan.check_counts();
+}
+
 // Full size at the real rate: every beam at 50,000, 4,000 cycles later at
 // 51,001 (an outage of 1,000 samples), then in each of the next periods every
 // beam loses one spectrum, as a link that flaps, and from then on sends every
@@ -895,6 +913,8 @@ const std::vector<TestEntry>& gap_pending_test_list() {
        test_gap_queue_wrap},
       {"fe_gap_queue_full", "more gaps than the overflow queue holds, then normal losses",
        test_gap_queue_full},
+      {"fe_gap_queue_lag", "lag fill, then four stretches in every beam during the fills",
+       test_gap_queue_lag},
       {"accept_gap_flap_realtime",
        "an outage and three single losses in every beam at the real rate, full size",
        test_gap_flap_realtime},
