@@ -89,17 +89,21 @@ Failing tests
        equals the model, and no fill dropped by the search reset is written.
    * - ``accept_gap_flap_realtime`` and ``accept_gap_flap_five_realtime``
        (``make accept``, outside CI)
-     - Every beam loses samples 50,001 to 51,000 and then one spectrum in
-       each of the next three or five periods at the real rate, with the
-       search on. The fourth gap of each beam waits for the beam's fill at
-       the head of pass 0, and the beams wait in turn. The FIFO holds 1,378
-       entries at the end of the fourth period after the outage, 3,260 (3,292
-       with five losses) at the end of the fifth and is full in the sixth,
-       when ``CNT_IN_STALL`` reads 37,244 (37,291). From then on the input is
-       held for about 38,200 of the 38,400 cycles of every period, 228,233
-       cycles in all by the end of the tenth period (304,670 by the end of
-       the twelfth with five losses), against the bound of no stall and a
-       high-water mark of 2,144.
+     - Every beam loses samples 50,001 to 51,000 and then one spectrum in each
+       of the next three or five periods at the real rate. The fourth gap of
+       each beam waits for the beam's fill at the head of pass 0, and the beams
+       wait in turn. The FIFO holds 1,378 entries at the end of the fourth
+       period after the outage, 3,260 (3,292 with five losses) at the end of
+       the fifth and is full in the sixth, when ``CNT_IN_STALL`` reads 37,244
+       (37,291). From then on the input is held for about 38,200 of the 38,400
+       cycles of every period, 228,233 cycles in all by the end of the tenth
+       period (304,670 by the end of the twelfth with five losses), against the
+       bound of no stall and a high-water mark of 2,144. These figures come
+       from runs with every pass on, which did not reach the end-of-test checks
+       because the search was still working through the blocks of the outage.
+       The tests now turn every pass off and have not run in that form, so
+       their ring bytes and counters have not been compared with the model at
+       full size.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1

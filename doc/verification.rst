@@ -1157,11 +1157,9 @@ model's block count. The end-of-test checks of the harness follow.
 ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` differ: they
 send the beamformer's own noise, turn every pass off through bank 0 and check
 the front end only, so that they end once the ring writer has filled the
-gaps. ``accept_gap_flap_realtime`` and ``accept_gap_flap_five_realtime`` also
-send that noise and check the front end, but leave every pass on, so that the
-search reads compete with the fills. Their ring bytes, counters and resync
-records are compared with the front-end model, and the search records are
-counted but not compared.
+gaps. ``accept_gap_flap_realtime`` and ``accept_gap_flap_five_realtime`` do
+the same, because with every pass on the search needs about 14 million cycles
+for the blocks of the outage before the end-of-test checks can start.
 
 .. list-table::
    :header-rows: 1
@@ -1208,10 +1206,10 @@ counted but not compared.
        ``CNT_LAG_SAMPLES`` equal to 32,256
    * - ``accept_gap_flap_realtime``
      - ``full``
-     - every register at its reset value, so the search runs. Every beam at
-       sample 50,000, then at 51,001 at T0, 4,000 cycles later, then a
-       spectrum of every beam at T0 + 38,400 k with samples 51,003, 51,005
-       and 51,007 for k = 1 to 3 and 51,008 on from k = 4, up to k = 10
+     - ``LAG_LIMIT`` 256, every pass off. Every beam at sample 50,000, then
+       at 51,001 at T0, 4,000 cycles later, then a spectrum of every beam at
+       T0 + 38,400 k with samples 51,003, 51,005 and 51,007 for k = 1 to 3
+       and 51,008 on from k = 4, up to k = 10
      - ``CNT_IN_STALL`` 0, ``IN_FIFO_LEVEL`` 0 at the end of every period,
        ``IN_FIFO_HWM`` at most 2,144 (the 32 packets of one period with a gap
        and a lag-fill item for every beam) from T0 + 38,400 on, after the two

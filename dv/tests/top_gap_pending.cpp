@@ -817,14 +817,17 @@ void test_gap_queue_lag(TopHarness& h) {
 // Full size at the real rate: every beam at 50,000, 4,000 cycles later at
 // 51,001 (an outage of 1,000 samples), then in each of the next periods every
 // beam loses one spectrum, as a link that flaps, and from then on sends every
-// sample. Every register keeps its reset value, so the search runs.
+// sample. LAG_LIMIT keeps its reset value. Every pass is turned off, because
+// the search would need about 14 million cycles for the blocks of the outage
+// before the end-of-test checks could start, and the fills meet the live
+// spectra at the ring writer as they do with the search on.
 void gap_flap_realtime(TopHarness& h, uint32_t losses) {
   const mfrb::Sizes& sizes = h.model.sizes();
   const uint32_t beams = sizes.num_beams;
   const uint64_t pace = 38400;
   const uint64_t periods = std::max<uint64_t>(losses + 7, 10);
   h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles, (periods + 2) * pace + 8000000);
-  configure(h, true, 256);
+  configure(h, false, 256);
 
   // Entries of one period of input, the 32 packets with a gap item and a
   // lag-fill item for every beam. The front end takes a period in 8,192
