@@ -163,7 +163,7 @@ fidelity-full:
 
 # 32-beam acceptance: work per period, the real-rate load, a gap in every beam,
 # then gaps that wait at the ring writer beam after beam, then an outage
-# followed by three or five single losses in every beam with the search on
+# followed by three or five single losses in every beam
 accept:
 	@$(call require,verilator)
 	bash dv/tests/run_full_top.sh full accept_throughput 1
