@@ -552,18 +552,21 @@ Weaknesses
        and ``seq_wrap_inject`` compares 7 cut-outs whose spans cross it.
    * - ring writer gap tests
      - The outage of every beam at the real rate and full size is run only by
-       ``accept_common_gap_realtime`` and ``accept_gap_wait_realtime`` of
+       ``accept_common_gap_realtime``, ``accept_gap_wait_realtime``,
+       ``accept_gap_flap_realtime`` and ``accept_gap_flap_five_realtime`` of
        ``make accept``, outside CI. CI runs the case in ``ringwr_lag_gap``,
        ``ringwr_third_gap`` and the ``ringwr_queue`` groups (four beams of
-       1,024 channels), ``fe_gap_lag_all``, ``fe_gap_wait_beams`` and the
-       ``fe_gap_pending`` groups (the small configuration, faster than the
+       1,024 channels), ``fe_gap_lag_all``, ``fe_gap_wait_beams``, the
+       ``fe_gap_pending`` and the ``fe_gap_queue`` groups (the small configuration, faster than the
        real rate). The ``ring_ptr`` proof covers fills extended by a
        directly following gap, but never a pending or queued gap, which the
        ring writer testbench and the bound checkers check alone. The depth
        of the full-size gap queue rests on the fill backlog estimated in
        *Interface specification*, section Flow control and the input FIFO,
-       and no run at full size has measured the number of queued gaps. Neither
-       acceptance run has been repeated with the overflow gap queues.
+       and no run at full size has measured the number of queued gaps. None of the
+       four acceptance runs has been made with the overflow gap queues. The two
+       flapping-link runs were made only on the ring writer before the queues,
+       with every pass on, and did not reach their end-of-test checks.
    * - pending gap cost
      - The first pending gap adds 69 flops to each beam and pass of the ring
        writer, 6,624 in the full configuration. The second entry adds its
