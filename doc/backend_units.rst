@@ -36,6 +36,7 @@ Port                     Direction  Meaning
 ``clu_ctrl_evict``       out        ``CLUSTER_EVICT`` event, with the evicted candidate
 ``clu_ctrl_late_drop``   out        ``LATE_DROP`` event
 ``clu_ctrl_idle``        out        no item held or in flight, no strobe pending
+``rw_clu_generation``    in         generation bit of every beam's pass-0 ring
 ``ctrl_all_clear``       in         clears every table, floor and last key
 ``ctrl_all_halt``        in         not used, the unit does no memory work
 =======================  =========  ===========================================================
@@ -256,11 +257,25 @@ a search clear has no last key, so it clears nothing and sends no
 ``clu_cq_beam_clear`` (the queue side starts cleared anyway). The last key is
 stored at the start of every block.
 
-A trigger carries the epoch count of its cluster in ``cut_req_t``. The clusters
-that the flush of a ``first = 1`` block releases take the count of the beam's
-block before it, which is stored with the last key. Every other trigger takes
-the count of the block in progress, because a new epoch always begins with a
-flush.
+The unit counts the restarts of every beam from the generation bit of its
+pass-0 ring, as the scheduler does, and keeps one flag a beam that marks the
+beam's clusters as belonging to an earlier epoch. The flag is set by every
+restart of the beam. When a block has started, after its flush, the flag is
+set if the beam's count differs from the block's ``epoch_count`` and cleared
+otherwise. A trigger carries the flag in ``cut_req_t.old_epoch`` and the beam's
+count of the cycle it is raised in ``epoch_count``. The triggers of a flush are
+raised before the flag takes the new block, so they are judged by the block
+before it. The clusters of a beam always belong to its last block, because a
+new epoch begins with a flush.
+
+The count is ``EPOCH_COUNT_W`` = 6 bits wide, and it needs to cover only the
+restarts that come while a block is on its way from the scheduler to the start
+of its clustering, or while a trigger takes the 9 cycles from the cluster port
+to the admission decision. In real-time operation a block is clustered within
+64 sample periods of its issue (*Back-end rules*, section Trigger latency), and
+a restart takes two spectra of the beam, the held one and the next. At most 32
+restarts of a beam can therefore fall in the flight of one of its blocks. The
+flag covers any number of restarts while the clusters wait in the table.
 
 ``ctrl_all_clear`` clears every valid bit, floor and last key and forgets which
 beam is in the working table. It is given only when the unit is idle, so no
@@ -412,15 +427,17 @@ beam, so the slot rule drives a few flops rather than the enables of every
 beam's ``Fb``. A trigger of the same beam one or two cycles behind takes the
 value from the decision or from the pending register.
 
-The last stage also compares the epoch count of the trigger with the count of
-its beam, and a difference marks the queue entry as stale. Admission keeps
-this count itself, adding one whenever the generation bit of the beam's pass-0
-ring changes, and clears it with ``ctrl_all_clear``, so it follows the count
-that the scheduler gives every block. The count includes a change in the same
-cycle, so it always agrees with the epoch that the stage reads beside it. A
-stale trigger is admitted, refused and counted like any other. Both counters
-step on the same clock edge, and the checker ``mfrb_epoch_count_chk``, bound at
-the top level, asserts that they are equal for every beam in every cycle.
+The last stage also marks the queue entry as stale when the trigger has
+``old_epoch`` set or its epoch count differs from the count of its beam.
+Admission keeps this count itself, adding one whenever the generation bit of
+the beam's pass-0 ring changes, and clears it with ``ctrl_all_clear``, so it
+follows the count that the scheduler gives every block. The count includes a
+change in the same cycle, so it always agrees with the epoch that the stage
+reads beside it. A restart in the decision cycle also marks the entry. A stale
+trigger is admitted, refused and counted like any other. The scheduler, the
+cluster unit and admission step their counters on the same clock edge, and the
+checker ``mfrb_epoch_count_chk``, bound at the top level, asserts that they are
+equal for every beam in every cycle.
 
 The slot rule compares ``CUTOUT_FILL - CUTOUT_RELEASE`` (modulo 256) with
 ``CUTOUT_SLOTS``. Both counts are registered in the unit, so the rule uses the
@@ -461,6 +478,16 @@ of the beam has changed, is written as zeros and makes the cut-out incomplete.
 Requests already issued when the epoch changes are completed, but their data is
 replaced by zeros. No further chunk is requested after an epoch change. A stale
 cut-out reads nothing, writes its whole slot as zeros and is incomplete.
+
+The engine sees an epoch change by the generation bit of the beam's pass-0
+ring, never by its epoch sample, because a restart can return to the same
+sample. It counts the queue entries pushed and started, modulo 512, and keeps
+for every beam the push count of its last restart with a flag. The flag stays
+set until every entry pushed before that restart has started. An entry that
+starts while the flag of its beam is set, or in the cycle of a restart of its
+beam, was admitted in an earlier epoch and is copied as after an epoch change.
+From its start the engine watches the generation of the beam being copied in
+every cycle.
 
 The wait for durable data is bounded by ``CUT_WAIT_CYCLES``, as *Back-end
 rules*, section Copy and completion, gives. The engine counts a cycle as

@@ -362,12 +362,13 @@ shortened or not made, the row says so.
        backwards, or restarted forwards, was admitted and its cut-out copied
        the new epoch's spectra and completed with status 0.
      - moderate
-     - Blocks, detections and triggers carry a count of the beam's epoch, and
+     - The cluster unit marks the clusters of a beam that restarted after
+       their block, triggers carry the mark and the beam's epoch count, and
        admission marks a trigger of an earlier epoch stale, so its slot is
        written as zeros and it completes with status 1 (*Back-end rules*,
-       Copy and completion).
+       Copy and completion). This holds for any number of restarts.
      - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``,
-       ``be_cutout_epoch``.
+       ``be_cutout_epoch``, ``be_cutout_restarts``, ``cluster_epoch``.
    * - R24
      - The unit port budgets allowed 70 % of the period on each side of a
        boundary, left nothing for paths through a unit, and let a receiving

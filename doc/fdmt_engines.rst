@@ -322,11 +322,12 @@ of a beam must never be four restarts apart, and the bound checker asserts
 that they stay less than two apart.
 
 Every beam also has an epoch count, the number of restarts of its pass-0 ring
-modulo 16, and each block is issued with it in ``fdmt_blk_t.epoch_count``. A
-block leaves only while the restart counts of the beam's passes agree, so the
-count names the epoch of the block in every pass. The engines and the trial
-unit pass it on unchanged, and the cut-out DMA compares it with its own count
-of the beam (*Back-end units*, section Admission).
+modulo ``2^EPOCH_COUNT_W``, and each block is issued with it in
+``fdmt_blk_t.epoch_count``. A block leaves only while the restart counts of the
+beam's passes agree, so the count names the epoch of the block in every pass.
+The engines and the trial unit pass it on unchanged, and the cluster unit
+compares it with its own count of the beam (*Back-end units*, section
+Clustering unit, where the width and its bound are given).
 
 A chosen block goes through three register stages. The first reads the entry,
 the second checks readiness again and looks up the configuration bank of the

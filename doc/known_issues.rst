@@ -268,10 +268,10 @@ Timing and area
        enables of every entry register, which crosses a buffer tree over the
        whole table, and the friend search into the registered placement.
    * - units without a placed figure
-     - ``mfrb_ctrl`` (16,425 pins) and ``mfrb_cutout`` (17,460 pins at full
+     - ``mfrb_ctrl`` (16,425 pins) and ``mfrb_cutout`` (17,463 pins at full
        size, 57,353 cells) do not fit their pins on a die sized for their
        cells. The shared configuration sizes their die from the pin count
-       (168.75 um and 179.38 um a side, pins on M4 to M7), and neither has
+       (168.75 um and 179.41 um a side, pins on M4 to M7), and neither has
        been placed with it (a placement of ``mfrb_cutout`` was started and
        stopped for time). ``mfrb_fdmt_on_init`` has 19,768 pins and stopped
        at pin placement on a die sized for its cells. It now has a pin-sized
@@ -548,12 +548,14 @@ Weaknesses
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk
        boundary. *Back-end rules* describes the wait per sample.
-   * - epoch of a cut-out's cluster
+   * - epoch count of a block in flight
      - A block carries the epoch of its beam as a count of restarts modulo
-       16, so a trigger whose beam restarts a multiple of 16 times between
-       the issue of its block and its admission is taken for one of the
-       current epoch, and its slot is copied from the new epoch. No test
-       reaches this case.
+       64. If 64 restarts of the beam, or a multiple of 64, come while the
+       block is between the scheduler and the start of its clustering, its
+       clusters are taken for ones of the current epoch and a cut-out of them
+       is copied from the new epoch. Real-time input allows at most 32 such
+       restarts (*Back-end units*, section Clustering unit). Input much faster
+       than the real rate can exceed it, and no test does.
    * - cut-outs across the 48-bit wrap in the back-end testbench
      - The back-end testbench counts positions past 2^48 without a wrap, and
        its cut-out checks compare the model's wrapped span with those

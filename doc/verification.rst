@@ -3014,6 +3014,13 @@ Tests
        7,200
      - after each restart a cut-out at the owed pulse has status 1 and a slot
        of zeros
+   * - ``cutout_restarts``
+     - time link 600; beams 0, 1 and 2 owe the trigger of a pulse at 1,500
+       and restart 16, 17 and 32 times with no block between, the last time
+       back to 400; beam 3 restarts at its own start sample while the DMA
+       waits inside the span of its pulse
+     - beams 0 to 2 each leave a cut-out of the pulse with status 1 and a
+       slot of zeros, and the copy of beam 3 ends with status 1
    * - ``cutout``
      - bright pulses in beam 0 with 4 slots of 4 pages, released once the
        slots are full; a beam-1 pulse whose trigger is owed when the beam
@@ -3186,6 +3193,13 @@ reference needs none.
      - the stimulus of ``cluster_random``, started at 2^48 - 4,096 instead
        of 2^21, so that every beam crosses the 48-bit wrap
      - none beyond the comparison
+   * - ``cluster_epoch``
+     - owed triggers of clusters whose beam restarts 16, 17, 32, 64, 65 and 1
+       times with no block before the next flush, a block issued 63 restarts
+       back, restarts between a block's detections and its end, and a pass
+       enabled again with no restart
+     - every trigger carries the beam's epoch count, and exactly the 9
+       triggers of clusters from an earlier epoch have ``old_epoch`` set
 
 In the decide cycle the checker also compares the registered friend set,
 placement, floor test and time relations with a fresh search of the table
@@ -3203,7 +3217,8 @@ line.
 
 The figures below come from ``make test TESTS=cluster_back_to_back,``
 ``cluster_freed_entry,cluster_last_free,cluster_random``, each test on seed 1,
-and from ``dv/unit/cluster/run.sh random_wrap 1``.
+and from ``dv/unit/cluster/run.sh random_wrap 1`` and ``dv/unit/cluster/run.sh
+epoch 1``.
 
 .. table:: Results of the cluster unit testbench
 
@@ -3215,6 +3230,7 @@ and from ``dv/unit/cluster/run.sh random_wrap 1``.
    ``cluster_last_free``     19       1          0           15
    ``cluster_random``        4,452    1,879      822         1,525
    ``cluster_random_wrap``   4,452    1,879      822         1,525
+   ``cluster_epoch``         34       0          0           0
    ========================  =======  =========  ==========  =============
 
 The wrap run gives the same figures as ``cluster_random``, because the

@@ -12,8 +12,10 @@ module mfrb_cluster_beam
   input  logic [         PASS_W-1:0] block_pass,
   input  logic                       block_first,
   input  logic [  EPOCH_COUNT_W-1:0] block_epoch,
+  input  logic [      NUM_BEAMS-1:0] rw_clu_generation,
   input  logic                       start_swap,
   input  logic                       start_key,
+  input  logic                       start_done,
   input  logic                       ram_we,
   input  logic [CLUSTER_ENTRIES-1:0] table_valid,
   input  logic                       floor_write,
@@ -25,7 +27,8 @@ module mfrb_cluster_beam
   output logic [         BEAM_W-1:0] ram_waddr,
   output logic [CLUSTER_ENTRIES-1:0] load_valid,
   output logic                       time_back,
-  output logic [  EPOCH_COUNT_W-1:0] last_epoch,
+  output logic [  EPOCH_COUNT_W-1:0] epoch_count,
+  output logic                       old_epoch,
   output logic                       floor_valid,
   output logic [          SEQ_W-1:0] floor_seq
 );
@@ -70,23 +73,48 @@ module mfrb_cluster_beam
 
   assign time_back = back_q;
 
-  // Keep the epoch count of every beam's last block
-  logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] beam_last_epoch_q;
-  logic [EPOCH_COUNT_W-1:0] last_epoch_q;
+  // Count the restarts of every beam as the pass-0 generation toggles
+  logic [NUM_BEAMS-1:0]                    generation_q;
+  logic [NUM_BEAMS-1:0]                    moved;
+  logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] beam_epoch_count;
+  logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] epoch_count_q;
+  logic [NUM_BEAMS-1:0]                    behind_q;
 
-  always_ff @(posedge clk) begin
-    if (start_swap) begin
-      last_epoch_q <= beam_last_epoch_q[beam];
+  for (genvar index = 0; index < NUM_BEAMS; index++) begin : g_epoch
+    assign moved[index] = rw_clu_generation[index] != generation_q[index];
+    assign beam_epoch_count[index] = epoch_count_q[index] + EPOCH_COUNT_W'(moved[index]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        generation_q[index]  <= 1'b0;
+        epoch_count_q[index] <= '0;
+      end else if (ctrl_all_clear) begin
+        generation_q[index]  <= 1'b0;
+        epoch_count_q[index] <= '0;
+      end else if (moved[index]) begin
+        generation_q[index]  <= rw_clu_generation[index];
+        epoch_count_q[index] <= beam_epoch_count[index];
+      end
+    end
+
+    // Mark the beam's clusters as of an earlier epoch. A block sets the mark
+    // only after its flush, because the flushed clusters belong to the block
+    // before it.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        behind_q[index] <= 1'b0;
+      end else if (ctrl_all_clear) begin
+        behind_q[index] <= 1'b0;
+      end else if (start_done && (beam == BEAM_W'(index))) begin
+        behind_q[index] <= beam_epoch_count[index] != block_epoch;
+      end else if (moved[index]) begin
+        behind_q[index] <= 1'b1;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start_key) begin
-      beam_last_epoch_q[beam] <= block_epoch;
-    end
-  end
-
-  assign last_epoch = last_epoch_q;
+  assign epoch_count = beam_epoch_count[beam];
+  assign old_epoch   = behind_q[beam] || moved[beam];
 
   // Follow the beam whose table is in the flops
   always_ff @(posedge clk or negedge rst_n) begin

@@ -7,6 +7,7 @@ module mfrb_cluster_seq
   input  logic                                                      clk,
   input  logic                                                      rst_n,
   input  logic                                                      ctrl_all_clear,
+  input  logic           [      NUM_BEAMS-1:0]                      rw_clu_generation,
   input  logic                                                      s1_valid,
   input  clu_item_t                                                 s1_item,
   input  logic                                                      s2_valid,
@@ -151,8 +152,8 @@ module mfrb_cluster_seq
   logic           [         PASS_W-1:0] pass_q;
   logic                                 first_q;
   logic           [  EPOCH_COUNT_W-1:0] epoch_q;
-  logic           [  EPOCH_COUNT_W-1:0] last_epoch;
-  logic           [  EPOCH_COUNT_W-1:0] table_epoch_q;
+  logic           [  EPOCH_COUNT_W-1:0] epoch_count;
+  logic                                 old_epoch;
   blk_cfg_t                             cfg_q;
   logic                                 cand_valid_q;
   rec_candidate_t                       cand_q;
@@ -654,42 +655,35 @@ module mfrb_cluster_seq
     end
   end
 
-  // Follow the epoch of the clusters in the table. Those that a first block
-  // flushes belong to the beam's block before it.
-  always_ff @(posedge clk) begin
-    if (state_q == S_START_KEY) begin
-      table_epoch_q <= last_epoch;
-    end else if (state_q == S_START_DONE) begin
-      table_epoch_q <= epoch_q;
-    end
-  end
-
   // Per-beam valid bits, floors and last keys
   mfrb_cluster_beam u_beam (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ctrl_all_clear(ctrl_all_clear),
-    .beam          (beam_q),
-    .block_end     (block_end_q),
-    .block_pass    (pass_q),
-    .block_first   (first_q),
-    .block_epoch   (epoch_q),
-    .start_swap    (state_q == S_START_SWAP),
-    .start_key     (state_q == S_START_KEY),
-    .ram_we        (ram_we),
-    .table_valid   (table_valid),
-    .floor_write   (floor_write),
-    .floor_clear   (floor_clear),
-    .floor_next    (floor_next),
-    .resident_hit  (resident_hit),
-    .resident_valid(resident_valid),
-    .ram_raddr     (ram_raddr),
-    .ram_waddr     (ram_waddr),
-    .load_valid    (load_valid),
-    .time_back     (time_back),
-    .last_epoch    (last_epoch),
-    .floor_valid   (floor_valid),
-    .floor_seq     (floor_seq)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctrl_all_clear   (ctrl_all_clear),
+    .beam             (beam_q),
+    .block_end        (block_end_q),
+    .block_pass       (pass_q),
+    .block_first      (first_q),
+    .block_epoch      (epoch_q),
+    .rw_clu_generation(rw_clu_generation),
+    .start_swap       (state_q == S_START_SWAP),
+    .start_key        (state_q == S_START_KEY),
+    .start_done       (state_q == S_START_DONE),
+    .ram_we           (ram_we),
+    .table_valid      (table_valid),
+    .floor_write      (floor_write),
+    .floor_clear      (floor_clear),
+    .floor_next       (floor_next),
+    .resident_hit     (resident_hit),
+    .resident_valid   (resident_valid),
+    .ram_raddr        (ram_raddr),
+    .ram_waddr        (ram_waddr),
+    .load_valid       (load_valid),
+    .time_back        (time_back),
+    .epoch_count      (epoch_count),
+    .old_epoch        (old_epoch),
+    .floor_valid      (floor_valid),
+    .floor_seq        (floor_seq)
   );
 
   // Register one record a cycle for the queue side
@@ -738,7 +732,8 @@ module mfrb_cluster_seq
       trig_q.dm <= emit_entry.peak_dm;
       trig_q.width <= emit_entry.peak_width;
       trig_q.snr <= emit_entry.peak_snr;
-      trig_q.epoch_count <= table_epoch_q;
+      trig_q.epoch_count <= epoch_count;
+      trig_q.old_epoch <= old_epoch;
     end
   end
 

@@ -140,6 +140,7 @@ module mfrb_cutout
     .ctrl_copy_cutout_base(ctrl_all_mem_cfg.cutout_base),
     .ctrl_copy_slot_size  (ctrl_all_mem_cfg.cutout_slot_size),
     .rw_copy_ring_state   (ring_hist),
+    .adm_copy_push        (queue_push),
     .queue_copy_valid     (queue_valid),
     .queue_copy_entry     (cut_entry_t'(queue_out)),
     .copy_queue_ready     (queue_pop),

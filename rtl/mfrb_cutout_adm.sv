@@ -160,12 +160,11 @@ module mfrb_cutout_adm
   logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] epoch_count;
   logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] epoch_count_q;
   logic [NUM_BEAMS-1:0] generation_q;
+  logic [NUM_BEAMS-1:0] moved;
 
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_epoch
-    logic moved;
-
-    assign moved = ring_adm_generation[beam] != generation_q[beam];
-    assign epoch_count[beam] = epoch_count_q[beam] + EPOCH_COUNT_W'(moved);
+    assign moved[beam] = ring_adm_generation[beam] != generation_q[beam];
+    assign epoch_count[beam] = epoch_count_q[beam] + EPOCH_COUNT_W'(moved[beam]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -174,7 +173,7 @@ module mfrb_cutout_adm
       end else if (ctrl_all_clear) begin
         generation_q[beam]  <= 1'b0;
         epoch_count_q[beam] <= '0;
-      end else if (moved) begin
+      end else if (moved[beam]) begin
         generation_q[beam]  <= ring_adm_generation[beam];
         epoch_count_q[beam] <= epoch_count[beam];
       end
@@ -195,7 +194,8 @@ module mfrb_cutout_adm
     stage_d[6].limit_cost = stage_q[5].limit - SEQ_W'(stage_q[5].cost);
     stage_d[6].in_time_end = $signed(stage_q[5].limit - stage_q[5].finish_end) >= 0;
     stage_d[6].epoch = ring_adm_epoch[beam5];
-    stage_d[6].stale = epoch_count[beam5] != stage_q[5].req.req.epoch_count;
+    stage_d[6].stale = stage_q[5].req.req.old_epoch ||
+                       (epoch_count[beam5] != stage_q[5].req.req.epoch_count);
     if (clear_hit5) begin
       stage_d[6].finish_valid = 1'b0;
       stage_d[6].finish_prior = '0;
@@ -358,7 +358,10 @@ module mfrb_cutout_adm
     entry_d.pass = stage_q[6].pass;
     entry_d.slot = slot_ptr_q;
     entry_d.epoch = stage_q[6].epoch;
-    entry_d.stale = stage_q[6].stale;
+
+    // Take a restart of the decision cycle here. Stage 5 read the count before
+    // it, and the copy engine marks only entries pushed before a restart.
+    entry_d.stale = stage_q[6].stale || moved[beam6];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

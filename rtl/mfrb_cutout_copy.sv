@@ -12,6 +12,7 @@ module mfrb_cutout_copy
   input  logic        [         PAGE_W-1:0] ctrl_copy_cutout_base,
   input  logic        [    SLOT_SIZE_W-1:0] ctrl_copy_slot_size,
   input  ring_state_t [      NUM_BEAMS-1:0] rw_copy_ring_state,
+  input  logic                              adm_copy_push,
   input  logic                              queue_copy_valid,
   input  cut_entry_t                        queue_copy_entry,
   output logic                              copy_queue_ready,
@@ -51,6 +52,7 @@ module mfrb_cutout_copy
   localparam logic [BEATS_W-1:0] GROUP_BEATS = BEATS_W'(BURST_BEATS);
   localparam int unsigned WAIT_W = $clog2(CUT_WAIT_CYCLES + 1);
   localparam logic [WAIT_W-1:0] WAIT_LIMIT = WAIT_W'(CUT_WAIT_CYCLES);
+  localparam int unsigned ORDER_W = $clog2(CUT_QUEUE_DEPTH) + 1;
 
   typedef enum logic [2:0] {
     COPY_IDLE,
@@ -61,91 +63,102 @@ module mfrb_cutout_copy
     COPY_REPORT
   } copy_state_e;
 
-  copy_state_e                       state_q;
-  copy_state_e                       state_d;
-  logic                              start;
-  ring_state_t                       ring_q;
-  logic                              epoch_moved;
-  logic        [          SEQ_W-1:0] epoch_gap;
-  logic        [      CUT_LEN_W-1:0] zero_samples;
-  logic        [        CHUNK_W-1:0] to_boundary;
-  logic        [        CHUNK_W-1:0] chunk;
-  logic        [          SEQ_W-1:0] chunk_end;
-  logic                              prepare;
-  logic                              durable_ok;
-  logic                              room_ok;
-  logic                              issue;
-  logic                              returned;
-  logic                              ret_last_beat;
-  logic                              ret_zero;
-  logic                              buf_push;
-  logic        [     AXI_DATA_W-1:0] buf_in;
-  logic                              buf_ready_unused;
-  logic                              buf_valid;
-  logic        [     AXI_DATA_W-1:0] buf_out;
-  logic        [CUT_BUF_LEVEL_W-1:0] buf_level_unused;
-  logic                              buf_pop;
-  logic                              group_start;
-  logic                              beat_zero;
-  logic                              beat_load;
-  logic                              beat_last;
-  logic                              mark_sent;
-  logic                              load_record;
-  logic        [        BEATS_W-1:0] avail;
-  logic        [        BEATS_W-1:0] group_next;
-  logic                              behind;
-  logic                              waiting;
-  logic                              durable_moved;
-  logic                              stopped;
-  logic                              err_unused;
-  logic                              last_unused;
+  copy_state_e                                    state_q;
+  copy_state_e                                    state_d;
+  logic                                           start;
+  logic                                           ring_started_q;
+  logic        [          SEQ_W-1:0]              ring_durable_q;
+  logic        [          SEQ_W-1:0]              ring_valid_from_q;
+  logic        [      NUM_BEAMS-1:0]              generation_q;
+  logic        [      NUM_BEAMS-1:0]              moved;
+  logic        [        ORDER_W-1:0]              push_count;
+  logic        [        ORDER_W-1:0]              start_count;
+  logic        [        ORDER_W-1:0]              push_count_q;
+  logic        [        ORDER_W-1:0]              start_count_q;
+  logic        [      NUM_BEAMS-1:0]              restart_open_q;
+  logic        [      NUM_BEAMS-1:0][ORDER_W-1:0] restart_end_q;
+  logic                                           restarted_q;
+  logic                                           epoch_moved;
+  logic        [          SEQ_W-1:0]              epoch_gap;
+  logic        [      CUT_LEN_W-1:0]              zero_samples;
+  logic        [        CHUNK_W-1:0]              to_boundary;
+  logic        [        CHUNK_W-1:0]              chunk;
+  logic        [          SEQ_W-1:0]              chunk_end;
+  logic                                           prepare;
+  logic                                           durable_ok;
+  logic                                           room_ok;
+  logic                                           issue;
+  logic                                           returned;
+  logic                                           ret_last_beat;
+  logic                                           ret_zero;
+  logic                                           buf_push;
+  logic        [     AXI_DATA_W-1:0]              buf_in;
+  logic                                           buf_ready_unused;
+  logic                                           buf_valid;
+  logic        [     AXI_DATA_W-1:0]              buf_out;
+  logic        [CUT_BUF_LEVEL_W-1:0]              buf_level_unused;
+  logic                                           buf_pop;
+  logic                                           group_start;
+  logic                                           beat_zero;
+  logic                                           beat_load;
+  logic                                           beat_last;
+  logic                                           mark_sent;
+  logic                                           load_record;
+  logic        [        BEATS_W-1:0]              avail;
+  logic        [        BEATS_W-1:0]              group_next;
+  logic                                           behind;
+  logic                                           waiting;
+  logic                                           durable_moved;
+  logic                                           stopped;
+  logic                                           err_unused;
+  logic                                           last_unused;
 
   // Current cut-out
-  cut_entry_t                        cur_q;
-  logic        [      PRODUCT_W-1:0] slot_product_q;
-  logic        [     MEM_ADDR_W-1:0] slot_base_q;
-  logic        [     MEM_ADDR_W-1:0] ring_base_q;
-  logic        [      CUT_LEN_W-1:0] samples_q;
-  logic        [          SEQ_W-1:0] gap_q;
-  logic        [          SEQ_W-1:0] peak_q;
-  logic        [        BEATS_W-1:0] total_q;
-  logic        [        BEATS_W-1:0] prefix_q;
-  logic                              epoch_changed_q;
-  logic                              incomplete_q;
-  logic        [          SEQ_W-1:0] durable_seen_q;
-  logic        [         WAIT_W-1:0] wait_q;
-  logic                              timed_out_q;
+  cut_entry_t                                     cur_q;
+  logic        [      PRODUCT_W-1:0]              slot_product_q;
+  logic        [     MEM_ADDR_W-1:0]              slot_base_q;
+  logic        [     MEM_ADDR_W-1:0]              ring_base_q;
+  logic        [      CUT_LEN_W-1:0]              samples_q;
+  logic        [          SEQ_W-1:0]              gap_q;
+  logic        [          SEQ_W-1:0]              peak_q;
+  logic        [        BEATS_W-1:0]              total_q;
+  logic        [        BEATS_W-1:0]              prefix_q;
+  logic                                           epoch_changed_q;
+  logic                                           incomplete_q;
+  logic        [          SEQ_W-1:0]              durable_seen_q;
+  logic        [         WAIT_W-1:0]              wait_q;
+  logic                                           timed_out_q;
 
   // Read side
-  logic        [          SEQ_W-1:0] rd_next_q;
-  logic        [      CUT_LEN_W-1:0] rd_left_q;
-  logic                              prep_valid_q;
-  logic        [        CHUNK_W-1:0] prep_chunk_q;
-  logic        [          SEQ_W-1:0] prep_end_q;
-  logic        [     MEM_ADDR_W-1:0] prep_addr_q;
-  logic                              req_valid_q;
-  mm_rd_req_t                        req_q;
-  logic        [        BEATS_W-1:0] issued_q;
-  logic        [CUT_BUF_LEVEL_W-1:0] reserved_q;
-  logic        [        BEATS_W-1:0] outstanding_q;
+  logic        [          SEQ_W-1:0]              rd_next_q;
+  logic        [      CUT_LEN_W-1:0]              rd_left_q;
+  logic                                           prep_valid_q;
+  logic        [        CHUNK_W-1:0]              prep_chunk_q;
+  logic        [          SEQ_W-1:0]              prep_end_q;
+  logic        [     MEM_ADDR_W-1:0]              prep_addr_q;
+  logic                                           req_valid_q;
+  mm_rd_req_t                                     req_q;
+  logic        [        BEATS_W-1:0]              issued_q;
+  logic        [CUT_BUF_LEVEL_W-1:0]              reserved_q;
+  logic        [        BEATS_W-1:0]              outstanding_q;
 
   // Return side
-  logic        [          SEQ_W-1:0] ret_sample_q;
-  logic        [       SPEC_SHIFT:0] ret_beat_q;
-  logic        [      CUT_LEN_W-1:0] ret_left_q;
-  logic                              ret_valid_q;
-  logic        [     AXI_DATA_W-1:0] ret_data_q;
-  logic        [          SEQ_W-1:0] ret_beat_sample_q;
-  logic        [        BEATS_W-1:0] pushed_q;
+  logic        [          SEQ_W-1:0]              ret_sample_q;
+  logic        [       SPEC_SHIFT:0]              ret_beat_q;
+  logic        [      CUT_LEN_W-1:0]              ret_left_q;
+  logic                                           ret_valid_q;
+  logic        [     AXI_DATA_W-1:0]              ret_data_q;
+  logic        [          SEQ_W-1:0]              ret_beat_sample_q;
+  logic        [        BEATS_W-1:0]              pushed_q;
 
   // Write side
-  logic        [        BEATS_W-1:0] wr_next_q;
-  logic        [        BEATS_W-1:0] group_end_q;
-  logic                              group_active_q;
-  logic                              wr_valid_q;
-  mm_wr_beat_t                       wr_beat_q;
-  logic                              out_valid_q;
-  rec_cutout_t                       out_record_q;
+  logic        [        BEATS_W-1:0]              wr_next_q;
+  logic        [        BEATS_W-1:0]              group_end_q;
+  logic                                           group_active_q;
+  logic                                           wr_valid_q;
+  mm_wr_beat_t                                    wr_beat_q;
+  logic                                           out_valid_q;
+  rec_cutout_t                                    out_record_q;
 
   assign err_unused = mm_copy_rd_data.err;
   assign last_unused = mm_copy_rd_data.last;
@@ -198,7 +211,65 @@ module mfrb_cutout_copy
   // Follow the pass-0 ring of the beam being copied
   always_ff @(posedge clk) begin
     if (state_q != COPY_IDLE) begin
-      ring_q <= rw_copy_ring_state[cur_q.beam];
+      ring_started_q    <= rw_copy_ring_state[cur_q.beam].started;
+      ring_durable_q    <= rw_copy_ring_state[cur_q.beam].durable;
+      ring_valid_from_q <= rw_copy_ring_state[cur_q.beam].valid_from;
+    end
+  end
+
+  // Count the entries pushed and started, in admission order
+  assign push_count  = push_count_q + ORDER_W'(adm_copy_push);
+  assign start_count = start_count_q + ORDER_W'(start);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_count_q  <= '0;
+      start_count_q <= '0;
+    end else if (ctrl_all_clear || adm_copy_push || start) begin
+      push_count_q  <= ctrl_all_clear ? '0 : push_count;
+      start_count_q <= ctrl_all_clear ? '0 : start_count;
+    end
+  end
+
+  // Mark the entries pushed before each beam's last restart. The generation
+  // is watched rather than the epoch sample, because a restart can return to
+  // the same sample.
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_restart
+    assign moved[beam] = rw_copy_ring_state[beam].generation != generation_q[beam];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        generation_q[beam] <= 1'b0;
+      end else if (ctrl_all_clear || moved[beam]) begin
+        generation_q[beam] <= !ctrl_all_clear && rw_copy_ring_state[beam].generation;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restart_open_q[beam] <= 1'b0;
+      end else if (ctrl_all_clear) begin
+        restart_open_q[beam] <= 1'b0;
+      end else if (moved[beam]) begin
+        restart_open_q[beam] <= push_count != start_count;
+      end else if (restart_open_q[beam] && (start_count == restart_end_q[beam])) begin
+        restart_open_q[beam] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (moved[beam]) begin
+        restart_end_q[beam] <= push_count;
+      end
+    end
+  end
+
+  // Follow the restarts of the beam being copied from its start on
+  always_ff @(posedge clk) begin
+    if (start) begin
+      restarted_q <= restart_open_q[queue_copy_entry.beam] || moved[queue_copy_entry.beam];
+    end else if ((state_q != COPY_IDLE) && moved[cur_q.beam]) begin
+      restarted_q <= 1'b1;
     end
   end
 
@@ -247,9 +318,9 @@ module mfrb_cutout_copy
   end
 
   // Watch the epoch and the ring writer
-  assign epoch_moved = !ring_q.started || (ring_q.epoch != cur_q.epoch);
+  assign epoch_moved = !ring_started_q || restarted_q;
   assign behind = !epoch_changed_q && (ret_left_q != '0) && ($signed(
-      ret_sample_q - ring_q.valid_from
+      ret_sample_q - ring_valid_from_q
   ) < 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,13 +341,13 @@ module mfrb_cutout_copy
 
   // Count the cycles spent waiting on a durable position that does not move.
   // The count holds under halt, because the ring writer is halted as well.
-  assign durable_moved = (state_q == COPY_RUN) && (ring_q.durable != durable_seen_q);
+  assign durable_moved = (state_q == COPY_RUN) && (ring_durable_q != durable_seen_q);
   assign waiting = (state_q == COPY_RUN) && prep_valid_q && !durable_ok && !stopped &&
                    !ctrl_all_halt;
 
   always_ff @(posedge clk) begin
     if ((state_q == COPY_PLACE) || durable_moved) begin
-      durable_seen_q <= ring_q.durable;
+      durable_seen_q <= ring_durable_q;
     end
   end
 
@@ -336,7 +407,7 @@ module mfrb_cutout_copy
   end
 
   // Issue a chunk once it is durable and the buffer has room for it
-  assign durable_ok = $signed(ring_q.durable - prep_end_q) >= 0;
+  assign durable_ok = $signed(ring_durable_q - prep_end_q) >= 0;
   assign room_ok = BEATS_W'(reserved_q) + (BEATS_W'(prep_chunk_q) << SPEC_SHIFT) <=
                    BEATS_W'(BUF_BEATS);
   assign issue = prep_valid_q && !req_valid_q && !ctrl_all_halt && !stopped && durable_ok &&
@@ -449,7 +520,7 @@ module mfrb_cutout_copy
   end
 
   // Turn overwritten samples and samples of a later epoch into zeros
-  assign ret_zero = epoch_changed_q || ($signed(ret_beat_sample_q - ring_q.valid_from) < 0);
+  assign ret_zero = epoch_changed_q || ($signed(ret_beat_sample_q - ring_valid_from_q) < 0);
   assign buf_push = ret_valid_q;
   assign buf_in   = ret_zero ? '0 : ret_data_q;
 

@@ -22,8 +22,10 @@ package mfrb_pkg;
   localparam int unsigned NUM_BANKS = 4;
   localparam int unsigned BANK_W = 2;
 
-  // Starts and resynchronizations of a beam are counted modulo 2^EPOCH_COUNT_W
-  localparam int unsigned EPOCH_COUNT_W = 4;
+  // Starts and resynchronizations of a beam are counted modulo 2^EPOCH_COUNT_W.
+  // A block or trigger meets at most 32 restarts of its beam in flight, so six
+  // bits tell every such count apart from none.
+  localparam int unsigned EPOCH_COUNT_W = 6;
 
   // Sequence numbers compare by their signed 48-bit difference
   function automatic logic seq_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
@@ -451,6 +453,7 @@ package mfrb_pkg;
     logic [3:0] width;
     logic [15:0] snr;
     logic [EPOCH_COUNT_W-1:0] epoch_count;
+    logic old_epoch;
   } cut_req_t;
 
   // Back-end event strobes for counters and status

@@ -163,6 +163,7 @@ module mfrb_top
   logic trl_ctrl_block_done;
 
   // Clustering
+  logic [NUM_BEAMS-1:0] rw_clu_generation;
   logic clu_cq_cand_valid;
   rec_candidate_t clu_cq_cand;
   logic cq_clu_cand_ready;
@@ -502,11 +503,16 @@ module mfrb_top
   );
 
   // Clustering
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_clu_generation
+    assign rw_clu_generation[beam] = rw_all_ring_state[beam][0].generation;
+  end
+
   mfrb_cluster u_cluster (
     .clk               (clk),
     .rst_n             (rst_sync_n),
     .ctrl_all_halt     (ctrl_all_halt),
     .ctrl_all_clear    (ctrl_all_clear),
+    .rw_clu_generation (rw_clu_generation),
     .trl_clu_valid     (trl_clu_valid),
     .trl_clu_det       (trl_clu_det),
     .clu_trl_ready     (clu_trl_ready),

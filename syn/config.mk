@@ -120,7 +120,7 @@ endif
 # gives about 146 pins per um of die side, and the side is taken 1.5 times longer to
 # leave room for the corner keep-outs and the power straps.
 MFRB_PORT_PINS.mfrb_ctrl.full := 16425
-MFRB_PORT_PINS.mfrb_cutout.full := 17460
+MFRB_PORT_PINS.mfrb_cutout.full := 17463
 MFRB_PORT_PINS.mfrb_fdmt_on_init.full := 19768
 MFRB_PORT_PINS.mfrb_fdmt_on_inbuf.full := 18570
 MFRB_PORT_PINS.mfrb_ring_fill.full := 5936

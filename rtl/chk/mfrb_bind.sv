@@ -116,12 +116,14 @@ bind mfrb_top mfrb_row_order_chk u_row_order_chk (
   .row  (fdmt_trl_row)
 );
 
-// The scheduler and the cut-out admission count every beam's epochs apart.
-// The checker reads both counters by hierarchical name from the top level.
+// The scheduler, the cluster unit and the cut-out admission count every
+// beam's epochs apart. The checker reads the counters by hierarchical name
+// from the top level.
 bind mfrb_top mfrb_epoch_count_chk u_epoch_count_chk (
   .clk        (clk),
   .rst_n      (rst_sync_n),
   .sched_count(u_fdmt.u_sched.epoch_count_q),
+  .clu_count  (u_cluster.u_seq.u_beam.epoch_count_q),
   .adm_count  (u_cutout.u_adm.epoch_count_q)
 );
 

@@ -51,29 +51,31 @@ module mfrb_cutout_chk
     logic [BEAM_W-1:0] beam;
     logic [SEQ_W-1:0]  first;
     logic              stale;
+    logic              restarted;
   } copy_t;
 
-  copy_t              waiting           [$];
-  copy_t              active_copy;
-  copy_t              reported          [$];
-  logic               active_q;
-  logic  [WIDE_W-1:0] outstanding_beats;
-  logic  [WIDE_W-1:0] rd_first;
-  logic  [WIDE_W-1:0] rd_last;
-  logic  [WIDE_W-1:0] ring_lo;
-  logic  [WIDE_W-1:0] ring_hi;
-  logic  [WIDE_W-1:0] slot_lo;
-  logic  [WIDE_W-1:0] slot_hi;
-  logic  [WIDE_W-1:0] region_hi;
-  logic  [WIDE_W-1:0] wr_addr;
-  logic               rd_take;
-  logic               wr_take;
-  logic               behind;
-  logic               record_sent;
-  logic               sent_q;
-  logic  [       7:0] sent_status_q;
-  copy_t              admitted;
-  copy_t              sent_copy;
+  copy_t                 waiting           [$];
+  copy_t                 active_copy;
+  copy_t                 reported          [$];
+  logic                  active_q;
+  logic  [   WIDE_W-1:0] outstanding_beats;
+  logic  [   WIDE_W-1:0] rd_first;
+  logic  [   WIDE_W-1:0] rd_last;
+  logic  [   WIDE_W-1:0] ring_lo;
+  logic  [   WIDE_W-1:0] ring_hi;
+  logic  [   WIDE_W-1:0] slot_lo;
+  logic  [   WIDE_W-1:0] slot_hi;
+  logic  [   WIDE_W-1:0] region_hi;
+  logic  [   WIDE_W-1:0] wr_addr;
+  logic                  rd_take;
+  logic                  wr_take;
+  logic                  behind;
+  logic                  record_sent;
+  logic                  sent_q;
+  logic  [          7:0] sent_status_q;
+  copy_t                 admitted;
+  copy_t                 sent_copy;
+  logic  [NUM_BEAMS-1:0] generation_seen;
 
   assign rd_take = dma_mm_rd_valid && mm_dma_rd_ready;
   assign wr_take = dma_mm_wr_valid && mm_dma_wr_ready;
@@ -85,14 +87,26 @@ module mfrb_cutout_chk
       reported.delete();
       active_q = 1'b0;
       outstanding_beats = '0;
+      generation_seen = '0;
     end else begin
       if (queue_push) begin
-        admitted.fill  = dma_ctrl_fill - 1'b1;
-        admitted.slot  = queue_entry.slot;
-        admitted.beam  = queue_entry.beam;
+        admitted.fill = dma_ctrl_fill - 1'b1;
+        admitted.slot = queue_entry.slot;
+        admitted.beam = queue_entry.beam;
         admitted.first = queue_entry.first;
         admitted.stale = queue_entry.stale;
+        admitted.restarted = 1'b0;
         waiting.push_back(admitted);
+      end
+
+      // Mark the waiting entries of a beam that restarts
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        if (ring_hist[beam].generation != generation_seen[beam]) begin
+          foreach (waiting[index]) begin
+            if (waiting[index].beam == BEAM_W'(beam)) waiting[index].restarted = 1'b1;
+          end
+          generation_seen[beam] = ring_hist[beam].generation;
+        end
       end
       if (queue_pop) begin
         active_copy = waiting.pop_front();
@@ -216,6 +230,10 @@ module mfrb_cutout_chk
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     rd_take |-> !active_copy.stale);
 
+  a_restarted_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    rd_take |-> !active_copy.restarted);
+
   a_stale_incomplete :
   assert property (@(posedge clk) disable iff (!rst_n)
     dma_out_cutout_valid && out_dma_cutout_ready && (reported.size() > 0) && reported[0].stale |->
@@ -272,6 +290,10 @@ module mfrb_cutout_chk
 
   c_stale :
   cover property (@(posedge clk) disable iff (!rst_n) queue_push && queue_entry.stale);
+
+  c_restarted_in_queue :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_pop && waiting.size() > 0 &&
+    waiting[0].restarted);
 
   c_timed_out :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -31,8 +31,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_top.sv" -match "*'trl_ctrl_block_do
 // Checkers take whole records and ports and look at some fields only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/*"
 
-// The cut-out copy sees a new epoch by its start sample only and does not look at the generation bit
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mfrb_cutout_copy.sv" -match "*'ring_q'[145]*"
-
 // The RAM wrappers state their read latency for the bound checker and their users
 lint_off -rule UNUSEDPARAM -file "*rtl/mfrb_ram_*.sv" -match "*'READ_LATENCY'*"

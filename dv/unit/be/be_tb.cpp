@@ -221,6 +221,7 @@ class Bench {
   int test_cutout();
   int test_cutout_wait();
   int test_cutout_epoch();
+  int test_cutout_restarts();
   int test_gap_stats();
   int test_gap_off();
   int test_gap_restart();
@@ -1775,6 +1776,78 @@ int Bench::test_cutout_epoch() {
   return finish(text);
 }
 
+// Beams 0, 1 and 2 owe a trigger when they restart 16, 17 and 32 times with no
+// block between, the last time back before the pulse, so the cut-out comes
+// from a cluster of an earlier epoch. Beam 3 restarts at its own start sample
+// while the DMA waits inside its span, so the rest of that copy is zeros.
+int Bench::test_cutout_restarts() {
+  cfg_.time_link = 600;
+  cfg_.max_window = 4000;
+  apply_reset();
+  const uint32_t trial = 40;
+  const uint64_t pulse = 1500;
+  const uint64_t back = pulse - 1100;
+  const uint32_t restarts[] = {16, 17, 32};
+  for (uint32_t beam = 0; beam < 4; ++beam) {
+    sky_.set_mode(beam, BeamMode::rows);
+    sky_.add_row_pulse(RowPulse{beam, trial, pulse, 2, 40 * sky_.row_sigma(trial)});
+  }
+
+  // Stop each run while the time link still holds the trigger back
+  std::printf("  beams 0 to 2: pulse at %" PRIu64 ", run stopped with the trigger owed\n", pulse);
+  for (uint32_t beam = 0; beam < 3; ++beam) start_beam(beam, 0, pulse + 300);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+
+  // Restart far ahead with no complete block, a few cycles apart
+  for (uint32_t k = 1; k < 32; ++k) {
+    for (uint32_t beam = 0; beam < 3; ++beam) {
+      if (k < restarts[beam]) start_beam(beam, pulse + 100000 * uint64_t(k), pulse + 100000 * uint64_t(k));
+    }
+    for (int cycle = 0; cycle < 8; ++cycle) clock();
+  }
+  std::printf("  restarts with no block: beam 0 %u, beam 1 %u, beam 2 %u, then back to %" PRIu64 "\n",
+              restarts[0] - 1, restarts[1] - 1, restarts[2] - 1, back);
+  for (uint32_t beam = 0; beam < 3; ++beam) start_beam(beam, back, pulse + 900);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  run_until(4000000, &Bench::settled);
+
+  // Hold beam 3 inside its span, then restart it at the same start sample
+  std::printf("  beam 3: pulse at %" PRIu64 ", restarted at its own start while the DMA waits\n", pulse);
+  beams_[3].durable_cap = int64_t(pulse);
+  start_beam(3, 0, pulse + 900);
+  const size_t index = model_.cutouts().size();
+  auto waited = [&]() {
+    return model_.cutouts().size() > index && cut_wait_index_ == index && cut_wait_.count() >= 2000;
+  };
+  while (!waited() && cycle_ < cycle_limit_ && failures_ <= 50 && !stalled_) clock();
+  if (!waited()) fail("the DMA did not stop reading beam 3 at the held position");
+  beams_[3].durable_cap = INT64_MAX;
+  start_beam(3, 0, pulse + 900);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  run_until(4000000, &Bench::settled);
+  final_checks();
+
+  // Every beam leaves one cut-out of the pulse that is not complete
+  uint32_t stale_beams = 0;
+  bool cut_short = false;
+  for (size_t i = 0; i < model_.cutouts().size(); ++i) {
+    const Cutout& cutout = model_.cutouts()[i];
+    const bool stale = cutout.status == kCutIncomplete && cutout.zero_from == 0;
+    std::printf("  cut-out beam %u peak %" PRIu64 " span %" PRIu64 " +%u status %u%s\n", cutout.beam, cutout.peak,
+                cutout.span_start, cutout.span_len, cutout.status, stale ? ", cluster of an earlier epoch" : "");
+    if (cutout.beam < 3 && stale && std::abs(seq_diff(cutout.peak, pulse)) <= 64) stale_beams |= 1u << cutout.beam;
+    if (i == index && cutout.beam == 3 && cutout.status == kCutIncomplete) cut_short = true;
+  }
+  const Counts& counts = model_.counts();
+  char text[160];
+  std::snprintf(text, sizeof text, "admitted %" PRIu64 ", incomplete %" PRIu64 ", earlier epoch in beams %s, copy %s",
+                counts.admitted, counts.cut_incomplete, stale_beams == 7 ? "0 to 2" : "missed",
+                cut_short ? "cut short" : "not cut short");
+  if (stale_beams != 7) fail("a beam did not leave a cut-out of an earlier epoch at its pulse");
+  if (!cut_short) fail("the restart of beam 3 did not cut its copy short");
+  return finish(text);
+}
+
 // Gaps of 1 to 1,024 samples in every beam, reported ahead of the blocks. A
 // gapped row block must leave its statistics as they were.
 int Bench::test_gap_stats() {
@@ -1937,6 +2010,7 @@ int Bench::run() {
     if (test_ == "cutout") return test_cutout();
     if (test_ == "cutout_wait") return test_cutout_wait();
     if (test_ == "cutout_epoch") return test_cutout_epoch();
+    if (test_ == "cutout_restarts") return test_cutout_restarts();
     if (test_ == "gap_stats") return test_gap_stats();
     if (test_ == "gap_off") return test_gap_off();
     if (test_ == "gap_restart") return test_gap_restart();
@@ -1945,7 +2019,7 @@ int Bench::run() {
     std::printf("FAIL be_%s: harness stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait cutout_epoch gap_stats gap_off gap_restart wrap)\n", test_.c_str());
+  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait cutout_epoch cutout_restarts gap_stats gap_off gap_restart wrap)\n", test_.c_str());
   return 2;
 }
 

@@ -284,6 +284,7 @@ module mfrb_be_tb
     .rst_n             (rst_n),
     .ctrl_all_halt     (tb_halt),
     .ctrl_all_clear    (tb_clear),
+    .rw_clu_generation (tb_ring_generation),
     .trl_clu_valid     (trl_clu_valid),
     .trl_clu_det       (trl_clu_det),
     .clu_trl_ready     (clu_trl_ready),

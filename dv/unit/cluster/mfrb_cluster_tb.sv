@@ -35,6 +35,8 @@ module mfrb_cluster_tb;
     int unsigned     dm_max;
     logic [SEQ_W-1:0] first;
     logic [SEQ_W-1:0] last;
+    int unsigned     epoch_count;
+    bit              old_epoch;
   } record_t;
 
   // Reference cluster entry
@@ -74,6 +76,7 @@ module mfrb_cluster_tb;
   longint unsigned              cycle;
 
   logic                         ctrl_all_clear;
+  logic            [NUM_BEAMS-1:0] rw_clu_generation;
   logic                         trl_clu_valid;
   det_t                         trl_clu_det;
   logic                         clu_trl_ready;
@@ -102,6 +105,8 @@ module mfrb_cluster_tb;
   bit                           ref_key_valid       [NUM_BEAMS];
   logic            [ SEQ_W-1:0] ref_key_end         [NUM_BEAMS];
   int unsigned                  ref_key_pass        [NUM_BEAMS];
+  longint unsigned              ref_epoch           [NUM_BEAMS];
+  longint unsigned              ref_table_epoch     [NUM_BEAMS];
   longint unsigned              place_cycle         [$];
   logic [CLUSTER_ENTRIES-1:0]   place_entry         [$];
   int unsigned                  back_to_back;
@@ -117,6 +122,7 @@ module mfrb_cluster_tb;
     .rst_n             (rst_n),
     .ctrl_all_halt     (1'b0),
     .ctrl_all_clear    (ctrl_all_clear),
+    .rw_clu_generation (rw_clu_generation),
     .trl_clu_valid     (trl_clu_valid),
     .trl_clu_det       (trl_clu_det),
     .clu_trl_ready     (clu_trl_ready),
@@ -173,11 +179,15 @@ module mfrb_cluster_tb;
     return pick;
   endfunction
 
+  // A trigger carries the beam's epoch count and marks a cluster whose block
+  // belongs to an earlier epoch
   task automatic ref_trigger(input int unsigned beam, input int index);
     record_t record;
     record = '{kind: REC_TRIG, beam: beam, peak: ref_table[beam][index].peak_time,
                dm: ref_table[beam][index].peak_dm, width: ref_table[beam][index].peak_width,
-               snr: ref_table[beam][index].peak_snr, default: 0};
+               snr: ref_table[beam][index].peak_snr,
+               epoch_count: 32'(ref_epoch[beam] % (64'd1 << EPOCH_COUNT_W)),
+               old_epoch: ref_table_epoch[beam] != ref_epoch[beam], default: 0};
     ref_table[beam][index].triggered = 1'b1;
     expected.push_back(record);
   endtask
@@ -190,7 +200,7 @@ module mfrb_cluster_tb;
                width: entry.peak_width, snr: entry.peak_snr, members: entry.members,
                flags: (evicted ? 1 : 0) | (entry.triggered ? 2 : 0) | (entry.window ? 4 : 0),
                passes: entry.passes, dm_min: entry.dm_min, dm_max: entry.dm_max,
-               first: entry.first, last: entry.last};
+               first: entry.first, last: entry.last, epoch_count: 0, old_epoch: 0};
     expected.push_back(record);
     ref_floor_valid[beam] = 1'b1;
     ref_floor[beam] = entry.peak_time;
@@ -241,18 +251,23 @@ module mfrb_cluster_tb;
     ref_key_valid[beam] = 1'b1;
     ref_key_end[beam] = item.block_end_seq;
     ref_key_pass[beam] = item.pass;
-    if (!item.first) return;
 
     // Flush: close all, raise, release
-    for (int index = 0; index < CLUSTER_ENTRIES; index++) begin
-      if (ref_table[beam][index].valid) ref_table[beam][index].closed = 1'b1;
+    if (item.first) begin
+      for (int index = 0; index < CLUSTER_ENTRIES; index++) begin
+        if (ref_table[beam][index].valid) ref_table[beam][index].closed = 1'b1;
+      end
+      ref_raise(beam, 1'b0, '0);
+      ref_release_run(beam);
+      if (back) begin
+        ref_floor_valid[beam] = 1'b0;
+        expected.push_back('{kind: REC_CLEAR, beam: beam, default: 0});
+      end
     end
-    ref_raise(beam, 1'b0, '0);
-    ref_release_run(beam);
-    if (back) begin
-      ref_floor_valid[beam] = 1'b0;
-      expected.push_back('{kind: REC_CLEAR, beam: beam, default: 0});
-    end
+
+    // Take the block's epoch, which lies fewer than 2^EPOCH_COUNT_W restarts back
+    ref_table_epoch[beam] = ref_epoch[beam] -
+        ((ref_epoch[beam] - longint'(item.epoch_count)) % (64'd1 << EPOCH_COUNT_W));
   endtask
 
   task automatic ref_detection(input det_t item);
@@ -408,12 +423,13 @@ module mfrb_cluster_tb;
                          members: clu_cq_cand.members, flags: clu_cq_cand.flags,
                          passes: clu_cq_cand.passes, dm_min: clu_cq_cand.dm_min,
                          dm_max: clu_cq_cand.dm_max, first: clu_cq_cand.first_seq,
-                         last: clu_cq_cand.last_seq});
+                         last: clu_cq_cand.last_seq, epoch_count: 0, old_epoch: 0});
       end
       if (clu_cq_trig_valid) begin
         seen.push_back('{kind: REC_TRIG, beam: clu_cq_trig.beam, peak: clu_cq_trig.peak_seq,
                          dm: clu_cq_trig.dm, width: clu_cq_trig.width, snr: clu_cq_trig.snr,
-                         default: 0});
+                         epoch_count: clu_cq_trig.epoch_count,
+                         old_epoch: clu_cq_trig.old_epoch, default: 0});
       end
       if (clu_cq_beam_clear) begin
         seen.push_back('{kind: REC_CLEAR, beam: clu_cq_clear_beam, default: 0});
@@ -449,6 +465,8 @@ module mfrb_cluster_tb;
       ref_key_valid[beam] = 1'b0;
       ref_key_end[beam] = '0;
       ref_key_pass[beam] = 0;
+      ref_epoch[beam] = 0;
+      ref_table_epoch[beam] = 0;
     end
   endtask
 
@@ -461,6 +479,7 @@ module mfrb_cluster_tb;
     item.pass = PASS_W'(pass);
     item.block_end_seq = block_end;
     item.first = first;
+    item.epoch_count = EPOCH_COUNT_W'(ref_epoch[beam]);
     item.cfg.clus_time_link = 16'(settings.time_link);
     item.cfg.clus_dm_link = 12'(settings.dm_link);
     item.cfg.clus_width_link = 4'(settings.width_link);
@@ -557,12 +576,14 @@ module mfrb_cluster_tb;
       );
       REC_TRIG:
       return $sformatf(
-          "trigger beam %0d peak %0d dm %0d w %0d snr %0d",
+          "trigger beam %0d peak %0d dm %0d w %0d snr %0d epoch count %0d%s",
           record.beam,
           record.peak,
           record.dm,
           record.width,
-          record.snr
+          record.snr,
+          record.epoch_count,
+          record.old_epoch ? ", earlier epoch" : ""
       );
       default: return $sformatf("beam clear %0d", record.beam);
     endcase
@@ -572,7 +593,8 @@ module mfrb_cluster_tb;
     return a.kind == b.kind && a.beam == b.beam && a.peak == b.peak && a.dm == b.dm &&
         a.width == b.width && a.snr == b.snr && a.members == b.members && a.flags == b.flags &&
         a.passes == b.passes && a.dm_min == b.dm_min && a.dm_max == b.dm_max &&
-        a.first == b.first && a.last == b.last;
+        a.first == b.first && a.last == b.last && a.epoch_count == b.epoch_count &&
+        a.old_epoch == b.old_epoch;
   endfunction
 
   // Compare the records in order with the reference
@@ -603,6 +625,107 @@ module mfrb_cluster_tb;
   task automatic close_beam(input int unsigned beam, input logic [SEQ_W-1:0] block_end);
     det_t none[$];
     send_block(block_item(beam, 0, block_end, 1'b0), none, 0);
+  endtask
+
+  // Restart a beam: toggle the generation of its pass-0 ring
+  task automatic restart_beam(input int unsigned beam, input int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      @(negedge clk);
+      rw_clu_generation[beam] = !rw_clu_generation[beam];
+      ref_epoch[beam]++;
+      repeat (2) @(negedge clk);
+    end
+  endtask
+
+  // Leave a cluster open with its trigger owed: the peak lies within the time
+  // link of the block's watermark
+  task automatic open_owed(input int unsigned beam, input logic [SEQ_W-1:0] block_end,
+                           input bit first, input int unsigned dm);
+    det_t block;
+    det_t items[$];
+    block = block_item(beam, 0, block_end, first);
+    items.push_back(detection(block, dm, 2, block_end - 3, 3000 + dm));
+    send_block(block, items, 0);
+    drain();
+  endtask
+
+  // Owed triggers raised by the flush at the first block after a number of
+  // restarts with no block between, then by a block that was issued before
+  // restarts, by restarts while a block is clustered, and by a pass enabled
+  // again with no restart
+  task automatic test_epoch();
+    int unsigned restarts[] = '{16, 17, 32, 64, 65, 1};
+    logic [SEQ_W-1:0] block_end[NUM_BEAMS];
+    det_t block;
+    det_t items[$];
+    int unsigned triggers;
+    int unsigned old_triggers;
+
+    triggers = 0;
+    block_end = '{default: TIME_BASE + SEQ_W'(31)};
+    foreach (restarts[round]) begin
+      int unsigned beam;
+      beam = round % NUM_BEAMS;
+      $display("cluster: beam %0d, %0d restarts with no block between", beam, restarts[round]);
+      open_owed(beam, block_end[beam], 1'b1, 100 + round);
+      restart_beam(beam, restarts[round]);
+      block_end[beam] += SEQ_W'(64);
+      open_owed(beam, block_end[beam], 1'b1, 200 + round);
+    end
+
+    // A block issued 63 restarts back, whose own trigger is raised at its end
+    $display("cluster: beam 0, a block issued 63 restarts back");
+    block_end[0] += SEQ_W'(512);
+    block = block_item(0, 0, block_end[0], 1'b1);
+    restart_beam(0, 63);
+    items.push_back(detection(block, 300, 2, block_end[0] - 150, 3300));
+    send_block(block, items, 0);
+    drain();
+
+    // Restarts between the detections and the end of their block
+    $display("cluster: beam 1, restarts while a block is clustered");
+    block_end[1] += SEQ_W'(512);
+    block = block_item(1, 0, block_end[1], 1'b1);
+    items.delete();
+    items.push_back(detection(block, 310, 2, block_end[1] - 150, 3310));
+    ref_block_start(items[0]);
+    ref_detection(items[0]);
+    send_run(items, 0);
+    repeat (DRAIN_CYCLES) @(negedge clk);
+    restart_beam(1, 16);
+    block.block_end = 1'b1;
+    ref_block_end(block);
+    items.delete();
+    items.push_back(block);
+    send_run(items, 0);
+    drain();
+
+    // A pass enabled again starts with a flush in the same epoch
+    $display("cluster: beam 2, a pass enabled again with no restart");
+    block_end[2] += SEQ_W'(64);
+    open_owed(2, block_end[2], 1'b1, 320);
+    block_end[2] += SEQ_W'(64);
+    open_owed(2, block_end[2], 1'b1, 330);
+
+    // Close with a flush, because a beam that restarted starts with one
+    items.delete();
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      send_block(block_item(beam, 0, block_end[beam] + SEQ_W'(4096), 1'b1), items, 0);
+    end
+    drain();
+
+    // Check that both marks were expected
+    old_triggers = 0;
+    foreach (expected[index]) begin
+      if (expected[index].kind == REC_TRIG) begin
+        triggers++;
+        if (expected[index].old_epoch) old_triggers++;
+      end
+    end
+    $display("cluster: %0d triggers, %0d of them of an earlier epoch", triggers, old_triggers);
+    if (old_triggers != 9 || triggers != 16) begin
+      fail("the reference does not mark the expected triggers");
+    end
   endtask
 
   // Two detections of one beam, decided in consecutive cycles, join one
@@ -776,6 +899,7 @@ module mfrb_cluster_tb;
     cycle = 0;
     rst_n = 1'b0;
     ctrl_all_clear = 1'b0;
+    rw_clu_generation = '0;
     trl_clu_valid = 1'b0;
     trl_clu_det = '0;
     expected_evict = 0;
@@ -800,6 +924,7 @@ module mfrb_cluster_tb;
         settings = '{time_link: 24, dm_link: 6, width_link: 2, max_window: 128, trig_thresh: 3500};
         test_random(400, TIME_BASE);
       end
+      "epoch": test_epoch();
       "random_wrap": begin
         settings = '{time_link: 24, dm_link: 6, width_link: 2, max_window: 128, trig_thresh: 3500};
         test_random(400, WRAP_BASE);
