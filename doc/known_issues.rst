@@ -71,6 +71,26 @@ Failing tests
        spectrum later, waits for the beam's fill. ``IN_FIFO_HWM`` reaches 62
        against the bound of 36. ``CNT_IN_STALL`` stays 0, and every ring byte
        and counter equals the model.
+   * - ``uc_cutout_stale_15``, ``uc_cutout_stale_31``,
+       ``uc_cutout_stale_same_start``
+     - Beam 0 restarts 16 times (32 in ``uc_cutout_stale_31``) between the
+       block of its pulse's cluster and the admission of the owed trigger.
+       The count of restarts modulo 16 is the same, so the cut-out of peak 20,404 is copied from the
+       last epoch's spectra and completes with status 0, counted in
+       ``CNT_CUTOUT_DONE``, where the model gives status 1 and a slot of
+       zeros. Every other record equals the model.
+   * - ``uc_cutout_stale_forward``
+     - The same after 16 forward restarts. The slot is all zeros, because the
+       whole span lies before the new epoch, but the completion has status 0.
+   * - ``uc_cutout_stale_own_start``
+     - The bound assertion ``a_in_order`` of ``mfrb_fdmt_sched_chk`` fails at
+       the first block of the last epoch, which begins at 20,000 like the
+       cluster's epoch, the last one in which the beam issued blocks. It
+       fails in the same way when 15, 17 or 32 restarts lead back to 20,000,
+       and it holds when the last restart goes to 19,421 or 20,032. With
+       assertions off, a return to 20,000 after 15 restart pairs far ahead
+       gives blocks, candidates and triggers equal to the model, and the
+       cut-out completes with status 0 as in ``uc_cutout_stale_15``.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -552,8 +572,10 @@ Weaknesses
      - A block carries the epoch of its beam as a count of restarts modulo
        16, so a trigger whose beam restarts a multiple of 16 times between
        the issue of its block and its admission is taken for one of the
-       current epoch, and its slot is copied from the new epoch. No test
-       reaches this case.
+       current epoch, and its slot is copied from the new epoch.
+       ``uc_cutout_stale_15``, ``uc_cutout_stale_31``,
+       ``uc_cutout_stale_forward`` and ``uc_cutout_stale_same_start`` play
+       the case and fail (see Failing tests).
    * - cut-outs across the 48-bit wrap in the back-end testbench
      - The back-end testbench counts positions past 2^48 without a wrap, and
        its cut-out checks compare the model's wrapped span with those

@@ -763,6 +763,65 @@ the rings, counters and records of each test are compared with the model.
        triggers. Every completion that the model marks incomplete is checked
        as above.
      - *Back-end rules*: Copy and completion, Admission
+   * - ``uc_cutout_stale_15``
+     - the pulse of ``uc_cutout_old_epoch``, then 15 restart pairs of beam 0
+       (a held packet at 20,520 + 100,000 k and the one after it, for k = 1
+       to 15, with the search idle after each pair) before the held packet
+       at 19,420 and 1,250 periods from 19,421. The cluster is then 16
+       restarts older than the beam's epoch at admission. The model must
+       mark its only cut-out (peak 20,404) incomplete from sample 0, and the
+       completion must have status 1, count in ``CNT_CUTOUT_INCOMPLETE``
+       with ``CUTOUT_INCOMPLETE`` and none in ``CNT_CUTOUT_DONE``, and leave
+       every sample of the slot zero. Every record is compared with the
+       model.
+     - *Back-end rules*: Copy and completion; *Interface specification*:
+       cut-out completion record
+   * - ``uc_cutout_stale_16``, ``uc_cutout_stale_31``,
+       ``uc_cutout_stale_32``
+     - the same with 16, 31 and 32 restart pairs, so that 17, 32 and 33
+       restarts lie between the cluster and its admission
+     - as above
+   * - ``uc_cutout_stale_forward``
+     - the same pulse, then 15 restart pairs held at 20,520 + k * 2^44
+       (modulo 2^48) and a sixteenth restart at 21,000 (held at 20,999), each
+       forward from the last. The sixteenth comes round the 48-bit range to
+       just after the span (20,315 to 20,468), so the trigger stays inside
+       the time rule and every sample of its span lies before the new epoch.
+       400 periods follow. The checks of ``uc_cutout_stale_15`` apply.
+     - as above
+   * - ``uc_cutout_stale_same_start``
+     - the same pulse, then restarts that alternate between 120,521 and
+       19,421 (held packets at 120,520 and 19,420), the sixteenth at 19,421
+       followed by 1,250 periods. The beam's epoch at admission then has the
+       generation bit and the restart count modulo 16 of the cluster's
+       epoch. The checks of ``uc_cutout_stale_15`` apply.
+     - as above
+   * - ``uc_cutout_stale_own_start``
+     - the same with 20,000 in place of 19,421 (held packets at 19,999), so
+       that the beam's epoch at admission also begins where the cluster's
+       epoch began
+     - as above
+   * - ``uc_cutout_stale_copy_restart``
+     - the stimulus of ``uc_cutout_stale_15`` stopped 500 periods after the
+       resync, while the trigger is admitted and the span is not yet
+       durable, then a seventeenth restart at 1,000,001 (held at 1,000,000)
+       and 400 periods. Exactly one completion is allowed, with the checks
+       of ``uc_cutout_stale_15``.
+     - *Back-end rules*: Copy and completion
+   * - ``uc_cutout_owed_no_restart``
+     - the same link, window and pulse with no restart, 1,770 periods from
+       20,000, so the trigger is raised once the time link of 600 has passed.
+       The model and the block must complete the one cut-out with status 0
+       (``CNT_CUTOUT_DONE`` 1, ``CNT_CUTOUT_INCOMPLETE`` 0), every byte of
+       the slot must equal the model's ring, and every record is compared
+       with the model.
+     - *Back-end rules*: Copy and completion
+   * - ``uc_cutout_owed_after_restarts``
+     - beam 0 starts at 15,000, makes 15 restart pairs far ahead and a
+       sixteenth restart at 20,000 (held at 19,999), and the pulse then
+       arrives in that epoch with 1,770 periods in all. The checks of
+       ``uc_cutout_owed_no_restart`` apply.
+     - *Back-end rules*: Copy and completion
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other
        values, every read-write register written with all ones, all zeros,

@@ -1882,6 +1882,205 @@ void test_cutout_restart_forward(TopHarness& h) {
   check_incomplete_cutouts(h, bench);
 }
 
+// Owed pulse of beam 0 at trial 20 and width 4, arriving at the bottom of the band at 20,400
+constexpr uint64_t kOwedStart = 20000;
+constexpr uint64_t kOwedArrival = 20400;
+constexpr uint64_t kOwedEnd = 20520;
+
+// Configure for an owed trigger and send only beam 0, with its pulse at 20,400
+Pulse owed_pulse(TopHarness& h, Bench& bench) {
+  // Halve the pace, because one beam leaves the search a quarter of its load
+  bench.pace = kPace / 2;
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure(kOwedTriggerSet);
+  bench.plan = [](uint32_t beam, uint64_t) { return beam == 0 ? Act::kSend : Act::kSkip; };
+  Pulse pulse = bench.add(0, kOwedArrival, 20, 4, 14.0, false);
+  h.progress("beam 0 pulse at trial 20 width 4 arriving at %llu",
+             (unsigned long long)kOwedArrival);
+  return pulse;
+}
+
+// Send the pulse and stop with its cluster open
+Pulse send_owed_pulse(TopHarness& h, Bench& bench) {
+  Pulse pulse = owed_pulse(h, bench);
+  bench.next_seq = kOwedStart;
+  bench.feed(kOwedEnd - kOwedStart);
+  bench.wait_idle();
+  h.check(bench.chain().triggers(0) == 0, "trigger raised while the cluster should be open");
+  bench.pulses.clear();
+  return pulse;
+}
+
+// Send a held spectrum of beam 0, then the spectra after it from the next sequence number
+void restart_beam(TopHarness& h, Bench& bench, size_t number, uint64_t held, uint64_t periods) {
+  uint64_t expected = mfrb::seq_add(bench.next_seq, bench.shift[0]);
+  h.progress("restart %zu: beam 0 held at %llu (%+lld from %llu), %llu spectra from %llu",
+             number, (unsigned long long)held, (long long)seq_diff(held, expected),
+             (unsigned long long)expected, (unsigned long long)(periods - 1),
+             (unsigned long long)mfrb::seq_add(held, 1));
+  bench.shift[0] = seq_diff(held, bench.next_seq);
+  bench.feed(periods);
+}
+
+// Restart beam 0 once at each held sequence number and let the search go idle after each pair
+void restart_pairs(TopHarness& h, Bench& bench, const std::vector<uint64_t>& held) {
+  for (size_t k = 0; k < held.size(); k++) {
+    restart_beam(h, bench, k + 1, held[k], 2);
+    bench.wait_idle();
+  }
+  h.check(bench.chain().triggers(0) == 0, "trigger raised during the restart pairs");
+}
+
+std::vector<uint64_t> far_pairs(uint32_t count) {
+  std::vector<uint64_t> held;
+  for (uint64_t k = 1; k <= count; k++) held.push_back(kOwedEnd + 100000 * k);
+  return held;
+}
+
+bool near_pulse(const Pulse& pulse, uint64_t peak) {
+  int64_t from_arrival = seq_diff(peak, pulse.arrival);
+  return from_arrival >= -32 && from_arrival <= int64_t(pulse.width) + 96;
+}
+
+// Check that the pulse's one cut-out leaves with status 1 and a slot of zeros, in the model
+// and at the ports
+void check_stale_cutout(TopHarness& h, Bench& bench, const Pulse& pulse) {
+  const std::vector<mfrb::be::Cutout>& cuts = bench.chain().backend().cutouts();
+  h.check(cuts.size() == 1, "model: %zu cut-outs, expected the one of the owed trigger",
+          cuts.size());
+  for (const mfrb::be::Cutout& cut : cuts) {
+    h.progress("model: cut-out of beam %u peak %llu, status %u, zeros from sample %u of %u",
+               cut.beam, (unsigned long long)cut.peak, cut.status, cut.zero_from, cut.samples);
+    h.check(cut.beam == 0 && near_pulse(pulse, cut.peak),
+            "model: cut-out of beam %u peak %llu is not the pulse's", cut.beam,
+            (unsigned long long)cut.peak);
+    h.check(cut.status == mfrb::be::kCutIncomplete && cut.zero_from == 0,
+            "model: status %u and zeros from sample %u, expected status 1 and zeros throughout",
+            cut.status, cut.zero_from);
+  }
+  check_incomplete_cutouts(h, bench);
+  h.expect_reg(MFRB_CNT_CUTOUT_DONE, 0, 0xFFFFFFFF, "CNT_CUTOUT_DONE");
+}
+
+// Check that the pulse's one cut-out leaves with status 0. Its slot is compared with the ring
+// as the completion is taken.
+void check_current_cutout(TopHarness& h, Bench& bench, const Pulse& pulse) {
+  const std::vector<mfrb::be::Cutout>& cuts = bench.chain().backend().cutouts();
+  h.check(cuts.size() == 1, "model: %zu cut-outs, expected the one of the pulse", cuts.size());
+  for (const mfrb::be::Cutout& cut : cuts) {
+    h.progress("model: cut-out of beam %u peak %llu, status %u", cut.beam,
+               (unsigned long long)cut.peak, cut.status);
+    h.check(cut.beam == 0 && near_pulse(pulse, cut.peak) && cut.status == mfrb::be::kCutComplete,
+            "model: cut-out of beam %u peak %llu has status %u, expected the pulse's with "
+            "status 0", cut.beam, (unsigned long long)cut.peak, cut.status);
+  }
+  uint32_t seen = 0;
+  for (const Taken& t : bench.taken) {
+    if (t.record.kind() != Record::kCutout) continue;
+    uint32_t status = uint32_t(bits(t.record.words[1], 56, 8));
+    h.progress("completion of beam %u peak %llu at cycle %llu: status %u", t.record.beam(),
+               (unsigned long long)t.record.seq(), (unsigned long long)t.cycle, status);
+    h.check(status == mfrb::be::kCutComplete, "cut-out of peak %llu: status %u, expected 0",
+            (unsigned long long)t.record.seq(), status);
+    seen++;
+  }
+  h.check(seen == 1, "%u completions, expected 1", seen);
+  h.expect_reg(MFRB_CNT_CUTOUT_DONE, 1, 0xFFFFFFFF, "CNT_CUTOUT_DONE");
+  h.expect_reg(MFRB_CNT_CUTOUT_INCOMPLETE, 0, 0xFFFFFFFF, "CNT_CUTOUT_INCOMPLETE");
+}
+
+// Restart beam 0 in pairs while its trigger is owed, then once more with the periods
+// given, so that the flush at the first block of the last epoch raises the trigger
+void run_stale(TopHarness& h, const std::vector<uint64_t>& held, uint64_t last, uint64_t periods,
+               const std::function<void(Bench&)>& check_span = nullptr) {
+  Bench bench(h);
+  Pulse pulse = send_owed_pulse(h, bench);
+  restart_pairs(h, bench, held);
+  restart_beam(h, bench, held.size() + 1, last, periods);
+  bench.settle();
+  bench.compare(true);
+  if (check_span) check_span(bench);
+  check_stale_cutout(h, bench, pulse);
+}
+
+// Restart far ahead in pairs, then resynchronize 1,100 samples back over the pulse
+void run_stale_back(TopHarness& h, uint32_t pairs) { run_stale(h, far_pairs(pairs), 19420, 1251); }
+
+void test_stale_15(TopHarness& h) { run_stale_back(h, 15); }
+void test_stale_16(TopHarness& h) { run_stale_back(h, 16); }
+void test_stale_31(TopHarness& h) { run_stale_back(h, 31); }
+void test_stale_32(TopHarness& h) { run_stale_back(h, 32); }
+
+// Every restart moves beam 0 forward by about 2^44, so that sixteen of them come round
+// the 48-bit range to 21,000, just after the span and inside the time rule
+void test_stale_forward(TopHarness& h) {
+  const uint64_t step = uint64_t(1) << 44;
+  const uint64_t last = 20999;
+  std::vector<uint64_t> held;
+  for (uint64_t k = 1; k <= 15; k++) held.push_back(mfrb::seq_add(kOwedEnd, int64_t(k * step)));
+  h.check(seq_diff(last, mfrb::seq_add(held.back(), 2)) > int64_t(mfrb::kGapMax),
+          "the last restart is not forward");
+  run_stale(h, held, last, 401, [&](Bench& bench) {
+    for (const mfrb::be::Cutout& cut : bench.chain().backend().cutouts()) {
+      h.check(seq_diff(mfrb::seq_add(cut.span_start, cut.span_len), last + 1) <= 0,
+              "span %llu + %u reaches the new epoch", (unsigned long long)cut.span_start,
+              cut.span_len);
+    }
+  });
+}
+
+// Restarts alternate between 120,521 and one start, and the sixteenth returns to
+// that start and runs over the pulse again
+void run_stale_alternate(TopHarness& h, uint64_t start) {
+  std::vector<uint64_t> held;
+  for (uint32_t k = 1; k <= 15; k++) held.push_back(k % 2 ? kOwedEnd + 100000 : start - 1);
+  run_stale(h, held, start - 1, 1251);
+}
+
+void test_stale_same_start(TopHarness& h) { run_stale_alternate(h, 19421); }
+void test_stale_own_start(TopHarness& h) { run_stale_alternate(h, kOwedStart); }
+
+// The sixteenth restart admits the trigger, and a seventeenth comes while the
+// copy still waits for the span to become durable
+void test_stale_copy_restart(TopHarness& h) {
+  Bench bench(h);
+  Pulse pulse = send_owed_pulse(h, bench);
+  restart_pairs(h, bench, far_pairs(15));
+
+  // Stop about 400 samples short of the span
+  restart_beam(h, bench, 16, 19420, 501);
+  h.progress("%zu completions taken with %zu cut-outs admitted", bench.count(Record::kCutout),
+             bench.chain().completions());
+
+  restart_beam(h, bench, 17, 1000000, 401);
+  bench.settle();
+  bench.compare(true);
+  check_stale_cutout(h, bench, pulse);
+}
+
+// Send the pulse in an epoch that begins at 20,000, after the restart pairs given when
+// there are any, so that its trigger follows the time link and its cut-out is complete
+void run_current(TopHarness& h, uint32_t pairs) {
+  Bench bench(h);
+  Pulse pulse = owed_pulse(h, bench);
+  if (pairs == 0) {
+    bench.next_seq = kOwedStart;
+    bench.feed(1770);
+  } else {
+    bench.next_seq = 15000;
+    bench.feed(2);
+    bench.wait_idle();
+    restart_pairs(h, bench, far_pairs(pairs));
+    restart_beam(h, bench, pairs + 1, kOwedStart - 1, 1771);
+  }
+  bench.settle();
+  bench.compare(true);
+  check_current_cutout(h, bench, pulse);
+}
+
+void test_owed_no_restart(TopHarness& h) { run_current(h, 0); }
+void test_owed_after_restarts(TopHarness& h) { run_current(h, 15); }
+
 void test_reconfig(TopHarness& h) { run_reconfig(h, true); }
 
 void test_reconfig_no_zero_dm(TopHarness& h) { run_reconfig(h, false); }
@@ -1914,6 +2113,27 @@ const std::vector<TestEntry>& usecase_test_list() {
        test_cutout_old_epoch},
       {"uc_cutout_restart_forward", "owed noise triggers raised after every beam restarts ahead",
        test_cutout_restart_forward},
+      {"uc_cutout_stale_15", "owed trigger raised after 15 restart pairs and a resync back",
+       test_stale_15},
+      {"uc_cutout_stale_16", "owed trigger raised after 16 restart pairs and a resync back",
+       test_stale_16},
+      {"uc_cutout_stale_31", "owed trigger raised after 31 restart pairs and a resync back",
+       test_stale_31},
+      {"uc_cutout_stale_32", "owed trigger raised after 32 restart pairs and a resync back",
+       test_stale_32},
+      {"uc_cutout_stale_forward", "owed trigger raised after 16 forward restarts round the wrap",
+       test_stale_forward},
+      {"uc_cutout_stale_same_start",
+       "owed trigger raised after 16 restarts, 8 of them back to 19,421", test_stale_same_start},
+      {"uc_cutout_stale_own_start",
+       "owed trigger raised after 16 restarts, 8 of them back to its own epoch start",
+       test_stale_own_start},
+      {"uc_cutout_stale_copy_restart", "a restart while the copy of a 16-epoch-old trigger waits",
+       test_stale_copy_restart},
+      {"uc_cutout_owed_no_restart", "owed trigger raised by the time link, cut-out complete",
+       test_owed_no_restart},
+      {"uc_cutout_owed_after_restarts",
+       "owed trigger of a pulse after 16 restarts, cut-out complete", test_owed_after_restarts},
   };
   return tests;
 }
