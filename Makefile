@@ -342,9 +342,9 @@ pnr:
 	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=6_route_sta run
 	$(PYTHON) syn/pnr_report.py $(PNR_REPORTS) --corners $(PNR_CORNERS) --unit $(SYN_TAG)
 
-# Time a parent's unit boundaries with its units as abstracts
-# A unit laid out by sub-module is a parent of its parts. Its own run writes an
-# abstract of it, which the parent above reads where the unit has no routed one.
+# Time a parent's unit boundaries with its leaf units as abstracts
+# A unit laid out by sub-module is a parent of its parts. Its own logic is
+# mapped with the logic of the parent above, so only the leaves need abstracts.
 STA_PARENT ?= mfrb_top
 STA_UNITS.mfrb_top := mfrb_ctrl mfrb_ingest mfrb_rfi mfrb_norm mfrb_inj mfrb_decim mfrb_ring_writer \
   mfrb_fdmt mfrb_trial mfrb_cluster mfrb_cq mfrb_cutout mfrb_out mfrb_mm
@@ -356,29 +356,34 @@ STA_UNITS.mfrb_fdmt_off := mfrb_fdmt_off_slot mfrb_fdmt_off_iter mfrb_fdmt_off_l
 STA_UNITS.mfrb_trial := mfrb_trial_ctx mfrb_trial_fetch mfrb_trial_stats mfrb_trial_snr mfrb_trial_wr \
   mfrb_trial_box mfrb_trial_peak
 STA_UNITS.mfrb_ring_writer := mfrb_ring_pack mfrb_ring_fill mfrb_ring_issue
+sta_leaves = $(foreach unit,$(STA_UNITS.$(1)),$(if $(STA_UNITS.$(unit)),$(call sta_leaves,$(unit)),$(unit)))
+STA_LEAVES = $(call sta_leaves,$(STA_PARENT))
 STA_DIR = $(BUILD)/top_sta/$(STA_PARENT)-$(CONFIG)
-STA_ROUTED = $(abspath $(BUILD))/syn/UNIT-$(CONFIG)/reports/asap7/UNIT_$(CONFIG)/base/abstract_CORNER.lib
-STA_COMPOSED = $(abspath $(BUILD))/top_sta/UNIT-$(CONFIG)/abstract_CORNER.lib
+STA_ABSTRACT = $(abspath $(BUILD))/syn/UNIT-$(CONFIG)/reports/asap7/UNIT_$(CONFIG)/base/abstract_CORNER.lib
+STA_ABSTRACT_LEF = $(abspath $(BUILD))/syn/UNIT-$(CONFIG)/reports/asap7/UNIT_$(CONFIG)/base/UNIT.lef
 STA_MEM_LIMIT ?= 6442450944
+STA_THREADS ?= 2
+STA_ENV = MFRB_PARENT=$(STA_PARENT) MFRB_UNITS="$(STA_LEAVES)" MFRB_STA_DIR=$(STA_DIR) \
+  MFRB_ABSTRACT=$(STA_ABSTRACT) MFRB_ABSTRACT_LEF=$(STA_ABSTRACT_LEF) MFRB_SDC=$(CURDIR)/syn/constraint.sdc
 
 top-sta:
 	@$(call require,yosys)
+	@$(call require,openroad)
 	@$(call require,sta)
 	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
 	@test -n "$(STA_UNITS.$(STA_PARENT))" || { echo "make: no unit list for $(STA_PARENT)" >&2; exit 1; }
+	@$(call require_file,$(LIST_DIR)/$(CONFIG).f)
 	mkdir -p $(STA_DIR)
-	rm -f $(STA_DIR)/abstract_*.lib
-	MFRB_FILE_LIST=$(LIST_DIR)/$(CONFIG).f MFRB_PARENT=$(STA_PARENT) MFRB_UNITS="$(STA_UNITS.$(STA_PARENT))" \
-	  MFRB_STA_DIR=$(STA_DIR) prlimit --as=$(STA_MEM_LIMIT) \
+	@echo "top-sta: $(STA_PARENT) over $(words $(STA_LEAVES)) leaf units"
+	$(STA_ENV) MFRB_FILE_LIST=$(LIST_DIR)/$(CONFIG).f MFRB_CORNERS="$(PNR_CORNERS)" prlimit --as=$(STA_MEM_LIMIT) \
 	  yosys -q -l $(STA_DIR)/glue.log -c syn/top_glue.tcl
 	@! grep "Resizing cell port" $(STA_DIR)/glue.log || \
 	  { echo "top-sta: FAIL, the unit instances above differ in port widths from their abstracts" >&2; exit 1; }
+	$(STA_ENV) prlimit --as=$(STA_MEM_LIMIT) openroad -no_init -no_splash -threads $(STA_THREADS) \
+	  -log $(STA_DIR)/buffer.log -exit syn/top_buffer.tcl
 	status=0; \
 	for corner in $(PNR_CORNERS); do \
-	  MFRB_PARENT=$(STA_PARENT) MFRB_UNITS="$(STA_UNITS.$(STA_PARENT))" MFRB_STA_DIR=$(STA_DIR) \
-	    MFRB_CORNER=$$corner MFRB_ABSTRACTS="$(STA_ROUTED) $(STA_COMPOSED)" \
-	    MFRB_SDC=$(CURDIR)/syn/constraint.sdc \
-	    sta -no_init -no_splash -exit syn/top_sta.tcl || status=1; \
+	  $(STA_ENV) MFRB_CORNER=$$corner sta -no_init -no_splash -exit syn/top_sta.tcl || status=1; \
 	done; \
 	exit $$status
 

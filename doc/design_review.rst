@@ -383,7 +383,8 @@ shortened or not made, the row says so.
        and ``mfrb_ring_pack`` misses at the slow corner (README, section
        Timing). ``make share-check`` compares
        the shares with a search of every path between ports. ``make top-sta``
-       cannot yet time the assembled boundaries (see the known issues).
+       times the assembled boundaries against the leaf units' routed
+       abstracts, which do not exist yet (see the known issues).
    * - R25
      - The outage of R22, then samples 51,004 to 51,007 and 51,012 to 51,015
        lost in every beam while the fills run. The third gap of each beam

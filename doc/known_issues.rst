@@ -394,39 +394,49 @@ Timing and area
        reference, so that file must keep creating its clock only when none
        exists.
    * - assembled boundary timing
-     - ``make top-sta`` times a parent with its units' abstracts, and a unit
-       laid out by sub-module with the abstracts of its parts. Each unit's
-       clock pin is placed ahead of the parent's clock port by the reference
-       arrival in its abstract, which models a top-level tree balanced to
-       every unit's reference flop. That tree has not been built, and its
-       skew and uncertainty are not budgeted. An abstract without the
-       insertion figure makes the check fail, which is the case for every
-       abstract written before the figure existed. Only ``mfrb_out``, laid
-       out again under the present rule, has a routed abstract with the
-       figure, so the check fails for every parent and no boundary of the
-       assembled block has been timed. At the full size ``mfrb_fdmt_on``
-       fails at both corners naming its six parts without an abstract, when
-       it reads an abstract of ``mfrb_fdmt_on_iter`` written from its routed
-       database under the present rule. With the abstract of the earlier
-       ``mfrb_fdmt_on_iter`` layout it also names that part as lacking the
-       figure. The earlier runs for ``mfrb_fdmt_off``, ``mfrb_trial`` and
-       ``mfrb_ring_writer`` failed naming their parts and have not been
-       repeated. The placement of the clock pins has only been tried on a
-       small netlist with an abstract of ``mfrb_out`` between two of the
-       parent's flops, which the project does not contain. There the
-       unit's clock pin was reached 121.4 ps (slow corner) and 57.9 ps (fast
-       corner) ahead of the parent's flops. A parent's own abstract is
-       written without an insertion figure, because the timer leaves the
-       clock pins' latencies out of it, so its arcs from a unit are late by
-       that unit's insertion. The parent above fails on such an abstract,
-       and no parent can yet be timed with the abstract of a parent below
-       it. The parents' own logic is mapped
-       without placement, so its wires and fanout buffering are not timed,
-       although it is large in places: about 14,700 cells in the top level
-       (per-beam bookkeeping and the idle and oldest-sequence joins),
-       59,135 in ``mfrb_fdmt_off`` (with 23 macros), 19,344 in
-       ``mfrb_trial`` (with 9 macros) and 295,844 in ``mfrb_ring_writer``,
-       none of which a unit layout contains.
+     - ``make top-sta`` maps the own logic of a parent and of every parent
+       below it, buffers it, and times it with the routed abstracts of the
+       leaf units (README, section Timing). No leaf of the present tree has
+       a routed timing abstract with the clock insertion figure and an
+       abstract LEF, because every unit must be laid out again under the
+       present budgets. ``make top-sta STA_PARENT=mfrb_top CONFIG=full``
+       therefore fails at once and names all 38 leaves at both corners, and
+       no boundary of the assembled block has been timed on routed units.
+       The check has only been run in the small configuration, on stand-in
+       abstracts made outside the project, in which every leaf meets its own
+       port budgets with a fixed margin. There a path between two leaves had
+       exactly the two margins as slack whatever the leaves' insertions, a
+       stand-in made late on ``dec_rw_valid`` (``mfrb_decim`` into the
+       packers of ``mfrb_ring_writer``) failed setup on that path, and one
+       made early on ``rd_on_valid`` (``mfrb_fdmt_reader`` into the input
+       buffer of ``mfrb_fdmt_on``) failed hold on it. The leaves' clock pins
+       model a top-level tree balanced to every leaf's reference flop. That
+       tree has not been built, and its skew and uncertainty are not
+       budgeted.
+   * - parents' own logic
+     - The own logic of the parents is mapped and buffered but never placed,
+       so its wires are not timed, its flops are clocked at the clock port
+       without a tree, and nothing repairs its setup or hold. It is large in
+       places: about 14,700 cells in the top level (per-beam bookkeeping and
+       the idle and oldest-sequence joins), 59,135 in ``mfrb_fdmt_off`` (with
+       23 macros), 19,344 in ``mfrb_trial`` (with 9 macros) and 295,844 in
+       ``mfrb_ring_writer``, at the full size. Unbuffered, its synchronized
+       reset and the off-chip engine's operation valid each drove thousands
+       of pins, and the small configuration missed setup by up to 36 ns,
+       which is why ``make top-sta`` buffers it first. With the stand-in
+       abstracts above, the small configuration then still misses setup
+       inside the ring writer, in the ring trackers that are mapped with its
+       logic. The trackers' gap room reaches the packers about a third of the
+       period after the clock, against a share of 20 %. The issue stage's
+       candidate position (``iss_trk_cand``, a register at the default share
+       of 40 %) needs more than the rest of the period through the trackers'
+       compares, and one path between two tracker flops misses by a few
+       picoseconds. These are figures of unplaced logic and stand-in
+       abstracts, not of a layout, and no change has been made for them.
+       Timed alone, ``mfrb_fdmt`` also misses hold where its own ``rst_n``
+       port meets the removal time of a glue flop, which exceeds the 20 ps
+       that the port's budget gives. In the assembled block that reset comes
+       from the top level's synchronizer flop and meets hold.
    * - ring writer parts
      - A part is laid out and timed with its default parameters. The
        packers of passes 1 and 2 (``mfrb_ring_pack``) are timed with the

@@ -316,6 +316,14 @@ array set unit_share {
   mfrb_fdmt/rd_rw_oldest_valid            0.30
 }
 
+# The memory configuration leaves the control unit straight from its
+# registers, except its lowest byte (cutout_release), which passes a release
+# write through in the same cycle. Its bits from the given index up therefore
+# carry the share of a bare flop, and the lowest byte keeps its share above.
+array set upper_bit_share {
+  ctrl_all_mem_cfg        {8 0.25}
+}
+
 # The receiving unit may assume that an input holds for 20 ps after the
 # reference clock, less than the clock-to-output of the smallest flop at the
 # fast corner (about 27 ps). The driving unit is held to the same 20 ps by a
@@ -341,11 +349,17 @@ if {[info exists port_reference_pin] && $port_reference_pin ne ""} {
 
 # Give each port the share of its net, looked up by unit and port first
 proc port_share {port} {
-  global arrival_share unit_share default_share
+  global arrival_share unit_share upper_bit_share default_share
   set name [regsub {\[.*$} [get_name $port] {}]
   set key [current_design]/$name
   if {[info exists unit_share($key)]} {
     return $unit_share($key)
+  }
+  if {[info exists upper_bit_share($name)] && [regexp {\[([0-9]+)\]$} [get_name $port] -> bit]} {
+    lassign $upper_bit_share($name) low share
+    if {$bit >= $low} {
+      return $share
+    }
   }
   if {[info exists arrival_share($name)]} {
     return $arrival_share($name)

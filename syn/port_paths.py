@@ -117,6 +117,10 @@ def read_shares(sdc_file):
     default = float(re.search(r'^set default_share (\S+)', text, re.M).group(1))
     tables = {'arrival_share': {}, 'unit_share': {}}
     for table, body in re.findall(r'^array set (\w+) \{(.*?)^\}', text, re.M | re.S):
+        # Skip the bit ranges, which only lower the share of bits driven
+        # straight from flops, so that no path ends at them
+        if table not in tables:
+            continue
         words = body.split()
         for index in range(0, len(words), 2):
             tables[table][words[index]] = float(words[index + 1])

@@ -101,6 +101,10 @@ foreach corner $::env(CORNERS) {
   close $channel
 }
 
+# Write the unit's abstract LEF
+# The assembled check links the parents' glue with it to buffer that glue.
+write_abstract_lef -bloat_occupied_layers $reports_dir/$::env(DESIGN_NAME).lef
+
 # Write one figure a line
 set channel [open $figures_file w]
 foreach {name value} $figures {

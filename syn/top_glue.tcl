@@ -1,11 +1,24 @@
-# Parent netlist with its units as black boxes
+# Parent netlist with its leaf units as black boxes
 
 set file_list $::env(MFRB_FILE_LIST)
 set parent $::env(MFRB_PARENT)
 set units $::env(MFRB_UNITS)
 set work_dir $::env(MFRB_STA_DIR)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+source [file join [file dirname [file normalize [info script]]] abstracts.tcl]
 file mkdir $work_dir/lib
+
+# Stop before mapping when any corner lacks an abstract
+set complete 1
+foreach corner $::env(MFRB_CORNERS) {
+  lassign [abstract_lookup $units $corner $::env(MFRB_ABSTRACT) $::env(MFRB_ABSTRACT_LEF)] missing unmeasured
+  if {![abstract_report $missing $unmeasured $corner]} {
+    set complete 0
+  }
+}
+if {!$complete} {
+  exit 1
+}
 
 # Unpack the typical-corner RVT libraries
 set libs {}
@@ -31,7 +44,9 @@ foreach macro_lib [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
   yosys read_liberty -lib $macro_lib
 }
 
-# Read the parent alone, every unit left as a black box
+# Read the parent with every leaf unit left as a black box
+# Parents below are flattened into the glue, so a path through a lower
+# parent's own logic is timed between the leaf abstracts on either side.
 set blackboxes {}
 foreach unit $units {
   lappend blackboxes --blackboxed-module $unit

@@ -1,12 +1,14 @@
-# Boundary timing of a parent with its units as routed abstracts
+# Boundary timing of a parent with its leaf units as routed abstracts
 
 set parent $::env(MFRB_PARENT)
 set units $::env(MFRB_UNITS)
 set work_dir $::env(MFRB_STA_DIR)
 set corner $::env(MFRB_CORNER)
-set abstract_paths $::env(MFRB_ABSTRACTS)
+set abstract_pattern $::env(MFRB_ABSTRACT)
+set lef_pattern $::env(MFRB_ABSTRACT_LEF)
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set corner_tag [dict get {WC SS BC FF} $corner]
+source [file join [file dirname [file normalize [info script]]] abstracts.tcl]
 
 # Read the cells of the corner, the same releases the flow reads, and the RAM macros
 foreach group {AO_RVT_%s_nldm_211120.lib.gz INVBUF_RVT_%s_nldm_220122.lib.gz
@@ -17,57 +19,32 @@ foreach library [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib] {
   read_liberty $library
 }
 
-# Read one abstract a unit, a routed one ahead of one written by the unit's own run
+# Read the routed abstract of every leaf unit
 # The abstract's comment gives the clock arrival at the unit's reference flop,
 # early and late. Setup takes the late figure and hold the early one.
-set missing {}
-set unmeasured {}
-foreach unit $units {
-  set found {}
-  foreach pattern $abstract_paths {
-    set abstract [string map [list UNIT $unit CORNER $corner] $pattern]
-    if {[file exists $abstract]} {
-      set found $abstract
-      break
-    }
-  }
-  if {$found eq ""} {
-    lappend missing $unit
-    continue
-  }
-  set channel [open $found]
-  set text [read $channel]
-  close $channel
-  if {![regexp {comment\s*:\s*"clock insertion early ([-0-9.]+) late ([-0-9.]+) ps"} $text -> early late]} {
-    lappend unmeasured $unit
-    continue
-  }
-  set insertion($unit) [expr {$corner eq "WC" ? $late : $early}]
-  puts "top-sta: $unit from $found, clock insertion $insertion($unit) ps"
-  read_liberty $found
-}
-if {[llength $missing]} {
-  puts "top-sta: FAIL, no routed abstract and no passing top-sta of its own at corner $corner for: $missing"
-}
-if {[llength $unmeasured]} {
-  puts "top-sta: FAIL, no clock insertion figure in the abstract at corner $corner for: $unmeasured"
-}
-if {[llength $missing] || [llength $unmeasured]} {
+lassign [abstract_lookup $units $corner $abstract_pattern $lef_pattern] missing unmeasured found
+if {![abstract_report $missing $unmeasured $corner]} {
   exit 1
 }
+dict for {unit entry} $found {
+  lassign $entry path early late
+  set insertion($unit) [expr {$corner eq "WC" ? $late : $early}]
+  puts "top-sta: $unit from $path, clock insertion $insertion($unit) ps"
+  read_liberty $path
+}
 
-# Time the parent with the clock propagated
-# The glue has no clock tree. Each abstract's arcs already hold the unit's own
+# Time the buffered glue with the clock propagated
+# The glue has no clock tree. Each abstract's arcs already hold the leaf's own
 # routed tree, which an ideal clock would count a second time.
-read_verilog $work_dir/${parent}_glue.v
+read_verilog $work_dir/${parent}_buffered.v
 link_design $parent
 read_sdc $::env(MFRB_SDC)
 
-# Place every unit's clock pin ahead of the parent's flops
-# Each unit pin gets a clock of its own with the unit's insertion as a negative
-# source latency, so that the unit's reference flop is clocked together with
-# the parent's flops at the clock port. This is the top-level tree balanced to
-# every unit's reference flop.
+# Place every leaf's clock pin ahead of the glue's flops
+# Each leaf's clock pin gets a clock of its own with the leaf's insertion as a
+# negative source latency, so that its reference flop is clocked together with
+# the glue's flops at the clock port. This is the top-level tree balanced to
+# every leaf's reference flop.
 set clock_source [lindex [get_property [get_clocks clk] sources] 0]
 set unplaced {}
 foreach cell [get_cells *] {
@@ -112,11 +89,3 @@ if {$slack < 0} {
   puts "top-sta: FAIL, negative slack"
   exit 1
 }
-
-# Write the parent's abstract for the parent above it
-# The timer writes the abstract with every unit's clock pin at the parent's
-# clock port, leaving out the latency that placed it ahead. The abstract
-# therefore gets no insertion figure, and the parent above fails on it rather
-# than read arcs that are late by each unit's insertion.
-write_timing_model -library_name ${parent}_$corner -cell_name $parent $work_dir/abstract_$corner.lib
-puts "top-sta: abstract written to $work_dir/abstract_$corner.lib without an insertion figure"

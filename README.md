@@ -85,7 +85,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
-| `make top-sta STA_PARENT=mfrb_top CONFIG=full` | times the unit boundaries of a parent with its units' abstracts at both corners, and writes the parent's own abstract when it passes |
+| `make top-sta STA_PARENT=mfrb_top CONFIG=full` | maps the own logic of a parent and of every parent below it, and times it at both corners with the routed abstracts of the leaf units |
 | `make share-check` | searches every unit, every part of a unit laid out by sub-module and the own logic of every parent (with its units or parts as black boxes) for paths between ports in the small configuration, and fails where the arrival shares of `syn/constraint.sdc` leave less than 10 % of the period across a unit or part, less than 5 % across a parent's logic, a later share at the driving end of a plain wire, or a row that names no port (about a minute) |
 | `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy, its RAM macros and the wrappers' flop arrays as black boxes |
 | `make gate-sim` | runs one top-level test (`GATE_TEST`, `fe_normal` by default) on that netlist in the Verilator harness, or on the RTL top with the netlists of the units named in `GATE_UNITS` |
@@ -211,7 +211,7 @@ extraction, and times the unit at the slow (`WC`) and fast
 before routing. `syn/pnr_report.py` reads the unit's reports and fails on a
 missing report or corner, a line it cannot read, negative setup or hold
 slack, a router DRC violation or an unrouted net. It also writes the unit's
-timing abstract at both corners.
+timing abstract at both corners and its abstract LEF.
 
 From clock tree synthesis on, every port is timed from a reference flop
 instead of the clock port. The reference is the register clock pin whose
@@ -230,47 +230,61 @@ hold buffers on its inputs, and an earlier one needs hold buffers on outputs
 driven straight from it. `syn/pnr_report.py` prints the reference arrival at
 each corner and fails when it is missing.
 
-`make top-sta STA_PARENT=parent` maps the parent's own logic to cells with
-every unit as a black box and times it with the units' abstracts, setup at the
-slow corner and hold at the fast one, with the clock propagated. A unit laid
-out by sub-module is itself a parent of its parts. When its check passes at a
-corner it writes its own abstract for that corner under `build/top_sta/`, and
-the parent above reads that abstract where the unit has no routed one. Run `mfrb_fdmt_on` and `mfrb_fdmt_off` before
-`mfrb_fdmt`, and `mfrb_fdmt`, `mfrb_trial` and `mfrb_ring_writer` before
-`mfrb_top`. The check fails and names every unit that has neither abstract,
-which is the case for most units (see the known issues), and every unit whose
-abstract has no insertion figure (below).
+`make top-sta STA_PARENT=parent` times the unit boundaries of a parent, setup
+at the slow corner and hold at the fast one, with the clock propagated. The
+parent's own logic is mapped to cells together with the own logic of every
+parent below it, so only the leaf units are black boxes, and each leaf is
+read as its routed abstract. A leaf is a unit or part that `make pnr` lays
+out. A unit laid out by sub-module is not a leaf and needs no abstract, so a
+path that crosses its boundary (for example `dec_rw_valid` from `mfrb_decim`
+into the packers of `mfrb_ring_writer`) is timed between the two leaf
+abstracts like any other path. You can time a lower parent on its own as
+well, with its ports at their shares.
 
-| Parent | Units read as abstracts | Also mapped with the parent's logic |
+| Parent | Leaves read as abstracts | Mapped with the parent's own logic |
 |---|---|---|
-| `mfrb_top` | the 14 top-level units | reset synchronizer |
-| `mfrb_fdmt` | `_sched`, `_reader`, `_on`, `_off` | |
+| `mfrb_top` | 38: the 11 top-level units laid out whole and the leaves of the parents below | `mfrb_fdmt`, `mfrb_fdmt_on`, `mfrb_fdmt_off`, `mfrb_trial`, `mfrb_ring_writer`, reset synchronizer |
+| `mfrb_fdmt` | 17: `_sched`, `_reader` and the parts of `_on` and `_off` | `mfrb_fdmt_on`, `mfrb_fdmt_off` |
 | `mfrb_fdmt_on` | `_inbuf`, `_iter`, `_init`, `_lanes`, `_hist`, `_buf`, `_out` | |
 | `mfrb_fdmt_off` | `_slot`, `_iter`, `_lanes`, `_buf`, `_code`, `_write`, `_ring`, `_prefetch` | output FIFO |
 | `mfrb_trial` | `_ctx`, `_fetch`, `_stats`, `_snr`, `_wr`, `_box`, `_peak` | row FIFO, detection FIFO |
 | `mfrb_ring_writer` | `mfrb_ring_pack`, `_fill`, `_issue` | ring trackers (`mfrb_ring_track`) |
 
+The check runs in four steps and prints its progress:
+
+1. It looks up the abstracts of every leaf that `make pnr` leaves in the
+   leaf's reports folder (`abstract_WC.lib`, `abstract_BC.lib` and the
+   abstract LEF named after the unit). It fails before anything is mapped
+   and names every leaf that lacks one of them at either corner, and every
+   leaf whose timing abstract has no clock insertion figure (below).
+2. Yosys maps the glue (the own logic of the parents) to the typical-corner
+   cells.
+3. OpenROAD buffers the glue's wide nets at the slow corner without placement
+   (`repair_design -pre_placement`). The glue is never laid out, and without
+   buffering its synchronized reset and wide selects miss by tens of
+   nanoseconds. This step links the leaves through their abstract LEFs.
+4. OpenSTA times the buffered glue with the leaf abstracts at each corner and
+   fails on negative slack. The worst paths go to
+   `build/top_sta/<parent>-<config>/paths_<corner>.rpt`.
+
 A part is laid out with its default parameters, so its one abstract stands
 for every instance of it. The three packers differ only in their pass number
 and are timed with the abstract of pass 0. The trackers differ in position
 width by pass, so they are mapped with the ring writer's logic instead. The
-parent's FIFOs tile their RAMs onto the same macros as the unit layouts.
+parents' FIFOs tile their RAMs onto the same macros as the unit layouts.
 
 An abstract's arcs are measured from its clock pin and contain the unit's own
 routed clock tree. `syn/route_sta.tcl` writes the early and late clock arrival
 at the reference flop into the library comment of each corner's abstract (for
 `mfrb_out` at the fast corner, `clock insertion early 57.91 late 62.00 ps`).
-The check places every unit's clock pin that much ahead of the parent's clock
+The check places every leaf's clock pin that much ahead of the parent's clock
 port, the late figure for setup and the early one for hold, and clocks the
-parent's own flops at the port. This models a top-level clock tree that
-clocks every unit's reference flop and every flop of the parent at the same
-time, which is how that tree must be balanced. Each unit's clock pin gets a
-generated clock of its own whose source latency is minus the insertion. A
-parent's own abstract is written without an insertion figure, because the
-timer leaves those latencies out of it and its arcs from a unit are late by
-that unit's insertion. The parent above therefore fails on it (see the known
-issues). No clock uncertainty is added, because no top-level clock tree has
-been built to give a figure.
+glue's flops at the port. This models a top-level clock tree that clocks
+every leaf's reference flop and every flop of the glue at the same time,
+which is how that tree must be balanced. Each leaf's clock pin gets a
+generated clock of its own whose source latency is minus the insertion. No
+clock uncertainty is added, because no top-level clock tree has been built to
+give a figure.
 
 Hold between units rests on the 20 ps on both sides of a net. The receiving
 unit takes every input to hold for 20 ps after its reference flop's clock, and
@@ -348,9 +362,12 @@ Both parts were then laid out from synthesis under the present rule on two and
 three cores beside other jobs and pass (70 minutes for `mfrb_ring_fill`, 53 of
 them in detailed routing at 10.6 GB, and 33 minutes for `mfrb_ring_pack`).
 `mfrb_ring_issue` has not been laid out. `mfrb_fdmt_reader` (four-beam size) misses by 45.5 ps at the
-slow corner on the memory configuration (`ctrl_all_mem_cfg`, 55 %) into the
-request address register, a path that carries 14 hold buffers of the earlier
-rule (about 450 ps). Its detailed routing took 91 minutes on two cores and
+slow corner on the memory configuration (`ctrl_all_mem_cfg`, then at 55 %)
+into the request address register, a path that carries 14 hold buffers of the
+earlier rule (about 450 ps). The base addresses that the reader takes leave
+the control unit straight from its registers and now have a share of 25 %
+(all but the lowest byte of the bus, `cutout_release`, which keeps 55 %). The
+reader has not been laid out again with that share. Its detailed routing took 91 minutes on two cores and
 14.8 GB. Three more units ran with the current budgets and did not finish.
 `mfrb_decim` was
 stopped after clock tree synthesis at -442.7 ps of setup slack on
