@@ -26,11 +26,11 @@ VERIBLE_FLAGS := --indentation_spaces=2 --port_declarations_indentation=indent \
 require = command -v $(1) >/dev/null || { echo "make: $(1) is not on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "make: $(1) is missing" >&2; exit 1; }
 
-.PHONY: help all lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept tables mutants model \
+.PHONY: help all lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept accept-part tables mutants model \
   synth gate-netlist gate-sim gate-reset pnr top-sta share-check format clean
 
 help:
-	@echo "targets: lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept tables"
+	@echo "targets: lint elab test formal coverage coverage-report fdmt-full top-full4 fidelity-full accept accept-part tables"
 	@echo "  mutants model synth gate-netlist gate-sim gate-reset pnr top-sta share-check format clean"
 	@echo "  make test TESTS=name,name runs some test groups, COVERAGE=1 on coverage builds"
 	@echo "  make synth UNIT=module CONFIG=small|full|full4 PARAMS=\"NAME VALUE ...\" synthesizes, places and times one unit"
@@ -169,6 +169,26 @@ accept:
 	bash dv/tests/run_full_top.sh full accept_realtime 1
 	bash dv/tests/run_full_top.sh full accept_common_gap_realtime 1
 	bash dv/tests/run_full_top.sh full accept_gap_wait_realtime 1
+
+# One part of a long acceptance run. Each call resumes from the checkpoint when
+# it exists, runs ACCEPT_PART_WINDOWS windows of 1,024 periods and writes the
+# checkpoint again, and the call that reaches the end runs the final checks.
+# A part that stops at its checkpoint exits 0, and the test prints INCOMPLETE.
+ACCEPT_TEST ?= accept_throughput
+ACCEPT_OPTIONS ?= $(if $(filter accept_throughput,$(ACCEPT_TEST)),+warmup=64 +window=1024 +windows=4)
+ACCEPT_CHECKPOINT ?= $(BUILD)/accept/$(ACCEPT_TEST).ckpt
+ACCEPT_PART_WINDOWS ?= 1
+accept-part:
+	@$(call require,verilator)
+	mkdir -p $(dir $(ACCEPT_CHECKPOINT))
+	status=0; bash dv/tests/run_full_top.sh full $(ACCEPT_TEST) 1 $(ACCEPT_OPTIONS) \
+	  +checkpoint=$(ACCEPT_CHECKPOINT) +stop_after=$(ACCEPT_PART_WINDOWS) \
+	  $(if $(wildcard $(ACCEPT_CHECKPOINT)),+resume=$(ACCEPT_CHECKPOINT)) || status=$$?; \
+	if [ $$status -eq 3 ]; then \
+	  echo "accept-part: stopped at $(ACCEPT_CHECKPOINT), run make accept-part again to go on"; \
+	  exit 0; \
+	fi; \
+	exit $$status
 
 # Regenerate the FDMT constant tables
 tables:

@@ -106,8 +106,10 @@ Features not built or not measured
      - Not run as specified (4,096 periods). The real-rate run at 38,400
        cycles a period is 157 million cycles, and the ``full`` harness
        simulates 3,700 to 8,900 cycles a second on four Verilator threads,
-       depending on the load of the machine, so it needs 5 to 12 hours, and
-       the harness cannot save and restore its state with the model. With
+       depending on the load of the machine, so it needs 5 to 12 hours. The
+       harness writes checkpoints, and ``make accept-part`` runs the
+       throughput acceptance one window of 1,024 periods (about 23 million
+       cycles) a call, but the four windows have not been run. With
        spectra offered as fast as taken, ``accept_throughput`` fed 1,088
        periods (64 of warm-up and one window of 1,024) in 24.5 million cycles,
        66 minutes with its build, on the tree before the ring writer's handshake was

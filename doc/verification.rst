@@ -1192,7 +1192,9 @@ and ``TOP_VERIF_THREADS=1`` without threads into ``build/top_full`` (or
 ``build/top_full4``). The evaluation code is compiled at ``-O2``
 (``TOP_VERIF_FAST_OPT`` sets another level) and the constructors at ``-O1``.
 ``dv/tb/tb.mk`` keeps the build options in ``options.txt`` beside the binary
-and rebuilds the harness when they change. The small harness of ``make test``
+and rebuilds the harness, objects included, when they change. The full-size
+harness is built with ``--savable`` so that it can write checkpoints (see
+Checkpoints below), and ``TOP_VERIF_SAVABLE=0`` builds it without. The small harness of ``make test``
 keeps ``-O1`` and one thread. ``make top-full4`` runs ``full_search`` and
 ``make accept`` runs the four ``accept_`` tests with their defaults.
 ``make top-full4`` and ``make fidelity-full`` build the ``full4`` harness under ``BUILD`` and honour ``TOP_VERIF_THREADS``, so both use one
@@ -1223,6 +1225,101 @@ build.
    * - ``+cycles=N``
      - all
      - watchdog limit in cycles
+   * - ``+checkpoint=PATH``
+     - ``accept_throughput``, ``accept_realtime``
+     - write a checkpoint to ``PATH`` and ``PATH.rtl`` whenever the input
+       reaches a boundary
+   * - ``+checkpoint_every=N``
+     - ``accept_throughput``, ``accept_realtime``
+     - periods between boundaries, counted from the end of the warm-up
+       (1,024)
+   * - ``+stop_after=N``
+     - ``accept_throughput``, ``accept_realtime``
+     - stop after writing N checkpoints, print ``INCOMPLETE`` and exit with
+       status 3
+   * - ``+resume=PATH``
+     - ``accept_throughput``, ``accept_realtime``
+     - start from the checkpoint at ``PATH`` in place of reset
+   * - ``+dump=PATH``
+     - ``accept_throughput``, ``accept_realtime``
+     - write every record taken and the memory image to ``PATH`` at the end,
+       for a byte-wise comparison of two runs
+
+Checkpoints
+~~~~~~~~~~~
+
+A long acceptance run can be stopped at a window boundary and resumed later
+from a checkpoint. The RTL state goes to ``PATH.rtl``, written by Verilator's
+save and restore, and the testbench state to ``PATH``. The testbench part
+holds the AXI4 memory model with its pages, bursts in flight and random
+state, the beamformer, the stream driver with its queued packets, the output
+sink, the model chain in lock step (ingest, front end, rings, FDMT and back
+end), the stimulus with its pulses and random state, the records taken, the
+``CNT_BLOCKS`` samples and the counters of the harness. A checkpoint is
+written when the input reaches the end of a window, every 1,024 periods
+after the warm-up, before the periods of the next window are offered. Both
+files are written under temporary names first and then moved into place, so
+a run stopped while it writes keeps the previous checkpoint. The file names
+the build, test and seed, and holds the test options, and a resume with
+other ones fails.
+
+You run the 4,096-period throughput acceptance in parts with
+``make accept-part``. Each call resumes from ``build/accept/accept_throughput.ckpt``
+when that file exists, offers one more window of 1,024 periods, writes the
+checkpoint again and stops. The first call also runs the warm-up of 64
+periods. The call that offers the last window settles the search, compares
+every record with the model, runs the final checks and prints ``PASS`` or
+``FAIL``. A call that stops at its checkpoint prints ``INCOMPLETE`` and exits
+0. ``ACCEPT_PART_WINDOWS=N`` offers N windows a call,
+``ACCEPT_TEST=accept_realtime`` splits the real-rate test the same way, and
+``ACCEPT_CHECKPOINT`` names another file. Delete the checkpoint to start
+again from reset.
+
+.. code-block:: sh
+
+   make accept-part        # warm-up and window 1, then stop
+   make accept-part        # window 2, then stop
+   make accept-part        # window 3, then stop
+   make accept-part        # window 4 and the final checks
+
+Verilator 5.052 writes save code for the queues, wide words and unpacked
+structs of the checker scoreboards but has no operators for them, so a
+``--savable`` build of this design does not compile by itself.
+``dv/tb/tb_savable.h`` supplies them and is added to the generated
+precompiled header with ``--compiler-include``. The testbench sources then
+use that header too, so a savable build must take its ``-O`` levels from
+the generated makefile (``TOP_VERIF_OPT`` empty), as ``run_full_top.sh``
+does. ``--savable`` cannot be combined with ``--coverage``, so the coverage
+builds of ``make test`` stay without it. The DPI probes keep no state for
+the acceptance tests, and the checkpoint is taken between two edges, so no
+DPI state needs saving.
+
+A resumed run gives the same records and memory bytes as an unbroken one.
+Each comparison below ran the test once unbroken, then once stopped at a
+checkpoint and once resumed from it, with ``+dump`` on both ends. The small
+harness was built with ``TOP_VERIF_SAVABLE=1``, an empty ``TOP_VERIF_OPT``
+and ``-O1`` through ``TOP_VERIF_MAKEFLAGS``. The
+records, the whole memory image (every page touched, with its written-byte
+mask) and every line that the test prints after the resume point, apart
+from the simulation rates, were equal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build and test
+     - Options
+     - Stopped at
+     - Compared
+   * - ``small``, ``accept_throughput``
+     - ``+warmup=64 +window=1024 +windows=3``
+     - sample 5,184 (1,088 of 3,136 periods), cycle 72,170
+     - 38 records (14 candidates, 12 triggers, 12 completions), 684
+       blocks and a memory image of 2,143,760 bytes, pass in both runs
+   * - ``small``, ``accept_realtime``
+     - ``+pace=500 +warmup=64 +periods=2048``
+     - sample 5,184 (1,088 of 2,112 periods), cycle 544,140
+     - 18 records (6 of each kind), 460 blocks, the ``STATUS`` samples and
+       a memory image of 1,625,744 bytes, pass in both runs
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
@@ -1382,8 +1479,7 @@ The ``full4`` harness was timed earlier on the first 256 periods of
 threads it simulated 280 to 1,320 cycles a second, falling as the load rose,
 and built without threads 3,500 to 4,800. Every cycle waits for all threads,
 so on a machine with more runnable jobs than cores you should build the
-full-size harness with ``TOP_VERIF_THREADS=1``. The harness cannot save and
-restore its state together with the model, so a long run cannot be split.
+full-size harness with ``TOP_VERIF_THREADS=1``.
 
 The full-size FDMT testbench (``FDMT_CONFIG=full dv/unit/fdmt/run.sh``) is
 built at ``-O2`` with four threads (``FDMT_THREADS`` sets the count) into

@@ -14,6 +14,7 @@
 #include "mfrb_model_regs.h"
 #include "mfrb_model_status.h"
 #include "mfrb_model_types.h"
+#include "mfrb_state.h"
 
 namespace mfrb {
 
@@ -76,6 +77,13 @@ class MfrbModel {
 
   // Expected output records, oldest first
   std::deque<Record>& records(uint8_t kind) { return records_[kind & 7]; }
+
+  void checkpoint(StateFile& file) {
+    transfer_all(file, sizes_, status_, shadow_, banks_, ingest_, frontend_);
+    for (std::deque<Record>& queue : records_) transfer(file, queue);
+    transfer_all(file, irq_enable_, lag_limit_, rfi_seed_, cutout_release_, commit_seq_,
+                 last_commit_bank_, last_refused_, last_reason_);
+  }
 
  private:
   void item(const FeItem& item);

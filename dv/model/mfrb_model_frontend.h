@@ -19,6 +19,8 @@ struct RfiBeam {
   bool valid = false;
   std::vector<uint32_t> mean;
   std::vector<uint32_t> scale;
+
+  void checkpoint(StateFile& file) { transfer_all(file, valid, mean, scale); }
 };
 
 class RfiModel {
@@ -34,6 +36,7 @@ class RfiModel {
                                uint32_t seed, std::vector<int8_t>* without_zero_dm = nullptr);
 
   const RfiBeam& beam(uint32_t b) const { return beams_[b]; }
+  void checkpoint(StateFile& file) { transfer(file, beams_); }
 
  private:
   Sizes sizes_;
@@ -52,6 +55,8 @@ struct RingTrack {
   uint64_t epoch = 0;
   uint64_t next = 0;
   std::vector<int8_t> bytes;
+
+  void checkpoint(StateFile& file) { transfer_all(file, started, epoch, next, bytes); }
 };
 
 // Missing full-rate samples of a beam (gap, lag fill or upstream flag), end exclusive
@@ -77,6 +82,7 @@ class RingImage {
   uint64_t valid_from(uint32_t beam, unsigned pass) const;
   int8_t sample(uint32_t beam, unsigned pass, uint64_t index, uint32_t channel) const;
   uint64_t order_errors() const { return order_errors_; }
+  void checkpoint(StateFile& file) { transfer_all(file, tracks_, gaps_, order_errors_); }
 
  private:
   Sizes sizes_;
@@ -92,12 +98,15 @@ class DecimModel {
   void reset();
   void restart(uint32_t beam);
   void sample(uint32_t beam, uint64_t seq, const int8_t* samples);
+  void checkpoint(StateFile& file) { transfer(file, pending_); }
 
  private:
   struct Pending {
     bool valid = false;
     uint64_t index = 0;
     std::vector<int8_t> samples;
+
+    void checkpoint(StateFile& file) { transfer_all(file, valid, index, samples); }
   };
 
   void feed(uint32_t beam, unsigned pass, uint64_t index, const int8_t* samples);
@@ -128,6 +137,11 @@ class FrontEndModel {
   const RfiModel& rfi() const { return rfi_; }
   uint64_t spectra() const { return spectra_; }
   uint64_t missing() const { return missing_; }
+
+  // The taps are wiring and stay as the test set them
+  void checkpoint(StateFile& file) {
+    transfer_all(file, rfi_, rings_, decim_, without_zero_dm_, zeros_, spectra_, missing_);
+  }
 
  private:
   void missing_sample(uint32_t beam, uint64_t seq);

@@ -39,6 +39,11 @@ class IngestModel {
   bool mid_packet() const { return parse_ != Parse::kHeader; }
   uint64_t packets_accepted() const { return packets_accepted_; }
 
+  void checkpoint(StateFile& file) {
+    transfer_all(file, lag_limit_, beams_, parse_, data_beats_, beam_, seq_, flags_, data_,
+                 packets_accepted_);
+  }
+
  private:
   enum class Parse { kHeader, kData, kDiscard };
 

@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "mfrb_state.h"
+
 namespace mfrb {
 
 constexpr unsigned kSeqBits = 48;
@@ -119,6 +121,7 @@ struct Record {
     return (uint64_t(kind) << 56) | (uint64_t(beam & 0xFF) << 48) | (seq & kSeqMask);
   }
   static Record resync(uint32_t beam, uint64_t seq, uint8_t reason, uint64_t prev_seq);
+  void checkpoint(StateFile& file) { transfer(file, words); }
 };
 
 }  // namespace mfrb

@@ -85,6 +85,11 @@ class SearchModel {
   uint64_t errors() const { return errors_; }
   const std::string& first_error() const { return first_error_; }
 
+  // The tables come from the constructor and the row observer is wiring
+  void checkpoint(StateFile& file) {
+    transfer_all(file, fdmt_, backend_, lanes_, blocks_, errors_, first_error_);
+  }
+
  private:
   struct Lane {
     bool started = false;
@@ -95,6 +100,10 @@ class SearchModel {
     // Index of the first sample held in bytes
     uint64_t base = 0;
     std::vector<int8_t> bytes;
+
+    void checkpoint(StateFile& file) {
+      transfer_all(file, started, epoch, next, block, first, base, bytes);
+    }
   };
 
   Lane& lane(uint32_t beam, uint32_t pass) { return lanes_[beam * kNumPasses + pass]; }

@@ -56,6 +56,20 @@ AxiMem::Page& AxiMem::page_for(uint64_t addr) {
   return page;
 }
 
+void AxiMem::write_image(std::ostream& out) const {
+  std::vector<uint64_t> numbers;
+  numbers.reserve(pages_.size());
+  for (const auto& entry : pages_) numbers.push_back(entry.first);
+  std::sort(numbers.begin(), numbers.end());
+  for (uint64_t number : numbers) {
+    const Page& page = pages_.at(number);
+    out.write(reinterpret_cast<const char*>(&number), sizeof number);
+    out.write(reinterpret_cast<const char*>(page.data.data()), page.data.size());
+    out.write(reinterpret_cast<const char*>(page.written.data()),
+              page.written.size() * sizeof(uint64_t));
+  }
+}
+
 uint8_t AxiMem::peek(uint64_t addr) const {
   auto found = pages_.find(addr / kPageBytes);
   if (found == pages_.end()) return fill_pattern(addr);

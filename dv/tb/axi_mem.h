@@ -6,11 +6,14 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <ostream>
 #include <random>
 #include <string>
 #include <unordered_map>
 #include <utility>
 #include <vector>
+
+#include "mfrb_state.h"
 
 struct AxiMemConfig {
   uint32_t read_latency_min = 80;
@@ -106,6 +109,18 @@ class AxiMem {
   // Value of a byte that nothing has written
   static uint8_t fill_pattern(uint64_t addr);
 
+  // Every page that has been touched, in address order
+  void write_image(std::ostream& out) const;
+
+  void checkpoint(StateFile& file) {
+    transfer_all(file, hold_writes, hold_reads, config_, rng_, cycle_, pages_, rsp_, last_req_,
+                 aw_pending_, w_pending_, ar_pending_, reads_, reads_outstanding_, read_order_,
+                 read_active_, read_active_id_, write_data_queue_, write_resp_queue_, bresp_index_,
+                 write_latency_low_, write_latency_high_, bresp_holds_, read_errors_, write_errors_,
+                 read_bursts_, read_beats_, write_bursts_, write_beats_, max_outstanding_reads_,
+                 protocol_errors_, first_error_);
+  }
+
  private:
   struct Page {
     std::array<uint8_t, kPageBytes> data;
@@ -130,6 +145,10 @@ class AxiMem {
     std::vector<uint8_t> data;
     std::vector<uint64_t> strobes;
     uint64_t ready_cycle;
+
+    void checkpoint(StateFile& file) {
+      transfer_all(file, id, addr, beats, received, error, data, strobes, ready_cycle);
+    }
   };
 
   void error(const std::string& message);

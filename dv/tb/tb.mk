@@ -10,6 +10,8 @@ TOP_VERIF_THREADS ?= 1
 TOP_VERIF_VFLAGS ?=
 TOP_VERIF_OPT ?= -O1
 TOP_VERIF_MAKEFLAGS ?=
+# Set to 1 for a model that can write and read checkpoints (not with --coverage)
+TOP_VERIF_SAVABLE ?= 0
 TOP_VERIF_BIN := $(TOP_VERIF_DIR)/mfrb_top_test
 
 TOP_VERIF_CPP := $(sort $(wildcard dv/model/*.cpp)) dv/model/fdmt/fdmt_model.cpp dv/model/fdmt/fdmt_tables.cpp \
@@ -23,16 +25,30 @@ TOP_VERIF_DEPS := $(TOP_VERIF_CPP) $(wildcard dv/model/*.h dv/model/be/*.h dv/mo
 
 # Never -march=native here. TOP_VERIF_OPT comes after the OPT_FAST, OPT_SLOW and
 # OPT_GLOBAL of the generated makefile, so set it empty when those are to apply.
-TOP_VERIF_CFLAGS := $(TOP_VERIF_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb $(TOP_VERIF_DEFS)
+TOP_VERIF_CFLAGS := $(TOP_VERIF_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb $(TOP_VERIF_DEFS) \
+  $(if $(filter 1,$(TOP_VERIF_SAVABLE)),-DMFRB_TB_SAVABLE)
+TOP_VERIF_SAVE_FLAG := $(if $(filter 1,$(TOP_VERIF_SAVABLE)),--savable --compiler-include $(CURDIR)/dv/tb/tb_savable.h)
+
+# With --compiler-include the testbench sources also use the precompiled
+# header, but with -CFLAGS ahead of OPT_FAST, so an -O level in -CFLAGS makes
+# the header invalid and the compile stops.
+ifeq ($(TOP_VERIF_SAVABLE),1)
+ifneq ($(strip $(TOP_VERIF_OPT)),)
+$(error a savable build takes its -O levels from TOP_VERIF_MAKEFLAGS, so set TOP_VERIF_OPT empty)
+endif
+endif
 
 # Rebuild when the build options change, not only the sources. The stamp leaves
 # out this tree's own path, because the mutant runs share one build from trees
 # of links at other paths, and a rebuild from each of them at once would clash.
-TOP_VERIF_OPTIONS := $(strip $(TOP_VERIF_THREADS) $(TOP_VERIF_VFLAGS) \
+TOP_VERIF_OPTIONS := $(strip $(TOP_VERIF_THREADS) $(TOP_VERIF_VFLAGS) $(subst $(CURDIR)/,,$(TOP_VERIF_SAVE_FLAG)) \
   $(subst $(CURDIR)/,,$(TOP_VERIF_CFLAGS)) $(TOP_VERIF_MAKEFLAGS))
 TOP_VERIF_STAMP := $(TOP_VERIF_DIR)/options.txt
+# Remove the objects and precompiled headers too, because the generated makefile
+# rebuilds them only when their sources change.
 ifneq ($(TOP_VERIF_OPTIONS),$(strip $(file < $(TOP_VERIF_STAMP))))
 $(shell mkdir -p $(TOP_VERIF_DIR))
+$(shell rm -f $(TOP_VERIF_DIR)/obj/*.o $(TOP_VERIF_DIR)/obj/*.gch)
 $(file > $(TOP_VERIF_STAMP),$(TOP_VERIF_OPTIONS))
 endif
 
@@ -42,7 +58,7 @@ top_verif: $(TOP_VERIF_BIN)
 $(TOP_VERIF_BIN): $(TOP_VERIF_DEPS) $(TOP_VERIF_STAMP)
 	mkdir -p $(TOP_VERIF_DIR)
 	verilator --cc --exe --build -j $(TOP_VERIF_JOBS) $(if $(filter-out 0 1,$(TOP_VERIF_THREADS)),--threads $(TOP_VERIF_THREADS)) --output-split 8000 --output-split-cfuncs 800 --quiet --assert --x-initial unique --x-assign unique \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module mfrb_top $(TOP_VERIF_VFLAGS) \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module mfrb_top $(TOP_VERIF_SAVE_FLAG) $(TOP_VERIF_VFLAGS) \
 	  --Mdir $(TOP_VERIF_DIR)/obj -o $(abspath $(TOP_VERIF_BIN)) \
 	  -CFLAGS "$(TOP_VERIF_CFLAGS)" $(addprefix -MAKEFLAGS ,$(TOP_VERIF_MAKEFLAGS)) \
 	  -f $(TOP_VERIF_LIST) -f $(TOP_VERIF_CHK) $(wildcard dv/tb/*.sv) \

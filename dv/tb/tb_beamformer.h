@@ -10,6 +10,8 @@
 #include <string>
 #include <vector>
 
+#include "mfrb_state.h"
+
 struct StreamBeat {
   uint8_t bytes[16];
   bool last;
@@ -35,6 +37,8 @@ struct Packet {
   uint16_t flags = 0;
   std::vector<uint8_t> data;
   std::vector<StreamBeat> beats;
+
+  void checkpoint(StateFile& file) { transfer_all(file, beam, seq, flags, data, beats); }
 };
 
 // Per-beam noise and interference settings
@@ -62,6 +66,10 @@ class Beamformer {
   std::mt19937_64& rng() { return rng_; }
   uint32_t uniform(uint32_t low, uint32_t high);
   bool chance(uint32_t percent) { return uniform(0, 99) < percent; }
+
+  void checkpoint(StateFile& file) {
+    transfer_all(file, num_beams_, num_channels_, rng_, noise_, narrow_first_);
+  }
 
  private:
   uint32_t num_beams_;
@@ -108,6 +116,13 @@ class StreamDriver {
   uint64_t beats_sent() const { return beats_sent_; }
   uint64_t packets_sent() const { return packets_sent_; }
   uint64_t held_cycles() const { return held_cycles_; }
+
+  // The beat sink is wiring and stays as the harness set it
+  void checkpoint(StateFile& file) {
+    transfer_all(file, valid_gap_percent, packet_gap_max, packet_spacing, paused, rng_, queue_,
+                 in_packet_, beat_index_, valid_, idle_wait_, since_start_, beats_sent_,
+                 packets_sent_, held_cycles_);
+  }
 
  private:
   std::mt19937_64 rng_;

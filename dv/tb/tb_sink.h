@@ -29,6 +29,12 @@ class RecordSink {
   uint64_t words() const { return words_; }
   bool mid_record() const { return !partial_.words.empty(); }
 
+  void checkpoint(StateFile& file) {
+    transfer_all(file, ready_percent, rng_, partial_);
+    for (std::deque<mfrb::Record>& queue : received_) transfer(file, queue);
+    transfer_all(file, shown_, shown_data_, shown_last_, words_);
+  }
+
  private:
   std::mt19937_64 rng_;
   mfrb::Record partial_;

@@ -13,6 +13,9 @@
 #include "../../sw/mfrb_regs.h"
 #include "Vmfrb_top.h"
 #include "verilated.h"
+#ifdef MFRB_TB_SAVABLE
+#include "verilated_save.h"
+#endif
 
 namespace {
 
@@ -818,10 +821,121 @@ void TopHarness::final_check() {
         (unsigned long long)mem.protocol_errors(), mem.first_error().c_str());
 }
 
+// Checkpoints
+
+void TopHarness::checkpoint(StateFile& file) {
+  transfer_all(file, cycle_, last_progress_, errors_, reset_guard_, rst_low_, stall_cycles_, bases_,
+               prdata_, pslverr_, pready_, tready_, sink_ready_, last_rsp_, aw_taken_, wlast_taken_,
+               b_taken_, ar_taken_, rlast_taken_, last_edge_, hold_model_, pass_open_packet_,
+               held_beats_, header_shown_edge_, header_taken_edge_, model_reset_armed_,
+               model_mid_packet_, watch_halt_, halt_ready_cycles_, watchdog_cycles,
+               transfer_timeout, beam_sel_delay);
+  transfer_all(file, model, beamformer, stream, sink, mem);
+}
+
+namespace {
+
+std::string checkpoint_label(const std::string& test, uint64_t seed) {
+  return std::string("mfrb checkpoint ") + harness_config() + " " + test + " seed " +
+         std::to_string(seed);
+}
+
+}  // namespace
+
+bool TopHarness::save_checkpoint(const std::string& path, const BenchState& bench) {
+#ifdef MFRB_TB_SAVABLE
+  auto begin = std::chrono::steady_clock::now();
+
+  // Write both files under temporary names first, so that a run stopped while
+  // it writes leaves the last whole checkpoint in place
+  std::string staged = path + ".part";
+  VerilatedSave rtl;
+  rtl.open(staged + ".rtl");
+  if (!rtl.isOpen()) {
+    check(false, "cannot write the checkpoint %s.rtl", staged.c_str());
+    return false;
+  }
+  rtl << *top_;
+  rtl << context_.get();
+  rtl << cycle_;
+  rtl.close();
+
+  StateFile file(staged, true);
+  file.mark(checkpoint_label(test_, seed_));
+  checkpoint(file);
+  if (bench) bench(file);
+  file.mark("end");
+  bool written = file.good();
+  file.close();
+  check(written, "cannot write the checkpoint %s", staged.c_str());
+  if (!written) return false;
+
+  if (std::rename((staged + ".rtl").c_str(), (path + ".rtl").c_str()) != 0 ||
+      std::rename(staged.c_str(), path.c_str()) != 0) {
+    check(false, "cannot move the checkpoint into place at %s", path.c_str());
+    return false;
+  }
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
+  progress("checkpoint written to %s in %.1f s", path.c_str(), seconds);
+  return true;
+#else
+  (void)bench;
+  check(false, "checkpoint %s asked for, but the harness was built without --savable", path.c_str());
+  return false;
+#endif
+}
+
+bool TopHarness::restore_checkpoint(const std::string& path, const BenchState& bench) {
+#ifdef MFRB_TB_SAVABLE
+  auto begin = std::chrono::steady_clock::now();
+  StateFile file(path, false);
+  if (!file.good() || !file.mark(checkpoint_label(test_, seed_))) {
+    check(false, "%s is not a checkpoint of %s on %s with seed %llu", path.c_str(), test_.c_str(),
+          harness_config(), (unsigned long long)seed_);
+    return false;
+  }
+  checkpoint(file);
+  if (bench) bench(file);
+  if (!file.mark("end")) {
+    check(false, "checkpoint %s is cut short or does not fit this test", path.c_str());
+    return false;
+  }
+
+  // The RTL file fails the run itself when it comes from another model
+  VerilatedRestore rtl;
+  rtl.open(path + ".rtl");
+  if (!rtl.isOpen()) {
+    check(false, "cannot read the checkpoint %s.rtl", path.c_str());
+    return false;
+  }
+  uint64_t rtl_cycle = 0;
+  rtl >> *top_;
+  rtl >> context_.get();
+  rtl >> rtl_cycle;
+  rtl.close();
+  if (rtl_cycle != cycle_) {
+    check(false, "checkpoint %s holds the RTL at cycle %llu and the testbench at cycle %llu",
+          path.c_str(), (unsigned long long)rtl_cycle, (unsigned long long)cycle_);
+    return false;
+  }
+
+  // Measure the rate from here on
+  started_ = std::chrono::steady_clock::now();
+  resumed_cycle_ = cycle_;
+  double seconds = std::chrono::duration<double>(started_ - begin).count();
+  progress("resumed from %s in %.1f s", path.c_str(), seconds);
+  return true;
+#else
+  (void)bench;
+  check(false, "resume from %s asked for, but the harness was built without --savable", path.c_str());
+  return false;
+#endif
+}
+
 double TopHarness::cycle_rate() const {
   auto elapsed = std::chrono::steady_clock::now() - started_;
   double seconds = std::chrono::duration<double>(elapsed).count();
-  return seconds > 0 ? double(cycle_) / seconds : 0.0;
+  return seconds > 0 ? double(cycle_ - resumed_cycle_) / seconds : 0.0;
 }
 
 int TopHarness::finish() {
@@ -830,7 +944,8 @@ int TopHarness::finish() {
            (unsigned long long)mem.write_bursts(), (unsigned long long)mem.write_beats(),
            (unsigned long long)errors_);
   progress("%.0f cycles a second, %.0f a CPU second", cycle_rate(),
-           double(cycle_) * CLOCKS_PER_SEC / double(std::max<std::clock_t>(std::clock(), 1)));
+           double(cycle_ - resumed_cycle_) * CLOCKS_PER_SEC /
+               double(std::max<std::clock_t>(std::clock(), 1)));
   std::printf("%s %s\n", errors_ == 0 ? "PASS" : "FAIL", test_.c_str());
   std::fflush(stdout);
   return errors_ == 0 ? 0 : 1;

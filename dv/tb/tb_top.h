@@ -12,6 +12,7 @@
 
 #include "axi_mem.h"
 #include "mfrb_model.h"
+#include "mfrb_state.h"
 #include "tb_beamformer.h"
 #include "tb_sink.h"
 
@@ -136,6 +137,13 @@ class TopHarness {
   std::function<void(const EdgeSample&)> on_edge;
   const EdgeSample& last_edge() const { return last_edge_; }
 
+  // Checkpoints of the whole run between two edges. The RTL goes to path.rtl
+  // and the testbench to path, and the test adds its own state through bench.
+  using BenchState = std::function<void(StateFile&)>;
+  bool save_checkpoint(const std::string& path, const BenchState& bench);
+  bool restore_checkpoint(const std::string& path, const BenchState& bench);
+  void checkpoint(StateFile& file);
+
  private:
   void drive_apb(bool sel, bool enable, bool write, uint32_t addr, uint32_t data, uint32_t strb);
   void sample_reset_outputs();
@@ -154,6 +162,7 @@ class TopHarness {
   uint64_t stall_cycles_ = 0;
   std::vector<uint64_t> bases_;
   std::chrono::steady_clock::time_point started_ = std::chrono::steady_clock::now();
+  uint64_t resumed_cycle_ = 0;
 
   // Values sampled ahead of the last edge
   uint32_t prdata_ = 0;

@@ -32,6 +32,7 @@ if [ "$threads" -gt 1 ]; then
 fi
 build=${TOP_VERIF_DIR:-$build_default}
 jobs=${TOP_VERIF_JOBS:-2}
+savable=${TOP_VERIF_SAVABLE:-1}
 limit=${FULL_TIMEOUT:-86400}
 
 # Compile the model's evaluation at -O2 and its constructors at -O1, because
@@ -40,10 +41,10 @@ opt=${TOP_VERIF_FAST_OPT:--O2}
 makeflags="OPT_FAST=$opt OPT_SLOW=-O1 OPT_GLOBAL=$opt"
 
 # Build the harness for this configuration
-echo "run_full_top: building the $config harness in $build, $threads simulation threads, $opt"
+echo "run_full_top: building the $config harness in $build, $threads simulation threads, $opt, savable $savable"
 if ! make -s -f dv/tb/tb.mk TOP_VERIF_DIR="$build" TOP_VERIF_LIST="$list" \
   TOP_VERIF_DEFS="$defs" TOP_VERIF_JOBS="$jobs" TOP_VERIF_THREADS="$threads" \
-  TOP_VERIF_OPT= TOP_VERIF_MAKEFLAGS="$makeflags" top_verif; then
+  TOP_VERIF_SAVABLE="$savable" TOP_VERIF_OPT= TOP_VERIF_MAKEFLAGS="$makeflags" top_verif; then
   echo "FAIL $test_name (harness did not build)"
   exit 2
 fi

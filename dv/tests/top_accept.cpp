@@ -58,6 +58,11 @@ uint64_t option(const char* name, uint64_t fallback) {
   return std::strtoull(match.c_str() + 1 + std::strlen(name), nullptr, 0);
 }
 
+std::string text_option(const char* name) {
+  std::string match = Verilated::commandArgsPlusMatch(name);
+  return match.empty() ? std::string() : match.substr(1 + std::strlen(name));
+}
+
 uint64_t field(uint64_t word, unsigned low, unsigned bits) {
   return (word >> low) & ((uint64_t(1) << bits) - 1);
 }
@@ -92,6 +97,11 @@ struct Pulse {
   uint64_t tail() const { return arrival + width - 1; }
   uint64_t window_start() const { return first() - 16; }
   uint64_t window_end() const { return tail() + 17; }
+
+  void checkpoint(StateFile& file) {
+    transfer_all(file, beam, arrival, width, sweep, snr, amplitude, lead, window_injected,
+                 window_free);
+  }
 };
 
 Pulse make_pulse(uint32_t beam, uint64_t arrival, uint32_t width, uint32_t sweep, double snr,
@@ -118,6 +128,8 @@ struct Arrival {
   Record record;
   uint64_t cycle = 0;
   uint64_t newest = 0;
+
+  void checkpoint(StateFile& file) { transfer_all(file, record, cycle, newest); }
 };
 
 // Completed FDMT blocks and memory beats at one register poll
@@ -326,6 +338,7 @@ class AcceptBench {
   void feed_fast(uint64_t periods, uint64_t lead) {
     uint64_t lead_blocks = std::max<uint64_t>(1, lead * beams_ * 7 / 128);
     for (uint64_t p = 0; p < periods; p++) {
+      if (!boundary()) return;
       while (h_.stream.queued() > beams_ ||
              chain.blocks().size() > completed_blocks() + lead_blocks) {
         step(16);
@@ -341,6 +354,7 @@ class AcceptBench {
   void feed_paced(uint64_t periods, uint64_t pace, uint64_t lead = 0) {
     uint64_t lead_blocks = std::max<uint64_t>(1, lead * beams_ * 7 / 128);
     for (uint64_t p = 0; p < periods; p++) {
+      if (!boundary()) return;
       while (lead && chain.blocks().size() > completed_blocks() + lead_blocks) {
         step(16);
         held_periods++;
@@ -614,7 +628,115 @@ class AcceptBench {
   uint64_t lag_blocks = 0;
   uint64_t held_periods = 0;
 
+  // Write a checkpoint at every boundary of checkpoint_every periods after
+  // first, and resume from one, with the test's own state in test_state
+  void setup_checkpoints(const std::vector<uint64_t>& plan, uint64_t first,
+                         TopHarness::BenchState test_state) {
+    plan_ = plan;
+    checkpoint_first_ = first;
+    test_state_ = std::move(test_state);
+    checkpoint_path_ = text_option("checkpoint=");
+    resume_path_ = text_option("resume=");
+    checkpoint_every_ = std::max<uint64_t>(1, option("checkpoint_every=", kWindow));
+    stop_after_ = option("stop_after=", 0);
+    if (!checkpoint_path_.empty()) {
+      h_.progress("checkpoint to %s every %llu periods from sample %llu, stop after %llu (0 for "
+                  "none)",
+                  checkpoint_path_.c_str(), (unsigned long long)checkpoint_every_,
+                  (unsigned long long)first, (unsigned long long)stop_after_);
+    }
+  }
+
+  // Take the whole run from the checkpoint given by +resume, if there is one
+  bool resume() {
+    if (resume_path_.empty()) return false;
+    bool plan_equal = true;
+    TopHarness::BenchState state = [&](StateFile& file) {
+      std::vector<uint64_t> plan = plan_;
+      transfer(file, plan);
+      plan_equal = plan == plan_;
+      transfer_all(file, *this);
+      if (test_state_) test_state_(file);
+    };
+    bool restored = h_.restore_checkpoint(resume_path_, state);
+    if (restored && !plan_equal) {
+      h_.check(false, "checkpoint %s was written with other test options", resume_path_.c_str());
+    }
+    if (!restored || !plan_equal) {
+      std::printf("FAIL %s (cannot resume)\n", h_.test().c_str());
+      std::fflush(stdout);
+      std::exit(1);
+    }
+    resumed_at_ = next_seq;
+    rate_time_ = std::chrono::steady_clock::now();
+    rate_cycle_ = h_.cycle();
+    rate_cpu_ = double(std::clock()) / CLOCKS_PER_SEC;
+    h_.progress("resumed at sample %llu", (unsigned long long)next_seq);
+    return true;
+  }
+
+  // End a run that has written its last checkpoint, without the final checks
+  void stop_if_done() {
+    if (!stopped_) return;
+    h_.progress("stopped at sample %llu after %llu checkpoints, resume with +resume=%s",
+                (unsigned long long)next_seq, (unsigned long long)checkpoints_written_,
+                checkpoint_path_.c_str());
+    std::printf("INCOMPLETE %s (stopped at a checkpoint)\n", h_.test().c_str());
+    std::fflush(stdout);
+    std::exit(h_.errors() == 0 ? 3 : 1);
+  }
+
+  void checkpoint(StateFile& file) {
+    transfer_all(file, chain, pulses, arrivals, samples, epoch, next_seq, status_samples,
+                 front_end_busy, search_busy, memory_busy, keep_windows, window_next,
+                 window_periods, progress_every, watch_status, lag_blocks, held_periods, rng_,
+                 noise_, chain_error_reported_, early_mismatch_reported_);
+  }
+
+  // Records and memory pages for a byte-wise comparison of two runs
+  void dump(const std::string& path) {
+    std::ofstream out(path, std::ios::binary | std::ios::trunc);
+    for (const Arrival& a : arrivals) {
+      uint64_t head[3] = {a.cycle, a.newest, a.record.words.size()};
+      out.write(reinterpret_cast<const char*>(head), sizeof head);
+      out.write(reinterpret_cast<const char*>(a.record.words.data()),
+                std::streamsize(a.record.words.size() * sizeof(uint64_t)));
+    }
+    h_.mem.write_image(out);
+    h_.check(bool(out), "cannot write %s", path.c_str());
+    h_.progress("%zu records and the memory image written to %s", arrivals.size(), path.c_str());
+  }
+
  private:
+  // Write a checkpoint when the input has reached a boundary, and say whether the run goes on
+  bool boundary() {
+    if (stopped_) return false;
+    if (checkpoint_path_.empty() || next_seq == resumed_at_ || next_seq <= checkpoint_first_ ||
+        (next_seq - checkpoint_first_) % checkpoint_every_ != 0) {
+      return true;
+    }
+    TopHarness::BenchState state = [&](StateFile& file) {
+      transfer(file, plan_);
+      transfer_all(file, *this);
+      if (test_state_) test_state_(file);
+    };
+    if (!h_.save_checkpoint(checkpoint_path_, state)) return true;
+    checkpoints_written_++;
+    stopped_ = stop_after_ && checkpoints_written_ >= stop_after_;
+    return !stopped_;
+  }
+
+  std::vector<uint64_t> plan_;
+  TopHarness::BenchState test_state_;
+  std::string checkpoint_path_;
+  std::string resume_path_;
+  uint64_t checkpoint_first_ = 0;
+  uint64_t checkpoint_every_ = kWindow;
+  uint64_t stop_after_ = 0;
+  uint64_t checkpoints_written_ = 0;
+  uint64_t resumed_at_ = UINT64_MAX;
+  bool stopped_ = false;
+
   bool same(uint8_t kind, Record want, const Record& got) const {
     if (want.words.size() != got.words.size() || want.words.size() < 2) return false;
     const uint64_t trigger_slot = uint64_t(0xFF) << 16;
@@ -678,24 +800,27 @@ void test_throughput(TopHarness& h) {
   uint64_t windows = option("windows=", 4);
   uint64_t lead = option("lead=", 512);
   uint64_t periods = warm + window * windows;
-  start(h, bench, periods, 20000);
-  bench.place_pulses(bench.epoch + std::min<uint64_t>(warm, 600), bench.epoch + periods, 400);
-  h.progress("%u beams, warm-up %llu periods, %llu windows of %llu periods, lead %llu periods, "
-             "%zu pulses",
-             sizes.num_beams, (unsigned long long)warm, (unsigned long long)windows,
-             (unsigned long long)window, (unsigned long long)lead, bench.pulses.size());
-
   uint64_t aligned = bench.epoch + warm;
-  bench.window_next = aligned;
-  bench.window_periods = window;
-  bench.feed_fast(warm, lead);
-  bench.feed_fast(window * windows, lead);
+  uint64_t last = bench.epoch + periods;
+  bench.setup_checkpoints({warm, window, windows, lead}, aligned, nullptr);
+  if (!bench.resume()) {
+    start(h, bench, periods, 20000);
+    bench.place_pulses(bench.epoch + std::min<uint64_t>(warm, 600), last, 400);
+    h.progress("%u beams, warm-up %llu periods, %llu windows of %llu periods, lead %llu periods, "
+               "%zu pulses",
+               sizes.num_beams, (unsigned long long)warm, (unsigned long long)windows,
+               (unsigned long long)window, (unsigned long long)lead, bench.pulses.size());
+    bench.window_next = aligned;
+    bench.window_periods = window;
+  }
+
+  bench.feed_fast(last - bench.next_seq, lead);
+  bench.stop_if_done();
   bench.settle();
   bench.sample_blocks();
   bench.report_windows();
 
   // Cycles of work per period over every window of `window` periods
-  uint64_t last = bench.epoch + periods;
   double worst = 0;
   double best = 1e30;
   double sum = 0;
@@ -738,6 +863,8 @@ void test_throughput(TopHarness& h) {
   }
   h.progress("input held for %u cycles", h.read(MFRB_CNT_IN_STALL));
   bench.compare();
+  std::string dump = text_option("dump=");
+  if (!dump.empty()) bench.dump(dump);
 }
 
 // Spectra at the real rate, with the stages sampled through STATUS
@@ -747,20 +874,27 @@ void test_realtime(TopHarness& h) {
   uint64_t pace = option("pace=", kPeriodCycles);
   uint64_t warm = option("warmup=", 64);
   uint64_t periods = option("periods=", 4096);
-  start(h, bench, warm + periods, pace);
-  bench.progress_every = pace >= kPeriodCycles ? 8 : 64;
-  bench.place_pulses(bench.epoch + warm, bench.epoch + warm + periods, 400);
-  h.progress("%u beams, %llu periods at %llu cycles after a warm-up of %llu, %zu pulses",
-             sizes.num_beams, (unsigned long long)periods, (unsigned long long)pace,
-             (unsigned long long)warm, bench.pulses.size());
+  uint64_t measured_from = bench.epoch + warm;
+  Stretch from;
+  bench.setup_checkpoints({pace, warm, periods}, measured_from,
+                          [&](StateFile& file) { transfer(file, from); });
+  if (!bench.resume()) {
+    start(h, bench, warm + periods, pace);
+    bench.progress_every = pace >= kPeriodCycles ? 8 : 64;
+    bench.place_pulses(measured_from, measured_from + periods, 400);
+    h.progress("%u beams, %llu periods at %llu cycles after a warm-up of %llu, %zu pulses",
+               sizes.num_beams, (unsigned long long)periods, (unsigned long long)pace,
+               (unsigned long long)warm, bench.pulses.size());
 
-  bench.feed_paced(warm, pace);
-  h.write(MFRB_IN_FIFO_HWM, 0);
-  h.write(MFRB_CNT_IN_STALL, 0);
-  bench.watch_status = true;
-  bench.lag_blocks = 0;
-  Stretch from = bench.mark();
-  bench.feed_paced(periods, pace);
+    bench.feed_paced(warm, pace);
+    h.write(MFRB_IN_FIFO_HWM, 0);
+    h.write(MFRB_CNT_IN_STALL, 0);
+    bench.watch_status = true;
+    bench.lag_blocks = 0;
+    from = bench.mark();
+  }
+  bench.feed_paced(measured_from + periods - bench.next_seq, pace);
+  bench.stop_if_done();
   Stretch measured = bench.since(from);
   bench.watch_status = false;
   uint32_t hwm = h.read(MFRB_IN_FIFO_HWM);
@@ -785,6 +919,8 @@ void test_realtime(TopHarness& h) {
   bench.settle();
   bench.compare();
   bench.report_latency(pace >= kPeriodCycles, pace);
+  std::string dump = text_option("dump=");
+  if (!dump.empty()) bench.dump(dump);
 }
 
 // A gap of 1,000 samples in every beam, then input at the real rate. The passes

@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <vector>
 
+#include "../mfrb_state.h"
 #include "be_tables.h"
 
 namespace mfrb::be {
@@ -89,6 +90,11 @@ struct Candidate {
   std::vector<uint32_t> triggers;
   // Epoch of the cluster, counted as the model counts starts
   uint64_t epoch_count = 0;
+
+  void checkpoint(StateFile& file) {
+    transfer_all(file, beam, peak, dm, width, snr, members, flags, passes, dm_min, dm_max, first,
+                 last, triggers, epoch_count);
+  }
 };
 
 struct Trigger {
@@ -237,6 +243,12 @@ class Model {
   // Watermark after a block key
   static uint64_t watermark(uint64_t end, uint32_t pass);
 
+  // The dimensions and tables come from the constructor
+  void checkpoint(StateFile& file) {
+    transfer_all(file, banks_, mem_, release_, fill_, slot_pointer_, beams_, detections_, cutouts_,
+                 counts_, collect_noise_, noise_from_, noise_);
+  }
+
  private:
   struct Peak {
     uint64_t time = 0;
@@ -263,6 +275,11 @@ class Model {
     std::vector<uint32_t> triggers;
     // Epochs the beam had begun when the cluster started
     uint64_t epoch_count = 0;
+
+    void checkpoint(StateFile& file) {
+      transfer_all(file, valid, closed, window, triggered, first, last, peak, dm_min, dm_max, x_min,
+                   x_max, members, passes, triggers, epoch_count);
+    }
   };
 
   struct RateWindow {
@@ -298,6 +315,12 @@ class Model {
 
     std::vector<Candidate> candidates;
     std::vector<Trigger> triggers;
+
+    void checkpoint(StateFile& file) {
+      transfer_all(file, mean, scale, hold, group_state, warm_count, epoch_block, plane, plane_block,
+                   processed, table, floor_valid, floor, key_valid, key_end, key_pass, cand_window,
+                   trig_window, finish_valid, finish, epoch, epoch_count, candidates, triggers);
+    }
   };
 
   // Block context seen by clustering and the queues

@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <vector>
 
+#include "../mfrb_state.h"
 #include "fdmt_tables.h"
 
 namespace mfrb::fdmt {
@@ -44,6 +45,8 @@ class Model {
 
   const Tables& tables() const { return tables_; }
 
+  void checkpoint(StateFile& file) { transfer_all(file, states_, prev_, next_, column_, fresh_); }
+
  private:
   struct State {
     bool valid = false;
@@ -54,6 +57,10 @@ class Model {
     // Ring slots of every off-chip iteration
     std::vector<std::vector<std::vector<uint8_t>>> ring;
     std::vector<std::vector<int64_t>> ring_block;
+
+    void checkpoint(StateFile& file) {
+      transfer_all(file, valid, first_block, history, history_written, ring, ring_block);
+    }
   };
 
   State& state(uint32_t beam, uint32_t pass) { return states_[beam * kPasses + pass]; }

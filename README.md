@@ -80,6 +80,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make fdmt-full` | runs the FDMT engines at full size with every ring wrapped: full-table rows in four beams, then the 32-beam load (33.5 million cycles, which took 2 hours 16 minutes on the shared machine) |
 | `make top-full4` | runs the search end to end with four beams at the full channel and delay counts (over an hour) |
 | `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
+| `make accept-part` | runs the 4,096-period throughput acceptance one window of 1,024 periods a call, resuming from a checkpoint (`ACCEPT_TEST=accept_realtime` for the real-rate test) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
@@ -102,7 +103,7 @@ so that it never runs beside another large job. When the tests end,
 each stage's begin, end, wall time and CPU seconds. The run has every mutant row
 of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
-`make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
+`make accept-part`, `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
 `make gate-netlist` keeps every RAM macro and every wrapper's flop array as a
 black box and took 23 minutes at 2.32 GB, for 1.83 million cells, 486 macros
 and 53 arrays. Neither simulator holds that netlist within
