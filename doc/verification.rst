@@ -1294,11 +1294,23 @@ builds of ``make test`` stay without it. The DPI probes keep no state for
 the acceptance tests, and the checkpoint is taken between two edges, so no
 DPI state needs saving.
 
+A savable build evaluates exactly as a plain one. In the small configuration
+every generated evaluation file (93 files) is byte-for-byte the same in both
+builds, and only the constructor files and the headers gain the save and
+restore functions. Those cost build time. The full savable build took 19
+minutes under a load of 11 to 13, with one compile alone taking 8 minutes
+and 1.2 GB, against 6 minutes for the plain build under a load near 6.
+
 A resumed run gives the same records and memory bytes as an unbroken one.
 Each comparison below ran the test once unbroken, then once stopped at a
 checkpoint and once resumed from it, with ``+dump`` on both ends. The small
 harness was built with ``TOP_VERIF_SAVABLE=1``, an empty ``TOP_VERIF_OPT``
-and ``-O1`` through ``TOP_VERIF_MAKEFLAGS``. The
+and ``-O1`` through ``TOP_VERIF_MAKEFLAGS``. The group
+``checkpoint_accept_throughput`` of ``make test`` (``dv/tests/run_checkpoint.sh``)
+repeats the first comparison on every run, on its own savable build of the
+small harness in ``build/top_savable``, and fails on any difference. It runs
+without coverage, because Verilator cannot combine ``--savable`` with
+``--coverage``. The
 records, the whole memory image (every page touched, with its written-byte
 mask) and every line that the test prints after the resume point, apart
 from the simulation rates, were equal.
@@ -1473,6 +1485,35 @@ result on the measurement command at 10 % more cycles a CPU second than the
 ``-O2`` build under load, the four threads took 21, 20, 16 and 14 % of the
 samples, the serial part of each evaluation 10 % and threads waiting for work
 15 %.
+
+A ``perf record`` of the two-thread ``-O2`` build over ``accept_throughput
++warmup=8 +window=16 +windows=2`` (40 periods, 767,930 cycles, 32 blocks
+searched) gives the split below, at a load of 7 to 9. The testbench is again
+under 1 %, so no part of it was changed for speed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Share of samples
+   * - generated evaluation code of both threads
+     - 67.8 %
+   * - worker thread waiting for work
+     - 14.9 %
+   * - sampled values of the assertions
+     - 8.2 %
+   * - Verilator queues of the checkers
+     - 2.3 %
+   * - memory allocation and copies (libc)
+     - 2.3 %
+   * - assertion enable tests
+     - 1.9 %
+   * - AXI4 memory model
+     - 0.6 %
+   * - harness, model chain and stimulus
+     - 0.3 %
+   * - kernel and other libraries
+     - 1.8 %
 
 The ``full4`` harness was timed earlier on the first 256 periods of
 ``fidelity_full`` (``+dense=1``) under a load of 14 to 31. Built with two

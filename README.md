@@ -399,6 +399,7 @@ tests show leave the block rate unchanged.
 | memory traffic and mean read burst over the same 1,024 periods, as bytes per period at the real rate | under 24 GB/s, at least 8 beats | 15.66 GB/s (9,245 read and 6,415 written beats a period), 12.14 beats | `make accept` (`accept_throughput`, `+warmup=64 +window=1024 +windows=1`) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
+| records and memory bytes of an acceptance test stopped at a checkpoint and resumed, small harness | equal to an unbroken run | equal: `accept_throughput` over 3,136 periods (38 records, 2,143,760 bytes of memory image) and `accept_realtime` over 2,112 periods (18 records), each stopped after 1,088 periods | `make test` (`checkpoint_accept_throughput`) |
 | input stall and FIFO level after a 1,000-sample gap in every beam, 32 beams, 8 periods at the real rate (search off) | no stall, level at most 512 entries at every period end | no stall, level 0 at every period end, high-water mark 2,628 from the two bursts of 32 packets that open the test | `make accept` (`accept_common_gap_realtime`) |
 | input stall and FIFO high-water mark after a 1,000-sample gap and then two 4-sample gaps in every beam while the fills run, 32 beams, 28 periods at the real rate (search off) | no stall, high-water mark at most 3,700 | no stall, high-water mark 2,628 (from the two bursts of 32 packets that open the test), level 0 at every period end | `make accept` (`accept_gap_wait_realtime`) |
 | FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,455, on-chip 13,411, reader 7,551, over 128 paced periods | `make fdmt-full` (`load`) |
