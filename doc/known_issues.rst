@@ -109,7 +109,9 @@ Features not built or not measured
        depending on the load of the machine, so it needs 5 to 12 hours. The
        harness writes checkpoints, and ``make accept-part`` runs the
        throughput acceptance one window of 1,024 periods (about 23 million
-       cycles) a call, but the four windows have not been run. With
+       cycles) a call, but the four windows have not been run, and a stop and
+       resume has been compared with an unbroken run only on the small
+       harness. With
        spectra offered as fast as taken, ``accept_throughput`` fed 1,088
        periods (64 of warm-up and one window of 1,024) in 24.5 million cycles,
        66 minutes with its build, on the tree before the ring writer's handshake was

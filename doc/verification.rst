@@ -1310,7 +1310,10 @@ and ``-O1`` through ``TOP_VERIF_MAKEFLAGS``. The group
 repeats the first comparison on every run, on its own savable build of the
 small harness in ``build/top_savable``, and fails on any difference. It runs
 without coverage, because Verilator cannot combine ``--savable`` with
-``--coverage``. The
+``--coverage``. The savable ``full`` harness ran the 40 periods of
+``accept_throughput +warmup=8 +window=16 +windows=2`` unbroken and printed
+the same lines at the same cycles as the plain build, but no full-size run has
+yet been stopped and resumed. The
 records, the whole memory image (every page touched, with its written-byte
 mask) and every line that the test prints after the resume point, apart
 from the simulation rates, were equal.
@@ -1489,7 +1492,11 @@ samples, the serial part of each evaluation 10 % and threads waiting for work
 A ``perf record`` of the two-thread ``-O2`` build over ``accept_throughput
 +warmup=8 +window=16 +windows=2`` (40 periods, 767,930 cycles, 32 blocks
 searched) gives the split below, at a load of 7 to 9. The testbench is again
-under 1 %, so no part of it was changed for speed.
+under 1 %, so no part of it was changed for speed. On this run the plain
+build simulated 4,296 cycles a second (2,316 a CPU second) at a load of 7 to
+9, and the savable build 1,419 (1,209) at a load of 11 to 12. ``--savable``
+leaves the evaluation code unchanged (see Checkpoints), so the difference is
+the load of the machine.
 
 .. list-table::
    :header-rows: 1
