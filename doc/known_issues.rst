@@ -65,6 +65,14 @@ Failing tests
        assertions off, a return to 20,000 after 15 restart pairs far ahead
        gives blocks, candidates and triggers equal to the model, and the
        cut-out completes with status 0 as in ``uc_cutout_stale_15``.
+   * - ``fe_gap_queue_all``
+     - Every beam loses an outage and then 4, 5 and 8 further stretches while
+       its first fill is written. In the eight-stretch phase up to 20 gaps of
+       a pass find no tracker entry, but the small configuration's gap queue
+       holds 8 of them a pass, so the queue fills, the pass waits and
+       ``IN_FIFO_HWM`` reaches 511 against the bound of one period of input
+       (72). Every ring byte and counter equals the model. The full-size
+       queue holds 1,024 gaps a pass.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -100,8 +108,12 @@ Features not built or not measured
      - Not run as specified (4,096 periods). The real-rate run at 38,400
        cycles a period is 157 million cycles, and the ``full`` harness
        simulates 3,700 to 8,900 cycles a second on four Verilator threads,
-       depending on the load of the machine, so it needs 5 to 12 hours, and
-       the harness cannot save and restore its state with the model. With
+       depending on the load of the machine, so it needs 5 to 12 hours. The
+       harness writes checkpoints, and ``make accept-part`` runs the
+       throughput acceptance one window of 1,024 periods (about 23 million
+       cycles) a call, but the four windows have not been run, and a stop and
+       resume has been compared with an unbroken run only on the small
+       harness. With
        spectra offered as fast as taken, ``accept_throughput`` fed 1,088
        periods (64 of warm-up and one window of 1,024) in 24.5 million cycles,
        66 minutes with its build, on the tree before the ring writer's handshake was

@@ -80,6 +80,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make fdmt-full` | runs the FDMT engines at full size with every ring wrapped: full-table rows in four beams, then the 32-beam load (33.5 million cycles, which took 2 hours 16 minutes on the shared machine) |
 | `make top-full4` | runs the search end to end with four beams at the full channel and delay counts (over an hour) |
 | `make accept` | runs the 32-beam acceptance tests of the full configuration (many hours at their defaults) |
+| `make accept-part` | runs the 4,096-period throughput acceptance one window of 1,024 periods a call, resuming from a checkpoint (`ACCEPT_TEST=accept_realtime` for the real-rate test) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
 | `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
@@ -102,7 +103,7 @@ so that it never runs beside another large job. When the tests end,
 each stage's begin, end, wall time and CPU seconds. The run has every mutant row
 of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
-`make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
+`make accept-part`, `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
 `make gate-netlist` keeps every RAM macro and every wrapper's flop array as a
 black box and took 23 minutes at 2.32 GB, for 1.83 million cells, 486 macros
 and 53 arrays. Neither simulator holds that netlist within
@@ -415,6 +416,7 @@ tests show leave the block rate unchanged.
 | memory traffic and mean read burst over the same 1,024 periods, as bytes per period at the real rate | under 24 GB/s, at least 8 beats | 15.66 GB/s (9,245 read and 6,415 written beats a period), 12.14 beats | `make accept` (`accept_throughput`, `+warmup=64 +window=1024 +windows=1`) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
+| records and memory bytes of an acceptance test stopped at a checkpoint and resumed, small harness | equal to an unbroken run | equal: `accept_throughput` over 3,136 periods (38 records, 2,143,760 bytes of memory image) and `accept_realtime` over 2,112 periods (18 records), each stopped after 1,088 periods | `make test` (`checkpoint_accept_throughput`) |
 | input stall and FIFO level after a 1,000-sample gap in every beam, 32 beams, 8 periods at the real rate (search off) | no stall, level at most 512 entries at every period end | no stall, level 0 at every period end, high-water mark 2,628 from the two bursts of 32 packets that open the test | `make accept` (`accept_common_gap_realtime`) |
 | input stall and FIFO high-water mark after a 1,000-sample gap and then two 4-sample gaps in every beam while the fills run, 32 beams, 28 periods at the real rate (search off) | no stall, high-water mark at most 3,700 | no stall, high-water mark 2,628 (from the two bursts of 32 packets that open the test), level 0 at every period end | `make accept` (`accept_gap_wait_realtime`) |
 | input stall and FIFO after a 1,000-sample outage and then a single lost spectrum in each of the next three periods in every beam, 32 beams, 10 periods at the real rate (search off) | no stall, level 0 at every period end, high-water mark at most 2,144 after the two opening bursts | FIFO full from the sixth period on, input held for 228,233 cycles by the end of the tenth (the fourth gap of each beam waits for its fill), measured with the search on (see the known issues) | `make accept` (`accept_gap_flap_realtime`) |
