@@ -185,11 +185,15 @@ Features not built or not measured
        which pass at both corners, and ``mfrb_fdmt_reader`` at the four-beam
        size, which misses by 45.5 ps at the slow corner on an input that
        carries the hold buffers of the earlier clock rule (README, section
-       Timing). ``mfrb_out``, ``mfrb_ring_pack`` and ``mfrb_ring_fill`` were
-       routed with the port budgets measured from the reference flop, the
-       others under the earlier rule. ``mfrb_decim`` was stopped after clock
-       tree synthesis with both setup and hold missed under the earlier rule
-       (clock insertion at unit ports, below). No other unit has been routed,
+       Timing). ``mfrb_out``, ``mfrb_norm``, ``mfrb_fdmt_on_iter``,
+       ``mfrb_ring_pack`` and ``mfrb_ring_fill`` were routed with the port
+       budgets measured from the reference flop, ``mfrb_fdmt_reader`` under
+       the earlier rule. The ``mfrb_ring_pack`` layout predates the overflow
+       gap queue and must be made again. ``mfrb_decim`` under the present
+       rule passed global routing (15 extra iterations to clear overflow, 1,350
+       hold buffers on its macro inputs) and was stopped by the out-of-memory
+       killer in detailed routing at 12.5 GB while ``mfrb_norm`` was routed
+       beside it. No other unit has been routed,
        and no unit has been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
        ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
        routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.

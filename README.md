@@ -304,16 +304,22 @@ the reference flop's clock at the fast corner.
 | `mfrb_fdmt_on_iter` | sub-module, full | 12,262 | 1,501 | +106.9 ps, +278.6 ps | +83.6 ps, +38.4 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_ring_pack` | sub-module, full, present clock rule | 16,178 (13 macros) | 3,586 | +96.4 ps, +229.2 ps | +38.5 ps, +23.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
 | `mfrb_ring_fill` | sub-module, full, present clock rule | 20,164 | 1,746 | +21.6 ps, +249.2 ps | +36.4 ps, +29.9 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
+| `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
+| `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
-Routed cells include the clock tree and hold buffers. `mfrb_norm` and
-`mfrb_out` were routed with the current budgets except for the halt net,
+Routed cells include the clock tree and hold buffers. The rows marked with
+the present clock rule were routed from synthesis under it and under the
+present budgets, on two cores beside other jobs (`mfrb_norm` in about 2 hours
+37 minutes, `mfrb_fdmt_on_iter` in about 80 minutes). The `mfrb_ring_pack`
+row predates the overflow gap queue, which changed the packer's gap handling
+and ports, so it does not stand for the present packer. The other rows of
+`mfrb_norm` and `mfrb_out` were routed with the earlier budgets except for the halt net,
 then at a share of 25 % (now 20 %, which only adds slack to their inputs),
 and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`, which it
 did not need. `mfrb_fdmt_on_iter` was routed while its sequencer's nets had
 shares of 25 % and 55 % (now 30 % and 60 %) and before the engine's idle
 flags had shares of their own. The other rows were routed with the current
-budgets. Every row but the second `mfrb_out` row and the rows of
-`mfrb_ring_pack` and `mfrb_ring_fill` was routed under the earlier clock rule, with the port budgets measured from the clock port, so hold repair
+budgets. Every row not marked with the present clock rule was routed under the earlier clock rule, with the port budgets measured from the clock port, so hold repair
 padded each registered input for the whole clock insertion (1,485 buffers in
 `mfrb_out`, 2,095 cells before). Routing took about 30 minutes for
 `mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`. The placed
