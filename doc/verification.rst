@@ -355,8 +355,7 @@ the rings, counters and records of each test are compared with the model.
        spectra take the same share of the write bandwidth as 32 beams at the
        real rate. The third gap of each beam and pass arrives while the fills
        of the first run. ``CNT_IN_STALL`` must stay 0 and ``IN_FIFO_HWM`` at
-       or below half the depth, just above the 250 or so entries of one wait
-       for a beam's fill and a period back to back. The FIFO level, the ring beats of missing
+       or below half the depth, although no gap waits in this case. The FIFO level, the ring beats of missing
        samples by pass and beam in each period, and the longest wait of a
        spectrum for its pass-0 ring write are printed.
      - *Front-end processing*: Ring writing; *Interface specification*:
