@@ -13,7 +13,7 @@
 #include <utility>
 #include <vector>
 
-#include "mfrb_state.h"
+#include "../model/mfrb_state.h"
 
 struct AxiMemConfig {
   uint32_t read_latency_min = 80;
