@@ -115,12 +115,11 @@ of their RTL and with `u_trial` part by part, but only 13 % of the cells of
 check, which looks at every bit of the valid, ready, done and err outputs and
 at the valid fields of struct ports, passes on every unit alone and on
 `u_fdmt` part by part (24 instances), on the netlist of the present RTL. The last run of `.ci/run`, on a fresh clone of the tree
-before its last three changes, took 2,785 s (46 minutes) on 8 cores with no
+before its last changes, took 2,785 s (46 minutes) on 8 cores with no
 layout beside it and failed. Its 169 test groups ran in 2,772 s (16,263 CPU
 seconds) with only listed known-issue failures, the proofs, lint,
 share-check and both elaborations passed, but `make mutants` failed because
-M030 survived (its test has since been changed to `be_cutout_epoch`, which
-reaches the epoch of a cut-out's span) and `make coverage` failed because
+M030 survived (see the known issues) and `make coverage` failed because
 `uc_cutout_stale_own_start` stops at its failing assertion before it writes
 coverage data (it is now run without coverage). `.ci/run` has not been run on
 the present tree. That run used about 21,000 CPU seconds in all, so a run held
