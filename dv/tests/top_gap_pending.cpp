@@ -817,17 +817,23 @@ void test_gap_queue_lag(TopHarness& h) {
 // Full size at the real rate: every beam at 50,000, 4,000 cycles later at
 // 51,001 (an outage of 1,000 samples), then in each of the next periods every
 // beam loses one spectrum, as a link that flaps, and from then on sends every
-// sample. LAG_LIMIT keeps its reset value. Every pass is turned off, because
-// the search would need about 14 million cycles for the blocks of the outage
-// before the end-of-test checks could start, and the fills meet the live
-// spectra at the ring writer as they do with the search on.
+// sample. LAG_LIMIT keeps its reset value. By default every pass is turned
+// off, because the search needs about 14 million cycles for the blocks of the
+// outage before the end-of-test checks can start. +search=1 keeps the three
+// passes on, as at reset, so that the search's memory traffic competes with
+// the fills, and waits for the search to go idle before those checks.
 void gap_flap_realtime(TopHarness& h, uint32_t losses) {
   const mfrb::Sizes& sizes = h.model.sizes();
   const uint32_t beams = sizes.num_beams;
   const uint64_t pace = 38400;
   const uint64_t periods = std::max<uint64_t>(losses + 7, 10);
-  h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles, (periods + 2) * pace + 8000000);
-  configure(h, false, 256);
+  std::string search_match = Verilated::commandArgsPlusMatch("search=");
+  const bool search = !search_match.empty() && search_match != "+search=0";
+  const uint64_t search_limit = 24000000;
+  h.watchdog_cycles = std::max<uint64_t>(
+      h.watchdog_cycles, (periods + 2) * pace + 8000000 + (search ? search_limit : 0));
+  configure(h, search, 256);
+  h.progress("passes %s", search ? "on, as at reset" : "off");
 
   // Entries of one period of input, the 32 packets with a gap item and a
   // lag-fill item for every beam. The front end takes a period in 8,192
@@ -884,6 +890,21 @@ void gap_flap_realtime(TopHarness& h, uint32_t losses) {
              beams);
   h.check(last >= 1, "no beam lost its last spectrum while the fill of its outage ran");
   plan.check_counts();
+  if (!search) return;
+
+  // Let the search finish the blocks of the outage and every later block
+  const uint32_t idle = MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE | MFRB_STATUS_MM_IDLE;
+  const uint64_t from = h.cycle();
+  h.progress("waiting for the search to go idle");
+  while ((h.read(MFRB_STATUS) & idle) != idle) {
+    if (h.cycle() - from > search_limit) {
+      h.check(false, "search not idle after %llu cycles", (unsigned long long)(h.cycle() - from));
+      return;
+    }
+    h.run(1024);
+  }
+  h.progress("search idle %llu cycles after the fills, CNT_BLOCKS %u",
+             (unsigned long long)(h.cycle() - from), h.read(MFRB_CNT_BLOCKS));
 }
 
 void test_gap_flap_realtime(TopHarness& h) { gap_flap_realtime(h, 3); }
