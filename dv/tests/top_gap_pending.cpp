@@ -90,6 +90,7 @@ class GapPlan {
   uint64_t next(uint32_t beam) const { return next_[beam]; }
   const std::vector<Stretch>& stretches() const { return stretches_; }
   uint32_t worst_level() const { return worst_level_; }
+  void forget_levels() { worst_level_ = 0; }
   void progress_every(uint64_t periods) { progress_every_ = periods; }
 
   // The beam's next packet jumps ahead, so it brings a gap
@@ -859,6 +860,7 @@ void gap_flap_realtime(TopHarness& h, uint32_t losses) {
     if (k == 1) {
       opening_hwm = h.read(MFRB_IN_FIFO_HWM);
       h.write(MFRB_IN_FIFO_HWM, 0);
+      plan.forget_levels();
     }
     uint64_t at = t0 + pace * k;
     h.check(h.cycle() <= at, "burst %llu due at cycle %llu, now %llu", (unsigned long long)k,
@@ -874,7 +876,7 @@ void gap_flap_realtime(TopHarness& h, uint32_t losses) {
   uint32_t stalled = h.read(MFRB_CNT_IN_STALL);
   uint32_t hwm = h.read(MFRB_IN_FIFO_HWM);
   h.progress("IN_FIFO_HWM %u over the two opening bursts, %u of %u after them (limit %u), "
-             "highest level at a period end %u, CNT_IN_STALL %u",
+             "highest level at a period end after the opening %u, CNT_IN_STALL %u",
              opening_hwm, hwm, sizes.in_fifo_depth, hwm_limit, plan.worst_level(), stalled);
   h.check(stalled == 0, "input held for %u cycles by a full FIFO", stalled);
   h.check(hwm <= hwm_limit, "IN_FIFO_HWM reached %u of %u after the opening, limit %u", hwm,
