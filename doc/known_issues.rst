@@ -73,6 +73,17 @@ Failing tests
        ``IN_FIFO_HWM`` reaches 511 against the bound of one period of input
        (72). Every ring byte and counter equals the model. The full-size
        queue holds 1,024 gaps a pass.
+   * - ``fdmt_top_gap_queue_clear``
+     - The search reset ends with ``s_axis_tready`` high in cycle 13,464,
+       which is the access cycle of a ``CONTROL`` read whose setup cycle
+       13,463 still returns ``SEARCH_RESET`` 1. A read returns the value of
+       its setup cycle, and intake resumes in the cycle after
+       ``SEARCH_RESET`` reads 0, so ``s_axis_tready`` may rise in cycle
+       13,465 at the earliest. No beat was offered in that cycle. The harness
+       sees this only when a poll of ``CONTROL`` has its setup cycle in the
+       last cycle of the reset. The ``fe_search_reset_fill`` case of the
+       pulse injector entry below may have the same cause. Every FDMT row and
+       ring byte of the test equals the model.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1

@@ -260,7 +260,9 @@ For every other block, the FDMT model in ``dv/model/fdmt/`` runs on the
 its rows must equal the reported rows in count, order, row index, ``last``
 flag and every sample. A hard reset starts a new set of epochs and a fresh
 model. Blocks reported before the reset are compared, and a block left
-unfinished by the reset is dropped.
+unfinished by the reset is dropped. A search reset keeps the model, and a
+block that it leaves unfinished (issued but not fully requested, which
+*FDMT engines*, section Halt, clear and idle, allows) is dropped as well.
 
 Each test prints two figures: the mean AXI4 read burst in the FDMT region, and
 the mean and largest number of cycles from a block's start strobe to its done
@@ -554,6 +556,42 @@ the rings, counters and records of each test are compared with the model.
        compared with the model. In the last run 246 blocks, 24,768 rows and
        514,240 ring bytes equalled the model.
      - *Interface specification*: Sequence rules; *FDMT engines*: Block flow
+   * - ``fdmt_top_gap_queue``
+     - ``LAG_LIMIT`` 1,024, every pass on, packets back to back and the
+       memory model's random read latency and write-response stalls. Every
+       beam loses 1,000 samples, and in the next two periods beam 3 loses
+       seven stretches of 4 to 8 samples and beam 0 four, each ending on a
+       multiple of 4. Five gaps of beam 3 and two of beam 0 then wait in the
+       overflow queue of every pass. The test checks from the ring writes
+       that the last stretch of each beam closed while three earlier fills of
+       the beam were unfinished. A block that started before a queued gap was
+       filled would read the memory model's pattern of unwritten bytes, so every
+       row, ring tile, plane byte and record is compared with the model.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Concurrent requests
+   * - ``fdmt_top_gap_queue_resync``
+     - as ``fdmt_top_gap_queue`` with an outage of 600 samples in every beam
+       and then four stretches of 50 in beam 0 and, a period later, in beam
+       3, so that both have two gaps queued with those of beam 0 ahead. Beam 3
+       is then held at ``HIST_DEPTH + 8`` samples before its outage and
+       resynchronizes at its next packet before its outage fill has started,
+       so its queued gaps become leftovers. It loses three stretches of 8
+       samples at once in the new epoch, which queue behind them. The new
+       epoch covers the slots of the old fills in all three rings within 880
+       periods, so a dropped fill written late shows in the ring bytes. Rows
+       and ring bytes are compared.
+     - *Front-end processing*: Ring writing; *Interface specification*:
+       Sequence rules
+   * - ``fdmt_top_gap_queue_clear``
+     - the stimulus of ``fdmt_top_gap_queue_resync`` with a move back of
+       3,000 samples, and a search reset as soon as the first spectrum of the
+       new epoch has been written, while the queue holds the gaps of beam 0
+       and the leftovers of beam 3. In the first period after the reset every
+       beam starts and loses 600 samples, and beams 0 and 3 four stretches of
+       50 more, which must reach the emptied queue. Rows and ring bytes are
+       compared.
+     - *Interface specification*: Search reset; *Front-end processing*: Ring
+       writing
 
    * - ``fe_commit_live``
      - 480 commits while spectra stream back to back, at every cycle position
@@ -885,6 +923,27 @@ the rings, counters and records of each test are compared with the model.
        sixteenth restart at 20,000 (held at 19,999), and the pulse then
        arrives in that epoch with 1,770 periods in all. The checks of
        ``uc_cutout_owed_no_restart`` apply.
+     - *Back-end rules*: Copy and completion
+   * - ``uc_cutout_stale_two_beams``
+     - the pulse of ``uc_cutout_old_epoch`` in beams 0 and 1. Beam 1 alone
+       makes 15 restart pairs far ahead and a sixteenth restart at 20,300
+       (held at 20,299), so that its new epoch runs over the span again,
+       while beam 0 sends on for 700 periods. The flush of beam 1 raises a
+       stale trigger, whose cut-out must have status 1 and a slot of zeros.
+       About 600 periods later the time link raises the trigger of beam 0,
+       which has made 16 restarts fewer than beam 1, and its cut-out must
+       have status 0 with every byte equal to the model's ring.
+     - *Back-end rules*: Copy and completion
+   * - ``uc_cutout_restart_in_copy``
+     - the pulse of ``uc_cutout_owed_no_restart``. Once the first sample of
+       the span has come back from memory, beam 0 is held 100,000 samples
+       ahead and resynchronizes at its next packet, under the memory model's
+       random read latency. The completion must have status 1, and its slot
+       must hold the ring up to some sample and zeros from there on. No
+       sample whose read data reached the port after the first ring write of
+       the new epoch may hold data. The model then takes that sample as the
+       end of the copy, and the records and counters are compared with it.
+       In the last run 21 of the 154 samples came back before the new epoch.
      - *Back-end rules*: Copy and completion
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other

@@ -81,6 +81,12 @@ class SearchModel {
   size_t triggers(uint32_t beam) const { return backend_.triggers(beam).size(); }
   size_t completions() const { return backend_.cutouts().size(); }
 
+  // An epoch change that a test saw land while cut-out index was being copied,
+  // with the samples from read_end on written as zeros
+  void cutout_epoch_changed(size_t index, uint64_t read_end) {
+    backend_.cutout_epoch_changed(index, read_end);
+  }
+
   const std::vector<ChainBlock>& blocks() const { return blocks_; }
   uint64_t errors() const { return errors_; }
   const std::string& first_error() const { return first_error_; }

@@ -1,6 +1,7 @@
 // FDMT tests at the top level
 
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <map>
 #include <numeric>
@@ -194,6 +195,23 @@ class FdmtMonitor {
     in_flight_ = 0;
     reader_reads = 0;
     engine_reads = 0;
+  }
+
+  // A block that was issued but not fully requested at a search reset stays
+  // unfinished until the clear, so it has no done strobe
+  void after_search_reset() {
+    for (uint32_t beam = 0; beam < beams_; beam++) {
+      for (uint32_t pass = 0; pass < fdmt::kPasses; pass++) {
+        Lane& lane = this_lane(beam, pass);
+        if (lane.open < 0) continue;
+        h_.progress("block of beam %u pass %u at %llu dropped by the search reset", beam, pass,
+                    (unsigned long long)lane.blocks[lane.open].start);
+        lane.blocks.erase(lane.blocks.begin() + lane.open);
+        lane.open = -1;
+        in_flight_--;
+      }
+    }
+    order_.assign(beams_, Order{});
   }
 
   void wait_settled() {
@@ -540,12 +558,28 @@ class FdmtMonitor {
   uint64_t skipped_blocks_ = 0;
 };
 
-// Periods of traffic with per-beam silences, jumps and restarts
+// A run of pass-0 samples that a beam lost, with its fill beats seen on AW
+struct Stretch {
+  uint32_t beam = 0;
+  uint64_t first = 0;
+  uint64_t count = 0;
+  uint64_t issued = 0;
+  // Epochs of the beam are numbered in the order of the stream
+  uint32_t epoch = 0;
+  // Set once a restart or a search reset has ended that epoch at the ports
+  bool ended = false;
+  // Earlier stretches of the epoch still unfilled when the closing spectrum was written
+  int64_t unfinished_before = -1;
+};
+
+// Periods of traffic with per-beam silences, jumps, restarts and lost stretches
 class Feed {
  public:
   Feed(TopHarness& h, uint64_t first) : h_(h), beams_(h.model.sizes().num_beams) {
     next_.assign(beams_, first);
     quiet_.assign(beams_, 0);
+    flaps_.assign(beams_, {});
+    epochs_.assign(beams_, 0);
   }
 
   void run(uint64_t periods) {
@@ -556,24 +590,132 @@ class Feed {
       for (uint32_t beam : order) {
         if (quiet_[beam] > 0) {
           quiet_[beam]--;
-        } else {
-          h_.send(h_.beamformer.spectrum_packet(beam, next_[beam]));
+          next_[beam] = seq_add(next_[beam], 1);
+          continue;
         }
-        next_[beam] = seq_add(next_[beam], 1);
+        send(beam);
+        for (uint64_t samples : flaps_[beam]) {
+          lose(beam, samples);
+          send(beam);
+        }
+        flaps_[beam].clear();
       }
     }
   }
 
   void silence(uint32_t beam, uint64_t periods) { quiet_[beam] = periods; }
   void jump(uint32_t beam, int64_t samples) { next_[beam] = seq_add(next_[beam], samples); }
-  void restart(uint32_t beam, uint64_t seq) { next_[beam] = seq; }
+  // The packet at seq is held and the next one resynchronizes the beam. The
+  // old epoch ends at the ports when that packet's spectrum is written.
+  void restart(uint32_t beam, uint64_t seq) {
+    next_[beam] = seq;
+    resyncs_.push_back({beam, seq_add(seq, 1), epochs_[beam]});
+    epochs_[beam]++;
+  }
   uint64_t newest() const { return *std::max_element(next_.begin(), next_.end()); }
+  uint64_t next(uint32_t beam) const { return next_[beam]; }
+
+  // Lose at least the given number of samples, up to the next multiple of 4 so
+  // that every pass has a gap. The beam's next spectrum closes the stretch.
+  void lose(uint32_t beam, uint64_t samples) {
+    uint64_t end = seq_add(next_[beam], int64_t(samples));
+    Stretch s;
+    s.beam = beam;
+    s.epoch = epochs_[beam];
+    s.first = next_[beam];
+    s.count = samples + (4 - end % 4) % 4;
+    stretches_.push_back(s);
+    next_[beam] = seq_add(next_[beam], int64_t(s.count));
+  }
+
+  // In the next period the beam sends one more spectrum after each stretch given
+  void flap(uint32_t beam, const std::vector<uint64_t>& stretches) { flaps_[beam] = stretches; }
+
+  // A search reset has ended the epoch of the beam
+  void forget(uint32_t beam) {
+    end_epochs(beam, epochs_[beam]);
+    epochs_[beam]++;
+  }
+
+  const std::vector<Stretch>& stretches() const { return stretches_; }
+
+  bool resyncs_written() const {
+    return std::all_of(resyncs_.begin(), resyncs_.end(), [](const Resync& r) { return r.seen; });
+  }
+
+  // Count fill beats, and note how many earlier fills of the epoch were
+  // unfinished when the spectrum that closes a stretch reaches the ring. The
+  // gap item goes ahead of that spectrum, so it has been placed by then.
+  void observe(const EdgeSample& edge) {
+    if (!(edge.req.awvalid && edge.rsp.awready)) return;
+    const uint64_t depth = h_.model.sizes().ring_depth(0);
+    const uint64_t channels = h_.model.sizes().num_channels;
+    const uint64_t base = h_.ring_bases()[0];
+    for (uint32_t beat = 0; beat <= edge.req.awlen; beat++) {
+      uint64_t addr = edge.req.awaddr + uint64_t(beat) * AxiMem::kBeatBytes;
+      if (addr < base || addr >= base + depth * channels * beams_) continue;
+      if ((addr - base) % channels != 0) continue;
+      uint32_t beam = uint32_t((addr - base) / (depth * channels));
+      uint64_t slot = (addr - base) / channels % depth;
+      for (Resync& r : resyncs_) {
+        if (!r.seen && r.beam == beam && (r.seq & (depth - 1)) == slot) {
+          r.seen = true;
+          end_epochs(beam, r.epoch);
+        }
+      }
+      for (size_t k = 0; k < stretches_.size(); k++) {
+        Stretch& s = stretches_[k];
+        if (s.beam != beam || s.ended) continue;
+        if (((slot - s.first) & (depth - 1)) < s.count) s.issued++;
+        bool closing = (seq_add(s.first, int64_t(s.count)) & (depth - 1)) == slot;
+        if (s.unfinished_before < 0 && closing) {
+          s.unfinished_before = 0;
+          for (size_t j = 0; j < k; j++) {
+            const Stretch& e = stretches_[j];
+            if (e.beam == beam && e.epoch == s.epoch && e.issued < e.count) s.unfinished_before++;
+          }
+        }
+      }
+    }
+  }
+
+  void report() const {
+    for (const Stretch& s : stretches_) {
+      h_.progress("beam %u: %llu missing from %llu%s, %llu pass-0 fill beats, %lld earlier fills "
+                  "unfinished at its close",
+                  s.beam, (unsigned long long)s.count, (unsigned long long)s.first,
+                  s.ended ? " (epoch ended)" : "", (unsigned long long)s.issued,
+                  (long long)s.unfinished_before);
+    }
+  }
 
  private:
+  struct Resync {
+    uint32_t beam;
+    uint64_t seq;
+    uint32_t epoch;
+    bool seen = false;
+  };
+
+  void send(uint32_t beam) {
+    h_.send(h_.beamformer.spectrum_packet(beam, next_[beam]));
+    next_[beam] = seq_add(next_[beam], 1);
+  }
+
+  void end_epochs(uint32_t beam, uint32_t last) {
+    for (Stretch& s : stretches_) {
+      if (s.beam == beam && s.epoch <= last) s.ended = true;
+    }
+  }
+
   TopHarness& h_;
   uint32_t beams_;
   std::vector<uint64_t> next_;
   std::vector<uint64_t> quiet_;
+  std::vector<std::vector<uint64_t>> flaps_;
+  std::vector<uint32_t> epochs_;
+  std::vector<Stretch> stretches_;
+  std::vector<Resync> resyncs_;
 };
 
 void noise_per_beam(TopHarness& h) {
@@ -911,6 +1053,203 @@ void test_wrap(TopHarness& h) {
   h.drain_stream();
   finish(h, monitor);
 }
+
+// Search on, LAG_LIMIT 1,024 so that only the lost stretches make gaps, and
+// packets back to back so that stretches close long before their fills are written
+void gap_queue_setup(TopHarness& h, Feed& feed) {
+  noise_per_beam(h);
+  h.write(MFRB_LAG_LIMIT, 1024);
+  h.stream.valid_gap_percent = 0;
+  h.stream.packet_gap_max = 0;
+  feed.run(100);
+  h.wait_front_end_idle();
+}
+
+// Index of the beam's stretch of that number, counted from 0 among its stretches
+size_t nth_stretch(const Feed& feed, uint32_t beam, size_t number) {
+  size_t seen = 0;
+  for (size_t k = 0; k < feed.stretches().size(); k++) {
+    if (feed.stretches()[k].beam == beam && seen++ == number) return k;
+  }
+  return SIZE_MAX;
+}
+
+// Check that the beam's stretch of that number found the active fill and both
+// pending entries of its beam taken, so that it went to the overflow queue
+void check_queued(TopHarness& h, const Feed& feed, uint32_t beam, size_t number,
+                  const char* when) {
+  size_t k = nth_stretch(feed, beam, number);
+  if (k == SIZE_MAX) {
+    h.check(false, "beam %u has no stretch %zu", beam, number);
+    return;
+  }
+  int64_t unfinished = feed.stretches()[k].unfinished_before;
+  h.progress("%s: beam %u stretch %zu closed with %lld earlier fills unfinished", when, beam,
+             number, (long long)unfinished);
+  h.check(unfinished >= 3, "%s: beam %u stretch %zu closed with %lld earlier fills unfinished, "
+          "so it did not reach the overflow queue", when, beam, number, (long long)unfinished);
+}
+
+// Check that the beam's outage fill was cut short by the end of its epoch
+void check_cut(TopHarness& h, const Feed& feed, uint32_t beam, size_t number, const char* by) {
+  size_t k = nth_stretch(feed, beam, number);
+  if (k == SIZE_MAX) return;
+  const Stretch& s = feed.stretches()[k];
+  h.progress("beam %u: %llu of %llu pass-0 beats of the outage filled before %s", beam,
+             (unsigned long long)s.issued, (unsigned long long)s.count, by);
+  h.check(s.issued < s.count, "beam %u: the outage fill finished before %s, so no gap was left "
+          "in the queue", beam, by);
+}
+
+// Every beam loses 1,000 samples. In the next two periods beam 3 loses seven
+// more stretches and beam 0 four, so that five gaps of beam 3 and two of beam 0
+// wait in the overflow queue of every pass while the first fills run. A block
+// over a queued gap that starts before the gap is filled reads the memory
+// model's pattern of unwritten bytes, and its rows differ from the model's.
+void test_gap_queue(TopHarness& h) {
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  ChainCheck chain(h);
+  Feed feed(h, 12000);
+  h.on_edge = [&](const EdgeSample& edge) {
+    feed.observe(edge);
+    if ((edge.edge & 127) == 0) {
+      chain.poll();
+      chain.pump();
+    }
+  };
+  gap_queue_setup(h, feed);
+
+  h.progress("every beam loses 1,000 samples, then beam 3 seven stretches and beam 0 four");
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) feed.lose(beam, 1000);
+  feed.run(1);
+  feed.flap(3, {4, 5, 6, 7});
+  feed.flap(0, {4, 8});
+  feed.run(1);
+  feed.flap(3, {8, 4, 5});
+  feed.flap(0, {6, 5});
+  feed.run(1);
+  h.progress("400 periods with every beam");
+  feed.run(400);
+  h.drain_stream();
+
+  // Compare rows, ring tiles, plane bytes and records
+  h.wait_front_end_idle();
+  monitor.wait_settled();
+  h.wait_front_end_idle();
+  feed.report();
+  check_queued(h, feed, 3, 7, "before the fills");
+  check_queued(h, feed, 0, 4, "before the fills");
+  monitor.compare();
+  monitor.check_ring_tiles();
+  chain.check_plane();
+  chain.compare_records();
+  monitor.report_figures();
+  h.on_edge = nullptr;
+}
+
+// Every beam loses 600 samples. Beam 0 then loses four stretches of 50 and, a
+// period later, beam 3 four of 50, so that two gaps of each wait in the
+// overflow queue with those of beam 0 ahead. Beam 3 is then held at
+// HIST_DEPTH + 8 samples before its outage and resynchronizes at its next
+// packet while its fills wait, so that its queued gaps become leftovers behind
+// those of beam 0. It loses three stretches at once in the new epoch, which
+// queue behind the leftovers. The new epoch lies on the same slots of all three
+// rings as the old one, so a dropped fill written late shows in the ring
+// bytes.
+void test_gap_queue_resync(TopHarness& h) {
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  Feed feed(h, 30000);
+  h.on_edge = [&](const EdgeSample& edge) { feed.observe(edge); };
+  gap_queue_setup(h, feed);
+
+  h.progress("every beam loses 600 samples, beam 0 four stretches, then beam 3 four");
+  const uint64_t outage = feed.next(3);
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) feed.lose(beam, 600);
+  feed.run(1);
+  feed.flap(0, {50, 50, 50, 50});
+  feed.run(1);
+  feed.flap(3, {50, 50, 50, 50});
+  feed.run(1);
+
+  // Hold a packet of beam 3 one ring depth back, and resynchronize at the next
+  const uint64_t back = seq_add(outage, -int64_t(h.model.sizes().ring_depth(0)) - 8);
+  h.progress("beam 3 restarts at %llu, three stretches at once in the new epoch",
+             (unsigned long long)seq_add(back, 1));
+  feed.restart(3, back);
+  feed.run(1);
+  feed.flap(3, {8, 8, 8});
+  feed.run(1);
+  h.progress("880 periods, so that beam 3 passes its old stretches");
+  feed.run(880);
+  h.drain_stream();
+
+  h.wait_front_end_idle();
+  monitor.wait_settled();
+  h.wait_front_end_idle();
+  feed.report();
+  check_queued(h, feed, 0, 4, "before the resync");
+  check_queued(h, feed, 3, 4, "before the resync");
+  check_cut(h, feed, 3, 0, "the resync");
+  monitor.compare();
+  monitor.report_figures();
+  h.on_edge = nullptr;
+}
+
+// As the start of fdmt_top_gap_queue_resync with a move back of 3,000 samples,
+// and a search reset once the resync has been taken, while the queue holds the
+// gaps of beam 0 and the leftovers of beam 3. In the first period after the
+// reset, every beam starts and at once loses 600 samples, and beams 0 and 3
+// four stretches of 50 more, so that the emptied queue takes their gaps again.
+void test_gap_queue_clear(TopHarness& h) {
+  const uint32_t beams = h.model.sizes().num_beams;
+  FdmtMonitor monitor(h);
+  fdmt_region(h, monitor);
+  Feed feed(h, 50000);
+  h.on_edge = [&](const EdgeSample& edge) { feed.observe(edge); };
+  gap_queue_setup(h, feed);
+
+  h.progress("every beam loses 600 samples, beam 0 four stretches, then beam 3 four");
+  for (uint32_t beam = 0; beam < beams; beam++) feed.lose(beam, 600);
+  feed.run(1);
+  feed.flap(0, {50, 50, 50, 50});
+  feed.run(1);
+  feed.flap(3, {50, 50, 50, 50});
+  feed.run(1);
+  feed.restart(3, seq_add(feed.next(3), -3000));
+  feed.run(2);
+
+  // Clear with the queue holding gaps of beam 0 and leftovers of beam 3. The
+  // reset drops whatever still waits in the input FIFO, so it follows the
+  // first ring write of the new epoch.
+  h.wait_for([&] { return feed.resyncs_written(); }, 400000,
+             "the resync of beam 3 to reach the ring");
+  h.search_reset();
+  monitor.after_search_reset();
+  for (uint32_t beam = 0; beam < beams; beam++) feed.forget(beam);
+  h.progress("every beam starts and loses 600 samples at once, beams 0 and 3 four stretches more");
+  for (uint32_t beam = 0; beam < beams; beam++) feed.flap(beam, {600});
+  feed.flap(0, {600, 50, 50, 50, 50});
+  feed.flap(3, {600, 50, 50, 50, 50});
+  feed.run(1);
+  feed.run(400);
+  h.drain_stream();
+
+  h.wait_front_end_idle();
+  monitor.wait_settled();
+  h.wait_front_end_idle();
+  feed.report();
+  check_queued(h, feed, 0, 4, "before the reset");
+  check_queued(h, feed, 3, 4, "before the reset");
+  check_cut(h, feed, 0, 0, "the search reset");
+  check_cut(h, feed, 3, 0, "the resync");
+  check_queued(h, feed, 0, 9, "after the reset");
+  check_queued(h, feed, 3, 9, "after the reset");
+  monitor.compare();
+  monitor.report_figures();
+  h.on_edge = nullptr;
+}
 }  // namespace
 
 // Probe entry points
@@ -949,6 +1288,14 @@ const std::vector<TestEntry>& fdmt_test_list() {
       {"fdmt_bresp_stall_random", "long write-response stalls at random over a longer run",
        test_bresp_stall_random},
       {"fdmt_top_wrap", "FDMT rows of every pass across the 48-bit sequence wrap", test_wrap},
+      {"fdmt_top_gap_queue", "blocks over gaps of beams 0 and 3 that wait in the overflow queue",
+       test_gap_queue},
+      {"fdmt_top_gap_queue_resync",
+       "a resync back with gaps in the queue, and new gaps behind the leftovers",
+       test_gap_queue_resync},
+      {"fdmt_top_gap_queue_clear",
+       "a search reset with gaps and leftovers queued, and gaps at once after it",
+       test_gap_queue_clear},
   };
   return tests;
 }

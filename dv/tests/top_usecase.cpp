@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <filesystem>
 #include <fstream>
 #include <functional>
@@ -24,6 +25,7 @@
 namespace {
 
 using mfrb::Record;
+using mfrb::seq_add;
 using mfrb::seq_diff;
 
 constexpr uint32_t kPace = 300;
@@ -2081,6 +2083,205 @@ void run_current(TopHarness& h, uint32_t pairs) {
 void test_owed_no_restart(TopHarness& h) { run_current(h, 0); }
 void test_owed_after_restarts(TopHarness& h) { run_current(h, 15); }
 
+// Beams 0 and 1 each owe the trigger of the same pulse. Beam 1 alone restarts,
+// 15 times far ahead in pairs and a sixteenth time at 20,300 (held at 20,299),
+// so that its new epoch runs over the span again, while beam 0 sends on. The
+// flush at the first block of beam 1 raises a stale trigger, and the time link
+// raises that of beam 0 about 600 periods later, with the restart counts of the
+// two beams 16 apart.
+void test_stale_two_beams(TopHarness& h) {
+  Bench bench(h);
+  bench.pace = kPace / 2;
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure(kOwedTriggerSet);
+  bench.plan = [](uint32_t beam, uint64_t) { return beam < 2 ? Act::kSend : Act::kSkip; };
+  Pulse kept = bench.add(0, kOwedArrival, 20, 4, 14.0, false);
+  Pulse moved = bench.add(1, kOwedArrival, 20, 4, 14.0, false);
+  h.progress("beams 0 and 1 from %llu, pulse at trial 20 width 4 arriving at %llu",
+             (unsigned long long)kOwedStart, (unsigned long long)kOwedArrival);
+  bench.next_seq = kOwedStart;
+  bench.feed(kOwedEnd - kOwedStart);
+  bench.wait_idle();
+  h.check(bench.chain().triggers(0) + bench.chain().triggers(1) == 0,
+          "trigger raised while the clusters should be open");
+  bench.pulses.clear();
+
+  // Restart beam 1 only
+  for (uint64_t k = 1; k <= 15; k++) {
+    uint64_t held = kOwedEnd + 100000 * k;
+    bench.shift[1] = seq_diff(held, bench.next_seq);
+    bench.feed(2);
+    bench.wait_idle();
+  }
+  h.progress("beam 1 held at 20299 after 15 restarts, beam 0 at %llu",
+             (unsigned long long)bench.next_seq);
+  bench.shift[1] = seq_diff(20299, bench.next_seq);
+  bench.feed(700);
+  bench.settle();
+  bench.compare(true);
+
+  // Check the model's verdicts, then the block's
+  const std::vector<mfrb::be::Cutout>& cuts = bench.chain().backend().cutouts();
+  h.check(cuts.size() == 2, "model: %zu cut-outs, expected one a beam", cuts.size());
+  for (const mfrb::be::Cutout& cut : cuts) {
+    h.progress("model: cut-out of beam %u peak %llu, status %u, zeros from sample %u of %u",
+               cut.beam, (unsigned long long)cut.peak, cut.status, cut.zero_from, cut.samples);
+    const Pulse& pulse = cut.beam == 0 ? kept : moved;
+    uint32_t status = cut.beam == 0 ? mfrb::be::kCutComplete : mfrb::be::kCutIncomplete;
+    h.check(cut.beam < 2 && near_pulse(pulse, cut.peak) && cut.status == status,
+            "model: cut-out of beam %u peak %llu has status %u, expected %u", cut.beam,
+            (unsigned long long)cut.peak, cut.status, status);
+  }
+  check_incomplete_cutouts(h, bench);
+  uint32_t complete = 0;
+  for (const Taken& t : bench.taken) {
+    if (t.record.kind() != Record::kCutout) continue;
+    uint32_t status = uint32_t(bits(t.record.words[1], 56, 8));
+    h.progress("completion of beam %u peak %llu at cycle %llu: status %u", t.record.beam(),
+               (unsigned long long)t.record.seq(), (unsigned long long)t.cycle, status);
+    if (t.record.beam() == 0) {
+      h.check(status == mfrb::be::kCutComplete, "cut-out of beam 0: status %u, expected 0",
+              status);
+      complete++;
+    }
+  }
+  h.check(complete == 1, "%u completions of beam 0, expected 1", complete);
+  h.expect_reg(MFRB_CNT_CUTOUT_DONE, 1, 0xFFFFFFFF, "CNT_CUTOUT_DONE");
+}
+
+// The owed pulse of uc_cutout_owed_no_restart, with beam 0 moved 100,000 samples
+// ahead (a held packet and the next) as soon as the first sample of its span
+// has come back from memory. The restart then lands while the copy still has
+// reads to issue or in flight, with the memory model's random read latency.
+// Samples that return after the epoch change must be written as zeros.
+void test_restart_in_copy(TopHarness& h) {
+  Bench bench(h);
+  Pulse pulse = owed_pulse(h, bench);
+  const uint64_t channels = h.model.sizes().num_channels;
+  const uint64_t depth = h.model.sizes().ring_depth(0);
+  const uint64_t hist = h.ring_bases()[0];
+
+  // Follow every read burst, and note when each sample of the span comes back
+  struct Burst {
+    uint64_t addr;
+    uint32_t beats;
+    uint32_t done;
+  };
+  std::map<uint32_t, std::deque<Burst>> bursts;
+  uint64_t span_first = 0;
+  uint32_t span_len = 0;
+  std::vector<uint64_t> returned;
+  uint64_t new_epoch_slot = UINT64_MAX;
+  uint64_t new_epoch_edge = UINT64_MAX;
+  auto span_index = [&](uint64_t addr) -> int64_t {
+    if (span_len == 0 || addr < hist || addr >= hist + depth * channels) return -1;
+    if ((addr - hist) % channels != channels - AxiMem::kBeatBytes) return -1;
+    uint64_t k = ((addr - hist) / channels - span_first) & (depth - 1);
+    return k < span_len ? int64_t(k) : -1;
+  };
+  h.on_edge = [&](const EdgeSample& e) {
+    if (e.req.arvalid && e.rsp.arready) {
+      bursts[e.req.arid].push_back({e.req.araddr, e.req.arlen + 1, 0});
+    }
+    if (e.rsp.rvalid && e.req.rready && !bursts[e.rsp.rid].empty()) {
+      Burst& b = bursts[e.rsp.rid].front();
+      int64_t k = span_index(b.addr + uint64_t(b.done) * AxiMem::kBeatBytes);
+      if (++b.done == b.beats) bursts[e.rsp.rid].pop_front();
+      if (k >= 0 && returned[size_t(k)] == UINT64_MAX) returned[size_t(k)] = e.edge;
+    }
+    if (new_epoch_slot != UINT64_MAX && new_epoch_edge == UINT64_MAX && e.req.awvalid &&
+        e.rsp.awready && e.req.awaddr == hist + new_epoch_slot * channels) {
+      new_epoch_edge = e.edge;
+    }
+  };
+
+  // Feed until the model has admitted the cut-out and its first sample is back
+  bench.next_seq = kOwedStart;
+  bench.stop_when = [&] {
+    if (span_len == 0 && !bench.chain().backend().cutouts().empty()) {
+      const mfrb::be::Cutout& cut = bench.chain().backend().cutouts().front();
+      span_first = cut.span_start;
+      span_len = cut.samples;
+      returned.assign(span_len, UINT64_MAX);
+      h.progress("model admitted the cut-out of peak %llu, span %llu + %u",
+                 (unsigned long long)cut.peak, (unsigned long long)span_first, span_len);
+    }
+    return std::any_of(returned.begin(), returned.end(),
+                       [](uint64_t edge) { return edge != UINT64_MAX; });
+  };
+  if (!bench.feed(1770)) {
+    h.on_edge = nullptr;
+    h.check(false, "no read of the span came back");
+    return;
+  }
+
+  // Keep the span's ring bytes, then restart beam 0
+  std::vector<int8_t> want(span_len * channels);
+  for (uint64_t k = 0; k < want.size(); k++) {
+    want[k] = h.model.frontend().rings().sample(0, 0, seq_add(span_first, int64_t(k / channels)),
+                                                uint32_t(k % channels));
+  }
+  const uint64_t held = seq_add(bench.next_seq, 100000);
+  new_epoch_slot = seq_add(held, 1) & (depth - 1);
+  const uint64_t restart_edge = h.cycle();
+  h.progress("beam 0 held at %llu and restarted at the next packet", (unsigned long long)held);
+  h.send(h.beamformer.spectrum_packet(0, held));
+  h.send(h.beamformer.spectrum_packet(0, seq_add(held, 1)));
+  bench.shift[0] = seq_diff(seq_add(held, 2), bench.next_seq);
+  bench.feed(300);
+  bench.settle();
+  h.on_edge = nullptr;
+
+  // Samples back before the restart was sent, and before the new epoch's first write
+  uint32_t before_restart = 0;
+  uint32_t before_epoch = 0;
+  while (before_restart < span_len && returned[before_restart] <= restart_edge) before_restart++;
+  while (before_epoch < span_len && returned[before_epoch] < new_epoch_edge) before_epoch++;
+  h.progress("span samples back at the ports: %u before the restart was sent, %u before the new "
+             "epoch's first ring write at edge %llu, of %u",
+             before_restart, before_epoch, (unsigned long long)new_epoch_edge, span_len);
+  h.check(before_epoch < span_len, "every read of the span was back before the new epoch began, "
+          "so the restart missed the copy");
+
+  // The slot holds the ring up to a sample and zeros from there on
+  const Taken* done = nullptr;
+  for (const Taken& t : bench.taken) {
+    if (t.record.kind() == Record::kCutout && t.record.beam() == 0) done = &t;
+  }
+  h.check(done != nullptr, "no completion of beam 0");
+  if (!done) return;
+  uint32_t status = uint32_t(bits(done->record.words[1], 56, 8));
+  uint64_t base = bench.slot_address(uint32_t(bits(done->record.words[1], 48, 8)));
+  uint32_t data_end = 0;
+  while (data_end < span_len) {
+    bool zero = true;
+    for (uint64_t c = 0; c < channels; c++) {
+      zero = zero && h.mem.peek(base + data_end * channels + c) == 0;
+    }
+    if (zero) break;
+    data_end++;
+  }
+  uint64_t wrong = 0;
+  for (uint64_t k = 0; k < want.size(); k++) {
+    uint8_t expect = k < data_end * channels ? uint8_t(want[k]) : 0;
+    wrong += h.mem.peek(base + k) != expect;
+  }
+  h.progress("completion at cycle %llu: status %u, ring data in samples 0 to %u, zeros after",
+             (unsigned long long)done->cycle, status, data_end);
+  h.check(status == mfrb::be::kCutIncomplete, "cut-out status %u, expected 1", status);
+  h.check(wrong == 0, "%llu slot bytes are neither the ring's nor zeros after it",
+          (unsigned long long)wrong);
+  h.check(data_end <= before_epoch, "sample %u came back after the new epoch began but holds data",
+          data_end > 0 ? data_end - 1 : 0);
+
+  // Give the model the sample the copy stopped at, then compare as usual
+  bench.chain().cutout_epoch_changed(0, seq_add(span_first, data_end));
+  bench.compare(true);
+  check_incomplete_cutouts(h, bench);
+  h.check(near_pulse(pulse, bench.chain().backend().cutouts().front().peak),
+          "the cut-out is not the pulse's");
+}
+
 void test_reconfig(TopHarness& h) { run_reconfig(h, true); }
 
 void test_reconfig_no_zero_dm(TopHarness& h) { run_reconfig(h, false); }
@@ -2130,6 +2331,10 @@ const std::vector<TestEntry>& usecase_test_list() {
        test_stale_own_start},
       {"uc_cutout_stale_copy_restart", "a restart while the copy of a 16-epoch-old trigger waits",
        test_stale_copy_restart},
+      {"uc_cutout_stale_two_beams",
+       "owed triggers of two beams, one of which restarts 16 times", test_stale_two_beams},
+      {"uc_cutout_restart_in_copy", "a restart while the cut-out of its beam is being read",
+       test_restart_in_copy},
       {"uc_cutout_owed_no_restart", "owed trigger raised by the time link, cut-out complete",
        test_owed_no_restart},
       {"uc_cutout_owed_after_restarts",
