@@ -81,9 +81,14 @@ Failing tests
        ``SEARCH_RESET`` reads 0, so ``s_axis_tready`` may rise in cycle
        13,465 at the earliest. No beat was offered in that cycle. The harness
        sees this only when a poll of ``CONTROL`` has its setup cycle in the
-       last cycle of the reset. The ``fe_search_reset_fill`` case of the
-       pulse injector entry below may have the same cause. Every FDMT row and
-       ring byte of the test equals the model.
+       last cycle of the reset, which seeds 2 and 3 of the test miss. With
+       the harness changed to poll ``CONTROL`` back to back, ``fe_search_reset``
+       shows the same at its search reset (setup cycle 122 returns 1, and
+       ``s_axis_tready`` is high in cycle 123), so the early release does
+       not depend on the gap stimulus. That change was not kept. The
+       ``fe_search_reset_fill`` case of the pulse injector entry below may
+       have the same cause. Every FDMT row and ring byte of the test equals
+       the model.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
