@@ -135,15 +135,6 @@ Features not built or not measured
        ``search_fidelity``, ``search_gap_all`` and ``search_gap_queue`` on
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
-   * - mutant M030
-     - Tying the pass-0 epoch that the cut-out unit passes to admission to
-       zero survives ``be_cutout``, ``be_cutout_epoch``,
-       ``be_cutout_restarts`` and ``uc_cutout_old_epoch``, so ``make mutants``
-       fails. The copy engine no longer compares epochs to see a restart, and
-       the samples of a span below the epoch, which the epoch gap turns into
-       zeros without a read, are also below ``valid_from`` and come back as
-       zeros when read. Only the read traffic differs, and no test checks it.
-       No equivalence proof has been made, and the row is not waived.
    * - CI time
      - The last run of ``.ci/run`` on 8 cores took 2,785 s (46 minutes), over
        the 30 minutes aimed at, and failed on a surviving mutant and a group

@@ -3238,6 +3238,13 @@ old run.
    * - cut-out completions
      - in admission order, every field equal to the model, status 0, and every
        slot byte equal to the ring (zero before the epoch)
+   * - history reads
+     - every burst of the history ring lies in the span of a cut-out still to
+       complete, at or after its epoch, and reads no sample of it twice. A
+       complete cut-out reads exactly the beats of its samples from the epoch
+       on, a stale one none, and a timed-out one up to its last request. A
+       copy cut short by a restart may still read up to 32 beats (the copy
+       buffer) after the restart, and its count is not checked.
    * - order
      - candidate peaks of a beam never decrease within the epoch of their
        clusters, and a trigger leaves before the candidate of its cluster
@@ -3306,6 +3313,14 @@ Tests
        waits inside the span of its pulse
      - beams 0 to 2 each leave a cut-out of the pulse with status 1 and a
        slot of zeros, and the copy of beam 3 ends with status 1
+   * - ``cutout_upper``
+     - time link 600; beam 0 from 2^47 + 4,127 and beam 1 from 8,175 samples
+       before the 48-bit wrap, each with bright pulses in passes 0 and 2, and
+       a 64-sample pulse in trial 31 of beam 0 that ends on the first sample
+       that its row group reports; beam 2 owes the trigger of a pulse when it
+       restarts 20 samples before it
+     - at least four complete cut-outs, and a stale cut-out of beam 2 whose
+       span starts before its epoch
    * - ``cutout``
      - bright pulses in beam 0 with 4 slots of 4 pages, released once the
        slots are full; a beam-1 pulse whose trigger is owed when the beam
@@ -3403,6 +3418,11 @@ on its own pass condition.
      - pass
      - status 2 after the wait without progress and status 1 after a restart,
        slot bytes and the timeout event as the model gives
+   * - ``cutout_upper``
+     - pass
+     - 10 cut-outs, 8 complete, the nearest span starting 2 samples after its
+       epoch, a stale span of beam 2 from 85 samples before its epoch with no
+       read, 2,959 history beats read, each the model's count
    * - ``gap_stats``
      - pass
      - 46 gaps, 805 of 1,340 blocks with a gapped row group, 1,244 blocks
@@ -3423,11 +3443,14 @@ on its own pass condition.
        0 and 1 in beams 0 and 1, passes 1 and 2 in beam 2 and pass 2 in
        beam 3
 
-Note that a row group reports only after its longest track lies after the
-epoch and four warm blocks have followed its seed, so noise alone raises no
-detection. A bright pulse also leaves candidates at distant trials, because its
-smeared response there arrives after the time link of the main cluster has
-closed.
+Note that a row group reports only after its longest track lies after the epoch
+and four warm blocks have followed its seed, so noise alone raises no
+detection. The span of a cut-out that is not stale therefore starts at least 2
+samples after its epoch in the small configuration (a 64-sample pulse in the
+last trial of a pass-0 row group, with the epoch on the last sample of its
+block), and only a stale cut-out can straddle its epoch. A bright pulse also
+leaves candidates at distant trials, because its smeared response there arrives
+after the time link of the main cluster has closed.
 
 Cluster unit testbench
 ----------------------
@@ -4747,6 +4770,9 @@ alive are settled as follows.
    * - M022
      - reset value of ``s2_first_q`` in ``mfrb_fdmt_sched`` set to 1
      - waived as equivalent
+   * - M030
+     - pass-0 epoch that ``mfrb_cutout`` passes to admission tied to 0
+     - killed by ``be_cutout_upper``
    * - M034
      - default of ``ram_we`` in ``mfrb_cluster_seq`` set to 1, so that the
        working table is written to the RAM in almost every cycle
@@ -4770,6 +4796,15 @@ two rows at a time, the build included. M034 is killed in 8 s by
 word of the beam in the flops is never read before the swap writes it again,
 but it writes 3,952 bits in almost every cycle where the design writes them
 once a swap.
+
+M030 survived ``be_cutout``, ``be_cutout_epoch``, ``be_cutout_restarts`` and
+``uc_cutout_old_epoch``. With the epoch at 0, the copy engine reads the samples
+of a span below the epoch instead of writing them as zeros, but only a stale
+cut-out can straddle its epoch, and a stale one reads nothing either way. The
+mutant shows once a span lies past sample 2^47, because sample 0 then counts
+as later than the span under the modulo-2^48 compare. ``be_cutout_upper``
+places its spans there, and the mutant leaves every complete slot zero with no
+history read.
 
 M041 replaces M006 as the row of the control unit. It survives
 ``fe_commit_live``, ``fe_masked_beam`` and ``fe_rfi_storm``, and is killed by

@@ -12,6 +12,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <stdexcept>
 #include <string>
 #include <vector>
@@ -36,6 +37,7 @@ constexpr uint32_t kQueuedBlocks = 2;
 constexpr uint32_t kRecordWords[5] = {0, 4, 3, 2, 3};
 constexpr int64_t kGapLead = 256;
 constexpr int64_t kGapLeadAll = INT64_MAX / 2;
+constexpr uint64_t kCopyBufferBeats = 32;
 
 template <std::size_t N>
 void put_bits(VlWide<N>& wide, uint32_t lsb, uint32_t width, uint64_t value) {
@@ -141,6 +143,12 @@ struct Received {
   uint32_t index;
 };
 
+// Span offsets of a cut-out that the DMA may read, end exclusive
+struct Readable {
+  uint64_t from = 0;
+  uint64_t to = 0;
+};
+
 struct Events {
   uint64_t block_done = 0;
   uint64_t evict = 0;
@@ -199,6 +207,9 @@ class Bench {
   void on_block_done();
   void check_plane(FedBlock& block, const char* when);
   void note_history_read();
+  void check_history_read();
+  void check_read_beats(size_t index);
+  Readable readable(size_t index) const;
   void cut_wait_step();
   uint64_t next_unread(size_t index) const;
 
@@ -222,6 +233,7 @@ class Bench {
   int test_cutout_wait();
   int test_cutout_epoch();
   int test_cutout_restarts();
+  int test_cutout_upper();
   int test_gap_stats();
   int test_gap_off();
   int test_gap_restart();
@@ -307,6 +319,14 @@ class Bench {
   uint64_t cut_wait_began_ = 0;
   uint64_t cut_wait_limit_cycle_ = 0;
   uint64_t cutout_done_cycle_ = 0;
+
+  // History-ring reads of each cut-out, as span offsets, and the cut-out
+  // being copied
+  std::map<size_t, std::vector<uint8_t>> samples_read_;
+  std::map<size_t, uint64_t> beats_read_;
+  size_t copy_index_ = 0;
+  uint64_t history_beats_ = 0;
+  std::set<size_t> cut_short_;
 
   // Sampled before the edge
   AxiReq req_{};
@@ -402,6 +422,7 @@ void Bench::start_beam(uint32_t beam, uint64_t epoch, uint64_t end) {
     const std::vector<Cutout>& cutouts = model_.cutouts();
     for (size_t i = cutouts_received_; i < cutouts.size(); ++i) {
       if (cutouts[i].beam != beam) continue;
+      if (cutouts[i].status == kCutComplete) cut_short_.insert(i);
       model_.cutout_epoch_changed(i, next_unread(i));
     }
   }
@@ -573,7 +594,10 @@ void Bench::sample() {
     std::printf("    %" PRIu64 " AW %s len %u id %u\n", cycle_, hex(req_.awaddr).c_str(), req_.awlen + 1, req_.awid);
   }
   if (trace_ && rsp_.bvalid && req_.bready) std::printf("    %" PRIu64 " B id %u\n", cycle_, rsp_.bid);
-  if (!in_reset_ && req_.arvalid && rsp_.arready) note_history_read();
+  if (!in_reset_ && req_.arvalid && rsp_.arready) {
+    note_history_read();
+    check_history_read();
+  }
 
   row_fire_ = !in_reset_ && row_valid_ && t.tb_row_ready;
   det_fire_ = !in_reset_ && t.tb_det_fire;
@@ -901,6 +925,95 @@ uint64_t Bench::next_unread(size_t index) const {
   return next;
 }
 
+// Take the samples from the epoch on. A stale cut-out reads none, and one that
+// timed out stops at its last request. A copy cut short by a restart may still
+// issue the requests it had made, which the copy buffer bounds to 32 beats.
+Readable Bench::readable(size_t index) const {
+  const Cutout& cutout = model_.cutouts().at(index);
+  const uint64_t spec_beats = (dims_.channels + 63) / 64;
+  uint64_t to = cutout.samples;
+  if (cut_short_.count(index) != 0) {
+    to = std::min<uint64_t>(to, uint64_t(cutout.zero_from) + (kCopyBufferBeats + spec_beats - 1) / spec_beats);
+  } else if (cutout.status != kCutComplete) {
+    to = std::min<uint64_t>(to, cutout.zero_from);
+  }
+  const uint64_t before =
+      seq_less(cutout.span_start, cutout.epoch) ? uint64_t(seq_diff(cutout.epoch, cutout.span_start)) : 0;
+  return Readable{std::min(before, to), to};
+}
+
+// Check a history-ring read against the cut-outs still to complete
+// Cut-outs are copied one at a time in admission order, so a read never goes
+// to a cut-out before the one that took the last read. Within a cut-out every
+// sample is read at most once.
+void Bench::check_history_read() {
+  const uint64_t base = mem_cfg_.hist_base * kPageBytes;
+  const uint64_t beam_bytes = uint64_t(kHistDepth) * dims_.channels;
+  if (req_.araddr < base || req_.araddr >= base + beam_bytes * dims_.beams) return;
+  const uint64_t offset = req_.araddr - base;
+  const uint32_t beam = uint32_t(offset / beam_bytes);
+  const uint64_t beats = uint64_t(req_.arlen) + 1;
+  const uint64_t first_slot = offset % beam_bytes / dims_.channels;
+  const uint64_t count = (offset % beam_bytes + beats * 64 - 1) / dims_.channels - first_slot + 1;
+  history_beats_ += beats;
+
+  // Give the read to the first cut-out that can take it
+  const std::vector<Cutout>& cutouts = model_.cutouts();
+  for (size_t i = std::max(copy_index_, size_t(cutouts_received_)); i < cutouts.size(); ++i) {
+    const Cutout& cutout = cutouts[i];
+    if (cutout.beam != beam) continue;
+    const uint64_t k = (first_slot + kHistDepth - cutout.span_start % kHistDepth) % kHistDepth;
+    const Readable part = readable(i);
+    if (k < part.from || k + count > part.to) continue;
+    std::vector<uint8_t>& seen = samples_read_[i];
+    seen.resize(cutout.samples);
+    if (std::any_of(seen.begin() + k, seen.begin() + k + count, [](uint8_t read) { return read != 0; })) continue;
+    std::fill(seen.begin() + k, seen.begin() + k + count, 1);
+    beats_read_[i] += beats;
+    copy_index_ = i;
+    return;
+  }
+
+  // Name the first sample of the read
+  std::string what = "history read of beam " + std::to_string(beam) + ", ring slots " + std::to_string(first_slot) +
+                     " to " + std::to_string(first_slot + count - 1);
+  for (size_t i = cutouts_received_; i < cutouts.size(); ++i) {
+    const Cutout& cutout = cutouts[i];
+    if (cutout.beam != beam) continue;
+    const uint64_t k = (first_slot + kHistDepth - cutout.span_start % kHistDepth) % kHistDepth;
+    if (k >= cutout.samples) continue;
+    const uint64_t sample = seq_wrap(int64_t(cutout.span_start + k));
+    const Readable part = readable(i);
+    if (seq_less(sample, cutout.epoch)) {
+      fail(what + ": sample " + std::to_string(sample) + " lies below the epoch " + std::to_string(cutout.epoch) +
+           " of cut-out " + std::to_string(i));
+    } else if (part.from == part.to && cut_short_.count(i) == 0) {
+      fail(what + ": sample " + std::to_string(sample) + " belongs to cut-out " + std::to_string(i) +
+           ", which reads nothing");
+    } else {
+      fail(what + ": sample " + std::to_string(sample) + " of cut-out " + std::to_string(i) +
+           " is read twice or after the copy stopped");
+    }
+    return;
+  }
+  fail(what + " outside the span of every cut-out still to complete");
+}
+
+// Compare the beats read with the samples from the epoch on. A copy cut short
+// by a restart is left out, because the requests it still had are not known.
+void Bench::check_read_beats(size_t index) {
+  samples_read_.erase(index);
+  if (cut_short_.count(index) != 0) return;
+  const Readable part = readable(index);
+  const uint64_t want = (part.to - part.from) * ((dims_.channels + 63) / 64);
+  const uint64_t got = beats_read_[index];
+  if (got != want) {
+    fail("cut-out " + std::to_string(index) + " of beam " + std::to_string(model_.cutouts()[index].beam) + " read " +
+         std::to_string(got) + " beats of the history ring, expected " + std::to_string(want) + " for span samples " +
+         std::to_string(part.from) + " to " + std::to_string(part.to));
+  }
+}
+
 // Count the cycles spent waiting on durable data
 // Only a next chunk above the durable position counts. A chunk ends on a 16-beat
 // boundary of the ring. A cut-out held up by anything else does not count.
@@ -1127,6 +1240,7 @@ void Bench::on_cutout(const std::vector<uint64_t>& words) {
     }
   }
   cutout_bytes_checked_ += want_bytes;
+  check_read_beats(cutouts_received_ - 1);
 }
 
 void Bench::on_det() {
@@ -1848,6 +1962,80 @@ int Bench::test_cutout_restarts() {
   return finish(text);
 }
 
+// Cut-outs past sample 2^47, where sample 0 counts as later than the span
+// under the modulo-2^48 compare, so only the beam's own epoch places the span.
+// Beam 0 starts at 2^47 + 4,127 and beam 1 at 8,175 samples before the wrap.
+// Beam 2 owes the trigger of a pulse when it restarts 20 samples before it,
+// inside the span, so its stale cut-out straddles the new epoch.
+int Bench::test_cutout_upper() {
+  cfg_.time_link = 600;
+  cfg_.max_window = 4000;
+  apply_reset();
+  const uint64_t half = uint64_t(1) << (kSeqBits - 1);
+  const uint64_t epochs[] = {half + 4096 + 31, (uint64_t(1) << kSeqBits) - 8192 + 17, half + 60000 + 5};
+  for (uint32_t beam = 0; beam < 3; ++beam) sky_.set_mode(beam, BeamMode::rows);
+
+  // End a 64-sample pulse in trial 31 on the first sample that row group 0
+  // reports. Its span then starts 2 samples after the epoch, as near as the
+  // warm-up of a row group allows.
+  const uint64_t block = epochs[0] / kBlock * kBlock;
+  const uint64_t early = block + kBlock * (uint64_t(model_.tables().seed_wait(0)) + kTrialWarmBlocks + 1);
+  sky_.add_row_pulse(RowPulse{0, 31, early - 63, 64, 8 * sky_.row_sigma(31)});
+
+  // Add bright pulses in passes 0 and 2 of beams 0 and 1
+  struct Plan {
+    uint32_t beam;
+    uint32_t trial;
+    uint64_t time;
+  };
+  const Plan plans[] = {{0, 90, epochs[0] + 1300}, {0, 200, epochs[0] + 2600}, {1, 100, epochs[1] + 1200},
+                        {1, 230, epochs[1] + 2500}};
+  for (const Plan& plan : plans) {
+    const Trial trial = trial_of(dims_, plan.trial);
+    sky_.add_row_pulse(RowPulse{plan.beam, plan.trial, plan.time >> trial.pass, 2, 40 * sky_.row_sigma(plan.trial)});
+  }
+  const uint64_t pulse = epochs[2] + 1500;
+  sky_.add_row_pulse(RowPulse{2, 40, pulse, 2, 40 * sky_.row_sigma(40)});
+
+  // Stop beam 2 while the time link still holds its trigger back
+  std::printf("  beam 0 from 2^47 + %" PRIu64 ", beam 1 from 2^48 - %" PRIu64 ", beam 2 pulse at 2^47 + %" PRIu64 "\n",
+              epochs[0] - half, (uint64_t(1) << kSeqBits) - epochs[1], pulse - half);
+  start_beam(0, epochs[0], epochs[0] + 3700);
+  start_beam(1, epochs[1], epochs[1] + 3700);
+  start_beam(2, epochs[2], pulse + 300);
+  run_until(cycle_limit_, &Bench::fed_and_quiet);
+  std::printf("  restart of beam 2 at 2^47 + %" PRIu64 " at cycle %" PRIu64 "\n", pulse - 20 - half, cycle_);
+  start_beam(2, pulse - 20, pulse + 900);
+  run_until(4000000, &Bench::settled);
+  final_checks();
+
+  // List every cut-out against its epoch
+  uint32_t complete = 0;
+  bool straddle = false;
+  int64_t nearest = INT64_MAX;
+  for (size_t i = 0; i < model_.cutouts().size(); ++i) {
+    const Cutout& cutout = model_.cutouts()[i];
+    const int64_t after = seq_diff(cutout.span_start, cutout.epoch);
+    const bool stale = cutout.status == kCutIncomplete && cutout.zero_from == 0;
+    std::printf("  cut-out beam %u trial %u span epoch %+" PRId64 " +%u status %u, %" PRIu64 " beats read%s\n",
+                cutout.beam, model_.triggers(cutout.beam)[cutout.trigger].dm, after, cutout.span_len, cutout.status,
+                beats_read_[i], stale ? ", cluster of an earlier epoch" : "");
+    if (cutout.status == kCutComplete) {
+      ++complete;
+      nearest = std::min(nearest, after);
+    }
+    if (stale && cutout.beam == 2 && after < 0) straddle = true;
+  }
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "complete %u, nearest span start %" PRId64 " samples after its epoch, stale span across the epoch %s, "
+                "history beats read %" PRIu64,
+                complete, nearest, straddle ? "seen" : "missed", history_beats_);
+  if (complete < 4) fail("fewer than four complete cut-outs past sample 2^47");
+  if (!straddle) fail("beam 2 did not leave a stale cut-out whose span starts before its epoch");
+  return finish(text);
+}
+
 // Gaps of 1 to 1,024 samples in every beam, reported ahead of the blocks. A
 // gapped row block must leave its statistics as they were.
 int Bench::test_gap_stats() {
@@ -2011,6 +2199,7 @@ int Bench::run() {
     if (test_ == "cutout_wait") return test_cutout_wait();
     if (test_ == "cutout_epoch") return test_cutout_epoch();
     if (test_ == "cutout_restarts") return test_cutout_restarts();
+    if (test_ == "cutout_upper") return test_cutout_upper();
     if (test_ == "gap_stats") return test_gap_stats();
     if (test_ == "gap_off") return test_gap_off();
     if (test_ == "gap_restart") return test_gap_restart();
@@ -2019,7 +2208,7 @@ int Bench::run() {
     std::printf("FAIL be_%s: harness stopped: %s\n", test_.c_str(), error.what());
     return 1;
   }
-  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait cutout_epoch cutout_restarts gap_stats gap_off gap_restart wrap)\n", test_.c_str());
+  std::printf("FAIL be_%s: unknown test (noise pulses straddle wide masked flood cutout cutout_wait cutout_epoch cutout_restarts cutout_upper gap_stats gap_off gap_restart wrap)\n", test_.c_str());
   return 2;
 }
 

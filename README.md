@@ -119,7 +119,7 @@ before its last changes, took 2,785 s (46 minutes) on 8 cores with no
 layout beside it and failed. Its 169 test groups ran in 2,772 s (16,263 CPU
 seconds) with only listed known-issue failures, the proofs, lint,
 share-check and both elaborations passed, but `make mutants` failed because
-M030 survived (see the known issues) and `make coverage` failed because
+M030 survived (it is now killed by `be_cutout_upper`) and `make coverage` failed because
 `uc_cutout_stale_own_start` stops at its failing assertion before it writes
 coverage data (it is now run without coverage). `.ci/run` has not been run on
 the present tree. That run used about 21,000 CPU seconds in all, so a run held
