@@ -65,14 +65,6 @@ Failing tests
        assertions off, a return to 20,000 after 15 restart pairs far ahead
        gives blocks, candidates and triggers equal to the model, and the
        cut-out completes with status 0 as in ``uc_cutout_stale_15``.
-   * - ``fe_gap_queue_all``
-     - Every beam loses an outage and then 4, 5 and 8 further stretches while
-       its first fill is written. In the eight-stretch phase up to 20 gaps of
-       a pass find no tracker entry, but the small configuration's gap queue
-       holds 8 of them a pass, so the queue fills, the pass waits and
-       ``IN_FIFO_HWM`` reaches 511 against the bound of one period of input
-       (72). Every ring byte and counter equals the model. The full-size
-       queue holds 1,024 gaps a pass.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1

@@ -469,14 +469,17 @@ the rings, counters and records of each test are compared with the model.
      - *Interface specification*: Sequence rules, Flow control and the input
        FIFO
    * - ``fe_gap_queue_full``
-     - 5 stretches a beam under the bounds above, then 900 samples and 7
-       stretches of 100 to 103 samples in every beam within four periods,
-       20 gaps a pass beyond the active fill and two pending entries of
-       every beam. Here the input may stall, but every packet must be taken
-       and the ring bytes and counters must equal the model. Then 5
-       stretches a beam again under the bounds above. A beam's stretches
-       stay within one pass-1 ring depth, so that no live write overtakes an
-       unfinished fill.
+     - 5 stretches a beam under the bounds above, then 900 to 903 samples
+       and ``GAP_QUEUE_DEPTH / NUM_BEAMS + 12`` stretches (44 in the small
+       configuration) of 19 samples in every beam, two a period.
+       Each pass then has more gaps beyond the active fill and two pending
+       entries of every beam than its queue holds, and the test fails unless
+       the pass-0 count of such gaps exceeds ``GAP_QUEUE_DEPTH`` and
+       ``IN_FIFO_HWM`` exceeds one period of input. Here the input may
+       stall, but every packet must be taken and the ring bytes and counters
+       must equal the model. Then 5 stretches a beam again under the bounds
+       above. A beam's stretches must stay within one pass-1 ring depth, so
+       that no live write overtakes an unfinished fill.
      - *Front-end processing*: Ring writing; *Interface specification*:
        Flow control and the input FIFO
    * - ``fe_gap_queue_lag``

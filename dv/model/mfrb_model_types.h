@@ -30,6 +30,8 @@ struct Sizes {
   uint32_t num_channels;
   uint32_t num_delays;
   uint32_t in_fifo_depth;
+  // Overflow gap queue of each ring writer pass, read by the tests only
+  uint32_t gap_queue_depth;
 
   uint32_t in_beats() const { return num_channels / kInBytes; }
   uint32_t ring_depth(unsigned pass) const {
@@ -42,8 +44,8 @@ struct Sizes {
   }
 };
 
-inline Sizes small_sizes() { return Sizes{4, 64, 128, 512}; }
-inline Sizes full_sizes() { return Sizes{32, 1024, 2048, 4096}; }
+inline Sizes small_sizes() { return Sizes{4, 64, 128, 512, 128}; }
+inline Sizes full_sizes() { return Sizes{32, 1024, 2048, 4096, 1024}; }
 
 // Sequence arithmetic modulo 2^48
 inline uint64_t seq_add(uint64_t seq, int64_t delta) {

@@ -47,6 +47,7 @@ mfrb::Sizes harness_sizes() {
 #elif defined(MFRB_TB_FULL4)
   mfrb::Sizes sizes = mfrb::full_sizes();
   sizes.num_beams = 4;
+  sizes.gap_queue_depth = 128;
   return sizes;
 #else
   return mfrb::small_sizes();

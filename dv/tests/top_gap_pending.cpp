@@ -90,6 +90,7 @@ class GapPlan {
   uint64_t next(uint32_t beam) const { return next_[beam]; }
   const std::vector<Stretch>& stretches() const { return stretches_; }
   uint32_t worst_level() const { return worst_level_; }
+  uint32_t most_beyond() const { return most_beyond_; }
   void progress_every(uint64_t periods) { progress_every_ = periods; }
 
   // The beam's next packet jumps ahead, so it brings a gap
@@ -769,14 +770,17 @@ void test_gap_queue_wrap(TopHarness& h) {
 }
 
 // Between two phases under the usual bounds, every beam loses 900 samples and
-// then seven stretches of 100 samples or more, two a period. Each pass then
-// has 20 gaps beyond the trackers within four periods, more than its overflow
-// queue holds, and their fills take many periods. Here a gap may wait and the
-// input may stall, but every packet must be taken and the rings must stay
-// right. A beam's stretches stay within one pass-1 ring depth, because a live
-// write that overtakes an unfinished fill counts in CNT_RING_OVERRUN, which
-// the front-end model does not predict.
+// then GAP_QUEUE_DEPTH / NUM_BEAMS + 12 more stretches of 16 samples or more,
+// two a period. Each pass then has more gaps beyond the trackers than its
+// overflow queue holds, and the queue heads wait for the long fills of the
+// outage. Here a gap may wait and the input may stall, but every packet must
+// be taken and the rings must stay right. A beam's stretches stay within one
+// pass-1 ring depth, because a live write that overtakes an unfinished fill
+// counts in CNT_RING_OVERRUN, which the front-end model does not predict.
 void test_gap_queue_full(TopHarness& h) {
+  const mfrb::Sizes& sizes = h.model.sizes();
+  const uint32_t beams = sizes.num_beams;
+  const uint32_t stretches = 1 + sizes.gap_queue_depth / beams + 12;
   configure(h, false, 1024);
   h.mem.set_write_latency(4, 12);
   GapPlan plan(h, 20000);
@@ -784,12 +788,33 @@ void test_gap_queue_full(TopHarness& h) {
 
   every_beam_phase(h, plan, 5, Order::kRandom, "before the queue fills");
 
-  const char* what = "every beam loses 900 samples and 7 stretches of 100";
+  char what[96];
+  std::snprintf(what, sizeof what, "every beam loses 900 samples and %u stretches of 16",
+                stretches - 1);
   plan.start_phase(what);
-  outage_and_stretches(plan, every_beam(h), 8, 2, Order::kRandom, 100, 900);
+  std::vector<uint64_t> first(beams);
+  for (uint32_t beam = 0; beam < beams; beam++) first[beam] = plan.next(beam);
+  outage_and_stretches(plan, every_beam(h), stretches, 2, Order::kRandom, 16, 900);
   plan.periods(40, Order::kRandom);
   plan.end_phase(what, false);
   h.check(h.stream.idle(), "%zu packets still queued after the fills", h.stream.queued());
+
+  // Check that the phase overfilled a queue and kept to the pass-1 ring. With
+  // no gap waiting, IN_FIFO_HWM stays within one period of input.
+  uint32_t hwm = h.read(MFRB_IN_FIFO_HWM);
+  h.progress("up to %u pass-0 gaps beyond the trackers, queue depth %u, IN_FIFO_HWM %u",
+             plan.most_beyond(), sizes.gap_queue_depth, hwm);
+  h.check(plan.most_beyond() > sizes.gap_queue_depth,
+          "only %u pass-0 gaps beyond the trackers, queue depth %u", plan.most_beyond(),
+          sizes.gap_queue_depth);
+  h.check(hwm > plan.hwm_limit(), "IN_FIFO_HWM %u within %u, so no gap waited for its queue", hwm,
+          plan.hwm_limit());
+  const uint64_t span_limit = uint64_t(sizes.ring_depth(1)) << 1;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    uint64_t span = uint64_t(mfrb::seq_diff(plan.next(beam), first[beam]));
+    h.check(span <= span_limit, "beam %u spans %llu samples, more than the pass-1 ring", beam,
+            (unsigned long long)span);
+  }
 
   every_beam_phase(h, plan, 5, Order::kForward, "after the queue drained");
   plan.report();
