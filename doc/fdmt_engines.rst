@@ -447,7 +447,13 @@ Order checks
 
 The checker ``mfrb_fdmt_sched_chk`` asserts that the blocks each beam issues or
 skips rise in key, except the first block after a restart of the beam, and
-that the restart counts of the passes of a beam stay less than two apart.
+that the restart counts of the passes of a beam stay less than two apart. It
+also asserts that every issued block of a beam and pass starts at least 32
+samples after the one before it in the same epoch. The checker sees a new
+epoch when a ring starts or when its epoch or generation changes from one
+cycle to the next, and it never compares the epoch samples of two blocks,
+because a restart can return to the sample at which the last epoch with
+blocks began. Any number of restarts between two blocks is seen in this way.
 
 The checker ``mfrb_row_order_chk`` watches a stream of ``fdmt_row_t`` rows and
 has plain ports, so that you can bind it at the FDMT output or at the input of

@@ -56,15 +56,6 @@ Failing tests
        the dense sky places its pass-2 pulses last and about 600 samples apart,
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
-   * - ``uc_cutout_stale_own_start``
-     - The bound assertion ``a_in_order`` of ``mfrb_fdmt_sched_chk`` fails at
-       the first block of the last epoch, which begins at 20,000 like the
-       cluster's epoch, the last one in which the beam issued blocks. It
-       fails in the same way when 15, 17 or 32 restarts lead back to 20,000,
-       and it holds when the last restart goes to 19,421 or 20,032. With
-       assertions off, a return to 20,000 after 15 restart pairs far ahead
-       gives blocks, candidates and triggers equal to the model, and the
-       cut-out completes with status 0 as in ``uc_cutout_stale_15``.
    * - ``fe_gap_queue_all``
      - Every beam loses an outage and then 4, 5 and 8 further stretches while
        its first fill is written. In the eight-stretch phase up to 20 gaps of

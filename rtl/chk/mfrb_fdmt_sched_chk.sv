@@ -48,12 +48,50 @@ module mfrb_fdmt_sched_chk
   logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            shadow_reading;
   logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            shadow_seen;
   logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] shadow_start;
-  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] shadow_epoch;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            shadow_renewed;
   ring_state_t                                            issue_ring;
+  logic                                                   issue_same_epoch;
   logic                                                   sch_fire;
+
+  // Ring state of the previous cycle
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            ring_started_q;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            ring_generation_q;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] ring_epoch_q;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            ring_restart;
 
   assign sch_fire   = sch_rd_valid && rd_sch_ready;
   assign issue_ring = rw_all_ring_state[s3_blk.beam][s3_blk.pass];
+
+  // Detect every start and resynchronization of a ring
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_ring_beam
+    for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_ring_pass
+      ring_state_t ring;
+
+      assign ring = rw_all_ring_state[beam][pass];
+      assign ring_restart[beam][pass] = ring.started &&
+                                        (!ring_started_q[beam][pass] ||
+                                         (ring.generation != ring_generation_q[beam][pass]) ||
+                                         (ring.epoch != ring_epoch_q[beam][pass]));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ring_started_q[beam][pass] <= 1'b0;
+          ring_generation_q[beam][pass] <= 1'b0;
+          ring_epoch_q[beam][pass] <= '0;
+        end else begin
+          ring_started_q[beam][pass] <= ring.started;
+          ring_generation_q[beam][pass] <= ring.generation;
+          ring_epoch_q[beam][pass] <= ring.epoch;
+        end
+      end
+    end
+  end
+
+  // Tell epochs apart by the restarts seen since the last issue, because a
+  // restart can return to the epoch sample of the last block
+  assign issue_same_epoch = shadow_seen[s3_blk.beam][s3_blk.pass] &&
+                            !shadow_renewed[s3_blk.beam][s3_blk.pass] &&
+                            !ring_restart[s3_blk.beam][s3_blk.pass];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || ctrl_all_clear) begin
@@ -61,14 +99,15 @@ module mfrb_fdmt_sched_chk
       shadow_reading <= '0;
       shadow_seen <= '0;
       shadow_start <= '0;
-      shadow_epoch <= '0;
+      shadow_renewed <= '0;
     end else begin
+      shadow_renewed <= shadow_renewed | ring_restart;
       if (s3_issue) begin
         shadow_busy[s3_blk.beam][s3_blk.pass] <= 1'b1;
         shadow_reading[s3_blk.beam][s3_blk.pass] <= 1'b1;
         shadow_seen[s3_blk.beam][s3_blk.pass] <= 1'b1;
         shadow_start[s3_blk.beam][s3_blk.pass] <= s3_blk.start;
-        shadow_epoch[s3_blk.beam][s3_blk.pass] <= issue_ring.epoch;
+        shadow_renewed[s3_blk.beam][s3_blk.pass] <= 1'b0;
       end
       if (rd_sch_read_done) begin
         shadow_reading[rd_sch_read_beam][rd_sch_read_pass] <= 1'b0;
@@ -126,18 +165,12 @@ module mfrb_fdmt_sched_chk
 
   // Blocks of one epoch in order
   a_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s3_issue && shadow_seen[s3_blk.beam][s3_blk.pass] &&
-    (shadow_epoch[s3_blk.beam][s3_blk.pass] == issue_ring.epoch) |->
-    pos_diff(
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue && issue_same_epoch |-> pos_diff(
       s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass], s3_blk.pass
   ) >= longint'(BLOCK_LEN));
 
   a_next_not_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s3_issue && shadow_seen[s3_blk.beam][s3_blk.pass] &&
-    (shadow_epoch[s3_blk.beam][s3_blk.pass] == issue_ring.epoch) &&
-    (pos_diff(
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue && issue_same_epoch && (pos_diff(
       s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass], s3_blk.pass
   ) == longint'(BLOCK_LEN)) |-> !s3_blk.first);
 
@@ -231,8 +264,8 @@ module mfrb_fdmt_sched_chk
       logic             steady;
 
       assign need = shadow_start[beam][pass] - SEQ_W'(OVERLAP);
-      assign steady = rw_all_ring_state[beam][pass].started &&
-                      (rw_all_ring_state[beam][pass].epoch == shadow_epoch[beam][pass]);
+      assign steady = rw_all_ring_state[beam][pass].started && !shadow_renewed[beam][pass] &&
+                      !ring_restart[beam][pass];
 
       a_oldest_reading :
       assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
@@ -245,11 +278,8 @@ module mfrb_fdmt_sched_chk
       a_oldest_issue :
       assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
         s3_issue && (s3_blk.beam == BEAM_W'(beam)) && (s3_blk.pass == PASS_W'(pass)) &&
-        rd_rw_oldest_valid[beam][pass] &&
-        $stable(
-          rw_all_ring_state[beam][pass].epoch
-      ) && $past(
-          $stable(rw_all_ring_state[beam][pass].epoch)
+        rd_rw_oldest_valid[beam][pass] && !ring_restart[beam][pass] && !$past(
+          ring_restart[beam][pass]
       ) |-> pos_diff(
           rd_rw_oldest[beam][pass], s3_blk.start - SEQ_W'(OVERLAP), PASS
       ) <= 0);
@@ -259,12 +289,10 @@ module mfrb_fdmt_sched_chk
       assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
         rd_rw_oldest_valid[beam][pass] && $past(
           rd_rw_oldest_valid[beam][pass]
-      ) && $stable(
-          rw_all_ring_state[beam][pass].epoch
-      ) && $past(
-          $stable(rw_all_ring_state[beam][pass].epoch)
-      ) && $past(
-          $stable(rw_all_ring_state[beam][pass].epoch), 2
+      ) && !ring_restart[beam][pass] && !$past(
+          ring_restart[beam][pass]
+      ) && !$past(
+          ring_restart[beam][pass], 2
       ) |-> pos_diff(
           rd_rw_oldest[beam][pass], $past(rd_rw_oldest[beam][pass]), PASS
       ) >= 0);

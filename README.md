@@ -120,9 +120,11 @@ layout beside it and failed. Its 169 test groups ran in 2,772 s (16,263 CPU
 seconds) with only listed known-issue failures, the proofs, lint,
 share-check and both elaborations passed, but `make mutants` failed because
 M030 survived (see the known issues) and `make coverage` failed because
-`uc_cutout_stale_own_start` stops at its failing assertion before it writes
-coverage data (it is now run without coverage). `.ci/run` has not been run on
-the present tree. That run used about 21,000 CPU seconds in all, so a run held
+`uc_cutout_stale_own_start` stopped at a failing assertion before it wrote
+coverage data. That assertion of the scheduler checker took a restart back to
+the same epoch sample for the old epoch. It has been corrected, and the group
+now passes and runs with coverage again. `.ci/run` has not been run on the
+present tree. That run used about 21,000 CPU seconds in all, so a run held
 to two cores needs at least about 175 minutes, over the 120 minutes allowed
 (see the known issues).
 
