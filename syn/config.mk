@@ -67,7 +67,9 @@ export MACRO_PLACE_HALO = 2 2
 # macros with their halos take about 51,000 um2, nearly all of a core at 40 %
 # utilization (about 55,000 um2 with an estimated 4,000 um2 of cells), so the core is
 # sized at 25 % (about 88,000 um2), which leaves 42 % of it for cells and channels.
-ifeq ($(UNIT),mfrb_decim)
+# Detailed routing of the whole unit needs more memory than 23 GB, so each
+# decimation stage (32 macros) is laid out on its own with the same settings.
+ifneq ($(filter $(UNIT),mfrb_decim mfrb_decim_pass),)
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
