@@ -357,15 +357,20 @@ queue or is filling one taken from it, so the gaps of a beam stay in order.
 The queue keeps the beam, first sample and size of each gap in a RAM of
 ``GAP_QUEUE_DEPTH`` entries and never merges two gaps. Every configuration
 gives the queue 32 entries a beam, so ``GAP_QUEUE_DEPTH`` is 128 in the small
-and four-beam configurations and 1,024 at the full size. The head of the queue is handed to the tracker of its beam as
-the new active fill once that beam has no fill of its own. While the head
-waits for a fill, the queue asks the fill engine to write that fill ahead of
-the others. ``durable`` of a beam with queued gaps stays at or below the first
+and four-beam configurations and 1,024 at the full size. The head of the queue
+is handed to the tracker of its beam as the new active fill once that beam has
+no fill of its own. While the head waits for a fill, the queue asks the fill
+engine to write that fill ahead of the others. ``durable`` of a beam with queued gaps stays at or below the first
 sample of its oldest one. A gap waits at the packer only while the queue of
 its pass is full, and the spectra behind it then wait too.
 
 Every gap also waits until the earlier samples of its pass have left the
-packer for memory. A resync waits until its beam and pass have no write
+packer for memory. Each tracker offers the packer the size of gap it can take
+without the queue from a register, which sees an item one cycle after the
+tracker does. A gap therefore also waits for one cycle after the previous gap,
+spectrum or resync of its pass has reached the trackers. Only these items
+lower the room, so the room offered is never more than the room the gap finds.
+A resync waits until its beam and pass have no write
 outstanding. While it waits, the active fill of its beam is cancelled and the
 beam's queued gaps are marked as left over from the old epoch. A beam that had
 queued gaps then keeps its ``durable`` until the resync. The queue drops the leftover gaps when they
@@ -402,10 +407,13 @@ once it is whole, either because its last beat is held in the issue stage or
 because the packer counts a whole sample. The fill engine offers one sample at
 a time from a register and reports it to the tracker as taken in the next
 cycle. A fill sample offered just before a cancel is still written, and the
-tracker keeps the fill open until it completes. During a search reset the
-issue stage raises the drop (``wr_pack_drop``) from a register, one cycle after
-its last started sample has gone out, and the packers and the issue stage's
-buffers then discard what they hold. Every handshake signal between the
+tracker keeps the fill open until it completes. The issue stage also decides
+every raise of ``valid_from``. It selects the ``valid_from`` of the beam and
+pass in its stage A by their registers and compares it with the sample's
+candidate, so a tracker only loads the candidate when it is told to. During
+a search reset the issue stage raises the drop (``wr_pack_drop``) from a
+register, one cycle after its last started sample has gone out, and the
+packers and the issue stage's buffers then discard what they hold. Every handshake signal between the
 packers, the fill engine and the issue stage thus comes from a flop, and a
 receiving part only loads it into flops, except that the packer also gates its
 cancel request with the drop. Counted from the RTL at the full

@@ -249,8 +249,16 @@ Timing and area
        after placement on ``ing_ctrl_beam_exp``, a flop driving an output at
        a share of 25 % across the die (the third attempt, after -227.6 ps
        and -16.6 ps with a combinational input ready), and ``mfrb_decim`` missed twice
-       before routing (clock insertion at unit ports, below). The figures
-       are in the README, section Timing.
+       before routing (clock insertion at unit ports, below). Placed alone at
+       the four-beam size with its default parameters, one ring tracker
+       (``mfrb_ring_track``) misses by 41.6 ps (total 635.1 ps). Its quiet,
+       queued and leftover flags (``trk_quiet``, ``trk_queued``,
+       ``trk_skip``) leave up to 292 ps after the clock against their share
+       of 15 % (250 ps), and the packer's cancel request (``pack_trk_cancel``,
+       70 %) reaches the fill and queue registers up to 19.9 ps late. Its gap
+       room leaves a register 122 ps after the clock (share 20 %, 333 ps),
+       and the issue stage's candidate reaches ``valid_from`` with 828 ps to
+       spare. The figures are in the README, section Timing.
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
        ingest input FIFO, the decimator partials and the off-chip iteration
@@ -440,15 +448,16 @@ Timing and area
        reset and the off-chip engine's operation valid each drove thousands
        of pins, and the small configuration missed setup by up to 36 ns,
        which is why ``make top-sta`` buffers it first. With the stand-in
-       abstracts above, the small configuration then still misses setup
+       abstracts above, the small configuration then still missed setup
        inside the ring writer, in the ring trackers that are mapped with its
-       logic. The trackers' gap room reaches the packers about a third of the
-       period after the clock, against a share of 20 %. The issue stage's
-       candidate position (``iss_trk_cand``, a register at the default share
-       of 40 %) needs more than the rest of the period through the trackers'
-       compares, and one path between two tracker flops misses by a few
-       picoseconds. These are figures of unplaced logic and stand-in
-       abstracts, not of a layout, and no change has been made for them.
+       logic. The trackers' gap room reached the packers about a third of the
+       period after the clock, against a share of 20 %, and the issue stage's
+       candidate position (``iss_trk_cand``) needed more than the rest of the
+       period through a compare in every tracker. One path between two
+       tracker flops missed by a few picoseconds. The room now leaves each
+       tracker from a register and the compare is made once in the issue
+       stage, but ``make top-sta`` has not been run since. These are figures
+       of unplaced logic and stand-in abstracts, not of a layout.
        Timed alone, ``mfrb_fdmt`` also misses hold where its own ``rst_n``
        port meets the removal time of a glue flop, which exceeds the 20 ps
        that the port's budget gives. In the assembled block that reset comes
@@ -616,12 +625,13 @@ Weaknesses
        valid bit, end position (``48 - p`` bits in pass ``p``), size (11 bits)
        and live count (8 bits), 66 to 68 flops a beam and pass and 6,432 in
        the full configuration, so the pending gaps cost 13,056 flops there.
-       The room that each tracker offers reaches the pop of the packer's
-       input buffer through a select of the newer entry's size, a beam
-       select and an 11-bit compare, and the oldest live position picks among
-       two entries' live counts. The changed ring writer has not been
-       synthesized, timed or placed, and neither have the overflow gap
-       queues, their hand-over to the trackers or their urgent request.
+       The register of the room that each tracker offers adds 11 flops a
+       beam and pass, 1,056 at the full size. The oldest live position picks
+       among two entries' live counts. Only one tracker has been placed and
+       timed alone (units that miss timing, above). The ring writer as a
+       whole has not been synthesized, timed or placed, and neither have the
+       overflow gap queues, their hand-over to the trackers or their urgent
+       request.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.

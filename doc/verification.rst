@@ -3806,7 +3806,7 @@ holds a long fill and both pending gaps when its later gaps arrive.
 - ``queue_full``: beam 0 then sends ``GAP_QUEUE_DEPTH + 6`` gaps of one
   sample back to back. The queue of every pass must fill and its packer must
   then wait for room, and the wait limit applies until the queue fills. In
-  the run below the packers waited 13,946, 24,489 and 30,088 cycles in all
+  the run below the packers waited 13,818, 24,361 and 29,960 cycles in all
   for room.
 - ``queue_resync``: the fourth gaps (200 samples shifted right by ``p`` in
   beam 1) and fifth gaps go to the queue. Beam 2 then resyncs while its
@@ -3953,7 +3953,9 @@ packer, the fill engine and the issue stage can offer (up to 3 live samples
 waiting, gaps of up to 3 samples, 4 samples in flight, no sample accepted more
 than 6 ahead of ``durable``) and keeps every sample that is waiting or in
 flight. It offers a gap while no fill is active, or directly after a gap to extend
-the active fill within 3 samples, so a gap never becomes pending. The pending
+the active fill within 3 samples, so a gap never becomes pending. As the issue
+stage does, it tells the tracker to raise ``valid_from`` for a written sample
+only when the sample's candidate lies above ``valid_from``. The pending
 gap is left to the ring writer testbench and the bound checkers. Strengthening invariants (the ``a_inv_*`` assertions, proved with the
 rest) tie the tracker's flops to that record:
 
@@ -3992,10 +3994,11 @@ close, SymbiYosys reports no pass, and ``run_sby.sh`` fails every proof that
 does not end in a pass, so a change that weakens the invariants cannot pass
 quietly. The proof took 17 s and its cover 39 s on a shared machine.
 
-The ``ring_overrun`` harness drives every input of the tracker freely. It
-assumes only that a resynchronization and an issued write never fall in one
-cycle, which the packer guarantees by resynchronizing only when nothing is in
-flight.
+The ``ring_overrun`` harness drives every input of the tracker freely, except
+that it raises ``valid_from`` only to a candidate above it, as the issue stage
+does. It assumes only that a resynchronization and an issued write never fall
+in one cycle, which the packer guarantees by resynchronizing only when nothing
+is in flight.
 
 The proofs cover exclusive ownership (a read ID or a ring slot has one user at a
 time), order (the ring pointers never move back), nothing lost or duplicated
@@ -4098,10 +4101,14 @@ checker asserts that every gap fits the room the tracker offered when the
 packer took it (``a_gap_room``), and that a gap reaches a beam whose two
 pending entries are in use only to extend the newer one
 (``a_gap_pending_tail``), because the tracker places a gap on these conditions
-without checking them again. ``a_room_open`` asserts that the room is unlimited
-whenever an entry is free, and ``a_gap_held`` of ``mfrb_ring_pack_chk`` that
-the packer holds a gap only while it does not fit or earlier items of its pass
-are still on their way to memory.
+without checking them again. The room is offered from a register, one cycle
+behind the entries, so ``a_gap_pending_tail`` also catches a gap that the
+older room let in but that no longer fits. ``a_room_open`` asserts that the room
+is unlimited one cycle after an entry is free, and ``a_gap_held`` of
+``mfrb_ring_pack_chk`` that the packer holds a gap only while it does not fit,
+earlier items of its pass are still on their way to memory or the room has not
+yet seen the last item. ``a_raise_ahead`` asserts at every tracker that the
+issue stage raises ``valid_from`` only to a candidate above it.
 
 Read progress in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

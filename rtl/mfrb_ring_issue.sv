@@ -30,7 +30,7 @@ module mfrb_ring_issue
   output mm_wr_beat_t                                               rw_mm_wr_beat,
   input  logic                                                      mm_rw_wr_ready,
   input  logic                                                      mm_rw_wr_done,
-  output logic                                                      iss_trk_first,
+  output logic                                                      iss_trk_raise,
   output logic        [     PASS_W-1:0]                             iss_trk_pass,
   output logic        [     BEAM_W-1:0]                             iss_trk_beam,
   output logic        [      SEQ_W-1:0]                             iss_trk_cand,
@@ -143,6 +143,9 @@ module mfrb_ring_issue
   logic         [       SEQ_W-1:0] a_seq_q;
   logic         [       SEQ_W-1:0] a_cand_q;
   logic         [ SPEC_BEAT_W-1:0] a_index_q;
+  logic         [       SEQ_W-1:0] a_floor;
+  logic         [       SEQ_W-1:0] a_cand_ahead;
+  logic                            a_raise;
   logic                            a_first_q;
   logic                            a_last_q;
   logic                            a_live_q;
@@ -456,8 +459,13 @@ module mfrb_ring_issue
   assign rw_mm_wr_valid = b_valid_q;
   assign rw_mm_wr_beat = b_beat_q;
 
-  // Raise valid_from in the cycle the first beat reaches the port
-  assign iss_trk_first = b_write && a_first_q;
+  // Raise valid_from in the cycle the first beat reaches the port, where the
+  // candidate lies above it. Comparing here on stage A's registers spares
+  // every tracker a compare on the broadcast candidate.
+  assign a_floor = trk_iss_valid_from[a_pass_q][a_beam_q];
+  assign a_cand_ahead = pass_diff(a_cand_q, a_floor, a_pass_q);
+  assign a_raise = !a_cand_ahead[SEQ_W-1] && (a_cand_ahead != '0);
+  assign iss_trk_raise = b_write && a_first_q && a_raise;
   assign iss_trk_pass = a_pass_q;
   assign iss_trk_beam = a_beam_q;
   assign iss_trk_cand = a_cand_q;

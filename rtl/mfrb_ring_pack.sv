@@ -113,6 +113,7 @@ module mfrb_ring_pack
   logic          [         SEQ_W-1:0]             event_seq_q;
   logic          [         SEQ_W-1:0]             event_next_q;
   logic          [         GAP_W-1:0]             event_count_q;
+  logic                                           event_settle_q;
 
   pack_entry_t                                    fifo_in;
   pack_entry_t                                    fifo_out;
@@ -171,7 +172,7 @@ module mfrb_ring_pack
   assign gap_fits = in_desc.count <= trk_pack_gap_room[in_desc.beam];
   assign gap_queue = !gap_fits || trk_pack_queued[in_desc.beam];
   assign gap_ok = fifo_empty && !event_gap_q && !event_resync_q && !event_live_q &&
-                  (!gap_queue || gapq_pack_room);
+                  !event_settle_q && (!gap_queue || gapq_pack_room);
   assign resync_ok = fifo_empty && !event_gap_q && !event_resync_q && trk_pack_quiet[in_desc.beam];
 
   // Accept the beat
@@ -356,6 +357,18 @@ module mfrb_ring_pack
           PASS_W'(PASS)
       );
       event_count_q <= in_desc.count;
+    end
+  end
+
+  // Hold the next gap for one more cycle after an item, because the trackers
+  // offer their gap room from a register that sees the item a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_settle_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      event_settle_q <= 1'b0;
+    end else if (event_settle_q || event_resync_q || event_live_q || event_gap_q) begin
+      event_settle_q <= event_resync_q || event_live_q || event_gap_q;
     end
   end
 

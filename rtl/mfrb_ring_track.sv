@@ -24,7 +24,7 @@ module mfrb_ring_track #(
   input  logic [ POS_W-1:0] gapq_trk_next,
   input  logic [FILL_W-1:0] gapq_trk_count,
   input  logic              fill_trk_take,
-  input  logic              iss_trk_first,
+  input  logic              iss_trk_raise,
   input  logic [ POS_W-1:0] iss_trk_cand,
   input  logic              cmp_trk_done,
   input  logic              cmp_trk_live,
@@ -71,6 +71,7 @@ module mfrb_ring_track #(
   logic                              frozen_q;
   logic                              raised_q;
   logic                              overrun_q;
+  logic [    FILL_W-1:0]             gap_room_q;
   logic [   QUEUE_W-1:0]             queue_count_q;
   logic [   QUEUE_W-1:0]             queue_skip_q;
   logic                              queue_fill_q;
@@ -106,6 +107,7 @@ module mfrb_ring_track #(
   logic                              fill_retire;
   logic                              promote;
   logic                              raise;
+  logic [    FILL_W-1:0]             room_now;
   logic [     POS_W-1:0]             durable_next;
   logic                              any_event;
 
@@ -519,8 +521,9 @@ module mfrb_ring_track #(
     end
   end
 
-  // Raise valid_from as the first beat of a sample goes out
-  assign raise = iss_trk_first && ($signed(iss_trk_cand - valid_from_q) > 0);
+  // Raise valid_from as the first beat of a sample goes out. The issue stage
+  // raises only for a candidate above valid_from, so no compare is made here.
+  assign raise = iss_trk_raise;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -580,15 +583,31 @@ module mfrb_ring_track #(
   assign trk_skip = queue_skip_q != '0;
   assign trk_overrun = overrun_q;
 
-  // Offer the samples that a new gap may bring without waiting
+  // Find the samples that a new gap may bring without waiting
   always_comb begin
     if (!fill_active_q || (!fill_cancel_q && !pend_full)) begin
-      trk_gap_room = '1;
+      room_now = '1;
     end else if (!fill_cancel_q && tail_q && (newest_count < FILL_W'(FILL_MAX))) begin
-      trk_gap_room = FILL_W'(FILL_MAX) - newest_count;
+      room_now = FILL_W'(FILL_MAX) - newest_count;
     end else begin
-      trk_gap_room = '0;
+      room_now = '0;
     end
   end
+
+  // Offer the room from a register, one cycle behind the entries. Only the
+  // packer's items lower the room, and the packer takes a gap only once the
+  // register has seen every item it handed over, so the offered room never
+  // exceeds the room that the gap finds when it arrives.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_room_q <= '1;
+    end else if (ctrl_all_clear) begin
+      gap_room_q <= '1;
+    end else begin
+      gap_room_q <= room_now;
+    end
+  end
+
+  assign trk_gap_room = gap_room_q;
 
 endmodule

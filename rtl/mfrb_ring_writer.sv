@@ -83,7 +83,7 @@ module mfrb_ring_writer
   logic                                                   fill_wr_busy;
 
   // Issue and completion
-  logic                                                   iss_trk_first;
+  logic                                                   iss_trk_raise;
   logic     [     PASS_W-1:0]                             iss_trk_pass;
   logic     [     BEAM_W-1:0]                             iss_trk_beam;
   logic     [      SEQ_W-1:0]                             iss_trk_cand;
@@ -233,7 +233,7 @@ module mfrb_ring_writer
     .rw_mm_wr_beat     (rw_mm_wr_beat),
     .mm_rw_wr_ready    (mm_rw_wr_ready),
     .mm_rw_wr_done     (mm_rw_wr_done),
-    .iss_trk_first     (iss_trk_first),
+    .iss_trk_raise     (iss_trk_raise),
     .iss_trk_pass      (iss_trk_pass),
     .iss_trk_beam      (iss_trk_beam),
     .iss_trk_cand      (iss_trk_cand),
@@ -265,7 +265,7 @@ module mfrb_ring_writer
       logic             pack_hit;
       logic             queue_hit;
       logic             fill_hit;
-      logic             issue_hit;
+      logic             raise_hit;
       logic             done_hit;
       logic [POS_W-1:0] epoch;
       logic [POS_W-1:0] durable;
@@ -276,7 +276,7 @@ module mfrb_ring_writer
       assign pack_hit  = pack_trk_beam[pass] == BEAM_ID;
       assign queue_hit = gapq_trk_take[pass] && (gapq_trk_beam[pass] == BEAM_ID);
       assign fill_hit  = fill_trk_take && (fill_iss_entry == ENTRY_W'({PASS_ID, BEAM_ID}));
-      assign issue_hit = iss_trk_first && (iss_trk_pass == PASS_ID) && (iss_trk_beam == BEAM_ID);
+      assign raise_hit = iss_trk_raise && (iss_trk_pass == PASS_ID) && (iss_trk_beam == BEAM_ID);
       assign done_hit  = cmp_trk_done && (cmp_trk_pass == PASS_ID) && (cmp_trk_beam == BEAM_ID);
 
       // Hold pass positions at their own width, so every add wraps at 2^(SEQ_W-pass)
@@ -303,7 +303,7 @@ module mfrb_ring_writer
         .gapq_trk_next      (gapq_trk_next[pass][POS_W-1:0]),
         .gapq_trk_count     (gapq_trk_count[pass]),
         .fill_trk_take      (fill_hit),
-        .iss_trk_first      (issue_hit),
+        .iss_trk_raise      (raise_hit),
         .iss_trk_cand       (iss_trk_cand[POS_W-1:0]),
         .cmp_trk_done       (done_hit),
         .cmp_trk_live       (cmp_trk_live),

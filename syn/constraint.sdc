@@ -121,16 +121,19 @@ array set arrival_share {
 
 # The other sub-module ports are keyed by the module and the port, because
 # their names recur in other modules (busy, room, out_ready) or are the same at
-# both ends of a path through the parent's logic (iss_trk_first). The ring
+# both ends of a path through the parent's logic (iss_trk_raise). The ring
 # writer's packers and fill engine hand their beats and samples to the issue
 # stage through registers. The drop, the valids, the takes and the fill
 # engine's take report leave their parts from flops at 20 %. The issue stage
 # and the fill engine only load them into flops, and the packer also gates its
 # cancel request with the drop. The parent decodes the take report
-# for the trackers, which take it at 40 %. The trackers' quiet flag, queued
-# flag and gap room come from their own flops through a gate and a
-# subtraction, so they reach the packers at 15 % and 20 %, and the packers
-# have the rest up to 60 % for their cancel request. The parent's gap queues
+# for the trackers, which take it at 40 %. The trackers' quiet and queued
+# flags come from their own flops through a gate, and their gap room from a
+# flop, so they reach the packers at 15 % and 20 %, and the packers have the
+# rest up to 60 % for their cancel request. Each tracker's valid_from leaves
+# its flop at 25 %, and the issue stage selects it by stage A's beam and
+# compares it with the candidate before the raise leaves at 60 %. The
+# trackers only load the candidate. The parent's gap queues
 # hand their heads to the trackers from flops, and their urgent request
 # selects a tracker's fill flag by the head's beam, so it reaches the fill
 # engine at 60 % as the packers' request did before. A checker output fed from the
@@ -254,7 +257,8 @@ array set unit_share {
   mfrb_ring_track/pack_trk_live           0.45
   mfrb_ring_track/pack_trk_resync         0.45
   mfrb_ring_track/pack_trk_cancel         0.70
-  mfrb_ring_track/iss_trk_first           0.70
+  mfrb_ring_track/iss_trk_raise           0.70
+  mfrb_ring_track/trk_valid_from          0.25
   mfrb_ring_track/fill_trk_take           0.40
   mfrb_ring_pack/trk_pack_quiet           0.15
   mfrb_ring_pack/trk_pack_gap_room        0.20
@@ -308,7 +312,8 @@ array set unit_share {
   mfrb_ring_issue/iss_fill_take           0.20
   mfrb_ring_issue/iss_pack_pop            0.20
   mfrb_ring_issue/iss_skip                0.60
-  mfrb_ring_issue/iss_trk_first           0.60
+  mfrb_ring_issue/iss_trk_raise           0.60
+  mfrb_ring_issue/trk_iss_valid_from      0.25
   mfrb_cutout_adm/adm_busy                0.20
   mfrb_cutout_adm/adm_cq_valid            0.20
   mfrb_cutout_adm/ctrl_adm_release        0.55

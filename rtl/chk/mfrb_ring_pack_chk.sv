@@ -23,6 +23,7 @@ module mfrb_ring_pack_chk #(
   input logic                      event_resync_q,
   input logic                      event_live_q,
   input logic                      event_gap_q,
+  input logic                      event_settle_q,
   input logic                      event_queue_q
 );
 
@@ -55,13 +56,14 @@ module mfrb_ring_pack_chk #(
   a_clear_after :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |=> buffer_empty);
 
-  // A gap is held only while the overflow queue it needs is full or earlier
-  // items of the pass are still on their way
+  // A gap is held only while the overflow queue it needs is full, earlier
+  // items of the pass are still on their way or the trackers' room has not
+  // yet seen the last item
   a_gap_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_gap && !wr_pack_drop && !buffer_ready |->
       (gap_queue && !gapq_pack_room) || !fifo_empty || event_resync_q || event_live_q ||
-      event_gap_q);
+      event_gap_q || event_settle_q);
 
   // A gap that its beam has no room for never reaches the tracker
   a_gap_queued :

@@ -17,7 +17,7 @@ module mfrb_ring_track_chk #(
   input logic [ FILL_W-1:0] pack_trk_count,
   input logic               pack_trk_cancel,
   input logic               fill_trk_take,
-  input logic               iss_trk_first,
+  input logic               iss_trk_raise,
   input logic [  POS_W-1:0] iss_trk_cand,
   input logic               cmp_trk_done,
   input logic               cmp_trk_live,
@@ -52,12 +52,14 @@ module mfrb_ring_track_chk #(
 
   logic              raised_now;
   logic [ POS_W-1:0] ahead;
+  logic [ POS_W-1:0] cand_ahead;
   logic              checked_q;
   logic              moved_guard_q;
   logic [ POS_W-1:0] valid_from_q;
   logic              expect_q;
   logic [ POS_W-1:0] known_q;
   logic [FILL_W-1:0] room_q;
+  logic              open_q;
 
   // Keep explicit previous values, because the tracker sits in a generate
   // loop and $past there reads the first instance
@@ -134,10 +136,18 @@ module mfrb_ring_track_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) queue_start);
 
   // A gap is held back only while every pending entry is in use or a resync
-  // cancels the fill
+  // cancels the fill. The room comes from a register, so it opens one cycle
+  // after an entry does.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= !trk_fill_active || (!trk_fill_cancel && !pend_full);
+    end
+  end
+
   a_room_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !trk_fill_active || (!trk_fill_cancel && !pend_full) |-> trk_gap_room == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) open_q |-> trk_gap_room == '1);
 
   // Take a gap while another is already pending, and use every entry
   c_gap_behind_pending :
@@ -154,9 +164,16 @@ module mfrb_ring_track_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     checked_q |-> (known_q - trk_valid_from) < HALF);
 
-  // The packer never resynchronizes a ring while it issues its first write
+  // The packer never resynchronizes a ring while a write raises its valid_from
   a_resync_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pack_trk_resync && iss_trk_first));
+  assert property (@(posedge clk) disable iff (!rst_n) !(pack_trk_resync && iss_trk_raise));
+
+  // The issue stage raises valid_from only to a candidate above it
+  assign cand_ahead = iss_trk_cand - trk_valid_from;
+
+  a_raise_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iss_trk_raise |-> (cand_ahead != '0) && !cand_ahead[POS_W-1]);
 
   // The flag pulses once for every raise past the oldest sample a reader needs
   a_overrun :

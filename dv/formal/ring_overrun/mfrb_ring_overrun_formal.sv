@@ -45,6 +45,8 @@ module mfrb_ring_overrun_formal #(
   logic              expect_q;
   logic              raised_now;
   logic [ POS_W-1:0] ahead;
+  logic [ POS_W-1:0] cand_ahead;
+  logic              raise;
 
   initial past_valid_q = 1'b0;
 
@@ -57,6 +59,10 @@ module mfrb_ring_overrun_formal #(
     if (!past_valid_q) assume (!rst_n);
     assume (!(resync && issue_first));
   end
+
+  // Raise valid_from only for a candidate above it, as the issue stage does
+  assign cand_ahead = issue_cand - valid_from;
+  assign raise = issue_first && (cand_ahead != '0) && (32'(cand_ahead) < HALF);
 
   mfrb_ring_track #(
     .POS_W (POS_W),
@@ -79,7 +85,7 @@ module mfrb_ring_overrun_formal #(
     .gapq_trk_next      ('0),
     .gapq_trk_count     ('0),
     .fill_trk_take      (fill_take),
-    .iss_trk_first      (issue_first),
+    .iss_trk_raise      (raise),
     .iss_trk_cand       (issue_cand),
     .cmp_trk_done       (done),
     .cmp_trk_live       (done_live),

@@ -81,6 +81,7 @@ module mfrb_ring_ptr_formal #(
   logic                               do_issue_live;
   logic                               do_fill;
   logic                               do_issue;
+  logic                               do_raise;
   logic                               do_done;
   logic [       POS_W-1:0]            event_next;
   logic [       POS_W-1:0]            issue_seq;
@@ -126,6 +127,10 @@ module mfrb_ring_ptr_formal #(
   assign event_next = do_gap ? known_q + POS_W'(gap_count) : known_q + 1'b1;
   assign issue_seq = do_issue_live ? live_next_q : fill_seq;
   assign issue_cand = issue_seq + 1'b1 - POS_W'(DEPTH);
+
+  // Raise valid_from only for a candidate above it, as the issue stage does
+  assign do_raise = do_issue && (POS_W'(issue_cand - valid_from) != '0) &&
+                    (32'(POS_W'(issue_cand - valid_from)) < HALF);
   assign done_live = flight_live_q[0];
   assign done_next = flight_seq_q[0] + 1'b1;
 
@@ -151,7 +156,7 @@ module mfrb_ring_ptr_formal #(
     .gapq_trk_next      ('0),
     .gapq_trk_count     ('0),
     .fill_trk_take      (do_fill),
-    .iss_trk_first      (do_issue),
+    .iss_trk_raise      (do_raise),
     .iss_trk_cand       (issue_cand),
     .cmp_trk_done       (do_done),
     .cmp_trk_live       (done_live),
