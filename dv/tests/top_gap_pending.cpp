@@ -909,9 +909,23 @@ void gap_flap_realtime(TopHarness& h, uint32_t losses) {
   h.check(plan.worst_level() == 0, "IN_FIFO_LEVEL %u at the end of a period",
           plan.worst_level());
 
-  // Wait for the fills
+  // Wait for the fills. With the search on, the search works through the
+  // blocks of the outage long after the fills, so only the front end is awaited.
   h.progress("waiting for the fills");
-  h.wait_front_end_idle(8000000);
+  if (search) {
+    const uint64_t fills_from = h.cycle();
+    while (!(h.read(MFRB_STATUS) & MFRB_STATUS_FRONT_END_IDLE)) {
+      if (h.cycle() - fills_from > 8000000) {
+        h.check(false, "front end not idle after 8000000 cycles");
+        break;
+      }
+      h.run(256);
+    }
+    h.progress("front end idle %llu cycles after the last spectrum",
+               (unsigned long long)(h.cycle() - fills_from));
+  } else {
+    h.wait_front_end_idle(8000000);
+  }
   uint32_t last = plan.during_first_fill(0, losses);
   h.progress("%u of %u beams lost their last spectrum while the fill of the outage ran", last,
              beams);
