@@ -43,9 +43,10 @@ are applied to the beat at the buffer's output. An empty buffer hands an
 arriving beat on in the same cycle, so it adds no latency. The ready register
 is set for the next cycle when at most one beat will be left in the buffer,
 which keeps a stream of one beat a cycle moving. At a packet boundary it also
-needs ``CONTROL.ENABLE`` set and no search reset running, so intake closes one
-cycle after either changes. In the cycle of the search clear it is loaded as
-if the halt had ended, so that intake resumes in the next cycle, when it has.
+needs ``CONTROL.ENABLE`` set and no search reset running, so intake closes
+and opens one cycle after either changes. The halt ends in the cycle after the
+search clear, when ``CONTROL.SEARCH_RESET`` first reads 0, and intake resumes
+in the cycle after that.
 
 A beat taken while the commit hold is high is marked, and a marked header
 stays in the buffer until the hold ends. The marks are cleared whenever the

@@ -1240,9 +1240,11 @@ cut-out queues. Records still in a queue are dropped. Cut-outs queued or being
 copied are dropped without a completion record, their slots stay taken until
 software releases them, and ``CUTOUT_FILL`` and the slot pointer keep their
 values. Bank 0 is then loaded from the shadow set as after a hard reset, with
-no effective sequence number (Configuration sets). ``SEARCH_RESET`` reads 0
-again, ``SEARCH_RESET_DONE`` is set, and intake resumes in the next cycle if
-``CONTROL.ENABLE`` is 1.
+no effective sequence number (Configuration sets). From the cycle after the
+clear, ``SEARCH_RESET`` reads 0 and ``SEARCH_RESET_DONE`` is set. Intake
+resumes in the cycle after that if ``CONTROL.ENABLE`` is 1, so
+``s_axis_tready`` is low at a packet boundary in the access cycle of every
+``CONTROL`` read that returns ``SEARCH_RESET`` 1.
 
 A search reset returns ``COMMIT_STATUS`` to its reset value 0x100. Loading bank
 0 from the shadow set acts as a commit into bank 0, and the other banks are

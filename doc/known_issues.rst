@@ -73,22 +73,6 @@ Failing tests
        ``IN_FIFO_HWM`` reaches 511 against the bound of one period of input
        (72). Every ring byte and counter equals the model. The full-size
        queue holds 1,024 gaps a pass.
-   * - ``fdmt_top_gap_queue_clear``
-     - The search reset ends with ``s_axis_tready`` high in cycle 13,464,
-       which is the access cycle of a ``CONTROL`` read whose setup cycle
-       13,463 still returns ``SEARCH_RESET`` 1. A read returns the value of
-       its setup cycle, and intake resumes in the cycle after
-       ``SEARCH_RESET`` reads 0, so ``s_axis_tready`` may rise in cycle
-       13,465 at the earliest. No beat was offered in that cycle. The harness
-       sees this only when a poll of ``CONTROL`` has its setup cycle in the
-       last cycle of the reset, which seeds 2 and 3 of the test miss. With
-       the harness changed to poll ``CONTROL`` back to back, ``fe_search_reset``
-       shows the same at its search reset (setup cycle 122 returns 1, and
-       ``s_axis_tready`` is high in cycle 123), so the early release does
-       not depend on the gap stimulus. That change was not kept. The
-       ``fe_search_reset_fill`` case of the pulse injector entry below may
-       have the same cause. Every FDMT row and ring byte of the test equals
-       the model.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -366,7 +350,12 @@ Timing and area
        (64,304 cells), and passed the injector's own tests, but with the
        other changes of the tree ``fe_search_reset_fill`` then saw
        ``s_axis_tready`` high while the search reset ran, so it was taken
-       out again. The cause has not been found. ``mfrb_rfi``,
+       out again. Put back on the present tree, that version passes the
+       test on seeds 2 and 3, which fail only when ingest opens intake in
+       the clear cycle of a search reset, as it did before. On seed 1, the
+       seed of the group, ``a_clear_idle`` of ``mfrb_fdmt_off_chk`` finds
+       the off-chip engine busy in the clear cycle (cycle 7,126), and that
+       failure has not been explained. ``mfrb_rfi``,
        ``mfrb_fdmt_sched`` and ``mfrb_trial_ctx`` also take
        ``ctrl_all_bank_info`` from their ports straight into
        ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, and the other two

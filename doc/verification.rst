@@ -99,11 +99,13 @@ keep random values until the first clock edge.
 While the test runs, the harness also checks that no output of the reset list
 is high during a hard reset and the two synchronizer cycles after it, that
 ``pready`` is always 1, that a word on ``m_axis`` is held until it is taken,
-and that ``s_axis_tready`` stays low while a search reset runs. A design
-assertion, a watchdog expiry (4,000,000 cycles unless ``+cycles=`` says
-otherwise), a wait of the test that runs out, or 200,000 cycles without a
-transfer on any port (unless ``+stall_cycles=`` says otherwise) ends the test
-as a failure at once.
+and that ``s_axis_tready`` is low at a packet boundary in every cycle after
+one in which ``CONTROL.SEARCH_RESET`` is 1. A probe (``tb_ctrl_probe``) bound
+into ``mfrb_ctrl`` reports every change of that bit, so this check does not
+depend on when the test reads ``CONTROL``. A design assertion, a watchdog
+expiry (4,000,000 cycles unless ``+cycles=`` says otherwise), a wait of the
+test that runs out, or 200,000 cycles without a transfer on any port (unless
+``+stall_cycles=`` says otherwise) ends the test as a failure at once.
 
 Running a test
 ~~~~~~~~~~~~~~
@@ -4370,7 +4372,9 @@ which they hold an unknown bit and prints the count.
 The modules of the netlist are named after their instance (for example
 ``mfrb_fdmt$mfrb_top.u_fdmt``), and a merged module keeps the name of the
 first of its copies. The probes that ``dv/tb/tb_fdmt_bind.sv`` binds into
-``mfrb_fdmt`` and ``mfrb_mm`` therefore find no target there.
+``mfrb_fdmt``, ``mfrb_mm`` and ``mfrb_ctrl`` therefore find no target there,
+and a netlist run does not check ``s_axis_tready`` against the
+``SEARCH_RESET`` bit.
 ``make gate-sim`` runs without them, and only tests that do not need them can
 run on the netlist. The probe on the ports of ``mfrb_top`` is bound as usual.
 

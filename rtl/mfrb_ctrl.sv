@@ -148,6 +148,7 @@ module mfrb_ctrl
   logic fe_drained;
   logic fe_idle;
   logic sr_start;
+  logic sr_busy;
   logic search_clear;
   logic commit_req;
   logic commit_setup_q;
@@ -562,7 +563,8 @@ module mfrb_ctrl
     end
   end
 
-  assign ctrl_all_halt  = (sr_state_q != SR_IDLE);
+  assign sr_busy = (sr_state_q != SR_IDLE);
+  assign ctrl_all_halt = sr_busy;
   assign ctrl_all_clear = search_clear;
 
   // Map events to counters
@@ -671,9 +673,9 @@ module mfrb_ctrl
         read_data_d[11:8] = 4'($clog2(NUM_CHANNELS));
         read_data_d[15:12] = 4'($clog2(NUM_DELAYS));
       end
-      REG_CONTROL: read_data_d = {30'b0, sr_state_q != SR_IDLE, control_enable_q};
+      REG_CONTROL: read_data_d = {30'b0, sr_busy, control_enable_q};
       REG_STATUS: begin
-        read_data_d[0] = (sr_state_q != SR_IDLE);
+        read_data_d[0] = sr_busy;
         read_data_d[1] = mm_ctrl_status.idle;
         read_data_d[2] = (ing_ctrl_fifo_level == '0);
         read_data_d[3] = |ing_ctrl_lost;

@@ -108,7 +108,6 @@ module mfrb_ingest
     .clk                 (clk),
     .rst_n               (rst_n),
     .ctrl_all_halt       (ctrl_all_halt),
-    .ctrl_all_clear      (ctrl_all_clear),
     .ctrl_ing_enable     (ctrl_ing_enable),
     .ctrl_ing_commit_hold(ctrl_ing_commit_hold),
     .s_axis_tdata        (s_axis_tdata),

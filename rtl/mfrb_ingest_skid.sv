@@ -6,7 +6,6 @@ module mfrb_ingest_skid
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 ctrl_all_halt,
-  input  logic                 ctrl_all_clear,
   input  logic                 ctrl_ing_enable,
   input  logic                 ctrl_ing_commit_hold,
   input  logic [IN_DATA_W-1:0] s_axis_tdata,
@@ -121,9 +120,9 @@ module mfrb_ingest_skid
   end
 
   // Register the ready from the room left and the intake controls.
-  // The halt always ends in the cycle after the search clear, so intake opens
-  // from the clear cycle on to resume in that next cycle.
-  assign intake_open = ctrl_ing_enable && (!ctrl_all_halt || ctrl_all_clear);
+  // Keep intake shut in the clear cycle, because SEARCH_RESET still reads 1
+  // there. The halt falls with the bit, and the ready rises a cycle later.
+  assign intake_open = ctrl_ing_enable && !ctrl_all_halt;
   assign ready_next  = (count_next != COUNT_FULL) && (!boundary_next || intake_open);
 
   always_ff @(posedge clk or negedge rst_n) begin

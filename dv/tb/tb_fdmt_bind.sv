@@ -1,4 +1,4 @@
-// FDMT probe binds
+// Testbench probe binds
 
 bind mfrb_fdmt tb_fdmt_probe u_tb_fdmt_probe (
   .clk                  (clk),
@@ -35,4 +35,10 @@ bind mfrb_mm tb_mm_probe u_tb_mm_probe (
   .cli_mm_rd_valid(cli_mm_rd_valid),
   .cli_mm_wr_valid(cli_mm_wr_valid),
   .mm_cli_rd_valid(mm_cli_rd_valid)
+);
+
+bind mfrb_ctrl tb_ctrl_probe u_tb_ctrl_probe (
+  .clk    (clk),
+  .rst_n  (rst_n),
+  .sr_busy(sr_busy)
 );

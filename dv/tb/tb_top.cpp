@@ -27,6 +27,9 @@ uint64_t plusarg_u64(int argc, char** argv, const char* name, uint64_t fallback)
   return fallback;
 }
 
+// Harness that the control probe reports to
+TopHarness* probe_harness = nullptr;
+
 AxiMemConfig memory_config(uint64_t seed) {
   AxiMemConfig config;
   config.read_latency_min = 80;
@@ -93,6 +96,7 @@ TopHarness::TopHarness(const std::string& test, int argc, char** argv)
   context_->fatalOnError(false);
   context_->commandArgs(argc, argv);
   top_ = std::make_unique<Vmfrb_top>(context_.get(), "top");
+  probe_harness = this;
 
   bases_ = {uint64_t(0x00000) << MFRB_PAGE_SHIFT, uint64_t(0x20000) << MFRB_PAGE_SHIFT,
             uint64_t(0x22000) << MFRB_PAGE_SHIFT};
@@ -110,7 +114,19 @@ TopHarness::TopHarness(const std::string& test, int argc, char** argv)
   std::printf("[%s] seed %llu\n", test_.c_str(), (unsigned long long)seed_);
 }
 
-TopHarness::~TopHarness() { top_->final(); }
+TopHarness::~TopHarness() {
+  top_->final();
+  if (probe_harness == this) probe_harness = nullptr;
+}
+
+void TopHarness::probe_search_reset(bool busy) {
+  search_reset_bit_ = busy;
+  if (busy) early_intake_seen_ = false;
+}
+
+extern "C" void tb_ctrl_search_reset(int busy) {
+  if (probe_harness) probe_harness->probe_search_reset(busy != 0);
+}
 
 // Clock
 
@@ -144,6 +160,12 @@ void TopHarness::tick() {
   if (reset_guard_ > 0) sample_reset_outputs();
   if (watch_halt_ && tready_) halt_ready_cycles_.push_back(cycle_);
 
+  // Check intake against the probed SEARCH_RESET bit
+  if (tready_ && search_reset_bit_ && !port_open_packet_ && !early_intake_seen_) {
+    early_intake_seen_ = true;
+    check(false, "s_axis_tready high at a packet boundary in the cycle after SEARCH_RESET read 1");
+  }
+
   // Rising edge
   top_->clk = 1;
   top_->eval();
@@ -155,6 +177,7 @@ void TopHarness::tick() {
   if (header) header_shown_edge_ = cycle_;
   if (header && tready_) header_taken_edge_ = cycle_;
   stream.edge(tvalid, tready_);
+  if (tvalid && tready_) port_open_packet_ = !tlast;
   if (tvalid && !tready_) stall_cycles_++;
   std::string stream_error = sink.edge(mvalid, sink_ready_, mdata, mlast);
   if (!stream_error.empty()) check(false, "%s", stream_error.c_str());
@@ -299,6 +322,8 @@ void TopHarness::assert_reset() {
   held_beats_.clear();
   model_reset_armed_ = false;
   model_mid_packet_ = false;
+  search_reset_bit_ = false;
+  port_open_packet_ = false;
   model.hard_reset();
   stall_cycles_ = 0;
 }
@@ -828,8 +853,9 @@ void TopHarness::checkpoint(StateFile& file) {
                prdata_, pslverr_, pready_, tready_, sink_ready_, last_rsp_, aw_taken_, wlast_taken_,
                b_taken_, ar_taken_, rlast_taken_, last_edge_, hold_model_, pass_open_packet_,
                held_beats_, header_shown_edge_, header_taken_edge_, model_reset_armed_,
-               model_mid_packet_, watch_halt_, halt_ready_cycles_, watchdog_cycles,
-               transfer_timeout, beam_sel_delay);
+               model_mid_packet_, watch_halt_, halt_ready_cycles_, search_reset_bit_,
+               port_open_packet_, early_intake_seen_, watchdog_cycles, transfer_timeout,
+               beam_sel_delay);
   transfer_all(file, model, beamformer, stream, sink, mem);
 }
 

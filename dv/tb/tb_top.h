@@ -87,6 +87,8 @@ class TopHarness {
   void start_search_reset();
   void finish_search_reset();
   bool search_reset_armed() const { return model_reset_armed_; }
+  // Called by the control probe when CONTROL.SEARCH_RESET changes
+  void probe_search_reset(bool busy);
   bool in_reset() const { return reset_guard_ > 0; }
 
   // APB
@@ -193,6 +195,12 @@ class TopHarness {
   // Search reset window
   bool watch_halt_ = false;
   std::vector<uint64_t> halt_ready_cycles_;
+
+  // CONTROL.SEARCH_RESET of the last cycle as the probe reports it, and the
+  // packet state at s_axis
+  bool search_reset_bit_ = false;
+  bool port_open_packet_ = false;
+  bool early_intake_seen_ = false;
 };
 
 // Test entry points

@@ -938,7 +938,8 @@ void search_reset_under_traffic(TopHarness& h, bool bursts_open) {
   h.run(4);
   h.on_edge = nullptr;
 
-  // The clear is two edges ahead of irq, and intake resumes in the next cycle
+  // Find the clear two edges ahead of irq. SEARCH_RESET reads 0 from the cycle
+  // after the clear, and intake resumes one cycle later.
   uint64_t clear_edge = irq_edge - 2;
   h.progress("search reset cleared at edge %llu, %llu cycles after the write, %llu new bursts meanwhile",
              (unsigned long long)clear_edge, (unsigned long long)(clear_edge - access),
@@ -948,7 +949,7 @@ void search_reset_under_traffic(TopHarness& h, bool bursts_open) {
     h.check(index < outstanding_by_edge.size() && outstanding_by_edge[index] == 0,
             "memory transfers open at edge %llu, next to the clear", (unsigned long long)edge);
   }
-  h.check(first_after == clear_edge + 1,
+  h.check(first_after == clear_edge + 2,
           "first header after the search reset taken at edge %llu, clear at edge %llu",
           (unsigned long long)first_after, (unsigned long long)clear_edge);
   h.check(headers >= headers_before + 1, "no header taken after the search reset");

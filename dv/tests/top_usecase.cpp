@@ -1284,9 +1284,9 @@ bool search_reset_in_traffic(TopHarness& h, Bench& bench) {
   h.check(first_done != 0, "search reset written at edge %llu still busy at edge %llu",
           (unsigned long long)written, (unsigned long long)last_busy);
   if (!first_done) return false;
-  // A read shows the register of its setup cycle, so the clear can fall inside the last busy
-  // read and intake can resume at the edge that completes it
-  h.check(first_beat >= last_busy, "a beat was taken while the search reset ran");
+  // A read shows the register of its setup cycle, and intake resumes in the cycle after the
+  // bit reads 0, so no beat is taken at the edge that completes the last busy read
+  h.check(first_beat > last_busy, "a beat was taken while the search reset ran");
   h.check(first_beat != 0 && first_beat <= first_done + 1,
           "intake resumed at edge %llu, CONTROL read done at edge %llu",
           (unsigned long long)first_beat, (unsigned long long)first_done);

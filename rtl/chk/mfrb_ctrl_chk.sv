@@ -13,6 +13,11 @@ module mfrb_ctrl_chk
   input logic        [             3:0]       pstrb,
   input logic                                 pready,
   input logic        [  REG_ADDR_W-1:0]       word_addr,
+  input logic                                 apb_setup,
+  input logic        [            31:0]       read_data_d,
+  input logic                                 sr_busy,
+  input logic                                 s_axis_tready,
+  input logic                                 s_in_packet_q,
   input mem_cfg_t                             mem_cfg_q,
   input mem_cfg_t                             ctrl_all_mem_cfg,
   input logic                                 ctrl_all_halt,
@@ -36,6 +41,7 @@ module mfrb_ctrl_chk
   logic reset_sets_oldest;
   logic booted_q;
   logic release_access;
+  logic busy_read;
   logic history_q;
   logic irq_expected_q;
   logic [NUM_COUNTERS-1:0][31:0] counter_prev_q;
@@ -131,6 +137,18 @@ module mfrb_ctrl_chk
   // The clear happens only under halt
   clear_under_halt :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> ctrl_all_halt);
+
+  // Keep intake shut in the cycle after SEARCH_RESET reads 1
+  // Only a packet that was open when the reset started may still be taken.
+  // The second form also covers the cycles in which nothing reads CONTROL.
+  assign busy_read = apb_setup && (word_addr == REG_CONTROL) && read_data_d[1];
+
+  intake_after_busy_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy_read |=> !s_axis_tready || s_in_packet_q);
+
+  intake_after_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sr_busy |=> !s_axis_tready || s_in_packet_q);
 
   // Keep the previous cycle for the register checks
   always_ff @(posedge clk or negedge rst_n) begin
