@@ -247,15 +247,17 @@ def main():
     print(f"run_tests: {len(groups)} groups, {args.jobs} at once, longest first, "
           f"about {work:.0f} s of work", flush=True)
     running = {}
+    began = time.monotonic()
     built = set()
     building = set()
 
-    def report(index, name, known, status, timed_out, seconds, log_path):
+    def report(index, name, known, status, timed_out, seconds, cpu, builder, log_path):
         nonlocal passed, failed
+        spent = f"in {seconds:.1f} s, CPU {cpu:.1f} s{' with the build' if builder else ''}"
         if status == 0:
             passed += 1
             note = " (listed as a known issue, now passes)" if known else ""
-            print(f"[{index}/{len(groups)}] {name}: PASS in {seconds:.1f} s{note}", flush=True)
+            print(f"[{index}/{len(groups)}] {name}: PASS {spent}{note}", flush=True)
             return
         failed += 1
         if timed_out:
@@ -264,7 +266,7 @@ def main():
             verdict = "BUILD ERROR"
         else:
             verdict = f"FAIL (exit {status})"
-        print(f"[{index}/{len(groups)}] {name}: {verdict} in {seconds:.1f} s, "
+        print(f"[{index}/{len(groups)}] {name}: {verdict} {spent}, "
               f"log {os.path.relpath(log_path, ROOT)}")
         if log_path.stat().st_size:
             print(tail(log_path, 15), flush=True)
@@ -292,31 +294,39 @@ def main():
             running[process.pid] = (process, log, index, name, known, key, log_path,
                                     time.monotonic())
 
-        # Collect what has finished
+        # Collect what has finished. The CPU time of wait4 includes every process of
+        # the group that was waited for, builds included.
         time.sleep(0.2)
         for pid in list(running):
             process, log, index, name, known, key, log_path, start = running[pid]
             seconds = time.monotonic() - start
             timed_out = False
-            status = process.poll()
-            if status is None and seconds > args.timeout:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                status, timed_out = None, True
-            if status is None and not timed_out:
+            done, wait_status, usage = os.wait4(pid, os.WNOHANG)
+            if not done and seconds > args.timeout:
+                os.killpg(pid, signal.SIGKILL)
+                done, wait_status, usage = os.wait4(pid, 0)
+                timed_out = True
+            if not done:
                 continue
+            status = None if timed_out else os.waitstatus_to_exitcode(wait_status)
+            process.returncode = status if status is not None else -signal.SIGKILL
+            cpu = usage.ru_utime + usage.ru_stime
             log.close()
             del running[pid]
-            if key in building:
+            builder = key in building
+            if builder:
                 building.discard(key)
                 built.add(key)
-            measured[name] = seconds
-            report(index, name, known, status, timed_out, seconds, log_path)
+            measured[name] = (seconds, cpu)
+            report(index, name, known, status, timed_out, seconds, cpu, builder, log_path)
 
     # Keep the measured times, for updating the durations list
     with (args.log_dir / f"durations-{args.select}.txt").open("w") as handle:
-        for name, seconds in sorted(measured.items(), key=lambda item: -item[1]):
-            handle.write(f"{name} {seconds:.0f}\n")
+        for name, (seconds, cpu) in sorted(measured.items(), key=lambda item: -item[1][1]):
+            handle.write(f"{name} {seconds:.0f}  # CPU {cpu:.0f}\n")
+    total = sum(cpu for _, cpu in measured.values())
+    print(f"run_tests: {len(measured)} groups used {total:.0f} CPU seconds "
+          f"in {time.monotonic() - began:.0f} s", flush=True)
 
     for name, reason in known_failures:
         print(f"known issue: {name}: {reason}")
