@@ -831,7 +831,7 @@ Weaknesses
        binary that is being linked, which fails it. Sources never change
        during a CI run.
    * - long groups without coverage
-     - The 14 longest top-level groups run on the normal harness in CI to
+     - Sixteen long top-level groups run on the normal harness in CI to
        keep its time, so their coverage is not counted.
    * - gate-level synthesis time
      - ``read_slang`` writes one module for every instance. The netlist

@@ -2288,7 +2288,14 @@ below that took the gap into its statistics did in beams 1 to 3 of
 rule. Only the record comparison with the model catches that.
 
 The top-level tests in the small configuration are ``search_gap_one`` and
-``search_gap_all``, which compare every record with the model.
+``search_gap_all``, which compare every record with the model. They feed
+16 times the delay count after the gap (2,048 samples), four times the
+longest pass-2 sweep. On a copy of the RTL in which no row block of the trial
+statistics counts as gapped, both fail at that length on records and
+counters that differ from the model, and ``search_gap_one`` also on 3 noise
+candidates after the gap.
+They hit as many coverage points (4,438 and 4,439) as they did with 4,096
+samples after the gap.
 
 At full size the same plan runs on the model alone, with four beams at the
 full channel and delay counts (``full4``), as the ``gap`` step of

@@ -1076,7 +1076,9 @@ void run_long_gap(TopHarness& h, bool every_beam) {
   bench.skip = [&](uint32_t beam, uint64_t seq) {
     return gapped[beam] && seq >= gap_start && seq < gap_end;
   };
-  bench.feed(gap_end + 4096 - bench.next_seq);
+  // Feed 16 times the delay count after the gap, four times the longest pass-2 sweep,
+  // so that every pulse arrives and every row has left the gap well before the end
+  bench.feed(gap_end + 16 * uint64_t(delays) - bench.next_seq);
   bench.settle();
   bench.compare();
   std::map<uint32_t, double> ceiling;

@@ -100,7 +100,9 @@ elaboration and the proofs run one after another. The mutants start when lint en
 elaboration waits for the proofs, the small elaboration and the full4 FDMT test
 so that it never runs beside another large job. When the tests end,
 `make coverage-report` judges the coverage that they left. The script prints
-each stage's begin, end, wall time and CPU seconds. The run has every mutant row
+each stage's begin, end, wall time and CPU seconds, and `make test` prints
+the CPU seconds of every group beside its wall time, with a note on the group
+that built a testbench which other groups share. The run has every mutant row
 of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
 `make accept-part`, `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
@@ -125,6 +127,16 @@ coverage data (it is now run without coverage). `.ci/run` has not been run on
 the present tree. That run used about 21,000 CPU seconds in all, so a run held
 to two cores needs at least about 175 minutes, over the 120 minutes allowed
 (see the known issues).
+
+Timed one at a time with `make test COVERAGE=1 JOBS=1` on the shared machine
+(load 9 to 12 on 8 cores), the coverage build of the top-level harness
+simulated 4,900 to 5,600 cycles a CPU second and the normal build 8,000 to
+9,400, and the two builds took 242 and about 137 CPU seconds on one job.
+`search_gap_one` and `search_gap_all` now feed 2,048 samples after the gap in
+place of 4,096, and `search_gap_one` and `seq_wrap_inject`, whose coverage
+other counted groups contain, run on the normal harness. That took
+`search_gap_one` from 420 to 202 CPU seconds, `search_gap_all` from 357 to 234
+and `seq_wrap_inject` from 203 to 114. No whole run has been timed since.
 
 ## Measured results
 
