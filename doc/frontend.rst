@@ -356,9 +356,9 @@ newer one, goes to the overflow gap queue of its pass (``mfrb_ring_gapq``).
 Every later gap of that beam follows it there while the beam has a gap in the
 queue or is filling one taken from it, so the gaps of a beam stay in order.
 The queue keeps the beam, first sample and size of each gap in a RAM of
-``GAP_QUEUE_DEPTH`` entries and never merges two gaps. Every configuration
-gives the queue 32 entries a beam, so ``GAP_QUEUE_DEPTH`` is 128 in the small
-and four-beam configurations and 1,024 at the full size. The head of the queue
+``GAP_QUEUE_DEPTH`` entries and never merges two gaps. ``GAP_QUEUE_DEPTH`` is
+8 in the small configuration, 128 in the four-beam configuration and 1,024 at
+the full size. The head of the queue
 is handed to the tracker of its beam as the new active fill once that beam has
 no fill of its own. While the head waits for a fill, the queue asks the fill
 engine to write that fill ahead of the others. ``durable`` of a beam with queued gaps stays at or below the first

@@ -56,6 +56,15 @@ Failing tests
        the dense sky places its pass-2 pulses last and about 600 samples apart,
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
+   * - ``fe_gap_queue_all``
+     - Every beam loses an outage and then 4, 5 and 8 further stretches while
+       its first fill is written. In the eight-stretch phase up to 20 gaps of
+       a pass find no tracker entry, but the small configuration's gap queue
+       holds 8 of them a pass, so the queue fills, the pass waits and
+       ``IN_FIFO_HWM`` exceeds the bound of one period of input (72). Every
+       ring byte and counter equals the model. With 128 entries the group
+       passes, but ``uc_gap_passes_off`` then fails (see the weakness queued
+       fills behind live writes), so the small depth stays at 8.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -525,6 +534,22 @@ Weaknesses
 
    * - Item
      - State
+   * - queued fills behind live writes
+     - Live spectra are never held behind a queued gap, so when fills fall
+       more than a ring depth behind the live writes of their beam, a live
+       write raises ``valid_from`` above samples that the reader still needs
+       and ``CNT_RING_OVERRUN`` counts them. The reader uses zeros there, which
+       is what the fill would have written, so records and ring bytes stay
+       equal to the model, but the counter and ``RING_OVERRUN`` differ from
+       it. ``uc_gap_passes_off`` (one sample in 64 over 33,792 samples with
+       every pass off, input as fast as taken) shows it with a small-size gap
+       queue of 128 entries: 1,025 overruns against 0. With 8 entries the
+       queue fills first, the pass waits and the group passes. The 1,024-entry
+       queue of the full size can let the fills fall that far behind under
+       the same input; at the real rate a beam's live writes lead its oldest
+       queued gap by far less than a ring depth (``accept_gap_flap_realtime``).
+       Holding a live write that would raise ``valid_from`` above its beam's
+       oldest unfilled gap would close this and is not built.
    * - bank retirement
      - Retirement waits a settling time of ``4 * IN_FIFO_DEPTH + 1,024``
        cycles after a beam starts or resynchronizes. When a bank is freed

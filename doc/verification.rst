@@ -474,7 +474,7 @@ the rings, counters and records of each test are compared with the model.
        FIFO
    * - ``fe_gap_queue_full``
      - 5 stretches a beam under the bounds above, then 900 to 903 samples
-       and ``GAP_QUEUE_DEPTH / NUM_BEAMS + 12`` stretches (44 in the small
+       and ``GAP_QUEUE_DEPTH / NUM_BEAMS + 12`` stretches (14 in the small
        configuration) of 19 samples in every beam, two a period.
        Each pass then has more gaps beyond the active fill and two pending
        entries of every beam than its queue holds, and the test fails unless

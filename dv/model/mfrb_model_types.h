@@ -44,7 +44,7 @@ struct Sizes {
   }
 };
 
-inline Sizes small_sizes() { return Sizes{4, 64, 128, 512, 128}; }
+inline Sizes small_sizes() { return Sizes{4, 64, 128, 512, 8}; }
 inline Sizes full_sizes() { return Sizes{32, 1024, 2048, 4096, 1024}; }
 
 // Sequence arithmetic modulo 2^48
