@@ -627,10 +627,14 @@ Weaknesses
        ring writer testbench and the bound checkers check alone. The depth
        of the full-size gap queue rests on the fill backlog estimated in
        *Interface specification*, section Flow control and the input FIFO,
-       and no run at full size has measured the number of queued gaps. None of the
-       four acceptance runs has been made with the overflow gap queues. The two
-       flapping-link runs were made only on the ring writer before the queues,
-       with every pass on, and did not reach their end-of-test checks.
+       and no run at full size has measured the number of queued gaps. The
+       four acceptance runs pass with the overflow gap queues and every pass
+       off. ``accept_gap_flap_realtime +search=1`` ran with every pass on
+       through its ten periods without a stall and its front end went idle,
+       but it had not reached the search's end and its end-of-test checks
+       when these figures were taken, and the five-loss run has not been made
+       with the search on. These runs were made on the ring writer before
+       its remaining tracker outputs were registered.
    * - pending gap cost
      - The first pending gap adds 69 flops to each beam and pass of the ring
        writer, 6,624 in the full configuration. The second entry adds its

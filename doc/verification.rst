@@ -1280,8 +1280,11 @@ model's block count. The end-of-test checks of the harness follow.
 send the beamformer's own noise, turn every pass off through bank 0 and check
 the front end only, so that they end once the ring writer has filled the
 gaps. ``accept_gap_flap_realtime`` and ``accept_gap_flap_five_realtime`` do
-the same, because with every pass on the search needs about 14 million cycles
-for the blocks of the outage before the end-of-test checks can start.
+the same by default, because with every pass on the search needs about 14
+million cycles for the blocks of the outage before the end-of-test checks can
+start. With ``+search=1`` they keep every pass on, as at reset, so that the
+search's memory traffic meets the fills, wait for the front end alone before
+the fill checks and then for the whole block to go idle.
 
 .. list-table::
    :header-rows: 1
@@ -1328,12 +1331,12 @@ for the blocks of the outage before the end-of-test checks can start.
        ``CNT_LAG_SAMPLES`` equal to 32,256
    * - ``accept_gap_flap_realtime``
      - ``full``
-     - ``LAG_LIMIT`` 256, every pass off. Every beam at sample 50,000, then
+     - ``LAG_LIMIT`` 256, every pass off (on with ``+search=1``). Every beam at sample 50,000, then
        at 51,001 at T0, 4,000 cycles later, then a spectrum of every beam at
        T0 + 38,400 k with samples 51,003, 51,005 and 51,007 for k = 1 to 3
        and 51,008 on from k = 4, up to k = 10
-     - ``CNT_IN_STALL`` 0, ``IN_FIFO_LEVEL`` 0 at the end of every period,
-       ``IN_FIFO_HWM`` at most 2,144 (the 32 packets of one period with a gap
+     - ``CNT_IN_STALL`` 0, ``IN_FIFO_LEVEL`` 0 at the end of every period
+       from T0 on, ``IN_FIFO_HWM`` at most 2,144 (the 32 packets of one period with a gap
        and a lag-fill item for every beam) from T0 + 38,400 on, after the two
        opening bursts, ``CNT_GAP_SAMPLES`` plus ``CNT_LAG_SAMPLES`` equal to
        32,096

@@ -443,8 +443,9 @@ tests show leave the block rate unchanged.
 | records and memory bytes of an acceptance test stopped at a checkpoint and resumed, small harness | equal to an unbroken run | equal: `accept_throughput` over 3,136 periods (38 records, 2,143,760 bytes of memory image) and `accept_realtime` over 2,112 periods (18 records), each stopped after 1,088 periods | `make test` (`checkpoint_accept_throughput`) |
 | input stall and FIFO level after a 1,000-sample gap in every beam, 32 beams, 8 periods at the real rate (search off) | no stall, level at most 512 entries at every period end | no stall, level 0 at every period end, high-water mark 2,628 from the two bursts of 32 packets that open the test | `make accept` (`accept_common_gap_realtime`) |
 | input stall and FIFO high-water mark after a 1,000-sample gap and then two 4-sample gaps in every beam while the fills run, 32 beams, 28 periods at the real rate (search off) | no stall, high-water mark at most 3,700 | no stall, high-water mark 2,628 (from the two bursts of 32 packets that open the test), level 0 at every period end | `make accept` (`accept_gap_wait_realtime`) |
-| input stall and FIFO after a 1,000-sample outage and then a single lost spectrum in each of the next three periods in every beam, 32 beams, 10 periods at the real rate (search off) | no stall, level 0 at every period end, high-water mark at most 2,144 after the two opening bursts | FIFO full from the sixth period on, input held for 228,233 cycles by the end of the tenth (the fourth gap of each beam waits for its fill), measured with the search on (see the known issues) | `make accept` (`accept_gap_flap_realtime`) |
-| the same with five single losses, 12 periods | as above | FIFO full from the sixth period on, input held for 304,670 cycles by the end of the twelfth, measured with the search on | `make accept` (`accept_gap_flap_five_realtime`) |
+| input stall and FIFO after a 1,000-sample outage and then a single lost spectrum in each of the next three periods in every beam, 32 beams, 10 periods at the real rate (search off) | no stall, level 0 at every period end, high-water mark at most 2,144 after the two opening bursts | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts (2,628 over them), ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_realtime`) |
+| the same with every pass on, as at reset | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, front end idle 592,370 cycles after the last spectrum (the end-of-test checks wait for the search, see the known issues) | `make accept` (`accept_gap_flap_realtime`, `+search=1`) |
+| the same with five single losses, 12 periods (search off) | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_five_realtime`) |
 | FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,455, on-chip 13,411, reader 7,551, over 128 paced periods | `make fdmt-full` (`load`) |
 | FDMT memory traffic at 32 beams with every ring wrapped, and its mean read burst | under 24 GB/s with every client, at least 8 beats | 12.40 GB/s (8.20 read, 4.20 written; by pass 8.38, 2.68 and 1.34), 10.27 beats | `make fdmt-full` (`load`) |
 | pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 94.5 % (1,890 of 2,000), by pass 90.4 %, 99.1 % and 98.3 %, 98.5 % at 70 %, missed (90.5 % before the ring code rounded ties to the even level) | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12` for K = 0 to 11, then `python3 dv/fidelity/merge_survey.py STEM --parts=12` |
