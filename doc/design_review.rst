@@ -367,8 +367,12 @@ shortened or not made, the row says so.
        admission marks a trigger of an earlier epoch stale, so its slot is
        written as zeros and it completes with status 1 (*Back-end rules*,
        Copy and completion). This holds for any number of restarts.
-     - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``,
-       ``be_cutout_epoch``, ``be_cutout_restarts``, ``cluster_epoch``.
+     - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``, the
+       ``uc_cutout_stale`` groups (15, 16, 31 and 32 restarts, forward round
+       the wrap, back to the same start and to the cluster's own epoch start,
+       a restart during the copy, two beams), ``uc_cutout_restart_in_copy``,
+       ``be_cutout_epoch``, ``be_cutout_restarts``, ``be_cutout_upper`` (no
+       history read below the epoch) and ``cluster_epoch``.
    * - R24
      - The unit port budgets allowed 70 % of the period on each side of a
        boundary, left nothing for paths through a unit, and let a receiving
@@ -399,6 +403,9 @@ shortened or not made, the row says so.
        only while that queue is full (*Front-end processing*, Ring writing).
      - ``ringwr_third_gap``, the ``ringwr_queue`` groups,
        ``fe_gap_wait_beams``, ``fe_gap_pending_four``,
-       ``fe_gap_pending_lag`` and, at full size with the two pending gaps
-       alone, ``accept_gap_wait_realtime`` (no stall, high-water mark 2,628
-       of 4,096).
+       ``fe_gap_pending_lag``, the ``fe_gap_queue`` groups (``fe_gap_queue_all``
+       is a known issue of the small queue depth), ``fdmt_top_gap_queue`` and
+       its resync and clear variants, and at full size
+       ``accept_gap_wait_realtime``, ``accept_gap_flap_realtime`` and
+       ``accept_gap_flap_five_realtime`` of ``make accept``, outside CI (no
+       stall, high-water mark 1,517 after the opening bursts).
