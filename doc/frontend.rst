@@ -372,13 +372,26 @@ tracker does. A gap therefore also waits for one cycle after the previous gap,
 spectrum or resync of its pass has reached the trackers. Only these items
 lower the room, so the room offered is never more than the room the gap finds.
 A resync waits until its beam and pass have no write
-outstanding. While it waits, the active fill of its beam is cancelled and the
+outstanding. The tracker reports that state to the packer with a quiet flag
+from a register, one cycle behind the tracker, so a resync also waits for one
+cycle after the previous item of its pass, as a gap does. Only the packer's
+items end the quiet state, so the flag never shows a beam as quiet when a
+resync reaches its tracker. While the resync waits, the active fill of its beam is cancelled and the
 beam's queued gaps are marked as left over from the old epoch. A beam that had
 queued gaps then keeps its ``durable`` until the resync. The queue drops the leftover gaps when they
 reach its head, without filling them, and the gaps of the new epoch queue
 behind them. The part of a fill or pending gap that is not yet written when
 the resync arrives is dropped, because it belongs to the old epoch. A search
 clear empties the queues.
+
+The queued and leftover flags also leave each tracker from registers, one
+cycle behind its counts. The queued flag rises only with a gap that the packer
+sends to the queue, and the next gap waits a cycle behind it, so no gap
+overtakes a queued one. When a beam's last queued fill ends, the packer may
+still send the gap of the next cycle to the queue, which only delays that gap.
+The queue hands a beam its next head at least two cycles after the previous
+one, so it never mistakes a gap of the new epoch for a leftover. A head that
+the queue hands over in the cycle of a cancel is dropped with the leftovers.
 
 Live writes can run more than one ring depth ahead of a slow fill. A fill
 sample that is already below ``valid_from`` when it would be written is
@@ -422,7 +435,7 @@ size, the issue stage's buffers and drop add 3,569 flops, nearly all of them
 the two held beats of 570 bits per pass, and the fill engine's offer adds 57.
 
 At the full size the overflow gap queues cost three RAMs of 1,024 entries of
-64 bits, each tiled onto eight 128 x 64 register-file macros, and 7,365 flops
+64 bits, each tiled onto eight 128 x 64 register-file macros, and 7,557 flops
 counted from the RTL:
 
 .. list-table::
@@ -432,9 +445,10 @@ counted from the RTL:
      - Flops
    * - Queue pointers, counts, head and hand-over registers (214 a pass)
      - 642
-   * - Tracker queue count, leftover count, queued-fill flag and durable
-       bound (71, 70 and 69 a beam in passes 0, 1 and 2)
-     - 6,720
+   * - Tracker queue count, leftover count, queued-fill flag, durable bound
+       and the registered queued and leftover flags (73, 72 and 71 a beam in
+       passes 0, 1 and 2)
+     - 6,912
    * - Packer queue flag (one a pass)
      - 3
 

@@ -231,16 +231,7 @@ Timing and area
        after placement on ``ing_ctrl_beam_exp``, a flop driving an output at
        a share of 25 % across the die (the third attempt, after -227.6 ps
        and -16.6 ps with a combinational input ready), and ``mfrb_decim`` missed twice
-       before routing (clock insertion at unit ports, below). Placed alone at
-       the four-beam size with its default parameters, one ring tracker
-       (``mfrb_ring_track``) misses by 41.6 ps (total 635.1 ps). Its quiet,
-       queued and leftover flags (``trk_quiet``, ``trk_queued``,
-       ``trk_skip``) leave up to 292 ps after the clock against their share
-       of 15 % (250 ps), and the packer's cancel request (``pack_trk_cancel``,
-       70 %) reaches the fill and queue registers up to 19.9 ps late. Its gap
-       room leaves a register 122 ps after the clock (share 20 %, 333 ps),
-       and the issue stage's candidate reaches ``valid_from`` with 828 ps to
-       spare. The figures are in the README, section Timing.
+       before routing (clock insertion at unit ports, below).
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
        ingest input FIFO, the decimator partials and the off-chip iteration
@@ -459,6 +450,16 @@ Timing and area
        that logic at the full size). An instance whose port widths differ from its
        part's default makes ``make top-sta`` fail, so the trackers can only
        become parts with an abstract for each pass under a name of its own.
+       One tracker has been synthesized and placed alone at the four-beam
+       size with its default parameters (``make synth UNIT=mfrb_ring_track
+       CONFIG=full4``, placed, not routed). It meets its budgets with a worst
+       slack of +121.9 ps, on a gap size from the packer into a pending
+       entry. It missed by 41.6 ps before its quiet, queued and leftover flags
+       were registered and its fill range stopped waiting on the cancel
+       request. The flags now leave 122 ps after the clock (share 15 %,
+       250 ps), the gap room 124 ps (share 20 %, 333 ps), and the cancel
+       request (70 %) reaches its registers with 127.3 ps to spare. The
+       figures are in the README, section Timing.
    * - ``mfrb_ingest`` placement
      - ``s_axis_tready`` comes from the register of the input buffer, and a
        Yosys search of the small build for paths from the unit's input ports
@@ -615,7 +616,7 @@ Weaknesses
        The register of the room that each tracker offers adds 11 flops a
        beam and pass, 1,056 at the full size. The oldest live position picks
        among two entries' live counts. Only one tracker has been placed and
-       timed alone (units that miss timing, above). The ring writer as a
+       timed alone (ring writer parts, above). The ring writer as a
        whole has not been synthesized, timed or placed, and neither have the
        overflow gap queues, their hand-over to the trackers or their urgent
        request.

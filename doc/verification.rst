@@ -4039,7 +4039,9 @@ than 6 ahead of ``durable``) and keeps every sample that is waiting or in
 flight. It offers a gap while no fill is active, or directly after a gap to extend
 the active fill within 3 samples, so a gap never becomes pending. As the issue
 stage does, it tells the tracker to raise ``valid_from`` for a written sample
-only when the sample's candidate lies above ``valid_from``. The pending
+only when the sample's candidate lies above ``valid_from``. As the packer does,
+it holds a resync until the tracker's quiet flag is set and for one cycle after
+each item, because the flag trails the tracker by a cycle. The pending
 gap is left to the ring writer testbench and the bound checkers. Strengthening invariants (the ``a_inv_*`` assertions, proved with the
 rest) tie the tracker's flops to that record:
 
@@ -4059,7 +4061,9 @@ rest) tie the tracker's flops to that record:
   lies between ``valid_from`` and the written position, at most a ring depth
   above ``valid_from``, and not below ``durable`` unless a cancelled fill has
   frozen it;
-- ``live_lo`` is the oldest live sample not yet complete, unless frozen.
+- ``live_lo`` is the oldest live sample not yet complete, unless frozen;
+- the quiet flag is set only while no live sample is outstanding and no fill
+  is active, or in the cycle after an item.
 
 With these, induction closes at depth 3. The covers reach a gap filled with live
 samples waiting behind it (step 5) and a raise of ``valid_from`` half a ring past
@@ -4076,7 +4080,7 @@ for the step to rule out the unreachable states that satisfy the assertions,
 and the invariants above do that within 3 cycles. When the step does not
 close, SymbiYosys reports no pass, and ``run_sby.sh`` fails every proof that
 does not end in a pass, so a change that weakens the invariants cannot pass
-quietly. The proof took 17 s and its cover 39 s on a shared machine.
+quietly. The proof took 16 s and its cover 38 s on a shared machine.
 
 The ``ring_overrun`` harness drives every input of the tracker freely, except
 that it raises ``valid_from`` only to a candidate above it, as the issue stage
@@ -4193,6 +4197,16 @@ is unlimited one cycle after an entry is free, and ``a_gap_held`` of
 earlier items of its pass are still on their way to memory or the room has not
 yet seen the last item. ``a_raise_ahead`` asserts at every tracker that the
 issue stage raises ``valid_from`` only to a candidate above it.
+
+The quiet, queued and leftover flags trail the tracker's state by one cycle,
+which ``a_flags_lag`` asserts. ``a_resync_quiet`` asserts that a resync finds
+its tracker with no live sample outstanding, no fill and no queued gap, and
+``a_gap_behind_queue`` that a gap reaches the fill registers only while the
+beam has no queued gap or queued fill, both by the state and not the flags.
+``a_take_leftover`` asserts that a take from the gap queue meets an active
+fill only as a leftover, and ``a_take_alone`` that a take that is not a
+leftover never meets a gap from the packer, because the fill range loads on
+such a take before the cancel is known.
 
 Read progress in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

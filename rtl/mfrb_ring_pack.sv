@@ -173,7 +173,8 @@ module mfrb_ring_pack
   assign gap_queue = !gap_fits || trk_pack_queued[in_desc.beam];
   assign gap_ok = fifo_empty && !event_gap_q && !event_resync_q && !event_live_q &&
                   !event_settle_q && (!gap_queue || gapq_pack_room);
-  assign resync_ok = fifo_empty && !event_gap_q && !event_resync_q && trk_pack_quiet[in_desc.beam];
+  assign resync_ok = fifo_empty && !event_gap_q && !event_resync_q && !event_live_q &&
+                     !event_settle_q && trk_pack_quiet[in_desc.beam];
 
   // Accept the beat
   assign lane_index = fe_count_q[WORD_BEAT_W-1:0];
@@ -360,8 +361,9 @@ module mfrb_ring_pack
     end
   end
 
-  // Hold the next gap for one more cycle after an item, because the trackers
-  // offer their gap room from a register that sees the item a cycle later
+  // Hold the next gap or resync for one more cycle after an item, because
+  // the trackers offer their gap room and flags from registers that see the
+  // item a cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_settle_q <= 1'b0;

@@ -76,6 +76,9 @@ module mfrb_ring_track #(
   logic [   QUEUE_W-1:0]             queue_skip_q;
   logic                              queue_fill_q;
   logic [     POS_W-1:0]             queue_cap_q;
+  logic                              quiet_q;
+  logic                              queued_q;
+  logic                              skip_q;
 
   logic                              live_done;
   logic                              fill_done;
@@ -100,6 +103,7 @@ module mfrb_ring_track #(
   logic                              gap_track;
   logic                              gap_push;
   logic                              queue_flush;
+  logic                              queue_take;
   logic                              queue_start;
   logic                              cap_on;
   logic [     POS_W-1:0]             cap;
@@ -110,6 +114,7 @@ module mfrb_ring_track #(
   logic [    FILL_W-1:0]             room_now;
   logic [     POS_W-1:0]             durable_next;
   logic                              any_event;
+  logic                              quiet_now;
 
   // Classify the completion
   assign live_done = cmp_trk_done && cmp_trk_live;
@@ -186,7 +191,8 @@ module mfrb_ring_track #(
   // they reach the head. A gap handed over in the same cycle is dropped too.
   assign gap_push = pack_trk_gap && pack_trk_queue;
   assign queue_flush = pack_trk_resync || (pack_trk_cancel && (queue_count_q != '0));
-  assign queue_start = gapq_trk_take && (queue_skip_q == '0) && !queue_flush;
+  assign queue_take = gapq_trk_take && (queue_skip_q == '0);
+  assign queue_start = queue_take && !queue_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,8 +205,8 @@ module mfrb_ring_track #(
       queue_count_q <= '0;
       queue_skip_q  <= queue_skip_q + queue_count_q + QUEUE_W'(gap_push) - QUEUE_W'(gapq_trk_take);
     end else if (gap_push || gapq_trk_take) begin
-      queue_count_q <= queue_count_q + QUEUE_W'(gap_push) - QUEUE_W'(queue_start);
-      queue_skip_q  <= queue_skip_q - QUEUE_W'(gapq_trk_take && !queue_start);
+      queue_count_q <= queue_count_q + QUEUE_W'(gap_push) - QUEUE_W'(queue_take);
+      queue_skip_q  <= queue_skip_q - QUEUE_W'(gapq_trk_take && !queue_take);
     end
   end
 
@@ -366,6 +372,9 @@ module mfrb_ring_track #(
     end
   end
 
+  // Load the range on every take that is not a leftover, also on one that a
+  // cancel drops in the same cycle, to keep the late cancel off the selects.
+  // The fill then stays inactive, so the range is never used.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_hi_q <= '0;
@@ -373,7 +382,7 @@ module mfrb_ring_track #(
       fill_hi_q <= '0;
     end else if (gap_new || gap_extend) begin
       fill_hi_q <= pack_trk_next;
-    end else if (queue_start) begin
+    end else if (queue_take) begin
       fill_hi_q <= gapq_trk_next;
     end else if (promote) begin
       fill_hi_q <= pend_hi_q[0];
@@ -387,7 +396,7 @@ module mfrb_ring_track #(
       fill_pos_q <= '0;
     end else if (gap_new) begin
       fill_pos_q <= pack_trk_seq;
-    end else if (queue_start) begin
+    end else if (queue_take) begin
       fill_pos_q <= gapq_trk_seq;
     end else if (promote) begin
       fill_pos_q <= pend_hi_q[0] - POS_W'(pend_count_q[0]);
@@ -403,7 +412,7 @@ module mfrb_ring_track #(
       fill_left_q <= '0;
     end else if (gap_new) begin
       fill_left_q <= pack_trk_count;
-    end else if (queue_start) begin
+    end else if (queue_take) begin
       fill_left_q <= gapq_trk_count;
     end else if (gap_extend) begin
       fill_left_q <= extend_sum[FILL_W-1:0] - FILL_W'(fill_trk_take);
@@ -578,10 +587,34 @@ module mfrb_ring_track #(
   assign trk_fill_cancel = fill_cancel_q;
   assign trk_fill_left = fill_left_q;
   assign trk_fill_hi = fill_hi_q;
-  assign trk_quiet = (live_out_q == '0) && !fill_active_q && (queue_count_q == '0);
-  assign trk_queued = cap_on;
-  assign trk_skip = queue_skip_q != '0;
   assign trk_overrun = overrun_q;
+
+  assign quiet_now = (live_out_q == '0) && !fill_active_q && (queue_count_q == '0);
+
+  // Offer the quiet, queued and leftover flags from registers, one cycle
+  // behind the state. The packer holds a gap or resync for a cycle after its
+  // previous item, and the queue hands a beam its next head at least two
+  // cycles after the previous one, so neither acts on a flag that missed a
+  // change.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q  <= 1'b1;
+      queued_q <= 1'b0;
+      skip_q   <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      quiet_q  <= 1'b1;
+      queued_q <= 1'b0;
+      skip_q   <= 1'b0;
+    end else begin
+      quiet_q  <= quiet_now;
+      queued_q <= cap_on;
+      skip_q   <= queue_skip_q != '0;
+    end
+  end
+
+  assign trk_quiet  = quiet_q;
+  assign trk_queued = queued_q;
+  assign trk_skip   = skip_q;
 
   // Find the samples that a new gap may bring without waiting
   always_comb begin

@@ -127,10 +127,12 @@ array set arrival_share {
 # engine's take report leave their parts from flops at 20 %. The issue stage
 # and the fill engine only load them into flops, and the packer also gates its
 # cancel request with the drop. The parent decodes the take report
-# for the trackers, which take it at 40 %. The trackers' quiet and queued
-# flags come from their own flops through a gate, and their gap room from a
-# flop, so they reach the packers at 15 % and 20 %, and the packers have the
-# rest up to 60 % for their cancel request. Each tracker's valid_from leaves
+# for the trackers, which take it at 40 %. The trackers' quiet, queued and
+# leftover flags and their gap room leave their own flops, so they reach the
+# packers and the gap queues at 15 % and 20 %, and the packers have the rest
+# up to 60 % for their cancel request. The parent decodes that request by beam,
+# and the trackers take it at 70 % into their flags and counts only, because
+# their fill range loads on a queue take without it. Each tracker's valid_from leaves
 # its flop at 25 %, and the issue stage selects it by stage A's beam and
 # compares it with the candidate before the raise leaves at 60 %. The
 # trackers only load the candidate. The parent's gap queues

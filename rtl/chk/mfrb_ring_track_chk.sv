@@ -41,8 +41,14 @@ module mfrb_ring_track_chk #(
   input logic               gap_pend,
   input logic               tail_q,
   input logic               trk_queued,
+  input logic               trk_skip,
+  input logic               gapq_trk_take,
+  input logic               queue_take,
   input logic               queue_start,
+  input logic               queue_flush,
   input logic [QUEUE_W-1:0] queue_count_q,
+  input logic [QUEUE_W-1:0] queue_skip_q,
+  input logic               quiet_now,
   input logic               cap_on,
   input logic [  POS_W-1:0] cap,
   input logic               frozen_q
@@ -60,6 +66,10 @@ module mfrb_ring_track_chk #(
   logic [ POS_W-1:0] known_q;
   logic [FILL_W-1:0] room_q;
   logic              open_q;
+  logic              flags_guard_q;
+  logic              quiet_prev_q;
+  logic              queued_prev_q;
+  logic              skip_prev_q;
 
   // Keep explicit previous values, because the tracker sits in a generate
   // loop and $past there reads the first instance
@@ -117,15 +127,48 @@ module mfrb_ring_track_chk #(
   // the queue, and a queued gap starts only on an idle beam
   a_gap_behind_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_trk_gap && !pack_trk_queue |-> !trk_queued);
+    pack_trk_gap && !pack_trk_queue |-> !trk_queued && !cap_on);
 
   a_queue_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) queue_start |-> !trk_fill_active);
 
-  // A resync finds no fill and no queued gap of its own epoch
-  a_resync_quiet :
+  // A take that meets an active fill is always a leftover, and one that is
+  // not never meets a gap from the packer, so the fill range may load on it
+  a_take_leftover :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pack_trk_resync |-> !trk_fill_active && (queue_count_q == '0));
+    gapq_trk_take && trk_fill_active |-> queue_skip_q != '0);
+
+  a_take_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_take |-> !(pack_trk_gap && !pack_trk_queue));
+
+  c_take_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_take && queue_flush);
+
+  // A resync finds no write outstanding, no fill and no queued gap of its own
+  // epoch
+  a_resync_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_trk_resync |-> quiet_now);
+
+  // The flags trail the state by exactly one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_guard_q <= 1'b0;
+      quiet_prev_q  <= 1'b1;
+      queued_prev_q <= 1'b0;
+      skip_prev_q   <= 1'b0;
+    end else begin
+      flags_guard_q <= !ctrl_all_clear;
+      quiet_prev_q  <= quiet_now;
+      queued_prev_q <= cap_on;
+      skip_prev_q   <= queue_skip_q != '0;
+    end
+  end
+
+  a_flags_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flags_guard_q |-> (trk_quiet == quiet_prev_q) && (trk_queued == queued_prev_q) &&
+                      (trk_skip == skip_prev_q));
 
   // Durable stays at or below the oldest queued gap
   a_durable_cap :

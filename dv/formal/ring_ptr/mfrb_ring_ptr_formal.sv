@@ -78,6 +78,7 @@ module mfrb_ring_ptr_formal #(
   logic                               do_gap;
   logic                               gap_fits;
   logic                               gap_tail_q;
+  logic                               settle_q;
   logic                               do_issue_live;
   logic                               do_fill;
   logic                               do_issue;
@@ -108,7 +109,7 @@ module mfrb_ring_ptr_formal #(
   assign flight_room = 32'(flight_count_q) < FLIGHT_DEPTH;
   assign fill_seq = fill_hi - POS_W'(fill_left);
 
-  assign do_resync = rst_n && want_resync && quiet && (live_waiting_q == '0) &&
+  assign do_resync = rst_n && want_resync && quiet && !settle_q && (live_waiting_q == '0) &&
                      (flight_count_q == '0);
   assign gap_fits = !fill_active || (gap_tail_q && !fill_cancel && !(want_cancel && want_resync) &&
                                       (32'(fill_left) + 32'(gap_count) <= GAP_LIMIT));
@@ -186,6 +187,16 @@ module mfrb_ring_ptr_formal #(
       gap_tail_q <= 1'b0;
     end else if (do_gap) begin
       gap_tail_q <= 1'b1;
+    end
+  end
+
+  // Hold a resync for a cycle after each item, as the packer does, because the
+  // quiet flag sees the item a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= 1'b0;
+    end else begin
+      settle_q <= do_resync || do_live || do_gap;
     end
   end
 
@@ -416,6 +427,7 @@ module mfrb_ring_ptr_formal #(
       a_inv_tail_after :
       assert (!gap_tail_q || !fill_active || ((u_track.live_after_q == '0) && (fill_hi == known_q)));
       a_inv_started : assert (started || (known_q == '0));
+      a_inv_quiet : assert (!quiet || settle_q || ((u_track.live_out_q == '0) && !fill_active));
       a_inv_idle_start :
       assert (started || ((live_waiting_q == '0) && (flight_count_q == '0) && !fill_active));
 
