@@ -218,22 +218,23 @@ Features not built or not measured
        and no unit has been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
        ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
        routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.
-       ``make gate-netlist`` completes in 23 minutes at 2.32 GB resident
-       and gives 1,831,141 cells (338,879 flops), 486 macros and 53 wrapper
-       arrays kept as black boxes for the small top. Neither
-       simulator holds the whole netlist within 8 GiB (Verilator
-       stopped at 8.35 GB while reading it, Icarus at 8.38 GB while
-       elaborating it), so ``make gate-sim`` and ``make gate-reset`` have not
-       run on the whole top. The reset check passes on every unit of the top
-       alone except ``u_fdmt``, which needs about 10.6 GB in Icarus and is
-       checked part by part instead. ``fe_normal`` passes on the RTL top with
-       the netlists of every unit but ``u_trial`` and ``u_fdmt`` in place of
-       their RTL, one group of units at a time, on the netlist of an earlier
-       tree that has not been rerun in the harness. ``u_trial`` ran out of
-       8 GiB in Verilator and passes part by part, without its own logic and its
-       two FIFOs (17,851 cells). Of ``u_fdmt`` only the scheduler, the reader
-       and three parts of the on-chip engine (130,852 of 1,003,098 cells)
-       have run in the harness.
+       ``make gate-netlist`` completes in 21 minutes at 2.34 GB resident
+       on the present RTL and gives 1,862,847 cells (344,823 flops), 486
+       macros and 56 wrapper arrays kept as black boxes for the small top.
+       Neither simulator held an earlier netlist of the whole top, with
+       slightly fewer cells, within 8 GiB (Verilator stopped at 8.35 GB
+       while reading it, Icarus at 8.38 GB while elaborating it), so
+       ``make gate-sim`` and ``make gate-reset`` have not run on the whole
+       top.
+       On the present netlist the reset check passes on every unit of the
+       top alone except ``u_fdmt``, which needs about 10.6 GB in Icarus and
+       is checked part by part instead. ``fe_normal`` passes on the RTL top
+       with the netlists of every unit but ``u_trial`` and ``u_fdmt`` in
+       place of their RTL, one group of units at a time. ``u_trial`` ran
+       out of 8 GiB in Verilator on the earlier netlist and passes part by
+       part, without its own logic and its two FIFOs (18,136 cells).
+       Of ``u_fdmt`` only the scheduler, the reader and three parts of the
+       on-chip engine (131,151 of 963,036 cells) have run in the harness.
        No search test has run on a netlist, so the
        back-end netlists are checked only as far as the records, counters
        and status bits of ``fe_normal`` reach, and no check has run with
@@ -842,8 +843,8 @@ Weaknesses
        keep its time, so their coverage is not counted.
    * - gate-level synthesis time
      - ``read_slang`` writes one module for every instance. The netlist
-       script merges identical copies after the read (168 of 415 modules
-       remain). The run takes 23 to 41 minutes, depending on the load, most
+       script merges identical copies after the read (179 of 429 modules
+       remain). The run takes 21 to 41 minutes, depending on the load, most
        of it in mapping the modules one at a time. Some datapath registers in
        blocks with an asynchronous reset have no reset value (in
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_lanes`` and

@@ -4274,8 +4274,9 @@ no initial value, so its words are X in Icarus Verilog until they are written,
 and random in Verilator, like every flop of the harness.
 
 Arrays outside the RAM wrappers are mapped to flops as before. In the small
-top these are 51 memories: the rings of ``mfrb_fifo``, the output stages of the
-RAM-backed FIFOs and the small queues of the on-chip FDMT engine.
+top these are 53 memories: the rings of ``mfrb_fifo``, the output stages of the
+RAM-backed FIFOs, the small queues of the on-chip FDMT engine and one constant
+table in ``mfrb_cutout_adm``.
 
 Netlist
 ~~~~~~~
@@ -4285,14 +4286,14 @@ top spent over 30 minutes in the fine passes without reaching cell mapping,
 and mapping every module at once did not fit in a 3 GiB address space.
 
 ``read_slang`` writes one module for every instance, so the small top arrives
-as 415 modules, many of them copies of the same RAM, FIFO, bank select or
+as 429 modules, many of them copies of the same RAM, FIFO, bank select or
 counter. Before any pass runs, ``syn/gate_dedup.py`` compares the modules of
 each source module in their RTLIL form, with the private names that Yosys
 numbers across the whole design renumbered in order of appearance. Copies
 that are then identical are replaced by the first one with ``chtype``,
 bottom up, so that a parent whose children have merged can merge in turn.
 The comparison covers every cell, connection and parameter, so only modules
-that elaborated to the same logic are merged. The small top keeps 167
+that elaborated to the same logic are merged. The small top keeps 179
 modules, and each of them is synthesized once.
 
 The synthesis leaves out the ``check`` and ``share`` passes of Yosys's
@@ -4465,7 +4466,9 @@ Results
 ~~~~~~~
 
 Every run below was made on the shared 8-core machine with a load average of
-7 to 33, so the wall times are longer than those of a free machine.
+8 to 28, so the wall times are longer than those of a free machine. The
+netlist, the reset checks and the harness runs of the table are of the
+present RTL, unless a row names an earlier netlist.
 
 .. list-table::
    :header-rows: 1
@@ -4474,77 +4477,79 @@ Every run below was made on the shared 8-core machine with a load average of
      - Result
      - Make target
    * - netlist of the small top, wrapper arrays as black boxes
-     - passes in 22 min 50 s (1,550 s of processor time, 2.32 GB peak
-       resident). 245 module copies merged. 13 wrapper arrays are kept,
-       which the netlist instantiates 53 times as ``mfrb_ram_store``, and 52
-       other arrays are mapped to flops. The netlist holds 1,831,141 standard
-       cells, 338,879 of them flops (23,076 with an asynchronous reset), 486
-       RAM macros and the 53 arrays, with 271,908 um2 of cell area outside
+     - passes in 20 min 54 s (1,252 s of processor time, 2.34 GB peak
+       resident). 250 module copies merged. 14 wrapper arrays are kept,
+       which the netlist instantiates 56 times as ``mfrb_ram_store``, and 53
+       other arrays are mapped to flops. The netlist holds 1,862,847 standard
+       cells, 344,823 of them flops (25,279 with an asynchronous reset), 486
+       RAM macros and the 56 arrays, with 276,594 um2 of cell area outside
        them
      - ``make gate-netlist``
    * - ``fe_normal`` on the whole netlist
-     - not done. The first build stopped on a line of more than 40,000
-       tokens, which the script now wraps. The second ran out of the 8 GiB
-       address space after 93 s, at 8.35 GB resident, while Verilator was
-       still reading the netlist
+     - not done on this netlist. On an earlier netlist the first build
+       stopped on a line of more than 40,000 tokens, which the script now
+       wraps. The second ran out of the 8 GiB address space after
+       93 s, at 8.35 GB resident, while Verilator was still reading the
+       netlist
      - ``make gate-sim``
    * - reset check of the whole netlist
-     - not done. Icarus Verilog ran out of the 8 GiB address space after 55 s
-       of elaboration, at 8.38 GB resident. ``tb_gate_reset`` itself has run
-       only against a behavioural model of the top's ports, written for the
-       purpose and not kept, where it passes, and fails once ``irq`` is made
-       unknown
+     - not done on this netlist. On an earlier netlist Icarus Verilog
+       ran out of the 8 GiB address space after 55 s of elaboration, at
+       8.38 GB resident. ``tb_gate_reset`` itself has run only against a
+       behavioural model of the top's ports, written for the purpose and not
+       kept, where it passes, and fails once ``irq`` is made unknown
      - ``make gate-reset``
    * - ``fe_normal`` on the RTL top with the netlists of ``u_ctrl``,
-       ``u_ingest``, ``u_rfi`` and ``u_norm`` (87,810 cells)
-     - passes: 2,400 packets, 268,800 ring bytes compared, no error, 18.44
-       cycles a spectrum in the front end. Build and run took 16 min 1 s
-       at 2.41 GB peak resident
+       ``u_ingest``, ``u_rfi`` and ``u_norm`` (88,539 cells)
+     - passes: 2,400 packets, 268,800 ring bytes compared, no error, 18.43
+       cycles a spectrum in the front end. Build and run took 5 min 46 s
+       at 2.46 GB peak resident
      - ``make gate-sim GATE_UNITS="u_ctrl u_ingest u_rfi u_norm"``
-   * - ``fe_normal`` with the netlists of every unit but ``u_fdmt`` and
-       ``u_trial`` (471,895 cells)
-     - not done. Verilator held 4.10 GB and had used 11 minutes of
-       processor time in 24 minutes without writing its model when the
-       build was stopped to free the machine
-     - ``make gate-sim GATE_UNITS="u_rst_sync u_ctrl u_ingest u_rfi u_norm
-       u_inj u_decim u_ring_writer u_cluster u_cq u_cutout u_mm u_out"``
    * - ``fe_normal`` with the netlists of ``u_rst_sync``, ``u_inj``,
-       ``u_decim``, ``u_ring_writer`` and ``u_out`` (124,117 cells)
-     - passes, with the same figures. Build and run took 16 min 4 s at
-       2.93 GB peak resident
+       ``u_decim``, ``u_ring_writer`` and ``u_out`` (166,808 cells)
+     - passes, with the same figures. Build and run took 9 min 17 s at
+       4.36 GB peak resident
      - ``make gate-sim GATE_UNITS="u_rst_sync u_inj u_decim u_ring_writer
        u_out"``
-   * - ``fe_normal`` with the netlist of ``u_mm`` (141,086 cells)
-     - passes, with the same figures. Build and run took 17 min 50 s at
-       3.13 GB peak resident
+   * - ``fe_normal`` with the netlist of ``u_mm`` (145,356 cells)
+     - passes, with the same figures. Build and run took 9 min 40 s at
+       3.27 GB peak resident
      - ``make gate-sim GATE_UNITS="u_mm"``
    * - ``fe_normal`` with the netlists of ``u_cluster``, ``u_cq`` and
-       ``u_cutout`` (118,882 cells)
-     - passes, with the same figures. Build and run took 8 min 46 s at
-       3.51 GB peak resident
+       ``u_cutout`` (126,361 cells)
+     - passes, with the same figures. Build and run took 16 min 44 s at
+       3.70 GB peak resident
      - ``make gate-sim GATE_UNITS="u_cluster u_cq u_cutout"``
-   * - ``fe_normal`` with the netlist of ``u_trial`` (368,721 cells)
-     - not done. Verilator ran out of the 8 GiB address space after 8 min
-       22 s, at 8.38 GB resident
-     - ``make gate-sim GATE_UNITS="u_trial"``
    * - ``fe_normal`` with the netlists of ``u_trial.u_ctx``,
        ``u_trial.u_fetch``, ``u_trial.u_peak``, ``u_trial.u_snr``,
-       ``u_trial.u_stats`` and ``u_trial.u_wr`` (122,740 cells)
-     - passes, with the same figures. Build and run took 8 min 19 s at
-       3.17 GB peak resident
+       ``u_trial.u_stats`` and ``u_trial.u_wr`` (125,276 cells)
+     - passes, with the same figures. Build and run took 17 min 40 s at
+       3.40 GB peak resident
      - ``make gate-sim GATE_UNITS="u_trial.u_ctx u_trial.u_fetch
        u_trial.u_peak u_trial.u_snr u_trial.u_stats u_trial.u_wr"``
-   * - ``fe_normal`` with the netlist of ``u_trial.u_box`` (228,130 cells)
-     - passes, with the same figures. Build and run took 13 min 38 s at
-       5.12 GB peak resident
+   * - ``fe_normal`` with the netlist of ``u_trial.u_box`` (228,192 cells)
+     - passes, with the same figures. Build and run took 16 min 28 s at
+       5.14 GB peak resident
      - ``make gate-sim GATE_UNITS="u_trial.u_box"``
    * - ``fe_normal`` with the netlists of ``u_fdmt.u_sched``,
        ``u_fdmt.u_reader``, ``u_fdmt.u_on.u_iter``, ``u_fdmt.u_on.u_init``
-       and ``u_fdmt.u_on.u_out`` (130,852 cells)
-     - passes, with the same figures. Build and run took 6 min 52 s at
-       3.62 GB peak resident
+       and ``u_fdmt.u_on.u_out`` (131,151 cells)
+     - passes, with the same figures. Build and run took 11 min 24 s at
+       3.66 GB peak resident
      - ``make gate-sim GATE_UNITS="u_fdmt.u_sched u_fdmt.u_reader
        u_fdmt.u_on.u_iter u_fdmt.u_on.u_init u_fdmt.u_on.u_out"``
+   * - ``fe_normal`` with the netlists of every unit but ``u_fdmt`` and
+       ``u_trial``
+     - not done on this netlist. On an earlier netlist Verilator held
+       4.10 GB and had used 11 minutes of processor time in 24 minutes
+       without writing its model when the build was stopped to free the
+       machine
+     - ``make gate-sim GATE_UNITS="u_rst_sync u_ctrl u_ingest u_rfi u_norm
+       u_inj u_decim u_ring_writer u_cluster u_cq u_cutout u_mm u_out"``
+   * - ``fe_normal`` with the netlist of ``u_trial`` (371,604 cells)
+     - not done on this netlist. On an earlier netlist Verilator ran out of
+       the 8 GiB address space after 8 min 22 s, at 8.38 GB resident
+     - ``make gate-sim GATE_UNITS="u_trial"``
    * - reset check of each unit of the top and of the parts of ``u_fdmt``
        (table below), on the netlist of the first row
      - passes for every instance run. ``u_fdmt`` itself is not run, because
@@ -4556,40 +4561,36 @@ Every run below was made on the shared 8-core machine with a load average of
        u_fdmt.u_on.u_out u_fdmt.u_on.u_inbuf u_fdmt.u_on.u_hist
        u_fdmt.u_off"``
 
-The harness runs were made on a netlist of an earlier tree (1,844,807
-standard cells, 568 RAM macros, 40 min 50 s to synthesize), whose cell
-counts they quote, and have not been repeated on the netlist of the first
-row. They cover the units in groups, one group at a time in the RTL top,
-never all the netlists at once. ``u_trial`` is covered by its parts
-except for its own logic and its two FIFOs (17,851 cells), whose modules are
+The harness runs cover the units in groups, one group at a time in the RTL
+top, never all the netlists at once. ``u_trial`` is covered by its parts
+except for its own logic and its two FIFOs (18,136 cells), whose modules are
 shared with other units and so cannot replace their RTL alone. Of
 ``u_fdmt``, the scheduler, the reader and the initializer, iteration control
-and output stage of the on-chip engine have run (130,852 of its 1,003,098
+and output stage of the on-chip engine have run (131,151 of its 963,036
 cells). Its history, input and block buffers, its adder lanes and the whole
-off-chip engine have not run in the harness. ``fe_normal`` checks the front end, the ring writer and the memory
-manager through every ring byte and counter. The back-end units run on its
-noise, and their outputs are compared only as far as the test's records,
-counters and status bits reach. No search test with pulses has run on a
-netlist.
+off-chip engine have not run in the harness. ``fe_normal`` checks the front
+end, the ring writer and the memory manager through every ring byte and
+counter. The back-end units run on its noise, and their outputs are compared
+only as far as the test's records, counters and status bits reach. No search
+test with pulses has run on a netlist.
 
-The 53 arrays hold 71,540 bits, so the wrapper arrays below the macro
+The 56 arrays hold 73,004 bits, so the wrapper arrays below the macro
 threshold would have been about 17 % of the flops, not most of them. The
 other flops belong to the logic around the macros and to the engines.
-``u_fdmt`` alone has 1.0 million cells, most of them in the history and
-input buffers of the on-chip engine and in the adder lanes of both engines.
-An earlier netlist without black-boxed arrays (1.80 million cells, 307,400
+``u_fdmt`` alone has 963,036 cells, most of them in the history and input
+buffers of the on-chip engine and in the adder lanes of both engines. An
+earlier netlist without black-boxed arrays (1.80 million cells, 307,400
 flops) was synthesized from an older tree, so its counts are not comparable.
-The netlist of these runs was written before the script wrapped long lines,
-and its lines were then wrapped by the same procedure, run on its own.
 
 In the reset check of the units, Icarus Verilog needs about 11 KB for each
 cell to elaborate a unit (3.96 GB for ``u_trial``). An attempt on ``u_fdmt``
-whole had reached 6.48 GB after 5 minutes of elaboration and was stopped,
-because at that rate it needs about 10.6 GB, so its parts are checked
-instead. ``u_fdmt`` and ``u_fdmt.u_on`` hold almost no cells of their own (2
-and 3), so the parts cover it. No checked bit was unknown with random inputs
-in the runs of the table. The whole list took about 16 minutes, and the
-largest unit (``u_fdmt.u_off``) 1 min 50 s to build and 1 min 12 s to run.
+whole, on an earlier netlist, had reached 6.48 GB after 5 minutes of
+elaboration and was stopped, because at that rate it needs about 10.6 GB, so
+its parts are checked instead. ``u_fdmt`` and ``u_fdmt.u_on`` hold almost no
+cells of their own (2 and 3), so the parts cover it. No checked bit was
+unknown with random inputs in the runs of the table. The whole list took
+13 min 24 s, one instance a call, and the largest unit (``u_fdmt.u_off``)
+1 min 29 s to build and 56 s to run.
 
 .. list-table::
    :header-rows: 1
@@ -4598,128 +4599,153 @@ largest unit (``u_fdmt.u_off``) 1 min 50 s to build and 1 min 12 s to run.
      - Cells
      - Bits checked
      - Build memory
+     - Build and run time
      - Result
    * - ``u_rst_sync``
      - 5
      - 1
      - 22 MB
+     - under 1 s each
      - passes
    * - ``u_ctrl``
-     - 16,218
+     - 16,224
      - 13
      - 256 MB
+     - 1 s and 8 s
      - passes. The bits include the ``valid`` fields of ``ctrl_all_commit``
        and of the four elements of ``ctrl_all_bank_info``
    * - ``u_ingest``
-     - 20,085
+     - 21,154
      - 10
-     - 265 MB
+     - 277 MB
+     - 2 s and 3 s
      - passes
    * - ``u_rfi``
-     - 28,702
+     - 28,715
      - 4
      - 339 MB
+     - 2 s and 3 s
      - passes
    * - ``u_norm``
-     - 22,447
+     - 22,446
      - 4
-     - 271 MB
+     - 272 MB
+     - 2 s and 3 s
      - passes
    * - ``u_inj``
-     - 41,425
+     - 41,493
      - 4
      - 517 MB
+     - 4 s and 6 s
      - passes
    * - ``u_decim``
-     - 18,104
+     - 17,980
      - 8
-     - 206 MB
+     - 205 MB
+     - 1 s and 2 s
      - passes. The bits include the three bits of ``dec_rw_valid`` and the
        ``last`` field of each element of ``dec_rw_beat``
    * - ``u_ring_writer``
-     - 62,836
+     - 106,169
      - 8
-     - 734 MB
+     - 1.24 GB
+     - 9 s and 39 s
      - passes. The bits include the three bits of ``rw_dec_ready``
    * - ``u_fdmt``
-     - 963,297
+     - 963,036
+     - not run
      - not run
      - not run
      - not run, checked part by part
    * - ``u_fdmt.u_sched``
-     - 17,086
+     - 17,175
      - 17
-     - 261 MB
+     - 263 MB
+     - 2 s and 7 s
      - passes
    * - ``u_fdmt.u_reader``
-     - 23,192
+     - 22,815
      - 6
-     - 315 MB
+     - 314 MB
+     - 2 s and 6 s
      - passes
    * - ``u_fdmt.u_on.u_init``
-     - 63,271
+     - 63,300
      - 3
-     - 761 MB
+     - 763 MB
+     - 40 s and 15 s
      - passes. ``ini_inb_beat`` is checked only while ``ini_inb_re`` is 1
    * - ``u_fdmt.u_on.u_iter``
-     - 5,238
+     - 5,212
      - 11
-     - 81 MB
+     - 80 MB
+     - under 1 s each
      - passes
    * - ``u_fdmt.u_on.u_lanes``
-     - 67,138
+     - 67,137
      - 1
-     - 727 MB
+     - 729 MB
+     - 11 s and 7 s
      - passes
    * - ``u_fdmt.u_on.u_hist``
-     - 228,519
+     - 229,030
      - 4
      - 2.34 GB
+     - 42 s and 34 s
      - passes
    * - ``u_fdmt.u_on.u_inbuf``
-     - 173,180
+     - 173,230
      - 4
      - 1.56 GB
+     - 17 s and 42 s
      - passes
    * - ``u_fdmt.u_on.u_buf``
      - 45,889
      - 0
      - 447 MB
+     - 5 s and 30 s
      - passes, with no output to check (its outputs are read data)
    * - ``u_fdmt.u_on.u_out``
-     - 22,441
+     - 22,649
      - 3
-     - 265 MB
+     - 267 MB
+     - 2 s and 3 s
      - passes
    * - ``u_fdmt.u_off``
-     - 317,338
+     - 316,594
      - 7
      - 3.39 GB
+     - 1 min 29 s and 56 s
      - passes
    * - ``u_trial``
-     - 371,065
+     - 371,604
      - 6
      - 3.96 GB
+     - 40 s and 46 s
      - passes
    * - ``u_cluster``
-     - 83,310
+     - 83,489
      - 7
-     - 1.02 GB
+     - 1.03 GB
+     - 24 s and 10 s
      - passes
    * - ``u_cq``
-     - 15,663
+     - 15,724
      - 13
-     - 228 MB
+     - 229 MB
+     - 1 s and 6 s
      - passes
    * - ``u_cutout``
-     - 26,969
+     - 27,148
      - 14
-     - 332 MB
+     - 334 MB
+     - 3 s and 4 s
      - passes
    * - ``u_mm``
-     - 145,335
+     - 145,356
      - 43
      - 1.50 GB
+     - 20 s and 36 s
      - passes. The 43 bits are the five bits of each of ``mm_cli_rd_ready``,
        ``mm_cli_rd_valid``, ``mm_cli_wr_ready``, ``mm_cli_wr_done`` and
        ``mm_cli_wr_done_err``, the ``err`` and ``last`` fields of the five
@@ -4729,6 +4755,7 @@ largest unit (``u_fdmt.u_off``) 1 min 50 s to build and 1 min 12 s to run.
      - 1,161
      - 7
      - 36 MB
+     - under 1 s each
      - passes
 
 Mutants

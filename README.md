@@ -105,16 +105,17 @@ of the table.
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
 `make accept-part`, `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
 `make gate-netlist` keeps every RAM macro and every wrapper's flop array as a
-black box and took 23 minutes at 2.32 GB, for 1.83 million cells, 486 macros
-and 53 arrays. Neither simulator holds that netlist within
-8 GiB, so `make gate-sim` and `make gate-reset` run on unit netlists cut from
-it (`GATE_UNITS=...`, see the verification document, section Gate-level
-checks). `fe_normal` passes with the netlists of 13 of the 15 units in place
-of their RTL and with `u_trial` part by part, but only 13 % of the cells of
-`u_fdmt` have run in the harness, on the netlist of an earlier tree. The reset
-check, which looks at every bit of the valid, ready, done and err outputs and
-at the valid fields of struct ports, passes on every unit alone and on
-`u_fdmt` part by part (24 instances), on the netlist of the present RTL. The last run of `.ci/run`, on a fresh clone of the tree
+black box. On the present RTL it took 21 minutes at 2.34 GB, for 1.86 million
+cells, 486 macros and 56 arrays. Neither simulator holds a netlist of this size
+within 8 GiB, so `make gate-sim` and `make gate-reset` run on unit netlists cut
+from it (`GATE_UNITS=...`, see the verification document, section Gate-level
+checks). On this netlist `fe_normal` passes with the netlists of 13 of the 15
+units in place of their RTL, one group of units at a time, and with `u_trial`
+part by part. Of `u_fdmt` only the scheduler, the reader and three parts of the
+on-chip engine (14 % of its cells) have run in the harness. The reset check,
+which looks at every bit of the valid, ready, done and err outputs and at the
+valid fields of struct ports, passes on every unit alone and on `u_fdmt` part
+by part (24 instances) on the same netlist. The last run of `.ci/run`, on a fresh clone of the tree
 before its last changes, took 2,785 s (46 minutes) on 8 cores with no
 layout beside it and failed. Its 169 test groups ran in 2,772 s (16,263 CPU
 seconds) with only listed known-issue failures, the proofs, lint,
