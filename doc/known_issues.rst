@@ -233,8 +233,8 @@ Features not built or not measured
        place of their RTL, one group of units at a time. ``u_trial`` ran
        out of 8 GiB in Verilator on the earlier netlist and passes part by
        part, without its own logic and its two FIFOs (18,136 cells).
-       Of ``u_fdmt`` only the scheduler, the reader and three parts of the
-       on-chip engine (131,151 of 963,036 cells) have run in the harness.
+       Of ``u_fdmt`` only the scheduler, the reader and five parts of the
+       on-chip engine (244,177 of 963,036 cells) have run in the harness.
        No search test has run on a netlist, so the
        back-end netlists are checked only as far as the records, counters
        and status bits of ``fe_normal`` reach, and no check has run with

@@ -4538,6 +4538,11 @@ present RTL, unless a row names an earlier netlist.
        3.66 GB peak resident
      - ``make gate-sim GATE_UNITS="u_fdmt.u_sched u_fdmt.u_reader
        u_fdmt.u_on.u_iter u_fdmt.u_on.u_init u_fdmt.u_on.u_out"``
+   * - ``fe_normal`` with the netlists of ``u_fdmt.u_on.u_lanes`` and
+       ``u_fdmt.u_on.u_buf`` (113,026 cells)
+     - passes, with the same figures. Build and run took 9 min 9 s at
+       2.52 GB peak resident
+     - ``make gate-sim GATE_UNITS="u_fdmt.u_on.u_lanes u_fdmt.u_on.u_buf"``
    * - ``fe_normal`` with the netlists of every unit but ``u_fdmt`` and
        ``u_trial``
      - not done on this netlist. On an earlier netlist Verilator held
@@ -4565,9 +4570,9 @@ The harness runs cover the units in groups, one group at a time in the RTL
 top, never all the netlists at once. ``u_trial`` is covered by its parts
 except for its own logic and its two FIFOs (18,136 cells), whose modules are
 shared with other units and so cannot replace their RTL alone. Of
-``u_fdmt``, the scheduler, the reader and the initializer, iteration control
-and output stage of the on-chip engine have run (131,151 of its 963,036
-cells). Its history, input and block buffers, its adder lanes and the whole
+``u_fdmt``, the scheduler, the reader and the initializer, iteration control,
+adder lanes, block buffer and output stage of the on-chip engine have run
+(244,177 of its 963,036 cells). Its history and input buffers and the whole
 off-chip engine have not run in the harness. ``fe_normal`` checks the front
 end, the ring writer and the memory manager through every ring byte and
 counter. The back-end units run on its noise, and their outputs are compared

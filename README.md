@@ -111,8 +111,8 @@ within 8 GiB, so `make gate-sim` and `make gate-reset` run on unit netlists cut
 from it (`GATE_UNITS=...`, see the verification document, section Gate-level
 checks). On this netlist `fe_normal` passes with the netlists of 13 of the 15
 units in place of their RTL, one group of units at a time, and with `u_trial`
-part by part. Of `u_fdmt` only the scheduler, the reader and three parts of the
-on-chip engine (14 % of its cells) have run in the harness. The reset check,
+part by part. Of `u_fdmt` only the scheduler, the reader and five parts of the
+on-chip engine (25 % of its cells) have run in the harness. The reset check,
 which looks at every bit of the valid, ready, done and err outputs and at the
 valid fields of struct ports, passes on every unit alone and on `u_fdmt` part
 by part (24 instances) on the same netlist. The last run of `.ci/run`, on a fresh clone of the tree
