@@ -310,10 +310,13 @@ the reference flop's clock at the fast corner.
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
+| `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
+
 Routed cells include the clock tree and hold buffers. The rows marked with
 the present clock rule were routed from synthesis under it and under the
 present budgets, on two cores beside other jobs (`mfrb_norm` in about 2 hours
-37 minutes, `mfrb_fdmt_on_iter` in about 80 minutes). The `mfrb_ring_pack`
+37 minutes, `mfrb_fdmt_on_iter` in about 80 minutes, `mfrb_trial_fetch` in about 33
+minutes, 25 of them in detailed routing at a peak of 5.8 GB). The `mfrb_ring_pack`
 row predates the overflow gap queue, which changed the packer's gap handling
 and ports, so it does not stand for the present packer. The other rows of
 `mfrb_norm` and `mfrb_out` were routed with the earlier budgets except for the halt net,
@@ -393,8 +396,11 @@ die sized for its 5,936 pins, had -226.1 ps on `fill_iss_valid` (then 45 %
 and combinational, now a flop). Both
 were stopped for time in detailed routing, `mfrb_fdmt_off_code` with 1,878
 violations left after its second iteration. `mfrb_ingest` misses after
-placement (table above), so it was not routed. No other unit has been routed
-with the current budgets.
+placement (table above), so it was not routed. `mfrb_fdmt_off_iter` (22,567
+cells after global routing, with no overflow) was stopped for memory in its
+first detailed-routing iteration, at 7.1 GB after 41 minutes, with 17,115
+violations at 80 % of that iteration. No other unit has been routed with the
+current budgets.
 
 ### 32-beam and full-size runs
 
