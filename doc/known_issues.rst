@@ -190,7 +190,15 @@ Features not built or not measured
        rule passed global routing (15 extra iterations to clear overflow, 1,350
        hold buffers on its macro inputs) and was stopped by the out-of-memory
        killer in detailed routing at 12.5 GB while ``mfrb_norm`` was routed
-       beside it. No other unit has been routed,
+       beside it. Routed again alone on three cores, its detailed routing
+       grew to 22.7 GB within its first iteration and was killed again, so
+       the whole unit does not route on a machine of 23 GB. Each
+       decimation stage is now laid out on its own (``make pnr
+       UNIT=mfrb_decim_pass CONFIG=full PARAMS="OUT_PASS 2"``, 32 macros). That
+       run left its first detailed-routing iteration with 3,263 violations
+       and was killed at 16.3 GB in the second while other jobs ran beside
+       it, so no stage has been routed. ``mfrb_trial_fetch`` was routed under the
+       present rule (README, section Timing). No other unit has been routed,
        and no unit has been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
        ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
        routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.
