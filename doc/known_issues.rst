@@ -128,17 +128,13 @@ Features not built or not measured
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
    * - CI time
-     - The last run of ``.ci/run`` on 8 cores took 2,785 s (46 minutes), over
-       the 30 minutes aimed at, and failed on a surviving mutant and a group
-       without coverage data, both changed since (README, section Testing).
-       Its 169 test groups took 2,772 s (16,263 CPU seconds, against 8,818
-       for 144 groups in the run before) and the 36 mutant rows 1,755 s, and
-       the run used about 21,000 CPU seconds in all, so a two-core run needs
-       at least about 175 minutes and would miss the 120-minute limit. The
-       top-level harness ran ``search_normal`` at 5,690 cycles a CPU second
-       before the overflow gap queue and the epoch changes and 6,034 after
-       them, so the growth lies in the new groups and the load, and it has
-       not been traced further. The last run held to two cores
+     - The last run of ``.ci/run`` on 8 cores passed in 1,937 s (32 minutes)
+       beside a layout and a full-size simulation, over the 30 minutes aimed
+       at. Its 175 test groups took 10,718 CPU seconds and the 36 mutant rows
+       1,800, and the run used about 13,300 CPU seconds in all, so a two-core
+       run needs at least about 111 minutes, close to the 120-minute limit.
+       The run before it used about 21,000 CPU seconds under a heavier load
+       on the same machine. The last run held to two cores
        (``taskset``, so ``nproc`` gave 2) was on an earlier tree with 95 test
        groups and passed in 5,214 s (87 minutes). No change that cuts a third
        of the CPU time without weakening a check has been found. Coverage builds at ``-O2``

@@ -117,19 +117,15 @@ part by part. Of `u_fdmt` only the scheduler, the reader and five parts of the
 on-chip engine (25 % of its cells) have run in the harness. The reset check,
 which looks at every bit of the valid, ready, done and err outputs and at the
 valid fields of struct ports, passes on every unit alone and on `u_fdmt` part
-by part (24 instances) on the same netlist. The last run of `.ci/run`, on a fresh clone of the tree
-before its last changes, took 2,785 s (46 minutes) on 8 cores with no
-layout beside it and failed. Its 169 test groups ran in 2,772 s (16,263 CPU
-seconds) with only listed known-issue failures, the proofs, lint,
-share-check and both elaborations passed, but `make mutants` failed because
-M030 survived (it is now killed by `be_cutout_upper`) and `make coverage` failed because
-`uc_cutout_stale_own_start` stopped at a failing assertion before it wrote
-coverage data. That assertion of the scheduler checker took a restart back to
-the same epoch sample for the old epoch. It has been corrected, and the group
-now passes and runs with coverage again. `.ci/run` has not been run on the
-present tree. That run used about 21,000 CPU seconds in all, so a run held
-to two cores needs at least about 175 minutes, over the 120 minutes allowed
-(see the known issues).
+by part (24 instances) on the same netlist. The last run of `.ci/run` on 8 cores, on a fresh clone of the present
+RTL and tests, passed in 1,937 s (32 minutes) beside a layout and a full-size
+simulation. Its 175 test groups ran in 1,931 s (10,718 CPU seconds) with one
+failure, the listed `fe_gap_queue_all`, coverage met its targets (83 files, 40
+of 40 test plan cover points), every proof and all 36 mutant rows passed
+(1,800 CPU seconds), and lint, the share check and both elaborations passed.
+The run used about 13,300 CPU seconds in all, so a run held to two cores needs
+at least about 111 minutes, close to the 120 minutes allowed (see the known
+issues).
 
 Timed one at a time with `make test COVERAGE=1 JOBS=1` on the shared machine
 (load 9 to 12 on 8 cores), the coverage build of the top-level harness
@@ -139,7 +135,7 @@ simulated 4,900 to 5,600 cycles a CPU second and the normal build 8,000 to
 place of 4,096, and `search_gap_one` and `seq_wrap_inject`, whose coverage
 other counted groups contain, run on the normal harness. That took
 `search_gap_one` from 420 to 202 CPU seconds, `search_gap_all` from 357 to 234
-and `seq_wrap_inject` from 203 to 114. No whole run has been timed since.
+and `seq_wrap_inject` from 203 to 114.
 
 ## Measured results
 
