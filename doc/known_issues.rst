@@ -639,8 +639,9 @@ Weaknesses
        through its ten periods without a stall and its front end went idle,
        but it had not reached the search's end and its end-of-test checks
        when these figures were taken, and the five-loss run has not been made
-       with the search on. These runs were made on the ring writer before
-       its remaining tracker outputs were registered.
+       with the search on. The search-on run was made on the ring writer
+       before its last tracker outputs were registered; the four search-off
+       runs were repeated on the present RTL with the same figures.
    * - pending gap cost
      - The first pending gap adds 69 flops to each beam and pass of the ring
        writer, 6,624 in the full configuration. The second entry adds its
