@@ -635,13 +635,12 @@ Weaknesses
        *Interface specification*, section Flow control and the input FIFO,
        and no run at full size has measured the number of queued gaps. The
        four acceptance runs pass with the overflow gap queues and every pass
-       off. ``accept_gap_flap_realtime +search=1`` ran with every pass on
-       through its ten periods without a stall and its front end went idle,
-       but it had not reached the search's end and its end-of-test checks
-       when these figures were taken, and the five-loss run has not been made
-       with the search on. The search-on run was made on the ring writer
-       before its last tracker outputs were registered; the four search-off
-       runs were repeated on the present RTL with the same figures.
+       off, and ``accept_gap_flap_realtime +search=1`` passes with every
+       pass on (the search went idle 22.9 million cycles after the fills).
+       The five-loss run has not been made with the search on. The
+       search-on run was made on the ring writer before its last tracker
+       outputs were registered; the four search-off runs were repeated on
+       the present RTL with the same figures.
    * - pending gap cost
      - The first pending gap adds 69 flops to each beam and pass of the ring
        writer, 6,624 in the full configuration. The second entry adds its

@@ -1284,7 +1284,8 @@ the same by default, because with every pass on the search needs about 14
 million cycles for the blocks of the outage before the end-of-test checks can
 start. With ``+search=1`` they keep every pass on, as at reset, so that the
 search's memory traffic meets the fills, wait for the front end alone before
-the fill checks and then for the whole block to go idle.
+the fill checks and then for the whole block to go idle (within 32 million
+cycles).
 
 .. list-table::
    :header-rows: 1

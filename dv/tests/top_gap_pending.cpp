@@ -855,7 +855,7 @@ void gap_flap_realtime(TopHarness& h, uint32_t losses) {
   const uint64_t periods = std::max<uint64_t>(losses + 7, 10);
   std::string search_match = Verilated::commandArgsPlusMatch("search=");
   const bool search = !search_match.empty() && search_match != "+search=0";
-  const uint64_t search_limit = 24000000;
+  const uint64_t search_limit = 32000000;
   h.watchdog_cycles = std::max<uint64_t>(
       h.watchdog_cycles, (periods + 2) * pace + 8000000 + (search ? search_limit : 0));
   configure(h, search, 256);

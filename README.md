@@ -447,7 +447,7 @@ tests show leave the block rate unchanged.
 | input stall and FIFO level after a 1,000-sample gap in every beam, 32 beams, 8 periods at the real rate (search off) | no stall, level at most 512 entries at every period end | no stall, level 0 at every period end, high-water mark 2,628 from the two bursts of 32 packets that open the test | `make accept` (`accept_common_gap_realtime`) |
 | input stall and FIFO high-water mark after a 1,000-sample gap and then two 4-sample gaps in every beam while the fills run, 32 beams, 28 periods at the real rate (search off) | no stall, high-water mark at most 3,700 | no stall, high-water mark 2,628 (from the two bursts of 32 packets that open the test), level 0 at every period end | `make accept` (`accept_gap_wait_realtime`) |
 | input stall and FIFO after a 1,000-sample outage and then a single lost spectrum in each of the next three periods in every beam, 32 beams, 10 periods at the real rate (search off) | no stall, level 0 at every period end, high-water mark at most 2,144 after the two opening bursts | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts (2,628 over them), ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_realtime`) |
-| the same with every pass on, as at reset | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, front end idle 592,370 cycles after the last spectrum (the end-of-test checks wait for the search, see the known issues) | `make accept` (`accept_gap_flap_realtime`, `+search=1`) |
+| the same with every pass on, as at reset | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, front end idle 592,370 cycles after the last spectrum, search idle 22.9 million cycles after that with 1,792 blocks, ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_realtime`, `+search=1`) |
 | the same with five single losses, 12 periods (search off) | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_five_realtime`) |
 | FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,455, on-chip 13,411, reader 7,551, over 128 paced periods | `make fdmt-full` (`load`) |
 | FDMT memory traffic at 32 beams with every ring wrapped, and its mean read burst | under 24 GB/s with every client, at least 8 beats | 12.40 GB/s (8.20 read, 4.20 written; by pass 8.38, 2.68 and 1.34), 10.27 beats | `make fdmt-full` (`load`) |
