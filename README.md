@@ -328,14 +328,21 @@ the reference flop's clock at the fast corner.
 | `mfrb_fdmt_reader` | whole, full4 | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
 | `mfrb_fdmt_off_slot` | sub-module, full, present clock rule | 6,740 | 1,015 | +106.9 ps, +385.9 ps | +20.1 ps, +24.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_off_slot CONFIG=full` |
+| `mfrb_trial_wr` | sub-module, full, present clock rule | 13,908 | 2,150 | +113.1 ps, +399.8 ps | +32.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_wr CONFIG=full` |
 
 Routed cells include the clock tree and hold buffers. The rows marked with
 the present clock rule were routed from synthesis under it and under the
 present budgets, on two cores beside other jobs (`mfrb_norm` in about 2 hours
 37 minutes, `mfrb_fdmt_on_iter` in about 80 minutes, `mfrb_trial_fetch` in about 33
 minutes, 25 of them in detailed routing at a peak of 5.8 GB). The rows after it
-were routed on two cores as well, `mfrb_fdmt_off_slot` in 18 minutes, 13 of
-them in detailed routing at a peak of 3.1 GB.
+were routed on two cores as well and took the times below. The peak memory
+is that of detailed routing.
+
+| Unit | Whole run | Detailed routing | Peak memory |
+|---|---|---|---|
+| `mfrb_fdmt_off_slot` | 18 min | 13 min | 3.1 GB |
+| `mfrb_trial_wr` | 33 min | 23 min | 5.2 GB |
+
 The `mfrb_ring_pack`
 row predates the overflow gap queue, which changed the packer's gap handling
 and ports, so it does not stand for the present packer. The other rows of
