@@ -334,16 +334,7 @@ Routed cells include the clock tree and hold buffers. The rows marked with
 the present clock rule were routed from synthesis under it and under the
 present budgets, on two cores beside other jobs (`mfrb_norm` in about 2 hours
 37 minutes, `mfrb_fdmt_on_iter` in about 80 minutes, `mfrb_trial_fetch` in about 33
-minutes, 25 of them in detailed routing at a peak of 5.8 GB). The rows after it
-were routed on two cores as well and took the times below. The peak memory
-is that of detailed routing.
-
-| Unit | Whole run | Detailed routing | Peak memory |
-|---|---|---|---|
-| `mfrb_fdmt_off_slot` | 18 min | 13 min | 3.1 GB |
-| `mfrb_trial_wr` | 33 min | 23 min | 5.2 GB |
-
-The `mfrb_ring_pack`
+minutes, 25 of them in detailed routing at a peak of 5.8 GB). The `mfrb_ring_pack`
 row predates the overflow gap queue, which changed the packer's gap handling
 and ports, so it does not stand for the present packer. The other rows of
 `mfrb_norm` and `mfrb_out` were routed with the earlier budgets except for the halt net,
@@ -358,6 +349,15 @@ padded each registered input for the whole clock insertion (1,485 buffers in
 `mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`. The placed
 rows of the first table are not affected, because the clock is ideal until
 clock tree synthesis.
+
+The rows from `mfrb_fdmt_off_slot` on were routed one at a time on two cores,
+beside simulations of the full-size top. The times below are those of the
+row's `make pnr`, and the peak memory is that of its detailed routing.
+
+| Unit | Whole run | Detailed routing | Peak memory |
+|---|---|---|---|
+| `mfrb_fdmt_off_slot` | 18 min | 13 min | 3.1 GB |
+| `mfrb_trial_wr` | 33 min | 23 min | 5.2 GB |
 
 The second `mfrb_out` row is a layout from synthesis under the present rule,
 run on one core beside other jobs. Its hold repair inserted one buffer after
