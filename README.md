@@ -323,6 +323,8 @@ the reference flop's clock at the fast corner.
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4 | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
+| `mfrb_fdmt_off_slot` | sub-module, full, present clock rule | 6,740 | 1,015 | +106.9 ps, +385.9 ps | +20.1 ps, +24.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_off_slot CONFIG=full` |
+| `mfrb_trial_wr` | sub-module, full, present clock rule | 13,908 | 2,150 | +113.1 ps, +399.8 ps | +32.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_wr CONFIG=full` |
 
 Routed cells include the clock tree and hold buffers. The rows marked with
 the present clock rule were routed from synthesis under it and under the
@@ -343,6 +345,15 @@ padded each registered input for the whole clock insertion (1,485 buffers in
 `mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`. The placed
 rows of the first table are not affected, because the clock is ideal until
 clock tree synthesis.
+
+The rows from `mfrb_fdmt_off_slot` on were routed one at a time on two cores,
+beside simulations of the full-size top. The times below are those of the
+row's `make pnr`, and the peak memory is that of its detailed routing.
+
+| Unit | Whole run | Detailed routing | Peak memory |
+|---|---|---|---|
+| `mfrb_fdmt_off_slot` | 18 min | 13 min | 3.1 GB |
+| `mfrb_trial_wr` | 33 min | 23 min | 5.2 GB |
 
 The second `mfrb_out` row is a layout from synthesis under the present rule,
 run on one core beside other jobs. Its hold repair inserted one buffer after
