@@ -133,6 +133,11 @@ Features not built or not measured
        at. Its 175 test groups took 10,718 CPU seconds and the 36 mutant rows
        1,800, and the run used about 13,300 CPU seconds in all, so a two-core
        run needs at least about 111 minutes, close to the 120-minute limit.
+       Thirteen long top-level groups of that run have since moved to the
+       normal harness (see long groups without coverage). They took 2,641
+       CPU seconds on the coverage harness, and the normal harness needs
+       about 40 % less, so the estimate drops to about 12,240 CPU seconds
+       and 102 minutes on two cores. No CI run has measured it yet.
        The run before it used about 21,000 CPU seconds under a heavier load
        on the same machine. The last run held to two cores
        (``taskset``, so ``nproc`` gave 2) was on an earlier tree with 95 test
@@ -144,9 +149,12 @@ Features not built or not measured
        tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
-       the 125 counted groups, it reached 99.2 % of lines (7,934 of 7,995)
-       and 98.9 % of branches (3,536 of 3,577), every file at 90 % or more, and all 40 test plan cover
-       points. Nineteen long or model-only groups are not counted. The
+       the 153 counted groups, it reached 99.2 % of lines (8,102 of 8,166)
+       and 98.9 % of branches (3,624 of 3,666), every file at 90 % or more,
+       and all 40 test plan cover points. The 140 of them that stay counted
+       give the same table and hit the same cover points. The 35 groups of
+       ``dv/cov/skip.txt`` (long runs, checks without RTL, the full4 build
+       and the savable harness) are not counted. The
        saturation and code scale 0 arms of ``mfrb_fdmt_off_code`` and the
        multi-beat arms of ``mfrb_ring_issue`` are no longer excluded, because
        ``offcode_ring`` and the ``ringwr_full`` groups run them with
@@ -855,8 +863,13 @@ Weaknesses
        binary that is being linked, which fails it. Sources never change
        during a CI run.
    * - long groups without coverage
-     - Sixteen long top-level groups run on the normal harness in CI to
-       keep its time, so their coverage is not counted.
+     - Twenty-nine long top-level groups run on the normal harness in CI to
+       keep its time, so their coverage is not counted. For 15 of them
+       ``dv/cov/skip.txt`` names counted groups that hit every point they
+       hit. This was checked on the coverage data of the last CI run and,
+       for ``search_gap_one`` and ``seq_wrap_inject``, which ran without
+       coverage there, on one coverage run of each. The other 14 have no
+       such check.
    * - gate-level synthesis time
      - ``read_slang`` writes one module for every instance. The netlist
        script merges identical copies after the read (179 of 429 modules

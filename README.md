@@ -137,6 +137,20 @@ other counted groups contain, run on the normal harness. That took
 `search_gap_one` from 420 to 202 CPU seconds, `search_gap_all` from 357 to 234
 and `seq_wrap_inject` from 203 to 114.
 
+The long top-level groups (100 CPU seconds or more with coverage) whose points
+other counted groups also hit now run on the normal harness as well:
+`bank_wrap_search_reset`, `bank_wrap_commit`, `bank_wrap_no_free`,
+`search_gap_all`, `search_gap_queue`, `search_storm_flood`, `search_normal`,
+`fe_gaps`, `uc_cutout_slot_wrap`, `uc_gap_passes_off`, `uc_restart_backward`,
+`uc_cutout_old_epoch` and `uc_cutout_restart_forward`. `dv/cov/skip.txt` names,
+for each, counted groups that hit its points. `make coverage-report` on the
+last CI run's data without these 13 groups gives the same table and the same 40
+of 40 test plan cover points. In that run they took 2,641 CPU seconds, and one
+at a time on the normal harness (`make test JOBS=1`) they passed in 1,578 CPU
+seconds plus 208 for the harness build. Taking 40 % of their CPU time as the
+saving, a CI run needs about 12,240 CPU seconds, or at least about 102 minutes
+on two cores. No CI run has measured this yet.
+
 ## Measured results
 
 Figures from the small configuration unless the row says otherwise.
@@ -159,7 +173,7 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.9 % overall (7,934 of 7,995 lines, 3,536 of 3,577 branches) over the 125 counted groups of the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.9 % overall (8,102 of 8,166 lines, 3,624 of 3,666 branches) over the 153 counted groups of the last CI run and over the 140 of them that stay counted, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
