@@ -5449,12 +5449,14 @@ leave data.
    * - ``fdmt_full_rows``
      - builds the full4 configuration, while the counted lines are those of
        the small configuration
-   * - ``fe_random_long`` (both seeds), ``fe_normal_seed_5``, the search groups
-       other than ``search_normal`` and ``search_storm_flood``, and the
-       use-case groups other than ``uc_bad_input``
-     - long groups (about 1,630 s of the test time), kept on the normal
-       top-level harness to keep the CI time. The counted groups reach every
-       cover point without them.
+   * - 29 long top-level groups, among them ``fe_random_long`` (both seeds),
+       ``fe_normal_seed_5``, ``fe_gaps``, most search groups, the ``bank_wrap``
+       groups and the longer use-case groups
+     - kept on the normal top-level harness to keep the CI time. Each row of
+       the list names the counted groups that hit every point the group hits
+       on a coverage build, and the counted groups alone give the same
+       judgement of every file and all 40 test-plan cover points as every
+       group together did in a CI run.
 
 In a coverage run, the groups of this list that use the top-level harness
 build the normal harness in ``build/top_verif`` beside the coverage harness,
