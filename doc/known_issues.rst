@@ -128,20 +128,15 @@ Features not built or not measured
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
    * - CI time
-     - The last run of ``.ci/run`` on 8 cores passed in 1,937 s (32 minutes)
-       beside a layout and a full-size simulation, over the 30 minutes aimed
-       at. Its 175 test groups took 10,718 CPU seconds and the 36 mutant rows
-       1,800, and the run used about 13,300 CPU seconds in all, so a two-core
-       run needs at least about 111 minutes, close to the 120-minute limit.
-       Thirteen long top-level groups of that run have since moved to the
-       normal harness (see long groups without coverage). They took 2,641
-       CPU seconds on the coverage harness, and the normal harness needs
-       about 40 % less, so the estimate drops to about 12,240 CPU seconds
-       and 102 minutes on two cores. No CI run has measured it yet.
-       The run before it used about 21,000 CPU seconds under a heavier load
-       on the same machine. The last run held to two cores
-       (``taskset``, so ``nproc`` gave 2) was on an earlier tree with 95 test
-       groups and passed in 5,214 s (87 minutes). No change that cuts a third
+     - A run of ``.ci/run`` held to two cores (``taskset``, so ``nproc``
+       gave 2) passed in 6,567 s (109 minutes), within the 120-minute limit
+       but with little margin. Its tests took 10,454 CPU seconds and the
+       mutants 1,896. Thirteen long top-level groups have since moved to the
+       normal harness (see long groups without coverage), and the last run,
+       held to 6 of the machine's 8 cores, used about 12,230 CPU seconds in
+       all and took 2,628 s (44 minutes), over the 30 minutes aimed at on 8
+       cores. A two-core run of the present tree has not been timed; by CPU
+       seconds it needs at least about 102 minutes. No change that cuts a third
        of the CPU time without weakening a check has been found. Coverage builds at ``-O2``
        gave no gain on the top-level harness (verification document, section
        CPU time). The full elaboration (about 11.4 GB) is the largest

@@ -117,15 +117,18 @@ part by part. Of `u_fdmt` only the scheduler, the reader and five parts of the
 on-chip engine (25 % of its cells) have run in the harness. The reset check,
 which looks at every bit of the valid, ready, done and err outputs and at the
 valid fields of struct ports, passes on every unit alone and on `u_fdmt` part
-by part (24 instances) on the same netlist. The last run of `.ci/run` on 8 cores, on a fresh clone of the present
-RTL and tests, passed in 1,937 s (32 minutes) beside a layout and a full-size
-simulation. Its 175 test groups ran in 1,931 s (10,718 CPU seconds) with one
-failure, the listed `fe_gap_queue_all`, coverage met its targets (83 files, 40
-of 40 test plan cover points), every proof and all 36 mutant rows passed
-(1,800 CPU seconds), and lint, the share check and both elaborations passed.
-The run used about 13,300 CPU seconds in all, so a run held to two cores needs
-at least about 111 minutes, close to the 120 minutes allowed (see the known
-issues).
+by part (24 instances) on the same netlist. The last run of `.ci/run`, on a fresh clone of the present tree, passed in
+2,628 s (44 minutes) on a machine of 8 cores whose CI processes were held to 6
+of them (so `nproc` gave 6), beside a layout on two cores. Its 175 test groups
+ran in 2,621 s (9,689 CPU seconds) with one failure, the listed
+`fe_gap_queue_all`, coverage met its targets (83 files, 40 of 40 test plan
+cover points), every proof and all 36 mutant rows passed (1,800 CPU seconds),
+and lint, the share check and both elaborations passed. The run used about
+12,230 CPU seconds in all. The run before it, held to two cores (`taskset`,
+so `nproc` gave 2) on the tree before the last 13 groups moved to the normal
+harness, passed in 6,567 s (109 minutes) with 10,454 CPU seconds of tests, so
+a two-core run fits within the 120 minutes allowed with little margin (see
+the known issues).
 
 Timed one at a time with `make test COVERAGE=1 JOBS=1` on the shared machine
 (load 9 to 12 on 8 cores), the coverage build of the top-level harness
@@ -148,8 +151,8 @@ last CI run's data without these 13 groups gives the same table and the same 40
 of 40 test plan cover points. In that run they took 2,641 CPU seconds, and one
 at a time on the normal harness (`make test JOBS=1`) they passed in 1,578 CPU
 seconds plus 208 for the harness build. Taking 40 % of their CPU time as the
-saving, a CI run needs about 12,240 CPU seconds, or at least about 102 minutes
-on two cores. No CI run has measured this yet.
+saving, a CI run needs about 12,240 CPU seconds, and the last run measured
+about 12,230.
 
 ## Measured results
 
