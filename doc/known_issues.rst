@@ -198,8 +198,10 @@ Features not built or not measured
        run left its first detailed-routing iteration with 3,263 violations
        and was killed at 16.3 GB in the second while other jobs ran beside
        it, so no stage has been routed. ``mfrb_trial_fetch``,
-       ``mfrb_fdmt_off_slot`` and ``mfrb_trial_wr`` were routed under the present rule and pass at
-       both corners (README, section Timing). No other unit has been routed,
+       ``mfrb_fdmt_off_slot`` and ``mfrb_trial_wr`` were routed under the
+       present rule and pass at both corners. ``mfrb_trial_peak`` was routed
+       under it and misses by 68.2 ps at the slow corner on the context tag
+       into its first key register (README, section Timing). No other unit has been routed,
        and no unit has been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
        ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
        routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.

@@ -329,6 +329,7 @@ the reference flop's clock at the fast corner.
 | `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
 | `mfrb_fdmt_off_slot` | sub-module, full, present clock rule | 6,740 | 1,015 | +106.9 ps, +385.9 ps | +20.1 ps, +24.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_off_slot CONFIG=full` |
 | `mfrb_trial_wr` | sub-module, full, present clock rule | 13,908 | 2,150 | +113.1 ps, +399.8 ps | +32.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_wr CONFIG=full` |
+| `mfrb_trial_peak` | sub-module, full, present clock rule | 19,483 | 2,307 | -68.2 ps, +391.9 ps, missed | +28.2 ps, +21.7 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_peak CONFIG=full` |
 
 Routed cells include the clock tree and hold buffers. The rows marked with
 the present clock rule were routed from synthesis under it and under the
@@ -358,6 +359,17 @@ row's `make pnr`, and the peak memory is that of its detailed routing.
 |---|---|---|---|
 | `mfrb_fdmt_off_slot` | 18 min | 13 min | 3.1 GB |
 | `mfrb_trial_wr` | 33 min | 23 min | 5.2 GB |
+| `mfrb_trial_peak` | 47 min | 28 min | 6.1 GB |
+
+`mfrb_trial_peak` misses by 68.2 ps at the slow corner from the context tag
+of `box_peak_info` to the first key register (`key_s1`). The tag arrives at
+the default share of 40 %, selects the context's bank table and thresholds,
+and the threshold of each sample then goes into the SNR compare and the first
+key maximum, 23 cells in all. The box stage drives `box_peak_info` straight
+from its last info register, so a share of 25 % at both ends of the net would
+give the path about 250 ps. The other mend is to select the thresholds one
+cycle earlier and register them beside the SNR, which keeps the port at its
+share.
 
 The second `mfrb_out` row is a layout from synthesis under the present rule,
 run on one core beside other jobs. Its hold repair inserted one buffer after
