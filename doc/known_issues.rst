@@ -201,7 +201,9 @@ Features not built or not measured
        ``mfrb_fdmt_off_slot`` and ``mfrb_trial_wr`` were routed under the
        present rule and pass at both corners. ``mfrb_trial_peak`` was routed
        under it and misses by 68.2 ps at the slow corner on the context tag
-       into its first key register (README, section Timing). No other unit has been routed,
+       into its first key register (README, section Timing). ``mfrb_ctrl``
+       was stopped for time during clock tree synthesis after 70 minutes, 58 of
+       them in placement. No other unit has been routed,
        and no unit has been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
        ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
        routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.

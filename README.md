@@ -438,8 +438,12 @@ violations left after its second iteration. `mfrb_ingest` misses after
 placement (table above), so it was not routed. `mfrb_fdmt_off_iter` (22,567
 cells after global routing, with no overflow) was stopped for memory in its
 first detailed-routing iteration, at 7.1 GB after 41 minutes, with 17,115
-violations at 80 % of that iteration. No other unit has been routed with the
-current budgets.
+violations at 80 % of that iteration. `mfrb_ctrl`, on its die sized for
+16,425 pins, was stopped for time during clock tree synthesis after 70 minutes
+on two cores, at no more than 1.1 GB. Its global placement took 17 minutes,
+the repair after it 23 and detailed placement 18, and its worst setup slack
+after detailed placement, with the clock still ideal, was -8.1 ps. No other
+unit has been routed with the current budgets.
 
 ### 32-beam and full-size runs
 
