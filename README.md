@@ -52,6 +52,7 @@ SRAM budget), `backend.rst` (back-end rules), `memory_manager.rst`,
 `fdmt_engines.rst` and `backend_units.rst` (microarchitecture),
 `verification.rst` (testbenches, test plan, proofs and mutants),
 `ring_protocol.rst` (the Murphi model of the ring protocol),
+`layout.rst` (unit layout, port budgets and boundary timing),
 `design_review.rst` and `known_issues.rst`. Software sees the registers through `sw/mfrb_regs.h`.
 
 ## Configurations
@@ -181,282 +182,50 @@ Figures from the small configuration unless the row says otherwise.
 
 ### Timing
 
-Each unit is synthesized and placed alone with the stock OpenROAD flow from one
-`syn/config.mk` and `syn/constraint.sdc` and timed at the slow corner after
-placement (600 MHz, data pins only, because resets are unbuffered). Cells
-include RAM macros and leave out well taps. A unit past 40,000 cells is placed
-whole where the flow can place it, at the four-beam size (`CONFIG=full4`)
-where its ring-state ports or tables scale with the beams, or sub-module by
-sub-module. The target is no negative slack.
+Most units are laid out whole at the full size with the stock OpenROAD flow,
+from one shared configuration and constraint file. The FDMT engines, the trial
+unit and the ring writer are laid out part by part, and each decimation stage
+of `mfrb_decim` on its own. The FDMT scheduler and reader, the on-chip history
+and the clustering unit are laid out at the four-beam size (`CONFIG=full4`).
+*Unit layout* describes the flow, the port budgets and the clock rule. The
+target is no negative setup or hold slack at either corner.
 
-Because units are laid out one by one, the port delays of `syn/constraint.sdc`
-stand for the paths between units. The period is 1,666.67 ps. Every net
-between two units has one arrival share of the period, 40 % unless the file
-lists it. The driving unit must deliver the net by that share, and the
-receiving unit takes it no earlier, so the two budgets add up to one period.
-Nets on a combinational path through a unit (the ready outputs of the output
-framing, the injector and the decimators, for example) have
-an earlier share at that unit's input and a later one at its output. The
-units laid out by sub-module (the on-chip and off-chip FDMT engines, the trial
-unit, the ring writer and the cut-out unit) have shares on the nets between
-their parts as well, and the parent's own logic between two parts counts as
-a path through a unit. Most of these are listed by module and port, because
-port names such as `busy` recur across modules, and such a row takes
-precedence over a row of the port name alone. For hold,
-each input is taken to hold for 20 ps after the clock, below the fast-corner
-clock-to-output of a flop, and each output is held to the same 20 ps. Before
-clock tree synthesis the clock is ideal, so the budgets start at the clock
-port. After it they start at the unit's own flops (see `make pnr` below). The
-placed rows below were measured with the earlier
-budgets (input and output delays of 30 % and 5 % of a 1,667 ps period), unless
-a row says otherwise.
+Placed figures are setup slack at the slow corner with the clock ideal, and
+routed figures are taken at both corners with the clock propagated. Cells
+include the RAM macros and leave out well taps and fillers, and routed cells
+include the clock tree and the hold buffers. A figure measured under the
+earlier port budgets (30 % and 5 % of the period at both ends of every port),
+under the earlier clock rule (budgets measured from the clock port, with hold
+buffers for the whole clock insertion on every registered input) or before a
+change of the unit is kept only where the unit has no newer figure, and its
+row says so.
 
-| Unit | Placed as | Cells | Area (um2) | Worst slack | Make target |
-|---|---|---|---|---|---|
-| `mfrb_norm` | whole, full | 27,431 | 3,514 | +114.3 ps | `make synth UNIT=mfrb_norm CONFIG=full` |
-| `mfrb_out` | whole, full | 2,095 | 268 | +256.9 ps | `make synth UNIT=mfrb_out CONFIG=full` |
-| `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps (+241.2 ps before the last rate-window change) | `make synth UNIT=mfrb_cq CONFIG=full` |
-| `mfrb_rfi` | whole, full, statistics RAM on the pipelined wrapper with read selects per 32-bit slice, registered input ready and buffer word | 99,334 (140 macros) | 53,149 | +10.6 ps (was -386.8 ps, then -99.3 ps, before the changes) | `make synth UNIT=mfrb_rfi CONFIG=full` |
-| `mfrb_mm` | whole, full, reorder buffer on the pipelined wrapper, registered write pull | 174,746 (117 macros) | 56,047 | -49.2 ps, missed, measured before its configuration inputs were registered and its burst heads and write data staged (was -261.1 ps before the earlier changes) | `make synth UNIT=mfrb_mm CONFIG=full` |
-| `mfrb_fdmt_reader` | whole, full4 | 30,415 | 8,433 | +141.9 ps | `make synth UNIT=mfrb_fdmt_reader CONFIG=full4` |
-| `mfrb_fdmt_on_iter` | sub-module, full | 11,523 | 1,412 | +353 ps | `make synth UNIT=mfrb_fdmt_on_iter CONFIG=full` |
-| `mfrb_fdmt_off_code` | sub-module, full, library hold buffers, budgets before its parts' ports had shares | 41,959 | 5,045 | +433.9 ps | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
-| `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
-| `mfrb_trial_snr` | sub-module, full | 28,975 | 3,538 | +28.4 ps (+31.2 ps before the plane code rounded ties to the even level) | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
-| `mfrb_decim` | whole, full, partials on the pipelined wrapper, 5 um macro halo, 25 % utilization | 38,127 (64 macros) | 23,150 | +106.2 ps | `make synth UNIT=mfrb_decim CONFIG=full` |
-| `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts, registered input ready, current budgets | 104,898 (96 macros) | 41,186 | -28.7 ps, missed, on `ing_ctrl_beam_exp` (-16.6 ps and -227.6 ps before `s_axis_tready` was registered, +61.4 ps with the earlier budgets) | `make synth UNIT=mfrb_ingest CONFIG=full` |
-| `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | `make synth UNIT=mfrb_inj CONFIG=full` |
-| `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0), current budgets, placed, not routed | 6,370 | 803 | +121.9 ps (-41.6 ps on `trk_quiet` before its flags were registered) | `make synth UNIT=mfrb_ring_track CONFIG=full4` |
-| `mfrb_cluster` | whole, full4, before its friend search and placement were registered and its table moved to the pipelined wrapper; the present unit is not yet placed | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | `make synth UNIT=mfrb_cluster CONFIG=full4` |
-
-The rows of `mfrb_norm`, `mfrb_out`, `mfrb_fdmt_reader` and
-`mfrb_fdmt_on_iter` were placed before the shared configuration gained the
-decimator halo, the pin-sized dies and the hold margin, none of which applies
-to them. The `mfrb_fdmt_off_code` row was placed before
-the ports between the off-chip engine's parts had shares of their own, and has
-not been timed under them. Units and sub-modules without a row have no placed
-figure (see the known issues).
-
-`make pnr` runs the same flow steps as `make synth`, continues from its
-placement where one exists, goes on through clock tree synthesis, routing and
-extraction, and times the unit at the slow (`WC`) and fast
-(`BC`) corners with the clock propagated. It repairs hold to a margin of 20 ps
-before routing. `syn/pnr_report.py` reads the unit's reports and fails on a
-missing report or corner, a line it cannot read, negative setup or hold
-slack, a router DRC violation or an unrouted net. It also writes the unit's
-timing abstract at both corners and its abstract LEF.
-
-From clock tree synthesis on, every port is timed from a reference flop
-instead of the clock port. The reference is the register clock pin whose
-slow-corner arrival is nearest the mean over all of the unit's register clock
-pins (as `all_registers -clock_pins` gives them). `syn/repair_hook.tcl` picks it before the
-timing repair after clock tree synthesis and again after global routing, and
-`syn/route_sta.tcl` picks it once more on the extracted parasitics. The port
-delays then name that clock pin with `-reference_pin`, so each budget starts
-at the pin's own arrival at each corner, early or late as the check needs.
-A latency on a virtual clock would instead hold one value for both corners,
-and the flow's repair steps fix setup and hold at both corners in one pass,
-so the fast-corner hold repair would see the slow-corner insertion or the
-reverse. The mean is used because it splits the unit's own skew evenly. A
-flop clocked later than the reference loses setup on its outputs and needs
-hold buffers on its inputs, and an earlier one needs hold buffers on outputs
-driven straight from it. `syn/pnr_report.py` prints the reference arrival at
-each corner and fails when it is missing.
-
-`make top-sta STA_PARENT=parent` times the unit boundaries of a parent, setup
-at the slow corner and hold at the fast one, with the clock propagated. The
-parent's own logic is mapped to cells together with the own logic of every
-parent below it, so only the leaf units are black boxes, and each leaf is
-read as its routed abstract. A leaf is a unit or part that `make pnr` lays
-out. A unit laid out by sub-module is not a leaf and needs no abstract, so a
-path that crosses its boundary (for example `dec_rw_valid` from `mfrb_decim`
-into the packers of `mfrb_ring_writer`) is timed between the two leaf
-abstracts like any other path. You can time a lower parent on its own as
-well, with its ports at their shares.
-
-| Parent | Leaves read as abstracts | Mapped with the parent's own logic |
-|---|---|---|
-| `mfrb_top` | 38: the 11 top-level units laid out whole and the leaves of the parents below | `mfrb_fdmt`, `mfrb_fdmt_on`, `mfrb_fdmt_off`, `mfrb_trial`, `mfrb_ring_writer`, reset synchronizer |
-| `mfrb_fdmt` | 17: `_sched`, `_reader` and the parts of `_on` and `_off` | `mfrb_fdmt_on`, `mfrb_fdmt_off` |
-| `mfrb_fdmt_on` | `_inbuf`, `_iter`, `_init`, `_lanes`, `_hist`, `_buf`, `_out` | |
-| `mfrb_fdmt_off` | `_slot`, `_iter`, `_lanes`, `_buf`, `_code`, `_write`, `_ring`, `_prefetch` | output FIFO |
-| `mfrb_trial` | `_ctx`, `_fetch`, `_stats`, `_snr`, `_wr`, `_box`, `_peak` | row FIFO, detection FIFO |
-| `mfrb_ring_writer` | `mfrb_ring_pack`, `_fill`, `_issue` | ring trackers (`mfrb_ring_track`) |
-
-The check runs in four steps and prints its progress:
-
-1. It looks up the abstracts of every leaf that `make pnr` leaves in the
-   leaf's reports folder (`abstract_WC.lib`, `abstract_BC.lib` and the
-   abstract LEF named after the unit). It fails before anything is mapped
-   and names every leaf that lacks one of them at either corner, and every
-   leaf whose timing abstract has no clock insertion figure (below).
-2. Yosys maps the glue (the own logic of the parents) to the typical-corner
-   cells.
-3. OpenROAD buffers the glue's wide nets at the slow corner without placement
-   (`repair_design -pre_placement`). The glue is never laid out, and without
-   buffering its synchronized reset and wide selects miss by tens of
-   nanoseconds. This step links the leaves through their abstract LEFs.
-4. OpenSTA times the buffered glue with the leaf abstracts at each corner and
-   fails on negative slack. The worst paths go to
-   `build/top_sta/<parent>-<config>/paths_<corner>.rpt`.
-
-A part is laid out with its default parameters, so its one abstract stands
-for every instance of it. The three packers differ only in their pass number
-and are timed with the abstract of pass 0. The trackers differ in position
-width by pass, so they are mapped with the ring writer's logic instead. The
-parents' FIFOs tile their RAMs onto the same macros as the unit layouts.
-
-An abstract's arcs are measured from its clock pin and contain the unit's own
-routed clock tree. `syn/route_sta.tcl` writes the early and late clock arrival
-at the reference flop into the library comment of each corner's abstract (for
-`mfrb_out` at the fast corner, `clock insertion early 57.91 late 62.00 ps`).
-The check places every leaf's clock pin that much ahead of the parent's clock
-port, the late figure for setup and the early one for hold, and clocks the
-glue's flops at the port. This models a top-level clock tree that clocks
-every leaf's reference flop and every flop of the glue at the same time,
-which is how that tree must be balanced. Each leaf's clock pin gets a
-generated clock of its own whose source latency is minus the insertion. No
-clock uncertainty is added, because no top-level clock tree has been built to
-give a figure.
-
-Hold between units rests on the 20 ps on both sides of a net. The receiving
-unit takes every input to hold for 20 ps after its reference flop's clock, and
-the driving unit's own hold check keeps every output from changing earlier
-than 20 ps after its reference flop's clock, at both corners. Both reference
-flops are clocked together in the assembled block, so a unit's input minimum
-delay never exceeds what the driving unit's fastest flop-to-port path gives.
-In the re-timed units below, the fastest output changes 53.0 to 60.8 ps after
-the reference flop's clock at the fast corner.
+| Unit | Placed as | Cells | Area (um2) | Worst slack | Note | Make target |
+|---|---|---|---|---|---|---|
+| `mfrb_rfi` | whole, full | 99,334 (140 macros) | 53,149 | +10.6 ps | earlier budgets | `make synth UNIT=mfrb_rfi CONFIG=full` |
+| `mfrb_ingest` | whole, full | 104,898 (96 macros) | 41,186 | -28.7 ps, missed | present budgets | `make synth UNIT=mfrb_ingest CONFIG=full` |
+| `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | earlier budgets | `make synth UNIT=mfrb_inj CONFIG=full` |
+| `mfrb_decim` | whole, full | 38,127 (64 macros) | 23,150 | +106.2 ps | earlier budgets, predates the sequence wrap | `make synth UNIT=mfrb_decim CONFIG=full` |
+| `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0) | 6,370 | 803 | +121.9 ps | present budgets | `make synth UNIT=mfrb_ring_track CONFIG=full4` |
+| `mfrb_mm` | whole, full | 174,746 (117 macros) | 56,047 | -49.2 ps, missed | earlier budgets, predates its registered inputs | `make synth UNIT=mfrb_mm CONFIG=full` |
+| `mfrb_fdmt_off_code` | sub-module, full | 41,959 | 5,045 | +433.9 ps | predates the shares of the off-chip parts' ports | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
+| `mfrb_trial_stats` | sub-module, full | 54,230 (64 macros) | 224,138 | +52.0 ps | earlier budgets | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
+| `mfrb_trial_snr` | sub-module, full | 28,975 | 3,538 | +28.4 ps | earlier budgets | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
+| `mfrb_cluster` | whole, full4 | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | earlier budgets, predates the registered friend search | `make synth UNIT=mfrb_cluster CONFIG=full4` |
+| `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps | earlier budgets | `make synth UNIT=mfrb_cq CONFIG=full` |
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `mfrb_norm` | whole, full | 30,946 | 3,844 | +64.6 ps, +231.6 ps | +81.3 ps, +35.0 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
-| `mfrb_out` | whole, full | 3,610 | 383 | +67.3 ps, +209.9 ps | +35.1 ps, +24.3 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
 | `mfrb_out` | whole, full, present clock rule | 2,125 | 275 | +78.6 ps, +212.2 ps | +25.3 ps, +19.0 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
-| `mfrb_fdmt_on_iter` | sub-module, full | 12,262 | 1,501 | +106.9 ps, +278.6 ps | +83.6 ps, +38.4 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
-| `mfrb_ring_pack` | sub-module, full, present clock rule | 16,178 (13 macros) | 3,586 | +96.4 ps, +229.2 ps | +38.5 ps, +23.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
-| `mfrb_ring_fill` | sub-module, full, present clock rule | 20,164 | 1,746 | +21.6 ps, +249.2 ps | +36.4 ps, +29.9 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
+| `mfrb_ring_pack` | sub-module, full, present clock rule, predates the overflow gap queue | 16,178 (13 macros) | 3,586 | +96.4 ps, +229.2 ps | +38.5 ps, +23.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
+| `mfrb_ring_fill` | sub-module, full, present clock rule, predates the overflow gap queue | 20,164 | 1,746 | +21.6 ps, +249.2 ps | +36.4 ps, +29.9 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
-| `mfrb_fdmt_reader` | whole, full4 | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
+| `mfrb_fdmt_reader` | whole, full4, earlier clock rule | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
 | `mfrb_fdmt_off_slot` | sub-module, full, present clock rule | 6,740 | 1,015 | +106.9 ps, +385.9 ps | +20.1 ps, +24.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_off_slot CONFIG=full` |
 | `mfrb_trial_wr` | sub-module, full, present clock rule | 13,908 | 2,150 | +113.1 ps, +399.8 ps | +32.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_wr CONFIG=full` |
 | `mfrb_trial_peak` | sub-module, full, present clock rule | 19,483 | 2,307 | -68.2 ps, +391.9 ps, missed | +28.2 ps, +21.7 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_peak CONFIG=full` |
-
-Routed cells include the clock tree and hold buffers. The rows marked with
-the present clock rule were routed from synthesis under it and under the
-present budgets, on two cores beside other jobs (`mfrb_norm` in about 2 hours
-37 minutes, `mfrb_fdmt_on_iter` in about 80 minutes, `mfrb_trial_fetch` in about 33
-minutes, 25 of them in detailed routing at a peak of 5.8 GB). The `mfrb_ring_pack`
-row predates the overflow gap queue, which changed the packer's gap handling
-and ports, so it does not stand for the present packer. The other rows of
-`mfrb_norm` and `mfrb_out` were routed with the earlier budgets except for the halt net,
-then at a share of 25 % (now 20 %, which only adds slack to their inputs),
-and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`, which it
-did not need. `mfrb_fdmt_on_iter` was routed while its sequencer's nets had
-shares of 25 % and 55 % (now 30 % and 60 %) and before the engine's idle
-flags had shares of their own. The other rows were routed with the current
-budgets. Every row not marked with the present clock rule was routed under the earlier clock rule, with the port budgets measured from the clock port, so hold repair
-padded each registered input for the whole clock insertion (1,485 buffers in
-`mfrb_out`, 2,095 cells before). Routing took about 30 minutes for
-`mfrb_out`, 50 for `mfrb_norm` and 45 for `mfrb_fdmt_on_iter`. The placed
-rows of the first table are not affected, because the clock is ideal until
-clock tree synthesis.
-
-The rows from `mfrb_fdmt_off_slot` on were routed one at a time on two cores,
-beside simulations of the full-size top. The times below are those of the
-row's `make pnr`, and the peak memory is that of its detailed routing.
-
-| Unit | Whole run | Detailed routing | Peak memory |
-|---|---|---|---|
-| `mfrb_fdmt_off_slot` | 18 min | 13 min | 3.1 GB |
-| `mfrb_trial_wr` | 33 min | 23 min | 5.2 GB |
-| `mfrb_trial_peak` | 47 min | 28 min | 6.1 GB |
-
-`mfrb_trial_peak` misses by 68.2 ps at the slow corner from the context tag
-of `box_peak_info` to the first key register (`key_s1`). The tag arrives at
-the default share of 40 %, selects the context's bank table and thresholds,
-and the threshold of each sample then goes into the SNR compare and the first
-key maximum, 23 cells in all. The box stage drives `box_peak_info` straight
-from its last info register, so a share of 25 % at both ends of the net would
-give the path about 250 ps. The other mend is to select the thresholds one
-cycle earlier and register them beside the SNR, which keeps the port at its
-share.
-
-The second `mfrb_out` row is a layout from synthesis under the present rule,
-run on one core beside other jobs. Its hold repair inserted one buffer after
-clock tree synthesis (on the reset input) and none after global routing, and
-the whole run took 11 minutes, 8 of them in detailed routing at 1.2 GB. The
-reference flop's clock arrived at 111.4 to 120.5 ps at the slow corner and
-57.6 to 61.8 ps at the fast one.
-
-The routed databases were timed again under the present rule without a new
-layout (`syn/route_sta.tcl` with the shares of `syn/constraint.sdc` and the
-reference flop, against the same shares from the clock port). The columns
-from the clock port use the present shares, so they can differ from the routed
-table above. The `mfrb_decim` row is its database after clock tree synthesis and repair, from
-the run that was stopped, with placement parasitics.
-
-| Unit | Reference clock arrival, slow and fast | Setup slack, slow and fast, from the clock port | Setup slack, slow and fast, from the reference | Hold slack, slow and fast, from the clock port | Hold slack, slow and fast, from the reference | Fastest output after the reference, fast corner |
-|---|---|---|---|---|---|---|
-| `mfrb_out` | 112.4 to 121.4 ps, 57.9 to 62.0 ps | +67.3 ps, +209.9 ps | +67.3 ps, +209.9 ps | +35.1 ps, +24.3 ps | +103.3 ps, +38.8 ps | 58.8 ps |
-| `mfrb_norm` | 177.1 to 190.0 ps, 107.7 to 116.0 ps | +64.6 ps, +231.6 ps | -103.5 ps, +347.7 ps | +81.3 ps, +35.0 ps | +81.3 ps, +33.0 ps | 53.0 ps |
-| `mfrb_fdmt_on_iter` | 126.2 to 140.1 ps, 69.8 to 77.2 ps | +97.9 ps, +325.0 ps | +106.9 ps, +325.0 ps | +83.6 ps, +38.4 ps | +83.6 ps, +36.7 ps | 56.7 ps |
-| `mfrb_ring_pack` | 208.6 to 222.3 ps, 123.0 to 131.3 ps | -29.1 ps, +70.9 ps | -200.6 ps, +70.9 ps | +97.3 ps, +18.8 ps | +97.1 ps, +18.8 ps | 55.4 ps |
-| `mfrb_decim` | 288.1 to 299.5 ps, 158.0 to 164.1 ps | -846.8 ps, +49.9 ps | -1,146.3 ps, +49.9 ps | +76.0 ps, +38.4 ps | +76.0 ps, +38.4 ps | 60.8 ps |
-
-The reference arrival is the early and the late figure at each corner. The
-new setup misses of `mfrb_norm`, `mfrb_ring_pack` and `mfrb_decim` lie on
-inputs that still carry the hold buffers of the earlier rule (11 buffers and
-about 320 ps on `dec_nrm_ready` into the output ring of `mfrb_norm`, 10
-buffers and about 280 ps on `iss_pack_pop` into the FIFO stage of
-`mfrb_ring_pack`). Timed from the reference, such inputs have hold slack to
-spare (at least +201.5 ps at the fast corner on the registered inputs of
-`mfrb_decim`), so a new layout will not insert those buffers. The worst output of
-`mfrb_ring_pack` (`pack_iss_valid`, -29.1 ps) is fed from an input and does
-not move. In `mfrb_decim`, `dec_ctrl_idle` arrives 689.8 ps after the clock
-port, -23.1 ps from the clock port and +276.3 ps from the reference.
-
-`mfrb_ring_pack` missed on the path from `wr_pack_drop` to `pack_iss_valid`,
-which the share table then gave 10 % of the period, because the ring writer's
-chain from the issue stage's busy flag to the trackers crossed four parts in
-one cycle. The handshake between the ring writer's parts is now registered,
-and the trackers' quiet flag and gap room reach the packers at 15 % and 20 %.
-Both parts were then laid out from synthesis under the present rule on two and
-three cores beside other jobs and pass (70 minutes for `mfrb_ring_fill`, 53 of
-them in detailed routing at 10.6 GB, and 33 minutes for `mfrb_ring_pack`).
-`mfrb_ring_issue` has not been laid out. `mfrb_fdmt_reader` (four-beam size) misses by 45.5 ps at the
-slow corner on the memory configuration (`ctrl_all_mem_cfg`, then at 55 %)
-into the request address register, a path that carries 14 hold buffers of the
-earlier rule (about 450 ps). The base addresses that the reader takes leave
-the control unit straight from its registers and now have a share of 25 %
-(all but the lowest byte of the bus, `cutout_release`, which keeps 55 %). The
-reader has not been laid out again with that share. Its detailed routing took 91 minutes on two cores and
-14.8 GB. Three more units ran with the current budgets and did not finish.
-`mfrb_decim` was
-stopped after clock tree synthesis at -442.7 ps of setup slack on
-`dec_ctrl_idle` and -346.0 ps of hold slack on the input beat into the
-pass-0 FIFO, and an earlier run, with `dec_rw_beat` at a share of 30 %,
-stood at -348.8 ps on that output during repair after global routing. It and
-the reader ran under the earlier rule, which took their clock insertion (395 ps and
-715 ps at the slow corner) off every output share and padded every registered
-input for hold by it. `mfrb_fdmt_off_code`, with the
-library's hold cells, passed global routing with no overflow but had -23.9 ps
-of setup slack on an input word register after it, and `mfrb_ring_fill`, on a
-die sized for its 5,936 pins, had -226.1 ps on `fill_iss_valid` (then 45 %
-and combinational, now a flop). Both
-were stopped for time in detailed routing, `mfrb_fdmt_off_code` with 1,878
-violations left after its second iteration. `mfrb_ingest` misses after
-placement (table above), so it was not routed. `mfrb_fdmt_off_iter` (22,567
-cells after global routing, with no overflow) was stopped for memory in its
-first detailed-routing iteration, at 7.1 GB after 41 minutes, with 17,115
-violations at 80 % of that iteration. `mfrb_ctrl`, on its die sized for
-16,425 pins, was stopped for time during clock tree synthesis after 70 minutes
-on two cores, at no more than 1.1 GB. Its global placement took 17 minutes,
-the repair after it 23 and detailed placement 18, and its worst setup slack
-after detailed placement, with the clock still ideal, was -8.1 ps. No other
-unit has been routed with the current budgets.
 
 ### 32-beam and full-size runs
 
