@@ -176,57 +176,54 @@ Features not built or not measured
        that arrives together with a cancel. That case is left to simulation,
        and no run has been shown to reach it.
    * - layout
-     - ``make pnr`` has routed ``mfrb_out``, ``mfrb_norm``,
-       ``mfrb_fdmt_on_iter``, ``mfrb_ring_pack`` and ``mfrb_ring_fill``,
-       which pass at both corners, and ``mfrb_fdmt_reader`` at the four-beam
-       size, which misses by 45.5 ps at the slow corner on an input that
-       carries the hold buffers of the earlier clock rule (README, section
-       Timing). ``mfrb_out``, ``mfrb_norm``, ``mfrb_fdmt_on_iter``,
-       ``mfrb_ring_pack`` and ``mfrb_ring_fill`` were routed with the port
-       budgets measured from the reference flop, ``mfrb_fdmt_reader`` under
-       the earlier rule. The ``mfrb_ring_pack`` layout predates the overflow
-       gap queue and must be made again. ``mfrb_decim`` under the present
-       rule passed global routing (15 extra iterations to clear overflow, 1,350
-       hold buffers on its macro inputs) and was stopped by the out-of-memory
-       killer in detailed routing at 12.5 GB while ``mfrb_norm`` was routed
-       beside it. Routed again alone on three cores, its detailed routing
-       grew to 22.7 GB within its first iteration and was killed again, so
-       the whole unit does not route on a machine of 23 GB. Each
-       decimation stage is now laid out on its own (``make pnr
-       UNIT=mfrb_decim_pass CONFIG=full PARAMS="OUT_PASS 2"``, 32 macros). That
-       run left its first detailed-routing iteration with 3,263 violations
-       and was killed at 16.3 GB in the second while other jobs ran beside
-       it, so no stage has been routed. ``mfrb_trial_fetch``,
-       ``mfrb_fdmt_off_slot`` and ``mfrb_trial_wr`` were routed under the
-       present rule and pass at both corners. ``mfrb_trial_peak`` was routed
-       under it and misses by 68.2 ps at the slow corner on the context tag
-       into its first key register (README, section Timing). ``mfrb_ctrl``
-       was stopped for time during clock tree synthesis after 70 minutes, 58 of
-       them in placement. No other unit has been routed,
-       and no unit has been routed at the reduced sizes. A routing of ``mfrb_trial_snr`` (full size) and the first routing of
-       ``mfrb_norm`` were stopped by the out-of-memory killer in detailed
-       routing, at 6.1 and 7.2 GB, while other large jobs ran beside them.
-       ``make gate-netlist`` completes in 21 minutes at 2.34 GB resident
-       on the present RTL and gives 1,862,847 cells (344,823 flops), 486
-       macros and 56 wrapper arrays kept as black boxes for the small top.
-       Neither simulator held an earlier netlist of the whole top, with
-       slightly fewer cells, within 8 GiB (Verilator stopped at 8.35 GB
-       while reading it, Icarus at 8.38 GB while elaborating it), so
-       ``make gate-sim`` and ``make gate-reset`` have not run on the whole
-       top.
-       On the present netlist the reset check passes on every unit of the
-       top alone except ``u_fdmt``, which needs about 10.6 GB in Icarus and
-       is checked part by part instead. ``fe_normal`` passes on the RTL top
-       with the netlists of every unit but ``u_trial`` and ``u_fdmt`` in
-       place of their RTL, one group of units at a time. ``u_trial`` ran
-       out of 8 GiB in Verilator on the earlier netlist and passes part by
-       part, without its own logic and its two FIFOs (18,136 cells).
-       Of ``u_fdmt`` only the scheduler, the reader and five parts of the
-       on-chip engine (244,177 of 963,036 cells) have run in the harness.
-       No search test has run on a netlist, so the
-       back-end netlists are checked only as far as the records, counters
-       and status bits of ``fe_normal`` reach, and no check has run with
-       every unit at gate level at once.
+     - ``make pnr`` passes at both corners on ``mfrb_out``, ``mfrb_norm``,
+       ``mfrb_fdmt_on_iter``, ``mfrb_trial_fetch``, ``mfrb_fdmt_off_slot``
+       and ``mfrb_trial_wr``. ``mfrb_ring_pack`` and ``mfrb_ring_fill`` pass
+       but predate the overflow gap queue, so they must be laid out again.
+       ``mfrb_fdmt_reader``, the only unit routed at the four-beam size, and
+       ``mfrb_trial_peak`` miss (units that miss timing). No other unit or
+       part has been routed, and these layouts did not finish on the layout
+       machine (8 cores, 23 GB, shared with other jobs):
+
+       - ``mfrb_decim`` needs more memory than the machine has. Its detailed
+         routing reached 22.7 GB within the first iteration, alone on three
+         cores, and was killed. Each decimation stage is therefore laid out
+         on its own, and the pass-2 stage left its first detailed-routing
+         iteration with 3,263 violations and was killed at 16.3 GB in the
+         second, beside other jobs. No stage has been routed.
+       - ``mfrb_fdmt_off_iter`` (22,567 cells after global routing, with no
+         overflow) was stopped for memory in its first detailed-routing
+         iteration, at 7.1 GB after 41 minutes, with 17,115 violations at
+         80 % of that iteration.
+       - ``mfrb_trial_snr`` was stopped by the out-of-memory killer in
+         detailed routing at 6.1 GB while other large jobs ran beside it.
+       - ``mfrb_fdmt_off_code`` was stopped for time in detailed routing
+         (``mfrb_fdmt_off_code`` routing).
+       - ``mfrb_ctrl``, on its die sized for 16,425 pins, was stopped for
+         time during clock tree synthesis after 70 minutes on two cores, 58
+         of them in placement, at no more than 1.1 GB. Its worst setup slack
+         after detailed placement, with the clock ideal, was -8.1 ps.
+
+       ``mfrb_ingest`` misses after placement and has not been routed.
+   * - gate-level checks
+     - ``make gate-netlist`` gives the small top as 1,862,847 cells (344,823
+       flops), 486 macros and 56 wrapper arrays kept as black boxes, in 21
+       minutes at 2.34 GB resident. Neither simulator holds a netlist of the
+       whole top within 8 GiB (Verilator stopped at 8.35 GB while reading an
+       earlier one with slightly fewer cells, Icarus at 8.38 GB while
+       elaborating it), so ``make gate-sim`` and ``make gate-reset`` have not
+       run on the whole top, and no check has run with every unit at gate
+       level at once. The reset check passes on every unit of the top alone
+       except ``u_fdmt``, which needs about 10.6 GB in Icarus and passes part
+       by part. ``fe_normal`` passes on the RTL top with the netlists of every
+       unit but ``u_trial`` and ``u_fdmt`` in place of their RTL, one group of
+       units at a time. ``u_trial`` ran out of 8 GiB in Verilator on an
+       earlier netlist and passes part by part, without its own logic and its
+       two FIFOs (18,136 cells). Of ``u_fdmt`` only the scheduler, the reader
+       and five parts of the on-chip engine (244,177 of 963,036 cells) have
+       run in the harness. No search test has run on a netlist, so the
+       back-end netlists are checked only as far as the records, counters and
+       status bits of ``fe_normal`` reach.
 
 Timing and area
 ---------------
@@ -238,91 +235,106 @@ Timing and area
    * - Item
      - State
    * - units that miss timing
-     - After placement at the slow corner (``make synth``), ``mfrb_mm``
-       misses by 49.2 ps (174,746 cells with 117 macros, 56,047 um2, was
-       -261.1 ps before its reorder buffer moved to the pipelined wrapper
-       and its write pull was registered). The limiting path ran from the
-       input port ``ctrl_mm_weight`` (500 ps input delay) through the write
-       arbiter's weight compare into a combiner's descriptor ring. The weight
-       and the halt are now registered where they enter the unit, which takes
-       the input delay off that path, and the changed unit has not been
-       placed yet.
-       ``mfrb_cluster`` missed at the four-beam size before its decision was
-       pipelined, and the new unit has not been placed (clustering unit
-       below). With the present budgets, ``mfrb_ingest`` misses by 28.7 ps
-       after placement on ``ing_ctrl_beam_exp``, a flop driving an output at
-       a share of 25 % across the die (the third attempt, after -227.6 ps
-       and -16.6 ps with a combinational input ready), and ``mfrb_decim`` missed twice
-       before routing (clock insertion at unit ports, below).
+     - These units miss setup at the slow corner in their latest figures
+       (README, section Timing):
+
+       - ``mfrb_trial_peak``, routed, by 68.2 ps from the context tag of
+         ``box_peak_info`` to the first key register (``key_s1``). The tag
+         arrives at the default share of 40 % and selects the context's bank
+         table and thresholds, and each sample's threshold then goes into
+         the SNR compare and the first key maximum, 23 cells in all. The box
+         stage drives the tag straight from its last info register, so a
+         share of 25 % at both ends of the net would give the path about
+         250 ps more. Selecting the thresholds a cycle earlier and
+         registering them beside the SNR would also mend it and keep the
+         port at its share.
+       - ``mfrb_fdmt_reader``, routed at the four-beam size under the earlier
+         clock rule, by 45.5 ps from ``ctrl_all_mem_cfg`` into the request
+         address register. The path carries 14 hold buffers of that rule
+         (about 450 ps), and the input had a share of 55 %. The base
+         addresses on that bus now have 25 %, and the reader has not been
+         laid out again.
+       - ``mfrb_ingest``, placed, by 28.7 ps on ``ing_ctrl_beam_exp``, a flop
+         that drives an output at a share of 25 % across the die.
+       - ``mfrb_inj``, placed, by 20.5 ps (pulse injector).
+       - ``mfrb_mm``, placed with the earlier budgets, by 49.2 ps from the
+         input ``ctrl_mm_weight`` (500 ps input delay) through the write
+         arbiter's weight compare into a combiner's descriptor ring. The
+         weight and the halt are now registered where they enter the unit,
+         and the changed unit has no placed figure (units without a placed
+         figure).
+       - ``mfrb_cluster``, placed at the four-beam size before its decision
+         was pipelined (clustering unit).
+
+       Two layouts that did not finish also stood at negative setup slack:
+       ``mfrb_ctrl`` after detailed placement (layout) and
+       ``mfrb_fdmt_off_code`` after global routing (``mfrb_fdmt_off_code``
+       routing). ``mfrb_decim`` has no figure after clock tree synthesis
+       under the present clock rule. Its last layout with one, made under
+       the earlier rule and stopped after clock tree synthesis, missed setup
+       by 442.7 ps on ``dec_ctrl_idle`` and hold by 346.0 ps on the input
+       beat into the pass-0 FIFO.
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
-       ingest input FIFO, the decimator partials and the off-chip iteration
-       buffers, lag-0 queue and output queue, and the on-chip block and input
-       buffers use the pipelined RAM wrapper, and the off-chip prefetch
-       record queue is held in flops. At the full size the wrapper's tiling
-       still puts a RAM that is read directly on a large macro array: the
-       reader buffer (16, two rows of eight). Its read enable and address
-       reach every macro from one register or from logic, and its rows are
-       selected in one step. The cluster table has moved to the pipelined
-       wrapper (next entry). The counts follow from the tiling rule and the
-       SRAM budget of *FDMT formulation*. ``mfrb_fdmt_reader`` met timing
-       with its buffer at the four-beam size.
+       cluster table, the ingest input FIFO, the decimator partials, the
+       off-chip iteration buffers, lag-0 queue and output queue, and the
+       on-chip block and input buffers are read through the pipelined RAM
+       wrapper, and the off-chip prefetch record queue is held in flops. At
+       the full size the FDMT reader's buffer (16 macros, two rows of eight)
+       is still read directly. Its read enable and address reach every macro
+       from one register or from logic, and its rows are selected in one
+       step. The reader met timing with this buffer when it was placed at
+       the four-beam size with the earlier budgets. The counts follow from
+       the tiling rule and the SRAM budget of *FDMT formulation*.
    * - clustering unit
-     - The first ``mfrb_cluster`` missed by 67.2 ps after placement at the
-       full size, on a write decision with a fanout in the thousands. The
-       decision was then made one-hot per entry and forwarding moved a stage
-       earlier. That unit, placed whole at the four-beam size (85,520 cells
-       with 86 macros, 154 minutes on the loaded machine), missed by
-       1,646.5 ps with a total negative slack of 4,102 ns, on a path from an
-       entry's valid flag through about 1.3 ns of friend search and place
-       logic and a buffer tree into a table entry register. The friend search
-       and the placement now end in registers of their own, the decision
-       applies the registered placement, the trigger and release picks are
-       registered a cycle ahead, and the table RAM holds one entry a word on
-       the pipelined wrapper (4 macros at four beams, 16 at 32). The new unit
-       has not been placed, so ``make synth`` has no figure for it yet. Only
-       the flow's synthesis step of the small configuration was run, with a
-       timing check on the unplaced netlist. Its longest register-to-register
-       paths were the decode of the sequencer's table operation into the
-       enables of every entry register, which crosses a buffer tree over the
-       whole table, and the friend search into the registered placement.
+     - The present ``mfrb_cluster`` has not been placed, so ``make synth``
+       has no figure for it. Its friend search and placement end in
+       registers of their own, the decision applies the registered
+       placement, the trigger and release picks are registered a cycle
+       ahead, and the table RAM holds one entry a word on the pipelined
+       wrapper (4 macros at four beams, 16 at 32). The last placed unit,
+       without these registers, missed by 1,646.5 ps at the four-beam size
+       with a total negative slack of 4,102 ns, on a path from an entry's
+       valid flag through about 1.3 ns of friend search and place logic and
+       a buffer tree into a table entry register. Only the flow's synthesis
+       step of the small configuration has run on the present unit, with a
+       timing check of the unplaced netlist. Its longest
+       register-to-register paths are the decode of the sequencer's table
+       operation into the enables of every entry register, across a buffer
+       tree over the whole table, and the friend search into the registered
+       placement.
    * - units without a placed figure
-     - ``mfrb_ctrl`` (16,425 pins) and ``mfrb_cutout`` (17,463 pins at full
-       size, 57,353 cells) do not fit their pins on a die sized for their
-       cells. The shared configuration sizes their die from the pin count
-       (168.75 um and 179.41 um a side, pins on M4 to M7), and neither has
-       been placed with it (a placement of ``mfrb_cutout`` was started and
-       stopped for time). ``mfrb_fdmt_on_init`` has 19,768 pins and stopped
-       at pin placement on a die sized for its cells. It now has a pin-sized
-       die in the shared configuration, not yet run. ``mfrb_trial_peak``
-       (3,064 pins) stopped at pin placement on a die 1.5 % too small, and
-       then at global placement on a pin-sized die at 321 % utilization. The
-       configuration now gives it a core at 35 % utilization instead, not
-       yet run. The history ``mfrb_fdmt_on_hist`` at the four-beam size
+     - The pin-bound units need a die sized from their port count (*Unit
+       layout*, section Shared configuration). ``mfrb_cutout`` (17,463 pins
+       at full size, 57,353 cells) has not been placed on its die, because
+       its placement was stopped for time. ``mfrb_ctrl`` was placed on its
+       die only within a ``make pnr`` run that did not finish (layout).
+       ``mfrb_fdmt_on_init`` (19,768 pins) and ``mfrb_fdmt_on_inbuf`` (18,570
+       pins, against 16,976 pin sites on a die sized for its cells) have not
+       been run on theirs.
+
+       ``mfrb_mm`` (176,391 instances) and ``mfrb_fdmt_off_buf`` (175,043
+       instances) stopped at detailed placement with DPL-0036 on cells
+       between macro columns. The shared configuration now gives both the
+       decimators' halo, density and utilization, which have not yet been
+       run on them.
+
+       The on-chip history ``mfrb_fdmt_on_hist`` at the four-beam size
        synthesized in 65 minutes to 315,764 instances with 64 macros
        (178,752 um2 of macros, 219,209 um2 in all), and its macro placement
-       took 42 minutes. Its placement was stopped in global placement after
-       2 hours 20 minutes, so it has no slack figure. ``mfrb_ring_writer``
-       synthesized whole at the full size to 466,174 instances (39,415 of
-       them tie cells), and the timing repair of its floorplan, on wire-load
-       estimates, began at -169.5 ps over 4,481 endpoints, from the issue
-       sequence register of ``u_fill`` and the ``trk_valid_from`` registers
-       of the 96 ring trackers. It was stopped after about 25 minutes of
-       repair at -99.6 ps, so the unit has no placed figure and will be
-       placed by sub-module. ``mfrb_fdmt_on_inbuf`` stopped at pin
-       placement, because its 18,570 pins exceed the 16,976 pin sites of a
-       die sized for its cells. The shared configuration now sizes its die
-       from the pin count, not yet run. ``mfrb_mm`` (176,391 instances
-       after its inputs were registered and its write-data and grant paths
-       pipelined) and ``mfrb_fdmt_off_buf`` (175,043 instances, after its
-       read request register) both stopped at detailed placement with
-       DPL-0036 on cells between macro columns, the failure the decimators
-       had. The shared configuration now gives both the decimators' halo,
-       density and utilization, not yet run, so neither has a placed figure
-       and the placed miss of ``mfrb_mm`` above predates its changes.
-       ``mfrb_fdmt_sched`` (four-beam size) and the sub-modules of both FDMT
-       engines and of the trial unit other than those in the README timing
-       table have not been placed.
+       took 42 minutes. Its global placement was stopped after 2 hours 20
+       minutes, so it has no slack figure.
+
+       ``mfrb_ring_writer`` is laid out by part, because synthesized whole at
+       the full size (466,174 instances, 39,415 of them tie cells) it was
+       stopped in the timing repair of its floorplan at -99.6 ps, on
+       wire-load estimates, from the issue sequence register of ``u_fill``
+       and the ``trk_valid_from`` registers of the 96 ring trackers.
+       ``mfrb_ring_issue`` has not been laid out.
+
+       ``mfrb_fdmt_sched`` (four-beam size) and the parts of the FDMT
+       engines and of the trial unit that have neither a row in the README
+       nor a layout that did not finish (layout) have not been placed.
    * - on-chip FDMT buffers
      - The block buffers and the input buffer of the on-chip engine read
        through the pipelined RAM wrapper. Counted from the wrapper's RTL, its
@@ -356,77 +368,52 @@ Timing and area
        ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, and the other two
        have not been placed whole.
    * - unit boundary budgets
-     - The port budgets of ``syn/constraint.sdc`` add up to one period on
-       every net between units, and the nets on a path through a unit have
-       their own shares. Every placed figure of the README timing table
-       except those of ``mfrb_ingest`` and ``mfrb_fdmt_off_code`` was
-       measured with the earlier budgets (30 % and 5 % of a 1,667 ps period
-       at both ends of every port), so those units have not been timed
-       against the present budgets. The three routed rows were run with the
-       present budgets. The shares cover the ports of the top-level units,
-       of the FDMT units and of the parts of every unit laid out by
-       sub-module (the on-chip and off-chip engines, the trial unit, the
-       ring writer and the cut-out unit). Each of these was searched
-       with Yosys in the small configuration for paths from an input port to
-       an output port, and so was the own logic of each parent with its units
-       or parts as black boxes. The search finds a path but not its depth, so
-       every net at a share of 30 % or less is taken to leave its part through
-       a few gates after a flop. That was measured only on the routed
-       ``mfrb_fdmt_on_iter``, where a flop-driven output through two gates
-       needed 492 ps from the clock edge, 140 ps of it clock latency, so a
-       30 % share (500 ps) leaves such an output little room. One path is
-       tight and has not been placed. The off-chip prefetch stage's busy flag
-       leaves at 37 %, so the engine's idle join has 8 % of the period before
-       ``off_ctrl_idle`` at 45 %. In the ring writer the packer still turns
-       the trackers' room and quiet flags and the issue stage's drop into its
-       urgent and cancel requests in the same cycle, so those paths cross the
-       packer between two other parts (30 % of the period in the packer and
-       10 % in the parent's decode before the trackers). No path was found
-       that one period cannot hold. The placed ``mfrb_trial_stats`` and
-       ``mfrb_trial_snr`` have not been timed under the shares of their
-       parts' ports. ``make share-check`` repeats the search and the
-       comparison in CI, in the small configuration only, and requires 10 %
-       of the period across a unit or part. One path has less than 15 %
-       (``swept_pairs`` to ``busy`` in ``mfrb_fdmt_off_prefetch``). The search
-       takes every bit of an arithmetic, compare or select cell to depend on
-       every input bit, so it can report a path that does not exist. The
-       budgets hold for the assembled block only when the top-level clock
-       tree clocks every unit's reference flop at the same time (clock
-       insertion at unit ports, below), and no top-level clock tree has been
-       built.
+     - Most placed figures in the README were measured with the earlier
+       budgets, so those units have not been timed against the present ones.
+       The shares are checked only against a Yosys search of the small
+       configuration for paths between ports (``make share-check``). The
+       search finds a path but not its depth, so every net at a share of
+       30 % or less is taken to leave its part through a few gates after a
+       flop. That was measured only on ``mfrb_fdmt_on_iter`` under the
+       earlier clock rule, where a flop-driven output through two gates
+       needed 492 ps from the clock edge, 140 ps of it clock latency,
+       against a share of 30 % (500 ps). The search also takes every bit of
+       an arithmetic, compare or select cell to depend on every input bit,
+       so it can report a path that does not exist. No path was found that
+       one period cannot hold, but these are tight and have not been laid
+       out:
+
+       - The off-chip prefetch stage's busy flag leaves at 37 %, so the
+         engine's idle join has 8 % of the period before ``off_ctrl_idle``
+         at 45 %. The path from ``swept_pairs`` to ``busy`` in
+         ``mfrb_fdmt_off_prefetch`` is the only one with less than 15 % of
+         the period.
+       - The packer turns the issue stage's drop (20 %) and the trackers'
+         quiet flags (15 %) into its cancel request (60 %) in the same cycle,
+         and the ring writer's glue decodes that request by beam before the
+         trackers take it at 70 %.
    * - clock insertion at unit ports
      - From clock tree synthesis on, every port is timed from the unit's
-       reference flop, the register clock pin nearest the mean slow-corner
-       arrival (README, section Timing), so a unit's clock insertion no
-       longer comes off its output shares or onto its input hold. What a
-       port still sees is the unit's own skew about the reference.
-       In the five databases timed again under the rule, the register
-       clock pins spread from 110.3 to 124.5 ps in ``mfrb_out`` and from
-       206.5 to 311.0 ps in ``mfrb_decim`` (after clock tree synthesis) at
-       the slow corner.
-       ``mfrb_out``, ``mfrb_ring_pack`` and ``mfrb_ring_fill`` have been laid
-       out under the rule and pass at both corners, ``mfrb_out`` with one hold
-       buffer where the earlier rule needed 1,485. Every other routed figure
-       in the README was laid out under
-       the earlier rule, which measured the budgets from the clock port,
-       with hold buffers sized for it. Those units have only been timed
-       again under the new rule, and ``mfrb_norm``, ``mfrb_ring_pack`` and
-       ``mfrb_decim`` then miss setup on inputs that carry those buffers.
-       The reference is picked by its slow-corner arrival, so at the fast
-       corner it can sit off the mean by up to the unit's skew. The flow
-       re-reads ``syn/constraint.sdc`` to move the budgets onto the
-       reference, so that file must keep creating its clock only when none
-       exists.
+       reference flop (*Unit layout*, section Reference flop), so a port
+       sees only the unit's own skew about the reference. The reference is
+       picked by its slow-corner arrival, so at the fast corner it can sit
+       off the mean by up to that skew. The routed ``mfrb_fdmt_reader`` is
+       the only figure in the README laid out under the earlier rule, and
+       its failing path carries hold buffers sized for the whole clock
+       insertion.
    * - assembled boundary timing
-     - ``make top-sta`` maps the own logic of a parent and of every parent
-       below it, buffers it, and times it with the routed abstracts of the
-       leaf units (README, section Timing). No leaf of the present tree has
-       a routed timing abstract with the clock insertion figure and an
-       abstract LEF, because every unit must be laid out again under the
-       present budgets. ``make top-sta STA_PARENT=mfrb_top CONFIG=full``
-       therefore fails at once and names all 38 leaves at both corners, and
-       no boundary of the assembled block has been timed on routed units.
-       The check has only been run in the small configuration, on stand-in
+     - No boundary of the assembled block has been timed on routed units.
+       ``make top-sta`` fails before mapping while any leaf of the parent
+       lacks a routed abstract at either corner, and most leaves have not
+       been routed under the present rule (layout). The check reads each
+       leaf's abstract from that leaf's layout at the configuration given
+       and without parameters. A full-size run therefore cannot use the
+       leaves laid out at the four-beam size (the FDMT scheduler and reader,
+       the on-chip history and the clustering unit), and no run can use
+       ``mfrb_decim``, whose stages are laid out one at a time under another
+       name.
+
+       The check has run only in the small configuration, on stand-in
        abstracts made outside the project, in which every leaf meets its own
        port budgets with a fixed margin. There a path between two leaves had
        exactly the two margins as slack whatever the leaves' insertions, a
@@ -438,102 +425,82 @@ Timing and area
        tree has not been built, and its skew and uncertainty are not
        budgeted.
    * - parents' own logic
-     - The own logic of the parents is mapped and buffered but never placed,
-       so its wires are not timed, its flops are clocked at the clock port
-       without a tree, and nothing repairs its setup or hold. It is large in
-       places: about 14,700 cells in the top level (per-beam bookkeeping and
-       the idle and oldest-sequence joins), 59,135 in ``mfrb_fdmt_off`` (with
-       23 macros), 19,344 in ``mfrb_trial`` (with 9 macros) and 295,844 in
-       ``mfrb_ring_writer``, at the full size. Unbuffered, its synchronized
-       reset and the off-chip engine's operation valid each drove thousands
-       of pins, and the small configuration missed setup by up to 36 ns,
-       which is why ``make top-sta`` buffers it first. With the stand-in
-       abstracts above, the small configuration then still missed setup
-       inside the ring writer, in the ring trackers that are mapped with its
-       logic. The trackers' gap room reached the packers about a third of the
-       period after the clock, against a share of 20 %, and the issue stage's
-       candidate position (``iss_trk_cand``) needed more than the rest of the
-       period through a compare in every tracker. One path between two
-       tracker flops missed by a few picoseconds. The room now leaves each
-       tracker from a register and the compare is made once in the issue
-       stage, but ``make top-sta`` has not been run since. These are figures
-       of unplaced logic and stand-in abstracts, not of a layout.
-       Timed alone, ``mfrb_fdmt`` also misses hold where its own ``rst_n``
-       port meets the removal time of a glue flop, which exceeds the 20 ps
-       that the port's budget gives. In the assembled block that reset comes
-       from the top level's synchronizer flop and meets hold.
+     - The glue of the parents is mapped and buffered by ``make top-sta``
+       but never placed, so its wires are not timed, its flops are clocked
+       at the clock port without a tree, and nothing repairs its setup or
+       hold. It is large in places: about 14,700 cells in the top level
+       (per-beam bookkeeping and the idle and oldest-sequence joins), 59,135
+       in ``mfrb_fdmt_off`` (with 23 macros), 19,344 in ``mfrb_trial`` (with
+       9 macros) and 295,844 in ``mfrb_ring_writer`` at the full size, the
+       last counted before the ring writer gained its registered handshake
+       and overflow gap queues. With the stand-in abstracts, the small
+       configuration still missed setup in the ring trackers, which are
+       mapped with the ring writer's glue. The gap room reached the packers
+       later than its share, the issue stage's candidate position
+       (``iss_trk_cand``) went through a compare in every tracker, and one
+       path between two tracker flops missed by a few picoseconds. The gap
+       room now leaves each tracker from a register and the compare is made
+       once in the issue stage, and ``make top-sta`` has not been run since.
+       These are figures of unplaced logic and stand-in abstracts, not of a
+       layout. Timed alone, ``mfrb_fdmt`` also misses hold where its own
+       ``rst_n`` port meets the removal time of a glue flop, which exceeds
+       the 20 ps that the port's budget gives. In the assembled block that
+       reset comes from the top level's synchronizer flop and meets hold.
    * - ring writer parts
-     - A part is laid out and timed with its default parameters. The
-       packers of passes 1 and 2 (``mfrb_ring_pack``) are timed with the
-       abstract of pass 0, although their sequence positions wrap at a
-       narrower width. The 96 ring trackers have port widths that differ by
-       pass, so they have no abstract and are mapped with the ring writer's
-       own logic, unplaced (295,844 cells and 42,528 flops with the rest of
-       that logic at the full size). An instance whose port widths differ from its
-       part's default makes ``make top-sta`` fail, so the trackers can only
-       become parts with an abstract for each pass under a name of its own.
-       One tracker has been synthesized and placed alone at the four-beam
-       size with its default parameters (``make synth UNIT=mfrb_ring_track
-       CONFIG=full4``, placed, not routed). It meets its budgets with a worst
-       slack of +121.9 ps, on a gap size from the packer into a pending
-       entry. It missed by 41.6 ps before its quiet, queued and leftover flags
-       were registered and its fill range stopped waiting on the cancel
-       request. The flags now leave 122 ps after the clock (share 15 %,
-       250 ps), the gap room 124 ps (share 20 %, 333 ps), and the cancel
-       request (70 %) reaches its registers with 127.3 ps to spare. The
-       figures are in the README, section Timing.
+     - The packers of passes 1 and 2 are timed with the abstract of pass 0,
+       although their sequence positions wrap at a narrower width. The 96
+       ring trackers have port widths that differ by pass, so they have no
+       abstract and are mapped, unplaced, with the ring writer's glue. They
+       can become parts only with an abstract for each pass under a name of
+       its own, because an instance whose port widths differ from its part's
+       default makes ``make top-sta`` fail. One tracker has been placed alone
+       at the four-beam size with its default parameters (README, section
+       Timing), and not routed. Its worst path is a gap size from the packer
+       into a pending entry. Its quiet, queued and leftover flags leave
+       122 ps after the clock (share 15 %, 250 ps), its gap room 124 ps
+       (share 20 %, 333 ps), and the cancel request (70 %) reaches its
+       registers with 127.3 ps to spare.
    * - ``mfrb_ingest`` placement
-     - ``s_axis_tready`` comes from the register of the input buffer, and a
-       Yosys search of the small build for paths from the unit's input ports
-       to its output ports finds none that ends at it. Placed again, the
-       unit misses on another path (units that miss timing, above). ``make
-       share-check`` repeats that search in CI. The ready keeps the default
-       share of 40 %, so the check fails on a new path to it from an input
-       whose share is above 30 % (the ``s_axis`` inputs among them), but not
-       from an earlier input such as ``ctrl_ing_commit_hold`` (20 %).
+     - ``s_axis_tready`` comes from the register of the input buffer, and
+       ``make share-check`` finds no path from an input port of the unit
+       that ends at it. The ready keeps the default share of 40 %, so the
+       check fails on a new path to it from an input whose share is above
+       30 % (the ``s_axis`` inputs among them), but not from an earlier input
+       such as ``ctrl_ing_commit_hold`` (20 %). The placed unit misses on
+       another path (units that miss timing).
    * - ring writer input ready
      - ``rw_dec_ready`` comes from the register of each packer's input
-       buffer, and a Yosys search of the small build for paths from the input
-       ports of ``mfrb_ring_pack`` and ``mfrb_ring_writer`` to their output
-       ports finds none that ends at it. ``make share-check`` repeats that
-       search in CI. The ready keeps the default share of 40 %, so the check
-       fails on a new path to it from an input whose share is above 30 %
-       (``dec_rw_valid`` and ``dec_rw_beat`` among them), but not from the
-       trackers' flags (30 %) or ``ctrl_all_clear`` (25 %).
+       buffer, and ``make share-check`` finds no path from an input port of
+       ``mfrb_ring_pack`` or ``mfrb_ring_writer`` that ends at it. The ready
+       keeps the default share of 40 %, so the check fails on a new path to
+       it from an input whose share is above 30 % (``dec_rw_valid`` and
+       ``dec_rw_beat`` among them), but not from the trackers' flags (15 %
+       and 20 %) or ``ctrl_all_clear`` (25 %).
    * - ``mfrb_fdmt_off_code`` routing
-     - Global routing passes at the shared 40 % utilization and 0.60
-       density with no overflow (18 % average usage). With the present
-       budgets the unit had -23.9 ps of setup slack on an input word
-       register after global routing, and its detailed routing was stopped
-       for time with 1,878 violations left after the second iteration, so it
-       has no routed figure. The overflow of the earlier runs lay in strips
-       of hold buffers along the input pins (18,855 BUFx2 on 1,033 input
-       endpoints). With the library's hold buffers allowed for this unit,
-       hold repair adds 4,692 buffers instead, nearly all HB4xp67, and the
-       flow's port buffers come out as HB3xp67. The platform leaves its xp
-       cells out to ease congestion. Every pin of the placed unit has an
-       access point, but no detailed routing has finished to show whether
-       these cells route cleanly.
+     - The unit has no routed figure. With the library's hold buffers
+       (*Unit layout*, section Shared configuration), hold repair adds 4,692
+       buffers, nearly all HB4xp67, the flow's port buffers come out as
+       HB3xp67, and global routing passes at the shared 40 % utilization and
+       0.60 density with no overflow (18 % average usage). After global
+       routing the unit had -23.9 ps of setup slack on an input word
+       register with the present budgets, and its detailed routing was
+       stopped for time with 1,878 violations left after the second
+       iteration. The platform leaves its xp cells out to ease congestion.
+       Every pin of the placed unit has an access point, but no detailed
+       routing has finished to show whether these cells route cleanly.
    * - layout after the last design changes
-     - The sequence wrap, the context flags of the off-chip engine, the
-       pending gaps and input buffers of the ring writer and the epoch count
-       of cut-outs changed ``mfrb_decim``, ``mfrb_ring_writer``,
-       ``mfrb_fdmt_sched``, ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``,
-       ``mfrb_trial``, ``mfrb_cluster`` and ``mfrb_cutout``. Of these,
-       ``mfrb_decim``, ``mfrb_fdmt_reader``, ``mfrb_ring_pack``,
-       ``mfrb_ring_fill`` and ``mfrb_fdmt_off_code`` have been laid out
-       since (README, section Timing). The scheduler, the trial parts, the
-       clustering and cut-out units, the other off-chip parts and the ring
-       issue stage have not been synthesized or placed since. The ring
-       writer adds the flops of the pending gaps (pending gap cost, below)
-       and 615 for the input buffers of its packers, and the off-chip slot
-       unit one cycle. The registered handshake between the ring writer's
-       parts then changed ``mfrb_ring_pack``, ``mfrb_ring_fill`` and
-       ``mfrb_ring_issue`` again and added 3,626 flops at the full size
-       (counted from the RTL). ``mfrb_ring_pack`` and ``mfrb_ring_fill`` were
-       laid out with it and pass, and ``mfrb_ring_issue``, which holds most of
-       those flops, has not been laid out. The reset-loaded bank flag adds 4
-       flops to ``mfrb_ctrl``, which has not been laid out.
+     - The sequence wrap, the context flags of the off-chip engine, the ring
+       writer's pending gaps, input buffers, registered handshake and
+       overflow gap queues, and the epoch count of cut-outs changed
+       ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
+       ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
+       ``mfrb_cluster`` and ``mfrb_cutout``. The README marks the figures
+       that predate these changes. ``mfrb_fdmt_sched``, ``mfrb_ring_issue``,
+       ``mfrb_trial_ctx``, ``mfrb_cutout`` and the present ``mfrb_cluster``
+       have no figure at all. The registered handshake added 3,626 flops at
+       the full size (counted from the RTL), most of them in
+       ``mfrb_ring_issue``, and the reset-loaded bank flag added 4 flops to
+       ``mfrb_ctrl``.
    * - full elaboration memory
      - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
