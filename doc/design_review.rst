@@ -383,13 +383,14 @@ shortened or not made, the row says so.
        through a unit, a part or a parent's own logic have their own shares,
        inputs are taken to hold for 20 ps and outputs are held to it, and the
        period is 1,666.67 ps (``syn/constraint.sdc``).
-     - Layout runs, not tests: ``make pnr`` of ``mfrb_norm``, ``mfrb_out``
-       and ``mfrb_fdmt_on_iter`` pass at both corners with these budgets,
-       and ``mfrb_ring_pack`` misses at the slow corner (README, section
+     - Layout runs, not tests: ``make pnr`` of ``mfrb_norm``, ``mfrb_out``,
+       ``mfrb_fdmt_on_iter``, ``mfrb_trial_fetch``, ``mfrb_fdmt_off_slot``
+       and ``mfrb_trial_wr`` pass at both corners with these budgets, and
+       ``mfrb_trial_peak`` misses at the slow corner (README, section
        Timing). ``make share-check`` compares
        the shares with a search of every path between ports. ``make top-sta``
        times the assembled boundaries against the leaf units' routed
-       abstracts, which do not exist yet (see the known issues).
+       abstracts, which most leaves do not have yet (see the known issues).
    * - R25
      - The outage of R22, then samples 51,004 to 51,007 and 51,012 to 51,015
        lost in every beam while the fills run. The third gap of each beam
