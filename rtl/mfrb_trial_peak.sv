@@ -22,6 +22,7 @@ module mfrb_trial_peak
   localparam int unsigned KEYS_1 = KEYS / 2;
   localparam int unsigned KEYS_3 = KEYS_1 / 4;
   localparam int unsigned KEYS_5 = (KEYS_3 + 3) / 4;
+  localparam int unsigned PAIRS_PER_LANE = NUM_WIDTHS / 2;
 
   // A larger key wins, so the sample and width go in inverted to break ties
   // toward the earlier sample and the smaller width
@@ -40,6 +41,9 @@ module mfrb_trial_peak
   trl_info_t [STAGES:1] info_q;
   key_t [KEYS-1:0] key_s0;
   key_t [KEYS_1-1:0] key_s1;
+  key_t [KEYS_1-1:0] key_s1_hit;
+  logic [TRL_LANES-1:0][SNR_W-1:0] threshold_s1;
+  logic [TRL_LANES-1:0][SNR_W-1:0] threshold_s0;
   key_t [KEYS_3-1:0] key_s2;
   key_t [KEYS_5-1:0] key_s3;
   key_t best_s3;
@@ -49,6 +53,11 @@ module mfrb_trial_peak
   // Only the detection thresholds and the sample banks are needed here.
   trl_ctx_t ctx_s0;
   // verilator lint_on UNUSEDSIGNAL
+
+  // Pairs of widths must not straddle two lanes
+  if (NUM_WIDTHS % 2 != 0) begin : g_odd_widths
+    $error("mfrb_trial_peak: the width count must be even");
+  end
 
   // Advance the stage bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,18 +84,17 @@ module mfrb_trial_peak
     end
   end
 
-  // Qualify every pair against the threshold of its sample's bank
+  // Look up the threshold of each lane's sample bank
   assign ctx_s0 = ctx_all[box_peak_info.tag];
 
   always_comb begin
     for (int lane = 0; lane < TRL_LANES; lane++) begin
       logic [SAMPLE_W-1:0] sample;
-      logic [SNR_W-1:0] threshold;
       sample = SAMPLE_W'(TRL_LANES * int'(box_peak_info.beat) + lane);
-      threshold = ctx_s0.trial_thresh[ctx_s0.sample_bank[sample]];
+      threshold_s0[lane] = ctx_s0.trial_thresh[ctx_s0.sample_bank[sample]];
       for (int w = 0; w < NUM_WIDTHS; w++) begin
         key_s0[lane*NUM_WIDTHS+w] = '{
-            hit: box_peak_snr[lane][w] >= threshold,
+            hit: 1'b0,
             snr: box_peak_snr[lane][w],
             sample_inv: ~sample,
             width_inv: ~WIDTH_W'(w)
@@ -95,24 +103,37 @@ module mfrb_trial_peak
     end
   end
 
-  // Reduce two levels a stage
+  // Reduce the width pairs of each lane before the threshold compare. Both keys
+  // of a pair share one sample and so one threshold, and the hit rises with
+  // the S/N, so the pair's winner is the same with or without it. This keeps
+  // the context lookup off the compare path.
   always_ff @(posedge clk) begin
     if (box_peak_valid) begin
+      threshold_s1 <= threshold_s0;
       for (int index = 0; index < KEYS_1; index++) begin
         key_s1[index] <= key_max(key_s0[2*index], key_s0[2*index+1]);
       end
     end
   end
 
+  // Qualify each pair's winner against its lane's threshold
+  always_comb begin
+    for (int index = 0; index < KEYS_1; index++) begin
+      key_s1_hit[index] = key_s1[index];
+      key_s1_hit[index].hit = key_s1[index].snr >= threshold_s1[index/PAIRS_PER_LANE];
+    end
+  end
+
+  // Reduce two levels a stage
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int index = 0; index < KEYS_3; index++) begin
         key_s2[index] <= key_max(
             key_max(
-                key_s1[4*index], key_s1[4*index+1]
+                key_s1_hit[4*index], key_s1_hit[4*index+1]
             ),
             key_max(
-                key_s1[4*index+2], key_s1[4*index+3])
+                key_s1_hit[4*index+2], key_s1_hit[4*index+3])
         );
       end
     end
