@@ -455,6 +455,13 @@ cycle to the next, and it never compares the epoch samples of two blocks,
 because a restart can return to the sample at which the last epoch with
 blocks began. Any number of restarts between two blocks is seen in this way.
 
+Every restart that these assertions allow for is taken from
+``rw_all_ring_state`` as the checker sees it, and the restart counts are the
+checker's own, modulo four. Nothing is taken from the scheduler's own restart
+detection, so a restart that the scheduler makes up, or one that it misses,
+is not excused. The checker still observes issues and skips in the third
+issue stage, because a skipped block never reaches a port.
+
 The checker ``mfrb_row_order_chk`` watches a stream of ``fdmt_row_t`` rows and
 has plain ports, so that you can bind it at the FDMT output or at the input of
 the trial unit.

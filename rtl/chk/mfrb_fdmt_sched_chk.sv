@@ -24,9 +24,7 @@ module mfrb_fdmt_sched_chk
   input logic                                                   sch_ctrl_idle,
   input logic                                                   s3_issue,
   input logic                                                   s3_skip,
-  input fdmt_blk_t                                              s3_blk,
-  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            restart,
-  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][      1:0] restarts_q
+  input fdmt_blk_t                                              s3_blk
 );
 
   localparam int unsigned OVERLAP = mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
@@ -58,6 +56,7 @@ module mfrb_fdmt_sched_chk
   logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            ring_generation_q;
   logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] ring_epoch_q;
   logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            ring_restart;
+  logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][      1:0] ring_restarts_q;
 
   assign sch_fire   = sch_rd_valid && rd_sch_ready;
   assign issue_ring = rw_all_ring_state[s3_blk.beam][s3_blk.pass];
@@ -82,6 +81,15 @@ module mfrb_fdmt_sched_chk
           ring_started_q[beam][pass] <= ring.started;
           ring_generation_q[beam][pass] <= ring.generation;
           ring_epoch_q[beam][pass] <= ring.epoch;
+        end
+      end
+
+      // Count restarts per pass, modulo four
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n || ctrl_all_clear) begin
+          ring_restarts_q[beam][pass] <= '0;
+        end else if (ring_restart[beam][pass]) begin
+          ring_restarts_q[beam][pass] <= ring_restarts_q[beam][pass] + 2'd1;
         end
       end
     end
@@ -207,6 +215,8 @@ module mfrb_fdmt_sched_chk
 
   // Issue and skip every beam in key order, by end sample and then by pass.
   // Only the first block after a restart of the beam may have a smaller key.
+  // The restart is taken from the ring state at the ports, never from the
+  // scheduler, so that a restart the scheduler makes up is not excused.
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_order
     logic              taken;
     logic [ SEQ_W-1:0] block_end;
@@ -234,8 +244,8 @@ module mfrb_fdmt_sched_chk
           end_q  <= block_end;
           pass_q <= s3_blk.pass;
         end
-        if (taken || (|restart[beam])) begin
-          renewed_q <= |restart[beam];
+        if (taken || (|ring_restart[beam])) begin
+          renewed_q <= |ring_restart[beam];
         end
       end
     end
@@ -248,7 +258,7 @@ module mfrb_fdmt_sched_chk
     for (genvar pass = 1; pass < NUM_PASSES; pass++) begin : g_spread
       logic [1:0] spread;
 
-      assign spread = restarts_q[beam][pass] - restarts_q[beam][0];
+      assign spread = ring_restarts_q[beam][pass] - ring_restarts_q[beam][0];
 
       a_restart_spread :
       assert property (@(posedge clk) disable iff (!rst_n) spread != 2'd2);
