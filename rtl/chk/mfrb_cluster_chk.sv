@@ -41,9 +41,7 @@ module mfrb_cluster_chk
   input logic           [CLUSTER_ENTRIES-1:0] s3_place,
   input logic                                 s3_merge,
   input logic                                 s3_full,
-  input logic                                 s3_late,
-  input logic                                 floor_valid,
-  input logic           [          SEQ_W-1:0] floor_seq
+  input logic                                 s3_late
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -59,6 +57,9 @@ module mfrb_cluster_chk
   logic [CLUSTER_ENTRIES-1:0]            fresh_place;
   logic [CLUSTER_ENTRIES-1:0]            rel_match;
   logic                                  fresh_late;
+  logic [         BEAM_W-1:0]            item_beam;
+  logic                                  floor_valid;
+  logic [          SEQ_W-1:0]            floor_seq;
 
   logic                                  in_block_q;
   det_t                                  block_q;
@@ -264,6 +265,23 @@ module mfrb_cluster_chk
   assign deciding   = seq_idle && s3_valid_q && !s3_item_q.det.block_end;
   assign fresh_late = floor_valid && seq_before(s3_item_q.det.time_seq, floor_seq);
 
+  // Take the floor of the detection's beam from the released candidates and
+  // restarts on the ports, never from the unit's own floor. A record on the
+  // port in this cycle counts already, because the unit sets its floor as
+  // the record leaves.
+  always_comb begin
+    item_beam   = s3_item_q.det.beam;
+    floor_valid = released_q[item_beam];
+    floor_seq   = released_peak_q[item_beam];
+    if (clu_cq_beam_clear && (clu_cq_clear_beam == item_beam)) begin
+      floor_valid = 1'b0;
+    end
+    if (clu_cq_cand_valid && (clu_cq_cand.head.beam == 8'(item_beam))) begin
+      floor_valid = 1'b1;
+      floor_seq   = clu_cq_cand.head.seq;
+    end
+  end
+
   for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_fresh
     clu_entry_t entry;
     clu_item_t  item;
@@ -298,14 +316,14 @@ module mfrb_cluster_chk
 
   a_fresh_friend :
   assert property (@(posedge clk) disable iff (!rst_n)
-    deciding && !s3_late |-> (s3_friend == fresh_friend) && (s3_place == fresh_place) &&
+    deciding && !fresh_late |-> (s3_friend == fresh_friend) && (s3_place == fresh_place) &&
     (s3_merge == ((fresh_friend & ~fresh_place) != '0)) && (s3_full == (fresh_place == '0)));
 
   a_decide_place :
-  assert property (@(posedge clk) disable iff (!rst_n) deciding && !s3_late |-> op_place == s3_place);
+  assert property (@(posedge clk) disable iff (!rst_n) deciding && !fresh_late |-> op_place == s3_place);
 
   a_fresh_rel :
-  assert property (@(posedge clk) disable iff (!rst_n) deciding && !s3_late |-> rel_match == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) deciding && !fresh_late |-> rel_match == '1);
 
   // Outcomes only for detections in the decide stage
   a_outcome_has_det :
