@@ -10,14 +10,16 @@ module mfrb_ctrl_chk
   input logic                                 penable,
   input logic                                 pwrite,
   input logic        [            31:0]       pwdata,
+  input logic        [  REG_ADDR_W-1:0]       paddr,
   input logic        [             3:0]       pstrb,
   input logic                                 pready,
   input logic        [  REG_ADDR_W-1:0]       word_addr,
   input logic                                 apb_setup,
   input logic        [            31:0]       read_data_d,
   input logic                                 sr_busy,
+  input logic                                 s_axis_tvalid,
   input logic                                 s_axis_tready,
-  input logic                                 s_in_packet_q,
+  input logic                                 s_axis_tlast,
   input mem_cfg_t                             mem_cfg_q,
   input mem_cfg_t                             ctrl_all_mem_cfg,
   input logic                                 ctrl_all_halt,
@@ -42,6 +44,9 @@ module mfrb_ctrl_chk
   logic booted_q;
   logic release_access;
   logic busy_read;
+  logic packet_open_q;
+  logic reset_write;
+  logic reset_busy_q;
   logic history_q;
   logic irq_expected_q;
   logic [NUM_COUNTERS-1:0][31:0] counter_prev_q;
@@ -138,6 +143,32 @@ module mfrb_ctrl_chk
   clear_under_halt :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> ctrl_all_halt);
 
+  // Follow CONTROL.SEARCH_RESET from the APB writes and the clear
+  assign reset_write = psel && penable && pwrite && pstrb[0] && pwdata[1] &&
+                       ({paddr[REG_ADDR_W-1:2], 2'b00} == REG_CONTROL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_busy_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      reset_busy_q <= 1'b0;
+    end else if (reset_write) begin
+      reset_busy_q <= 1'b1;
+    end
+  end
+
+  intake_busy_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) sr_busy == reset_busy_q);
+
+  // Follow the open packet on s_axis
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packet_open_q <= 1'b0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      packet_open_q <= !s_axis_tlast;
+    end
+  end
+
   // Keep intake shut in the cycle after SEARCH_RESET reads 1
   // Only a packet that was open when the reset started may still be taken.
   // The second form also covers the cycles in which nothing reads CONTROL.
@@ -145,10 +176,11 @@ module mfrb_ctrl_chk
 
   intake_after_busy_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-    busy_read |=> !s_axis_tready || s_in_packet_q);
+    busy_read |=> !s_axis_tready || packet_open_q);
 
   intake_after_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sr_busy |=> !s_axis_tready || s_in_packet_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reset_busy_q |=> !s_axis_tready || packet_open_q);
 
   // Keep the previous cycle for the register checks
   always_ff @(posedge clk or negedge rst_n) begin
