@@ -1265,7 +1265,10 @@ The tests of the table below, in ``dv/tests/top_accept.cpp``, run the
 top-level harness at full size. The ``full4`` build (``rtl/full4.f``) has
 four beams with the full channel and delay counts, and the ``full`` build
 (``rtl/full.f``) is the 32-beam instance. A simulated period of 32 beams
-takes seconds, so these tests are not part of ``make test``.
+takes seconds, so these tests are not part of ``make test``. In every build
+the harness reads the beam, channel and delay counts, ``IN_FIFO_DEPTH`` and
+``GAP_QUEUE_DEPTH`` from the configuration package that it is built with.
+``dv/tb/tb_public.vlt`` makes these constants visible to the C++ code.
 
 Every test sends Gaussian noise (mean 64, sigma 5) into every beam from
 sample 4,096 on and adds dispersed boxcar pulses where the run is long enough

@@ -19,6 +19,7 @@ TOP_VERIF_CPP := $(sort $(wildcard dv/model/*.cpp)) dv/model/fdmt/fdmt_model.cpp
   dv/tb/axi_mem.cpp dv/tb/tb_top.cpp dv/tb/tb_beamformer.cpp dv/tb/tb_sink.cpp \
   $(sort $(wildcard dv/tests/top_*.cpp))
 TOP_VERIF_DEPS := $(TOP_VERIF_CPP) $(wildcard dv/model/*.h dv/model/be/*.h dv/model/fdmt/*.h dv/tb/*.h dv/tb/*.sv) \
+  dv/tb/tb_public.vlt \
   sw/mfrb_regs.h \
   $(TOP_VERIF_LIST) $(TOP_VERIF_CHK) \
   $(filter %.sv %.svh %.v,$(shell cat $(TOP_VERIF_LIST) $(TOP_VERIF_CHK) 2>/dev/null))
@@ -61,5 +62,5 @@ $(TOP_VERIF_BIN): $(TOP_VERIF_DEPS) $(TOP_VERIF_STAMP)
 	  -Wno-fatal -Wno-lint -Wno-style --top-module mfrb_top $(TOP_VERIF_SAVE_FLAG) $(TOP_VERIF_VFLAGS) \
 	  --Mdir $(TOP_VERIF_DIR)/obj -o $(abspath $(TOP_VERIF_BIN)) \
 	  -CFLAGS "$(TOP_VERIF_CFLAGS)" $(addprefix -MAKEFLAGS ,$(TOP_VERIF_MAKEFLAGS)) \
-	  -f $(TOP_VERIF_LIST) -f $(TOP_VERIF_CHK) $(wildcard dv/tb/*.sv) \
+	  dv/tb/tb_public.vlt -f $(TOP_VERIF_LIST) -f $(TOP_VERIF_CHK) $(wildcard dv/tb/*.sv) \
 	  $(addprefix $(CURDIR)/,$(TOP_VERIF_CPP))

@@ -12,6 +12,7 @@
 
 #include "../../sw/mfrb_regs.h"
 #include "Vmfrb_top.h"
+#include "Vmfrb_top_mfrb_cfg_pkg.h"
 #include "verilated.h"
 #ifdef MFRB_TB_SAVABLE
 #include "verilated_save.h"
@@ -43,18 +44,12 @@ AxiMemConfig memory_config(uint64_t seed) {
 
 }  // namespace
 
-// Sizes of the build the harness is compiled against
+// Sizes of the build the harness is compiled against, read from its
+// configuration package
 mfrb::Sizes harness_sizes() {
-#if defined(MFRB_TB_FULL)
-  return mfrb::full_sizes();
-#elif defined(MFRB_TB_FULL4)
-  mfrb::Sizes sizes = mfrb::full_sizes();
-  sizes.num_beams = 4;
-  sizes.gap_queue_depth = 128;
-  return sizes;
-#else
-  return mfrb::small_sizes();
-#endif
+  using Config = Vmfrb_top_mfrb_cfg_pkg;
+  return mfrb::Sizes{Config::NUM_BEAMS, Config::NUM_CHANNELS, Config::NUM_DELAYS,
+                     Config::IN_FIFO_DEPTH, Config::GAP_QUEUE_DEPTH};
 }
 
 const char* harness_config() {
