@@ -686,6 +686,48 @@ Weaknesses
      - Verilator 5.052 reads ``$past`` of a signal declared inside a generate
        loop from the first loop instance. Checkers keep explicit previous-value
        flops instead.
+   * - checker references taken from the unit
+     - The assertions below still take the cycles in which they apply, or
+       the value they expect, from a decision of the unit they check, so a
+       fault in that decision is not caught by them. Each would need a
+       shadow of part of the unit's pipeline that its checker does not keep.
+
+       - ``mfrb_ingest_chk``, ``a_ack_quiet`` expects ``commit_idle``,
+         because the checker does not follow a header through the commit
+         decision.
+       - ``mfrb_cluster_chk``, the decide-cycle assertions (``a_fresh_*``,
+         ``a_decide_place``) apply while ``seq_idle`` is high, because the
+         checker has no model of the sequencer. A placement in another cycle
+         is not compared with a fresh search.
+       - ``mfrb_ring_track_chk``, ``a_durable_cap`` takes its bound and its
+         exemption from ``cap``, ``cap_on`` and ``frozen_q``, and
+         ``a_gap_behind_queue`` expects ``cap_on`` low, because the checker
+         keeps no queue of the beam's overflow gaps.
+       - ``mfrb_ring_track_chk``, ``a_resync_quiet`` expects ``quiet_now``,
+         because the checker does not count the beam's writes in flight.
+       - ``mfrb_ring_pack_chk``, ``a_gap_held`` takes the reasons that allow
+         a held gap from ``gap_queue``, ``fifo_empty`` and the ``event_*_q``
+         flags, and ``a_gap_queued`` applies while ``gap_fits`` is low,
+         because the checker does not model the packer's buffer.
+       - ``mfrb_ring_writer_chk``, ``a_addr``, ``a_mark_last``,
+         ``a_ring_slot``, ``a_valid_from_cover`` and ``a_fill_current`` take
+         the sample of a beat from ``iss_out_*``, and ``a_durable_complete``
+         builds its incomplete samples from ``pack_wr_take``,
+         ``pack_wr_desc`` and ``iss_skip``, because the checker does not
+         follow the spectra from ``dec_rw_beat`` through the packers.
+       - ``mfrb_fdmt_reader_chk``, ``a_req_slot`` takes the sample of a
+         request from ``req_track_q`` and ``a_req_durable`` from
+         ``rq_blk_q``, ``rq_seq_q`` and ``rq_chunk_q``, because the checker
+         does not split blocks into requests itself.
+       - ``mfrb_cutout_chk``, ``a_overtaken_flagged`` takes the copy
+         position from ``copy_oldest_*``, because the checker does not
+         follow the copy's read requests.
+       - ``mfrb_cq_chk``, ``a_new_candidate_waits`` expects
+         ``trig_path_busy`` low, and the counts behind ``a_trigger_first``
+         and ``a_cand_accounted`` take full drops from ``cand_push`` and
+         ``trig_push``, because the drop counters on the ports strobe a
+         cycle later. ``a_trigger_first`` and ``a_trigger_priority`` still
+         hold the ordering rule at the ports.
    * - injector mean removal
      - The injector adds after normalization, so an injected pulse is never
        clipped and never enters the channel statistics, as a bright real

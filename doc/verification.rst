@@ -3588,8 +3588,9 @@ reference needs none.
        triggers of clusters from an earlier epoch have ``old_epoch`` set
 
 In the decide cycle the checker also compares the registered friend set,
-placement, floor test and time relations with a fresh search of the table
-(``a_fresh_friend``, ``a_fresh_rel``, ``a_fresh_late``), so a forwarding
+placement and time relations with a fresh search of the table
+(``a_fresh_friend``, ``a_fresh_rel``), and the floor test with the floor that
+it keeps from the released candidates (``a_fresh_late``), so a forwarding
 fault fails at the cycle where it happens. You run one test with its name and
 seed::
 
@@ -3994,6 +3995,87 @@ With ties rounded up, as the plane code did before, ``offcode_plane`` fails on
 96 words, all of them ties. You run a group with ``dv/unit/offcode/run.sh
 ring|plane SEED``. The build goes to ``build/offcode`` unless
 ``OFFCODE_VERIF_DIR`` names another folder.
+
+Bound checkers
+--------------
+
+Every unit with concurrent assertions has a checker in ``rtl/chk``, which
+``rtl/chk/mfrb_bind.sv`` binds into it. A checker sees the unit's ports and,
+where a rule concerns internal state, some internal signals of the unit. The
+internal signals are used to observe the event that a rule is about, such as
+an issue, a placement or a push into a queue. Whether a rule applies and
+what it expects come from the ports, from a shadow that the checker keeps or
+from another unit, so that a wrong decision of the unit is not excused by the
+same decision. The table lists the references that were moved from the unit
+into its checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Reference
+     - Taken from
+   * - ``mfrb_fdmt_sched_chk``
+     - the restart of a beam that lets ``a_key_order`` accept a smaller key,
+       and the restart counts of ``a_restart_spread``
+     - ``started``, ``epoch`` and ``generation`` of ``rw_all_ring_state``,
+       compared with the previous cycle, and the checker's own count of
+       restarts per beam and pass, modulo four
+   * - ``mfrb_cluster_chk``
+     - the floor of the detection's beam in ``a_fresh_late``, and the late
+       test that ``a_fresh_friend``, ``a_decide_place`` and ``a_fresh_rel``
+       leave out
+     - the peak time of the beam's last candidate on ``clu_cq_cand``,
+       forgotten at ``clu_cq_beam_clear`` and ``ctrl_all_clear``. A candidate
+       on the port in the decide cycle counts already.
+   * - ``mfrb_ctrl_chk``
+     - ``CONTROL.SEARCH_RESET`` in ``intake_after_busy``, and the open input
+       packet in both intake assertions
+     - APB writes of 1 to the bit up to ``ctrl_all_clear``, and the ``s_axis``
+       handshakes with ``s_axis_tlast``. ``intake_busy_bit`` asserts that the
+       unit's own flag agrees.
+
+The assertions that still take a reference from the unit they check are
+listed in *Known issues*, section Weaknesses.
+
+Each change in the table was tried against a one-line fault in a copy of the
+unit, built from a copy of the file list that names the faulty file. The old
+form of the checker was bound beside the new one under another module name,
+so both saw the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - New form
+     - Old form
+   * - ``mfrb_fdmt_sched``, the generation test of every beam reads beam 0,
+       so a restart of beam 0 also restarts every other started beam for one
+       cycle
+     - ``uc_restart_backward``
+     - ``a_key_order`` fails for beam 1 at cycle 105,303, when the beam takes
+       a block below its last key
+     - silent in that cycle, and silent over the whole run of 726,150
+       cycles when it is the only scheduler assertion bound. That run fails
+       only in the end-of-test checks, on the cut-out completions of beams 1
+       to 3 and on ``CNT_BLOCKS`` (571 against 517).
+   * - ``mfrb_cluster_beam``, the working floor keeps its value on a release
+     - ``cluster_random``, ``cluster_epoch``
+     - ``a_fresh_late`` fails at the first detection decided below the floor
+     - silent. Bound alone, it lets ``a_peak_order`` fail later in
+       ``cluster_random``, and ``cluster_epoch`` ends with 30 records where
+       34 are expected.
+
+With every checker bound, the scheduler fault is caught first by
+``a_same_count`` of ``mfrb_epoch_count_chk`` in the cycle of the made-up
+restart, because the cluster unit and the cut-out admission count the
+beam's epochs themselves. Without that checker, ``a_oldest_forward`` fails
+one cycle later in both forms, because it already took its restarts from the
+ring state. ``a_key_order`` was therefore tried with the other assertions of
+both scheduler checkers removed. The fault does not show in
+``fdmt_top_resync``, or in ``fdmt_restart``, whose testbench never changes
+the generation bit of a ring.
 
 Formal proofs
 -------------
