@@ -6,10 +6,12 @@ TOP_VERIF_CHK ?= rtl/chk.f
 TOP_VERIF_DEFS ?=
 TOP_VERIF_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 8 : n )))
 TOP_VERIF_THREADS ?= 1
-# Extra Verilator options, and variables for the generated makefile (OPT_FAST=-O2)
+# Extra Verilator options, and variables for the generated makefile. The
+# constructors and the settle code run once, so they compile at -O0, which
+# takes about a quarter of the time of -O1 and does not slow the run.
 TOP_VERIF_VFLAGS ?=
-TOP_VERIF_OPT ?= -O1
-TOP_VERIF_MAKEFLAGS ?=
+TOP_VERIF_OPT ?=
+TOP_VERIF_MAKEFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # Set to 1 for a model that can write and read checkpoints (not with --coverage)
 TOP_VERIF_SAVABLE ?= 0
 TOP_VERIF_BIN := $(TOP_VERIF_DIR)/mfrb_top_test
@@ -24,7 +26,7 @@ TOP_VERIF_DEPS := $(TOP_VERIF_CPP) $(wildcard dv/model/*.h dv/model/be/*.h dv/mo
   $(filter %.sv %.svh %.v,$(shell cat $(TOP_VERIF_LIST) $(TOP_VERIF_CHK) 2>/dev/null))
 
 # Never -march=native here. TOP_VERIF_OPT comes after the OPT_FAST, OPT_SLOW and
-# OPT_GLOBAL of the generated makefile, so set it empty when those are to apply.
+# OPT_GLOBAL of the generated makefile and overrides them all.
 TOP_VERIF_CFLAGS := $(TOP_VERIF_OPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb $(TOP_VERIF_DEFS) \
   $(if $(filter 1,$(TOP_VERIF_SAVABLE)),-DMFRB_TB_SAVABLE)
 TOP_VERIF_SAVE_FLAG := $(if $(filter 1,$(TOP_VERIF_SAVABLE)),--savable --compiler-include $(CURDIR)/dv/tb/tb_savable.h)
