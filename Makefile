@@ -299,7 +299,7 @@ ifneq ($(strip $(GATE_UNITS)),)
 	  $(GATE_SIM_DIR)/units_cells.v >> $(GATE_SIM_DIR)/gate.f
 	: > $(GATE_DIR)/no_checkers.f
 	TOP_VERIF_DIR=$(GATE_SIM_DIR)/top_verif TOP_VERIF_LIST=$(GATE_SIM_DIR)/gate.f \
-	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=$(GATE_JOBS) prlimit --as=$(GATE_MEM_LIMIT) \
+	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=$(GATE_JOBS) TOP_VERIF_SAVABLE=0 prlimit --as=$(GATE_MEM_LIMIT) \
 	  /usr/bin/time -v -o $(GATE_SIM_DIR)/sim_time.txt bash dv/tests/run_top.sh $(GATE_TEST) 1
 	@grep -E 'Elapsed|Maximum resident' $(GATE_SIM_DIR)/sim_time.txt
 else
@@ -307,7 +307,7 @@ else
 	  $(GATE_DIR)/mfrb_top_cells.v > $(GATE_DIR)/gate.f
 	: > $(GATE_DIR)/no_checkers.f
 	TOP_VERIF_DIR=$(GATE_DIR)/top_verif TOP_VERIF_LIST=$(GATE_DIR)/gate.f \
-	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=$(GATE_JOBS) prlimit --as=$(GATE_MEM_LIMIT) \
+	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=$(GATE_JOBS) TOP_VERIF_SAVABLE=0 prlimit --as=$(GATE_MEM_LIMIT) \
 	  /usr/bin/time -v -o $(GATE_DIR)/sim_time.txt bash dv/tests/run_top.sh $(GATE_TEST) 1
 	@grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/sim_time.txt
 endif

@@ -7,7 +7,7 @@ cd "$root"
 
 test_name=${1:-accept_throughput}
 seed=${2:-1}
-build=${TOP_SAVABLE_DIR:-${BUILD:-build}/top_savable}
+build=${TOP_VERIF_DIR:-${BUILD:-build}/top_verif}
 work=$build/checkpoint_$test_name
 case $test_name in
   accept_throughput) options="+warmup=64 +window=1024 +windows=3" ;;
@@ -19,10 +19,10 @@ case $test_name in
     ;;
 esac
 
-# Build the small harness with --savable beside the normal one
+# Take the normal harness, which run_top.sh builds with --savable
 echo "run_checkpoint: building the savable harness in $build"
-if ! make -s -f dv/tb/tb.mk TOP_VERIF_DIR="$build" TOP_VERIF_SAVABLE=1 TOP_VERIF_OPT= \
-  TOP_VERIF_MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" top_verif; then
+mkdir -p "$build"
+if ! flock "$build/.lock" make -s -f dv/tb/tb.mk TOP_VERIF_DIR="$build" TOP_VERIF_SAVABLE=1 top_verif; then
   echo "FAIL checkpoint_$test_name (harness did not build)"
   exit 2
 fi

@@ -132,15 +132,20 @@ def read_coverage_skip(path):
 def coverage_environment(folder, name):
     """Build into the coverage folders with the coverage wrapper, and name the group's data files."""
     env = {"PATH": f"{ROOT / 'dv/cov/bin'}{os.pathsep}{os.environ.get('PATH', '')}",
-           "MFRB_COV_FILE": str(folder / "data" / f"{name}.%p.dat")}
+           "MFRB_COV_FILE": str(folder / "data" / f"{name}.%p.dat"),
+           "TOP_VERIF_SAVABLE": "0"}
     for variable, bench in COVERAGE_BENCHES.items():
         env[variable] = os.path.relpath(folder / bench, ROOT)
     return env
 
 
-def build_environment(extra=None):
+def build_environment(extra=None, build_jobs=1):
     """Return the environment of a group, with one FDMT thread and ccache where it is installed."""
     env = dict(os.environ, TMPDIR="/tmp", **(extra or {}))
+
+    # Compile with the cores that the other groups leave free
+    env.setdefault("MFRB_BUILD_JOBS", str(build_jobs))
+    env.setdefault("TOP_VERIF_JOBS", env["MFRB_BUILD_JOBS"])
 
     # Build the full-size FDMT testbench without threads. Its threads meet at
     # every evaluation, so beside other groups they spent their cores waiting.
@@ -155,8 +160,8 @@ def build_environment(extra=None):
     return env
 
 
-def start_group(command, log_path, extra=None):
-    env = build_environment(extra)
+def start_group(command, log_path, extra=None, build_jobs=1):
+    env = build_environment(extra, build_jobs)
     log = log_path.open("w")
     process = subprocess.Popen(["bash", "-c", command], cwd=ROOT, env=env,
                                stdin=subprocess.DEVNULL, stdout=log,
@@ -165,13 +170,14 @@ def start_group(command, log_path, extra=None):
 
 
 PLAIN_BUILD = " on the normal build"
+SHARED_SCRIPTS = {"dv/tests/run_checkpoint.sh": "dv/tests/run_top.sh"}
 
 
 def family(command):
     """Groups that share a script also share its build, so the first one builds alone."""
     for word in command.split():
         if word.endswith((".sh", ".py")):
-            return word
+            return SHARED_SCRIPTS.get(word, word)
     return command
 
 
@@ -244,8 +250,9 @@ def main():
         return family(command) + (PLAIN_BUILD if args.coverage and name not in counted else "")
 
     pending, shared, work = schedule(list(enumerate(groups, start=1)), runs, builds, key_of)
+    build_jobs = max(1, len(os.sched_getaffinity(0)) // args.jobs)
     print(f"run_tests: {len(groups)} groups, {args.jobs} at once, longest first, "
-          f"about {work:.0f} s of work", flush=True)
+          f"about {work:.0f} s of work, builds on {build_jobs} jobs", flush=True)
     running = {}
     began = time.monotonic()
     built = set()
@@ -290,7 +297,7 @@ def main():
             log_path = args.log_dir / f"{name}.log"
             print(f"[{index}/{len(groups)}] {name}: {command}", flush=True)
             extra = coverage_environment(folder, name) if name in counted else None
-            process, log = start_group(command, log_path, extra)
+            process, log = start_group(command, log_path, extra, build_jobs)
             running[process.pid] = (process, log, index, name, known, key, log_path,
                                     time.monotonic())
 

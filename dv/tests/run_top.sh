@@ -8,9 +8,13 @@ cd "$root"
 test_name=${1:?test name}
 seed=${2:-1}
 build=${TOP_VERIF_DIR:-${BUILD:-build}/top_verif}
+savable=${TOP_VERIF_SAVABLE:-1}
 
+# Build with --savable, so that run_checkpoint.sh shares this build. The lock
+# keeps two groups that start together from building into one folder at once.
 echo "run_top: building the harness"
-if ! make -s -f dv/tb/tb.mk TOP_VERIF_DIR="$build" top_verif; then
+mkdir -p "$build"
+if ! flock "$build/.lock" make -s -f dv/tb/tb.mk TOP_VERIF_DIR="$build" TOP_VERIF_SAVABLE="$savable" top_verif; then
   echo "FAIL $test_name (harness did not build)"
   exit 2
 fi

@@ -96,7 +96,7 @@ fi
   fi
 
   # Verilate and compile
-  verilator --cc --exe --build -j 2 \
+  verilator --cc --exe --build -j "${MFRB_BUILD_JOBS:-2}" \
     --assert --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_be_tb \
     "${defines[@]}" \

@@ -11,7 +11,7 @@ mkdir -p "$build"
 
 echo "counter: building in ${build#"$root"/}"
 if ! verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
-  --build-jobs 2 --top-module mfrb_counter_tb --Mdir "$build/obj" -o "$build/counter_tb" \
+  --build-jobs "${MFRB_BUILD_JOBS:-2}" --top-module mfrb_counter_tb --Mdir "$build/obj" -o "$build/counter_tb" \
   rtl/mfrb_ctrl_counter.sv dv/unit/counter/mfrb_counter_tb.sv > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "FAIL counter (testbench did not build)"

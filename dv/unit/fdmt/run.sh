@@ -135,7 +135,7 @@ mkdir -p "$build"
   fi
 
   # Verilate and compile
-  verilator --cc --exe --build -j 2 "${thread_opt[@]}" \
+  verilator --cc --exe --build -j "${MFRB_BUILD_JOBS:-2}" "${thread_opt[@]}" \
     --assert --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_fdmt_tb \
     -Mdir "$obj" -o Vmfrb_fdmt_tb \

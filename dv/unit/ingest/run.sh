@@ -21,7 +21,7 @@ fi
 
 echo "ingest_fifo: building the $variant variant in ${build#"$root"/}"
 if ! verilator --binary --timing --assert -Wall --x-initial unique --x-assign unique \
-  --build-jobs 2 --top-module mfrb_ingest_fifo_tb --Mdir "$build/obj" -o "$build/ingest_fifo_tb" \
+  --build-jobs "${MFRB_BUILD_JOBS:-2}" --top-module mfrb_ingest_fifo_tb --Mdir "$build/obj" -o "$build/ingest_fifo_tb" \
   rtl/lint/verilator.vlt dv/unit/ingest/ingest.vlt "${macro_args[@]}" -f dv/unit/ingest/ingest.f \
   > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"

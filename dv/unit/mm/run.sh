@@ -14,7 +14,7 @@ mkdir -p "$build"
 # Build under a lock so that parallel runs share one model
 (
   flock 9
-  verilator --cc --exe --build -j 2 \
+  verilator --cc --exe --build -j "${MFRB_BUILD_JOBS:-2}" \
     --assert --x-initial unique \
     --top-module mfrb_mm_tb \
     -Mdir "$obj" -o Vmfrb_mm_tb \

@@ -42,7 +42,7 @@ mkdir -p "$obj"
   echo "mutkill: building mfrb_${bench}_tb in ${obj#"$root"/}"
   grep "^bind mfrb_ctrl " rtl/chk/mfrb_bind.sv > "$build/ctrl_bind.sv"
   grep "^bind mfrb_cluster " rtl/chk/mfrb_bind.sv > "$build/cluster_bind.sv"
-  verilator --binary --timing --assert --build-jobs 2 \
+  verilator --binary --timing --assert --build-jobs "${MFRB_BUILD_JOBS:-2}" \
     --x-initial unique --x-assign unique -Wno-fatal \
     --top-module "mfrb_${bench}_tb" \
     --Mdir "$obj" -o "${bench}_tb" \

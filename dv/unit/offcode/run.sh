@@ -22,7 +22,7 @@ sources=(rtl/cfg/full/mfrb_cfg_pkg.sv rtl/cfg/full/mfrb_fdmt_tab_pkg.sv rtl/cfg/
   python3 dv/unit/offcode/expect.py "$build/expect" || { echo "FAIL offcode_$test_name: expectations"; exit 2; }
   echo "offcode: building in ${build#"$root"/}"
   verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
-    --build-jobs 2 --top-module mfrb_offcode_tb --Mdir "$build/obj" -o offcode_tb \
+    --build-jobs "${MFRB_BUILD_JOBS:-2}" --top-module mfrb_offcode_tb --Mdir "$build/obj" -o offcode_tb \
     rtl/lint/verilator.vlt "${sources[@]}" > "$build/build.log" 2>&1 ||
     { tail -40 "$build/build.log"; echo "FAIL offcode_$test_name: build"; exit 2; }
 ) 9> "$build/.lock" || exit 2

@@ -17,7 +17,7 @@ def build(variant, build_dir):
     command = [
         "verilator", "--binary", "--timing", "--assert", "-Wall",
         "--x-initial", "unique", "--x-assign", "unique",
-        "--build-jobs", "2", "--top-module", "mfrb_prim_tb",
+        "--build-jobs", os.environ.get("MFRB_BUILD_JOBS", "2"), "--top-module", "mfrb_prim_tb",
         "--Mdir", str(build_dir), "-o", "prim_tb",
         "rtl/lint/verilator.vlt", "dv/unit/prim/prim.vlt",
         "-f", "dv/unit/prim/prim.f",

@@ -34,7 +34,7 @@ sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_ram_1r1w.sv rtl/
     exit 2
   fi
   verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
-    --build-jobs 2 --top-module mfrb_ringwr_tb --Mdir "$build/obj" -o ringwr_tb \
+    --build-jobs "${MFRB_BUILD_JOBS:-2}" --top-module mfrb_ringwr_tb --Mdir "$build/obj" -o ringwr_tb \
     rtl/lint/verilator.vlt dv/unit/ringwr/coverage.vlt "${sources[@]}" > "$build/build.log" 2>&1 ||
     { tail -40 "$build/build.log"; echo "FAIL ringwr: build"; exit 2; }
 ) 9> "$build/.lock" || exit 2

@@ -20,7 +20,7 @@ sources=(rtl/cfg/small/mfrb_cfg_pkg.sv rtl/cfg/small/mfrb_box_tab_pkg.sv rtl/mfr
 (
   flock 9
   echo "trial_ctx: building mfrb_trial_ctx_tb in ${obj#"$root"/}"
-  verilator --binary --timing --assert --build-jobs 2 \
+  verilator --binary --timing --assert --build-jobs "${MFRB_BUILD_JOBS:-2}" \
     --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_trial_ctx_tb \
     --Mdir "$obj" -o trial_ctx_tb \
