@@ -284,6 +284,7 @@ class Bench {
   uint64_t last_progress_ = 0;
   uint64_t cycle_limit_ = 40000000;
   uint32_t failures_ = 0;
+  bool stalled_ = false;
   bool in_reset_ = false;
   AxiReq req_{};
   AxiRsp rsp_{};
@@ -1119,6 +1120,10 @@ void Bench::clock() {
                       static_cast<unsigned long long>(l.durable));
       }
     last_progress_ = cycle_;
+
+    // Stop the run loops, because a stalled engine does not recover and the
+    // test has failed already
+    stalled_ = true;
   }
 }
 
@@ -1160,13 +1165,13 @@ bool Bench::beam_done(uint32_t beam) const {
 
 void Bench::run_until_beam_done(uint32_t beam, uint64_t limit) {
   const uint64_t stop = cycle_ + limit;
-  while (!beam_done(beam) && cycle_ < stop && cycle_ < cycle_limit_ && failures_ < 20) clock();
+  while (!beam_done(beam) && cycle_ < stop && cycle_ < cycle_limit_ && failures_ < 20 && !stalled_) clock();
   if (!beam_done(beam)) fail("work of beam " + std::to_string(beam) + " left at the cycle limit");
 }
 
 bool Bench::run_until_done(uint64_t limit) {
   const uint64_t stop = cycle_ + limit;
-  while (!all_done() && cycle_ < stop && cycle_ < cycle_limit_ && failures_ < 20) {
+  while (!all_done() && cycle_ < stop && cycle_ < cycle_limit_ && failures_ < 20 && !stalled_) {
     clock();
     if (cycle_ % 250000 == 0)
       std::printf("  cycle %llu: %llu blocks done, %llu rows taken\n", static_cast<unsigned long long>(cycle_),
@@ -1180,7 +1185,7 @@ bool Bench::run_until_done(uint64_t limit) {
 }
 
 void Bench::run_cycles(uint64_t cycles) {
-  for (uint64_t count = 0; count < cycles && failures_ < 20; ++count) clock();
+  for (uint64_t count = 0; count < cycles && failures_ < 20 && !stalled_; ++count) clock();
 }
 
 void Bench::report_blocks() {
@@ -1530,7 +1535,7 @@ int Bench::test_load() {
   const uint64_t writes_before = axi_write_beats_;
   uint64_t input_reads_before[kPasses];
   for (uint32_t p = 0; p < kPasses; ++p) input_reads_before[p] = input_read_beats_[p];
-  for (uint64_t period = 0; period < periods && failures_ < 20; ++period) {
+  for (uint64_t period = 0; period < periods && failures_ < 20 && !stalled_; ++period) {
     for (uint32_t beam = 0; beam < kBeams; ++beam) {
       beams_[beam].end = beams_[beam].written + 1;
       if (write_limit(beam) <= beams_[beam].written) fail("writer held back, the engines fell behind");
