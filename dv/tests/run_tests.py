@@ -250,7 +250,7 @@ def main():
         return family(command) + (PLAIN_BUILD if args.coverage and name not in counted else "")
 
     pending, shared, work = schedule(list(enumerate(groups, start=1)), runs, builds, key_of)
-    build_jobs = max(1, len(os.sched_getaffinity(0)) // args.jobs)
+    build_jobs = int(os.environ.get("MFRB_BUILD_JOBS", max(1, len(os.sched_getaffinity(0)) // args.jobs)))
     print(f"run_tests: {len(groups)} groups, {args.jobs} at once, longest first, "
           f"about {work:.0f} s of work, builds on {build_jobs} jobs", flush=True)
     running = {}
