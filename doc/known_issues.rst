@@ -129,27 +129,27 @@ Features not built or not measured
        Runs on other seeds).
    * - CI time
      - A run of ``.ci/run`` held to two cores (``taskset``, so ``nproc``
-       gave 2) passed in 6,567 s (109 minutes), within the 120-minute limit
-       but with little margin. Its tests took 10,454 CPU seconds and the
-       mutants 1,896. Thirteen long top-level groups have since moved to the
-       normal harness (see long groups without coverage), and the last run,
-       held to 6 of the machine's 8 cores, used about 12,230 CPU seconds in
-       all and took 2,628 s (44 minutes), over the 30 minutes aimed at on 8
-       cores. A two-core run of the present tree has not been timed; by CPU
-       seconds it needs at least about 102 minutes. No change that cuts a third
-       of the CPU time without weakening a check has been found. Coverage builds at ``-O2``
-       gave no gain on the top-level harness (verification document, section
-       CPU time). The full elaboration (about 11.4 GB) is the largest
-       process, and a machine with less memory than this one has not been
-       tried.
+       gave 2) passed in 6,567 s (109 minutes) on an earlier tree, within
+       the 120-minute limit but with little margin. The last run, held to 6
+       of the machine's 8 cores, used about 12,230 CPU seconds in all and
+       took 2,628 s (44 minutes), over the 30 minutes aimed at on 8 cores.
+       The changes listed in the README under CI run time, each measured on
+       the builds and groups that it touches, cut an estimated 980 CPU
+       seconds, so a two-core run needs at least about 94 minutes. No run of
+       ``.ci/run`` has been made since, so neither figure has been measured
+       on the present tree. Coverage builds at ``-O2`` gave no gain on the
+       top-level harness (verification document, section CPU time). The
+       full elaboration (about 11.4 GB) is the largest process, and a
+       machine with less memory than this one has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run, over
-       the 153 counted groups, it reached 99.2 % of lines (8,102 of 8,166)
+       its 140 counted groups, it reached 99.2 % of lines (8,102 of 8,166)
        and 98.9 % of branches (3,624 of 3,666), every file at 90 % or more,
-       and all 40 test plan cover points. The 140 of them that stay counted
-       give the same table and hit the same cover points. The 35 groups of
-       ``dv/cov/skip.txt`` (long runs, checks without RTL, the full4 build
-       and the savable harness) are not counted. The
+       and all 40 test plan cover points. The 120 of them that stay counted
+       give the same table and hit the same cover points. The 55 groups of
+       ``dv/cov/skip.txt`` (top-level groups whose points counted groups
+       hit, checks without RTL, the full4 build and the checkpoint group on
+       the savable harness) are not counted. The
        saturation and code scale 0 arms of ``mfrb_fdmt_off_code`` and the
        multi-beat arms of ``mfrb_ring_issue`` are no longer excluded, because
        ``offcode_ring`` and the ``ringwr_full`` groups run them with

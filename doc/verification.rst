@@ -1404,7 +1404,8 @@ and ``TOP_VERIF_THREADS=1`` without threads into ``build/top_full`` (or
 and rebuilds the harness, objects included, when they change. The full-size
 harness is built with ``--savable`` so that it can write checkpoints (see
 Checkpoints below), and ``TOP_VERIF_SAVABLE=0`` builds it without. The small harness of ``make test``
-keeps ``-O1`` and one thread. ``make top-full4`` runs ``full_search`` and
+keeps ``-O1`` and one thread, with its constructors at ``-O0``, and
+``run_top.sh`` builds it with ``--savable`` as well. ``make top-full4`` runs ``full_search`` and
 ``make accept`` runs the four ``accept_`` tests with their defaults.
 ``make top-full4`` and ``make fidelity-full`` build the ``full4`` harness under ``BUILD`` and honour ``TOP_VERIF_THREADS``, so both use one
 build.
@@ -1516,8 +1517,9 @@ checkpoint and once resumed from it, with ``+dump`` on both ends. The small
 harness was built with ``TOP_VERIF_SAVABLE=1``, an empty ``TOP_VERIF_OPT``
 and ``-O1`` through ``TOP_VERIF_MAKEFLAGS``. The group
 ``checkpoint_accept_throughput`` of ``make test`` (``dv/tests/run_checkpoint.sh``)
-repeats the first comparison on every run, on its own savable build of the
-small harness in ``build/top_savable``, and fails on any difference. It runs
+repeats the first comparison on every run, on the savable normal build of the
+small harness in ``build/top_verif`` that the other top-level groups use, and
+fails on any difference. It runs
 without coverage, because Verilator cannot combine ``--savable`` with
 ``--coverage``. The savable ``full`` harness ran the 40 periods of
 ``accept_throughput +warmup=8 +window=16 +windows=2`` unbroken and printed
@@ -4965,10 +4967,13 @@ builds, so the coverage stage only merges and judges the data that they leave.
 The script sizes the stages from ``nproc``. The tests take all but two cores
 (at least 2), because the coverage builds make them most of the work. Lint
 and the proofs take 2 jobs each on 8 cores or more and 1 below, and the
-mutants always take 2. On 8 cores or more lint, the share check, the small
-elaboration and the proofs start together. Below 8 cores they run one after
-another on one job, so that a 2-core machine carries the tests, one side stage
-and the mutants at a time rather than six builds at once.
+mutants take 2 on 4 cores or more and 1 below. On 8 cores or more lint, the
+share check, the small elaboration and the proofs start together. Below 8
+cores they run one after another on one job, so that a 2-core machine carries
+the tests, one side stage and one mutant row at a time rather than six builds
+at once. The test runner gives each build as many compile jobs as the cores
+left over by the groups it runs (``MFRB_BUILD_JOBS``, one whenever the groups
+fill the cores), and the mutant builds compile on one job below 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -5011,20 +5016,20 @@ and the mutants at a time rather than six builds at once.
    * - elab-full
      - ``make elab-full``
      - when the proofs and the small elaboration have ended and
-       ``fdmt_full_rows`` has finished
+       ``fdmt_full_rows`` has finished, below 4 cores also the mutants
      - 1
      - 1
    * - mutants
      - ``make mutants``
      - when lint ends
      - 2
-     - 2
+     - 1
 
 Each stage writes its log to ``build/ci/<stage>.log``, and the progress of the
-tests is printed as it comes. For every stage the script prints the second at
-which it began (after any stage it waits for), the second at which it ended,
-its wall time, the CPU seconds of its processes and its verdict lines. At the
-end it prints these times once more for all stages, then the ccache hit count
+tests is printed as it comes. Every stage prints a line when it begins (after
+any stage it waits for) and when it ends, with its wall time, the CPU seconds
+of its processes and its exit status. Later the script prints its verdict
+lines. At the end it prints these times once more for all stages, then the ccache hit count
 and one closing line that adds up the passed and failed counts of the tests,
 the proofs and the mutant rows. It fails when any stage fails. The CPU
 seconds of a run are the work from which you work out its time on another
@@ -5034,8 +5039,9 @@ The full elaboration needs about 11.4 GB of memory on one core, and it was
 once stopped by the out-of-memory killer beside other builds. It therefore
 waits until the proofs have freed their cores, the small elaboration (about
 3.6 GB) has ended and the other large build of the run, the full4 FDMT
-testbench of ``fdmt_full_rows``, has finished. The mutants build the small
-configuration and start when lint ends.
+testbench of ``fdmt_full_rows``, has finished. Below 4 cores it also waits
+for the mutants, so that only the two test groups run beside it. The mutants
+build the small configuration and start when lint ends.
 
 ``make test`` orders the groups by ``dv/tests/durations.list``, which gives
 each group's run time and the build time of each runner script. The groups of
@@ -5328,6 +5334,12 @@ The whole run on 8 cores after the change, with 144 groups against 132, used
 11,204 CPU seconds (8,818 in the tests and 1,713 in the mutants), so a run on
 2 cores needs at least about 93 minutes. It has not been run on 2 cores.
 
+Four later changes compile the constructors of every Verilator build at
+``-O0``, run the checkpoint group on the normal top-level harness built with
+``--savable``, end an FDMT testbench run at its first watchdog, and move 20
+more top-level groups to the normal harness. The README lists each with the
+CPU seconds measured before and after, under CI run time.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -5449,9 +5461,9 @@ leave data.
    * - ``fdmt_full_rows``
      - builds the full4 configuration, while the counted lines are those of
        the small configuration
-   * - 29 long top-level groups, among them ``fe_random_long`` (both seeds),
+   * - 49 top-level groups, among them ``fe_random_long`` (both seeds),
        ``fe_normal_seed_5``, ``fe_gaps``, most search groups, the ``bank_wrap``
-       groups and the longer use-case groups
+       groups and most use-case and cut-out groups
      - kept on the normal top-level harness to keep the CI time. Each row of
        the list names the counted groups that hit every point the group hits
        on a coverage build, and the counted groups alone give the same
@@ -5459,9 +5471,9 @@ leave data.
        group together did in a CI run.
 
 In a coverage run, the groups of this list that use the top-level harness
-build the normal harness in ``build/top_verif`` beside the coverage harness,
-which costs about 290 core-seconds and saves about 980. The test runner keys
-the two builds apart, so each is built once.
+build the normal harness in ``build/top_verif`` beside the coverage harness.
+The checkpoint group runs on the same build, which is savable. The test
+runner keys the two builds apart, so each is built once.
 
 Counting
 ~~~~~~~~

@@ -96,14 +96,18 @@ Continuous integration runs `bash .ci/run`, which installs what is missing
 (ccache among it) and runs `make test COVERAGE=1`, `make lint`, `make share-check`, `make formal`,
 `make elab-small`, `make elab-full` and `make mutants` beside each other, with the
 job counts sized from `nproc`. Below 8 cores lint, the share check, the small
-elaboration and the proofs run one after another. The mutants start when lint ends, and the full
-elaboration waits for the proofs, the small elaboration and the full4 FDMT test
-so that it never runs beside another large job. When the tests end,
-`make coverage-report` judges the coverage that they left. The script prints
-each stage's begin, end, wall time and CPU seconds, and `make test` prints
-the CPU seconds of every group beside its wall time, with a note on the group
-that built a testbench which other groups share. The run has every mutant row
-of the table.
+elaboration and the proofs run one after another. The mutants start when lint
+ends, and the full elaboration waits for the proofs, the small elaboration and
+the full4 FDMT test so that it never runs beside another large job. Below 4
+cores the mutants run one row at a time and the full elaboration also waits
+for them. When the tests end, `make coverage-report` judges the coverage that
+they left. The script prints each stage as it begins and ends, with its wall
+time and CPU seconds, and prints all of them again at the end. `make test`
+prints the CPU seconds of every group beside its wall time, with a note on the
+group that built a testbench which other groups share. Each build compiles on
+as many jobs as the cores left over by the running groups, which is one job
+whenever the groups fill the cores. The run has every mutant row of the table.
+
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
 `make accept-part`, `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
 `make gate-netlist` keeps every RAM macro and every wrapper's flop array as a
@@ -117,42 +121,57 @@ part by part. Of `u_fdmt` only the scheduler, the reader and five parts of the
 on-chip engine (25 % of its cells) have run in the harness. The reset check,
 which looks at every bit of the valid, ready, done and err outputs and at the
 valid fields of struct ports, passes on every unit alone and on `u_fdmt` part
-by part (24 instances) on the same netlist. The last run of `.ci/run`, on a fresh clone of the present tree, passed in
-2,628 s (44 minutes) on a machine of 8 cores whose CI processes were held to 6
-of them (so `nproc` gave 6), beside a layout on two cores. Its 175 test groups
-ran in 2,621 s (9,689 CPU seconds) with one failure, the listed
-`fe_gap_queue_all`, coverage met its targets (83 files, 40 of 40 test plan
-cover points), every proof and all 36 mutant rows passed (1,800 CPU seconds),
-and lint, the share check and both elaborations passed. The run used about
-12,230 CPU seconds in all. The run before it, held to two cores (`taskset`,
-so `nproc` gave 2) on the tree before the last 13 groups moved to the normal
-harness, passed in 6,567 s (109 minutes) with 10,454 CPU seconds of tests, so
-a two-core run fits within the 120 minutes allowed with little margin (see
-the known issues).
+by part (24 instances) on the same netlist.
 
-Timed one at a time with `make test COVERAGE=1 JOBS=1` on the shared machine
-(load 9 to 12 on 8 cores), the coverage build of the top-level harness
-simulated 4,900 to 5,600 cycles a CPU second and the normal build 8,000 to
-9,400, and the two builds took 242 and about 137 CPU seconds on one job.
-`search_gap_one` and `search_gap_all` now feed 2,048 samples after the gap in
-place of 4,096, and `search_gap_one` and `seq_wrap_inject`, whose coverage
-other counted groups contain, run on the normal harness. That took
-`search_gap_one` from 420 to 202 CPU seconds, `search_gap_all` from 357 to 234
-and `seq_wrap_inject` from 203 to 114.
+### CI run time
 
-The long top-level groups (100 CPU seconds or more with coverage) whose points
-other counted groups also hit now run on the normal harness as well:
-`bank_wrap_search_reset`, `bank_wrap_commit`, `bank_wrap_no_free`,
-`search_gap_all`, `search_gap_queue`, `search_storm_flood`, `search_normal`,
-`fe_gaps`, `uc_cutout_slot_wrap`, `uc_gap_passes_off`, `uc_restart_backward`,
-`uc_cutout_old_epoch` and `uc_cutout_restart_forward`. `dv/cov/skip.txt` names,
-for each, counted groups that hit its points. `make coverage-report` on the
-last CI run's data without these 13 groups gives the same table and the same 40
-of 40 test plan cover points. In that run they took 2,641 CPU seconds, and one
-at a time on the normal harness (`make test JOBS=1`) they passed in 1,578 CPU
-seconds plus 208 for the harness build. Taking 40 % of their CPU time as the
-saving, a CI run needs about 12,240 CPU seconds, and the last run measured
-about 12,230.
+The last run of `.ci/run` on a fresh clone, made before the changes in the
+table below, passed in 2,628 s (44 minutes) on a machine of 8 cores whose CI
+processes were held to 6 of them (so `nproc` gave 6), beside a layout on two
+cores. Its 175 test groups ran in 2,621 s (9,689 CPU seconds) with one failure,
+the listed `fe_gap_queue_all`, coverage met its targets (83 files, 40 of 40
+test plan cover points), every proof and all 36 mutant rows passed (1,800 CPU
+seconds), and lint, the share check and both elaborations passed. The run used
+about 12,230 CPU seconds in all. A run held to two cores (`taskset`, so `nproc`
+gave 2) of an earlier tree passed in 6,567 s (109 minutes). On two cores the
+run is bound by its CPU seconds, so it takes about half of them in seconds.
+
+The changes below keep every group, its stimulus and its checks, every
+coverage figure and every mutant verdict. Each was measured on the parts that
+it touches, one job at a time on the shared machine (load 9 to 10 on 8 cores):
+the harness builds with `make -f dv/tb/tb.mk top_verif TOP_VERIF_JOBS=1`, the
+groups with `make test COVERAGE=1 JOBS=1` and the two mutant rows with
+`dv/mutants/mfrb_mutants.py run --ids M017,M020`, the command behind
+`make mutants`. CPU seconds there vary by about 15 % from run to run, so the
+savings are estimates.
+
+| Change | Measured | Saving (CPU s a run) |
+|---|---|---|
+| Constructors of every Verilator build at `-O0` (they run once) | top-level coverage harness build on one job 285 s before, 216 s after; normal harness 168 s before, 156 s after | about 95 for the coverage, normal and mutant builds of the top-level harness; the unit testbenches were not measured |
+| `checkpoint_accept_throughput` on the normal harness, which is now built with `--savable` | its own savable build took 190 s; the normal build takes 161 s with `--savable` and 156 s without | about 185 |
+| An FDMT testbench run ends at its first watchdog | mutant rows M017 and M020 took 194 s and 162 s, now 21 s and 16 s, both killed | about 320 |
+| 20 more top-level groups on the normal harness (`dv/cov/skip.txt`) | 1,026 CPU s on the coverage harness in the last CI run, 649 s on the normal harness | about 380 |
+| Builds on one job when the groups fill the cores, mutants one row at a time below 4 cores | not measured | not measured |
+
+Together this is about 980 CPU seconds, so a run needs about 11,250, or at
+least 94 minutes on two cores. No run of `.ci/run` has been made after the
+changes, on two cores or more.
+
+The 20 groups are those whose points other counted groups also hit, each
+taking 30 CPU seconds or more with coverage. `dv/cov/skip.txt` names, for each
+of the 49 top-level groups on the normal harness, counted groups that hit its
+points. `make coverage-report` on the data of the last CI run without the 20
+groups gives the same per-file table and hits all 40 test plan cover points
+and every checker cover point that the whole run hit, with lower counts. The
+normal harness simulates 8,000 to 9,400 cycles a CPU second and the coverage
+harness 4,900 to 5,600.
+
+On two cores the full elaboration (11.4 GB) runs beside the two test groups
+only, because the side stages and the mutants have ended by then. The largest
+build measured, the top-level coverage harness on one job, peaked at 1.85 GB
+(the normal harness at 1.24 GB), so the run needs about 11.4 + 2 × 1.85 =
+15.1 GB at that point. The peaks of the unit testbench builds were not
+measured.
 
 ## Measured results
 
