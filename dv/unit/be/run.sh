@@ -95,13 +95,14 @@ fi
     echo "note: rtl/mfrb_cutout.sv has no dma_ctrl_cutout_timeout port, the timeout event reads 0"
   fi
 
-  # Verilate and compile
+  # Verilate and compile, the constructors at -O0 because they run once
   verilator --cc --exe --build -j "${MFRB_BUILD_JOBS:-2}" \
     --assert --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_be_tb \
     "${defines[@]}" \
     -Mdir "$obj" -o Vmfrb_be_tb \
-    -CFLAGS "-std=c++17 -O2 -I$root/dv/tb -I$root/dv/model/be" \
+    -CFLAGS "-std=c++17 -I$root/dv/tb -I$root/dv/model/be" \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
     "${sources[@]}" \
     rtl/lint/verilator.vlt \
     "${checkers[@]}" \

@@ -22,15 +22,15 @@ case "$config" in
     ;;
 esac
 list="rtl/$config.f"
-cxx_opt=-O2
-make_opt=()
+
+# Compile the constructors at -O0, because they run once
+make_opt=(-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2")
 threads=1
 if [ "$config" != small ]; then
   build="$build/$config"
 
   # Compile the full-size evaluation at -O2 and the constructors at -O1, and
   # run it on FDMT_THREADS threads (4 unless set)
-  cxx_opt=
   make_opt=(-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2")
   threads=${FDMT_THREADS:-4}
   if [ "$threads" -gt 1 ]; then
@@ -128,7 +128,7 @@ mkdir -p "$build"
   fi
 
   # Start again from clean objects when the build options change
-  options="$cxx_opt ${make_opt[*]} ${thread_opt[*]}"
+  options="${make_opt[*]} ${thread_opt[*]}"
   if [ "$(cat "$build/options.txt" 2>/dev/null)" != "$options" ]; then
     rm -rf "$obj"
     echo "$options" > "$build/options.txt"
@@ -139,7 +139,7 @@ mkdir -p "$build"
     --assert --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_fdmt_tb \
     -Mdir "$obj" -o Vmfrb_fdmt_tb \
-    -CFLAGS "-std=c++17 $cxx_opt -I$root/dv/tb -I$root/dv/model/fdmt -DMFRB_TB_CONFIG=\\\"$config\\\" -DMFRB_TB_BEAMS=$beams" \
+    -CFLAGS "-std=c++17 -I$root/dv/tb -I$root/dv/model/fdmt -DMFRB_TB_CONFIG=\\\"$config\\\" -DMFRB_TB_BEAMS=$beams" \
     "${make_opt[@]}" \
     "${view_opt[@]}" \
     "${sources[@]}" \

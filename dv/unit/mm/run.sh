@@ -18,7 +18,8 @@ mkdir -p "$build"
     --assert --x-initial unique \
     --top-module mfrb_mm_tb \
     -Mdir "$obj" -o Vmfrb_mm_tb \
-    -CFLAGS "-std=c++17 -O2 -I$root/dv/tb" \
+    -CFLAGS "-std=c++17 -I$root/dv/tb" \
+    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
     "$root/rtl/cfg/small/mfrb_cfg_pkg.sv" \
     "$root/rtl/mfrb_pkg.sv" \
     "$root/rtl/mfrb_reg_pkg.sv" \
