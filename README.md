@@ -140,21 +140,22 @@ The changes below keep every group, its stimulus and its checks, every
 coverage figure and every mutant verdict. Each was measured on the parts that
 it touches, one job at a time on the shared machine (load 9 to 10 on 8 cores):
 the harness builds with `make -f dv/tb/tb.mk top_verif TOP_VERIF_JOBS=1`, the
-groups with `make test COVERAGE=1 JOBS=1` and the two mutant rows with
+unit testbenches with their `run.sh` and `MFRB_BUILD_JOBS=1`, the groups with
+`make test COVERAGE=1 JOBS=1` and the two mutant rows with
 `dv/mutants/mfrb_mutants.py run --ids M017,M020`, the command behind
 `make mutants`. CPU seconds there vary by about 15 % from run to run, so the
 savings are estimates.
 
 | Change | Measured | Saving (CPU s a run) |
 |---|---|---|
-| Constructors of every Verilator build at `-O0` (they run once) | top-level coverage harness build on one job 285 s before, 216 s after; normal harness 168 s before, 156 s after | about 95 for the coverage, normal and mutant builds of the top-level harness; the unit testbenches were not measured |
+| Constructors of every Verilator build at `-O0` (they run once) | top-level coverage harness build on one job 285 s before, 216 s after; normal harness 168 s before, 156 s after; back-end testbench build with `be_flood` 227 s before, 202 s after; FDMT testbench build with `fdmt_stream` 222 s before, 192 s after | about 150 for the top-level builds and the mutant copies of the unit testbenches; the coverage builds of the unit testbenches were not measured |
 | `checkpoint_accept_throughput` on the normal harness, which is now built with `--savable` | its own savable build took 190 s; the normal build takes 161 s with `--savable` and 156 s without | about 185 |
 | An FDMT testbench run ends at its first watchdog | mutant rows M017 and M020 took 194 s and 162 s, now 21 s and 16 s, both killed | about 320 |
 | 20 more top-level groups on the normal harness (`dv/cov/skip.txt`) | 1,026 CPU s on the coverage harness in the last CI run, 649 s on the normal harness | about 380 |
 | Builds on one job when the groups fill the cores, mutants one row at a time below 4 cores | not measured | not measured |
 
-Together this is about 980 CPU seconds, so a run needs about 11,250, or at
-least 94 minutes on two cores. No run of `.ci/run` has been made after the
+Together this is about 1,030 CPU seconds, so a run needs about 11,200, or at
+least 93 minutes on two cores. No run of `.ci/run` has been made after the
 changes, on two cores or more.
 
 The 20 groups are those whose points other counted groups also hit, each
