@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -408,6 +409,21 @@ def build_schema(tree, rows):
     return misses
 
 
+SLOTS = {}
+SLOTS_LOCK = threading.Lock()
+
+
+def run_folder(schema):
+    """Return the run folder of this worker thread for a schema copy.
+
+    A worker keeps one folder a schema, because the unit scripts give Verilator
+    absolute paths and a build called from another folder is verilated again.
+    """
+    with SLOTS_LOCK:
+        slot = SLOTS.setdefault(threading.get_ident(), len(SLOTS))
+    return WORK / f"{schema.name}-run{slot}"
+
+
 def light_copy(schema, destination, selection):
     """Link a run folder to the schema copy and select one mutant in it."""
     if destination.exists():
@@ -520,7 +536,7 @@ def run(args):
         if not placed:
             return name, tree, misses, "nothing placed"
         # Check the shared build with the group's shortest test
-        probe = WORK / f"{tree.name}-probe"
+        probe = run_folder(tree)
         light_copy(tree, probe, 0)
         command = test_command(ROOT, min(placed, key=test_seconds)["test"])
         step = time.monotonic()
@@ -539,10 +555,12 @@ def run(args):
         elif row["status"] == "waived":
             result = prove_one(row, args.timeout)
         elif row["id"] in schema_of:
-            run_dir = WORK / row["id"]
+            run_dir = run_folder(schema_of[row["id"]])
             light_copy(schema_of[row["id"]], run_dir, int(row["id"][1:]))
+            log_dir = WORK / row["id"]
+            log_dir.mkdir(parents=True, exist_ok=True)
             result = run_test(run_dir, test_command(ROOT, row["test"]), args.timeout,
-                              run_dir / "mutant.log")
+                              log_dir / "mutant.log")
         else:
             result = run_one(row, args.timeout)
         seconds = time.monotonic() - step
