@@ -134,8 +134,8 @@ Features not built or not measured
        of the machine's 8 cores, used about 12,230 CPU seconds in all and
        took 2,628 s (44 minutes), over the 30 minutes aimed at on 8 cores.
        The changes listed in the README under CI run time, each measured on
-       the builds and groups that it touches, cut an estimated 1,030 CPU
-       seconds, so a two-core run needs at least about 93 minutes. No run of
+       the builds and groups that it touches, cut an estimated 1,200 CPU
+       seconds, so a two-core run needs at least about 92 minutes. No run of
        ``.ci/run`` has been made since, so neither figure has been measured
        on the present tree. Coverage builds at ``-O2`` gave no gain on the
        top-level harness (verification document, section CPU time). The

@@ -4836,9 +4836,12 @@ conditional expression) and declares the selector in each changed module,
 where an initial block reads it from the file ``mfrb_mutant.sel`` in the
 working folder. It then runs the group's shortest test once with no mutant
 selected, with a limit of one hour because it includes the build. When that
-run passes, every row runs in its own folder of links to the shared copy, with
-its number in ``mfrb_mutant.sel``, so the testbench is built only once for the
-group. When that build or run breaks (exit status 2, a signal or the time
+run passes, every row runs in a folder of links to the shared copy, with its
+number in ``mfrb_mutant.sel``, so the testbench is built only once for the
+group. Each worker thread keeps one such folder for the group and reuses it
+row after row, because the unit scripts give Verilator absolute paths and a
+call from another folder verilates the testbench again. The log of a row goes
+to ``build/mutants/<id>/mutant.log``. When that build or run breaks (exit status 2, a signal or the time
 limit), the group falls back to one copy and one build a row. When the test
 fails with no mutant selected, the rows of the group are not run. Proof rows
 always get their own copy, because the proof reads the RTL itself.
@@ -5334,10 +5337,11 @@ The whole run on 8 cores after the change, with 144 groups against 132, used
 11,204 CPU seconds (8,818 in the tests and 1,713 in the mutants), so a run on
 2 cores needs at least about 93 minutes. It has not been run on 2 cores.
 
-Four later changes compile the constructors of every Verilator build at
-``-O0``, run the checkpoint group on the normal top-level harness built with
-``--savable``, end an FDMT testbench run at its first watchdog, and move 20
-more top-level groups to the normal harness. The README lists each with the
+Later changes compile the constructors of every Verilator build at ``-O0``,
+run the checkpoint group on the normal top-level harness built with
+``--savable``, end an FDMT testbench run at its first watchdog, move 20 more
+top-level groups to the normal harness, and run the mutant rows of one shared
+unit testbench in one folder per worker. The README lists each with the
 CPU seconds measured before and after, under CI run time.
 
 Earlier runs

@@ -141,9 +141,9 @@ coverage figure and every mutant verdict. Each was measured on the parts that
 it touches, one job at a time on the shared machine (load 9 to 10 on 8 cores):
 the harness builds with `make -f dv/tb/tb.mk top_verif TOP_VERIF_JOBS=1`, the
 unit testbenches with their `run.sh` and `MFRB_BUILD_JOBS=1`, the groups with
-`make test COVERAGE=1 JOBS=1` and the two mutant rows with
-`dv/mutants/mfrb_mutants.py run --ids M017,M020`, the command behind
-`make mutants`. CPU seconds there vary by about 15 % from run to run, so the
+`make test COVERAGE=1 JOBS=1` and the mutant rows with
+`dv/mutants/mfrb_mutants.py run --ids M017,M020` and `--units cq`, the
+command behind `make mutants`. CPU seconds there vary by about 15 % from run to run, so the
 savings are estimates.
 
 | Change | Measured | Saving (CPU s a run) |
@@ -152,10 +152,11 @@ savings are estimates.
 | `checkpoint_accept_throughput` on the normal harness, which is now built with `--savable` | its own savable build took 190 s; the normal build takes 161 s with `--savable` and 156 s without | about 185 |
 | An FDMT testbench run ends at its first watchdog | mutant rows M017 and M020 took 194 s and 162 s, now 21 s and 16 s, both killed | about 320 |
 | 20 more top-level groups on the normal harness (`dv/cov/skip.txt`) | 1,026 CPU s on the coverage harness in the last CI run, 649 s on the normal harness | about 380 |
+| Mutant rows of one shared unit testbench build run in one folder per worker, so they do not verilate it again | four back-end rows on one job took 13, 17, 9 and 12 s before, 5, 9, 1 and 5 s after | about 175 on two cores, for 22 rows of unit testbenches; less where two rows run at once |
 | Builds on one job when the groups fill the cores, mutants one row at a time below 4 cores | not measured | not measured |
 
-Together this is about 1,030 CPU seconds, so a run needs about 11,200, or at
-least 93 minutes on two cores. No run of `.ci/run` has been made after the
+Together this is about 1,200 CPU seconds, so a run needs about 11,000, or at
+least 92 minutes on two cores. No run of `.ci/run` has been made after the
 changes, on two cores or more.
 
 The 20 groups are those whose points other counted groups also hit, each
