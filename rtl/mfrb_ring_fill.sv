@@ -14,6 +14,7 @@ module mfrb_ring_fill
   input  logic [NUM_ENTRIES-1:0]             trk_fill_cancel,
   input  logic [NUM_ENTRIES-1:0][ GAP_W-1:0] trk_fill_left,
   input  logic [NUM_ENTRIES-1:0][ SEQ_W-1:0] trk_fill_hi,
+  input  logic [NUM_ENTRIES-1:0]             trk_fill_hold,
   input  logic [ NUM_PASSES-1:0]             gapq_fill_urgent,
   input  logic [ NUM_PASSES-1:0][BEAM_W-1:0] gapq_fill_urgent_beam,
   output logic                               fill_iss_valid,
@@ -25,6 +26,8 @@ module mfrb_ring_fill
 );
 
   logic [NUM_ENTRIES-1:0] eligible;
+  logic [NUM_ENTRIES-1:0] urgent_hit;
+  logic [NUM_ENTRIES-1:0] allowed;
   logic [NUM_ENTRIES-1:0] reported;
   logic                   urgent_any;
   logic [    ENTRY_W-1:0] urgent_entry;
@@ -58,10 +61,18 @@ module mfrb_ring_fill
 
   // Entries with samples still to write. The tracker counts a take one
   // cycle after the sample was offered, so a sample just reported is taken
-  // off its count here.
+  // off its count here. A fill held by its beam floor waits, unless it holds
+  // up the head of a gap queue. Letting that one run keeps the queues from
+  // waiting on each other across passes.
   for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_eligible
+    localparam int unsigned PASS = entry / NUM_BEAMS;
+    localparam int unsigned BEAM = entry % NUM_BEAMS;
+
+    assign urgent_hit[entry] = gapq_fill_urgent[PASS] &&
+                               (gapq_fill_urgent_beam[PASS] == BEAM_W'(BEAM));
+    assign allowed[entry] = !trk_fill_hold[entry] || urgent_hit[entry];
     assign reported[entry] = take_q && (offer_entry_q == ENTRY_W'(entry));
-    assign eligible[entry] = trk_fill_active[entry] && !trk_fill_cancel[entry] &&
+    assign eligible[entry] = trk_fill_active[entry] && !trk_fill_cancel[entry] && allowed[entry] &&
                              (trk_fill_left[entry] != GAP_W'(reported[entry]));
   end
 
@@ -139,7 +150,7 @@ module mfrb_ring_fill
 
   // Move the next sample of the held entry into the offer register
   assign cur_ok = cur_valid_q && trk_fill_active[cur_entry_q] && !trk_fill_cancel[cur_entry_q] &&
-                  (cur_left_q != '0);
+                  allowed[cur_entry_q] && (cur_left_q != '0);
   assign offer_taken = offer_valid_q && iss_fill_take;
   assign offer_load = cur_ok && !ctrl_all_halt && (!offer_valid_q || offer_taken);
 

@@ -16,6 +16,7 @@ module mfrb_ring_pack
   input  logic      [  NUM_BEAMS-1:0][GAP_W-1:0] trk_pack_gap_room,
   input  logic      [  NUM_BEAMS-1:0]            trk_pack_quiet,
   input  logic      [  NUM_BEAMS-1:0]            trk_pack_queued,
+  input  logic      [  NUM_BEAMS-1:0]            trk_pack_hold,
   input  logic                                   gapq_pack_room,
   output logic                                   pack_trk_resync,
   output logic                                   pack_trk_live,
@@ -88,6 +89,8 @@ module mfrb_ring_pack
   logic                                           gap_queue;
   logic                                           gap_ok;
   logic                                           resync_ok;
+  logic                                           settled;
+  logic                                           live_ok;
   logic                                           take;
   logic                                           event_load;
   logic          [   WORD_BEAT_W-1:0]             lane_index;
@@ -169,12 +172,17 @@ module mfrb_ring_pack
   // A gap that its beam has no room for goes to the overflow queue, and so
   // does every later gap of the beam while it has entries there. Such a gap
   // waits only while the queue is full.
+  assign settled = !event_gap_q && !event_resync_q && !event_live_q && !event_settle_q;
   assign gap_fits = in_desc.count <= trk_pack_gap_room[in_desc.beam];
   assign gap_queue = !gap_fits || trk_pack_queued[in_desc.beam];
-  assign gap_ok = fifo_empty && !event_gap_q && !event_resync_q && !event_live_q &&
-                  !event_settle_q && (!gap_queue || gapq_pack_room);
-  assign resync_ok = fifo_empty && !event_gap_q && !event_resync_q && !event_live_q &&
-                     !event_settle_q && trk_pack_quiet[in_desc.beam];
+  assign gap_ok = fifo_empty && settled && (!gap_queue || gapq_pack_room);
+  assign resync_ok = fifo_empty && settled && trk_pack_quiet[in_desc.beam];
+
+  // A spectrum waits while its write would run too far ahead of the floor of
+  // its beam, which happens only while fills run far behind. It also waits
+  // for the trackers to see the previous item, because the hold flag is
+  // worked out for the sample after it.
+  assign live_ok = settled && !trk_pack_hold[in_desc.beam];
 
   // Accept the beat
   assign lane_index = fe_count_q[WORD_BEAT_W-1:0];
@@ -194,6 +202,8 @@ module mfrb_ring_pack
       buffer_ready = gap_ok;
     end else if (in_desc.kind == FE_RESYNC) begin
       buffer_ready = resync_ok;
+    end else if (in_desc.kind == FE_SPECTRUM) begin
+      buffer_ready = live_ok;
     end else begin
       buffer_ready = 1'b1;
     end

@@ -6,7 +6,8 @@ module mfrb_ring_track #(
   parameter int unsigned FILL_W = 11,
   parameter int unsigned FILL_MAX = 1024,
   parameter int unsigned PEND_DEPTH = 2,
-  parameter int unsigned QUEUE_W = 11
+  parameter int unsigned QUEUE_W = 11,
+  parameter int unsigned LEAD_MAX = 16317
 ) (
   input  logic              clk,
   input  logic              rst_n,
@@ -31,8 +32,10 @@ module mfrb_ring_track #(
   input  logic [ POS_W-1:0] cmp_trk_next,
   input  logic              rd_trk_oldest_valid,
   input  logic [ POS_W-1:0] rd_trk_oldest,
+  input  logic [ POS_W-1:0] wr_trk_floor,
   output logic              trk_started,
   output logic              trk_generation,
+  output logic [       1:0] trk_restarts,
   output logic [ POS_W-1:0] trk_epoch,
   output logic [ POS_W-1:0] trk_durable,
   output logic [ POS_W-1:0] trk_valid_from,
@@ -44,6 +47,9 @@ module mfrb_ring_track #(
   output logic              trk_quiet,
   output logic              trk_queued,
   output logic              trk_skip,
+  output logic              trk_hold,
+  output logic              trk_fill_hold,
+  output logic              trk_filling,
   output logic              trk_overrun
 );
 
@@ -79,6 +85,8 @@ module mfrb_ring_track #(
   logic                              quiet_q;
   logic                              queued_q;
   logic                              skip_q;
+  logic                              hold_q;
+  logic [           1:0]             restarts_q;
 
   logic                              live_done;
   logic                              fill_done;
@@ -115,6 +123,8 @@ module mfrb_ring_track #(
   logic [     POS_W-1:0]             durable_next;
   logic                              any_event;
   logic                              quiet_now;
+  logic [     POS_W-1:0]             lead;
+  logic [     POS_W-1:0]             fill_lead;
 
   // Classify the completion
   assign live_done = cmp_trk_done && cmp_trk_live;
@@ -570,16 +580,22 @@ module mfrb_ring_track #(
   assign trk_started = started_q;
   assign trk_generation = generation_q;
 
-  // Toggle the generation at every start
+  // Toggle the generation and count the starts modulo 4
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       generation_q <= 1'b0;
+      restarts_q   <= '0;
     end else if (ctrl_all_clear) begin
       generation_q <= 1'b0;
+      restarts_q   <= '0;
     end else if (pack_trk_resync) begin
       generation_q <= !generation_q;
+      restarts_q   <= restarts_q + 1'b1;
     end
   end
+
+  assign trk_restarts = restarts_q;
+  assign trk_filling = fill_active_q || cap_on;
   assign trk_epoch = epoch_q;
   assign trk_durable = durable_q;
   assign trk_valid_from = valid_from_q;
@@ -615,6 +631,31 @@ module mfrb_ring_track #(
   assign trk_quiet  = quiet_q;
   assign trk_queued = queued_q;
   assign trk_skip   = skip_q;
+
+  // Hold the next spectrum while it lies more than LEAD_MAX samples above the
+  // floor of its beam. The flag comes from a register, and the packer takes a
+  // spectrum only once the trackers have seen its previous item, so known is
+  // the spectrum's own sample. Within an epoch the floor falls only when
+  // another pass starts a fill, and then only to that pass's newest sample,
+  // so a flag one cycle old never lets a spectrum through too early.
+  assign lead = known_q - wr_trk_floor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= lead > POS_W'(LEAD_MAX);
+    end
+  end
+
+  assign trk_hold = hold_q;
+
+  // Hold the fill on the same rule. The fill engine may have offered up to two
+  // samples that are not yet counted here, so the bound is two lower.
+  assign fill_lead = fill_hi_q - POS_W'(fill_left_q) - wr_trk_floor;
+  assign trk_fill_hold = fill_lead > POS_W'(LEAD_MAX - 2);
 
   // Find the samples that a new gap may bring without waiting
   always_comb begin

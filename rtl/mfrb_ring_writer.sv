@@ -35,6 +35,10 @@ module mfrb_ring_writer
   localparam int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS;
   localparam int unsigned LIVE_CNT_W = 8;
 
+  // A reader that waits on the floor may still read the block before the one
+  // that holds it and the input overlap before that block
+  localparam int unsigned HOLD_MARGIN = 2 * BLOCK_LEN + mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
+
   // Packer outputs
   logic     [ NUM_PASSES-1:0]                             pack_trk_resync;
   logic     [ NUM_PASSES-1:0]                             pack_trk_live;
@@ -115,6 +119,10 @@ module mfrb_ring_writer
   logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][GAP_W-1:0] trk_pack_gap_room;
   logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_quiet;
   logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_queued;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_pack_hold;
+  logic     [NUM_ENTRIES-1:0]                             trk_fill_hold;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][      1:0] trk_restarts;
+  logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0]            trk_filling;
   logic                                                   done_err_unused;
 
   // Drop the input while halted, from the issue stage's flop
@@ -135,6 +143,7 @@ module mfrb_ring_writer
       .trk_pack_gap_room   (trk_pack_gap_room[pass]),
       .trk_pack_quiet      (trk_pack_quiet[pass]),
       .trk_pack_queued     (trk_pack_queued[pass]),
+      .trk_pack_hold       (trk_pack_hold[pass]),
       .gapq_pack_room      (gapq_pack_room[pass]),
       .pack_trk_resync     (pack_trk_resync[pass]),
       .pack_trk_live       (pack_trk_live[pass]),
@@ -197,6 +206,7 @@ module mfrb_ring_writer
     .trk_fill_cancel      (trk_fill_cancel),
     .trk_fill_left        (trk_fill_left),
     .trk_fill_hi          (trk_fill_hi),
+    .trk_fill_hold        (trk_fill_hold),
     .gapq_fill_urgent     (gapq_fill_urgent),
     .gapq_fill_urgent_beam(gapq_fill_urgent_beam),
     .fill_iss_valid       (fill_iss_valid),
@@ -261,6 +271,7 @@ module mfrb_ring_writer
       localparam logic [BEAM_W-1:0] BEAM_ID = BEAM_W'(beam);
       localparam int unsigned ENTRY = pass * NUM_BEAMS + beam;
       localparam int unsigned POS_W = SEQ_W - pass;
+      localparam int unsigned DEPTH = (pass == 0) ? HIST_DEPTH : DEC_DEPTH;
 
       logic             pack_hit;
       logic             queue_hit;
@@ -271,6 +282,9 @@ module mfrb_ring_writer
       logic [POS_W-1:0] durable;
       logic [POS_W-1:0] valid_from;
       logic [POS_W-1:0] fill_hi;
+      logic [POS_W-1:0] floor;
+      logic [SEQ_W-1:0] lowest;
+      logic [POS_W-1:0] floor_q;
 
       // Decode the events of this entry
       assign pack_hit  = pack_trk_beam[pass] == BEAM_ID;
@@ -279,13 +293,46 @@ module mfrb_ring_writer
       assign raise_hit = iss_trk_raise && (iss_trk_pass == PASS_ID) && (iss_trk_beam == BEAM_ID);
       assign done_hit  = cmp_trk_done && (cmp_trk_pass == PASS_ID) && (cmp_trk_beam == BEAM_ID);
 
+      // Find the floor, the lowest durable full-rate sample of this pass and
+      // of the other passes of the beam that have gaps to fill. The scheduler
+      // takes a beam's blocks in key order across the passes, so a reader
+      // also waits on the slowest other pass. A pass without fills keeps up
+      // with the input and is left out, and so are the other passes while the
+      // beam's passes are in different epochs.
+      always_comb begin
+        lowest = SEQ_W'(durable) << pass;
+        for (int other = 0; other < NUM_PASSES; other++) begin
+          logic [SEQ_W-1:0] other_full;
+
+          other_full = rw_all_ring_state[beam][other].durable << other;
+          if ((other != pass) && trk_filling[other][beam] &&
+              (trk_restarts[other][beam] == trk_restarts[pass][beam]) &&
+              seq_before(other_full, lowest)) begin
+            lowest = other_full;
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          floor_q <= '0;
+        end else if (ctrl_all_clear) begin
+          floor_q <= '0;
+        end else begin
+          floor_q <= POS_W'(lowest >> pass);
+        end
+      end
+
+      assign floor = floor_q;
+
       // Hold pass positions at their own width, so every add wraps at 2^(SEQ_W-pass)
       mfrb_ring_track #(
         .POS_W   (POS_W),
         .CNT_W   (LIVE_CNT_W),
         .FILL_W  (GAP_W),
         .FILL_MAX(GAP_MAX >> pass),
-        .QUEUE_W (GAP_QUEUE_W)
+        .QUEUE_W (GAP_QUEUE_W),
+        .LEAD_MAX(DEPTH - HOLD_MARGIN)
       ) u_track (
         .clk                (clk),
         .rst_n              (rst_n),
@@ -310,8 +357,10 @@ module mfrb_ring_writer
         .cmp_trk_next       (cmp_trk_next[POS_W-1:0]),
         .rd_trk_oldest_valid(rd_rw_oldest_valid[beam][pass]),
         .rd_trk_oldest      (rd_rw_oldest[beam][pass][POS_W-1:0]),
+        .wr_trk_floor       (floor),
         .trk_started        (rw_all_ring_state[beam][pass].started),
         .trk_generation     (rw_all_ring_state[beam][pass].generation),
+        .trk_restarts       (trk_restarts[pass][beam]),
         .trk_epoch          (epoch),
         .trk_durable        (durable),
         .trk_valid_from     (valid_from),
@@ -323,6 +372,9 @@ module mfrb_ring_writer
         .trk_quiet          (trk_quiet[ENTRY]),
         .trk_queued         (trk_pack_queued[pass][beam]),
         .trk_skip           (trk_gapq_skip[pass][beam]),
+        .trk_hold           (trk_pack_hold[pass][beam]),
+        .trk_fill_hold      (trk_fill_hold[ENTRY]),
+        .trk_filling        (trk_filling[pass][beam]),
         .trk_overrun        (trk_overrun[ENTRY])
       );
 

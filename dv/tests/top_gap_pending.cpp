@@ -822,6 +822,55 @@ void test_gap_queue_full(TopHarness& h) {
   plan.check_counts();
 }
 
+// Every beam loses three stretches of 1,000 samples or more, each closed by
+// one spectrum, in three periods back to back. In pass 1 the three fills hold
+// over 1,500 samples, more than the ring, so the third spectrum of a beam
+// would overwrite the start of its first fill while the scheduler still
+// waits there. The writer must hold that spectrum until the fills catch up,
+// so the input may stall here, but no overrun may be counted.
+void test_gap_ring_lead(TopHarness& h) {
+  const mfrb::Sizes& sizes = h.model.sizes();
+  const uint32_t beams = sizes.num_beams;
+  configure(h, false, 1024);
+  h.mem.set_write_latency(4, 12);
+  GapPlan plan(h, 110000);
+  plan.periods(8, Order::kForward);
+
+  const char* what = "three stretches of 1,000 in every beam, one period apart";
+  plan.start_phase(what);
+  size_t from = plan.stretches().size();
+  std::vector<uint64_t> first(beams);
+  for (uint32_t beam = 0; beam < beams; beam++) first[beam] = plan.next(beam);
+  for (uint32_t round = 0; round < 3; round++) {
+    for (uint32_t beam = 0; beam < beams; beam++) plan.lose(beam, 1000);
+    plan.period(Order::kForward);
+  }
+  std::vector<uint64_t> last(beams);
+  for (uint32_t beam = 0; beam < beams; beam++) last[beam] = plan.next(beam);
+  plan.periods(40, Order::kForward);
+  plan.end_phase(what, false);
+  check_during_first_fill(h, plan, from, 3, beams);
+
+  // Check that each beam's stretches span more than the pass-1 ring
+  const uint64_t ring = uint64_t(sizes.ring_depth(1)) << 1;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    uint64_t span = uint64_t(mfrb::seq_diff(last[beam], first[beam]));
+    h.progress("beam %u spans %llu samples over its three stretches, the pass-1 ring %llu", beam,
+               (unsigned long long)span, (unsigned long long)ring);
+    h.check(span > ring, "beam %u spans only %llu samples, within the pass-1 ring", beam,
+            (unsigned long long)span);
+  }
+
+  // Check that no live write overtook a fill
+  uint32_t overruns = h.read(MFRB_CNT_RING_OVERRUN);
+  h.progress("CNT_RING_OVERRUN %u, CNT_IN_STALL %u, IN_FIFO_HWM %u", overruns,
+             h.read(MFRB_CNT_IN_STALL), h.read(MFRB_IN_FIFO_HWM));
+  h.check(overruns == 0, "CNT_RING_OVERRUN %u after live writes behind unfinished fills",
+          overruns);
+  plan.report();
+  plan.check_counts();
+}
+
 // LAG_LIMIT 32, and beam 3 is first in every period, so its packet after the
 // outage lag-fills the other beams by about 970 samples before their own gap
 // of 32 follows. Every beam then loses four more stretches, two a period,
@@ -980,6 +1029,8 @@ const std::vector<TestEntry>& gap_pending_test_list() {
        test_gap_queue_full},
       {"fe_gap_queue_lag", "lag fill, then four stretches in every beam during the fills",
        test_gap_queue_lag},
+      {"fe_gap_ring_lead", "three stretches of 1,000 in every beam, more than the pass-1 ring",
+       test_gap_ring_lead},
       {"accept_gap_flap_realtime",
        "an outage and three single losses in every beam at the real rate, full size",
        test_gap_flap_realtime},

@@ -38,9 +38,10 @@ bind mfrb_cluster mfrb_cluster_chk u_cluster_chk (.*);
 bind mfrb_cq mfrb_cq_chk u_cq_chk (.*);
 bind mfrb_cutout mfrb_cutout_chk u_cutout_chk (.*);
 bind mfrb_ring_track mfrb_ring_track_chk #(
-  .POS_W  (POS_W),
-  .FILL_W (FILL_W),
-  .QUEUE_W(QUEUE_W)
+  .POS_W   (POS_W),
+  .FILL_W  (FILL_W),
+  .QUEUE_W (QUEUE_W),
+  .LEAD_MAX(LEAD_MAX)
 ) u_ring_track_chk (.*);
 bind mfrb_mm_rd_tracker mfrb_mm_rd_tracker_chk #(.NUM_IDS(NUM_IDS)) u_rd_tracker_chk (.*);
 

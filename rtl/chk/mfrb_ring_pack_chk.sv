@@ -1,6 +1,8 @@
 // Ring packer checker
 
-module mfrb_ring_pack_chk #(
+module mfrb_ring_pack_chk
+  import mfrb_pkg::*;
+#(
   parameter  int unsigned BUFFER_DEPTH   = 2,
   localparam int unsigned BUFFER_LEVEL_W = $clog2(BUFFER_DEPTH + 1)
 ) (
@@ -16,6 +18,9 @@ module mfrb_ring_pack_chk #(
   input logic                      buffer_empty,
   input logic                      pack_wr_buffered,
   input logic                      in_gap,
+  input logic                      in_spectrum,
+  input fe_desc_t                  in_desc,
+  input logic [     NUM_BEAMS-1:0] trk_pack_hold,
   input logic                      gap_fits,
   input logic                      gap_queue,
   input logic                      gapq_pack_room,
@@ -69,6 +74,21 @@ module mfrb_ring_pack_chk #(
   a_gap_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
     in_gap && buffer_ready && !wr_pack_drop && !gap_fits |=> event_queue_q);
+
+  // A spectrum waits only for its beam's hold or for the trackers to see the
+  // previous item, and never passes a hold
+  a_live_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_spectrum && !wr_pack_drop && !buffer_ready |->
+      trk_pack_hold[in_desc.beam] || event_resync_q || event_live_q || event_gap_q ||
+      event_settle_q);
+
+  a_live_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_spectrum && !wr_pack_drop && buffer_ready |-> !trk_pack_hold[in_desc.beam]);
+
+  c_live_held :
+  cover property (@(posedge clk) disable iff (!rst_n) in_spectrum && trk_pack_hold[in_desc.beam]);
 
   c_gap_no_room :
   cover property (@(posedge clk) disable iff (!rst_n) in_gap && !gap_fits);

@@ -3,7 +3,8 @@
 module mfrb_ring_track_chk #(
   parameter int unsigned POS_W   = 48,
   parameter int unsigned FILL_W  = 11,
-  parameter int unsigned QUEUE_W = 11
+  parameter int unsigned QUEUE_W = 11,
+  parameter int unsigned LEAD_MAX = 16317
 ) (
   input logic               clk,
   input logic               rst_n,
@@ -24,6 +25,7 @@ module mfrb_ring_track_chk #(
   input logic [  POS_W-1:0] cmp_trk_next,
   input logic               rd_trk_oldest_valid,
   input logic [  POS_W-1:0] rd_trk_oldest,
+  input logic [  POS_W-1:0] wr_trk_floor,
   input logic               trk_started,
   input logic               trk_generation,
   input logic [  POS_W-1:0] trk_epoch,
@@ -42,6 +44,7 @@ module mfrb_ring_track_chk #(
   input logic               tail_q,
   input logic               trk_queued,
   input logic               trk_skip,
+  input logic               trk_hold,
   input logic               gapq_trk_take,
   input logic               queue_take,
   input logic               queue_start,
@@ -103,6 +106,24 @@ module mfrb_ring_track_chk #(
       known_q <= pack_trk_next;
     end
   end
+
+  // A spectrum arrives at the next sample of its beam, which the hold flag
+  // was worked out for. The floor never lies above durable, so the spectrum
+  // also lies no more than LEAD_MAX samples above durable.
+  a_live_known :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    checked_q && pack_trk_live |-> pack_trk_seq == known_q);
+
+  a_floor_durable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    checked_q && moved_guard_q && !pack_trk_resync |-> (trk_durable - wr_trk_floor) < HALF);
+
+  a_live_lead :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    pack_trk_live |-> (pack_trk_seq - trk_durable) <= POS_W'(LEAD_MAX));
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) trk_hold);
 
   // Keep the room offered in the cycle the packer took the gap
   always_ff @(posedge clk or negedge rst_n) begin

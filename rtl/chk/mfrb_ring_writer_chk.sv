@@ -190,6 +190,21 @@ module mfrb_ring_writer_chk
   a_valid_from_cover :
   assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> cover_ok);
 
+  // A live sample takes valid_from no closer than two blocks and the input
+  // overlap, less one, below durable, so a reader that waits on durable never
+  // loses a sample to it
+  localparam int unsigned HOLD_MARGIN = 2 * BLOCK_LEN + mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
+
+  logic live_margin_ok;
+
+  assign live_margin_ok = pos_diff(
+      out_state.durable, SEQ_W'(old_sample + 1), iss_out_pass
+  ) >= longint'(HOLD_MARGIN - 1);
+
+  a_live_margin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mm_fire && iss_out_live && (iss_out_index == '0) |-> live_margin_ok);
+
   // A fill beat never lands on a slot that a newer live sample has taken
   a_fill_current :
   assert property (@(posedge clk) disable iff (!rst_n) mm_fire && !iss_out_live |-> pos_diff(

@@ -92,6 +92,7 @@ module mfrb_ring_overrun_formal #(
     .cmp_trk_next       (done_next),
     .rd_trk_oldest_valid(reader_valid),
     .rd_trk_oldest      (reader_oldest),
+    .wr_trk_floor       (durable),
     .trk_started        (started),
     .trk_generation     (generation),
     .trk_epoch          (epoch),

@@ -223,6 +223,11 @@ module mfrb_ringwr_tb;
   string test_case;
   bit pass_done[NUM_PASSES];
 
+  // Full-rate start of the directed cases. Every pass starts at its own
+  // position of the same sample, as the decimators deliver it, because the
+  // writer holds a pass that runs far ahead of another pass of its beam.
+  longint unsigned start_seq;
+
   // Pressure on the memory side, changed in phases
   int unsigned ready_percent;
   int unsigned delay_max;
@@ -848,8 +853,7 @@ module mfrb_ringwr_tb;
     own   = '{0, 255 >> pass, 300 >> pass, 1};
 
     // Start every beam a few samples before the end of its ring
-    first = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / rings[pass*NUM_BEAMS].depth;
-    first = (first + 1) * rings[pass*NUM_BEAMS].depth - 20;
+    first = start_seq >> pass;
     for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_resync(pass, beam, first);
     repeat (2) begin
       for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
@@ -885,8 +889,7 @@ module mfrb_ringwr_tb;
     longint unsigned first;
 
     // Start every beam a few samples before the end of its ring
-    first = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / rings[pass*NUM_BEAMS].depth;
-    first = (first + 1) * rings[pass*NUM_BEAMS].depth - 20;
+    first = start_seq >> pass;
     for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_resync(pass, beam, first);
     repeat (2) begin
       for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
@@ -934,8 +937,7 @@ module mfrb_ringwr_tb;
     if (wrap) begin
       first = ring.range - longint'(GAP_MAX >> pass) - 8;
     end else begin
-      first = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / ring.depth;
-      first = (first + 1) * ring.depth - 20;
+      first = start_seq >> pass;
     end
     for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_resync(pass, beam, first);
     repeat (2) begin
@@ -1181,6 +1183,8 @@ module mfrb_ringwr_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("items=%d", items)) items = 2000;
     if (!$value$plusargs("case=%s", test_case)) test_case = "random";
+    start_seq = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / HIST_DEPTH;
+    start_seq = (start_seq + 1) * HIST_DEPTH - 80;
     wrap_mode = test_case == "wrap";
     if (wrap_mode) test_case = "random";
     wait_bounded = (test_case == "lag_gap") || (test_case == "third_gap") ||
@@ -1372,9 +1376,12 @@ module mfrb_ringwr_tb;
       if (crossed != NUM_RINGS) fail("a ring never reached the sequence wrap");
     end
     if (test_case == "random" && (later_beats == 0 || fill_beats == 0 || live_during_fill == 0 ||
-                                  marks_peak < 32 || held_beats == 0 || fill_skipped == 0)) begin
-      fail("the run missed a multi-beat write, a fill, a skip or back-pressure");
+                                  marks_peak < 32 || held_beats == 0)) begin
+      fail("the run missed a multi-beat write, a fill or back-pressure");
     end
+
+    // Live writes wait for the fills below them, so no fill sample loses its slot
+    if (fill_skipped != 0) fail($sformatf("%0d fill samples skipped", fill_skipped));
 
     // Check how long the input streams were held off
     if (wait_bounded) begin

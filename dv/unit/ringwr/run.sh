@@ -12,7 +12,7 @@ cd "$root"
 mkdir -p "$build"
 
 # Four beams of the full configuration keep the build small
-sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_ram_1r1w.sv rtl/mfrb_fifo.sv
+sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/cfg/full/mfrb_fdmt_tab_pkg.sv rtl/mfrb_pkg.sv rtl/mfrb_ram_1r1w.sv rtl/mfrb_fifo.sv
   rtl/mfrb_fifo_ram.sv rtl/mfrb_ring_pack.sv rtl/mfrb_ring_fill.sv rtl/mfrb_ring_gapq.sv
   rtl/mfrb_ring_issue.sv
   rtl/mfrb_ring_track.sv rtl/mfrb_ring_writer.sv

@@ -12,6 +12,6 @@ package mfrb_cfg_pkg;
   localparam int unsigned IN_FIFO_DEPTH = 512;
 
   // Keep the overflow gap queue small enough for a test to fill
-  localparam int unsigned GAP_QUEUE_DEPTH = 8;
+  localparam int unsigned GAP_QUEUE_DEPTH = 32;
 
 endpackage
