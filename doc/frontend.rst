@@ -325,8 +325,8 @@ The ring writer writes every pass-0 sample from the beam's epoch ``e`` on, every
 pass-1 sample from ``floor(e / 2)`` and every pass-2 sample from ``floor(e /
 4)``, at the addresses of *Interface specification*, section Input rings. A
 spectrum is written as soon as it is normalized. A gap is filled with zeros in
-the background, at a lower priority than live spectra, so live spectra never
-wait behind a fill.
+the background, at a lower priority than live spectra. In real-time operation
+live spectra never wait behind a fill (see Lead over the fills below).
 
 Each beam and pass publishes its epoch, durable and valid-from positions. The
 durable position advances only when every sample below it, filled or live, has
@@ -357,7 +357,7 @@ Every later gap of that beam follows it there while the beam has a gap in the
 queue or is filling one taken from it, so the gaps of a beam stay in order.
 The queue keeps the beam, first sample and size of each gap in a RAM of
 ``GAP_QUEUE_DEPTH`` entries and never merges two gaps. ``GAP_QUEUE_DEPTH`` is
-8 in the small configuration, 128 in the four-beam configuration and 1,024 at
+32 in the small configuration, 128 in the four-beam configuration and 1,024 at
 the full size. The head of the queue
 is handed to the tracker of its beam as the new active fill once that beam has
 no fill of its own. While the head waits for a fill, the queue asks the fill
@@ -392,12 +392,6 @@ still send the gap of the next cycle to the queue, which only delays that gap.
 The queue hands a beam its next head at least two cycles after the previous
 one, so it never mistakes a gap of the new epoch for a leftover. A head that
 the queue hands over in the cycle of a cancel is dropped with the leftovers.
-
-Live writes can run more than one ring depth ahead of a slow fill. A fill
-sample that is already below ``valid_from`` when it would be written is
-skipped and counts as complete, because its slot belongs to a newer sample.
-That sample is a live one, or a sample of a pending or queued gap that is
-written later.
 
 Each pass enters the ring writer through a two-entry input buffer in its
 packer (``mfrb_ring_pack``). ``rw_dec_ready`` is driven straight from the
@@ -454,6 +448,76 @@ counted from the RTL:
 
 The queue hands its head to the trackers from registers, and the trackers'
 queued flag reaches the packer from their own flops.
+
+Lead over the fills
+~~~~~~~~~~~~~~~~~~~
+
+A reader waits on durable, and the scheduler takes the blocks of a beam in
+key order across the passes, so the reader of one pass also waits on the
+slowest other pass of its beam. Each tracker therefore keeps a floor: the
+lowest durable full-rate sample of its own pass and of every other pass of
+the beam that has a fill active or gaps in its queue, taken at its own rate
+(``floor >> p`` in pass ``p``). A reader that waits there may still be
+reading the block before the one that holds the floor, with the input
+overlap of the FDMT tables (``INPUT_OVERLAP``, 3 samples) before that block,
+so it may need samples down to 66 below the floor. A write of sample ``w``
+therefore waits while ``w`` lies more than ``LEAD_MAX`` samples above the
+floor:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Ring depth
+     - ``LEAD_MAX`` (``depth - 2 * BLOCK_LEN - INPUT_OVERLAP``)
+   * - 0
+     - 16,384
+     - 16,317
+   * - 1 and 2
+     - 1,024
+     - 957
+
+``valid_from`` then stays at least 66 samples below the floor, and no write
+overtakes a sample that a reader waiting on the fills still needs. A spectrum
+waits at the output of its packer's input buffer and holds the items of its
+pass behind it. A fill waits in the fill engine, which meanwhile serves other
+entries. The fill that holds up the head of a gap queue is exempt, because
+the heads of two passes could otherwise wait on each other through the
+fills of two beams. Another pass is left out of the floor while it has
+nothing to fill, because it then keeps up with the input, and while the
+passes of the beam are in different epochs (their start counts modulo 4
+differ), so that a resync that reaches the passes one by one never compares
+positions of two epochs.
+
+The slowest pass of a beam is never held by its own floor, and its fills
+need nothing from the input, so the floor always rises again and every wait
+ends. In real-time operation the writes of a beam lead its floor by at most
+``GAP_MAX >> p`` samples plus the periods that the fill backlog takes (about
+25, see *Interface specification*, section Flow control and the input FIFO),
+far below ``LEAD_MAX``, and no spectrum waits. Input that arrives faster than
+the real rate can reach the limit. The input FIFO then fills and
+``s_axis_tready`` goes low, as for a full gap queue, and ``CNT_RING_OVERRUN``
+stays 0.
+
+Each tracker offers the spectrum hold from a register that follows its floor
+register, so the flag trails the durable positions by two cycles. The floor
+only rises within an epoch, so a late flag only holds a spectrum longer. A
+spectrum, like a gap, waits for one cycle after the previous item of its pass
+has reached the trackers, because the flag is worked out for the sample that
+follows that item. The fill hold compares the first sample of the fill that
+the tracker has not yet counted as taken, with a slack of two for the samples
+that the fill engine has offered in the meantime.
+
+With the floor rule no fill sample finds its slot taken by a newer sample.
+The issue stage still skips a fill sample that is already below
+``valid_from`` when it would be written, and counts it as complete, but no
+test reaches that case (``ringwr_full`` fails on a skipped sample).
+
+At the full size the lead rule adds 4,800 flops counted from the RTL: the
+floor registers (48, 47 and 46 bits a beam in passes 0, 1 and 2, 4,512 in
+all), a spectrum hold flag and a two-bit start count for every beam and pass.
+The floor compares three 48-bit positions and the holds subtract it from the
+tracker's positions. None of this has been synthesized or timed.
 
 Bank selection
 --------------

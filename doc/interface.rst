@@ -326,7 +326,11 @@ travel through the front end as one item per gap, so a long gap costs the
 front end one cycle, and the ring writer fills the ring in the background. A
 gap item holds up the spectra behind it only while the overflow gap queue of
 its pass is full, and the queue is sized to stay below that in real-time
-operation (see Flow control and the input FIFO).
+operation (see Flow control and the input FIFO). A spectrum waits at the ring
+writer while its write would run more than ``LEAD_MAX`` samples ahead of the
+slowest unfinished fill of its beam (*Front-end processing*, section Lead over
+the fills). That takes input faster than the real rate, and in real-time
+operation no spectrum waits.
 
 A missing sample belongs to the epoch of its beam in which it was inserted. A
 start or resynchronization begins a new epoch, and the missing samples of
@@ -368,8 +372,10 @@ it is silent, and it adds them only while fills of an earlier loss remain. The l
 It holds ``GAP_MAX >> p`` samples of every beam in each pass ``p``, 917,504
 beats at the full size, which the ring writer writes in about 25 periods of
 38,400 cycles at the real rate. One pass therefore holds fewer than 800 queued
-gaps, and the full configuration gives each queue 1,024 entries. Without a
-wait for a fill, one period of input that arrives back to back (about 2,100
+gaps, and the full configuration gives each queue 1,024 entries. The writes
+of a beam then lead its slowest fill by at most ``GAP_MAX >> p`` samples and
+the 25 periods, far below ``LEAD_MAX``, so no spectrum waits for a fill
+either. Without a wait for a fill, one period of input that arrives back to back (about 2,100
 entries) is the largest amount the FIFO must hold, and the full configuration
 holds 4,096.
 

@@ -56,15 +56,6 @@ Failing tests
        the dense sky places its pass-2 pulses last and about 600 samples apart,
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
-   * - ``fe_gap_queue_all``
-     - Every beam loses an outage and then 4, 5 and 8 further stretches while
-       its first fill is written. In the eight-stretch phase up to 20 gaps of
-       a pass find no tracker entry, but the small configuration's gap queue
-       holds 8 of them a pass, so the queue fills, the pass waits and
-       ``IN_FIFO_HWM`` exceeds the bound of one period of input (72). Every
-       ring byte and counter equals the model. With 128 entries the group
-       passes, but ``uc_gap_passes_off`` then fails (see the weakness queued
-       fills behind live writes), so the small depth stays at 8.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses. The last run that finished had
        every record and 30,408,704 ring bytes equal to the model, but only 1
@@ -185,7 +176,8 @@ Features not built or not measured
        ``mfrb_ring_pack`` and ``mfrb_ring_fill`` were routed with the port
        budgets measured from the reference flop, ``mfrb_fdmt_reader`` under
        the earlier rule. The ``mfrb_ring_pack`` layout predates the overflow
-       gap queue and must be made again. ``mfrb_decim`` under the present
+       gap queue, and both it and the ``mfrb_ring_fill`` layout predate the
+       lead rule of the ring writer, so both must be made again. ``mfrb_decim`` under the present
        rule passed global routing (15 extra iterations to clear overflow, 1,350
        hold buffers on its macro inputs) and was stopped by the out-of-memory
        killer in detailed routing at 12.5 GB while ``mfrb_norm`` was routed
@@ -548,22 +540,30 @@ Weaknesses
 
    * - Item
      - State
-   * - queued fills behind live writes
-     - Live spectra are never held behind a queued gap, so when fills fall
-       more than a ring depth behind the live writes of their beam, a live
-       write raises ``valid_from`` above samples that the reader still needs
-       and ``CNT_RING_OVERRUN`` counts them. The reader uses zeros there, which
-       is what the fill would have written, so records and ring bytes stay
-       equal to the model, but the counter and ``RING_OVERRUN`` differ from
-       it. ``uc_gap_passes_off`` (one sample in 64 over 33,792 samples with
-       every pass off, input as fast as taken) shows it with a small-size gap
-       queue of 128 entries: 1,025 overruns against 0. With 8 entries the
-       queue fills first, the pass waits and the group passes. The 1,024-entry
-       queue of the full size can let the fills fall that far behind under
-       the same input; at the real rate a beam's live writes lead its oldest
-       queued gap by far less than a ring depth (``accept_gap_flap_realtime``).
-       Holding a live write that would raise ``valid_from`` above its beam's
-       oldest unfilled gap would close this and is not built.
+   * - exemptions from the lead rule
+     - A fill that holds up the head of a gap queue is written even when it
+       runs more than ``LEAD_MAX`` samples ahead of the floor of its beam,
+       and another pass joins the floor only while it has a fill or queued
+       gaps and the same start count modulo 4. In either case a reader that
+       waits on a slower pass can still lose a sample, which counts in
+       ``CNT_RING_OVERRUN`` although the model predicts none. No test has
+       shown it. The ``ring_ptr`` proof limits the live lead in its own
+       harness and gives the tracker its own durable as the floor, so the
+       holds and the floor are checked in simulation only.
+   * - fill skip of the issue stage
+     - With the lead rule no fill sample finds its slot taken, so the issue
+       stage's skip of such a sample (``fill_superseded`` and the skip bit of
+       its completion records) is no longer reached, and every ring writer
+       case fails on a skipped sample. The logic stays in place. Its lines
+       and branches now count against the coverage of ``mfrb_ring_issue``,
+       which has not been measured since.
+   * - time base of the ring writer unit streams
+     - The ``random`` and ``wrap`` cases of the ring writer testbench drive
+       three streams that are not tied to one another in time, so the floor
+       joins the passes of a beam there only by chance, and the holds it
+       causes are not counted. The directed cases start the passes of a beam
+       at one full-rate sample, and ``fe_gap_ring_lead`` checks the cross-pass
+       floor at the top level.
    * - bank retirement
      - Retirement waits a settling time of ``4 * IN_FIFO_DEPTH + 1,024``
        cycles after a beam starts or resynchronizes. When a bank is freed
@@ -647,8 +647,9 @@ Weaknesses
        pass on (the search went idle 22.9 million cycles after the fills).
        The five-loss run has not been made with the search on. The
        search-on run was made on the ring writer before its last tracker
-       outputs were registered; the four search-off runs were repeated on
-       the present RTL with the same figures.
+       outputs were registered. None of the runs has been repeated since the
+       lead rule of *Front-end processing*, section Lead over the fills, was
+       added.
    * - pending gap cost
      - The first pending gap adds 69 flops to each beam and pass of the ring
        writer, 6,624 in the full configuration. The second entry adds its
@@ -660,8 +661,11 @@ Weaknesses
        among two entries' live counts. Only one tracker has been placed and
        timed alone (ring writer parts, above). The ring writer as a
        whole has not been synthesized, timed or placed, and neither have the
-       overflow gap queues, their hand-over to the trackers or their urgent
-       request.
+       overflow gap queues, their hand-over to the trackers, their urgent
+       request or the floors and holds of the lead rule (4,800 flops at the
+       full size). The floor register takes the lowest of three 48-bit
+       positions in one cycle, and the fill engine subtracts the floor from a
+       fill's position in the cycle it picks or continues a fill.
    * - write share during gap fill
      - While the ring writer fills a gap, the FDMT and trial clients get no
        write bandwidth. Only the cut-out DMA's share is guaranteed.
@@ -994,15 +998,6 @@ Weaknesses
        ``fe_gap_wait_beams`` turn every pass off so that they end in
        minutes. The FDMT and trial traffic that would compete with the fills
        for memory is therefore absent.
-   * - ring overruns behind a pending gap
-     - A beam whose active fill and pending gap both hold ``GAP_MAX``
-       samples spans the whole pass-1 ring. A live write after them can
-       therefore overwrite the start of the unfinished fill, which counts in
-       ``CNT_RING_OVERRUN`` against the oldest position of the scheduler, with
-       the pass off too. The front-end model does not predict that counter,
-       and the end-of-test check compares it with 0, so the
-       ``fe_gap_pending`` groups keep the stretches of a beam within two
-       pass-1 ring depths and do not run that case.
    * - reach of the pending-gap tests
      - Which beam's fill the ring writer serves first is not specified, so
        ``fe_gap_pending_lengths`` and ``fe_gap_pending_lag`` check only that

@@ -474,7 +474,7 @@ the rings, counters and records of each test are compared with the model.
        FIFO
    * - ``fe_gap_queue_full``
      - 5 stretches a beam under the bounds above, then 900 to 903 samples
-       and ``GAP_QUEUE_DEPTH / NUM_BEAMS + 12`` stretches (14 in the small
+       and ``GAP_QUEUE_DEPTH / NUM_BEAMS + 12`` stretches (20 in the small
        configuration) of 19 samples in every beam, two a period.
        Each pass then has more gaps beyond the active fill and two pending
        entries of every beam than its queue holds, and the test fails unless
@@ -482,8 +482,7 @@ the rings, counters and records of each test are compared with the model.
        ``IN_FIFO_HWM`` exceeds one period of input. Here the input may
        stall, but every packet must be taken and the ring bytes and counters
        must equal the model. Then 5 stretches a beam again under the bounds
-       above. A beam's stretches must stay within one pass-1 ring depth, so
-       that no live write overtakes an unfinished fill.
+       above. A beam's stretches stay within one pass-1 ring depth.
      - *Front-end processing*: Ring writing; *Interface specification*:
        Flow control and the input FIFO
    * - ``fe_gap_queue_lag``
@@ -493,6 +492,23 @@ the rings, counters and records of each test are compared with the model.
        of 32. A period moves ``N`` by at most 16 samples afterwards, so no
        later stretch is lag-filled. ``CNT_LAG_SAMPLES`` must not be 0.
      - *Interface specification*: Lag fill, Flow control and the input FIFO
+   * - ``fe_gap_ring_lead``
+     - ``LAG_LIMIT`` 1,024, every pass off, write responses after 4 to 12
+       cycles, one period every 300 cycles. Every beam loses three stretches
+       of 1,000 to 1,003 samples, each closed by one spectrum, in three
+       periods back to back, then sends 40 more periods. The third stretch of
+       every beam must close while its first fill is unfinished, and the
+       stretches of every beam must span more than the pass-1 ring (2,048
+       full-rate samples), so that the third spectrum of a beam in pass 1
+       lies over 1,500 samples above the start of its first fill. The
+       writer must hold that spectrum and the later fills of the beam until
+       the fills of every pass have caught up. The input may stall, and
+       ``CNT_RING_OVERRUN`` must stay 0, as the model predicts. Without the
+       lead rule the group counts 80 overruns, and with a hold on each
+       pass's own durable alone it counts 958, from pass-1 fills that run
+       ahead of the pass-2 fills of their beam.
+     - *Front-end processing*: Ring writing, Lead over the fills;
+       *Interface specification*: Missing samples
    * - ``fe_lag_fill``
      - ``LAG_LIMIT`` clamping, a silent beam filled up to its cap and lost,
        then resynchronized
@@ -3753,7 +3769,12 @@ interleaved at random:
 
 Every beam starts a few samples before the end of its ring, at a random 40-bit
 sequence number, so that slots wrap, and the three region bases are random
-pages. In the case ``wrap`` (group ``ringwr_seq_wrap``) every beam starts instead up
+pages. The three random streams are not tied to one another in time, so the
+floor of *Front-end processing*, section Lead over the fills, joins the passes
+of a beam only where their positions happen to line up. The directed cases
+below start pass ``p`` of every beam at the same random full-rate sample
+shifted right by ``p``, 80 full-rate samples before the end of the pass-0
+ring, as the decimators would deliver it. In the case ``wrap`` (group ``ringwr_seq_wrap``) every beam starts instead up
 to 300 positions below the sequence wrap of its pass, 2^(48-p), so that
 spectra, gaps and resyncs all cross it. The reference keeps positions without
 wrapping and reduces them modulo 2^(48-p) wherever it compares them with the
@@ -3775,7 +3796,7 @@ It checks:
 - no beat is written twice, and every beat has all its byte strobes;
 - a fill beat never lands on a slot whose newer sample has been offered, and
   never writes a sample once a sample a ring depth or more later has been
-  offered;
+  offered, and no fill sample is left unwritten because its slot was taken;
 - ``durable`` never covers a sample before every beat of it has its
   completion or a sample a ring depth or more later has been offered;
 - every pass-0 gap is reported to the trial unit once, in order;
@@ -3792,9 +3813,9 @@ spectra taken during a fill and the write rate, two of the run figures, read the
 trackers' fill flags by name. Nothing else is read from inside the design.
 
 The random run fails unless it made multi-beat writes and fill writes, took
-spectra during a fill, skipped a fill sample whose slot a newer sample had
-taken, held beats under back-pressure and had 32 completions or more
-outstanding. With the bound checkers left out, five one-line faults applied
+spectra during a fill, held beats under back-pressure and had 32 completions
+or more outstanding. Every case fails when a fill sample is skipped because a
+newer sample took its slot, which the lead rule rules out. With the bound checkers left out, five one-line faults applied
 by hand on a copy of the RTL (beat index, completion before response, gap
 end, pass-1 slot, fill sample never skipped) were each caught by the
 reference. A sixth (fill data taken from the live data register) was
@@ -3811,22 +3832,22 @@ equivalent, because that register holds zeros for a fill beat.
      - Bytes compared at the end
    * - ``ringwr_full``
      - 1
-     - 1,074,673
-     - 5,678 and 57,167
-     - 2,347
-     - 11,172,864
+     - 1,499,538
+     - 5,699 and 50,234
+     - 0
+     - 10,173,440
    * - ``ringwr_full_seed_2``
      - 2
-     - 915,548
-     - 5,723 and 48,206
-     - 2,631
-     - 14,885,888
+     - 1,281,677
+     - 5,733 and 46,818
+     - 0
+     - 13,928,448
    * - ``ringwr_seq_wrap``
      - 3
-     - 802,488
-     - 5,710 and 50,850
-     - 3,047
-     - 6,410,240
+     - 1,333,421
+     - 5,701 and 55,000
+     - 0
+     - 18,159,616
 
 The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
 outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill
@@ -3856,8 +3877,8 @@ writes wait for their completions.
      - Live and fill samples
      - Write rate with a fill open
    * - ``ringwr_lag_gap``
-     - 30, 35 and 51 cycles
-     - 96,019
+     - 28, 34 and 50 cycles
+     - 96,024
      - 342 and 5,496
      - 0.993 beats a cycle, 87,376 beats in the longest run
 
@@ -3882,8 +3903,8 @@ the long fills, and the longest waits were 16,417, 72,491 and 101,961 cycles.
      - Cycles
      - Live and fill samples
    * - ``ringwr_third_gap``
-     - 30, 31 and 47 cycles
-     - 121,931
+     - 28, 31 and 47 cycles
+     - 121,936
      - 252 and 7,258
 
 The ``queue`` cases drive the overflow gap queues, with the memory side ready
@@ -3901,7 +3922,7 @@ holds a long fill and both pending gaps when its later gaps arrive.
 - ``queue_full``: beam 0 then sends ``GAP_QUEUE_DEPTH + 6`` gaps of one
   sample back to back. The queue of every pass must fill and its packer must
   then wait for room, and the wait limit applies until the queue fills. In
-  the run below the packers waited 13,818, 24,361 and 29,960 cycles in all
+  the run below the packers waited 13,820, 24,363 and 29,962 cycles in all
   for room.
 - ``queue_resync``: the fourth gaps (200 samples shifted right by ``p`` in
   beam 1) and fifth gaps go to the queue. Beam 2 then resyncs while its
@@ -3925,28 +3946,28 @@ Every ``queue`` case also fails unless each pass queued at least
      - Live and fill samples
      - Gaps queued a pass
    * - ``ringwr_queue_gaps``
-     - 30, 31 and 47 cycles
-     - 122,811
+     - 28, 31 and 47 cycles
+     - 122,816
      - 276 and 7,288
      - 8
    * - ``ringwr_queue_wrap``
-     - 30, 31 and 47 cycles
-     - 122,812
+     - 28, 31 and 47 cycles
+     - 122,816
      - 276 and 7,288
      - 8
    * - ``ringwr_queue_full``
-     - 30, 31 and 47 cycles before the queue filled
-     - 125,947
+     - 28, 31 and 47 cycles before the queue filled
+     - 125,952
      - 108 and 7,654
      - 134
    * - ``ringwr_queue_resync``
      - not bounded
-     - 184,957
+     - 264,981
      - 198 and 9,466
      - 10
    * - ``ringwr_queue_clear``
-     - 30, 31 and 47 cycles
-     - 147,080
+     - 28, 31 and 47 cycles
+     - 147,090
      - 552 and 14,576
      - 16
 
