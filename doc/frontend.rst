@@ -500,8 +500,10 @@ the real rate can reach the limit. The input FIFO then fills and
 stays 0.
 
 Each tracker offers the spectrum hold from a register that follows its floor
-register, so the flag trails the durable positions by two cycles. The floor
-only rises within an epoch, so a late flag only holds a spectrum longer. A
+register, so the flag trails the durable positions by two cycles. Within an
+epoch the floor falls only when another pass starts a fill, and then only to
+that pass's newest sample, so a late flag never lets a spectrum through too
+early. A
 spectrum, like a gap, waits for one cycle after the previous item of its pass
 has reached the trackers, because the flag is worked out for the sample that
 follows that item. The fill hold compares the first sample of the fill that
@@ -511,7 +513,8 @@ that the fill engine has offered in the meantime.
 With the floor rule no fill sample finds its slot taken by a newer sample.
 The issue stage still skips a fill sample that is already below
 ``valid_from`` when it would be written, and counts it as complete, but no
-test reaches that case (``ringwr_full`` fails on a skipped sample).
+test reaches that case (every case of the ring writer testbench fails on a
+skipped sample).
 
 At the full size the lead rule adds 4,800 flops counted from the RTL: the
 floor registers (48, 47 and 46 bits a beam in passes 0, 1 and 2, 4,512 in
