@@ -199,7 +199,7 @@ module mfrb_ring_writer_chk
 
   assign live_margin_ok = pos_diff(
       out_state.durable, SEQ_W'(old_sample + 1), iss_out_pass
-  ) >= longint'(HOLD_MARGIN - 1);
+  ) >= longint'(HOLD_MARGIN) - 1;
 
   a_live_margin :
   assert property (@(posedge clk) disable iff (!rst_n)
