@@ -252,6 +252,9 @@ array set unit_share {
   mfrb_ring_track/trk_overrun             0.30
   mfrb_ring_track/trk_queued              0.15
   mfrb_ring_track/trk_skip                0.15
+  mfrb_ring_track/trk_hold                0.15
+  mfrb_ring_track/trk_filling             0.15
+  mfrb_ring_track/trk_restarts            0.15
   mfrb_ring_track/pack_trk_queue          0.30
   mfrb_ring_track/gapq_trk_take           0.45
   mfrb_ring_track/cmp_trk_done            0.45
@@ -265,6 +268,7 @@ array set unit_share {
   mfrb_ring_pack/trk_pack_quiet           0.15
   mfrb_ring_pack/trk_pack_gap_room        0.20
   mfrb_ring_pack/trk_pack_queued          0.15
+  mfrb_ring_pack/trk_pack_hold            0.15
   mfrb_ring_pack/gapq_pack_room           0.15
   mfrb_ring_pack/pack_trk_queue           0.30
   mfrb_ring_pack/wr_pack_drop             0.20
