@@ -350,7 +350,9 @@ present budgets, on two cores beside other jobs (`mfrb_norm` in about 2 hours
 37 minutes, `mfrb_fdmt_on_iter` in about 80 minutes, `mfrb_trial_fetch` in about 33
 minutes, 25 of them in detailed routing at a peak of 5.8 GB). The `mfrb_ring_pack`
 row predates the overflow gap queue, which changed the packer's gap handling
-and ports, so it does not stand for the present packer. The other rows of
+and ports, so it does not stand for the present packer. Both it and the
+`mfrb_ring_fill` row also predate the ring writer's lead rule, which added a
+hold input to each. The other rows of
 `mfrb_norm` and `mfrb_out` were routed with the earlier budgets except for the halt net,
 then at a share of 25 % (now 20 %, which only adds slack to their inputs),
 and `mfrb_norm` before the repair allowance of `syn/repair_hook.tcl`, which it
