@@ -238,8 +238,8 @@ row says so.
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `mfrb_out` | whole, full, present clock rule | 2,125 | 275 | +78.6 ps, +212.2 ps | +25.3 ps, +19.0 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
-| `mfrb_ring_pack` | sub-module, full, present clock rule, predates the overflow gap queue | 16,178 (13 macros) | 3,586 | +96.4 ps, +229.2 ps | +38.5 ps, +23.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
-| `mfrb_ring_fill` | sub-module, full, present clock rule, predates the overflow gap queue | 20,164 | 1,746 | +21.6 ps, +249.2 ps | +36.4 ps, +29.9 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
+| `mfrb_ring_pack` | sub-module, full, present clock rule, predates the overflow gap queue and the lead rule | 16,178 (13 macros) | 3,586 | +96.4 ps, +229.2 ps | +38.5 ps, +23.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
+| `mfrb_ring_fill` | sub-module, full, present clock rule, predates the overflow gap queue and the lead rule | 20,164 | 1,746 | +21.6 ps, +249.2 ps | +36.4 ps, +29.9 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4, earlier clock rule | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
