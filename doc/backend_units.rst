@@ -1151,12 +1151,14 @@ Pulse injector
 
 The pulse injector (``mfrb_inj``) sits between normalization and the
 decimators and applies *Back-end rules*, section Pulse injector. It takes and
-gives one beat of four channels a cycle, so it runs at the front-end rate. A
-pipeline of eight stages works out the total ``t_c`` of every channel and
-never stalls. Its output goes into one of two spectrum buffers in
-``mfrb_inj_zdm``, which removes the channel mean once the spectrum is
-complete and then sends the spectrum on. The front end is held off only while
-the injector's own output waits for the decimators.
+gives one beat of four channels a cycle, so it runs at the front-end rate.
+The beat from the port goes into an entry register with a skid entry behind
+it. From there a pipeline of eight stages works out the total ``t_c`` of
+every channel and never stalls. Its output goes into one of two spectrum
+buffers in ``mfrb_inj_zdm``, which removes the channel mean once the spectrum
+is complete and then sends the spectrum on. The front end is held off only
+while the injector's own output waits for the decimators, and for one cycle
+after such a wait while the skid entry empties.
 
 Ports
 ^^^^^
@@ -1166,18 +1168,20 @@ Port                        Direction  Meaning
 ==========================  =========  =================================================
 ``nrm_inj_valid``           in         beat valid
 ``nrm_inj_beat``            in         ``nrm_beat_t``, a descriptor and its data beats
-``inj_nrm_ready``           out        beat taken, low while the beat's buffer word or
-                                       a place in the item queue is not free
+``inj_nrm_ready``           out        beat taken, from a flop, low in reset and while
+                                       the skid entry holds a beat
 ``inj_dec_valid``           out        beat valid
 ``inj_dec_beat``            out        ``nrm_beat_t``, the same framing as the input
 ``dec_inj_ready``           in         beat taken
-``inj_ctrl_idle``           out        no beat in the pipeline, the buffers, the item
-                                       queue or the output FIFO
+``inj_ctrl_idle``           out        no beat in the entry register, the pipeline, the
+                                       buffers, the item queue or the output FIFO
 ``ctrl_all_commit``         in         the four programs and the zero-DM enable of a
                                        committed set
-``ctrl_all_bank_info``      in         bank choice for every spectrum
-``ctrl_all_clear``          in         clears the pipeline, the buffers, the item queue
-                                       and the beat count
+``ctrl_all_bank_info``      in         bank choice for every spectrum, copied into a
+                                       register before use
+``ctrl_all_clear``          in         clears the entry and skid registers, the
+                                       pipeline, the buffers, the item queue and the
+                                       beat count
 ==========================  =========  =================================================
 
 Banks and sweeps
@@ -1196,6 +1200,19 @@ sequence number. The programs and the zero-DM enable come from the same bank.
 The chosen bank cannot be retired while the spectrum is in the injector,
 because the spectrum is not yet durable in the pass-0 ring, and retirement
 waits for the durable position of every live beam.
+
+The selection takes most of a cycle for its 48-bit comparisons and the pick
+among the banks, so both of its inputs come from flops. The descriptor comes
+from the entry register, and the bank table from a copy of
+``ctrl_all_bank_info`` that is one cycle behind. The copy changes in the same
+cycle as the programs of a commit, so it never shows a bank as valid before
+its programs are stored. A descriptor is therefore chosen against the table as
+it stood in some cycle between the one in which the port took it and the one
+in which it leaves the entry register. A commit in between cannot change the
+choice, because its effective sample lies beyond every spectrum already in
+the front end. A retirement in between can change it only for a sample older
+than every remaining set, whose choice already depends on processing progress
+(*Interface specification*, section Configuration sets).
 
 Pipeline
 ^^^^^^^^
@@ -1218,6 +1235,8 @@ The table gives what the registers of each stage hold.
 =====  ==================================================================
 Stage  Contents
 =====  ==================================================================
+0      beat as taken from the port in the entry register, and a second
+       beat in the skid entry while stage 1 cannot take the first
 1      beat, chosen bank, number of the data beat in its spectrum
 2      programs of the chosen bank
 3      low 24 bits of ``s - T`` with the borrow, beam match
@@ -1278,12 +1297,14 @@ A beat is taken only where it will find room, so the pipeline never stops:
 * data beat ``k`` of a spectrum waits until the spectrum before it in the
   same buffer has read word ``k``, or has left.
 
-At the full rate the read side trails the input by one spectrum and 13
-cycles, so neither rule holds a beat unless the decimators hold the output.
-Every beat therefore leaves ``FE_BEATS + 13`` cycles after it was taken (269
-cycles in the full configuration). A run of gap descriptors longer than the
-free part of the queue can still hold the front end for a few cycles, because
-those descriptors wait behind the spectrum ahead of them.
+A beat moves into stage 1 when it leaves the entry register, normally in the
+cycle after the port took it. At the full rate the read side trails stage 1 by
+one spectrum and 13 cycles, so neither rule holds a beat unless the decimators
+hold the output. Every beat therefore leaves ``FE_BEATS + 14`` cycles after
+the port took it (270 cycles in the full configuration), one of them in the
+entry register. A run of gap descriptors longer than the free part of the
+queue can still hold the front end for a few cycles, because those
+descriptors wait behind the spectrum ahead of them.
 
 Checker
 ^^^^^^^
@@ -1292,8 +1313,11 @@ Checker
 
 * both streams hold their payload until taken, and the output is quiet in
   reset,
-* ``inj_nrm_ready`` is low while a beat is offered only if ``inj_dec_valid``
-  is high,
+* ``inj_nrm_ready`` is low in reset, and low while a beat is offered only in
+  the cycle after the entry register held its beat,
+* the entry register holds its beat only while ``inj_dec_valid`` is high,
+  the skid entry is full only while ``inj_nrm_ready`` is low, and a held beat
+  stays unchanged,
 * every beat leaves once and in order, with its descriptor, framing and
   descriptor samples unchanged,
 * every data sample equals ``clamp(q + t_c - d_c, -128, 127)``, with

@@ -508,7 +508,7 @@ Port                        Direction  Meaning
 ``off_sch_done_valid``      out        one-cycle strobe, the block is complete
 ``off_sch_done_blk``        out        the completed block
 ``ctrl_off_fdmt_base``      in         ``FDMT_BASE``, address bits 33:12, from ``ctrl_all_mem_cfg``
-``ctrl_all_halt``           in         stop new memory work
+``ctrl_all_halt``           in         stop new memory work and new work in the engine
 ``ctrl_all_clear``          in         empty the engine and forget every ring
 ``off_ctrl_idle``           out        see Halt, clear and idle
 ==========================  =========  ==========================================================
@@ -724,11 +724,20 @@ Halt, clear and idle
 
 While ``ctrl_all_halt`` is high the engine requests no new read and offers no
 new write beat. A request or beat already offered is held until it is taken.
-Read data already requested still arrives and is used. ``off_ctrl_idle`` is
-asserted under halt once no read is outstanding, every marked write has its
-completion and the lanes and the encoder are empty. A block may then be left
-unfinished. Outside a halt, ``off_ctrl_idle`` means that no block is in the
+It also allocates no context, takes no input row, starts no block, and its
+lanes take no new operation. Read data already requested still arrives and is
+stored in the prefetch buffer. ``off_ctrl_idle`` is asserted under halt once
+no read is outstanding, every marked write has its completion and the lanes
+and the encoder are empty. Nothing can enter the lanes or the encoder after
+that, so the flag stays asserted until the clear. The control unit relies on
+this, because it clears the search state three cycles after it first sees
+every idle flag of the block asserted. A block may then be left unfinished. Outside a halt, ``off_ctrl_idle`` means that no block is in the
 engine and nothing is in flight.
+
+The on-chip engine runs on under halt, so the stop at the input is needed.
+Without it, a high row loaded from the on-chip engine passes through the
+encoder, and a block loaded in full starts its sequencer, after the flag has
+been asserted.
 
 ``ctrl_all_clear`` and ``rst_n`` empty every queue and context and set the count
 of blocks written to zero for every beam and pass, so the next block of every

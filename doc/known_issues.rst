@@ -336,21 +336,14 @@ Timing and area
        (``make synth UNIT=mfrb_fdmt_on_buf CONFIG=full`` and
        ``UNIT=mfrb_fdmt_on_inbuf``), so their slack is unknown.
    * - pulse injector
-     - ``make synth UNIT=mfrb_inj CONFIG=full`` (62,916 cells, 4 macros)
-       misses by 20.5 ps at the slow corner, its only failing endpoint. The
-       path runs from the input port ``nrm_inj_beat`` (the descriptor's
-       sequence number, with the input delay of the shared constraints)
-       through the bank selection into its register. A version of the unit
-       with its input beat and bank table registered placed at +109.4 ps
-       (64,304 cells), and passed the injector's own tests, but with the
-       other changes of the tree ``fe_search_reset_fill`` then saw
-       ``s_axis_tready`` high while the search reset ran, so it was taken
-       out again. Put back on the present tree, that version passes the
-       test on seeds 2 and 3, which fail only when ingest opens intake in
-       the clear cycle of a search reset, as it did before. On seed 1, the
-       seed of the group, ``a_clear_idle`` of ``mfrb_fdmt_off_chk`` finds
-       the off-chip engine busy in the clear cycle (cycle 7,126), and that
-       failure has not been explained. ``mfrb_rfi``,
+     - The input beat and the bank table are registered inside the unit, so
+       the bank selection starts from flops and every beat takes one cycle
+       more. Before that, ``make synth UNIT=mfrb_inj CONFIG=full`` (62,916
+       cells, 4 macros) missed by 20.5 ps at the slow corner, on the path
+       from the input port ``nrm_inj_beat`` (the descriptor's sequence
+       number) through the bank selection into its register. A version with
+       the same registers placed at +109.4 ps (64,304 cells) on an earlier
+       tree, and the present unit has not been placed. ``mfrb_rfi``,
        ``mfrb_fdmt_sched`` and ``mfrb_trial_ctx`` also take
        ``ctrl_all_bank_info`` from their ports straight into
        ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, and the other two

@@ -72,7 +72,8 @@ End-of-test checks
 ~~~~~~~~~~~~~~~~~~
 
 Every test ends the same way. The harness drains the input stream, polls
-``STATUS`` until bit 4 (front end idle) is set, lets queued records out with
+``STATUS`` until bits 1, 4 and 5 (memory manager, front end and search idle)
+have been set on every read for 64 cycles, lets queued records out with
 ``m_axis_tready`` held high, and then compares:
 
 - every counter that the model covers, and ``CNT_IN_STALL`` against the number
@@ -89,6 +90,11 @@ Every test ends the same way. The harness drains the input stream, polls
 - every byte of the three input rings from each beam's epoch to its newest
   sample, within the ring depth;
 - the protocol error count of the memory model, which must be 0.
+
+The idle bits must hold for a while because bit 5 does not count a cut-out
+that waits in the DMA's queue. Such a cut-out leaves the bit set for a few
+cycles before its first read, and a single read in those cycles would let the
+comparison start while the copy still runs.
 
 At power-on the harness holds ``rst_n`` low through two clock edges with
 assertions off before it looks at any output. Verilator applies an

@@ -154,9 +154,12 @@ module mfrb_fdmt_off
 
   assign clear = ctrl_all_clear;
 
-  // Allocate a context when a new block shows up at the input
+  // Allocate a context when a new block shows up at the input. Under halt the
+  // engine allocates, loads and starts nothing, and its lanes take no new
+  // operation. The on-chip engine runs on under halt, so without this its
+  // rows would restart the encoder or the lanes after the idle was reported.
   assign alloc = (in_state_q == IN_IDLE) && on_off_valid && !ctx_used_q[alloc_ptr_q] && !slot_busy &&
-      !in_waiting_q;
+      !in_waiting_q && !ctrl_all_halt;
 
   mfrb_fdmt_off_slot u_slot (
     .clk        (clk),
@@ -245,7 +248,7 @@ module mfrb_fdmt_off
   assign in_half = !seq_half;
   assign in_open = seq_ready || (seq_last_iter && !lanes_busy_store && !(op_valid && !op.report));
   assign in_high = in_odd_q;
-  assign in_take = (in_state_q == IN_LOAD) && on_off_valid && in_open && beat_room;
+  assign in_take = (in_state_q == IN_LOAD) && on_off_valid && in_open && beat_room && !ctrl_all_halt;
   assign off_on_ready = in_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -296,7 +299,7 @@ module mfrb_fdmt_off
 
   // Start a loaded block
   assign seq_start = seq_ready && ctx_used_q[seq_ptr_q] && ctx_loaded_q[seq_ptr_q] &&
-      (seq_ptr_q != in_ctx_q || in_state_q == IN_IDLE);
+      (seq_ptr_q != in_ctx_q || in_state_q == IN_IDLE) && !ctrl_all_halt;
 
   mfrb_fdmt_off_iter u_iter (
     .clk        (clk),
@@ -315,7 +318,8 @@ module mfrb_fdmt_off
   );
 
   // Keep room downstream for every operation in the lanes
-  assign out_room = beat_room && (out_level < OUT_LEVEL_W'(OUT_DEPTH - PIPE_SLACK / 2));
+  assign out_room = beat_room && (out_level < OUT_LEVEL_W'(OUT_DEPTH - PIPE_SLACK / 2)) &&
+      !ctrl_all_halt;
 
   mfrb_fdmt_off_lanes u_lanes (
     .clk        (clk),
@@ -581,8 +585,9 @@ module mfrb_fdmt_off
   // only against credits
   assign done_err_unused = mm_off_wr_done_err || out_in_ready;
 
-  // Report idle with nothing in flight. Under halt the engine stops at a
-  // point where no memory access is open, and a clear then drops the rest.
+  // Report idle with nothing in flight. Under halt nothing new enters the
+  // lanes or the encoder, so once they are empty and no memory access is
+  // open the engine stays idle, and a clear then drops the rest.
   assign off_ctrl_idle = ((ctx_used_q == '0) && !slot_busy && !ring_busy && !prefetch_busy &&
       !lanes_busy && !lanes_held && !op_valid && (enc_stage_q == '0) && !write_busy &&
       (in_state_q == IN_IDLE) && seq_ready) ||

@@ -91,6 +91,15 @@ module mfrb_inj
     logic [FE_LANES-1:0][SAMPLE_W-1:0] sample;
   } stage_t;
 
+  logic ready_q;
+  logic in_take;
+  logic entry_valid_q;
+  nrm_beat_t entry_beat_q;
+  logic entry_ready;
+  logic skid_valid_q;
+  nrm_beat_t skid_beat_q;
+  logic skid_load;
+  bank_info_t [NUM_BANKS-1:0] bank_info_q;
   program_t [NUM_INJ-1:0] commit_program;
   program_t [NUM_BANKS-1:0][NUM_INJ-1:0] bank_q;
   logic [NUM_BANKS-1:0] bank_zero_dm_q;
@@ -187,9 +196,43 @@ module mfrb_inj
     end
   end
 
-  // Take a beat only when its spectrum buffer or the item queue has room
-  assign inj_nrm_ready = nrm_inj_beat.is_desc ? zdm_admit_desc_ok : zdm_admit_beat_ok;
-  assign take = nrm_inj_valid && inj_nrm_ready;
+  // Register the input beat, with a skid entry behind it, so that the bank
+  // selection starts from a flop. Ready is a flop as well and is low in reset.
+  assign inj_nrm_ready = ready_q;
+  assign in_take = nrm_inj_valid && ready_q;
+  assign skid_load = in_take && entry_valid_q && !take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      entry_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      ready_q <= 1'b1;
+      entry_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (in_take || take || !ready_q) begin
+      ready_q <= !skid_load && (take || !skid_valid_q);
+      entry_valid_q <= in_take || skid_valid_q || (entry_valid_q && !take);
+      skid_valid_q <= skid_load || (skid_valid_q && !take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((in_take || skid_valid_q) && (take || !entry_valid_q)) begin
+      entry_beat_q <= skid_valid_q ? skid_beat_q : nrm_inj_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_load) begin
+      skid_beat_q <= nrm_inj_beat;
+    end
+  end
+
+  // Move a beat on only when its spectrum buffer or the item queue has room
+  assign entry_ready = entry_beat_q.is_desc ? zdm_admit_desc_ok : zdm_admit_beat_ok;
+  assign take = entry_valid_q && entry_ready;
 
   // Number the data beats of a spectrum
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,7 +241,7 @@ module mfrb_inj
     end else if (ctrl_all_clear) begin
       beat_count_q <= '0;
     end else if (take) begin
-      beat_count_q <= nrm_inj_beat.is_desc ? '0 : beat_count_q + 1'b1;
+      beat_count_q <= entry_beat_q.is_desc ? '0 : beat_count_q + 1'b1;
     end
   end
 
@@ -215,12 +258,12 @@ module mfrb_inj
 
   always_ff @(posedge clk) begin
     if (take) begin
-      stage_q[1].is_desc <= nrm_inj_beat.is_desc;
-      stage_q[1].last <= nrm_inj_beat.last;
+      stage_q[1].is_desc <= entry_beat_q.is_desc;
+      stage_q[1].last <= entry_beat_q.last;
       stage_q[1].buffer <= zdm_admit_buffer;
-      stage_q[1].desc <= nrm_inj_beat.desc;
-      stage_q[1].index <= nrm_inj_beat.is_desc ? '0 : beat_count_q;
-      stage_q[1].sample <= nrm_inj_beat.sample;
+      stage_q[1].desc <= entry_beat_q.desc;
+      stage_q[1].index <= entry_beat_q.is_desc ? '0 : beat_count_q;
+      stage_q[1].sample <= entry_beat_q.sample;
     end
   end
 
@@ -241,13 +284,24 @@ module mfrb_inj
     end
   end
 
+  // Copy the bank table, so that the selection starts from flops. The copy
+  // changes in the same cycle as the programs of a commit, so a bank never
+  // shows as valid before its programs are stored.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_info_q <= '0;
+    end else if (bank_info_q != ctrl_all_bank_info) begin
+      bank_info_q <= ctrl_all_bank_info;
+    end
+  end
+
   // Choose the bank of the spectrum
   mfrb_bank_sel u_bank_sel (
     .clk           (clk),
     .rst_n         (rst_n),
-    .sel_enable_s0 (take && nrm_inj_beat.is_desc),
-    .sel_seq_s0    (nrm_inj_beat.desc.seq),
-    .ctrl_bank_info(ctrl_all_bank_info),
+    .sel_enable_s0 (take && entry_beat_q.is_desc),
+    .sel_seq_s0    (entry_beat_q.desc.seq),
+    .ctrl_bank_info(bank_info_q),
     .sel_bank_s1   (sel_bank_s1)
   );
 
@@ -448,8 +502,8 @@ module mfrb_inj
     .clk               (clk),
     .rst_n             (rst_n),
     .ctrl_all_clear    (ctrl_all_clear),
-    .admit_zdm_desc_s0 (take && nrm_inj_beat.is_desc),
-    .admit_zdm_kind_s0 (nrm_inj_beat.desc.kind),
+    .admit_zdm_desc_s0 (take && entry_beat_q.is_desc),
+    .admit_zdm_kind_s0 (entry_beat_q.desc.kind),
     .admit_zdm_index_s0(beat_count_q),
     .zdm_admit_desc_ok (zdm_admit_desc_ok),
     .zdm_admit_beat_ok (zdm_admit_beat_ok),
@@ -487,6 +541,6 @@ module mfrb_inj
     .empty    (out_empty)
   );
 
-  assign inj_ctrl_idle = (valid_q == '0) && zdm_ctrl_idle;
+  assign inj_ctrl_idle = !entry_valid_q && (valid_q == '0) && zdm_ctrl_idle;
 
 endmodule

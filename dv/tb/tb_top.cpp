@@ -19,6 +19,10 @@
 
 namespace {
 
+// Cycles for which the idle bits of STATUS must hold at the end of a test,
+// well above the cycles in which the DMA takes up a queued cut-out
+constexpr uint64_t kIdleSettle = 64;
+
 uint64_t plusarg_u64(int argc, char** argv, const char* name, uint64_t fallback) {
   size_t length = std::strlen(name);
   for (int i = 1; i < argc; i++) {
@@ -466,12 +470,19 @@ void TopHarness::drain_stream(uint64_t limit) {
   run(2 * uint64_t(model.sizes().num_beams) + 16);
 }
 
-void TopHarness::wait_front_end_idle(uint64_t limit) {
+void TopHarness::wait_front_end_idle(uint64_t limit, uint64_t settle) {
   drain_stream(limit);
   uint64_t start = cycle_;
   const uint32_t idle_bits = MFRB_STATUS_FRONT_END_IDLE | MFRB_STATUS_SEARCH_IDLE |
                              MFRB_STATUS_MM_IDLE;
-  while ((read(MFRB_STATUS) & idle_bits) != idle_bits) {
+  bool idle_seen = false;
+  uint64_t idle_since = 0;
+  while (true) {
+    // Restart the settle window on every read that is not idle
+    bool idle = (read(MFRB_STATUS) & idle_bits) == idle_bits;
+    if (idle && !idle_seen) idle_since = cycle_;
+    idle_seen = idle;
+    if (idle && cycle_ - idle_since >= settle) return;
     if (cycle_ - start > limit) {
       check(false, "front end not idle after %llu cycles", (unsigned long long)limit);
       return;
@@ -752,8 +763,10 @@ void TopHarness::check_rings() {
 }
 
 void TopHarness::final_check() {
+  // A cut-out waiting in the DMA's queue leaves the search idle bit set for a
+  // few cycles before its first read, so the bits must hold for a while
   progress("waiting for the front end to go idle");
-  wait_front_end_idle();
+  wait_front_end_idle(4000000, kIdleSettle);
 
   // Let queued records out
   sink.ready_percent = 100;

@@ -99,7 +99,7 @@ class TopHarness {
   void send(const Packet& packet) { stream.push(packet); }
   void send_period(uint64_t seq, uint32_t beam_mask = 0xFFFFFFFF, Rfi rfi = Rfi::kNone);
   void drain_stream(uint64_t limit = 2000000);
-  void wait_front_end_idle(uint64_t limit = 4000000);
+  void wait_front_end_idle(uint64_t limit = 4000000, uint64_t settle = 0);
 
   // Configuration
   mfrb::CommitDecision commit(uint64_t eff, const Packet* race = nullptr);

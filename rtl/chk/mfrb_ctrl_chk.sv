@@ -16,6 +16,7 @@ module mfrb_ctrl_chk
   input logic                                 apb_setup,
   input logic        [            31:0]       read_data_d,
   input logic                                 sr_busy,
+  input logic                                 sr_quiet,
   input logic                                 s_axis_tready,
   input logic                                 s_in_packet_q,
   input mem_cfg_t                             mem_cfg_q,
@@ -137,6 +138,12 @@ module mfrb_ctrl_chk
   // The clear happens only under halt
   clear_under_halt :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> ctrl_all_halt);
+
+  // Once the block is quiet under halt it stays quiet until the clear,
+  // because the clear follows a fixed number of quiet cycles
+  quiet_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_all_halt && !ctrl_all_clear && sr_quiet |=> sr_quiet);
 
   // Keep intake shut in the cycle after SEARCH_RESET reads 1
   // Only a packet that was open when the reset started may still be taken.

@@ -324,6 +324,11 @@ module mfrb_fdmt_off_chk
   a_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> off_ctrl_idle);
 
+  // Idle under halt holds until the halt or the clear
+  a_halt_idle_held :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    ctrl_all_halt && off_ctrl_idle |=> off_ctrl_idle || !ctrl_all_halt);
+
   // The sweep and the sequencer take a context once per allocation
   a_ctx_sweep_once :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)

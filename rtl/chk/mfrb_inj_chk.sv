@@ -17,6 +17,11 @@ module mfrb_inj_chk
   input nrm_beat_t                                            inj_dec_beat,
   input logic                                                 dec_inj_ready,
   input logic                                                 inj_ctrl_idle,
+  input logic                                                 take,
+  input logic                                                 entry_valid_q,
+  input logic                                                 entry_ready,
+  input nrm_beat_t                                            entry_beat_q,
+  input logic                                                 skid_valid_q,
   input logic                                                 out_push,
   input logic                                                 out_in_ready,
   input logic        [         7:4]                           data_at,
@@ -169,8 +174,8 @@ module mfrb_inj_chk
         end
       end
 
-      // The bank of a descriptor is chosen in the cycle after it is taken
-      desc_spectrum_q <= in_take && nrm_inj_beat.is_desc && (nrm_inj_beat.desc.kind == FE_SPECTRUM);
+      // The bank of a descriptor is chosen in the cycle after it leaves the entry register
+      desc_spectrum_q <= take && entry_beat_q.is_desc && (entry_beat_q.desc.kind == FE_SPECTRUM);
       if (desc_spectrum_q) begin
         zero_dm_queue.push_back(zero_dm_s1);
       end
@@ -252,10 +257,29 @@ module mfrb_inj_chk
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !inj_dec_valid);
 
-  // The front end is held off only while the injector's own output waits
+  // The port refuses a beat only after a cycle in which the entry register
+  // held its beat, and the entry holds only while the output waits
   a_no_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) nrm_inj_valid && !inj_nrm_ready |-> $past(
+      !rst_n || (entry_valid_q && !entry_ready)
+  ));
+
+  a_entry_no_stall :
   assert property (@(posedge clk) disable iff (!rst_n)
-    nrm_inj_valid && !inj_nrm_ready |-> inj_dec_valid);
+    entry_valid_q && !entry_ready |-> inj_dec_valid);
+
+  // Entry and skid registers
+  a_skid_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> !inj_nrm_ready && entry_valid_q);
+
+  a_entry_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    entry_valid_q && !take |=> entry_valid_q && $stable(
+      entry_beat_q
+  ));
+
+  a_reset_closed :
+  assert property (@(posedge clk) !rst_n |-> !inj_nrm_ready);
 
   // Output framing
   a_out_desc_first :
@@ -297,6 +321,9 @@ module mfrb_inj_chk
 
   c_out_stall :
   cover property (@(posedge clk) disable iff (!rst_n) inj_dec_valid && !dec_inj_ready);
+
+  c_skid_full :
+  cover property (@(posedge clk) disable iff (!rst_n) nrm_inj_valid && skid_valid_q);
 
   c_full_rate :
   cover property (@(posedge clk) disable iff (!rst_n) in_take && out_take);
