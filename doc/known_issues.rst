@@ -249,11 +249,15 @@ Timing and area
        placed yet.
        ``mfrb_cluster`` missed at the four-beam size before its decision was
        pipelined, and the new unit has not been placed (clustering unit
-       below). With the present budgets, ``mfrb_ingest`` misses by 28.7 ps
-       after placement on ``ing_ctrl_beam_exp``, a flop driving an output at
-       a share of 25 % across the die (the third attempt, after -227.6 ps
-       and -16.6 ps with a combinational input ready), and ``mfrb_decim`` missed twice
-       before routing (clock insertion at unit ports, below).
+       below). ``mfrb_ingest`` missed by 28.7 ps after placement on
+       ``ing_ctrl_beam_exp``, a flop driving an output at a share of 25 %
+       across the die (the third attempt, after -227.6 ps and -16.6 ps with
+       a combinational input ready). The control unit now loads
+       ``BEAM_SEL`` from the setup cycle of its write and takes the beam
+       view into its read register in the setup cycle of a read, so the
+       four beam view outputs arrive at 50 %. The unit has not been placed
+       with that share. ``mfrb_decim`` missed twice before routing (clock
+       insertion at unit ports, below).
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
        ingest input FIFO, the decimator partials and the off-chip iteration

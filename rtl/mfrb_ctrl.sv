@@ -130,8 +130,6 @@ module mfrb_ctrl
   logic [REG_ADDR_W-1:0] word_addr;
   logic [31:0] read_data_d;
   logic [31:0] read_data_q;
-  logic beam_exp_lo_q;
-  logic beam_exp_hi_q;
   logic read_error_d;
   logic [31:0] strb_mask;
   logic [NUM_COUNTERS-1:0][31:0] counter_value;
@@ -231,7 +229,6 @@ module mfrb_ctrl
       lag_limit_q <= LAG_LIMIT_RESET;
       rfi_seed_q <= RFI_SEED_RESET;
       mm_weight_q <= MM_WEIGHT_RESET;
-      beam_sel_q <= '0;
       mem_cfg_q.hist_base <= HIST_BASE_RESET;
       mem_cfg_q.p1_base <= P1_BASE_RESET;
       mem_cfg_q.p2_base <= P2_BASE_RESET;
@@ -253,7 +250,6 @@ module mfrb_ctrl
         REG_LAG_LIMIT: lag_limit_q <= clamp_lag(GAP_W'(merge(32'(lag_limit_q), pwdata, strb_mask)));
         REG_RFI_SEED: rfi_seed_q <= merge(rfi_seed_q, pwdata, strb_mask);
         REG_MM_WEIGHT: mm_weight_q <= 16'(merge(32'(mm_weight_q), pwdata, strb_mask));
-        REG_BEAM_SEL: beam_sel_q <= 8'(merge(32'(beam_sel_q), pwdata, strb_mask));
         REG_HIST_BASE:
         mem_cfg_q.hist_base <= PAGE_W'(merge(32'(mem_cfg_q.hist_base), pwdata, strb_mask));
         REG_P1_BASE: mem_cfg_q.p1_base <= PAGE_W'(merge(32'(mem_cfg_q.p1_base), pwdata, strb_mask));
@@ -278,6 +274,18 @@ module mfrb_ctrl
         commit_seq_q[SEQ_W-1:32] <= 16'(merge(32'(commit_seq_q[SEQ_W-1:32]), pwdata, strb_mask));
         default: ;
       endcase
+    end
+  end
+
+  // Load BEAM_SEL in the setup cycle of its write, so that ingest has
+  // registered the new beam's view by the setup cycle of a read that follows
+  // at once. The access cycle loads the same value again, so a write whose
+  // setup cycle falls in reset is still taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beam_sel_q <= '0;
+    end else if (psel && pwrite && (word_addr == REG_BEAM_SEL)) begin
+      beam_sel_q <= 8'(merge(32'(beam_sel_q), pwdata, strb_mask));
     end
   end
 
@@ -791,33 +799,7 @@ module mfrb_ctrl
     end
   end
 
-  // Read the selected beam in the access phase, after a BEAM_SEL write that
-  // just preceded it has reached ingest. The address is decoded in the setup
-  // phase, so that no APB input reaches prdata in the same cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beam_exp_lo_q <= 1'b0;
-      beam_exp_hi_q <= 1'b0;
-    end else if (apb_setup || beam_exp_lo_q || beam_exp_hi_q) begin
-      beam_exp_lo_q <= apb_setup && !pwrite && (word_addr == REG_BEAM_EXP_LO);
-      beam_exp_hi_q <= apb_setup && !pwrite && (word_addr == REG_BEAM_EXP_HI);
-    end
-  end
-
-  always_comb begin
-    prdata = read_data_q;
-    if (beam_exp_lo_q) begin
-      prdata = ing_ctrl_beam_exp[31:0];
-    end else if (beam_exp_hi_q) begin
-      prdata = {
-        13'b0,
-        ing_ctrl_beam_held,
-        ing_ctrl_beam_lost,
-        ing_ctrl_beam_started,
-        ing_ctrl_beam_exp[SEQ_W-1:32]
-      };
-    end
-  end
+  assign prdata = read_data_q;
 
   // Drive the static outputs
   always_comb begin

@@ -22,6 +22,8 @@ set default_share 0.40
 # configuration carries its share into the units that take it under their own
 # port names, and the parents join the units' idle flags before the control
 # unit takes them, so the joined flags come later than their parts.
+# The beam view of ingest leaves a flop and crosses a large die, and the
+# control unit only takes it into its read register, so it arrives at 50 %.
 # The reader's beat and valid are gated by its sample count on a wide fanout,
 # and the on-chip input buffer only loads them into flops, so they arrive at
 # 70 % and 60 %.
@@ -41,10 +43,10 @@ array set arrival_share {
   paddr                   0.25
   pwdata                  0.25
   pstrb                   0.25
-  ing_ctrl_beam_exp       0.25
-  ing_ctrl_beam_started   0.25
-  ing_ctrl_beam_lost      0.25
-  ing_ctrl_beam_held      0.25
+  ing_ctrl_beam_exp       0.50
+  ing_ctrl_beam_started   0.50
+  ing_ctrl_beam_lost      0.50
+  ing_ctrl_beam_held      0.50
   nrm_inj_valid           0.25
   nrm_inj_beat            0.25
   nrm_dec_valid           0.25

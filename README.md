@@ -224,7 +224,7 @@ a row says otherwise.
 | `mfrb_trial_stats` | sub-module, full, statistics RAM on the pipelined wrapper with a read select per 32-bit slice | 54,230 (64 macros) | 224,138 | +52.0 ps (was -745.1 ps before the change) | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
 | `mfrb_trial_snr` | sub-module, full | 28,975 | 3,538 | +28.4 ps (+31.2 ps before the plane code rounded ties to the even level) | `make synth UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_decim` | whole, full, partials on the pipelined wrapper, 5 um macro halo, 25 % utilization | 38,127 (64 macros) | 23,150 | +106.2 ps | `make synth UNIT=mfrb_decim CONFIG=full` |
-| `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts, registered input ready, current budgets | 104,898 (96 macros) | 41,186 | -28.7 ps, missed, on `ing_ctrl_beam_exp` (-16.6 ps and -227.6 ps before `s_axis_tready` was registered, +61.4 ps with the earlier budgets) | `make synth UNIT=mfrb_ingest CONFIG=full` |
+| `mfrb_ingest` | whole, full, input FIFO on the pipelined wrapper in two parts, registered input ready, beam view at a share of 25 %; not placed since it moved to 50 % | 104,898 (96 macros) | 41,186 | -28.7 ps, missed, on `ing_ctrl_beam_exp` (-16.6 ps and -227.6 ps before `s_axis_tready` was registered, +61.4 ps with the earlier budgets) | `make synth UNIT=mfrb_ingest CONFIG=full` |
 | `mfrb_inj` | whole, full, before its input beat and bank table were registered; the present unit is not yet placed | 62,916 (4 macros) | 9,466 | -20.5 ps, missed (+109.4 ps, 64,304 cells, with the same registers on an earlier tree) | `make synth UNIT=mfrb_inj CONFIG=full` |
 | `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0), current budgets, placed, not routed | 6,370 | 803 | +121.9 ps (-41.6 ps on `trk_quiet` before its flags were registered) | `make synth UNIT=mfrb_ring_track CONFIG=full4` |
 | `mfrb_cluster` | whole, full4, before its friend search and placement were registered and its table moved to the pipelined wrapper; the present unit is not yet placed | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | `make synth UNIT=mfrb_cluster CONFIG=full4` |
