@@ -18,6 +18,7 @@ module mfrb_ctrl_chk
   input logic        [            31:0]       read_data_d,
   input logic                                 sr_busy,
   input logic                                 s_axis_tvalid,
+  input logic                                 sr_quiet,
   input logic                                 s_axis_tready,
   input logic                                 s_axis_tlast,
   input mem_cfg_t                             mem_cfg_q,
@@ -168,6 +169,12 @@ module mfrb_ctrl_chk
       packet_open_q <= !s_axis_tlast;
     end
   end
+
+  // Once the block is quiet under halt it stays quiet until the clear,
+  // because the clear follows a fixed number of quiet cycles
+  quiet_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_all_halt && !ctrl_all_clear && sr_quiet |=> sr_quiet);
 
   // Keep intake shut in the cycle after SEARCH_RESET reads 1
   // Only a packet that was open when the reset started may still be taken.
