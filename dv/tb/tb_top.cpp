@@ -123,6 +123,9 @@ TopHarness::~TopHarness() {
 void TopHarness::probe_search_reset(bool busy) {
   search_reset_bit_ = busy;
   if (busy) early_intake_seen_ = false;
+
+  // The probe reports at the edge that ends the cycle, before the count moves on
+  if (!busy) search_reset_done_edge_ = cycle_ + 1;
 }
 
 extern "C" void tb_ctrl_search_reset(int busy) {

@@ -89,6 +89,8 @@ class TopHarness {
   bool search_reset_armed() const { return model_reset_armed_; }
   // Called by the control probe when CONTROL.SEARCH_RESET changes
   void probe_search_reset(bool busy);
+  // Edge that ended the first cycle in which CONTROL.SEARCH_RESET read 0 again
+  uint64_t search_reset_done_edge() const { return search_reset_done_edge_; }
   bool in_reset() const { return reset_guard_ > 0; }
 
   // APB
@@ -199,6 +201,7 @@ class TopHarness {
   // CONTROL.SEARCH_RESET of the last cycle as the probe reports it, and the
   // packet state at s_axis
   bool search_reset_bit_ = false;
+  uint64_t search_reset_done_edge_ = 0;
   bool port_open_packet_ = false;
   bool early_intake_seen_ = false;
 };

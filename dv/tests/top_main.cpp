@@ -13,6 +13,7 @@ const std::vector<TestEntry>& usecase_test_list();
 const std::vector<TestEntry>& regs_test_list();
 const std::vector<TestEntry>& accept_test_list();
 const std::vector<TestEntry>& gap_pending_test_list();
+const std::vector<TestEntry>& stress_test_list();
 
 int main(int argc, char** argv) {
   std::string name;
@@ -27,6 +28,7 @@ int main(int argc, char** argv) {
   tests.insert(tests.end(), regs_test_list().begin(), regs_test_list().end());
   tests.insert(tests.end(), accept_test_list().begin(), accept_test_list().end());
   tests.insert(tests.end(), gap_pending_test_list().begin(), gap_pending_test_list().end());
+  tests.insert(tests.end(), stress_test_list().begin(), stress_test_list().end());
 
   for (const TestEntry& entry : tests) {
     if (name != entry.name) continue;
