@@ -429,12 +429,19 @@ class StressBench {
     holds_++;
     hold_end_ = hold_to;
     h_.stream.paused = true;
-    h_.start_search_reset();
+    h_.write(MFRB_CONTROL, MFRB_CONTROL_ENABLE | MFRB_CONTROL_SEARCH_RESET);
     h_.progress("search reset written with %u reads and %u write bursts outstanding, write "
                 "responses held until memory cycle %llu", mm & 0x7F, mm >> 8 & 0xFF,
                 (unsigned long long)hold_to);
     h_.wait_for([&] { return !h_.stream.in_packet(); }, 20000, "the open packet to finish");
     h_.stream.clear();
+
+    // The cycle after the access cycle may still take a header of the old search,
+    // so the model is reset and the next header shown only after it
+    step(2);
+    pump();
+    h_.check_records(false);
+    h_.model.search_reset();
 
     // Restart every beam below the wrap, and show the first header from now on
     uint64_t old_time = time;
