@@ -221,6 +221,15 @@ class StressBench {
     for (uint32_t beam : order) sent += beam_period(beam);
 
     if (commits_left_ > 0 && sent > 0 && time >= next_commit_time_) commit();
+    if (resyncs_left_ > 0 && time >= next_resync_time_) {
+      BeamState& s = state_[uniform(0, beams_ - 1)];
+      if (s.started && s.resync_time == UINT64_MAX) {
+        s.resync_time = time + 1;
+        s.resync_tries = 0;
+        resyncs_left_--;
+      }
+      next_resync_time_ = time + resync_spacing_;
+    }
     time++;
 
     // A silent period takes no time, because the harness stops on a long stretch without a transfer
@@ -236,6 +245,8 @@ class StressBench {
   void run(uint64_t periods) {
     commits_left_ = mix.commits;
     next_commit_time_ = time + 300;
+    resync_spacing_ = periods / (resyncs_left_ + 1);
+    next_resync_time_ = time + resync_spacing_;
     for (uint64_t p = 0; p < periods; p++) period();
   }
 
@@ -245,6 +256,7 @@ class StressBench {
     mix.common_gaps = 0;
     episode_time_ = UINT64_MAX;
     commits_left_ = 0;
+    resyncs_left_ = 0;
     for (uint32_t beam = 0; beam < beams_; beam++) state_[beam].resync_time = UINT64_MAX;
     uint64_t end = time;
     for (const Pulse& p : pulses) end = std::max(end, p.tail_time + kTailMargin);
@@ -520,7 +532,7 @@ class StressBench {
     BeamState& s = state_[beam];
     s.started = true;
     s.epoch_time = time;
-    s.pulse_time = time + uniform(400, 500);
+    s.pulse_time = time + uniform(330, 420);
   }
 
   // Spectrum of the stimulus with the pulses that cover this sample
@@ -560,12 +572,12 @@ class StressBench {
     p.arrival = seq_add(seq_of(beam), 4 + p.sweep);
     p.tail_time = time + 4 + p.sweep + p.width - 1;
     pulses.push_back(p);
-    s.pulse_time = p.tail_time + uniform(300, 500);
+    s.pulse_time = p.tail_time + uniform(150, 300);
     h_.progress("pulse in beam %u at %llu, trial %u, width %u, sweep %u, S/N %.0f", beam,
                 (unsigned long long)p.arrival, p.trial, p.width, p.sweep, snr);
 
     // Aim some resyncs just after the arrival, while the trigger may be owed
-    if (resyncs_left_ > 0 && chance(35) && s.resync_time == UINT64_MAX) {
+    if (resyncs_left_ > 0 && chance(50) && s.resync_time == UINT64_MAX) {
       s.resync_time = time + 4 + p.sweep + uniform(0, 150);
       s.resync_tries = 0;
       resyncs_left_--;
@@ -620,7 +632,7 @@ class StressBench {
     episode_time_ = time + uniform(mix.episode_min, mix.episode_max);
     uint32_t beam = uniform(0, beams_ - 1);
     BeamState& s = state_[beam];
-    if (!s.started || time - s.epoch_time < 520 || time < s.silent_until) return;
+    if (!s.started || time - s.epoch_time < 330 || time < s.silent_until) return;
     if (chance(mix.long_gap_percent)) {
       s.silent_until = time + uniform(200, 600);
       h_.progress("beam %u silent from time %llu to %llu", beam, (unsigned long long)time,
@@ -695,13 +707,13 @@ class StressBench {
         state_[b].shift += ahead;
         state_[b].swap_pending = true;
         state_[b].epoch_time = time;
-        state_[b].pulse_time = std::max(state_[b].pulse_time, time + uniform(400, 500));
+        state_[b].pulse_time = std::max(state_[b].pulse_time, time + uniform(330, 420));
       }
       h_.progress("every beam resyncs %lld samples ahead at %llu", (long long)ahead,
                   (unsigned long long)seq);
     }
     s.epoch_time = time;
-    s.pulse_time = std::max(s.pulse_time, time + uniform(400, 500));
+    s.pulse_time = std::max(s.pulse_time, time + uniform(330, 420));
     s.swap_pending = true;
     resyncs_done_++;
   }
@@ -844,6 +856,8 @@ class StressBench {
   uint32_t episodes_ = 0;
   uint64_t episode_time_ = 0;
   uint32_t resyncs_left_ = 0;
+  uint64_t resync_spacing_ = 0;
+  uint64_t next_resync_time_ = UINT64_MAX;
   uint32_t resyncs_done_ = 0;
   uint32_t commits_left_ = 0;
   uint32_t commits_done_ = 0;
@@ -892,7 +906,7 @@ void test_memory_wrap(TopHarness& h) {
 // Resyncs while triggers are owed and commits of thresholds and pass enables
 void test_resync_commit(TopHarness& h) {
   Mix mix;
-  mix.periods = 1500;
+  mix.periods = 1300;
   mix.resyncs = 3;
   mix.commits = 5;
   run_stress(h, mix);
