@@ -720,8 +720,9 @@ Weaknesses
        below floors that evictions set within a pass-0 block, and no drop
        from a lagging pass is exercised.
    * - sequence wrap in the other benches
-     - Only ``seq_wrap``, ``seq_wrap_search``, ``seq_wrap_inject`` and
-       ``fdmt_top_wrap`` start beams below 2^48. The benches of the use-case,
+     - Only ``seq_wrap``, ``seq_wrap_search``, ``seq_wrap_inject``,
+       ``fdmt_top_wrap`` and the ``stress_*`` groups start beams below 2^48.
+       The benches of the use-case,
        acceptance and register tests and the survey sky of the model still
        keep sequence numbers as plain integers, so they must not be started
        near the wrap. A second wrap of one epoch is not tested.
@@ -984,7 +985,10 @@ Weaknesses
        testbench test ``write_hold`` reaches the state with all four
        contexts in use in 28 or 29 of its 29 holds on seeds 1 to 3, but it
        holds only the off-chip engine's responses, because that testbench
-       has no other writing client.
+       has no other writing client. The ``stress_*`` groups hold
+       ``m_axi_bvalid`` low for 300 to 5,000 cycles at random times with
+       every pass of four beams running, but the ports do not show how many
+       contexts were in use during each hold.
    * - spectrum wait after a gap
      - ``fe_gap_lag_all`` prints the longest wait of a spectrum for its
        ring write but bounds only the input FIFO, because the specification
@@ -1018,5 +1022,8 @@ Weaknesses
        after a reset is compared with the model only through ``CNT_BLOCKS``
        and the records, never by a set that turns a pass off. The search
        reset of ``bank_wrap_search_reset`` is written with the stream
-       stopped and the search idle, so a search reset under traffic is
-       tested only at small sequence numbers (``uc_reset_traffic``).
+       stopped and the search idle. ``stress_search_reset`` and
+       ``stress_mix`` write a search reset under traffic and restart the
+       beams below the wrap, and their commits turn passes off and on near
+       it, but they check the sets only through the records, the plane and
+       ``CNT_BLOCKS``, as the model predicts them.

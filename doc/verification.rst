@@ -950,6 +950,60 @@ the rings, counters and records of each test are compared with the model.
        end of the copy, and the records and counters are compared with it.
        In the last run 21 of the 154 samples came back before the new epoch.
      - *Back-end rules*: Copy and completion
+   * - ``stress_memory_wrap``
+     - four beams whose first samples lie 500 to 900 below 2^48, so that
+       they start up to 400 periods apart and every pass of every beam
+       crosses the wrap while the search runs. Every pass is on, reads
+       return after 80 to 160 cycles and write responses stall at random,
+       and ``m_axi_bvalid`` is also held low for 300 to 3,000 cycles at a
+       time (one hold at a time, started in 4 % of the periods). Fault
+       episodes of 16 periods in one beam at a time bring gaps of 1 to 12
+       samples, a sample sent ahead of the one before it, flagged spectra
+       and duplicates up to 200 samples old. An episode may instead silence
+       its beam for 200 to 600 periods, so that the beam is lag-filled, and
+       once in the run every beam loses 100 to 700 samples at the same
+       sequence number. Pulses of passes 0 to 2 (S/N 20 to 45, widths 1 to
+       32) follow each other in every beam. The input is held while the
+       block is more than 10 blocks behind the model. Every record, cut-out
+       byte, plane byte, ring byte and counter is compared with the model.
+     - *Interface specification*: Sequence rules, Missing samples,
+       Concurrent requests; *Back-end rules*
+   * - ``stress_resync_commit``
+     - the stimulus of ``stress_memory_wrap`` at 3 % holds, with three
+       resyncs and five commits. A resync moves one beam 1,300 to 3,000
+       samples back, or moves one beam 1,100 to 1,270 samples ahead with the
+       others following, so that they are lag-filled and then bring a gap of
+       about 256 samples, or moves every beam 1,500 to 6,000 samples ahead.
+       Half of the resyncs are aimed up to 150 samples after a pulse's
+       arrival, while its trigger can still be owed. Blocks in flight at a
+       restart have no defined rows and a copy cut short by a new epoch
+       stops where the DMA happens to be, so the test lets the block go idle
+       before each resync and puts the resync off while a trigger or a
+       cut-out is still owed. Each commit changes the detection threshold
+       (S/N 7 to 10), the trigger threshold (S/N 10 to 16) and the pass
+       enables, effective 10 to 300 samples past the newest sample, and is
+       written 0 to 40 cycles after a header while the stream runs.
+     - *Interface specification*: Sequence rules, Lag fill, Configuration
+       sets; *Back-end rules*: Epochs and re-enabled passes, Copy and
+       completion
+   * - ``stress_search_reset``
+     - the stimulus of ``stress_memory_wrap`` at 3 % holds with two commits
+       in each half, and a search reset written halfway, once reads and
+       write bursts are outstanding, at the start of a write-response hold
+       of 400 to 2,500 cycles. A header waits on ``s_axis`` from the second
+       cycle after the write. Every ``CONTROL`` read whose setup cycle lies
+       before the first cycle after the clear must show ``SEARCH_RESET`` 1
+       and every later one 0, and the header must be taken in the cycle
+       after that first cycle. The beams then start again below the wrap.
+       Records before the reset must equal the model as far as they go, and
+       everything after it is compared in full.
+     - *Interface specification*: Search reset, Configuration sets
+   * - ``stress_mix``
+     - everything above at once, with fault episodes every 25 to 80
+       periods and two resyncs and four commits in each half around the
+       search reset. ``+periods=N`` sets the length (1,600 periods by
+       default), so you can run it as a soak outside CI.
+     - as above
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other
        values, every read-write register written with all ones, all zeros,

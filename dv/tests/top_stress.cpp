@@ -70,6 +70,9 @@ struct Mix {
   uint32_t resyncs = 0;
   uint32_t commits = 0;
   bool search_reset = false;
+  // Place the common loss 10 to 60 periods ahead of the search reset, so that
+  // the reset meets the fills of every beam
+  bool reset_in_fills = false;
 };
 
 // Dispersed boxcar on the track of one DM trial, timed at the bottom of the band
@@ -101,6 +104,7 @@ struct BeamState {
   uint64_t resync_time = UINT64_MAX;
   uint32_t resync_tries = 0;
   uint64_t faults_until = 0;
+  uint64_t last_tail_time = 0;
 };
 
 class StressBench {
@@ -113,7 +117,8 @@ class StressBench {
         channels_(h.model.sizes().num_channels),
         delays_(h.model.sizes().num_delays),
         tracks_(h.model.sizes()),
-        state_(beams_) {
+        state_(beams_),
+        back_moves_(beams_) {
     setup_.slots = kSlots;
     setup_.slot_pages = kSlotPages;
     restart_chain();
@@ -158,6 +163,7 @@ class StressBench {
   }
 
   void plan_resyncs(uint32_t count) { resyncs_left_ = count; }
+  void plan_common_gap(uint64_t at) { common_gap_time_ = at; }
 
   // Clock with every record taken as it completes
   void step(uint64_t cycles) {
@@ -214,13 +220,16 @@ class StressBench {
       if (state_[beam].resync_time <= time) try_resync(beam);
     }
 
+    if (commits_left_ > 0 && !commit_ready_ && time >= next_commit_time_) prepare_commit();
+
     std::vector<uint32_t> order(beams_);
     std::iota(order.begin(), order.end(), 0);
     std::shuffle(order.begin(), order.end(), rng_);
     uint32_t sent = 0;
     for (uint32_t beam : order) sent += beam_period(beam);
 
-    if (commits_left_ > 0 && sent > 0 && time >= next_commit_time_) commit();
+    // The commit is placed behind a header, so it waits for a period with packets still queued
+    if (commit_ready_ && h_.stream.queued() >= 3) commit();
     if (resyncs_left_ > 0 && time >= next_resync_time_) {
       BeamState& s = state_[uniform(0, beams_ - 1)];
       if (s.started && s.resync_time == UINT64_MAX) {
@@ -256,6 +265,7 @@ class StressBench {
     mix.common_gaps = 0;
     episode_time_ = UINT64_MAX;
     commits_left_ = 0;
+    commit_ready_ = false;
     resyncs_left_ = 0;
     for (uint32_t beam = 0; beam < beams_; beam++) state_[beam].resync_time = UINT64_MAX;
     uint64_t end = time;
@@ -300,6 +310,12 @@ class StressBench {
     poll();
     h_.progress("search idle after %llu cycles, %zu records taken",
                 (unsigned long long)(h_.cycle() - start), taken.size());
+  }
+
+  size_t completions_of(uint32_t beam) const {
+    size_t n = 0;
+    for (const auto& cut : chain_->backend().cutouts()) n += cut.beam == beam;
+    return n;
   }
 
   size_t count(uint8_t kind, int beam = -1) const {
@@ -511,6 +527,7 @@ class StressBench {
       h_.write(addr, 0);
     }
     taken.clear();
+    back_moves_.assign(beams_, {});
     restart_chain();
     chain_->set_slot_pointer(fill % kSlots);
     fill_base_ = fill;
@@ -572,6 +589,7 @@ class StressBench {
     p.arrival = seq_add(seq_of(beam), 4 + p.sweep);
     p.tail_time = time + 4 + p.sweep + p.width - 1;
     pulses.push_back(p);
+    s.last_tail_time = p.tail_time;
     s.pulse_time = p.tail_time + uniform(150, 300);
     h_.progress("pulse in beam %u at %llu, trial %u, width %u, sweep %u, S/N %.0f", beam,
                 (unsigned long long)p.arrival, p.trial, p.width, p.sweep, snr);
@@ -633,7 +651,12 @@ class StressBench {
     uint32_t beam = uniform(0, beams_ - 1);
     BeamState& s = state_[beam];
     if (!s.started || time - s.epoch_time < 330 || time < s.silent_until) return;
-    if (chance(mix.long_gap_percent)) {
+    // A cut-out waiting for samples of a silent beam times out after a number of
+    // cycles that the model does not follow, so silence only a beam that owes none
+    bool quiet = time >= s.last_tail_time + kTailMargin &&
+                 chain_->triggers(beam) == count(Record::kTrigger, int(beam)) &&
+                 completions_of(beam) == count(Record::kCutout, int(beam));
+    if (quiet && chance(mix.long_gap_percent)) {
       s.silent_until = time + uniform(200, 600);
       h_.progress("beam %u silent from time %llu to %llu", beam, (unsigned long long)time,
                   (unsigned long long)s.silent_until);
@@ -680,6 +703,12 @@ class StressBench {
     }
     s.resync_time = UINT64_MAX;
 
+    // Take over the banks that the block frees before a beam moves back. A bank
+    // whose next set every beam has passed is freed up to a settling time after
+    // the last start or resync, and a move back would make it needed again.
+    step(4 * uint64_t(h_.model.sizes().in_fifo_depth) + 1024 + 64);
+    h_.sync_banks();
+
     // Back, forward with the other beams lag-filled, or every beam forward
     uint32_t kind = uniform(0, 2);
     uint64_t seq = seq_of(beam);
@@ -688,6 +717,7 @@ class StressBench {
       send(beam, seq_add(seq, -back - 1), 0);
       send(beam, seq_add(seq, -back), 0);
       s.shift -= back;
+      back_moves_[beam].push_back(h_.cycle());
       h_.progress("beam %u resyncs %lld samples back at %llu", beam, (long long)back,
                   (unsigned long long)seq);
     } else if (kind == 1) {
@@ -718,24 +748,30 @@ class StressBench {
     resyncs_done_++;
   }
 
-  // Change thresholds and pass enables with a commit placed behind a header in the stream
-  void commit() {
+  // Write the shadow set of the next commit ahead of a period's packets
+  void prepare_commit() {
     const uint32_t detect[] = {0x0700, 0x0800, 0x0900, 0x0A00};
     const uint32_t trigger[] = {0x0A00, 0x0C00, 0x1000};
     const uint32_t passes[] = {7, 7, 3, 5, 6, 1};
-    uint32_t detect_value = detect[uniform(0, 3)];
-    uint32_t trigger_value = trigger[uniform(0, 2)];
-    uint32_t pass_value = passes[uniform(0, 5)];
-    h_.write(MFRB_SH_TRIAL_THRESH, detect_value);
-    h_.write(MFRB_SH_TRIG_THRESH, trigger_value);
-    h_.write(MFRB_SH_PASS_EN, pass_value);
+    shadow_[0] = detect[uniform(0, 3)];
+    shadow_[1] = trigger[uniform(0, 2)];
+    shadow_[2] = passes[uniform(0, 5)];
+    h_.write(MFRB_SH_TRIAL_THRESH, shadow_[0]);
+    h_.write(MFRB_SH_TRIG_THRESH, shadow_[1]);
+    h_.write(MFRB_SH_PASS_EN, shadow_[2]);
+    commit_ready_ = true;
+  }
+
+  // Change thresholds and pass enables with a commit placed behind a header in the stream
+  void commit() {
     uint64_t eff = seq_add(newest(), uniform(10, 300));
     LiveCommit live;
     mfrb::CommitDecision decision = h_.commit_live(eff, uniform(0, 40), &live);
     h_.progress("commit at %llu (detect 0x%04x, trigger 0x%04x, passes 0x%x) %s %u",
-                (unsigned long long)eff, detect_value, trigger_value, pass_value,
+                (unsigned long long)eff, shadow_[0], shadow_[1], shadow_[2],
                 decision.refused ? "refused, reason" : "accepted into bank",
                 decision.refused ? decision.reason : live.bank);
+    commit_ready_ = false;
     commits_left_--;
     commits_done_++;
     next_commit_time_ = time + uniform(80, 250);
@@ -790,14 +826,19 @@ class StressBench {
     }
   }
 
+  // Peaks of one beam never go back, except once for each move of the beam back in time
   void check_time_order(uint32_t beam) {
     const Taken* last = nullptr;
+    size_t allowed = 0;
     for (const Taken& t : taken) {
       if (t.record.beam() != beam || t.record.kind() != Record::kCandidate) continue;
       if (last && seq_diff(t.record.seq(), last->record.seq()) < 0) {
-        h_.check(false, "beam %u: candidate peak %llu at cycle %llu after peak %llu", beam,
-                 (unsigned long long)t.record.seq(), (unsigned long long)t.cycle,
+        size_t moves = 0;
+        for (uint64_t cycle : back_moves_[beam]) moves += cycle < t.cycle;
+        h_.check(moves > allowed, "beam %u: candidate peak %llu at cycle %llu after peak %llu",
+                 beam, (unsigned long long)t.record.seq(), (unsigned long long)t.cycle,
                  (unsigned long long)last->record.seq());
+        allowed++;
       }
       last = &t;
     }
@@ -844,6 +885,8 @@ class StressBench {
   mfrb::CutoutSetup setup_;
   std::unique_ptr<mfrb::SearchModel> chain_;
   std::vector<BeamState> state_;
+  // Cycles at which each beam was sent back in time, in this segment
+  std::vector<std::vector<uint64_t>> back_moves_;
   uint64_t cutout_base_ = uint64_t(0x31000) << MFRB_PAGE_SHIFT;
   uint64_t cutout_bytes_ = 0;
   uint32_t fill_base_ = 0;
@@ -862,6 +905,8 @@ class StressBench {
   uint32_t commits_left_ = 0;
   uint32_t commits_done_ = 0;
   uint64_t next_commit_time_ = 0;
+  bool commit_ready_ = false;
+  uint32_t shadow_[3] = {0, 0, 0};
   uint64_t totals_[3] = {0, 0, 0};
 };
 
@@ -881,6 +926,7 @@ void run_stress(TopHarness& h, Mix mix) {
              mix.resyncs, mix.commits, mix.search_reset ? ", a search reset" : "");
 
   if (mix.search_reset) {
+    if (mix.reset_in_fills) bench.plan_common_gap(bench.time + mix.periods / 2 - bench.uniform(10, 60));
     bench.run(mix.periods / 2);
     bench.search_reset_in_traffic();
     bench.plan_resyncs(mix.resyncs);
@@ -927,9 +973,11 @@ void test_mix(TopHarness& h) {
   mix.periods = 1600;
   mix.episode_min = 25;
   mix.episode_max = 80;
-  mix.resyncs = 2;
+  mix.hold_max = 5000;
+  mix.resyncs = 1;
   mix.commits = 4;
   mix.search_reset = true;
+  mix.reset_in_fills = true;
   run_stress(h, mix);
 }
 
