@@ -960,8 +960,10 @@ the rings, counters and records of each test are compared with the model.
        episodes of 16 periods in one beam at a time bring gaps of 1 to 12
        samples, a sample sent ahead of the one before it, flagged spectra
        and duplicates up to 200 samples old. An episode may instead silence
-       its beam for 200 to 600 periods, so that the beam is lag-filled, and
-       once in the run every beam loses 100 to 700 samples at the same
+       its beam for 200 to 600 periods, so that the beam is lag-filled. A
+       cut-out that waits for samples of a silent beam times out after a
+       number of cycles that the model does not follow, so only a beam that
+       owes no trigger or cut-out is silenced. Once in the run every beam loses 100 to 700 samples at the same
        sequence number. Pulses of passes 0 to 2 (S/N 20 to 45, widths 1 to
        32) follow each other in every beam. The input is held while the
        block is more than 10 blocks behind the model. Every record, cut-out
@@ -1000,9 +1002,11 @@ the rings, counters and records of each test are compared with the model.
      - *Interface specification*: Search reset, Configuration sets
    * - ``stress_mix``
      - everything above at once, with fault episodes every 25 to 80
-       periods and two resyncs and four commits in each half around the
-       search reset. ``+periods=N`` sets the length (1,600 periods by
-       default), so you can run it as a soak outside CI.
+       periods, holds of up to 5,000 cycles, and one resync and four commits
+       in each half around the search reset. The loss of every beam is
+       placed 10 to 60 periods ahead of the search reset, so that the reset
+       meets the fills of every beam. ``+periods=N`` sets the length (1,600
+       periods by default), so you can run it as a soak outside CI.
      - as above
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other

@@ -67,6 +67,8 @@ struct Mix {
   uint32_t hold_percent = 3;
   uint32_t hold_min = 300;
   uint32_t hold_max = 3000;
+  // Output stream held, with a chance in percent per period, for 200 to 3,000 cycles
+  uint32_t output_hold_percent = 0;
   uint32_t resyncs = 0;
   uint32_t commits = 0;
   bool search_reset = false;
@@ -168,6 +170,7 @@ class StressBench {
   // Clock with every record taken as it completes
   void step(uint64_t cycles) {
     for (uint64_t i = 0; i < cycles; i++) {
+      end_output_hold();
       h_.tick();
       pump();
       if ((h_.cycle() & 127) == 0) poll();
@@ -196,7 +199,14 @@ class StressBench {
     }
   }
 
+  void end_output_hold() {
+    if (!output_held_ || h_.cycle() < output_hold_end_) return;
+    output_held_ = false;
+    h_.sink.ready_percent = sink_ready_;
+  }
+
   uint32_t read(uint32_t addr) {
+    end_output_hold();
     uint32_t value = h_.read(addr);
     pump();
     return value;
@@ -214,6 +224,7 @@ class StressBench {
       while (chain_->blocks().size() > read(MFRB_CNT_BLOCKS) + kBacklog) step(64);
     }
     maybe_hold();
+    maybe_hold_output();
     maybe_common_gap();
     maybe_episode();
     for (uint32_t beam = 0; beam < beams_; beam++) {
@@ -263,6 +274,7 @@ class StressBench {
   void run_out() {
     place_pulses = false;
     mix.common_gaps = 0;
+    mix.output_hold_percent = 0;
     episode_time_ = UINT64_MAX;
     commits_left_ = 0;
     commit_ready_ = false;
@@ -296,6 +308,7 @@ class StressBench {
     h_.progress("waiting for the search to go idle");
     uint64_t start = h_.cycle();
     wait_idle();
+    output_held_ = false;
     h_.sink.ready_percent = 100;
     uint64_t quiet_from = h_.cycle();
     size_t seen = taken.size();
@@ -428,10 +441,10 @@ class StressBench {
   // The stimulus must have reached the cases it is there for
   void report() {
     h_.progress("totals: %llu candidates, %llu triggers, %llu completions, %u write-response "
-                "holds, %u fault episodes, %u resyncs, %u commits, %zu pulses",
+                "holds, %u output holds, %u fault episodes, %u resyncs, %u commits, %zu pulses",
                 (unsigned long long)totals_[0], (unsigned long long)totals_[1],
-                (unsigned long long)totals_[2], holds_, episodes_, resyncs_done_, commits_done_,
-                pulses.size());
+                (unsigned long long)totals_[2], holds_, output_holds_, episodes_, resyncs_done_,
+                commits_done_, pulses.size());
     h_.check(totals_[1] > 0 && totals_[2] > 0, "no trigger or no completion in the whole run");
     h_.check(holds_ > 0 || mix.hold_percent == 0, "no write-response hold was placed");
     h_.check(resyncs_done_ >= std::min<uint32_t>(mix.resyncs, 1), "no resync was placed");
@@ -680,6 +693,15 @@ class StressBench {
                 (unsigned long long)time);
   }
 
+  void maybe_hold_output() {
+    if (output_held_ || !chance(mix.output_hold_percent)) return;
+    output_held_ = true;
+    sink_ready_ = h_.sink.ready_percent;
+    h_.sink.ready_percent = 0;
+    output_hold_end_ = h_.cycle() + uniform(200, 3000);
+    output_holds_++;
+  }
+
   void maybe_hold() {
     if (!mix.hold_percent || h_.mem.cycle() < hold_end_ + 500 || !chance(mix.hold_percent)) return;
     uint64_t from = h_.mem.cycle() + uniform(1, 200);
@@ -896,6 +918,10 @@ class StressBench {
   uint64_t common_gap_time_ = 0;
   uint32_t common_gaps_done_ = 0;
   uint32_t holds_ = 0;
+  bool output_held_ = false;
+  uint64_t output_hold_end_ = 0;
+  uint32_t sink_ready_ = 70;
+  uint32_t output_holds_ = 0;
   uint32_t episodes_ = 0;
   uint64_t episode_time_ = 0;
   uint32_t resyncs_left_ = 0;
@@ -963,6 +989,7 @@ void test_search_reset(TopHarness& h) {
   Mix mix;
   mix.periods = 1800;
   mix.commits = 2;
+  mix.output_hold_percent = 1;
   mix.search_reset = true;
   run_stress(h, mix);
 }
@@ -974,6 +1001,7 @@ void test_mix(TopHarness& h) {
   mix.episode_min = 25;
   mix.episode_max = 80;
   mix.hold_max = 5000;
+  mix.output_hold_percent = 1;
   mix.resyncs = 1;
   mix.commits = 4;
   mix.search_reset = true;
