@@ -1274,6 +1274,32 @@ The register and reset tests gave these figures with seed 1.
        cycles
      - pass
 
+The stress groups ran on seeds 1 to 6, one run at a time on the normal
+harness. Each figure gives the range over the six seeds. The records are
+those of the whole run, before and after the search reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figures
+     - Result
+STRESS_ROWS
+
+The stress groups compare what the model predicts, so their stimulus keeps
+away from the few outcomes that the specification leaves to timing. A resync
+waits until the block is idle and no trigger or cut-out is owed. It then
+waits ``4 * IN_FIFO_DEPTH + 1,088`` cycles, beyond the settling time after
+which the block retires a bank, and the model takes over every bank that the
+block has freed before a beam moves back. Without the wait, a beam that moves
+before the oldest committed set makes the model count a bank as needed that
+the block had already freed. A beam is
+silenced only while it owes no cut-out, because a cut-out that waits for its
+samples times out after ``CUT_WAIT_CYCLES`` of no progress. The header of the
+search reset is shown only from the second cycle after the ``CONTROL`` write,
+because a header in the cycle after the access cycle can still be taken by
+the old search, as ``s_axis_tready`` is registered behind the bit.
+
 The cut-out guarantee of *Memory manager* holds while the DMA has a burst
 waiting, which cannot be seen at the ports. ``regs_cutout_bandwidth``
 therefore fails only below the 0.0267 beat a cycle (65,536 bytes a sample

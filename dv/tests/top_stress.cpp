@@ -94,13 +94,13 @@ struct Taken {
   uint64_t cycle = 0;
 };
 
-// Beam start, resync or common silence, as the schedule placed it
+// Schedule of one beam
 struct BeamState {
   bool started = false;
   uint64_t start_time = 0;
   int64_t shift = 0;
   uint64_t silent_until = 0;
-  bool swap_pending = false;
+  bool skip_period = false;
   uint64_t epoch_time = 0;
   uint64_t pulse_time = 0;
   uint64_t resync_time = UINT64_MAX;
@@ -546,7 +546,7 @@ class StressBench {
     fill_base_ = fill;
     h_.progress("old segment ended at time %llu, CUTOUT_FILL %u released",
                 (unsigned long long)old_time, fill);
-    state_[first_beam].swap_pending = true;
+    state_[first_beam].skip_period = true;
   }
 
  private:
@@ -623,8 +623,8 @@ class StressBench {
       start_beam(beam);
     }
     if (place_pulses && time >= s.pulse_time) place_pulse(beam);
-    if (s.swap_pending) {
-      s.swap_pending = false;
+    if (s.skip_period) {
+      s.skip_period = false;
       return 0;
     }
     if (time < s.silent_until) return 0;
@@ -644,7 +644,7 @@ class StressBench {
     if (chance(mix.swap_percent)) {
       send(beam, seq_add(seq, 1), 0);
       send(beam, seq, 0);
-      s.swap_pending = true;
+      s.skip_period = true;
       return 2;
     }
     uint16_t flags = chance(mix.flag_percent) ? MFRB_UFLAG_BAD : 0;
@@ -750,14 +750,23 @@ class StressBench {
       h_.progress("beam %u resyncs %lld samples ahead at %llu, the other beams follow", beam,
                   (long long)ahead, (unsigned long long)seq);
     } else {
+      // Move the newest beam first. A beam that moved back earlier would otherwise
+      // lag-fill the others just before their own resync, and whether the
+      // block runs the blocks that such a fill completes is left to timing.
       int64_t ahead = uniform(1500, 6000);
+      std::vector<uint32_t> order;
       for (uint32_t b = 0; b < beams_; b++) {
-        if (!state_[b].started) continue;
+        if (state_[b].started) order.push_back(b);
+      }
+      std::sort(order.begin(), order.end(), [&](uint32_t a, uint32_t b) {
+        return seq_diff(seq_of(a), seq_of(b)) > 0;
+      });
+      for (uint32_t b : order) {
         uint64_t own = seq_of(b);
         send(b, seq_add(own, ahead - 1), 0);
         send(b, seq_add(own, ahead), 0);
         state_[b].shift += ahead;
-        state_[b].swap_pending = true;
+        state_[b].skip_period = true;
         state_[b].epoch_time = time;
         state_[b].pulse_time = std::max(state_[b].pulse_time, time + uniform(330, 420));
       }
@@ -766,7 +775,7 @@ class StressBench {
     }
     s.epoch_time = time;
     s.pulse_time = std::max(s.pulse_time, time + uniform(330, 420));
-    s.swap_pending = true;
+    s.skip_period = true;
     resyncs_done_++;
   }
 
@@ -939,8 +948,6 @@ class StressBench {
 // Run the mix from below the wrap, with an optional search reset halfway
 void run_stress(TopHarness& h, Mix mix) {
   mix.periods = plusarg("periods=", mix.periods);
-  mix.common_gaps = uint32_t(plusarg("common_gaps=", mix.common_gaps));
-  mix.hold_percent = uint32_t(plusarg("hold_percent=", mix.hold_percent));
   h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles, mix.periods * 2000);
   StressBench bench(h, mix);
   bench.set_slots();
