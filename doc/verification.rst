@@ -1293,7 +1293,10 @@ waits ``4 * IN_FIFO_DEPTH + 1,088`` cycles, beyond the settling time after
 which the block retires a bank, and the model takes over every bank that the
 block has freed before a beam moves back. Without the wait, a beam that moves
 before the oldest committed set makes the model count a bank as needed that
-the block had already freed. A beam is
+the block had already freed. When every beam moves ahead, the newest beam
+moves first, so that no resync lag-fills a beam just before its own resync.
+Whether the block runs the blocks that such a fill completes is left to
+timing (*FDMT engines*, section Scheduling). A beam is
 silenced only while it owes no cut-out, because a cut-out that waits for its
 samples times out after ``CUT_WAIT_CYCLES`` of no progress. The header of the
 search reset is shown only from the second cycle after the ``CONTROL`` write,
