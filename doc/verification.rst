@@ -1005,7 +1005,7 @@ the rings, counters and records of each test are compared with the model.
        periods, holds of up to 5,000 cycles, and one resync and four commits
        in each half around the search reset. The loss of every beam is
        placed 10 to 60 periods ahead of the search reset, so that the reset
-       meets the fills of every beam. ``+periods=N`` sets the length (1,600
+       meets the fills of every beam. ``+periods=N`` sets the length (1,400
        periods by default), so you can run it as a soak outside CI.
      - as above
    * - ``regs_map``

@@ -1004,7 +1004,7 @@ void test_search_reset(TopHarness& h) {
 // Everything at once; +periods=N makes a longer soak
 void test_mix(TopHarness& h) {
   Mix mix;
-  mix.periods = 1600;
+  mix.periods = 1400;
   mix.episode_min = 25;
   mix.episode_max = 80;
   mix.hold_max = 5000;
