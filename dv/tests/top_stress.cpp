@@ -75,6 +75,8 @@ struct Mix {
   // Place the common loss 10 to 60 periods ahead of the search reset, so that
   // the reset meets the fills of every beam
   bool reset_in_fills = false;
+  // Periods over which the beams start, after power-on and after the search reset
+  uint32_t start_spread = 400;
 };
 
 // Dispersed boxcar on the track of one DM trial, timed at the bottom of the band
@@ -487,7 +489,7 @@ class StressBench {
     // Restart every beam below the wrap, and show the first header from now on
     uint64_t old_time = time;
     pulses.clear();
-    start_near_wrap(500, 900);
+    start_near_wrap(900 - mix.start_spread, 900);
     uint32_t first_beam = uniform(0, beams_ - 1);
     state_[first_beam].start_time = time;
     start_beam(first_beam);
@@ -951,7 +953,7 @@ void run_stress(TopHarness& h, Mix mix) {
   h.watchdog_cycles = std::max<uint64_t>(h.watchdog_cycles, mix.periods * 2000);
   StressBench bench(h, mix);
   bench.set_slots();
-  bench.start_near_wrap(500, 900);
+  bench.start_near_wrap(900 - mix.start_spread, 900);
   bench.plan_resyncs(mix.resyncs);
   h.progress("%llu periods, fault episodes every %u to %u periods, holds at %u%% a period of "
              "%u to %u cycles, %u resyncs, %u commits%s", (unsigned long long)mix.periods,
@@ -1013,6 +1015,7 @@ void test_mix(TopHarness& h) {
   mix.commits = 4;
   mix.search_reset = true;
   mix.reset_in_fills = true;
+  mix.start_spread = 150;
   run_stress(h, mix);
 }
 
