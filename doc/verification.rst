@@ -1005,7 +1005,8 @@ the rings, counters and records of each test are compared with the model.
        periods, holds of up to 5,000 cycles, and one resync and four commits
        in each half around the search reset. The loss of every beam is
        placed 10 to 60 periods ahead of the search reset, so that the reset
-       meets the fills of every beam. ``+periods=N`` sets the length (1,400
+       meets the fills of every beam, and the beams start within 150
+       periods of each other. ``+periods=N`` sets the length (1,400
        periods by default), so you can run it as a soak outside CI.
      - as above
    * - ``regs_map``
@@ -1284,7 +1285,33 @@ those of the whole run, before and after the search reset.
    * - Test
      - Figures
      - Result
-STRESS_ROWS
+   * - ``stress_memory_wrap``
+     - 38 to 54 write-response holds and 11 to 14 fault episodes a run. 10
+       to 14 candidates, 8 to 13 triggers and 8 to 13 completions, 434 to
+       568 blocks and 885,632 to 1,092,608 ring bytes equal the model.
+       ``IN_FIFO_HWM`` 311 to 420 of 512, 36 to 45 CPU seconds.
+     - pass
+   * - ``stress_resync_commit``
+     - 3 resyncs, 5 commits (3 refused for reason 3 over the six seeds) and
+       24 to 43 holds a run. 1 to 8 candidates, 1 to 7 triggers and 1 to 7
+       completions, up to 3 of them incomplete after a resync with the
+       trigger owed, 350 to 552 blocks and 402,368 to 918,336 ring bytes
+       equal the model. ``IN_FIFO_HWM`` reaches 512 of 512 during the lag
+       fills, 33 to 54 CPU seconds.
+     - pass
+   * - ``stress_search_reset``
+     - 39 to 46 write-response holds, one of them across the search reset,
+       13 to 19 output holds and 4 commits a run. On every seed the header was taken exactly one cycle
+       after the first cycle in which ``SEARCH_RESET`` read 0. 6 to 12
+       candidates, 5 to 10 triggers and 5 to 10 completions equal the
+       model, 42 to 46 CPU seconds.
+     - pass
+   * - ``stress_mix``
+     - 2 resyncs, 5 or 6 commits, 31 to 37 holds and 8 to 17 output holds a
+       run. 1 to 7 candidates, triggers and completions equal the model,
+       with ``IN_FIFO_HWM`` 502 to 512 of 512. 36 to 66 CPU seconds, 57 on
+       seed 1, the seed of its group.
+     - pass
 
 The stress groups compare what the model predicts, so their stimulus keeps
 away from the few outcomes that the specification leaves to timing. A resync
