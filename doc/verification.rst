@@ -990,7 +990,8 @@ the rings, counters and records of each test are compared with the model.
        completion
    * - ``stress_search_reset``
      - the stimulus of ``stress_memory_wrap`` at 3 % holds with two commits
-       in each half, and a search reset written halfway, once reads and
+       in each half, the output stream held for 200 to 3,000 cycles in 1 %
+       of the periods, and a search reset written halfway, once reads and
        write bursts are outstanding, at the start of a write-response hold
        of 400 to 2,500 cycles. A header waits on ``s_axis`` from the second
        cycle after the write. Every ``CONTROL`` read whose setup cycle lies
