@@ -972,6 +972,66 @@ the rings, counters and records of each test are compared with the model.
        end of the copy, and the records and counters are compared with it.
        In the last run 21 of the 154 samples came back before the new epoch.
      - *Back-end rules*: Copy and completion
+   * - ``stress_memory_wrap``
+     - four beams whose first samples lie 500 to 900 below 2^48, so that
+       they start up to 400 periods apart and every pass of every beam
+       crosses the wrap while the search runs. Every pass is on, reads
+       return after 80 to 160 cycles and write responses stall at random,
+       and ``m_axi_bvalid`` is also held low for 300 to 3,000 cycles at a
+       time (one hold at a time, started in 4 % of the periods). Fault
+       episodes of 16 periods in one beam at a time bring gaps of 1 to 12
+       samples, a sample sent ahead of the one before it, flagged spectra
+       and duplicates up to 200 samples old. An episode may instead silence
+       its beam for 200 to 600 periods, so that the beam is lag-filled. A
+       cut-out that waits for samples of a silent beam times out after a
+       number of cycles that the model does not follow, so only a beam that
+       owes no trigger or cut-out is silenced. Once in the run every beam loses 100 to 700 samples at the same
+       sequence number. Pulses of passes 0 to 2 (S/N 20 to 45, widths 1 to
+       32) follow each other in every beam. The input is held while the
+       block is more than 10 blocks behind the model. Every record, cut-out
+       byte, plane byte, ring byte and counter is compared with the model.
+     - *Interface specification*: Sequence rules, Missing samples,
+       Concurrent requests; *Back-end rules*
+   * - ``stress_resync_commit``
+     - the stimulus of ``stress_memory_wrap`` at 3 % holds, with three
+       resyncs and five commits. A resync moves one beam 1,300 to 3,000
+       samples back, or moves one beam 1,100 to 1,270 samples ahead with the
+       others following, so that they are lag-filled and then bring a gap of
+       about 256 samples, or moves every beam 1,500 to 6,000 samples ahead.
+       Half of the resyncs are aimed up to 150 samples after a pulse's
+       arrival, while its trigger can still be owed. Blocks in flight at a
+       restart have no defined rows and a copy cut short by a new epoch
+       stops where the DMA happens to be, so the test lets the block go idle
+       before each resync and puts the resync off while a trigger or a
+       cut-out is still owed. Each commit changes the detection threshold
+       (S/N 7 to 10), the trigger threshold (S/N 10 to 16) and the pass
+       enables, effective 10 to 300 samples past the newest sample, and is
+       written 0 to 40 cycles after a header while the stream runs.
+     - *Interface specification*: Sequence rules, Lag fill, Configuration
+       sets; *Back-end rules*: Epochs and re-enabled passes, Copy and
+       completion
+   * - ``stress_search_reset``
+     - the stimulus of ``stress_memory_wrap`` at 3 % holds with two commits
+       in each half, the output stream held for 200 to 3,000 cycles in 1 %
+       of the periods, and a search reset written halfway, once reads and
+       write bursts are outstanding, at the start of a write-response hold
+       of 400 to 2,500 cycles. A header waits on ``s_axis`` from the second
+       cycle after the write. Every ``CONTROL`` read whose setup cycle lies
+       before the first cycle after the clear must show ``SEARCH_RESET`` 1
+       and every later one 0, and the header must be taken in the cycle
+       after that first cycle. The beams then start again below the wrap.
+       Records before the reset must equal the model as far as they go, and
+       everything after it is compared in full.
+     - *Interface specification*: Search reset, Configuration sets
+   * - ``stress_mix``
+     - everything above at once, with fault episodes every 25 to 80
+       periods, holds of up to 5,000 cycles, and one resync and four commits
+       in each half around the search reset. The loss of every beam is
+       placed 10 to 60 periods ahead of the search reset, so that the reset
+       meets the fills of every beam, and the beams start within 150
+       periods of each other. ``+periods=N`` sets the length (1,400
+       periods by default), so you can run it as a soak outside CI.
+     - as above
    * - ``regs_map``
      - every register read after a hard reset that follows writes of other
        values, every read-write register written with all ones, all zeros,
@@ -1237,6 +1297,61 @@ The register and reset tests gave these figures with seed 1.
        stall and a FIFO high-water mark of 76 with a period every 1,600
        cycles
      - pass
+
+The stress groups ran on seeds 1 to 6, one run at a time on the normal
+harness. Each figure gives the range over the six seeds. The records are
+those of the whole run, before and after the search reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Figures
+     - Result
+   * - ``stress_memory_wrap``
+     - 38 to 54 write-response holds and 11 to 14 fault episodes a run. 10
+       to 14 candidates, 8 to 13 triggers and 8 to 13 completions, 434 to
+       568 blocks and 885,632 to 1,092,608 ring bytes equal the model.
+       ``IN_FIFO_HWM`` 311 to 420 of 512, 36 to 45 CPU seconds.
+     - pass
+   * - ``stress_resync_commit``
+     - 3 resyncs, 5 commits (3 refused for reason 3 over the six seeds) and
+       24 to 43 holds a run. 1 to 8 candidates, 1 to 7 triggers and 1 to 7
+       completions, up to 3 of them incomplete after a resync with the
+       trigger owed, 350 to 552 blocks and 402,368 to 918,336 ring bytes
+       equal the model. ``IN_FIFO_HWM`` reaches 512 of 512 during the lag
+       fills, 33 to 54 CPU seconds.
+     - pass
+   * - ``stress_search_reset``
+     - 39 to 46 write-response holds, one of them across the search reset,
+       13 to 19 output holds and 4 commits a run. On every seed the header was taken exactly one cycle
+       after the first cycle in which ``SEARCH_RESET`` read 0. 6 to 12
+       candidates, 5 to 10 triggers and 5 to 10 completions equal the
+       model, 42 to 46 CPU seconds.
+     - pass
+   * - ``stress_mix``
+     - 2 resyncs, 5 or 6 commits, 31 to 37 holds and 8 to 17 output holds a
+       run. 1 to 7 candidates, triggers and completions equal the model,
+       with ``IN_FIFO_HWM`` 502 to 512 of 512. 36 to 66 CPU seconds, 57 on
+       seed 1, the seed of its group.
+     - pass
+
+The stress groups compare what the model predicts, so their stimulus keeps
+away from the few outcomes that the specification leaves to timing. A resync
+waits until the block is idle and no trigger or cut-out is owed. It then
+waits ``4 * IN_FIFO_DEPTH + 1,088`` cycles, beyond the settling time after
+which the block retires a bank, and the model takes over every bank that the
+block has freed before a beam moves back. Without the wait, a beam that moves
+before the oldest committed set makes the model count a bank as needed that
+the block had already freed. When every beam moves ahead, the newest beam
+moves first, so that no resync lag-fills a beam just before its own resync.
+Whether the block runs the blocks that such a fill completes is left to
+timing (*FDMT engines*, section Scheduling). A beam is
+silenced only while it owes no cut-out, because a cut-out that waits for its
+samples times out after ``CUT_WAIT_CYCLES`` of no progress. The header of the
+search reset is shown only from the second cycle after the ``CONTROL`` write,
+because a header in the cycle after the access cycle can still be taken by
+the old search, as ``s_axis_tready`` is registered behind the bit.
 
 The cut-out guarantee of *Memory manager* holds while the DMA has a burst
 waiting, which cannot be seen at the ports. ``regs_cutout_bandwidth``
