@@ -354,9 +354,12 @@ between packets while the lag check runs (a few cycles, plus one for each beam
 filled, and up to ``2 * NUM_BEAMS + 3`` cycles after a resync that moves a beam
 backward, because the newest position is then recomputed). Once it is full,
 ``s_axis_tready`` is low. At a packet boundary ``s_axis_tready`` is also low
-from the cycle after a software search reset starts or ``CONTROL.ENABLE`` is
-cleared, so a packet that has started is taken whole, and it is low while the
-block is in hard reset. ``CNT_IN_STALL`` counts the cycles in which
+once a software search reset starts or ``CONTROL.ENABLE`` is cleared, so a
+packet that has started is taken whole, and it is low while the block is in
+hard reset. The write takes effect at the end of its access cycle, and
+``s_axis_tready`` is low from the cycle after the first one in which
+``CONTROL`` reads back the new value. A header shown in that first cycle can
+still be taken, and it then belongs to the old search. ``CNT_IN_STALL`` counts the cycles in which
 ``s_axis_tvalid`` is high and ``s_axis_tready`` is low while the buffer is full
 and its oldest beat waits for room in the FIFO.
 ``IN_FIFO_HWM`` holds the highest FIFO level seen.

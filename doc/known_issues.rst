@@ -1016,18 +1016,6 @@ Weaknesses
        unfinished when it closed. Only ``fe_gap_pending_order``,
        ``fe_gap_pending_memory`` and ``fe_gap_pending_wrap`` force the case
        in every beam.
-   * - intake in the cycle after a search reset write
-     - The block takes a packet header that is shown in the cycle after the
-       access cycle of the ``CONTROL`` write that starts a search reset, and
-       that packet then belongs to the old search. The harness checks
-       ``s_axis_tready`` from the cycle after the first one in which
-       ``SEARCH_RESET`` reads 1, which allows this, as the rule for
-       ``CONTROL.ENABLE`` does. The sentence of *Interface specification*,
-       section Flow control and the input FIFO, that holds ``s_axis_tready``
-       low "from the cycle after a software search reset starts" can also be
-       read as the cycle after the access cycle. The stress groups show
-       their first header after the reset only from the second cycle after
-       the write.
    * - search chain model between polls
      - ``SearchModel`` copies new ring samples from the front-end model at
        each poll. Samples of an epoch that ends between two polls never
