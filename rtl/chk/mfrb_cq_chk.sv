@@ -30,7 +30,6 @@ module mfrb_cq_chk
   input logic           cand_push,
   input logic           trig_pass,
   input logic           trig_push,
-  input logic           trig_path_busy,
   input logic           dma_cq_adm_busy
 );
 
@@ -52,6 +51,17 @@ module mfrb_cq_chk
   logic [COUNT_W-1:0] cand_stamp         [$];
   logic [COUNT_W-1:0] queued_stamp       [$];
   logic [COUNT_W-1:0] front_stamp;
+  logic [COUNT_W-1:0] cand_decided_stamp;
+  logic               cand_decided_q;
+  logic [COUNT_W-1:0] cand_decided_level;
+  logic               trig_decided_q;
+  logic [COUNT_W-1:0] trig_decided_level;
+  logic               cand_settled;
+  logic               trig_settled;
+  logic [COUNT_W-1:0] cand_level;
+  logic [COUNT_W-1:0] trig_level;
+  logic [COUNT_W-1:0] trig_path_count;
+  logic               trig_waiting;
 
   assign cand_in = clu_cq_cand_valid && cq_clu_cand_ready;
   assign trig_in = clu_cq_trig_valid && cq_clu_trig_ready;
@@ -71,6 +81,11 @@ module mfrb_cq_chk
       cand_stamp.delete();
       queued_stamp.delete();
     end else begin
+      // Queue a candidate passed in the cycle before unless its drop strobe came
+      if (cand_decided_q && !cq_ctrl_cand_drop_full) begin
+        queued_stamp.push_back(cand_decided_stamp);
+      end
+
       // Stamp each candidate with the triggers that came in before it
       if (cand_in) begin
         cand_stamp.push_back(trig_in_count + COUNT_W'(trig_in));
@@ -81,23 +96,60 @@ module mfrb_cq_chk
       end
       if (cand_pass || cq_ctrl_cand_drop_rate) begin
         front_stamp = cand_stamp.pop_front();
-        if (cand_push) begin
-          queued_stamp.push_back(front_stamp);
-        end
       end
-      cand_out_count = cand_out_count + COUNT_W'(cand_push) + COUNT_W'(cq_ctrl_cand_drop_rate) +
-                       COUNT_W'(cand_pass && !cand_push);
+      if (cand_pass) begin
+        cand_decided_stamp = front_stamp;
+      end
+      cand_out_count = cand_out_count + COUNT_W'(cand_pass) + COUNT_W'(cq_ctrl_cand_drop_rate);
       trig_offered_count = trig_offered_count + COUNT_W'(cq_dma_adm_valid) +
                            COUNT_W'(cq_ctrl_trig_drop_rate);
       trig_decided_count = trig_decided_count + COUNT_W'(dma_cq_adm_valid);
       trig_adm_count = trig_adm_count + COUNT_W'(cq_dma_adm_valid);
       trig_done_count = trig_done_count + COUNT_W'(trig_taken) + COUNT_W'(cq_ctrl_trig_drop_rate) +
-                        COUNT_W'(dma_cq_adm_valid && !trig_push);
+                        COUNT_W'(cq_ctrl_trig_drop_full);
       if (cand_taken) begin
         front_stamp = queued_stamp.pop_front();
       end
     end
   end
+
+  // Follow both queues from the decisions and the full-drop strobes
+  // A strobe comes a cycle after its decision, so an entry decided in the
+  // cycle before is added to the level only once the strobe has been seen.
+  assign cand_settled = cand_decided_q && !cq_ctrl_cand_drop_full;
+  assign trig_settled = trig_decided_q && !cq_ctrl_trig_drop_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_decided_q <= 1'b0;
+      cand_decided_level <= '0;
+      trig_decided_q <= 1'b0;
+      trig_decided_level <= '0;
+      cand_level <= '0;
+      trig_level <= '0;
+      trig_path_count <= '0;
+    end else if (ctrl_all_clear) begin
+      cand_decided_q <= 1'b0;
+      trig_decided_q <= 1'b0;
+      cand_level <= '0;
+      trig_level <= '0;
+      trig_path_count <= '0;
+    end else begin
+      cand_decided_q <= cand_pass;
+      cand_decided_level <= cand_level + COUNT_W'(cand_settled);
+      trig_decided_q <= dma_cq_adm_valid;
+      trig_decided_level <= trig_level + COUNT_W'(trig_settled);
+      cand_level <= cand_level + COUNT_W'(cand_settled) - COUNT_W'(cand_taken);
+      trig_level <= trig_level + COUNT_W'(trig_settled) - COUNT_W'(trig_taken);
+      trig_path_count <= trig_path_count + COUNT_W'(trig_in) - COUNT_W'(trig_taken) -
+                         COUNT_W'(cq_ctrl_trig_drop_rate) - COUNT_W'(cq_ctrl_trig_drop_full);
+    end
+  end
+
+  // Triggers between the cluster port and the output, less those that leave
+  // in this cycle by a rate drop or by the strobe of a full drop
+  assign trig_waiting = (trig_path_count - COUNT_W'(cq_ctrl_trig_drop_rate) -
+                         COUNT_W'(cq_ctrl_trig_drop_full)) != '0;
 
   // Readies stay high once reset is over
   a_cand_ready :
@@ -130,6 +182,21 @@ module mfrb_cq_chk
       trig_push
   ));
 
+  // A full drop finds its queue full, and no queue holds more than its depth
+  a_cand_drop_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    cq_ctrl_cand_drop_full |-> cand_decided_q && (cand_decided_level == COUNT_W'(CAND_DEPTH)));
+
+  a_trig_drop_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    cq_ctrl_trig_drop_full |-> trig_decided_q && (trig_decided_level == COUNT_W'(TRIG_DEPTH)));
+
+  a_cand_level :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_level <= COUNT_W'(CAND_DEPTH));
+
+  a_trig_level :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_level <= COUNT_W'(TRIG_DEPTH));
+
   a_cand_push_passed :
   assert property (@(posedge clk) disable iff (!rst_n) cand_push |-> cand_pass);
 
@@ -158,7 +225,8 @@ module mfrb_cq_chk
   // A trigger leaves ahead of every candidate that came in after it
   a_trigger_first :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
-    cand_taken |-> (queued_stamp.size() > 0) && (trig_done_count >= queued_stamp[0]));
+    cand_taken |-> (queued_stamp.size() > 0) &&
+      (trig_done_count + COUNT_W'(cq_ctrl_trig_drop_full) >= queued_stamp[0]));
 
   a_trigger_priority :
   assert property (@(posedge clk) disable iff (!rst_n) cand_taken |-> !cq_out_trigger_valid);
@@ -166,7 +234,7 @@ module mfrb_cq_chk
   a_new_candidate_waits :
   assert property (@(posedge clk) disable iff (!rst_n) cq_out_candidate_valid && !$past(
       cq_out_candidate_valid
-  ) |-> !trig_path_busy);
+  ) |-> !trig_waiting);
 
   // Records held until taken
   a_cand_stable :
@@ -197,6 +265,6 @@ module mfrb_cq_chk
   cover property (@(posedge clk) disable iff (!rst_n) cq_ctrl_trig_drop_full);
 
   c_held_candidate :
-  cover property (@(posedge clk) disable iff (!rst_n) cand_push && trig_path_busy);
+  cover property (@(posedge clk) disable iff (!rst_n) cand_push && trig_waiting);
 
 endmodule

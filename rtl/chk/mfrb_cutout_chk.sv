@@ -34,9 +34,6 @@ module mfrb_cutout_chk
   input cut_entry_t                         queue_entry,
   input logic                               queue_in_ready,
   input logic                               queue_pop,
-  input logic                               copy_oldest_valid,
-  input logic         [         BEAM_W-1:0] copy_oldest_beam,
-  input logic         [          SEQ_W-1:0] copy_oldest_seq,
   input logic         [CUT_BUF_LEVEL_W-1:0] copy_buf_reserved,
   input logic                               copy_incomplete
 );
@@ -46,12 +43,13 @@ module mfrb_cutout_chk
   localparam longint unsigned RING_BEATS = HIST_DEPTH * SPEC_BEATS;
 
   typedef struct {
-    logic [SLOT_W-1:0] fill;
-    logic [SLOT_W-1:0] slot;
-    logic [BEAM_W-1:0] beam;
-    logic [SEQ_W-1:0]  first;
-    logic              stale;
-    logic              restarted;
+    logic [SLOT_W-1:0]    fill;
+    logic [SLOT_W-1:0]    slot;
+    logic [BEAM_W-1:0]    beam;
+    logic [SEQ_W-1:0]     first;
+    logic [CUT_LEN_W-1:0] len;
+    logic                 stale;
+    logic                 restarted;
   } copy_t;
 
   copy_t                 waiting           [$];
@@ -76,6 +74,40 @@ module mfrb_cutout_chk
   copy_t                 admitted;
   copy_t                 sent_copy;
   logic  [NUM_BEAMS-1:0] generation_seen;
+  logic  [    SEQ_W-1:0] beat_seq          [$];
+  logic  [    SEQ_W-1:0] next_seq;
+  logic  [    SEQ_W-1:0] span_end;
+  logic  [    SEQ_W-1:0] read_seq;
+  logic  [   WIDE_W-1:0] read_beats;
+  logic  [    SEQ_W-1:0] read_samples;
+  logic  [    SEQ_W-1:0] span_cap;
+  logic                  copy_generation;
+  logic                  reads_open;
+  logic                  oldest_valid_q;
+  logic  [    SEQ_W-1:0] oldest_seq_q;
+  logic  [    SEQ_W-1:0] next_seq_q;
+
+  // Sample of the active span that a ring beat address holds
+  function automatic logic [SEQ_W-1:0] read_sample(input logic [WIDE_W-1:0] addr);
+    logic [WIDE_W-1:0] base;
+    logic [WIDE_W-1:0] offset;
+    logic [SEQ_W-1:0]  index;
+    base   = (WIDE_W'(ctrl_all_mem_cfg.hist_base) << PAGE_BEAT_SHIFT) +
+             WIDE_W'(active_copy.beam) * WIDE_W'(RING_BEATS);
+    offset = (addr - base) / WIDE_W'(SPEC_BEATS);
+    index  = SEQ_W'(offset);
+    return active_copy.first + ((index - active_copy.first) & SEQ_W'(HIST_DEPTH - 1));
+  endfunction
+
+  // Sample of the active span that a slot beat address holds
+  function automatic logic [SEQ_W-1:0] slot_sample(input logic [WIDE_W-1:0] addr);
+    logic [WIDE_W-1:0] base;
+    logic [WIDE_W-1:0] offset;
+    base   = (WIDE_W'(ctrl_all_mem_cfg.cutout_base) +
+              WIDE_W'(active_copy.slot) * WIDE_W'(ctrl_all_mem_cfg.cutout_slot_size)) << PAGE_BEAT_SHIFT;
+    offset = (addr - base) / WIDE_W'(SPEC_BEATS);
+    return active_copy.first + SEQ_W'(offset);
+  endfunction
 
   assign rd_take = dma_mm_rd_valid && mm_dma_rd_ready;
   assign wr_take = dma_mm_wr_valid && mm_dma_wr_ready;
@@ -88,12 +120,18 @@ module mfrb_cutout_chk
       active_q = 1'b0;
       outstanding_beats = '0;
       generation_seen = '0;
+      beat_seq.delete();
+      reads_open = 1'b0;
+      oldest_valid_q <= 1'b0;
+      oldest_seq_q <= '0;
+      next_seq_q <= '0;
     end else begin
       if (queue_push) begin
         admitted.fill = dma_ctrl_fill - 1'b1;
         admitted.slot = queue_entry.slot;
         admitted.beam = queue_entry.beam;
         admitted.first = queue_entry.first;
+        admitted.len = queue_entry.len;
         admitted.stale = queue_entry.stale;
         admitted.restarted = 1'b0;
         waiting.push_back(admitted);
@@ -112,6 +150,43 @@ module mfrb_cutout_chk
         active_copy = waiting.pop_front();
         active_q = 1'b1;
         reported.push_back(active_copy);
+
+        // Start the read position at the first sample of the epoch
+        span_cap = SEQ_W'((64'(ctrl_all_mem_cfg.cutout_slot_size) << 12) / NUM_CHANNELS);
+        span_end = active_copy.first +
+                   ((SEQ_W'(active_copy.len) < span_cap) ? SEQ_W'(active_copy.len) : span_cap);
+        next_seq = active_copy.first;
+        if (seq_before(next_seq, ring_hist[active_copy.beam].epoch)) begin
+          next_seq = ring_hist[active_copy.beam].epoch;
+        end
+        copy_generation = ring_hist[active_copy.beam].generation;
+        reads_open = !active_copy.stale && !active_copy.restarted &&
+                     seq_before(next_seq, span_end);
+      end
+
+      // Follow the samples of the copy's reads until their data returns
+      if (active_q && (ring_hist[active_copy.beam].generation != copy_generation)) begin
+        reads_open = 1'b0;
+      end
+      if (rd_take) begin
+        read_seq = read_sample(rd_first);
+        read_beats = WIDE_W'(dma_mm_rd_req.len) + 1'b1;
+        read_samples = SEQ_W'(read_beats / WIDE_W'(SPEC_BEATS));
+        for (int beat = 0; beat <= int'(dma_mm_rd_req.len); beat++) begin
+          beat_seq.push_back(read_seq + SEQ_W'(beat / SPEC_BEATS));
+        end
+        next_seq = read_seq + read_samples;
+        if (!seq_before(next_seq, span_end)) begin
+          reads_open = 1'b0;
+        end
+      end
+      if (mm_dma_rd_valid && (beat_seq.size() > 0)) begin
+        void'(beat_seq.pop_front());
+      end
+
+      // A slot write of a sample not yet read means the copy gave up the rest
+      if (wr_take && active_q && !seq_before(slot_sample(wr_addr), next_seq)) begin
+        reads_open = 1'b0;
       end
       if (dma_out_cutout_valid && out_dma_cutout_ready) begin
         sent_copy = reported.pop_front();
@@ -119,6 +194,11 @@ module mfrb_cutout_chk
       outstanding_beats = outstanding_beats +
                           (rd_take ? WIDE_W'(dma_mm_rd_req.len) + 1'b1 : '0) -
                           WIDE_W'(mm_dma_rd_valid);
+
+      // Publish the read position for the next cycle
+      oldest_valid_q <= (beat_seq.size() > 0) || reads_open;
+      oldest_seq_q <= (beat_seq.size() > 0) ? beat_seq[0] : next_seq;
+      next_seq_q <= next_seq;
     end
   end
 
@@ -203,6 +283,11 @@ module mfrb_cutout_chk
     rd_take |-> ((dma_mm_rd_req.addr & MEM_ADDR_W'(SPEC_BEATS - 1)) == '0) &&
       (((WIDE_W'(dma_mm_rd_req.len) + 1'b1) & WIDE_W'(SPEC_BEATS - 1)) == '0));
 
+  // Reads follow the span in order from its first sample of the epoch
+  a_read_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    rd_take |-> active_q && (read_sample(rd_first) == next_seq_q));
+
   // Read data is requested only with room for it in the buffer
   a_read_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -210,9 +295,10 @@ module mfrb_cutout_chk
     (copy_buf_reserved <= CUT_BUF_LEVEL_W'(CUT_BUF_BEATS)));
 
   // The read position never falls below valid_from without the flag
-  assign behind = copy_oldest_valid && ($signed(
-      copy_oldest_seq - ring_hist[copy_oldest_beam].valid_from
-  ) < 0);
+  // The position is the oldest sample of the span whose data has not
+  // returned, taken from the read requests and the returned beats.
+  assign behind = active_q && oldest_valid_q &&
+                  seq_before(oldest_seq_q, ring_hist[active_copy.beam].valid_from);
 
   a_overtaken_flagged :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) behind |-> ##2 copy_incomplete);

@@ -3,7 +3,8 @@
 module mfrb_fdmt_reader_chk
   import mfrb_pkg::*;
 #(
-  parameter int unsigned BUF_BEATS = 256
+  parameter int unsigned BUF_BEATS     = 256,
+  parameter int unsigned REQ_BEATS_MAX = 64
 ) (
   input logic clk,
   input logic rst_n,
@@ -30,25 +31,43 @@ module mfrb_fdmt_reader_chk
   input logic [BEAM_W+PASS_W+SEQ_W-1:0] req_track_q,
   input logic req_valid_q,
   input logic [3:0] req_empty_q,
-  input logic rq_form,
-  input fdmt_blk_t rq_blk_q,
-  input logic [SEQ_W-1:0] rq_seq_q,
-  input logic [$clog2(BLOCK_LEN+mfrb_fdmt_tab_pkg::INPUT_OVERLAP+1)-1:0] rq_chunk_q
+  input logic rq_form
 );
 
   localparam int unsigned OVERLAP = mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
   localparam int unsigned BLOCK_SAMPLES = OVERLAP + BLOCK_LEN;
   localparam int unsigned PAGE_SHIFT = 12 - MEM_BEAT_SHIFT;
   localparam longint unsigned BEATS = longint'(SPEC_BEATS);
+  localparam longint unsigned REQ_SAMPLES_MAX =
+      (REQ_BEATS_MAX >= SPEC_BEATS) ? longint'(REQ_BEATS_MAX) / longint'(SPEC_BEATS) : 1;
+
+  typedef ring_state_t [NUM_BEAMS-1:0][NUM_PASSES-1:0] ring_all_t;
+
+  // Block accepted from the scheduler, with the next sample still to request
+  typedef struct {
+    logic [BEAM_W-1:0] beam;
+    logic [PASS_W-1:0] pass;
+    logic [SEQ_W-1:0]  next;
+    logic [SEQ_W-1:0]  stop;
+    logic              generation;
+  } block_t;
 
   function automatic longint signed pos_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
                                              logic [PASS_W-1:0] pass);
     return longint'($signed(pass_diff(a, b, pass)));
   endfunction
 
-  logic            [BEAM_W-1:0] req_track_q_beam;
-  logic            [PASS_W-1:0] req_track_q_pass;
-  logic            [ SEQ_W-1:0] req_track_q_seq;
+  block_t                       accepted;
+  block_t                       blocks        [$];
+  ring_all_t                    formed        [$];
+  ring_all_t                    form_state;
+  logic                         req_known;
+  block_t                       req_block;
+  longint unsigned              req_expected;
+  logic                         req_match_q;
+  logic                         req_ring_q;
+  logic                         req_durable_q;
+  logic                         req_formed_q;
   logic                         req_fire;
   logic                         out_fire;
   longint unsigned              req_beats;
@@ -56,30 +75,127 @@ module mfrb_fdmt_reader_chk
   longint unsigned              ring_depth;
   longint unsigned              ring_low;
   longint unsigned              ring_high;
-  ring_state_t                  form_ring;
   longint                       reserved;
   int                           out_beat;
   int                           out_sample;
   logic                         out_open;
   fdmt_blk_t                    out_blk;
 
-  assign {req_track_q_beam, req_track_q_pass, req_track_q_seq} = req_track_q;
   assign req_fire = rd_mm_rd_valid && mm_rd_rd_ready;
   assign out_fire = rd_on_valid && on_rd_ready;
 
-  // Ring of the request
+  // Samples a block still has to request, and the length of its next request
+  function automatic longint unsigned samples_left(block_t block);
+    return longint'(pass_diff(block.stop, block.next, block.pass));
+  endfunction
+
+  function automatic longint unsigned chunk_of(block_t block);
+    longint unsigned depth;
+    longint unsigned chunk;
+    depth = (block.pass == '0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
+    chunk = depth - (longint'(block.next) % depth);
+    if (samples_left(block) < chunk) chunk = samples_left(block);
+    if (REQ_SAMPLES_MAX < chunk) chunk = REQ_SAMPLES_MAX;
+    return chunk;
+  endfunction
+
+  function automatic longint unsigned ring_base(logic [BEAM_W-1:0] beam, logic [PASS_W-1:0] pass);
+    longint unsigned base;
+    case (pass)
+      PASS_W'(0): base = longint'(ctrl_all_mem_cfg.hist_base) << PAGE_SHIFT;
+      PASS_W'(1): base = longint'(ctrl_all_mem_cfg.p1_base) << PAGE_SHIFT;
+      default:    base = longint'(ctrl_all_mem_cfg.p2_base) << PAGE_SHIFT;
+    endcase
+    return base + longint'(beam) * ((pass == '0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH)) * BEATS;
+  endfunction
+
+  function automatic longint unsigned slot_addr(block_t block);
+    longint unsigned depth;
+    depth = (block.pass == '0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
+    return ring_base(block.beam, block.pass) + (longint'(block.next) % depth) * BEATS;
+  endfunction
+
+  function automatic logic block_done(block_t block);
+    return $signed(pass_diff(block.stop, block.next, block.pass)) <= 0;
+  endfunction
+
+  // Size of the request
   always_comb begin
     req_beats   = longint'(rd_mm_rd_req.len) + 1;
     req_samples = req_beats / BEATS;
-    ring_depth  = (req_track_q_pass == '0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
-    case (req_track_q_pass)
-      PASS_W'(0): ring_low = longint'(ctrl_all_mem_cfg.hist_base) << PAGE_SHIFT;
-      PASS_W'(1): ring_low = longint'(ctrl_all_mem_cfg.p1_base) << PAGE_SHIFT;
-      default:    ring_low = longint'(ctrl_all_mem_cfg.p2_base) << PAGE_SHIFT;
-    endcase
-    ring_low  = ring_low + longint'(req_track_q_beam) * ring_depth * SPEC_BEATS;
-    ring_high = ring_low + ring_depth * SPEC_BEATS;
-    form_ring = rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass];
+  end
+
+  // Split every accepted block into requests as the reader must
+  // A block whose beam restarts may stop short, so a request that does not
+  // continue such a block is taken as the first of the next block.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ctrl_all_clear) begin
+      blocks.delete();
+      formed.delete();
+      req_match_q <= 1'b1;
+      req_ring_q <= 1'b1;
+      req_durable_q <= 1'b1;
+      req_formed_q <= 1'b1;
+    end else begin
+      if (rq_form) begin
+        formed.push_back(rw_all_ring_state);
+      end
+
+      if (req_fire) begin
+        while ((blocks.size() > 0) && (block_done(blocks[0]) ||
+               ((rw_all_ring_state[blocks[0].beam][blocks[0].pass].generation !=
+                 blocks[0].generation) &&
+                (longint'(rd_mm_rd_req.addr) != slot_addr(blocks[0]))))) begin
+          void'(blocks.pop_front());
+        end
+        req_formed_q <= formed.size() > 0;
+        req_match_q <= 1'b0;
+        req_ring_q <= 1'b0;
+        req_durable_q <= 1'b0;
+        if (blocks.size() > 0) begin
+          req_block = blocks[0];
+          req_expected = chunk_of(req_block);
+          ring_depth = (req_block.pass == '0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
+          ring_low = ring_base(req_block.beam, req_block.pass);
+          ring_high = ring_low + ring_depth * BEATS;
+          req_ring_q <= (longint'(rd_mm_rd_req.addr) >= ring_low) &&
+                        (longint'(rd_mm_rd_req.addr) + req_beats <= ring_high);
+          req_match_q <= (longint'(rd_mm_rd_req.addr) == slot_addr(req_block)) &&
+                         (req_beats == req_expected * BEATS);
+          if (formed.size() > 0) begin
+            form_state = formed[0];
+            req_durable_q <= form_state[req_block.beam][req_block.pass].started &&
+                ($signed(pass_diff(form_state[req_block.beam][req_block.pass].durable,
+                                   req_block.next, req_block.pass)) >= $signed(SEQ_W'(req_expected))) &&
+                ($signed(pass_diff(req_block.next, form_state[req_block.beam][req_block.pass].epoch,
+                                   req_block.pass)) >= 0);
+          end
+          blocks[0].next = pass_wrap(blocks[0].next + SEQ_W'(req_expected), req_block.pass);
+        end
+        if (formed.size() > 0) begin
+          void'(formed.pop_front());
+        end
+      end else begin
+        req_match_q <= 1'b1;
+        req_ring_q <= 1'b1;
+        req_durable_q <= 1'b1;
+        req_formed_q <= 1'b1;
+      end
+
+      // Take the epoch of the beam and pass as the block is accepted
+      if (sch_rd_valid && rd_sch_ready) begin
+        accepted.beam = sch_rd_blk.beam;
+        accepted.pass = sch_rd_blk.pass;
+        accepted.stop = pass_wrap(sch_rd_blk.start + SEQ_W'(BLOCK_LEN), sch_rd_blk.pass);
+        accepted.next = pass_wrap(sch_rd_blk.start - SEQ_W'(OVERLAP), sch_rd_blk.pass);
+        if (pass_before(accepted.next, rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].epoch,
+                        sch_rd_blk.pass)) begin
+          accepted.next = rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].epoch;
+        end
+        accepted.generation = rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].generation;
+        blocks.push_back(accepted);
+      end
+    end
   end
 
   // Count the buffer beats reserved and not yet streamed
@@ -162,22 +278,20 @@ module mfrb_fdmt_reader_chk
                  (longint'(rd_mm_rd_req.addr) % BEATS == 0));
 
   a_req_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    req_fire |-> (longint'(rd_mm_rd_req.addr) >= ring_low) &&
-                 (longint'(rd_mm_rd_req.addr) + req_beats <= ring_high));
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) req_ring_q);
 
+  // Every request continues the split of its block, read when it was formed
+  // The outcome is compared a cycle after the request is taken.
   a_req_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    req_fire |-> longint'(rd_mm_rd_req.addr) ==
-                 ring_low + (longint'(req_track_q_seq) % ring_depth) * SPEC_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) req_match_q);
 
-  // Only durable samples of the epoch are read, checked as the request is formed
+  a_req_formed :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) req_formed_q);
+
+  // Only durable samples of the epoch are read, as the ring stood when the
+  // request was formed
   a_req_durable :
-  assert property (@(posedge clk) disable iff (!rst_n) rq_form |-> form_ring.started && (pos_diff(
-      form_ring.durable, rq_seq_q, rq_blk_q.pass
-  ) >= longint'(rq_chunk_q)) && (pos_diff(
-      rq_seq_q, form_ring.epoch, rq_blk_q.pass
-  ) >= 0));
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) req_durable_q);
 
   // Block framing: samples in order, SPEC_BEATS beats each, last on the final beat
   a_frame_sample :

@@ -31,7 +31,6 @@ module mfrb_ingest_chk
   input logic                              skid_hdr_last,
   input logic                              hdr_skid_ready,
   input logic                              skid_idle,
-  input logic                              commit_idle,
   input logic                              fifo_wr_valid,
   input logic                              hdr_fifo_valid,
   input logic                              seq_fifo_valid,
@@ -76,6 +75,7 @@ module mfrb_ingest_chk
   logic     [        COUNT_W-1:0] item_left_q;
   logic     [      NUM_BEAMS-1:0] beam_open_q;
   logic     [          SEQ_W-1:0] beam_next_q     [NUM_BEAMS];
+  logic                           acked_q;
 
   // Count the beats waiting in the input buffer
   assign port_take = s_axis_tvalid && s_axis_tready;
@@ -328,10 +328,31 @@ module mfrb_ingest_chk
       close_now, OUTCOME_LATENCY
   ));
 
-  // Commit acknowledge only while no header moves behind the input buffer
+  // Commit acknowledge only under the hold and while nothing leaves the buffer
   a_ack_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ing_ctrl_commit_ack |-> ctrl_ing_commit_hold && commit_idle && !take);
+    ing_ctrl_commit_ack |-> ctrl_ing_commit_hold && !take);
+
+  // Keep the newest sequence number from the acknowledge until a header taken
+  // after the hold could have moved it
+  // A header is decided at the earliest in the cycle after it leaves the
+  // buffer, so a change up to that cycle belongs to a header that was already
+  // behind the buffer when the acknowledge came.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acked_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      acked_q <= 1'b0;
+    end else if (ing_ctrl_commit_ack) begin
+      acked_q <= 1'b1;
+    end else if (!ctrl_ing_commit_hold && take && (frame_q == CHK_HEADER)) begin
+      acked_q <= 1'b0;
+    end
+  end
+
+  a_ack_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    acked_q |-> $stable(ing_ctrl_newest_seq) && $stable(ing_ctrl_newest_valid));
 
   a_ack_final :
   assert property (@(posedge clk) disable iff (!rst_n) ing_ctrl_commit_ack && $past(
