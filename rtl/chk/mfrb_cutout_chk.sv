@@ -83,6 +83,7 @@ module mfrb_cutout_chk
   logic  [    SEQ_W-1:0] span_cap;
   logic                  copy_generation;
   logic                  reads_open;
+  logic                  reads_seen;
   logic                  oldest_valid_q;
   logic  [    SEQ_W-1:0] oldest_seq_q;
   logic  [    SEQ_W-1:0] next_seq_q;
@@ -122,6 +123,7 @@ module mfrb_cutout_chk
       generation_seen = '0;
       beat_seq.delete();
       reads_open = 1'b0;
+      reads_seen = 1'b0;
       oldest_valid_q <= 1'b0;
       oldest_seq_q <= '0;
       next_seq_q <= '0;
@@ -160,6 +162,7 @@ module mfrb_cutout_chk
           next_seq = ring_hist[active_copy.beam].epoch;
         end
         copy_generation = ring_hist[active_copy.beam].generation;
+        reads_seen = 1'b0;
         reads_open = !active_copy.stale && !active_copy.restarted &&
                      seq_before(next_seq, span_end);
       end
@@ -169,6 +172,7 @@ module mfrb_cutout_chk
         reads_open = 1'b0;
       end
       if (rd_take) begin
+        reads_seen = 1'b1;
         read_seq = read_sample(rd_first);
         read_beats = WIDE_W'(dma_mm_rd_req.len) + 1'b1;
         read_samples = SEQ_W'(read_beats / WIDE_W'(SPEC_BEATS));
@@ -196,7 +200,9 @@ module mfrb_cutout_chk
                           WIDE_W'(mm_dma_rd_valid);
 
       // Publish the read position for the next cycle
-      oldest_valid_q <= (beat_seq.size() > 0) || reads_open;
+      // The unit places a new copy for a few cycles before its position is
+      // live, so the position is compared only from the copy's first read.
+      oldest_valid_q <= reads_seen && ((beat_seq.size() > 0) || reads_open);
       oldest_seq_q <= (beat_seq.size() > 0) ? beat_seq[0] : next_seq;
       next_seq_q <= next_seq;
     end
