@@ -659,9 +659,6 @@ Weaknesses
        fault in that decision is not caught by them. Each would need a
        shadow of part of the unit's pipeline that its checker does not keep.
 
-       - ``mfrb_ingest_chk``, ``a_ack_quiet`` expects ``commit_idle``,
-         because the checker does not follow a header through the commit
-         decision.
        - ``mfrb_cluster_chk``, the decide-cycle assertions (``a_fresh_*``,
          ``a_decide_place``) apply while ``seq_idle`` is high, because the
          checker has no model of the sequencer. A placement in another cycle
@@ -682,19 +679,6 @@ Weaknesses
          builds its incomplete samples from ``pack_wr_take``,
          ``pack_wr_desc`` and ``iss_skip``, because the checker does not
          follow the spectra from ``dec_rw_beat`` through the packers.
-       - ``mfrb_fdmt_reader_chk``, ``a_req_slot`` takes the sample of a
-         request from ``req_track_q`` and ``a_req_durable`` from
-         ``rq_blk_q``, ``rq_seq_q`` and ``rq_chunk_q``, because the checker
-         does not split blocks into requests itself.
-       - ``mfrb_cutout_chk``, ``a_overtaken_flagged`` takes the copy
-         position from ``copy_oldest_*``, because the checker does not
-         follow the copy's read requests.
-       - ``mfrb_cq_chk``, ``a_new_candidate_waits`` expects
-         ``trig_path_busy`` low, and the counts behind ``a_trigger_first``
-         and ``a_cand_accounted`` take full drops from ``cand_push`` and
-         ``trig_push``, because the drop counters on the ports strobe a
-         cycle later. ``a_trigger_first`` and ``a_trigger_priority`` still
-         hold the ordering rule at the ports.
    * - injector mean removal
      - The injector adds after normalization, so an injected pulse is never
        clipped and never enters the channel statistics, as a bright real

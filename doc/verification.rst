@@ -4034,6 +4034,44 @@ into its checker.
      - APB writes of 1 to the bit up to ``ctrl_all_clear``, and the ``s_axis``
        handshakes with ``s_axis_tlast``. ``intake_busy_bit`` asserts that the
        unit's own flag agrees.
+   * - ``mfrb_cq_chk``
+     - the triggers that hold back a new candidate in
+       ``a_new_candidate_waits``
+     - the triggers taken from the cluster unit, less those taken by the
+       output framing and those dropped by the rate limit or on a full queue.
+       A drop leaves the count in the cycle of its strobe.
+   * - ``mfrb_cq_chk``
+     - the full drops behind ``a_trigger_first`` and ``a_cand_accounted``
+     - ``cq_ctrl_cand_drop_full`` and ``cq_ctrl_trig_drop_full``, one cycle
+       after the decision. The checker also keeps the level of both queues
+       from these strobes and the output handshakes, and
+       ``a_cand_drop_when_full`` and ``a_trig_drop_when_full`` assert that a
+       full drop finds ``CAND_DEPTH`` or ``TRIG_DEPTH`` entries.
+   * - ``mfrb_cutout_chk``
+     - the read position in ``a_overtaken_flagged``
+     - the copy's read requests and returned beats. The position is the
+       sample of the oldest beat still to return, or else the next sample to
+       request, starting at the span's first sample of the epoch. It closes at
+       the end of the span (cut to the slot), at an epoch change of the beam
+       and at a slot write of a sample that was never requested, which is how
+       a timed-out copy ends. It is compared from the copy's first read,
+       because the unit places a copy for a few cycles before its own
+       position is live, so a copy that reads nothing is not followed.
+       ``a_read_in_order`` asserts that every request starts at the next
+       sample.
+   * - ``mfrb_fdmt_reader_chk``
+     - the beam, pass and sample of a request in ``a_req_slot`` and
+       ``a_req_ring``, and the request that ``a_req_durable`` checks
+     - the blocks taken on ``sch_rd_blk``, split by the checker at the ring
+       wrap, the block end and ``REQ_BEATS_MAX`` from the epoch at acceptance.
+       The ring state is recorded as each request is formed and compared
+       when the request is taken. A block whose beam restarts may end early.
+   * - ``mfrb_ingest_chk``
+     - the commit decision behind ``a_ack_quiet``
+     - ``ing_ctrl_newest_seq`` and ``ing_ctrl_newest_valid``, which
+       ``a_ack_settled`` holds from the acknowledge until the first header
+       after the hold has left the input buffer. ``a_ack_quiet`` keeps the
+       hold and the buffer output.
 
 The assertions that still take a reference from the unit they check are
 listed in *Known issues*, section Weaknesses.
@@ -4066,6 +4104,29 @@ so both saw the same run.
      - silent. Bound alone, it lets ``a_peak_order`` fail later in
        ``cluster_random``, and ``cluster_epoch`` ends with 30 records where
        34 are expected.
+
+   * - ``mfrb_cq``, the trigger queue is left out of the test that holds back
+       a new candidate
+     - ``be_cutout``, ``be_flood``
+     - ``a_new_candidate_waits`` fails 8 times in ``be_cutout`` and 77 times
+       in ``be_flood``, each time a candidate is shown while a trigger waits
+       in its queue
+     - ``a_new_candidate_waits`` is silent. ``a_trigger_first`` fails in both
+       forms, 8 and 20 times, for the candidates that the output framing then
+       takes ahead of the trigger.
+   * - ``mfrb_cq``, both queues report full one entry early (255 candidates,
+       15 triggers)
+     - ``be_flood``
+     - ``a_cand_drop_when_full`` and ``a_trig_drop_when_full`` fail at each
+       of the 1,101 and 1,093 full drops
+     - silent, and the test passes, because the bench can only compare the
+       drops with the counters
+   * - ``mfrb_fdmt_reader``, the sample of the next request of a block skips
+       one sample
+     - ``fdmt_stream``, ``fdmt_passes``
+     - ``a_req_slot`` fails at the second request of each block split at a
+       ring wrap, 3 and 1 times before the benches stop on their row errors
+     - silent. Both tests fail in their row comparison.
 
 With every checker bound, the scheduler fault is caught first by
 ``a_same_count`` of ``mfrb_epoch_count_chk`` in the cycle of the made-up
