@@ -4079,7 +4079,10 @@ listed in *Known issues*, section Weaknesses.
 Each change in the table was tried against a one-line fault in a copy of the
 unit, built from a copy of the file list that names the faulty file. The old
 form of the checker was bound beside the new one under another module name,
-so both saw the same run.
+so both saw the same run. For the queue, cut-out, reader and ingest faults a
+plusarg of the copy switches the fault on, so one build served the runs with
+and without it, and the runs were made with ``+verilator+error+limit`` raised
+so that every failing assertion was counted.
 
 .. list-table::
    :header-rows: 1
@@ -4104,7 +4107,6 @@ so both saw the same run.
      - silent. Bound alone, it lets ``a_peak_order`` fail later in
        ``cluster_random``, and ``cluster_epoch`` ends with 30 records where
        34 are expected.
-
    * - ``mfrb_cq``, the trigger queue is left out of the test that holds back
        a new candidate
      - ``be_cutout``, ``be_flood``
@@ -4121,12 +4123,34 @@ so both saw the same run.
        of the 1,101 and 1,093 full drops
      - silent, and the test passes, because the bench can only compare the
        drops with the counters
+   * - ``mfrb_cutout_copy``, the return position of a copy starts half a
+       ring (8,192 samples) ahead of the span
+     - ``be_cutout``, on a copy of the bench in which ``valid_from`` equals
+       ``durable`` from cycle 60,000, so the three copies after it are
+       overtaken
+     - ``a_overtaken_flagged`` fails from the first read of each of the three
+       copies, 6,244 times in all. With the correct unit the same bench leaves
+       it silent, and the three copies end with status 1.
+     - silent, and the test passes, because the ring data in the memory model
+       is still intact
    * - ``mfrb_fdmt_reader``, the sample of the next request of a block skips
        one sample
      - ``fdmt_stream``, ``fdmt_passes``
      - ``a_req_slot`` fails at the second request of each block split at a
        ring wrap, 3 and 1 times before the benches stop on their row errors
      - silent. Both tests fail in their row comparison.
+   * - ``mfrb_ingest``, the commit idle leaves out the header stage
+     - ``fe_commit_live``
+     - ``a_ack_settled`` fails 8 times, when the newest sequence number
+       moves after an acknowledge
+     - ``a_ack_quiet`` fails 20 times, because the unit's own idle drops in
+       the cycle after the acknowledge. The test fails on 10 commit
+       decisions.
+
+The same kind of fault in the sequence stage of ingest shows at no port in
+``fe_commit_live``, ``fe_commit_race`` or ``fe_reconfig``. Both forms stay
+silent and the tests pass, because the acknowledge is registered and the
+sequence stage has decided by the cycle in which it shows.
 
 With every checker bound, the scheduler fault is caught first by
 ``a_same_count`` of ``mfrb_epoch_count_chk`` in the cycle of the made-up
