@@ -679,6 +679,12 @@ Weaknesses
          builds its incomplete samples from ``pack_wr_take``,
          ``pack_wr_desc`` and ``iss_skip``, because the checker does not
          follow the spectra from ``dec_rw_beat`` through the packers.
+   * - cut-out overtaking
+     - The back-end bench keeps ``durable`` below every pending span's
+       first sample plus ``HIST_DEPTH``, so it never overtakes a cut-out
+       copy, and no top-level test is known to do so. ``a_overtaken_flagged``
+       and the status 1 of an overtaken copy have been run only on a copy of
+       the back-end bench (*Verification*, section Bound checkers).
    * - injector mean removal
      - The injector adds after normalization, so an injected pulse is never
        clipped and never enters the channel statistics, as a bright real
