@@ -52,11 +52,6 @@ module mfrb_fdmt_reader_chk
     logic              generation;
   } block_t;
 
-  function automatic longint signed pos_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
-                                             logic [PASS_W-1:0] pass);
-    return longint'($signed(pass_diff(a, b, pass)));
-  endfunction
-
   block_t                       accepted;
   block_t                       blocks        [$];
   ring_all_t                    formed        [$];
