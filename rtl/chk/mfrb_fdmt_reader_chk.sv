@@ -50,6 +50,7 @@ module mfrb_fdmt_reader_chk
     logic [SEQ_W-1:0]  next;
     logic [SEQ_W-1:0]  stop;
     logic              generation;
+    logic              durable;
   } block_t;
 
   block_t                       accepted;
@@ -121,8 +122,10 @@ module mfrb_fdmt_reader_chk
   end
 
   // Split every accepted block into requests as the reader must
-  // A block whose beam restarts may stop short, so a request that does not
-  // continue such a block is taken as the first of the next block.
+  // A block whose beam restarts, or that the scheduler issued just before a
+  // restart and so is not durable in the epoch it is accepted in, may stop
+  // short. A request that does not continue such a block is taken as the
+  // first of the next block.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || ctrl_all_clear) begin
       blocks.delete();
@@ -138,8 +141,8 @@ module mfrb_fdmt_reader_chk
 
       if (req_fire) begin
         while ((blocks.size() > 0) && (block_done(blocks[0]) ||
-               ((rw_all_ring_state[blocks[0].beam][blocks[0].pass].generation !=
-                 blocks[0].generation) &&
+               ((!blocks[0].durable || (rw_all_ring_state[blocks[0].beam][blocks[0].pass].generation !=
+                                        blocks[0].generation)) &&
                 (longint'(rd_mm_rd_req.addr) != slot_addr(blocks[0]))))) begin
           void'(blocks.pop_front());
         end
@@ -188,6 +191,9 @@ module mfrb_fdmt_reader_chk
           accepted.next = rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].epoch;
         end
         accepted.generation = rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].generation;
+        accepted.durable = rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].started &&
+                           !pass_before(rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].durable,
+                                        accepted.stop, sch_rd_blk.pass);
         blocks.push_back(accepted);
       end
     end
