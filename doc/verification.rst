@@ -4065,7 +4065,9 @@ into its checker.
      - the blocks taken on ``sch_rd_blk``, split by the checker at the ring
        wrap, the block end and ``REQ_BEATS_MAX`` from the epoch at acceptance.
        The ring state is recorded as each request is formed and compared
-       when the request is taken. A block whose beam restarts may end early.
+       when the request is taken. A block whose beam restarts may end early,
+       and so may a block that is not durable in the epoch in which it is
+       accepted, because the scheduler issued it just before a restart.
    * - ``mfrb_ingest_chk``
      - the commit decision behind ``a_ack_quiet``
      - ``ing_ctrl_newest_seq`` and ``ing_ctrl_newest_valid``, which
