@@ -27,6 +27,8 @@ set default_share 0.40
 # 70 % and 60 %.
 # The ring writer takes the decimators' beats into an input buffer with a
 # registered ready, so those beats arrive late and the ready keeps the default.
+# The box stage drives its peak info straight from its last register, and the
+# peak finder selects the context's thresholds by its tag, so it arrives at 25 %.
 array set arrival_share {
   rst_n                   0.25
   rst_sync_n              0.25
@@ -231,6 +233,8 @@ array set unit_share {
   mfrb_trial_peak/peak_out_info           0.30
   mfrb_trial_peak/peak_ctrl_busy          0.30
   mfrb_trial_box/box_ctrl_busy            0.30
+  mfrb_trial_box/box_peak_info            0.25
+  mfrb_trial_peak/box_peak_info           0.25
   mfrb_trial_snr/snr_ctrl_busy            0.30
   mfrb_fifo_ram/in_ready                  0.30
   mfrb_fifo_ram/out_valid                 0.30
