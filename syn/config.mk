@@ -101,10 +101,10 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASA
   *xp5_ASAP7* *xp75_ASAP7* AOI31xp67* INVxp67* NAND2xp67* NOR2xp67* OAI31xp67* SDF* ICG*
 endif
 
-# The peak finder's die at 40 % utilization has about 3,020 pin sites for its 3,064
-# ports, so its core is sized at 35 % instead.
+# The peak finder's die at 40 % utilization has about 3,020 pin sites for its 3,088
+# ports, so its core is sized at 30 % instead.
 ifeq ($(UNIT),mfrb_trial_peak)
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION = 30
 endif
 
 # Flop arrays of the on-chip history
