@@ -116,6 +116,12 @@ ifneq ($(filter $(UNIT),mfrb_fdmt_on_hist mfrb_fdmt_on_init),)
 export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
+# The on-chip output stage queues eight rows of 589 bits for the off-chip
+# engine in flops and offers the head row straight from them.
+ifeq ($(UNIT),mfrb_fdmt_on_out)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
 # Pin-bound units
 # A unit listed here has more ports than a die sized for its cells has pin sites, so its
 # die is sized from the port count instead. Pins go on M4 to M7 one track apart, which
