@@ -78,9 +78,9 @@ endif
 # The memory manager (117 macros) and the off-chip iteration buffer (many
 # fakeregfile_32x46 columns) stopped at detailed placement with DPL-0036 on cells
 # left in the channels between macro columns, as the decimators did. They take
-# the decimators' halo, density and utilization, which have not yet been run on
-# them.
-ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf),)
+# the decimators' halo, density and utilization. So does the on-chip input
+# buffer, whose 35 banks of 12 fakeregfile_32x46 take about half of its area.
+ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf mfrb_fdmt_on_inbuf),)
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
@@ -130,7 +130,6 @@ endif
 MFRB_PORT_PINS.mfrb_ctrl.full := 16425
 MFRB_PORT_PINS.mfrb_cutout.full := 17463
 MFRB_PORT_PINS.mfrb_fdmt_on_init.full := 19768
-MFRB_PORT_PINS.mfrb_fdmt_on_inbuf.full := 18570
 MFRB_PORT_PINS.mfrb_ring_fill.full := 5936
 MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
 MFRB_PINS_PER_UM := 146
