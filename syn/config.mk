@@ -78,9 +78,10 @@ endif
 # The memory manager (117 macros) and the off-chip iteration buffer (many
 # fakeregfile_32x46 columns) stopped at detailed placement with DPL-0036 on cells
 # left in the channels between macro columns, as the decimators did. They take
-# the decimators' halo, density and utilization. So does the on-chip input
-# buffer, whose 35 banks of 12 fakeregfile_32x46 take about half of its area.
-ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf mfrb_fdmt_on_inbuf),)
+# the decimators' halo, density and utilization. So do the on-chip input
+# buffer, whose 35 banks of 12 fakeregfile_32x46 take about half of its area,
+# and the on-chip block buffer, which failed detailed placement the same way.
+ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf mfrb_fdmt_on_inbuf mfrb_fdmt_on_buf),)
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
