@@ -78,9 +78,10 @@ endif
 # The memory manager (117 macros) and the off-chip iteration buffer (many
 # fakeregfile_32x46 columns) stopped at detailed placement with DPL-0036 on cells
 # left in the channels between macro columns, as the decimators did. They take
-# the decimators' halo, density and utilization, which have not yet been run on
-# them.
-ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf),)
+# the decimators' halo, density and utilization. So do the on-chip input
+# buffer, whose 35 banks of 12 fakeregfile_32x46 take about half of its area,
+# and the on-chip block buffer, which failed detailed placement the same way.
+ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf mfrb_fdmt_on_inbuf mfrb_fdmt_on_buf),)
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
@@ -116,6 +117,12 @@ ifneq ($(filter $(UNIT),mfrb_fdmt_on_hist mfrb_fdmt_on_init),)
 export SYNTH_MEMORY_MAX_BITS = 16384
 endif
 
+# The on-chip output stage queues eight rows of 589 bits for the off-chip
+# engine in flops and offers the head row straight from them.
+ifeq ($(UNIT),mfrb_fdmt_on_out)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
 # Pin-bound units
 # A unit listed here has more ports than a die sized for its cells has pin sites, so its
 # die is sized from the port count instead. Pins go on M4 to M7 one track apart, which
@@ -124,7 +131,6 @@ endif
 MFRB_PORT_PINS.mfrb_ctrl.full := 16425
 MFRB_PORT_PINS.mfrb_cutout.full := 17463
 MFRB_PORT_PINS.mfrb_fdmt_on_init.full := 19768
-MFRB_PORT_PINS.mfrb_fdmt_on_inbuf.full := 18570
 MFRB_PORT_PINS.mfrb_ring_fill.full := 5936
 MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
 MFRB_PINS_PER_UM := 146
