@@ -253,24 +253,31 @@ A few units need settings of their own, all in ``syn/config.mk``:
      - With a 2 um halo the macro placer left channels a few sites wide
        between the register-file macros, and detailed placement could not
        legalize the cells in them (DPL-0036).
-   * - ``mfrb_mm``, ``mfrb_fdmt_off_buf``
+   * - ``mfrb_mm``, ``mfrb_fdmt_off_buf``, ``mfrb_fdmt_on_buf``,
+       ``mfrb_fdmt_on_inbuf``
      - the same as the decimators
-     - Both stopped at detailed placement with DPL-0036 on cells between
-       macro columns.
+     - The first three stopped at detailed placement with DPL-0036 on cells
+       between macro columns. The input buffer holds 35 banks of 12
+       ``fakeregfile_32x46``, about half of its area.
    * - ``mfrb_fdmt_off_code``
      - the library's hold buffers (``HB1xp67`` to ``HB4xp67``) allowed
      - Hold repair on its 1,024 registered input bits with ``BUFx2`` packed
        strips of buffers along the input pins, and global routing overflowed
        there. The hold buffers give about twice the delay for the same area.
    * - ``mfrb_trial_peak``
-     - utilization 35 %
-     - At 40 % its die has about 3,020 pin sites for 3,064 ports.
+     - utilization 30 %
+     - At 40 % its die has about 3,020 pin sites for 3,088 ports, and at
+       35 % pin placement still lacked 8 sites.
+   * - ``mfrb_fdmt_on_out``
+     - memory size limit raised to 8,192 bits
+     - Its queue of eight 589-bit rows for the off-chip engine is kept in
+       flops, and the head row is offered straight from them.
    * - ``mfrb_fdmt_on_hist``, ``mfrb_fdmt_on_init``
      - memory size limit raised to 16,384 bits
      - Their wide flop arrays, written at a variable index, are collected as
        memories that the flow's size check refuses, and must stay in flops.
    * - ``mfrb_ctrl``, ``mfrb_cutout``, ``mfrb_fdmt_on_init``,
-       ``mfrb_fdmt_on_inbuf``, ``mfrb_ring_fill`` (full size)
+       ``mfrb_ring_fill`` (full size)
      - die sized from the port count, pins on M4 to M7
      - They have more ports than a die sized for their cells has pin sites.
        The side is 1.5 times the port count over 146 pins per um
