@@ -26,6 +26,17 @@ module mfrb_trial_gap
   localparam int unsigned COUNT_W = GAP_PTR_W + 1;
   localparam int unsigned LENGTH_W = 16;
   localparam logic [SEQ_W-1:0] DIST_MAX = SEQ_W'((1 << GAP_DIST_W) - 1);
+  localparam int unsigned RAM_DEPTH = NUM_BEAMS * GAP_DEPTH;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned READ_LATENCY = 4;
+
+  // One pipelined wrapper takes at most eight groups of eight 128-word
+  // macros, so the full configuration splits the RAM into two parts
+  localparam int unsigned PART_DEPTH_MAX = 8192;
+  localparam int unsigned PARTS = (RAM_DEPTH > PART_DEPTH_MAX) ? RAM_DEPTH / PART_DEPTH_MAX : 1;
+  localparam int unsigned PART_W = (PARTS > 1) ? $clog2(PARTS) : 1;
+  localparam int unsigned PART_DEPTH = RAM_DEPTH / PARTS;
+  localparam int unsigned PART_ADDR_W = $clog2(PART_DEPTH);
 
   // Pending gap, its first missing sample and its length
   typedef struct packed {
@@ -37,86 +48,93 @@ module mfrb_trial_gap
     LOOK_IDLE,
     LOOK_SELECT,
     LOOK_DECIDE,
-    LOOK_READ,
-    LOOK_COMPARE,
+    LOOK_WALK,
     LOOK_FINISH,
     LOOK_DONE
   } look_e;
 
   // Queue of each beam
-  logic     [NUM_BEAMS-1:0][  COUNT_W-1:0] count_q;
-  logic     [NUM_BEAMS-1:0][GAP_PTR_W-1:0] head_q;
-  logic     [NUM_BEAMS-1:0]                newest_known_q;
-  logic     [NUM_BEAMS-1:0][    SEQ_W-1:0] newest_first_q;
-  logic     [NUM_BEAMS-1:0][    SEQ_W-1:0] newest_next_q;
-  logic     [NUM_BEAMS-1:0]                known_q;
-  logic     [NUM_BEAMS-1:0][    SEQ_W-1:0] last_q;
-  logic     [NUM_BEAMS-1:0]                prev_known_q;
-  logic     [NUM_BEAMS-1:0][    SEQ_W-1:0] prev_end_q;
-  logic     [NUM_BEAMS-1:0][   PASS_W-1:0] prev_pass_q;
-  logic     [NUM_BEAMS-1:0]                restarted_q;
-  logic     [NUM_BEAMS-1:0]                first_seen_q;
-  logic     [  COUNT_W-1:0]                push_lookup_pop;
-  logic     [  COUNT_W-1:0]                push_left;
-  logic                                    push_looked;
-  logic     [    SEQ_W-1:0]                push_apart;
-  logic     [    SEQ_W-1:0]                push_span;
-  logic                                    push_restart;
-  logic                                    push_extend;
-  logic                                    push_drop;
-  logic     [NUM_BEAMS-1:0]                restart;
-  logic     [NUM_BEAMS-1:0]                drop;
-  logic     [NUM_BEAMS-1:0]                added;
+  logic     [   NUM_BEAMS-1:0][  COUNT_W-1:0] count_q;
+  logic     [   NUM_BEAMS-1:0][GAP_PTR_W-1:0] head_q;
+  logic     [   NUM_BEAMS-1:0]                newest_known_q;
+  logic     [   NUM_BEAMS-1:0][    SEQ_W-1:0] newest_first_q;
+  logic     [   NUM_BEAMS-1:0][    SEQ_W-1:0] newest_next_q;
+  logic     [   NUM_BEAMS-1:0]                known_q;
+  logic     [   NUM_BEAMS-1:0][    SEQ_W-1:0] last_q;
+  logic     [   NUM_BEAMS-1:0]                prev_known_q;
+  logic     [   NUM_BEAMS-1:0][    SEQ_W-1:0] prev_end_q;
+  logic     [   NUM_BEAMS-1:0][   PASS_W-1:0] prev_pass_q;
+  logic     [   NUM_BEAMS-1:0]                restarted_q;
+  logic     [   NUM_BEAMS-1:0]                first_seen_q;
+  logic     [     COUNT_W-1:0]                push_lookup_pop;
+  logic     [     COUNT_W-1:0]                push_left;
+  logic                                       push_looked;
+  logic     [       SEQ_W-1:0]                push_apart;
+  logic     [       SEQ_W-1:0]                push_span;
+  logic                                       push_restart;
+  logic                                       push_extend;
+  logic                                       push_drop;
+  logic     [   NUM_BEAMS-1:0]                restart;
+  logic     [   NUM_BEAMS-1:0]                drop;
+  logic     [   NUM_BEAMS-1:0]                added;
 
   // Lookup
-  look_e                                   state_q;
-  logic     [   BEAM_W-1:0]                beam_q;
-  logic     [    SEQ_W-1:0]                end_q;
-  logic     [   PASS_W-1:0]                pass_q;
-  logic                                    first_q;
-  logic     [  COUNT_W-1:0]                count_snap_q;
-  logic     [    SEQ_W-1:0]                newest_snap_q;
-  logic                                    discard_q;
-  logic                                    hold_q;
-  logic                                    cancel_q;
-  logic                                    stale_q;
-  logic                                    taken_q;
-  logic                                    flush_q;
-  logic     [    SEQ_W-1:0]                taken_first_q;
-  logic     [ LENGTH_W-1:0]                taken_length_q;
-  logic                                    known_sel_q;
-  logic     [    SEQ_W-1:0]                last_sel_q;
+  look_e                                      state_q;
+  logic     [      BEAM_W-1:0]                beam_q;
+  logic     [       SEQ_W-1:0]                end_q;
+  logic     [      PASS_W-1:0]                pass_q;
+  logic                                       first_q;
+  logic     [     COUNT_W-1:0]                count_snap_q;
+  logic     [       SEQ_W-1:0]                newest_snap_q;
+  logic                                       discard_q;
+  logic                                       hold_q;
+  logic                                       cancel_q;
+  logic                                       taken_q;
+  logic                                       flush_q;
+  logic     [       SEQ_W-1:0]                taken_first_q;
+  logic     [    LENGTH_W-1:0]                taken_length_q;
+  logic                                       known_sel_q;
+  logic     [       SEQ_W-1:0]                last_sel_q;
 
-  logic     [    SEQ_W-1:0]                key_step;
-  logic                                    backward;
-  logic                                    cancel;
-  logic                                    quiet;
-  logic     [    SEQ_W-1:0]                dist_full;
-  logic     [    SEQ_W-1:0]                last_new;
-  logic                                    flush;
-  logic                                    take;
-  logic     [  COUNT_W-1:0]                remaining;
-  logic     [  COUNT_W-1:0]                pop_count;
-  logic                                    ram_read;
-  logic     [GAP_PTR_W-1:0]                read_ptr;
-  pending_t                                read_entry;
-  logic                                    ram_write;
-  logic     [GAP_PTR_W-1:0]                write_ptr;
-  pending_t                                write_entry;
+  logic     [       SEQ_W-1:0]                key_step;
+  logic                                       backward;
+  logic                                       cancel;
+  logic                                       quiet;
+  logic     [       SEQ_W-1:0]                dist_full;
+  logic     [       SEQ_W-1:0]                last_new;
+  logic                                       flush;
+  logic                                       take;
+  logic                                       take_pop;
+  logic     [     COUNT_W-1:0]                pop_count;
 
-  // Store every pending gap in one RAM, a ring of GAP_DEPTH entries a beam
-  mfrb_ram_1r1w #(
-    .DEPTH(NUM_BEAMS * GAP_DEPTH),
-    .WIDTH($bits(pending_t))
-  ) u_pending_ram (
-    .clk  (clk),
-    .re   (ram_read),
-    .raddr({beam_q, read_ptr}),
-    .rdata(read_entry),
-    .we   (ram_write),
-    .waddr({rw_trl_gap_beam, write_ptr}),
-    .wdata(write_entry)
-  );
+  // Pending-gap RAM
+  logic                                       ram_read;
+  logic     [   GAP_PTR_W-1:0]                read_ptr;
+  logic     [  RAM_ADDR_W-1:0]                read_addr;
+  logic     [      PART_W-1:0]                read_part;
+  pending_t [       PARTS-1:0]                part_rdata;
+  pending_t                                   read_entry;
+  logic                                       ram_write;
+  logic     [   GAP_PTR_W-1:0]                write_ptr;
+  pending_t                                   write_entry;
+  logic                                       write_valid_q;
+  logic     [  RAM_ADDR_W-1:0]                write_addr_q;
+  pending_t                                   write_entry_q;
+  logic     [      PART_W-1:0]                write_part;
+
+  // Walk of the queue
+  logic     [   GAP_PTR_W-1:0]                walk_ptr_q;
+  logic     [     COUNT_W-1:0]                walk_left_q;
+  logic     [READ_LATENCY-1:0]                read_valid_q;
+  logic     [READ_LATENCY-1:0][GAP_PTR_W-1:0] read_slot_q;
+  logic     [READ_LATENCY-1:0][   PART_W-1:0] read_part_q;
+  logic                                       look_valid_q;
+  logic                                       look_inside_q;
+  logic     [   GAP_PTR_W-1:0]                look_slot_q;
+  pending_t                                   look_entry_q;
+  logic                                       walk_stop;
+  logic                                       walk_end;
+  logic                                       walk_issue;
 
   // Find a restart behind the previous lookup of the beam. Its first block
   // has a key that is not above the key of that lookup.
@@ -131,25 +149,41 @@ module mfrb_trial_gap
 
   // Step through a lookup. The beam's state is copied first, then the queue
   // is flushed when every pending gap starts at or before the block end, or
-  // else read from its oldest entry while the entries start at or before the
-  // block end. Gaps pushed during a lookup lie after the block end, because
-  // the block is durable.
+  // else walked from its oldest entry while the entries start at or before
+  // the block end. Gaps pushed during a lookup lie after the block end,
+  // because the block is durable.
   assign flush = (count_snap_q != '0) && !dist_full[SEQ_W-1];
-  assign take = (state_q == LOOK_COMPARE) && !quiet && !seq_before(end_q, read_entry.first);
-  assign remaining = count_q[beam_q] - COUNT_W'(!stale_q);
 
+  // Read the walk's entries back to back, at most the count copied in the
+  // select step. A drop pops one entry a cycle at most, so the head never
+  // passes the next entry to read while the reads go on.
+  assign walk_stop = look_valid_q && !look_inside_q;
+  assign walk_end = (state_q == LOOK_WALK) &&
+                    (quiet || walk_stop || ((walk_left_q == '0) && (read_valid_q == '0)));
+  assign walk_issue = (state_q == LOOK_WALK) && (walk_left_q != '0) && !quiet && !walk_stop;
+
+  assign ram_read = ((state_q == LOOK_DECIDE) && !quiet && !discard_q && (count_snap_q != '0) && !flush) ||
+                    walk_issue;
+  assign read_ptr = (state_q == LOOK_DECIDE) ? head_q[beam_q] : walk_ptr_q;
+
+  // Take an entry that starts at or before the block end. It is popped only
+  // while it is still at the head, because a drop from a full queue may
+  // already have removed it.
+  assign take = look_valid_q && look_inside_q && !quiet;
+  assign take_pop = look_valid_q && look_inside_q && !cancel_q && !hold_q && (head_q[beam_q] == look_slot_q);
+
+  // Pops leave out a restart of the looked-up beam in the same cycle. That
+  // restart empties the queue and keeps the new gap from being joined or
+  // dropping an entry, so the pop makes no difference, and the restart check
+  // stays off the path into the write register.
   always_comb begin
     pop_count = '0;
-    if ((state_q == LOOK_DECIDE) && !quiet && (discard_q || flush)) begin
+    if ((state_q == LOOK_DECIDE) && !cancel_q && !hold_q && (discard_q || flush)) begin
       pop_count = count_snap_q;
-    end else if (take && !stale_q) begin
+    end else if (take_pop) begin
       pop_count = COUNT_W'(1);
     end
   end
-
-  assign ram_read = ((state_q == LOOK_DECIDE) && !quiet && !discard_q && (count_snap_q != '0) && !flush) ||
-                    (state_q == LOOK_READ);
-  assign read_ptr = head_q[beam_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,9 +198,12 @@ module mfrb_trial_gap
           end
         end
         LOOK_SELECT: state_q <= LOOK_DECIDE;
-        LOOK_DECIDE: state_q <= ram_read ? LOOK_COMPARE : LOOK_FINISH;
-        LOOK_READ: state_q <= LOOK_COMPARE;
-        LOOK_COMPARE: state_q <= (take && (remaining != '0)) ? LOOK_READ : LOOK_FINISH;
+        LOOK_DECIDE: state_q <= ram_read ? LOOK_WALK : LOOK_FINISH;
+        LOOK_WALK: begin
+          if (walk_end) begin
+            state_q <= LOOK_FINISH;
+          end
+        end
         LOOK_FINISH: state_q <= LOOK_DONE;
         default: state_q <= LOOK_IDLE;
       endcase
@@ -198,20 +235,61 @@ module mfrb_trial_gap
         known_sel_q <= 1'b0;
       end
     end
-
-    // An entry that a full queue drops while it is read is taken without a
-    // pop, because the drop has already removed it
-    if (ram_read) begin
-      stale_q <= drop[beam_q];
-    end
     if (take) begin
       taken_q        <= 1'b1;
-      taken_first_q  <= read_entry.first;
-      taken_length_q <= read_entry.length;
+      taken_first_q  <= look_entry_q.first;
+      taken_length_q <= look_entry_q.length;
     end
     if ((state_q == LOOK_FINISH) && !quiet && (flush_q || taken_q)) begin
       known_sel_q <= 1'b1;
       last_sel_q  <= last_new;
+    end
+  end
+
+  // Advance the walk
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      walk_ptr_q  <= read_ptr + 1'b1;
+      walk_left_q <= ((state_q == LOOK_DECIDE) ? count_snap_q : walk_left_q) - 1'b1;
+    end
+  end
+
+  // Follow each read to its data, and drop the reads still in flight when
+  // the walk ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= '0;
+      look_valid_q <= 1'b0;
+    end else if (ctrl_all_clear || walk_end) begin
+      read_valid_q <= '0;
+      look_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= {read_valid_q[READ_LATENCY-2:0], ram_read};
+      look_valid_q <= read_valid_q[READ_LATENCY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      read_slot_q[0] <= read_ptr;
+      read_part_q[0] <= read_part;
+    end
+    for (int stage = 1; stage < READ_LATENCY; stage++) begin
+      if (read_valid_q[stage-1]) begin
+        read_slot_q[stage] <= read_slot_q[stage-1];
+        read_part_q[stage] <= read_part_q[stage-1];
+      end
+    end
+  end
+
+  // Compare the entry read with the block end in a register of its own, so
+  // that the 48-bit compare does not share a cycle with the pop and the push
+  // logic behind it
+  always_ff @(posedge clk) begin
+    if (read_valid_q[READ_LATENCY-1]) begin
+      look_entry_q  <= read_entry;
+      look_slot_q   <= read_slot_q[READ_LATENCY-1];
+      look_inside_q <= !seq_before(end_q, read_entry.first);
     end
   end
 
@@ -403,6 +481,65 @@ module mfrb_trial_gap
       write_entry.first = newest_first_q[rw_trl_gap_beam];
       write_entry.length = LENGTH_W'(rw_trl_gap_next - newest_first_q[rw_trl_gap_beam]);
     end
+  end
+
+  // Register the write before it fans out to the parts. It lands one cycle
+  // later than a read issued with it, which is safe because a walk reads only
+  // entries pushed at least two cycles before, and a slot that a drop
+  // overwrites has been read already.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= ram_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_write) begin
+      write_addr_q  <= RAM_ADDR_W'({rw_trl_gap_beam, write_ptr});
+      write_entry_q <= write_entry;
+    end
+  end
+
+  // Split the RAM by its top address bits
+  assign read_addr = RAM_ADDR_W'({beam_q, read_ptr});
+
+  if (PARTS > 1) begin : g_parts
+    assign read_part  = read_addr[RAM_ADDR_W-1-:PART_W];
+    assign write_part = write_addr_q[RAM_ADDR_W-1-:PART_W];
+    assign read_entry = part_rdata[read_part_q[READ_LATENCY-1]];
+  end else begin : g_one_part
+    logic [READ_LATENCY-1:0][PART_W-1:0] read_part_unused;
+
+    assign read_part = '0;
+    assign write_part = '0;
+    assign read_entry = part_rdata[0];
+    assign read_part_unused = read_part_q;
+  end
+
+  // Store every pending gap, a ring of GAP_DEPTH entries a beam
+  for (genvar part = 0; part < PARTS; part++) begin : g_part
+    logic read_hit;
+    logic write_hit;
+
+    assign read_hit  = ram_read && (read_part == PART_W'(part));
+    assign write_hit = write_valid_q && (write_part == PART_W'(part));
+
+    mfrb_ram_1r1w #(
+      .DEPTH           (PART_DEPTH),
+      .WIDTH           ($bits(pending_t)),
+      .PIPELINED       (1'b1),
+      .EXPECTED_LATENCY(READ_LATENCY)
+    ) u_pending_ram (
+      .clk  (clk),
+      .re   (read_hit),
+      .raddr(PART_ADDR_W'(read_addr)),
+      .rdata(part_rdata[part]),
+      .we   (write_hit),
+      .waddr(PART_ADDR_W'(write_addr_q)),
+      .wdata(write_entry_q)
+    );
   end
 
   assign gap_chk_drop = |drop;
