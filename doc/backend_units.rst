@@ -840,13 +840,24 @@ bits for every beam, 16,384 words in the full configuration and 2,048 in the
 small one. A 64-bit entry fills a word of the 64-bit register-file macros. Each
 beam keeps a head pointer, a count, the newest gap (its first sample and its
 end), the recorded sample and the key of its previous lookup in flops, so a gap
-is written to the RAM in the cycle that it arrives, or rewrites the newest entry
-when it extends it. Flops for all 512 entries of 32 beams would take a million
-bits with a comparator on each. A bit map of missing samples over the lag
-window would need a search back over up to ``GAP_SPAN_MAX`` samples for every
-block. Back-pressure on the gap reports is not allowed, and stalling the trial
-unit's own row input does not shorten the lag. The RAM keeps exactly the state
-that the rule needs and is read only at the head.
+is queued for the RAM in the cycle that it arrives, or rewrites the newest
+entry when it extends it. Flops for all 512 entries of 32 beams would take a
+million bits with a comparator on each. A bit map of missing samples over the
+lag window would need a search back over up to ``GAP_SPAN_MAX`` samples for
+every block. Back-pressure on the gap reports is not allowed, and stalling the
+trial unit's own row input does not shorten the lag. The RAM keeps exactly the
+state that the rule needs and is read only from the head onwards.
+
+The RAM takes the pipelined wrapper, which registers each request beside every
+group of eight macros and the read data beside each group before its select,
+and returns a read 4 cycles after it is issued. One wrapper takes at most eight
+groups, so the RAM is cut by its top address bits into parts of at most 8,192
+words: two parts of 16 beams each in the full configuration, one part in the
+small one. A write is registered once in the unit before it fans out to the
+parts, so it reaches the macros one cycle later than a read issued in the same
+cycle. No read returns a stale word because of this. A walk reads only entries
+that were pushed at least two cycles before its first read, and the slot that a
+drop overwrites holds an entry that the walk has already read.
 
 A lookup runs one block at a time. The trial unit opens no new context while a
 lookup runs, and a context is handed to the plane prefetcher only when its
@@ -862,26 +873,33 @@ decide      a lookup that found a restart drops every pending entry. A lookup
             pending gap, the recorded sample is used. When the newest gap ends
             at or before ``E``, every pending gap is taken at once and the
             newest end becomes the recorded sample. Otherwise the oldest entry
-            is read.
-compare     an entry that starts at or before ``E`` is taken, and the next entry
-            is read one cycle later. The first entry that starts after ``E``, or
-            an empty queue, ends the walk.
+            is read and the walk starts.
+walk        the entries are read one a cycle from the oldest, up to the count
+            registered in the select step. When an entry's data returns, its
+            first sample is compared with ``E`` and the result is registered.
+            One cycle later an entry that starts at or before ``E`` is taken.
+            The first entry that starts after ``E``, or the last entry read,
+            ends the walk, and the reads still in flight are ignored.
 finish      the last missing sample of the newest gap taken, its first sample
             plus its length less one, is recorded
 done        the distance is formed and stored in the context
 ==========  ======================================================================
 
 A lookup that reads no entry ends 4 cycles after the first row of its block is
-taken. Reading one entry adds a cycle, and each further entry adds 2. A block
-whose previous block of the beam ended at most 128 samples earlier usually
-takes one entry or none, because gaps kept apart start at least 64 samples
-apart. A block after a pass was off, or after a restart of the beam,
-usually finds every pending gap before its end and takes them all in the decide
-step. A gap pushed during a lookup starts after ``E``, because the block's
-samples are durable, so it never ends a walk early. A gap that restarts the
-beam being looked up ends that lookup's changes to the beam. A drop from a full
-queue during a walk removes the head entry, so an entry that was read in the
-cycle of a drop is taken without a second pop.
+taken. A walk adds 5 cycles for the first entry that it reads and one cycle for
+each further entry, the entry that ends it included. The lookup holds back only
+the first row of the next block, and the rows of its own block keep entering
+the row FIFO while it runs. A block whose previous block of the beam ended at
+most 128 samples earlier usually takes one entry or none, because gaps kept
+apart start at least 64 samples apart. A block after a pass was off, or after a
+restart of the beam, usually finds every pending gap before its end and takes
+them all in the decide step. A gap pushed during a lookup starts after ``E``,
+because the block's samples are durable, so it never ends a walk early. A gap
+that restarts the beam being looked up ends that lookup's changes to the beam.
+A drop from a full queue during a walk removes the head entry, which the walk
+has always read by then. A taken entry is therefore popped only if it is still
+at the head, and an entry that a drop has removed is taken without a second
+pop.
 
 The checker asserts that every later block of a beam, until a restart, ends at
 or after the first sample of the entry that followed a dropped one
@@ -1028,7 +1046,7 @@ Memory and SRAM
    epoch indices       ``mfrb_ram_1r1w``    128 x 43 bits         5,504
    row FIFO            ``mfrb_fifo_ram``    64 x 527 bits         33,728
    plane read buffer   ``mfrb_ram_1r1w``    2 x 64 x 512 bits     65,536
-   pending gaps        ``mfrb_ram_1r1w``    16,384 x 64 bits      1,048,576
+   pending gaps        ``mfrb_ram_1r1w``    2 x 8,192 x 64 bits   1,048,576
    ==================  ===================  ====================  =========
 
 A row statistics word holds the group state (3 bits), the hold count (4 bits),

@@ -273,15 +273,16 @@ Timing and area
    * - RAMs read directly on many macros
      - The RFI statistics, the reorder buffer, the trial row statistics, the
        cluster table, the ingest input FIFO, the decimator partials, the
-       off-chip iteration buffers, lag-0 queue and output queue, and the
-       on-chip block and input buffers are read through the pipelined RAM
-       wrapper, and the off-chip prefetch record queue is held in flops. At
-       the full size the FDMT reader's buffer (16 macros, two rows of eight)
-       is still read directly. Its read enable and address reach every macro
-       from one register or from logic, and its rows are selected in one
-       step. The reader met timing with this buffer when it was placed at
-       the four-beam size with the earlier budgets. The counts follow from
-       the tiling rule and the SRAM budget of *FDMT formulation*.
+       off-chip iteration buffers, lag-0 queue and output queue, the on-chip
+       block and input buffers and the trial unit's pending gaps are read
+       through the pipelined RAM wrapper, and the off-chip prefetch record
+       queue is held in flops. At the full size the FDMT reader's buffer (16
+       macros, two rows of eight) is still read directly. Its read enable and
+       address reach every macro from one register or from logic, and its
+       rows are selected in one step. The reader met timing with this buffer
+       when it was placed at the four-beam size with the earlier budgets. The
+       counts follow from the tiling rule and the SRAM budget of *FDMT
+       formulation*.
    * - clustering unit
      - The present ``mfrb_cluster`` has not been placed, so ``make synth``
        has no figure for it. Its friend search and placement end in
@@ -832,10 +833,16 @@ Weaknesses
        ``a_gap_drop_safe`` checks, assume the spacing of 64.
    * - gap RAM size and timing
      - The gap RAM holds 16,384 words of 64 bits in the full configuration,
-       one word of a 64-bit register-file macro each (128 macros). The trial
-       unit has not been synthesized with it, and the compare step, which
-       subtracts the 48-bit first sample read from the RAM from the block end
-       in one cycle, has not been timed.
+       one word of a 64-bit register-file macro each (128 macros). Read and
+       written directly, it failed ``make pnr UNIT=mfrb_trial_ctx
+       CONFIG=full`` (82,271 cells, a die of 342 um a side) after clock tree
+       synthesis with -1,474 ps of setup slack over 14,133 endpoints, all on
+       the write data and address pins of the RAM. It now sits on the
+       pipelined wrapper in two parts of 64 macros, the write is registered
+       in the unit before it fans out to the parts, and the compare of an
+       entry's 48-bit first sample with the block end has a register of its
+       own after the read data. The changed unit has not been synthesized or
+       placed, so its slack is not known.
    * - gap test ceiling
      - ``search_gap_one`` and ``search_gap_all`` bound the reported S/N of
        the pulse after the gap by 1.25 times its best boxcar plus a noise

@@ -160,10 +160,13 @@ module mfrb_trial_gap
   assign walk_stop = look_valid_q && !look_inside_q;
   assign walk_end = (state_q == LOOK_WALK) &&
                     (quiet || walk_stop || ((walk_left_q == '0) && (read_valid_q == '0)));
-  assign walk_issue = (state_q == LOOK_WALK) && (walk_left_q != '0) && !quiet && !walk_stop;
+  assign walk_issue = (state_q == LOOK_WALK) && (walk_left_q != '0) && !cancel_q && !walk_stop;
 
-  assign ram_read = ((state_q == LOOK_DECIDE) && !quiet && !discard_q && (count_snap_q != '0) && !flush) ||
-                    walk_issue;
+  // Reads leave out a restart in the same cycle, which comes late from the
+  // gap report. Such a read is dropped when the walk ends, in the same cycle
+  // or, after the decide step, one cycle later.
+  assign ram_read = ((state_q == LOOK_DECIDE) && !cancel_q && !hold_q && !discard_q && (count_snap_q != '0) &&
+                     !flush) || walk_issue;
   assign read_ptr = (state_q == LOOK_DECIDE) ? head_q[beam_q] : walk_ptr_q;
 
   // Take an entry that starts at or before the block end. It is popped only
