@@ -3788,6 +3788,16 @@ section Row statistics, gives it.
      - 300 epochs in random passes and beams, half of them up to 14 blocks
        before the wrap, each followed by 1 to 14 blocks
      - every age equals the reference
+   * - ``trial_ctx_walk``
+     - 400 pass-0 blocks of beam 1 that skip 1 to 16 blocks ahead, with up
+       to 12 gaps of 1 to 20 samples reported ahead of each block and up to
+       3 more during its lookup. Then 600 gaps of one sample, 64 samples
+       apart, in beam 2, so that the first 88 are dropped, and three blocks:
+       one that ends 10 to 41 samples after gap 300 while 60 more gaps
+       arrive at the full queue, one a cycle, one after gap 420, and one
+       after the last gap.
+     - every gap distance equals a reference that takes every gap starting
+       at or before the block end
 
 You run one test with its name and seed::
 

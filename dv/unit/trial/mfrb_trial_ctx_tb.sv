@@ -6,6 +6,8 @@ module mfrb_trial_ctx_tb;
   import mfrb_trial_pkg::*;
 
   localparam int unsigned TIMEOUT_CYCLES = 200;
+  localparam int unsigned LOOKUP_CYCLES = GAP_DEPTH + TIMEOUT_CYCLES;
+  localparam int unsigned DIST_MAX = (1 << GAP_DIST_W) - 1;
   localparam int unsigned AGE_MAX = (1 << AGE_W) - 1;
 
   logic                              clk;
@@ -112,7 +114,7 @@ module mfrb_trial_ctx_tb;
     @(negedge clk);
     in_ctx_alloc = 1'b0;
     waited = 0;
-    while (ctx_fetch_ptr == ptr && waited < TIMEOUT_CYCLES) begin
+    while (ctx_fetch_ptr == ptr && waited < LOOKUP_CYCLES) begin
       @(negedge clk);
       waited++;
     end
@@ -205,6 +207,105 @@ module mfrb_trial_ctx_tb;
     $display("trial_ctx: gap distance across the wrap %0d", ctx.gap_dist);
   endtask
 
+  // Reference gap tracking of one beam: every gap reported, how many of them
+  // blocks have taken, and the recorded last missing sample
+  longint unsigned gap_first[$];
+  longint unsigned gap_last[$];
+  int unsigned     gap_taken;
+  bit              ref_known;
+  longint unsigned ref_last;
+  longint unsigned gap_next_free;
+
+  task automatic ref_clear();
+    gap_first.delete();
+    gap_last.delete();
+    gap_taken = 0;
+    ref_known = 1'b0;
+    ref_last = 0;
+  endtask
+
+  // Report a gap at or after the first free sample, far enough from the
+  // previous gap that the unit keeps it as an entry of its own
+  task automatic push_gap(input int unsigned beam, input int unsigned spread, input int unsigned length);
+    longint unsigned first;
+    first = gap_next_free + longint'($urandom_range(spread));
+    report_gap(beam, SEQ_W'(first), SEQ_W'(first + length));
+    gap_first.push_back(first);
+    gap_last.push_back(first + length - 1);
+    gap_next_free = first + length + GAP_SPAN_MIN;
+  endtask
+
+  // Look up a block and compare its distance with the reference, which takes
+  // every gap that starts at or before the block end
+  task automatic check_block(input int unsigned beam, input longint unsigned block, input int unsigned extra);
+    trl_ctx_t ctx;
+    longint unsigned block_end;
+    int unsigned want;
+    block_end = block * BLOCK_LEN + BLOCK_LEN - 1;
+    while ((gap_taken < gap_first.size()) && (gap_first[gap_taken] <= block_end)) begin
+      ref_known = 1'b1;
+      ref_last = gap_last[gap_taken];
+      gap_taken++;
+    end
+    if (!ref_known) begin
+      want = DIST_MAX;
+    end else if (ref_last > block_end) begin
+      want = 0;
+    end else begin
+      want = ((block_end - ref_last) > DIST_MAX) ? DIST_MAX : int'(block_end - ref_last);
+    end
+
+    // Report later gaps while the lookup runs
+    if (gap_next_free <= block_end) gap_next_free = block_end + 1;
+    fork
+      run_block(beam, 0, SEQ_W'(block * BLOCK_LEN), 1'b0, ctx);
+      for (int unsigned count = 0; count < extra; count++) begin
+        push_gap(beam, 4, 1);
+      end
+    join
+    checks++;
+    if (ctx.gap_dist != GAP_DIST_W'(want)) begin
+      fail($sformatf("beam %0d block end %0d: gap distance %0d, expected %0d", beam, block_end, ctx.gap_dist,
+                     want));
+    end
+  endtask
+
+  // Blocks that skip ahead over several pending gaps, with more gaps arriving
+  // during each lookup, then a full queue that keeps dropping its oldest
+  // entry while a long walk reads it
+  task automatic test_walk(input int unsigned rounds);
+    trl_ctx_t ctx;
+    longint unsigned block;
+    ref_clear();
+    gap_next_free = 40;
+    block = 0;
+    run_block(1, 0, '0, 1'b1, ctx);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned ahead;
+      ahead = (gap_next_free > block * BLOCK_LEN + 3000) ? 0 : $urandom_range(12);
+      for (int unsigned count = 0; count < ahead; count++) begin
+        push_gap(1, 200, $urandom_range(1, 20));
+      end
+      block += longint'($urandom_range(1, 16));
+      check_block(1, block, $urandom_range(3));
+      if (round % 50 == 49) begin
+        $display("trial_ctx: %0d of %0d lookups, %0d gaps, %0d errors", round + 1, rounds, gap_first.size(),
+                 errors);
+      end
+    end
+
+    ref_clear();
+    gap_next_free = 100;
+    run_block(2, 0, '0, 1'b1, ctx);
+    for (int unsigned count = 0; count < GAP_DEPTH + 88; count++) begin
+      push_gap(2, 0, 1);
+    end
+    check_block(2, (gap_first[300] + 10) / BLOCK_LEN, 60);
+    check_block(2, (gap_first[301] + 10) / BLOCK_LEN, 8);
+    check_block(2, (gap_last[gap_last.size() - 1] + 1) / BLOCK_LEN, 0);
+    $display("trial_ctx: full queue, %0d gaps, %0d checks, %0d errors", gap_first.size(), checks, errors);
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -231,6 +332,7 @@ module mfrb_trial_ctx_tb;
         test_gap_wrap();
       end
       "random": test_random(300);
+      "walk": test_walk(400);
       default: begin
         $display("FAIL trial_ctx_%s: unknown test", test_name);
         $fatal(2);
