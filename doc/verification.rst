@@ -3794,8 +3794,9 @@ section Row statistics, gives it.
        3 more during its lookup. Then 600 gaps of one sample, 64 samples
        apart, in beam 2, so that the first 88 are dropped, and three blocks:
        one that ends 10 to 41 samples after gap 300 while 60 more gaps
-       arrive at the full queue, one a cycle, one after gap 420, and one
-       after the last gap.
+       arrive at the full queue, one a cycle, one that ends as far after
+       gap 301, the entry that stopped the first walk, and one after the
+       last gap.
      - every gap distance equals a reference that takes every gap starting
        at or before the block end
 
@@ -3814,6 +3815,7 @@ trial_ctx_NAME`` line.
    ====================  ======  ======
    ``trial_ctx_wrap``    241     0
    ``trial_ctx_random``  2,734   0
+   ``trial_ctx_walk``    403     0
    ====================  ======  ======
 
 Corner-case testbenches
