@@ -384,10 +384,10 @@ shortened or not made, the row says so.
        inputs are taken to hold for 20 ps and outputs are held to it, and the
        period is 1,666.67 ps (``syn/constraint.sdc``).
      - Layout runs, not tests: ``make pnr`` of ``mfrb_norm``, ``mfrb_out``,
-       ``mfrb_fdmt_on_iter``, ``mfrb_trial_fetch``, ``mfrb_fdmt_off_slot``
-       and ``mfrb_trial_wr`` pass at both corners with these budgets, and
-       ``mfrb_trial_peak`` misses at the slow corner (README, section
-       Timing). ``make share-check`` compares
+       ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_out``, ``mfrb_trial_fetch``,
+       ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot`` and
+       ``mfrb_trial_wr`` pass at both corners with these budgets (README,
+       section Timing). ``make share-check`` compares
        the shares with a search of every path between ports. ``make top-sta``
        times the assembled boundaries against the leaf units' routed
        abstracts, which most leaves do not have yet (see the known issues).

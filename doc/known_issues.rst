@@ -168,14 +168,21 @@ Features not built or not measured
        and no run has been shown to reach it.
    * - layout
      - ``make pnr`` passes at both corners on ``mfrb_out``, ``mfrb_norm``,
-       ``mfrb_fdmt_on_iter``, ``mfrb_trial_fetch``, ``mfrb_fdmt_off_slot``
-       and ``mfrb_trial_wr``. ``mfrb_ring_pack`` and ``mfrb_ring_fill`` pass
+       ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_out``, ``mfrb_trial_fetch``,
+       ``mfrb_trial_snr``, ``mfrb_fdmt_off_slot`` and ``mfrb_trial_wr``.
+       ``mfrb_trial_peak`` passes by 0.7 ps at the slow corner with
+       ``box_peak_info`` at a share of 25 %, on the RTL before its threshold
+       compare moved after the first width reduction, and the changed unit
+       has not been routed. ``mfrb_ring_pack`` and ``mfrb_ring_fill`` pass
        but predate the overflow gap queue and the lead rule of the ring
-       writer, so they must be laid out again.
-       ``mfrb_fdmt_reader``, the only unit routed at the four-beam size, and
-       ``mfrb_trial_peak`` miss (units that miss timing). No other unit or
-       part has been routed, and these layouts did not finish on the layout
-       machine (8 cores, 23 GB, shared with other jobs):
+       writer, so they must be laid out again. ``mfrb_fdmt_reader``, the
+       only unit routed at the four-beam size, misses (units that miss
+       timing). No other unit or part has been routed. Detailed routing
+       needs far more memory than the cell count suggests (8.6 GB for
+       ``mfrb_trial_snr`` at 29,294 cells, 9.1 GB for ``mfrb_fdmt_on_out`` at
+       30,064, on two threads), so every unit past about 40,000 cells needs
+       the machine (8 cores, 23 GB) nearly alone. These layouts did not
+       finish:
 
        - ``mfrb_decim`` needs more memory than the machine has. Its detailed
          routing reached 22.7 GB within the first iteration, alone on three
@@ -183,12 +190,29 @@ Features not built or not measured
          on its own, and the pass-2 stage left its first detailed-routing
          iteration with 3,263 violations and was killed at 16.3 GB in the
          second, beside other jobs. No stage has been routed.
+       - ``mfrb_fdmt_on_lanes`` (82,432 cells after synthesis) stood at
+         -17.4 ps of setup slack after global routing and its repair, and
+         was stopped at 10.5 GB, 10 % into its first detailed-routing
+         iteration.
+       - ``mfrb_fdmt_on_inbuf`` (130,593 cells with 420
+         ``fakeregfile_32x46``, on the macro-bound settings) had a mean clock
+         insertion of about 1.2 ns at the slow corner and -358.1 ps of setup
+         slack over 3,986 endpoints after clock tree synthesis, and global
+         routing was still clearing overflow in its ninth extra iteration
+         when it was stopped for time. ``mfrb_fdmt_on_buf`` stopped at
+         detailed placement with DPL-0036 before it had the macro-bound
+         settings, and has not run with them.
+       - ``mfrb_trial_box`` synthesizes to 283,344 cells (34,816 um2),
+         nearly all of them the 96 scaling multipliers and the scan adders of
+         the boxcar bank, which do not shrink at a reduced size. It was
+         stopped for time in global placement.
+       - ``mfrb_trial_ctx`` (82,271 cells) missed setup by 1,474 ps over
+         14,133 endpoints after clock tree synthesis, on the write data of
+         its pending-gap RAM (gap RAM size and timing), and was stopped.
        - ``mfrb_fdmt_off_iter`` (22,567 cells after global routing, with no
          overflow) was stopped for memory in its first detailed-routing
          iteration, at 7.1 GB after 41 minutes, with 17,115 violations at
          80 % of that iteration.
-       - ``mfrb_trial_snr`` was stopped by the out-of-memory killer in
-         detailed routing at 6.1 GB while other large jobs ran beside it.
        - ``mfrb_fdmt_off_code`` was stopped for time in detailed routing
          (``mfrb_fdmt_off_code`` routing).
        - ``mfrb_ctrl``, on its die sized for 16,425 pins, was stopped for
@@ -196,7 +220,9 @@ Features not built or not measured
          of them in placement, at no more than 1.1 GB. Its worst setup slack
          after detailed placement, with the clock ideal, was -8.1 ps.
 
-       ``mfrb_ingest`` misses after placement and has not been routed.
+       ``mfrb_ingest`` and ``mfrb_inj`` have changed since their placed
+       misses and have not been placed again. Without every leaf of a parent
+       routed, ``make top-sta`` has not timed any parent's boundaries.
    * - gate-level checks
      - ``make gate-netlist`` gives the small top as 1,862,847 cells (344,823
        flops), 486 macros and 56 wrapper arrays kept as black boxes, in 21
@@ -230,16 +256,6 @@ Timing and area
      - These units miss setup at the slow corner in their latest figures
        (README, section Timing):
 
-       - ``mfrb_trial_peak``, routed, by 68.2 ps from the context tag of
-         ``box_peak_info`` to the first key register (``key_s1``). The tag
-         arrives at the default share of 40 % and selects the context's bank
-         table and thresholds, and each sample's threshold then goes into
-         the SNR compare and the first key maximum, 23 cells in all. The box
-         stage drives the tag straight from its last info register, so a
-         share of 25 % at both ends of the net would give the path about
-         250 ps more. Selecting the thresholds a cycle earlier and
-         registering them beside the SNR would also mend it and keep the
-         port at its share.
        - ``mfrb_fdmt_reader``, routed at the four-beam size under the earlier
          clock rule, by 45.5 ps from ``ctrl_all_mem_cfg`` into the request
          address register. The path carries 14 hold buffers of that rule

@@ -335,6 +335,14 @@ the routed rows in the README, each on one to three cores of a machine of
      - 23 min
      - 5.2 GB
    * - ``mfrb_trial_peak``
-     - 47 min
-     - 28 min
+     - 52 min
+     - 36 min
      - 6.1 GB
+   * - ``mfrb_trial_snr``
+     - 55 min
+     - 38 min
+     - 8.6 GB
+   * - ``mfrb_fdmt_on_out``
+     - 61 min
+     - 42 min
+     - 9.1 GB
