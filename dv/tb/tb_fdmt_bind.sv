@@ -38,7 +38,13 @@ bind mfrb_mm tb_mm_probe u_tb_mm_probe (
 );
 
 bind mfrb_ctrl tb_ctrl_probe u_tb_ctrl_probe (
-  .clk    (clk),
-  .rst_n  (rst_n),
-  .sr_busy(sr_busy)
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .psel          (psel),
+  .penable       (penable),
+  .pwrite        (pwrite),
+  .paddr         (paddr),
+  .pwdata        (pwdata),
+  .pstrb         (pstrb),
+  .ctrl_all_clear(ctrl_all_clear)
 );
