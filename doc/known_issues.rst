@@ -209,6 +209,9 @@ Features not built or not measured
        - ``mfrb_trial_ctx`` (82,271 cells) missed setup by 1,474 ps over
          14,133 endpoints after clock tree synthesis, on the write data of
          its pending-gap RAM (gap RAM size and timing), and was stopped.
+       - ``mfrb_cq`` stood at +66.7 ps of setup slack after global routing
+         and its repair, and was stopped when the machine ran short of
+         memory, at 9.9 GB 10 % into its first detailed-routing iteration.
        - ``mfrb_fdmt_off_iter`` (22,567 cells after global routing, with no
          overflow) was stopped for memory in its first detailed-routing
          iteration, at 7.1 GB after 41 minutes, with 17,115 violations at
