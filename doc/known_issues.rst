@@ -88,21 +88,21 @@ Features not built or not measured
    * - Item
      - State
    * - 32-beam acceptance run
-     - Not run as specified (4,096 periods). The real-rate run at 38,400
-       cycles a period is 157 million cycles, and the ``full`` harness
-       simulates 3,700 to 8,900 cycles a second on four Verilator threads,
-       depending on the load of the machine, so it needs 5 to 12 hours. The
-       harness writes checkpoints, and ``make accept-part`` runs the
-       throughput acceptance one window of 1,024 periods (about 23 million
-       cycles) a call, but the four windows have not been run, and a stop and
-       resume has been compared with an unbroken run only on the small
-       harness. With
-       spectra offered as fast as taken, ``accept_throughput`` fed 1,088
-       periods (64 of warm-up and one window of 1,024) in 24.5 million cycles,
-       66 minutes with its build, on the tree before the ring writer's handshake was
-       registered. It gave 22,397 cycles a period against 30,720, 15.66 GB/s
-       and a mean read burst of 12.14 beats, with every record and ring byte
-       equal to the model. The specified four windows were not run. The
+     - Not run to its end. The real-rate run at 38,400 cycles a period is
+       157 million cycles, so only the throughput acceptance, with spectra
+       offered as fast as taken, runs at the specified length. ``make
+       accept-part`` runs it one window of 1,024 periods a call from a
+       checkpoint. Three calls fed 64 periods of warm-up and three windows
+       (3,136 of 4,160 periods, 58.6 million cycles, about 4 hours on three
+       Verilator threads beside other jobs), on the tree before the peak
+       finder's threshold change, the off-chip engine's halt rule, the
+       injector's input register, the ring writer's lead rule and the
+       pipelined gap RAM of the trial unit. The first two windows gave
+       22,403 and 22,592 cycles a period, 16.11 and 17.28 GB/s and mean read
+       bursts of 12.14 and 11.79 beats, and no record differed from the
+       model. The fourth window and the final checks have not run, and the
+       checkpoint belongs to that earlier tree. A stop and resume has been
+       compared with an unbroken run only on the small harness. The
        real-rate figures (72 periods of ``accept_realtime``, input FIFO
        high-water mark 1,500 of 4,096, 6.78 GB/s, mean read burst 14.96
        beats) come from the tree before the injector and cover the start-up

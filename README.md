@@ -252,11 +252,15 @@ row says so.
 ### 32-beam and full-size runs
 
 The work per period and the memory traffic with spectra offered as fast as
-taken come from one window of 1,024 periods after 64 periods of warm-up, on
-the tree before the ring writer's handshake was registered and its second
-pending gap was added. That run fed 1,088 of the 4,096 periods of the
-specified acceptance run, and its 68 records and 62,390,272 ring bytes
-equalled the model. The real-rate figures of `accept_realtime` come from a
+taken come from the throughput acceptance run (`make accept-part`), which
+stops at a checkpoint after each window of 1,024 periods. Three of its four
+windows have run, on the tree before the peak finder's threshold change, the
+off-chip engine's halt rule, the injector's input register, the ring writer's
+lead rule and the pipelined gap RAM of the trial unit. The first two windows
+report the figures below, the third was fed whole but its figures come with
+the fourth, and no record had differed from the model when the run stopped at
+its checkpoint (317 records taken, 215 of them already produced by the model
+and equal). The fourth window and the final checks have not run. The real-rate figures of `accept_realtime` come from a
 shortened run on the tree before the injector and the row-statistics rules,
 and none of the 32-beam runs is the specified acceptance run. The four-beam full-size search ran with the earlier
 reset channel mean weight of 1/64 and before its stimulus waited out the row
@@ -274,15 +278,15 @@ tests show leave the block rate unchanged.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over 1,024 periods | 22,397 cycles over 1,024 periods after 64 of warm-up | `make accept` (`accept_throughput`, `+warmup=64 +window=1024 +windows=1`) |
-| memory traffic and mean read burst over the same 1,024 periods, as bytes per period at the real rate | under 24 GB/s, at least 8 beats | 15.66 GB/s (9,245 read and 6,415 written beats a period), 12.14 beats | `make accept` (`accept_throughput`, `+warmup=64 +window=1024 +windows=1`) |
+| work per period, spectra offered as fast as taken, 32 beams | at most 30,720 cycles over any 1,024 periods | 22,403 and 22,592 cycles a period over the first two windows of 1,024 periods | `make accept-part` (`accept_throughput`, three calls) |
+| memory traffic and mean read burst over the same windows, as bytes per period at the real rate | under 24 GB/s, at least 8 beats | 16.11 and 17.28 GB/s, 12.14 and 11.79 beats | `make accept-part` (`accept_throughput`, three calls) |
 | input FIFO high-water mark at the real rate, 32 beams, 72 periods | no overflow (4,096 entries) | 1,500 | `make accept` (`accept_realtime`) |
 | memory traffic and mean read burst at the real rate, 32 beams | under 24 GB/s, at least 8 beats | 6.78 GB/s, 14.96 beats (start-up, before pass 2 reports) | `make accept` (`accept_realtime`) |
 | records and memory bytes of an acceptance test stopped at a checkpoint and resumed, small harness | equal to an unbroken run | equal: `accept_throughput` over 3,136 periods (38 records, 2,143,760 bytes of memory image) and `accept_realtime` over 2,112 periods (18 records), each stopped after 1,088 periods | `make test` (`checkpoint_accept_throughput`) |
 | input stall and FIFO level after a 1,000-sample gap in every beam, 32 beams, 8 periods at the real rate (search off) | no stall, level at most 512 entries at every period end | no stall, level 0 at every period end, high-water mark 2,628 from the two bursts of 32 packets that open the test | `make accept` (`accept_common_gap_realtime`) |
 | input stall and FIFO high-water mark after a 1,000-sample gap and then two 4-sample gaps in every beam while the fills run, 32 beams, 28 periods at the real rate (search off) | no stall, high-water mark at most 3,700 | no stall, high-water mark 2,628 (from the two bursts of 32 packets that open the test), level 0 at every period end | `make accept` (`accept_gap_wait_realtime`) |
 | input stall and FIFO after a 1,000-sample outage and then a single lost spectrum in each of the next three periods in every beam, 32 beams, 10 periods at the real rate (search off) | no stall, level 0 at every period end, high-water mark at most 2,144 after the two opening bursts | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts (2,628 over them), ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_realtime`) |
-| the same with every pass on, as at reset | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, front end idle 592,370 cycles after the last spectrum, search idle 22.9 million cycles after that with 1,792 blocks, ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_realtime`, `+search=1`) |
+| the same with every pass on, as at reset | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, front end idle 592,370 cycles after the last spectrum, search idle 22.9 million cycles after that with 1,792 blocks, ring bytes and counters equal to the model, on the ring writer before its lead rule | `make accept` (`accept_gap_flap_realtime`, `+search=1`) |
 | the same with five single losses, 12 periods (search off) | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_five_realtime`) |
 | FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,455, on-chip 13,411, reader 7,551, over 128 paced periods | `make fdmt-full` (`load`) |
 | FDMT memory traffic at 32 beams with every ring wrapped, and its mean read burst | under 24 GB/s with every client, at least 8 beats | 12.40 GB/s (8.20 read, 4.20 written; by pass 8.38, 2.68 and 1.34), 10.27 beats | `make fdmt-full` (`load`) |
