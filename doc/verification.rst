@@ -4834,8 +4834,11 @@ Results
 
 Every run below was made on the shared 8-core machine with a load average of
 8 to 28, so the wall times are longer than those of a free machine. The
-netlist, the reset checks and the harness runs of the table are of the
-present RTL, unless a row names an earlier netlist.
+netlist and the reset checks are of the present RTL except the pending-gap
+RAM of the trial unit's gap tracking, which moved to the pipelined wrapper
+after them. The cell counts and the harness runs whose rows name an earlier
+netlist come from the netlist before the ring writer's lead rule, the
+injector's input register and the off-chip engine's halt rule.
 
 .. list-table::
    :header-rows: 1
@@ -4844,13 +4847,13 @@ present RTL, unless a row names an earlier netlist.
      - Result
      - Make target
    * - netlist of the small top, wrapper arrays as black boxes
-     - passes in 20 min 54 s (1,252 s of processor time, 2.34 GB peak
-       resident). 250 module copies merged. 14 wrapper arrays are kept,
-       which the netlist instantiates 56 times as ``mfrb_ram_store``, and 53
-       other arrays are mapped to flops. The netlist holds 1,862,847 standard
-       cells, 344,823 of them flops (25,279 with an asynchronous reset), 486
-       RAM macros and the 56 arrays, with 276,594 um2 of cell area outside
-       them
+     - passes in 36 min 23 s at 2.36 GB peak resident. 14 wrapper arrays
+       are kept as black boxes and 53 other arrays are mapped to flops. On
+       the earlier netlist (20 min 54 s, 2.34 GB) 250 module copies were
+       merged, the 14 arrays were instantiated 56 times as
+       ``mfrb_ram_store``, and the netlist held 1,862,847 standard cells,
+       344,823 of them flops (25,279 with an asynchronous reset), 486 RAM
+       macros and the 56 arrays, with 276,594 um2 of cell area outside them
      - ``make gate-netlist``
    * - ``fe_normal`` on the whole netlist
      - not done on this netlist. On an earlier netlist the first build
@@ -4867,10 +4870,12 @@ present RTL, unless a row names an earlier netlist.
        kept, where it passes, and fails once ``irq`` is made unknown
      - ``make gate-reset``
    * - ``fe_normal`` on the RTL top with the netlists of ``u_ctrl``,
-       ``u_ingest``, ``u_rfi`` and ``u_norm`` (88,539 cells)
-     - passes: 2,400 packets, 268,800 ring bytes compared, no error, 18.43
-       cycles a spectrum in the front end. Build and run took 5 min 46 s
-       at 2.46 GB peak resident
+       ``u_ingest``, ``u_rfi`` and ``u_norm``
+     - passes: 2,400 packets, 12,000 beats and 18,000 write beats, no
+       error. Build and run took 18 min 35 s at 2.46 GB peak resident. The
+       testbench follows ``CONTROL.SEARCH_RESET`` from the control unit's
+       APB ports and clear output, because a probe of its internal flag
+       reads an undriven net on the netlist
      - ``make gate-sim GATE_UNITS="u_ctrl u_ingest u_rfi u_norm"``
    * - ``fe_normal`` with the netlists of ``u_rst_sync``, ``u_inj``,
        ``u_decim``, ``u_ring_writer`` and ``u_out`` (166,808 cells)
