@@ -4836,9 +4836,10 @@ Every run below was made on the shared 8-core machine with a load average of
 8 to 28, so the wall times are longer than those of a free machine. The
 netlist and the reset checks are of the present RTL except the pending-gap
 RAM of the trial unit's gap tracking, which moved to the pipelined wrapper
-after them. The cell counts and the harness runs whose rows name an earlier
-netlist come from the netlist before the ring writer's lead rule, the
-injector's input register and the off-chip engine's halt rule.
+after them. The cell counts and every harness run except that of
+``u_ctrl``, ``u_ingest``, ``u_rfi`` and ``u_norm`` come from the earlier
+netlist, made before the ring writer's lead rule, the injector's input
+register and the off-chip engine's halt rule.
 
 .. list-table::
    :header-rows: 1
