@@ -227,9 +227,11 @@ Features not built or not measured
        misses and have not been placed again. Without every leaf of a parent
        routed, ``make top-sta`` has not timed any parent's boundaries.
    * - gate-level checks
-     - ``make gate-netlist`` gives the small top as 1,862,847 cells (344,823
-       flops), 486 macros and 56 wrapper arrays kept as black boxes, in 21
-       minutes at 2.34 GB resident. Neither simulator holds a netlist of the
+     - ``make gate-netlist`` gives the small top with 14 wrapper arrays
+       kept as black boxes in 36 minutes at 2.36 GB resident (the earlier
+       netlist held 1,862,847 cells, 344,823 of them flops, and 486 macros).
+       The netlist predates the pipelined gap RAM of the trial unit.
+       Neither simulator holds a netlist of the
        whole top within 8 GiB (Verilator stopped at 8.35 GB while reading an
        earlier one with slightly fewer cells, Icarus at 8.38 GB while
        elaborating it), so ``make gate-sim`` and ``make gate-reset`` have not
@@ -238,7 +240,8 @@ Features not built or not measured
        except ``u_fdmt``, which needs about 10.6 GB in Icarus and passes part
        by part. ``fe_normal`` passes on the RTL top with the netlists of every
        unit but ``u_trial`` and ``u_fdmt`` in place of their RTL, one group of
-       units at a time. ``u_trial`` ran out of 8 GiB in Verilator on an
+       units at a time, on the earlier netlist, and again on the present one
+       for ``u_ctrl``, ``u_ingest``, ``u_rfi`` and ``u_norm``. ``u_trial`` ran out of 8 GiB in Verilator on an
        earlier netlist and passes part by part, without its own logic and its
        two FIFOs (18,136 cells). Of ``u_fdmt`` only the scheduler, the reader
        and five parts of the on-chip engine (244,177 of 963,036 cells) have
