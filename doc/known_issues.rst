@@ -119,25 +119,23 @@ Features not built or not measured
        seed 3, and none has run on seed 4 (verification document, section
        Runs on other seeds).
    * - CI time
-     - A run of ``.ci/run`` held to two cores (``taskset``, so ``nproc``
-       gave 2) passed in 6,567 s (109 minutes) on an earlier tree, within
-       the 120-minute limit but with little margin. The last run, held to 6
-       of the machine's 8 cores, used about 12,230 CPU seconds in all and
-       took 2,628 s (44 minutes), over the 30 minutes aimed at on 8 cores.
-       The changes listed in the README under CI run time, each measured on
-       the builds and groups that it touches, cut an estimated 1,200 CPU
-       seconds, so a two-core run needs at least about 92 minutes. No run of
-       ``.ci/run`` has been made since, so neither figure has been measured
-       on the present tree. Coverage builds at ``-O2`` gave no gain on the
-       top-level harness (verification document, section CPU time). The
-       full elaboration (about 11.4 GB) is the largest process, and a
-       machine with less memory than this one has not been tried.
+     - The last run of ``.ci/run``, on the present tree and 8 cores beside a
+       layout and a gate-level simulation, passed in 1,732 s (29 minutes)
+       and used about 12,070 CPU seconds. A two-core run takes about half of
+       its CPU seconds, about 100 minutes, within the 120-minute limit but
+       with little margin. It has not been measured on the present tree (a
+       run held to two cores passed in 109 minutes on an earlier tree). The
+       changes listed in the README under CI run time cut about 1,200 CPU
+       seconds, and the groups added since take about as much. Coverage
+       builds at ``-O2`` gave no gain on the top-level harness (verification
+       document, section CPU time). The full elaboration (about 11.4 GB) is
+       the largest process, and a machine with less memory than this one
+       has not been tried.
    * - coverage in CI
-     - ``make coverage`` runs in CI on the test builds. In the last run, over
-       its 140 counted groups, it reached 99.2 % of lines (8,102 of 8,166)
-       and 98.9 % of branches (3,624 of 3,666), every file at 90 % or more,
-       and all 40 test plan cover points. The 120 of them that stay counted
-       give the same table and hit the same cover points. The 55 groups of
+     - ``make coverage`` runs in CI on the test builds. In the last run it
+       reached 99.2 % of lines (8,178 of 8,244) and 98.8 % of branches
+       (3,653 of 3,698), every file at 90 % or more, and all 40 test plan
+       cover points. The 55 groups of
        ``dv/cov/skip.txt`` (top-level groups whose points counted groups
        hit, checks without RTL, the full4 build and the checkpoint group on
        the savable harness) are not counted. The

@@ -126,16 +126,16 @@ by part (24 instances) on the same netlist.
 
 ### CI run time
 
-The last run of `.ci/run` on a fresh clone, made before the changes in the
-table below, passed in 2,628 s (44 minutes) on a machine of 8 cores whose CI
-processes were held to 6 of them (so `nproc` gave 6), beside a layout on two
-cores. Its 175 test groups ran in 2,621 s (9,689 CPU seconds) with one failure,
-the listed `fe_gap_queue_all`, coverage met its targets (83 files, 40 of 40
-test plan cover points), every proof and all 36 mutant rows passed (1,800 CPU
-seconds), and lint, the share check and both elaborations passed. The run used
-about 12,230 CPU seconds in all. A run held to two cores (`taskset`, so `nproc`
-gave 2) of an earlier tree passed in 6,567 s (109 minutes). On two cores the
-run is bound by its CPU seconds, so it takes about half of them in seconds.
+The last run of `.ci/run` on a fresh clone of the present tree passed in
+1,732 s (29 minutes) on a machine of 8 cores, beside a layout on two cores
+and a gate-level simulation. Its 222 test groups passed in 1,728 s (9,763 CPU
+seconds), coverage met its targets (84 files, 40 of 40 test plan cover
+points), every proof and all 36 mutant rows passed (1,460 CPU seconds), and
+lint, the share check and both elaborations passed. The run used about 12,070
+CPU seconds in all. On two cores the run is bound by its CPU seconds and takes
+about half of them in seconds, about 100 minutes. A run held to two cores
+(`taskset`, so `nproc` gave 2) of an earlier tree passed in 6,567 s (109
+minutes), and no two-core run of the present tree has been made.
 
 The changes below keep every group, its stimulus and its checks, every
 coverage figure and every mutant verdict. Each was measured on the parts that
@@ -156,9 +156,10 @@ savings are estimates.
 | Mutant rows of one shared unit testbench build run in one folder per worker, so they do not verilate it again | four back-end rows on one job took 13, 17, 9 and 12 s before, 5, 9, 1 and 5 s after | about 175 on two cores, for 22 rows of unit testbenches; less where two rows run at once |
 | Builds on one job when the groups fill the cores, mutants one row at a time below 4 cores | not measured | not measured |
 
-Together this is about 1,200 CPU seconds, so a run needs about 11,000, or at
-least 92 minutes on two cores. No run of `.ci/run` has been made after the
-changes, on two cores or more.
+Together this is about 1,200 CPU seconds. The groups added since (the stress
+groups, the gap walk of the trial context and the lead test of the ring
+writer) take about as much again, so the present run uses about as many CPU
+seconds as before the changes.
 
 The 20 groups are those whose points other counted groups also hit, each
 taking 30 CPU seconds or more with coverage. `dv/cov/skip.txt` names, for each
@@ -198,7 +199,7 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.9 % overall (8,102 of 8,166 lines, 3,624 of 3,666 branches) over the 153 counted groups of the last CI run and over the 140 of them that stay counted, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.8 % overall (8,178 of 8,244 lines, 3,653 of 3,698 branches) in the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
