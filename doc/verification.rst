@@ -4836,10 +4836,11 @@ Every run below was made on the shared 8-core machine with a load average of
 8 to 28, so the wall times are longer than those of a free machine. The
 netlist and the reset checks are of the present RTL except the pending-gap
 RAM of the trial unit's gap tracking, which moved to the pipelined wrapper
-after them. The cell counts and every harness run except that of
-``u_ctrl``, ``u_ingest``, ``u_rfi`` and ``u_norm`` come from the earlier
-netlist, made before the ring writer's lead rule, the injector's input
-register and the off-chip engine's halt rule.
+after them. The cell counts and the harness runs of every unit other than
+``u_ctrl``, ``u_ingest``, ``u_rfi``, ``u_norm``, ``u_rst_sync``, ``u_inj``,
+``u_decim``, ``u_ring_writer`` and ``u_out`` come from the earlier netlist,
+made before the ring writer's lead rule, the injector's input register and
+the off-chip engine's halt rule.
 
 .. list-table::
    :header-rows: 1
@@ -4879,9 +4880,9 @@ register and the off-chip engine's halt rule.
        reads an undriven net on the netlist
      - ``make gate-sim GATE_UNITS="u_ctrl u_ingest u_rfi u_norm"``
    * - ``fe_normal`` with the netlists of ``u_rst_sync``, ``u_inj``,
-       ``u_decim``, ``u_ring_writer`` and ``u_out`` (166,808 cells)
-     - passes, with the same figures. Build and run took 9 min 17 s at
-       4.36 GB peak resident
+       ``u_decim``, ``u_ring_writer`` and ``u_out``
+     - passes, with the same figures. Build and run took 13 min 45 s at
+       4.74 GB peak resident
      - ``make gate-sim GATE_UNITS="u_rst_sync u_inj u_decim u_ring_writer
        u_out"``
    * - ``fe_normal`` with the netlist of ``u_mm`` (145,356 cells)
