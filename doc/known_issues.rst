@@ -239,7 +239,8 @@ Features not built or not measured
        by part. ``fe_normal`` passes on the RTL top with the netlists of every
        unit but ``u_trial`` and ``u_fdmt`` in place of their RTL, one group of
        units at a time, on the earlier netlist, and again on the present one
-       for the front end, the injector, the decimators, the ring writer and
+       for the control unit, the front end, the injector, the decimators, the
+       ring writer and
        the output framing. ``u_trial`` ran out of 8 GiB in Verilator on an
        earlier netlist and passes part by part, without its own logic and its
        two FIFOs (18,136 cells). Of ``u_fdmt`` only the scheduler, the reader
