@@ -240,8 +240,7 @@ Features not built or not measured
        unit but ``u_trial`` and ``u_fdmt`` in place of their RTL, one group of
        units at a time, on the earlier netlist, and again on the present one
        for the control unit, the front end, the injector, the decimators, the
-       ring writer and
-       the output framing. ``u_trial`` ran out of 8 GiB in Verilator on an
+       ring writer and the output framing. ``u_trial`` ran out of 8 GiB in Verilator on an
        earlier netlist and passes part by part, without its own logic and its
        two FIFOs (18,136 cells). Of ``u_fdmt`` only the scheduler, the reader
        and five parts of the on-chip engine (244,177 of 963,036 cells) have
