@@ -404,8 +404,8 @@ shortened or not made, the row says so.
        only while that queue is full (*Front-end processing*, Ring writing).
      - ``ringwr_third_gap``, the ``ringwr_queue`` groups,
        ``fe_gap_wait_beams``, ``fe_gap_pending_four``,
-       ``fe_gap_pending_lag``, the ``fe_gap_queue`` groups (``fe_gap_queue_all``
-       is a known issue of the small queue depth), ``fdmt_top_gap_queue`` and
+       ``fe_gap_pending_lag``, the ``fe_gap_queue`` groups,
+       ``fe_gap_ring_lead``, ``fdmt_top_gap_queue`` and
        its resync and clear variants, and at full size
        ``accept_gap_wait_realtime``, ``accept_gap_flap_realtime`` and
        ``accept_gap_flap_five_realtime`` of ``make accept``, outside CI (no
