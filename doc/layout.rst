@@ -253,10 +253,10 @@ A few units need settings of their own, all in ``syn/config.mk``:
      - With a 2 um halo the macro placer left channels a few sites wide
        between the register-file macros, and detailed placement could not
        legalize the cells in them (DPL-0036).
-   * - ``mfrb_mm``, ``mfrb_fdmt_off_buf``, ``mfrb_fdmt_on_buf``,
-       ``mfrb_fdmt_on_inbuf``
+   * - ``mfrb_mm``, ``mfrb_fdmt_off_buf``, ``mfrb_fdmt_off_prefetch``,
+       ``mfrb_fdmt_on_buf``, ``mfrb_fdmt_on_inbuf``
      - the same as the decimators
-     - The first three stopped at detailed placement with DPL-0036 on cells
+     - The first four stopped at detailed placement with DPL-0036 on cells
        between macro columns. The input buffer holds 35 banks of 12
        ``fakeregfile_32x46``, about half of its area.
    * - ``mfrb_fdmt_off_code``
