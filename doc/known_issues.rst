@@ -167,11 +167,8 @@ Features not built or not measured
    * - layout
      - ``make pnr`` passes at both corners on ``mfrb_out``, ``mfrb_norm``,
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_out``, ``mfrb_trial_fetch``,
-       ``mfrb_trial_snr``, ``mfrb_fdmt_off_slot`` and ``mfrb_trial_wr``.
-       ``mfrb_trial_peak`` passes by 0.7 ps at the slow corner with
-       ``box_peak_info`` at a share of 25 %, on the RTL before its threshold
-       compare moved after the first width reduction, and the changed unit
-       has not been routed. ``mfrb_ring_pack`` and ``mfrb_ring_fill`` pass
+       ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot`` and
+       ``mfrb_trial_wr``. ``mfrb_ring_pack`` and ``mfrb_ring_fill`` pass
        but predate the overflow gap queue and the lead rule of the ring
        writer, so they must be laid out again. ``mfrb_fdmt_reader``, the
        only unit routed at the four-beam size, misses (units that miss

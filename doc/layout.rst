@@ -335,9 +335,9 @@ the routed rows in the README, each on one to three cores of a machine of
      - 23 min
      - 5.2 GB
    * - ``mfrb_trial_peak``
-     - 52 min
-     - 36 min
-     - 6.1 GB
+     - 70 min
+     - 34 min
+     - 6.0 GB
    * - ``mfrb_trial_snr``
      - 55 min
      - 38 min

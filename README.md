@@ -246,7 +246,7 @@ row says so.
 | `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
 | `mfrb_fdmt_off_slot` | sub-module, full, present clock rule | 6,740 | 1,015 | +106.9 ps, +385.9 ps | +20.1 ps, +24.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_off_slot CONFIG=full` |
 | `mfrb_trial_wr` | sub-module, full, present clock rule | 13,908 | 2,150 | +113.1 ps, +399.8 ps | +32.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_wr CONFIG=full` |
-| `mfrb_trial_peak` | sub-module, full, present clock rule, `box_peak_info` at 25 %, predates the threshold compare after the first reduction | 19,156 | 2,270 | +0.7 ps, +377.4 ps | +35.3 ps, +28.9 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_peak CONFIG=full` |
+| `mfrb_trial_peak` | sub-module, full, present clock rule | 17,138 | 2,042 | +44.5 ps, +397.9 ps | +37.6 ps, +31.3 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_peak CONFIG=full` |
 | `mfrb_trial_snr` | sub-module, full, present clock rule | 29,294 | 3,608 | +26.5 ps, +384.6 ps | +52.7 ps, +31.8 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_fdmt_on_out` | sub-module, full, present clock rule | 30,064 | 3,933 | +24.9 ps, +326.1 ps | +41.7 ps, +26.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_out CONFIG=full` |
 
