@@ -538,9 +538,12 @@ Weaknesses
        stage's skip of such a sample (``fill_superseded`` and the skip bit of
        its completion records) is no longer reached, and every ring writer
        case fails on a skipped sample. The logic stays in place, though it
-       is now dead, and should be removed. In the last CI run
+       is now dead, and should be removed. Its lines still run with the skip
+       off, so line and branch coverage do not show it. In the last CI run
        ``mfrb_ring_issue`` kept 153 of 155 lines and 62 of 65 branches
-       covered, and the missed ones are this skip.
+       covered, and the points missed are the pending write-completion
+       count in a cycle where a write completion and a completion pop
+       differ, which no test reached.
    * - time base of the ring writer unit streams
      - The ``random`` and ``wrap`` cases of the ring writer testbench drive
        three streams that are not tied to one another in time, so the floor
