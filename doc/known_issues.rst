@@ -204,9 +204,13 @@ Features not built or not measured
        - ``mfrb_trial_ctx`` (82,271 cells) missed setup by 1,474 ps over
          14,133 endpoints after clock tree synthesis, on the write data of
          its pending-gap RAM (gap RAM size and timing), and was stopped.
-       - ``mfrb_cq`` stood at +66.7 ps of setup slack after global routing
-         and its repair, and was stopped when the machine ran short of
-         memory, at 9.9 GB 10 % into its first detailed-routing iteration.
+       - ``mfrb_cq`` stands at +66.7 ps of setup slack after global routing
+         and its repair. Its detailed routing grew to 13.9 GB at 20 % of the
+         first iteration with no violation so far, and was stopped there.
+       - ``mfrb_fdmt_off_prefetch`` (63,046 cells after synthesis) stopped at
+         detailed placement with DPL-0036 between its tile RAM macros. It
+         now has the macro-bound settings, and that run was stopped for time
+         during clock tree synthesis.
        - ``mfrb_fdmt_off_iter`` (22,567 cells after global routing, with no
          overflow) was stopped for memory in its first detailed-routing
          iteration, at 7.1 GB after 41 minutes, with 17,115 violations at
