@@ -534,9 +534,10 @@ Weaknesses
        gaps and the same start count modulo 4. In either case a reader that
        waits on a slower pass can still lose a sample, which counts in
        ``CNT_RING_OVERRUN`` although the model predicts none. No test has
-       shown it. The ``ring_ptr`` proof limits the live lead in its own
-       harness and gives the tracker its own durable as the floor, so the
-       holds and the floor are checked in simulation only.
+       shown it. The ``ring_ptr`` proof checks the holds of one tracker
+       against a free floor at or below its ``durable``. It cannot show how
+       far the floor falls when another pass joins it, and it never hands
+       the tracker a queued gap, so both exemptions rest on simulation.
    * - fill skip of the issue stage
      - With the lead rule no fill sample finds its slot taken, so the issue
        stage's skip of such a sample (``fill_superseded`` and the skip bit of

@@ -4351,10 +4351,12 @@ exit status is 1 when a property fails and 2 when the proof does not run.
    * - ``ring_ptr``
      - ``mfrb_ring_track``
      - ``smtbmc bitwuzla``, k-induction of depth 3, 5-bit positions, ring
-       of 8, cover with ``smtbmc`` to 24 cycles
+       of 8, ``LEAD_MAX`` of 5, cover with ``smtbmc`` to 24 cycles
      - ``durable`` stays below every incomplete sample, ``durable`` and
        ``valid_from`` never pass the written position or move back within an
-       epoch, and a slot being written holds a sample below ``valid_from``
+       epoch, a slot being written holds a sample below ``valid_from``, and
+       no spectrum or fill sample is taken more than ``LEAD_MAX`` above the
+       floor
    * - ``mm_rd_progress``
      - ``mfrb_mm_rd_tracker``
      - ``abc pdr``, 4 IDs, reads returned within 6 cycles, cover with
@@ -4373,16 +4375,43 @@ exit status is 1 when a property fails and 2 when the proof does not run.
 
 The ``ring_ptr`` proof is unbounded. Its harness offers the tracker what the
 packer, the fill engine and the issue stage can offer (up to 3 live samples
-waiting, gaps of up to 3 samples, 4 samples in flight, no sample accepted more
-than 6 ahead of ``durable``) and keeps every sample that is waiting or in
-flight. It offers a gap while no fill is active, or directly after a gap to extend
-the active fill within 3 samples, so a gap never becomes pending. As the issue
-stage does, it tells the tracker to raise ``valid_from`` for a written sample
-only when the sample's candidate lies above ``valid_from``. As the packer does,
-it holds a resync until the tracker's quiet flag is set and for one cycle after
-each item, because the flag trails the tracker by a cycle. The pending
-gap is left to the ring writer testbench and the bound checkers. Strengthening invariants (the ``a_inv_*`` assertions, proved with the
-rest) tie the tracker's flops to that record:
+waiting, gaps of up to 3 samples, 4 samples in flight) and keeps every sample
+that is waiting or in flight. It offers a gap while no fill is active, or
+directly after a gap to extend the active fill within 3 samples, so a gap never
+becomes pending. As the issue stage does, it tells the tracker to raise
+``valid_from`` for a written sample only when the sample's candidate lies above
+``valid_from``. As the packer does, it holds a resync until the tracker's quiet
+flag is set and for one cycle after each item, because the flag trails the
+tracker by a cycle. The pending gap is left to the ring writer testbench and
+the bound checkers.
+
+The floor is a free input of the harness. It is assumed only to lie at or
+below ``durable`` (by the signed difference of positions), because the floor
+of a beam includes its own pass, and it is left free in the cycle of a resync
+and the cycle after, while the floor register may still hold the old epoch.
+Within an epoch it may rise and fall by any amount. The harness honours the
+holds as the packer and the fill engine do:
+
+- a spectrum is taken only two cycles after the previous item of the pass,
+  and only when the spectrum hold was clear one cycle earlier, which is the
+  cycle in which the packer takes it;
+- a fill sample is taken only when the fill hold was clear one cycle earlier,
+  in the cycle the fill engine offered it;
+- once a cancel is offered, no spectrum or gap comes before its resync,
+  because the resync waits at the packer's output ahead of them.
+
+No further bound on the lead is needed. The holds keep every spectrum within
+``LEAD_MAX`` of a floor at or below ``durable``, and a gap brings at most 3
+samples past that, which the fill hold keeps from being written early. The
+lead properties compare a spectrum with the floor two cycles before it reaches
+the tracker and a fill sample with the floor one cycle before, since these
+are the floors that the holds were worked out from. Each is also checked
+against the present floor while the floor has not fallen in between. A fall
+of the floor within these cycles, as when another pass of the beam starts a
+fill, is one of the exemptions of the lead rule, and so is the fill that
+holds up the head of a gap queue, which the harness never hands the tracker.
+
+Strengthening invariants (the ``a_inv_*`` assertions, proved with the rest) tie the tracker's flops to that record:
 
 - the written position, the live count and the fill count of the tracker equal
   those of the harness, and the fill samples in flight follow ``fill_pos`` one
@@ -4402,11 +4431,18 @@ rest) tie the tracker's flops to that record:
   frozen it;
 - ``live_lo`` is the oldest live sample not yet complete, unless frozen;
 - the quiet flag is set only while no live sample is outstanding and no fill
-  is active, or in the cycle after an item.
+  is active, or in the cycle after an item;
+- the written position lies at most ``LEAD_MAX + 1`` above ``durable``, and
+  at most 3 more while the newest item is a gap that is still being filled
+  or was cancelled, the next fill sample and one past the highest sample
+  written lie at most ``LEAD_MAX + 1`` above ``durable``, and a cancelled
+  fill or a frozen ``durable`` is always followed by a waiting resync.
 
-With these, induction closes at depth 3. The covers reach a gap filled with live
-samples waiting behind it (step 5) and a raise of ``valid_from`` half a ring past
-the epoch (step 14). The invariants read the tracker's flops by hierarchical
+With these, induction closes at depth 3. The covers reach a spectrum taken
+exactly ``LEAD_MAX`` above a floor below ``durable`` and a fill sample at the
+largest lead that its hold allows (step 5), a gap filled with live samples
+waiting behind it (step 6) and a raise of ``valid_from`` half a ring past the
+epoch (step 16). The invariants read the tracker's flops by hierarchical
 name, so a renamed flop in ``mfrb_ring_track`` stops the proof from building.
 
 The depth of 3 is the length of the induction, not a bound on the trace. In
@@ -4419,7 +4455,16 @@ for the step to rule out the unreachable states that satisfy the assertions,
 and the invariants above do that within 3 cycles. When the step does not
 close, SymbiYosys reports no pass, and ``run_sby.sh`` fails every proof that
 does not end in a pass, so a change that weakens the invariants cannot pass
-quietly. The proof took 16 s and its cover 38 s on a shared machine.
+quietly. The proof took 65 s and its cover 99 s on a shared 8-core machine,
+101 s in all with the two run side by side.
+
+Three altered copies of the tracker show that the lead properties catch a
+fault. With the spectrum hold set one sample too late, or computed from
+``durable`` instead of the floor, ``a_live_lead`` fails, and with the fill
+hold's slack of 2 removed ``a_fill_lead`` fails. In each case a bounded run
+of the harness from reset fails within 5 cycles, and it still does when the
+check is left out for the first sample of an epoch, so the trace does not
+rest on the floor of the old epoch.
 
 The ``ring_overrun`` harness drives every input of the tracker freely, except
 that it raises ``valid_from`` only to a candidate above it, as the issue stage

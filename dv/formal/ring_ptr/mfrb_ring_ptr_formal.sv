@@ -6,7 +6,7 @@ module mfrb_ring_ptr_formal #(
   parameter int unsigned CNT_W = 3,
   parameter int unsigned FILL_W = 3,
   parameter int unsigned GAP_LIMIT = 3,
-  parameter int unsigned AHEAD_LIMIT = DEPTH - 2,
+  parameter int unsigned LEAD_MAX = DEPTH - 3,
   parameter int unsigned LIVE_LIMIT = 3,
   parameter int unsigned FLIGHT_DEPTH = 4
 ) (
@@ -22,7 +22,8 @@ module mfrb_ring_ptr_formal #(
   input logic              want_fill,
   input logic              want_done,
   input logic              reader_valid,
-  input logic [ POS_W-1:0] reader_oldest
+  input logic [ POS_W-1:0] reader_oldest,
+  input logic [ POS_W-1:0] writer_floor
 );
 
   localparam int unsigned SLOTS = 1 << POS_W;
@@ -54,6 +55,8 @@ module mfrb_ring_ptr_formal #(
   logic [       POS_W-1:0]            fill_hi;
   logic [      FILL_W-1:0]            gap_room;
   logic                               quiet;
+  logic                               hold;
+  logic                               fill_hold;
   logic                               overrun;
 
   // Environment state
@@ -71,6 +74,10 @@ module mfrb_ring_ptr_formal #(
   logic                               resync_q;
   logic [       POS_W-1:0]            durable_q;
   logic [       POS_W-1:0]            valid_from_q;
+  logic [             1:0][POS_W-1:0] floor_history_q;
+  logic                               live_hold_q;
+  logic                               fill_offer_q;
+  logic                               resync_wait_q;
 
   // Events offered to the tracker
   logic                               do_resync;
@@ -79,6 +86,9 @@ module mfrb_ring_ptr_formal #(
   logic                               gap_fits;
   logic                               gap_tail_q;
   logic                               settle_q;
+  logic                               settle_second_q;
+  logic                               do_cancel;
+  logic                               items_blocked;
   logic                               do_issue_live;
   logic                               do_fill;
   logic                               do_issue;
@@ -105,23 +115,42 @@ module mfrb_ring_ptr_formal #(
     end
   end
 
+  // Keep the floor at or below durable, as the lowest durable position of the
+  // beam includes this pass. It is left free in the cycle of a resync and the
+  // cycle after, while the floor register still holds the old epoch.
+  always_comb begin
+    if (rst_n && past_valid_q && !resync_q && !do_resync) begin
+      assume (32'(POS_W'(durable - writer_floor)) < HALF);
+    end
+  end
+
   // Legal events, as the packer, fill engine and issue stage offer them
   assign flight_room = 32'(flight_count_q) < FLIGHT_DEPTH;
   assign fill_seq = fill_hi - POS_W'(fill_left);
 
+  // A cancel comes only while a resync waits at the packer's output, and it
+  // holds every later item of the pass behind it
+  assign do_cancel = want_cancel && want_resync;
+  assign items_blocked = do_cancel || resync_wait_q;
+
   assign do_resync = rst_n && want_resync && quiet && !settle_q && (live_waiting_q == '0) &&
                      (flight_count_q == '0);
-  assign gap_fits = !fill_active || (gap_tail_q && !fill_cancel && !(want_cancel && want_resync) &&
+  assign gap_fits = !fill_active || (gap_tail_q && !fill_cancel &&
                                       (32'(fill_left) + 32'(gap_count) <= GAP_LIMIT));
-  assign do_gap = rst_n && !do_resync && want_gap && started && gap_fits &&
-                  (live_waiting_q == '0) && (gap_count != '0) && (32'(gap_count) <= GAP_LIMIT) &&
-                  (32'(POS_W'(known_q + POS_W'(gap_count) - durable)) <= AHEAD_LIMIT);
-  assign do_live = rst_n && !do_resync && !do_gap && want_live && started &&
-                   (32'(live_waiting_q) < LIVE_LIMIT) &&
-                   (32'(POS_W'(known_q + 1'b1 - durable)) <= AHEAD_LIMIT);
+  assign do_gap = rst_n && !do_resync && !items_blocked && want_gap && started && gap_fits &&
+                  (live_waiting_q == '0) && (gap_count != '0) && (32'(gap_count) <= GAP_LIMIT);
+
+  // Take a spectrum as the packer does, two cycles after the previous item
+  // and only while the hold flag that the packer saw a cycle earlier is clear
+  assign do_live = rst_n && !do_resync && !do_gap && !items_blocked && want_live && started &&
+                   !settle_q && !settle_second_q && !live_hold_q &&
+                   (32'(live_waiting_q) < LIVE_LIMIT);
   assign do_issue_live = rst_n && want_issue_live && (live_waiting_q != '0) && flight_room;
+
+  // Take a fill sample one cycle after the fill engine offered it under a
+  // clear fill hold
   assign do_fill = rst_n && !do_issue_live && want_fill && fill_active && !fill_cancel &&
-                   (fill_left != '0) && flight_room;
+                   fill_offer_q && (fill_left != '0) && flight_room;
   assign do_issue = do_issue_live || do_fill;
   assign do_done = rst_n && want_done && (flight_count_q != '0);
 
@@ -139,7 +168,8 @@ module mfrb_ring_ptr_formal #(
     .POS_W   (POS_W),
     .CNT_W   (CNT_W),
     .FILL_W  (FILL_W),
-    .FILL_MAX(GAP_LIMIT)
+    .FILL_MAX(GAP_LIMIT),
+    .LEAD_MAX(LEAD_MAX)
   ) u_track (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -151,7 +181,7 @@ module mfrb_ring_ptr_formal #(
     .pack_trk_seq       (do_resync ? new_epoch : known_q),
     .pack_trk_next      (event_next),
     .pack_trk_count     (gap_count),
-    .pack_trk_cancel    (want_cancel && want_resync),
+    .pack_trk_cancel    (do_cancel),
     .gapq_trk_take      (1'b0),
     .gapq_trk_seq       ('0),
     .gapq_trk_next      ('0),
@@ -164,7 +194,7 @@ module mfrb_ring_ptr_formal #(
     .cmp_trk_next       (done_next),
     .rd_trk_oldest_valid(reader_valid),
     .rd_trk_oldest      (reader_oldest),
-    .wr_trk_floor       (durable),
+    .wr_trk_floor       (writer_floor),
     .trk_started        (started),
     .trk_epoch          (epoch),
     .trk_durable        (durable),
@@ -177,6 +207,8 @@ module mfrb_ring_ptr_formal #(
     .trk_quiet          (quiet),
     .trk_queued         (),
     .trk_skip           (),
+    .trk_hold           (hold),
+    .trk_fill_hold      (fill_hold),
     .trk_overrun        (overrun)
   );
 
@@ -196,8 +228,24 @@ module mfrb_ring_ptr_formal #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_q <= 1'b0;
+      settle_second_q <= 1'b0;
     end else begin
       settle_q <= do_resync || do_live || do_gap;
+      settle_second_q <= settle_q;
+    end
+  end
+
+  // Note the flags as the packer and fill engine see them, and a resync
+  // that waits behind its cancel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_hold_q <= 1'b0;
+      fill_offer_q <= 1'b0;
+      resync_wait_q <= 1'b0;
+    end else begin
+      live_hold_q <= hold;
+      fill_offer_q <= fill_active && !fill_cancel && !fill_hold;
+      resync_wait_q <= !do_resync && items_blocked;
     end
   end
 
@@ -281,12 +329,14 @@ module mfrb_ring_ptr_formal #(
       resync_q <= 1'b1;
       durable_q <= '0;
       valid_from_q <= '0;
+      floor_history_q <= '0;
     end else begin
       issued_q <= do_issue;
       issued_seq_q <= issue_seq;
       resync_q <= do_resync;
       durable_q <= durable;
       valid_from_q <= valid_from;
+      floor_history_q <= {floor_history_q[0], writer_floor};
     end
   end
 
@@ -444,8 +494,17 @@ module mfrb_ring_ptr_formal #(
       a_inv_flight_order : assert (flight_order);
       a_inv_flight_window : assert (flight_window);
 
-      // Positions
-      a_inv_ahead : assert (32'(POS_W'(known_q - durable)) <= AHEAD_LIMIT);
+      // Positions. Only a gap brings samples past the hold, and only up to
+      // GAP_LIMIT while it has samples left to fill.
+      a_inv_ahead : assert (32'(POS_W'(known_q - durable)) <= LEAD_MAX + 1 + GAP_LIMIT);
+      a_inv_ahead_live :
+      assert ((gap_tail_q && (fill_active || u_track.frozen_q)) ||
+              (32'(POS_W'(known_q - durable)) <= LEAD_MAX + 1));
+      a_inv_top_ahead :
+      assert (u_track.frozen_q || (32'(POS_W'(issued_top_q - durable)) <= LEAD_MAX + 1));
+      a_inv_resync : assert (!resync_q || (known_q == durable));
+      a_inv_cancel_active : assert (!fill_cancel || fill_active);
+      a_inv_cancel_wait : assert (!(fill_cancel || u_track.frozen_q) || resync_wait_q);
       a_inv_top : assert (in_range(issued_top_q, valid_from, known_q));
       a_inv_top_durable : assert (u_track.frozen_q || in_range(issued_top_q, durable, known_q));
       a_inv_valid_from_top :
@@ -466,6 +525,7 @@ module mfrb_ring_ptr_formal #(
         a_inv_fill_next : assert (u_track.frozen_q || in_range(fill_seq, durable, issued_top_q));
         a_inv_fill_seq : assert (in_range(fill_seq, u_track.fill_pos_q, known_q));
         a_inv_fill_hi : assert (in_range(fill_hi, u_track.fill_pos_q, known_q));
+        a_inv_fill_ahead : assert (32'(POS_W'(fill_seq - durable)) <= LEAD_MAX + 1);
         a_inv_fill_pos : assert (in_range(u_track.fill_pos_q, durable, known_q));
         a_inv_after_start : assert (in_range(live_next_q, fill_hi, known_q));
         a_inv_after_above : assert (32'(after_in_flight) <= 32'(POS_W'(live_next_q - fill_hi)));
@@ -489,13 +549,46 @@ module mfrb_ring_ptr_formal #(
     end
   end
 
-  // Reach a filled gap with live samples behind it, a raised valid_from and a
-  // fill extended while its writes are in flight
+  // Check the lead rule against the floor that each hold was worked out from.
+  // The spectrum hold trails the floor by two cycles and the fill hold by
+  // one. A floor that falls meanwhile, as when another pass of the beam
+  // starts a fill, may leave a sample up to that fall above LEAD_MAX.
+  logic floor_steady;
+
+  assign floor_steady = ahead_or_equal(floor_history_q[0], floor_history_q[1]) &&
+                        ahead_or_equal(writer_floor, floor_history_q[0]);
+
+  always_comb begin
+    if (rst_n && past_valid_q) begin
+      if (do_live) begin
+        a_live_lead : assert (32'(POS_W'(known_q - floor_history_q[1])) <= LEAD_MAX);
+      end
+      if (do_live && floor_steady) begin
+        a_live_lead_now : assert (32'(POS_W'(known_q - writer_floor)) <= LEAD_MAX);
+      end
+      if (do_fill) begin
+        a_fill_lead : assert (32'(POS_W'(fill_seq - floor_history_q[0])) <= LEAD_MAX);
+      end
+      if (do_fill && ahead_or_equal(writer_floor, floor_history_q[0])) begin
+        a_fill_lead_now : assert (32'(POS_W'(fill_seq - writer_floor)) <= LEAD_MAX);
+      end
+    end
+  end
+
+  // Reach a filled gap with live samples behind it, a raised valid_from, a
+  // fill extended while its writes are in flight, and spectra and fills
+  // taken at the largest lead over a floor below durable
   always_comb begin
     if (rst_n) begin
       c_fill_done : cover (u_track.fill_retire && !fill_cancel && (u_track.live_after_q != '0));
       c_valid_from_raised : cover (u_track.raise && (32'(POS_W'(valid_from - epoch)) >= DEPTH / 2));
       c_fill_extended : cover (u_track.gap_extend && (u_track.fill_out_q != '0));
+      c_live_edge :
+      cover (do_live && (32'(POS_W'(known_q - floor_history_q[1])) == LEAD_MAX) &&
+             (known_q != epoch) && (floor_history_q[1] != durable));
+      c_fill_edge :
+      cover (do_fill && (32'(POS_W'(fill_seq - floor_history_q[0])) == LEAD_MAX - 1) &&
+             (floor_history_q[0] != durable));
     end
   end
 
