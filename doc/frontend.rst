@@ -510,11 +510,14 @@ follows that item. The fill hold compares the first sample of the fill that
 the tracker has not yet counted as taken, with a slack of two for the samples
 that the fill engine has offered in the meantime.
 
-With the floor rule no fill sample finds its slot taken by a newer sample.
-The issue stage still skips a fill sample that is already below
-``valid_from`` when it would be written, and counts it as complete, but no
-test reaches that case (every case of the ring writer testbench fails on a
-skipped sample).
+A fill sample that is not yet written lies at or above the ``durable``
+position of its pass, and so at or above the floor. A spectrum of the same
+beam and pass waits while it lies more than ``LEAD_MAX`` above the floor, and
+the fills of one beam and pass are written in order, so no write raises
+``valid_from`` above an unwritten fill sample and no fill sample finds its
+slot taken. The issue stage therefore writes every fill sample it takes. The
+bound checker asserts that a fill sample is at or above ``valid_from`` when
+the issue stage takes it (``a_fill_slot_free``).
 
 At the full size the lead rule adds 4,800 flops counted from the RTL: the
 floor registers (48, 47 and 46 bits a beam in passes 0, 1 and 2, 4,512 in

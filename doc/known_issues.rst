@@ -537,17 +537,14 @@ Weaknesses
        shown it. The ``ring_ptr`` proof limits the live lead in its own
        harness and gives the tracker its own durable as the floor, so the
        holds and the floor are checked in simulation only.
-   * - fill skip of the issue stage
-     - With the lead rule no fill sample finds its slot taken, so the issue
-       stage's skip of such a sample (``fill_superseded`` and the skip bit of
-       its completion records) is no longer reached, and every ring writer
-       case fails on a skipped sample. The logic stays in place, though it
-       is now dead, and should be removed. Its lines still run with the skip
-       off, so line and branch coverage do not show it. In the last CI run
-       ``mfrb_ring_issue`` kept 153 of 155 lines and 62 of 65 branches
-       covered, and the points missed are the pending write-completion
-       count in a cycle where a write completion and a completion pop
-       differ, which no test reached.
+   * - pending completion count of the issue stage
+     - ``pend_q`` of ``mfrb_ring_issue`` moves only when a write completion
+       arrives before its record has reached the head of the completion
+       FIFO, which takes a completion in the cycle after its marked beat is
+       accepted. The memory manager and the memory side of the ring writer
+       testbench both answer three cycles or more after the beat, so the
+       update of the count in a cycle where a completion and a completion pop
+       differ is never covered.
    * - time base of the ring writer unit streams
      - The ``random`` and ``wrap`` cases of the ring writer testbench drive
        three streams that are not tied to one another in time, so the floor

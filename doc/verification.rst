@@ -3953,11 +3953,10 @@ trackers' fill flags by name. Nothing else is read from inside the design.
 
 The random run fails unless it made multi-beat writes and fill writes, took
 spectra during a fill, held beats under back-pressure and had 32 completions
-or more outstanding. Every case fails when a fill sample is skipped because a
-newer sample took its slot, which the lead rule rules out. With the bound checkers left out, five one-line faults applied
+or more outstanding. Every case fails when a fill sample is left unwritten
+because a newer sample took its slot, which the lead rule rules out. With the bound checkers left out, four one-line faults applied
 by hand on a copy of the RTL (beat index, completion before response, gap
-end, pass-1 slot, fill sample never skipped) were each caught by the
-reference. A sixth (fill data taken from the live data register) was
+end, pass-1 slot) were each caught by the reference. A fifth (fill data taken from the live data register) was
 equivalent, because that register holds zeros for a fill beat.
 
 .. list-table::
@@ -3967,26 +3966,26 @@ equivalent, because that register holds zeros for a fill beat.
      - Seed
      - Cycles
      - Live and fill samples
-     - Fill samples skipped
+     - Fill samples left unwritten
      - Bytes compared at the end
    * - ``ringwr_full``
      - 1
-     - 1,499,538
-     - 5,699 and 50,234
+     - 1,672,246
+     - 5,669 and 60,074
      - 0
-     - 10,173,440
+     - 13,357,056
    * - ``ringwr_full_seed_2``
      - 2
-     - 1,281,677
-     - 5,733 and 46,818
+     - 1,854,413
+     - 5,708 and 65,591
      - 0
-     - 13,928,448
+     - 19,778,560
    * - ``ringwr_seq_wrap``
      - 3
-     - 1,333,421
-     - 5,701 and 55,000
+     - 1,510,750
+     - 5,697 and 62,580
      - 0
-     - 18,159,616
+     - 16,834,560
 
 The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
 outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill

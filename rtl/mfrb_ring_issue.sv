@@ -44,8 +44,6 @@ module mfrb_ring_issue
   output logic        [      SEQ_W-1:0]                             iss_out_seq,
   output logic        [SPEC_BEAT_W-1:0]                             iss_out_index,
   output logic                                                      iss_out_live,
-  output logic                                                      iss_skip,
-  output logic        [      SEQ_W-1:0]                             iss_skip_seq,
   output logic                                                      iss_wr_busy,
   output logic                                                      iss_wr_pending,
   output logic                                                      iss_wr_drop
@@ -88,7 +86,6 @@ module mfrb_ring_issue
     logic [PASS_W-1:0] pass;
     logic [BEAM_W-1:0] beam;
     logic live;
-    logic skip;
     logic [SEQ_W-1:0] seq;
   } comp_t;
 
@@ -128,14 +125,8 @@ module mfrb_ring_issue
   logic                            a_load;
   logic                            a_free;
   logic                            b_load;
-  logic                            b_write;
   logic         [      PASS_W-1:0] fill_pass;
   logic         [      BEAM_W-1:0] fill_beam;
-  logic         [       SEQ_W-1:0] fill_floor;
-  logic                            fill_below_floor;
-  logic                            fill_below_a;
-  logic                            fill_ahead_in_a;
-  logic                            fill_superseded;
 
   logic                            a_valid_q;
   logic         [      PASS_W-1:0] a_pass_q;
@@ -149,7 +140,6 @@ module mfrb_ring_issue
   logic                            a_first_q;
   logic                            a_last_q;
   logic                            a_live_q;
-  logic                            a_skip_q;
   logic         [  AXI_DATA_W-1:0] a_data_q;
 
   logic         [      PASS_W-1:0] next_pass;
@@ -158,7 +148,6 @@ module mfrb_ring_issue
   logic         [ SPEC_BEAT_W-1:0] next_index;
   logic                            next_last;
   logic                            next_live;
-  logic                            next_skip;
   logic         [  AXI_DATA_W-1:0] next_data;
   logic         [       SEQ_W-1:0] next_cand;
 
@@ -179,7 +168,6 @@ module mfrb_ring_issue
   logic                            comp_in_ready;
   logic                            comp_out_valid;
   logic                            comp_pop;
-  logic                            comp_pop_write;
   logic         [COMP_LEVEL_W-1:0] comp_level;
   logic                            comp_full;
   logic                            comp_empty;
@@ -298,19 +286,9 @@ module mfrb_ring_issue
     end
   end
 
-  // Find a fill sample whose slot already holds a newer live sample
+  // Split the entry of the fill sample
   assign fill_pass = fill_head.entry[ENTRY_W-1:BEAM_W];
   assign fill_beam = fill_head.entry[BEAM_W-1:0];
-  assign fill_floor = trk_iss_valid_from[fill_pass][fill_beam];
-
-  assign fill_below_floor = pass_before(fill_head.seq, fill_floor, fill_pass);
-  assign fill_below_a = pass_before(fill_head.seq, a_cand_q, fill_pass);
-
-  // The sample in stage A has not raised valid_from yet
-  assign fill_ahead_in_a = a_valid_q && a_first_q && (a_pass_q == fill_pass) &&
-                           (a_beam_q == fill_beam) && fill_below_a;
-
-  assign fill_superseded = fill_below_floor || fill_ahead_in_a;
 
   // Select the beat entering stage A
   always_comb begin
@@ -320,7 +298,6 @@ module mfrb_ring_issue
     next_index = '0;
     next_last  = 1'b0;
     next_live  = 1'b0;
-    next_skip  = 1'b0;
     next_data  = '0;
     if (start_live || cont_live) begin
       next_pass  = start_live ? live_pass : src_pass_q;
@@ -334,8 +311,7 @@ module mfrb_ring_issue
       next_pass = fill_pass;
       next_beam = fill_beam;
       next_seq  = fill_head.seq;
-      next_skip = fill_superseded;
-      next_last = (SPEC_BEATS == 1) || fill_superseded;
+      next_last = SPEC_BEATS == 1;
     end else begin
       next_pass  = src_pass_q;
       next_beam  = fill_beam_q;
@@ -405,7 +381,6 @@ module mfrb_ring_issue
       a_first_q <= next_index == '0;
       a_last_q  <= next_last;
       a_live_q  <= next_live;
-      a_skip_q  <= next_skip;
       a_data_q  <= next_data;
     end
   end
@@ -426,10 +401,7 @@ module mfrb_ring_issue
   end
 
   // A marked beat needs room for its completion record
-  assign b_load  = a_valid_q && (!b_valid_q || mm_rw_wr_ready) && (!a_last_q || comp_in_ready);
-
-  // A skipped fill sample leaves stage A without a memory write
-  assign b_write = b_load && !a_skip_q;
+  assign b_load = a_valid_q && (!b_valid_q || mm_rw_wr_ready) && (!a_last_q || comp_in_ready);
 
   // Stage B drives the memory manager
   always_ff @(posedge clk or negedge rst_n) begin
@@ -438,12 +410,12 @@ module mfrb_ring_issue
     end else if (ctrl_all_clear) begin
       b_valid_q <= 1'b0;
     end else if (!b_valid_q || mm_rw_wr_ready) begin
-      b_valid_q <= b_write;
+      b_valid_q <= b_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (b_write) begin
+    if (b_load) begin
       b_beat_q.addr <= a_base + a_offset;
       b_beat_q.data <= a_live_q ? a_data_q : '0;
       b_beat_q.strb <= '1;
@@ -465,19 +437,18 @@ module mfrb_ring_issue
   assign a_floor = trk_iss_valid_from[a_pass_q][a_beam_q];
   assign a_cand_ahead = pass_diff(a_cand_q, a_floor, a_pass_q);
   assign a_raise = !a_cand_ahead[SEQ_W-1] && (a_cand_ahead != '0);
-  assign iss_trk_raise = b_write && a_first_q && a_raise;
+  assign iss_trk_raise = b_load && a_first_q && a_raise;
   assign iss_trk_pass = a_pass_q;
   assign iss_trk_beam = a_beam_q;
   assign iss_trk_cand = a_cand_q;
 
-  // Record every marked beat and every skipped sample in write order
+  // Record every marked beat in write order
   assign comp_push = b_load && a_last_q;
 
   always_comb begin
     comp_in.pass = a_pass_q;
     comp_in.beam = a_beam_q;
     comp_in.live = a_live_q;
-    comp_in.skip = a_skip_q;
     comp_in.seq  = a_seq_q;
   end
 
@@ -498,9 +469,8 @@ module mfrb_ring_issue
     .empty    (comp_empty)
   );
 
-  // A skipped sample completes when it reaches the head
-  assign comp_pop = comp_out_valid && (comp_out.skip || (pend_q != '0) || mm_rw_wr_done);
-  assign comp_pop_write = comp_pop && !comp_out.skip;
+  // Pop the head record at its completion
+  assign comp_pop = comp_out_valid && ((pend_q != '0) || mm_rw_wr_done);
 
   // Count completions that arrive ahead of their record
   always_ff @(posedge clk or negedge rst_n) begin
@@ -508,7 +478,7 @@ module mfrb_ring_issue
       pend_q <= '0;
     end else if (ctrl_all_clear) begin
       pend_q <= '0;
-    end else if (mm_rw_wr_done != comp_pop_write) begin
+    end else if (mm_rw_wr_done != comp_pop) begin
       pend_q <= mm_rw_wr_done ? pend_q + 1'b1 : pend_q - 1'b1;
     end
   end
@@ -542,10 +512,7 @@ module mfrb_ring_issue
   assign iss_out_index = b_index_q;
   assign iss_out_live = b_live_q;
 
-  assign iss_skip = b_load && a_skip_q;
-  assign iss_skip_seq = a_seq_q;
-
-  assign comp_unused = comp_full || (|comp_level) || (|cmp_q.seq) || cmp_q.skip;
+  assign comp_unused = comp_full || (|comp_level) || (|cmp_q.seq);
 
   // Drop the held and remaining input while halted, once the last started
   // sample has gone out. The drop comes from a flop, so the packers and this

@@ -101,8 +101,6 @@ module mfrb_ring_writer
   logic     [      SEQ_W-1:0]                             iss_out_seq;
   logic     [SPEC_BEAT_W-1:0]                             iss_out_index;
   logic                                                   iss_out_live;
-  logic                                                   iss_skip;
-  logic     [      SEQ_W-1:0]                             iss_skip_seq;
   logic     [ NUM_PASSES-1:0][  NUM_BEAMS-1:0][SEQ_W-1:0] trk_iss_valid_from;
   logic                                                   iss_wr_busy;
   logic                                                   iss_wr_pending;
@@ -257,8 +255,6 @@ module mfrb_ring_writer
     .iss_out_seq       (iss_out_seq),
     .iss_out_index     (iss_out_index),
     .iss_out_live      (iss_out_live),
-    .iss_skip          (iss_skip),
-    .iss_skip_seq      (iss_skip_seq),
     .iss_wr_busy       (iss_wr_busy),
     .iss_wr_pending    (iss_wr_pending),
     .iss_wr_drop       (iss_wr_drop)
@@ -398,7 +394,7 @@ module mfrb_ring_writer
   // A failed write is counted by the memory manager and still completes the sample
   assign done_err_unused = mm_rw_wr_done_err || (|iss_out_index) ||
                            (|iss_out_pass) || (|iss_out_beam) || (|iss_out_seq) ||
-                           iss_skip || (|iss_skip_seq) || (|pack_wr_take) || (|pack_wr_desc);
+                           (|pack_wr_take) || (|pack_wr_desc);
 
   // Nothing in flight or buffered, and while halted nothing more will start.
   // The input buffers count even while halted, because the clear does not

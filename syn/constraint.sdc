@@ -328,7 +328,6 @@ array set unit_share {
   mfrb_ring_issue/fill_iss_seq            0.20
   mfrb_ring_issue/iss_fill_take           0.20
   mfrb_ring_issue/iss_pack_pop            0.20
-  mfrb_ring_issue/iss_skip                0.60
   mfrb_ring_issue/iss_trk_raise           0.60
   mfrb_ring_issue/trk_iss_valid_from      0.25
   mfrb_cutout_adm/adm_busy                0.20

@@ -29,10 +29,10 @@ module mfrb_ring_writer_chk
   input logic        [      SEQ_W-1:0]                            iss_out_seq,
   input logic        [SPEC_BEAT_W-1:0]                            iss_out_index,
   input logic                                                     iss_out_live,
-  input logic                                                     iss_skip,
-  input logic        [      SEQ_W-1:0]                            iss_skip_seq,
-  input logic        [     PASS_W-1:0]                            iss_trk_pass,
-  input logic        [     BEAM_W-1:0]                            iss_trk_beam,
+  input logic                                                     fill_iss_valid,
+  input logic        [PASS_W+BEAM_W-1:0]                          fill_iss_entry,
+  input logic        [      SEQ_W-1:0]                            fill_iss_seq,
+  input logic                                                     iss_fill_take,
   input logic        [ NUM_PASSES-1:0]                            pack_wr_take,
   input fe_desc_t    [ NUM_PASSES-1:0]                            pack_wr_desc,
   input logic        [ NUM_PASSES-1:0]                            pack_gapq_push,
@@ -211,11 +211,20 @@ module mfrb_ring_writer_chk
       iss_out_seq, out_state.valid_from, iss_out_pass
   ) >= 0);
 
-  // A fill sample is skipped only when its slot was taken
-  a_skip_superseded :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_skip |-> pos_diff(
-      iss_skip_seq, rw_all_ring_state[iss_trk_beam][iss_trk_pass].valid_from, iss_trk_pass
-  ) < 0);
+  // Check that a fill sample taken by the issue stage still owns its slot.
+  // The issue stage writes every fill sample and relies on the lead rule,
+  // which keeps every write of the beam and pass within LEAD_MAX of a floor
+  // that never passes an unwritten fill sample.
+  logic [PASS_W-1:0] fill_pass;
+  logic [BEAM_W-1:0] fill_beam;
+
+  assign fill_pass = fill_iss_entry[PASS_W+BEAM_W-1:BEAM_W];
+  assign fill_beam = fill_iss_entry[BEAM_W-1:0];
+
+  a_fill_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_iss_valid && iss_fill_take |-> pos_diff(
+      fill_iss_seq, rw_all_ring_state[fill_beam][fill_pass].valid_from, fill_pass
+  ) >= 0);
 
   // The beats of one sample leave as one run at consecutive addresses
   logic                  in_run_q;
@@ -305,12 +314,6 @@ module mfrb_ring_writer_chk
             default: incomplete[entry][epoch_key(entry, desc.seq)] = 1'b1;
           endcase
         end
-      end
-      if (iss_skip) begin
-        int entry;
-
-        entry = entry_of(int'(iss_trk_pass), int'(iss_trk_beam));
-        incomplete[entry].delete(epoch_key(entry, iss_skip_seq));
       end
       if (mm_mark) begin
         marks.push_back('{entry: entry_of(int'(iss_out_pass), int'(iss_out_beam)),
