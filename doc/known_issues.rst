@@ -544,7 +544,10 @@ Weaknesses
        accepted. The memory manager and the memory side of the ring writer
        testbench both answer three cycles or more after the beat, so the
        update of the count in a cycle where a completion and a completion pop
-       differ is never covered.
+       differ is never covered. A coverage run of ``ringwr_full``,
+       ``ringwr_seq_wrap``, ``ringwr_lag_gap``, ``ringwr_queue_resync`` and
+       ``ringwr_queue_clear`` covered 149 of 151 lines and 62 of 65 branches
+       of ``mfrb_ring_issue``, and missed only that update.
    * - time base of the ring writer unit streams
      - The ``random`` and ``wrap`` cases of the ring writer testbench drive
        three streams that are not tied to one another in time, so the floor
