@@ -538,17 +538,17 @@ Weaknesses
        against a free floor at or below its ``durable``. It cannot show how
        far the floor falls when another pass joins it, and it never hands
        the tracker a queued gap, so both exemptions rest on simulation.
-   * - fill skip of the issue stage
-     - With the lead rule no fill sample finds its slot taken, so the issue
-       stage's skip of such a sample (``fill_superseded`` and the skip bit of
-       its completion records) is no longer reached, and every ring writer
-       case fails on a skipped sample. The logic stays in place, though it
-       is now dead, and should be removed. Its lines still run with the skip
-       off, so line and branch coverage do not show it. In the last CI run
-       ``mfrb_ring_issue`` kept 153 of 155 lines and 62 of 65 branches
-       covered, and the points missed are the pending write-completion
-       count in a cycle where a write completion and a completion pop
-       differ, which no test reached.
+   * - pending completion count of the issue stage
+     - ``pend_q`` of ``mfrb_ring_issue`` moves only when a write completion
+       arrives before its record has reached the head of the completion
+       FIFO, which takes a completion in the cycle after its marked beat is
+       accepted. The memory manager and the memory side of the ring writer
+       testbench both answer three cycles or more after the beat, so the
+       update of the count in a cycle where a completion and a completion pop
+       differ is never covered. A coverage run of ``ringwr_full``,
+       ``ringwr_seq_wrap``, ``ringwr_lag_gap``, ``ringwr_queue_resync`` and
+       ``ringwr_queue_clear`` covered 149 of 151 lines and 62 of 65 branches
+       of ``mfrb_ring_issue``, and missed only that update.
    * - time base of the ring writer unit streams
      - The ``random`` and ``wrap`` cases of the ring writer testbench drive
        three streams that are not tied to one another in time, so the floor
