@@ -154,10 +154,14 @@ give the seed as the second argument of the runner::
 
    dv/tests/run_top.sh search_normal 2
 
-The table gives the ``search_*`` and ``uc_*`` tests on seeds 2 and 3 on the
-current tree, two at a time on a shared machine. A test marked not run had
-not been reached when the sweep was stopped for lack of machine time, and no
-test has been run on seed 4.
+The table gives the ``search_*`` and ``uc_*`` tests on seeds 2 to 4. Seeds 2
+and 3 ran on an earlier tree, two at a time on a shared machine, and a test
+marked not run there had not been reached when that sweep was stopped for
+lack of machine time. The ``uc_cutout_*``, ``uc_release_first_cycle``,
+``uc_gap_passes_off``, ``uc_restart_backward`` and ``uc_interferer`` tests
+were not part of that sweep. Seed 4 ran on the tree of this change, one test
+at a time and shortest first, with every ``search_*`` and ``uc_*`` test of
+``make test`` reached.
 
 .. list-table::
    :header-rows: 1
@@ -165,68 +169,175 @@ test has been run on seed 4.
    * - Test
      - Seed 2
      - Seed 3
+     - Seed 4
    * - ``search_normal``
+     - pass
      - pass
      - pass
    * - ``search_fidelity``
      - pass
      - not run
+     - pass
    * - ``search_straddle``
+     - pass
      - pass
      - pass
    * - ``search_wide``
      - pass
      - pass
+     - pass
    * - ``search_gap_sweep``
+     - pass
      - pass
      - pass
    * - ``search_gap_one``
      - pass
      - pass
+     - pass
    * - ``search_gap_all``
      - pass
      - not run
+     - pass
    * - ``search_gap_queue``
      - fail
      - not run
+     - pass
    * - ``search_masked_beam``
+     - pass
      - pass
      - pass
    * - ``search_storm_flood``
      - pass
      - pass
+     - pass
    * - ``search_trigger_latency``
+     - pass
      - pass
      - pass
    * - ``search_bright``
      - pass
      - pass
+     - pass
    * - ``uc_bad_input``
+     - pass
      - pass
      - pass
    * - ``uc_reconfig``
      - pass
      - pass
+     - fail
    * - ``uc_reconfig_no_zdm``
      - pass
      - pass
+     - fail
    * - ``uc_cutouts``
+     - pass
      - pass
      - pass
    * - ``uc_reset_traffic``
      - pass
      - pass
+     - pass
+   * - ``uc_interferer``
+     - not run
+     - not run
+     - pass
+   * - ``uc_release_first_cycle``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_slot_wrap``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_time_refused``
+     - not run
+     - not run
+     - pass
+   * - ``uc_gap_passes_off``
+     - not run
+     - not run
+     - pass
+   * - ``uc_restart_backward``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_old_epoch``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_restart_forward``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_15``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_16``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_31``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_32``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_forward``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_same_start``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_own_start``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_copy_restart``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_owed_no_restart``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_owed_after_restarts``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_stale_two_beams``
+     - not run
+     - not run
+     - pass
+   * - ``uc_cutout_restart_in_copy``
+     - not run
+     - not run
+     - pass
 
-Every run ended with a verdict, and the one failure is
-``search_gap_queue`` on seed 2, with the symptom of seed 1 (the first
-candidate of beam 0 reads S/N 10.52 where the model gives 10.19), which the
-known issues list. On seed 2 ``search_fidelity`` has 23 of 24 pulses (95.8 %)
-at 80 % of the ideal, and ``uc_reconfig_no_zdm`` 19 of 20, the same pulses as
-the model alone. The worst trigger latency is 191 and 185 periods in
-``search_trigger_latency`` and 200 and 203 in ``uc_cutouts`` on seeds 2 and 3.
-The pulses of ``search_gap_one`` and ``search_gap_all`` read 0.88 to 1.01 of
-their ideal, at most 0.66 of their ceiling, with no noise candidate or
-detection after the gap.
+Every run ended with a verdict. The failure of ``search_gap_queue`` on seed 2
+had the symptom that seed 1 had at the time (the first candidate of beam 0
+read S/N 10.52 where the model gave 10.19). On seed 2 ``search_fidelity`` had 23 of 24 pulses
+(95.8 %) at 80 % of the ideal, and ``uc_reconfig_no_zdm`` 19 of 20, the same
+pulses as the model alone. The worst trigger latency was 191 and 185 periods
+in ``search_trigger_latency`` and 200 and 203 in ``uc_cutouts`` on seeds 2
+and 3, and is 217 and 204 periods on seed 4. The pulses of ``search_gap_one``
+and ``search_gap_all`` read 0.88 to 1.01 of their ideal on seeds 2 and 3, at
+most 0.66 of their ceiling, with no noise candidate or detection after the
+gap.
+
+On seed 4 ``uc_reconfig`` and ``uc_reconfig_no_zdm`` fail in the same way.
+The commits for samples 2280 and 2366 are accepted and the late commit for
+sample 2337 is refused, as planned. The harness then waits for the next
+commit's packet header, and no header is shown on ``s_axis`` for 200,000
+cycles, so the test stops at cycle 709,480 (709,482 without zero-DM) after
+about 2,500 samples. Whether the beamformer model stopped offering spectra
+or the block stopped taking them has not been found, and neither group has
+been run again on seeds 1 to 3 on the tree of this change.
 
 FDMT at the top level
 ~~~~~~~~~~~~~~~~~~~~~
