@@ -570,10 +570,11 @@ Weaknesses
        past the wrap.
    * - durable check after a resync
      - The ring writer checker keeps incomplete samples by their distance
-       from the epoch of its own shadow, and it skips ``a_durable_complete``
-       for a beam and pass in the cycles after a resync until the tracker
-       publishes the same epoch, because until then
-       ``durable`` still belongs to the old epoch.
+       from the epoch of its own record, and it skips ``a_durable_complete``
+       for a beam and pass from the cycle a resync is taken at its input
+       until the tracker has published a new ``generation`` for every
+       resync taken and the same epoch, because until then ``durable``
+       still belongs to the old epoch.
    * - ring writer input buffer at a clear
      - The search clear does not reset the packers' input buffers. They are
        empty at the clear because ``rw_ctrl_idle`` counts them, and no beat
@@ -701,12 +702,15 @@ Weaknesses
          a held gap from ``gap_queue``, ``fifo_empty`` and the ``event_*_q``
          flags, and ``a_gap_queued`` applies while ``gap_fits`` is low,
          because the checker does not model the packer's buffer.
-       - ``mfrb_ring_writer_chk``, ``a_addr``, ``a_mark_last``,
-         ``a_ring_slot``, ``a_valid_from_cover`` and ``a_fill_current`` take
-         the sample of a beat from ``iss_out_*``, and ``a_durable_complete``
-         builds its incomplete samples from ``pack_wr_take``,
-         ``pack_wr_desc`` and ``iss_skip``, because the checker does not
-         follow the spectra from ``dec_rw_beat`` through the packers.
+       - ``mfrb_ring_writer_chk``, ``a_fill_slot_free`` takes the fill
+         sample from the fill engine's offer (``fill_iss_*``), and
+         ``a_queue_order`` and ``a_queue_room`` take the gaps that enter a
+         queue from ``pack_gapq_push``, because the checker does not model
+         the fill engine's choice or the trackers' room. The assertions on
+         the memory port and ``a_durable_complete`` follow the checker's own
+         record of the items taken at ``dec_rw_*``, and take only the kind of
+         a beat (``rw_mm_wr_fill``) and the published ``generation`` from the
+         unit.
    * - cut-out overtaking
      - The back-end bench keeps ``durable`` below every pending span's
        first sample plus ``HIST_DEPTH``, so it never overtakes a cut-out

@@ -2,9 +2,7 @@
 
 module mfrb_ring_writer_chk
   import mfrb_pkg::*;
-#(
-  parameter int unsigned SPEC_BEAT_W = (SPEC_BEATS > 1) ? $clog2(SPEC_BEATS) : 1
-) (
+(
   input logic                                                     clk,
   input logic                                                     rst_n,
   input logic                                                     ctrl_all_halt,
@@ -24,17 +22,10 @@ module mfrb_ring_writer_chk
   input logic        [  NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest,
   input logic        [  NUM_BEAMS-1:0][NUM_PASSES-1:0]            rd_rw_oldest_valid,
   input logic                                                     rw_ctrl_idle,
-  input logic        [     PASS_W-1:0]                            iss_out_pass,
-  input logic        [     BEAM_W-1:0]                            iss_out_beam,
-  input logic        [      SEQ_W-1:0]                            iss_out_seq,
-  input logic        [SPEC_BEAT_W-1:0]                            iss_out_index,
-  input logic                                                     iss_out_live,
   input logic                                                     fill_iss_valid,
   input logic        [PASS_W+BEAM_W-1:0]                          fill_iss_entry,
   input logic        [      SEQ_W-1:0]                            fill_iss_seq,
   input logic                                                     iss_fill_take,
-  input logic        [ NUM_PASSES-1:0]                            pack_wr_take,
-  input fe_desc_t    [ NUM_PASSES-1:0]                            pack_wr_desc,
   input logic        [ NUM_PASSES-1:0]                            pack_gapq_push,
   input logic        [ NUM_PASSES-1:0]                            gapq_pack_room,
   input logic        [ NUM_PASSES-1:0][    BEAM_W-1:0]            pack_trk_beam,
@@ -50,10 +41,26 @@ module mfrb_ring_writer_chk
 
   localparam int unsigned NUM_ENTRIES = NUM_PASSES * NUM_BEAMS;
   localparam int unsigned PAGE_SHIFT = 12 - MEM_BEAT_SHIFT;
+  localparam int unsigned HOLD_MARGIN = 2 * BLOCK_LEN + mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
+
+  // Sample of the checker's own record, in the era of its beam and pass. The
+  // era counts the resyncs taken at the input since the last clear.
+  typedef struct {
+    int beam;
+    logic [SEQ_W-1:0] seq;
+    int era;
+  } live_t;
+
+  typedef struct {
+    logic [SEQ_W-1:0] seq;
+    int left;
+    int era;
+  } run_t;
 
   typedef struct {
     int entry;
-    longint seq;
+    logic [SEQ_W-1:0] seq;
+    int era;
   } mark_t;
 
   typedef struct {
@@ -63,22 +70,25 @@ module mfrb_ring_writer_chk
   } queued_t;
 
   logic                              mm_fire;
-  logic                              mm_mark;
-  longint unsigned                   ring_depth;
-  longint unsigned                   region_base;
-  longint unsigned                   expect_addr;
-  longint signed                     old_sample;
-  ring_state_t                       out_state;
-  logic                              slot_ok;
-  logic                              cover_ok;
-  logic                              addr_ok;
-  logic                              region_ok;
 
+  live_t                             live_q            [ NUM_PASSES] [$];
+  int                                live_index        [ NUM_PASSES];
+  run_t                              fill_runs         [NUM_ENTRIES] [$];
+  int                                fill_index        [NUM_ENTRIES];
+  int                                era_in            [NUM_ENTRIES];
+  int                                era_out           [NUM_ENTRIES];
+  bit                                generation_seen   [NUM_ENTRIES];
   mark_t                             marks             [          $];
   bit                                incomplete        [NUM_ENTRIES] [longint];
   logic            [      SEQ_W-1:0] epoch_of          [NUM_ENTRIES];
   logic            [NUM_ENTRIES-1:0] durable_ok;
   int                                done_without_mark;
+  logic                              addr_ok_q;
+  logic                              mark_ok_q;
+  logic                              slot_ok_q;
+  logic                              cover_ok_q;
+  logic                              margin_ok_q;
+  logic                              fill_ok_q;
   queued_t                           queued            [ NUM_PASSES] [$];
   logic            [ NUM_PASSES-1:0] queue_ok;
 
@@ -97,8 +107,26 @@ module mfrb_ring_writer_chk
     return pass * NUM_BEAMS + beam;
   endfunction
 
+  function automatic longint unsigned depth_of(int pass);
+    return (pass == 0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
+  endfunction
+
+  function automatic longint unsigned region_of(int pass);
+    case (pass)
+      0: return longint'(ctrl_rw_hist_base) << PAGE_SHIFT;
+      1: return longint'(ctrl_rw_p1_base) << PAGE_SHIFT;
+      default: return longint'(ctrl_rw_p2_base) << PAGE_SHIFT;
+    endcase
+  endfunction
+
+  // Beat address of a sample, from the input ring layout
+  function automatic longint unsigned beat_addr(int pass, int beam, logic [SEQ_W-1:0] seq,
+                                                int index);
+    return region_of(pass) + (longint'(beam) * depth_of(pass) + longint'(seq) % depth_of(pass)) *
+        SPEC_BEATS + longint'(index);
+  endfunction
+
   assign mm_fire = rw_mm_wr_valid && mm_rw_wr_ready;
-  assign mm_mark = mm_fire && rw_mm_wr_beat.mark;
 
   // Quiet ports in reset
   a_reset_quiet :
@@ -142,74 +170,27 @@ module mfrb_ring_writer_chk
     ));
   end
 
-  // Expected slot of the beat on the port
-  always_comb begin
-    ring_depth = (iss_out_pass == '0) ? longint'(HIST_DEPTH) : longint'(DEC_DEPTH);
-    case (iss_out_pass)
-      PASS_W'(0): region_base = longint'(ctrl_rw_hist_base) << PAGE_SHIFT;
-      PASS_W'(1): region_base = longint'(ctrl_rw_p1_base) << PAGE_SHIFT;
-      default:    region_base = longint'(ctrl_rw_p2_base) << PAGE_SHIFT;
-    endcase
-    expect_addr = region_base +
-                  ((longint'(iss_out_beam) * ring_depth + (longint'(iss_out_seq) % ring_depth)) *
-                   SPEC_BEATS) + longint'(iss_out_index);
-    addr_ok = longint'(rw_mm_wr_beat.addr) == expect_addr;
-    region_ok = (longint'(rw_mm_wr_beat.addr) >= region_base) &&
-                (longint'(rw_mm_wr_beat.addr) < region_base + NUM_BEAMS * ring_depth * SPEC_BEATS);
-    out_state = rw_all_ring_state[iss_out_beam][iss_out_pass];
-    old_sample = longint'(iss_out_seq) - longint'(ring_depth);
-  end
-
-  // Every write lands in its own ring region, at the slot of its sample
+  // Check the beats against the checker's record, one cycle late
   a_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> addr_ok && region_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) addr_ok_q);
 
   a_mark_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mm_fire |-> rw_mm_wr_beat.mark == (32'(iss_out_index) == SPEC_BEATS - 1));
+  assert property (@(posedge clk) disable iff (!rst_n) mark_ok_q);
 
   a_full_strobe :
   assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> &rw_mm_wr_beat.strb);
 
-  // The slot's old sample is below valid_from, or no reader needs it
-  always_comb begin
-    slot_ok = 1'b1;
-    if (rd_rw_oldest_valid[iss_out_beam][iss_out_pass] && (pos_diff(
-            SEQ_W'(old_sample), rd_rw_oldest[iss_out_beam][iss_out_pass], iss_out_pass
-        ) >= 0) && (pos_diff(
-            SEQ_W'(old_sample), out_state.valid_from, iss_out_pass
-        ) >= 0)) begin
-      slot_ok = 1'b0;
-    end
-    cover_ok = pos_diff(iss_out_seq, out_state.valid_from, iss_out_pass) < longint'(ring_depth);
-  end
-
   a_ring_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> slot_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_ok_q);
 
   a_valid_from_cover :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_fire |-> cover_ok);
-
-  // A live sample takes valid_from no closer than two blocks and the input
-  // overlap, less one, below durable, so a reader that waits on durable never
-  // loses a sample to it
-  localparam int unsigned HOLD_MARGIN = 2 * BLOCK_LEN + mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
-
-  logic live_margin_ok;
-
-  assign live_margin_ok = pos_diff(
-      out_state.durable, SEQ_W'(old_sample + 1), iss_out_pass
-  ) >= longint'(HOLD_MARGIN) - 1;
+  assert property (@(posedge clk) disable iff (!rst_n) cover_ok_q);
 
   a_live_margin :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mm_fire && iss_out_live && (iss_out_index == '0) |-> live_margin_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) margin_ok_q);
 
-  // A fill beat never lands on a slot that a newer live sample has taken
   a_fill_current :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_fire && !iss_out_live |-> pos_diff(
-      iss_out_seq, out_state.valid_from, iss_out_pass
-  ) >= 0);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_ok_q);
 
   // Check that a fill sample taken by the issue stage still owns its slot.
   // The issue stage writes every fill sample and relies on the lead rule,
@@ -256,18 +237,33 @@ module mfrb_ring_writer_chk
   a_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> rw_ctrl_idle);
 
-  // Check durable against the set as it stood, then update the set. Both are
-  // done in one block so that a sample taken in this cycle is never compared
-  // with positions that still belong to the previous epoch.
+  // Check durable against the set as it stood, then update the record. Both
+  // are done in one block so that a sample taken in this cycle is never
+  // compared with positions that still belong to the previous epoch.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || ctrl_all_clear) begin
       marks.delete();
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        live_q[pass].delete();
+        live_index[pass] = 0;
+      end
       for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
         incomplete[entry].delete();
+        fill_runs[entry].delete();
+        fill_index[entry] = 0;
         epoch_of[entry] = '0;
+        era_in[entry] = 0;
+        era_out[entry] = 0;
+        generation_seen[entry] = 1'b0;
       end
       done_without_mark <= 0;
       durable_ok <= '1;
+      addr_ok_q <= 1'b1;
+      mark_ok_q <= 1'b1;
+      slot_ok_q <= 1'b1;
+      cover_ok_q <= 1'b1;
+      margin_ok_q <= 1'b1;
+      fill_ok_q <= 1'b1;
     end else begin
       // Durable never passes a sample that is not complete
       for (int pass = 0; pass < NUM_PASSES; pass++) begin
@@ -276,49 +272,166 @@ module mfrb_ring_writer_chk
           longint lowest;
           longint durable;
           bit found;
+          ring_state_t state;
 
-          entry   = entry_of(pass, beam);
-          durable = epoch_key(entry, rw_all_ring_state[beam][pass].durable);
+          entry = entry_of(pass, beam);
+          state = rw_all_ring_state[beam][pass];
+          durable = epoch_key(entry, state.durable);
           durable_ok[entry] <= 1'b1;
-          // Wait until the tracker has taken the epoch of the set
+
+          // Wait until the tracker has taken every resync of the record
           found = incomplete[entry].first(lowest) == 1;
-          if (found && (rw_all_ring_state[beam][pass].epoch == epoch_of[entry])) begin
+          if (found && (era_out[entry] == era_in[entry]) && (state.epoch == epoch_of[entry])) begin
             durable_ok[entry] <= durable <= lowest;
             if (durable > lowest) begin
               $display("%t durable %0d of beam %0d pass %0d passes incomplete sample %0d", $time,
-                       rw_all_ring_state[beam][pass].durable, beam, pass, pass_wrap(
+                       state.durable, beam, pass, pass_wrap(
                        epoch_of[entry] + SEQ_W'(lowest), PASS_W'(pass)));
             end
           end
         end
       end
 
-      // Shadow the samples that the packers took but that are not yet complete
-      for (int pass = 0; pass < NUM_PASSES; pass++) begin
-        fe_desc_t desc;
-        int entry;
+      // Close an era when its tracker publishes the next generation. Every
+      // write of the old era has completed by then, so its fills left
+      // unwritten were cut short by the resync.
+      for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
+        ring_state_t state;
 
-        desc  = pack_wr_desc[pass];
-        entry = entry_of(pass, int'(desc.beam));
-        if (pack_wr_take[pass] && !ctrl_all_halt) begin
-          case (desc.kind)
-            FE_RESYNC: begin
-              incomplete[entry].delete();
-              epoch_of[entry] = desc.seq;
-            end
-            FE_GAP: begin
-              for (int sample = 0; sample < int'(desc.count); sample ++) begin
-                incomplete[entry][epoch_key(entry, desc.seq+SEQ_W'(sample))] = 1'b1;
-              end
-            end
-            default: incomplete[entry][epoch_key(entry, desc.seq)] = 1'b1;
-          endcase
+        state = rw_all_ring_state[entry%NUM_BEAMS][entry/NUM_BEAMS];
+        if (state.generation != generation_seen[entry]) begin
+          generation_seen[entry] = state.generation;
+          era_out[entry]++;
+          while ((fill_runs[entry].size() != 0) && (fill_runs[entry][0].era < era_out[entry])) begin
+            void'(fill_runs[entry].pop_front());
+            fill_index[entry] = 0;
+          end
         end
       end
-      if (mm_mark) begin
-        marks.push_back('{entry: entry_of(int'(iss_out_pass), int'(iss_out_beam)),
-                        seq: longint'(iss_out_seq)});
+
+      // Find the sample of the beat from its ring region and the record
+      addr_ok_q <= 1'b1;
+      mark_ok_q <= 1'b1;
+      slot_ok_q <= 1'b1;
+      cover_ok_q <= 1'b1;
+      margin_ok_q <= 1'b1;
+      fill_ok_q <= 1'b1;
+      if (mm_fire) begin
+        longint unsigned addr;
+        longint unsigned depth;
+        longint unsigned offset;
+        int pass;
+        int beam;
+        int entry;
+        int index;
+        int era;
+        bit known;
+        logic [SEQ_W-1:0] seq;
+        ring_state_t state;
+
+        addr = longint'(rw_mm_wr_beat.addr);
+        pass = -1;
+        for (int candidate = NUM_PASSES - 1; candidate >= 0; candidate--) begin
+          depth = depth_of(candidate);
+          if ((addr >= region_of(candidate)) &&
+              (addr < region_of(candidate) + NUM_BEAMS * depth * SPEC_BEATS)) begin
+            pass = candidate;
+          end
+        end
+        known = 1'b0;
+        beam = 0;
+        seq = '0;
+        index = 0;
+        era = 0;
+        if (pass < 0) begin
+          $display("%t ring write at beat address %0h outside every ring", $time, addr);
+        end else begin
+          depth  = depth_of(pass);
+          offset = addr - region_of(pass);
+          beam   = int'(offset / (depth * SPEC_BEATS));
+          entry  = entry_of(pass, beam);
+          if (!rw_mm_wr_fill) begin
+            // Live samples of a pass leave in the order they came in
+            if (live_q[pass].size() == 0) begin
+              $display("%t live write to pass %0d with no spectrum taken", $time, pass);
+            end else begin
+              known = 1'b1;
+              beam  = live_q[pass][0].beam;
+              seq   = live_q[pass][0].seq;
+              era   = live_q[pass][0].era;
+              index = live_index[pass];
+              if (index == SPEC_BEATS - 1) begin
+                void'(live_q[pass].pop_front());
+                live_index[pass] = 0;
+              end else begin
+                live_index[pass]++;
+              end
+            end
+          end else begin
+            // Fill samples of a beam and pass leave in the order of their gaps
+            if (fill_runs[entry].size() == 0 || fill_runs[entry][0].era != era_out[entry]) begin
+              $display("%t fill write to beam %0d pass %0d with no gap pending", $time, beam, pass);
+            end else begin
+              known = 1'b1;
+              seq   = fill_runs[entry][0].seq;
+              era   = fill_runs[entry][0].era;
+              index = fill_index[entry];
+              if (index == SPEC_BEATS - 1) begin
+                fill_index[entry] = 0;
+                fill_runs[entry][0].seq = pass_wrap(seq + 1'b1, PASS_W'(pass));
+                fill_runs[entry][0].left--;
+                if (fill_runs[entry][0].left == 0) void'(fill_runs[entry].pop_front());
+              end else begin
+                fill_index[entry]++;
+              end
+            end
+          end
+        end
+
+        if (!known) begin
+          addr_ok_q <= 1'b0;
+        end else begin
+          longint signed old_sample;
+
+          entry = entry_of(pass, beam);
+          state = rw_all_ring_state[beam][pass];
+          old_sample = longint'(seq) - longint'(depth);
+
+          // Every write lands in its own ring, at the slot of its sample
+          if (addr != beat_addr(pass, beam, seq, index)) begin
+            addr_ok_q <= 1'b0;
+            $display("%t ring write at %0h, expected beat %0d of sample %0d of beam %0d pass %0d at %0h",
+                     $time, addr, index, seq, beam, pass, beat_addr(pass, beam, seq, index));
+          end
+          mark_ok_q <= rw_mm_wr_beat.mark == (index == SPEC_BEATS - 1);
+
+          // The slot's old sample is below valid_from, or no reader needs it
+          if (rd_rw_oldest_valid[beam][pass] &&
+              (pos_diff(SEQ_W'(old_sample), rd_rw_oldest[beam][pass], PASS_W'(pass)) >= 0) &&
+              (pos_diff(SEQ_W'(old_sample), state.valid_from, PASS_W'(pass)) >= 0)) begin
+            slot_ok_q <= 1'b0;
+          end
+          cover_ok_q <= pos_diff(seq, state.valid_from, PASS_W'(pass)) < longint'(depth);
+
+          // A live sample takes valid_from no closer than two blocks and the
+          // input overlap, less one, below durable, so a reader that waits on
+          // durable never loses a sample to it
+          if (!rw_mm_wr_fill && (index == 0)) begin
+            margin_ok_q <= pos_diff(state.durable, SEQ_W'(old_sample + 1), PASS_W'(pass)) >=
+                longint'(HOLD_MARGIN) - 1;
+          end
+
+          // A fill beat never lands on a slot that a newer sample has taken
+          if (rw_mm_wr_fill) begin
+            fill_ok_q <= pos_diff(seq, state.valid_from, PASS_W'(pass)) >= 0;
+          end
+
+          if (rw_mm_wr_beat.mark) begin
+            marks.push_back('{entry: entry, seq: seq, era: era});
+          end
+        end
       end
+
       if (mm_rw_wr_done) begin
         if (marks.size() == 0) begin
           done_without_mark <= done_without_mark + 1;
@@ -326,7 +439,38 @@ module mfrb_ring_writer_chk
           mark_t head;
 
           head = marks.pop_front();
-          incomplete[head.entry].delete(epoch_key(head.entry, SEQ_W'(head.seq)));
+          if (head.era == era_in[head.entry]) begin
+            incomplete[head.entry].delete(epoch_key(head.entry, head.seq));
+          end
+        end
+      end
+
+      // Record every item that the ring writer takes from the decimators
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        fe_desc_t desc;
+        int entry;
+
+        desc  = dec_rw_beat[pass].desc;
+        entry = entry_of(pass, int'(desc.beam));
+        if (dec_rw_valid[pass] && rw_dec_ready[pass] && dec_rw_beat[pass].is_desc) begin
+          case (desc.kind)
+            FE_RESYNC: begin
+              era_in[entry]++;
+              incomplete[entry].delete();
+              epoch_of[entry] = desc.seq;
+            end
+            FE_GAP: begin
+              fill_runs[entry].push_back('{seq: desc.seq, left: int'(desc.count),
+                                          era: era_in[entry]});
+              for (int sample = 0; sample < int'(desc.count); sample++) begin
+                incomplete[entry][epoch_key(entry, desc.seq+SEQ_W'(sample))] = 1'b1;
+              end
+            end
+            default: begin
+              live_q[pass].push_back('{beam: int'(desc.beam), seq: desc.seq, era: era_in[entry]});
+              incomplete[entry][epoch_key(entry, desc.seq)] = 1'b1;
+            end
+          endcase
         end
       end
     end
