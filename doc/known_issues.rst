@@ -57,22 +57,20 @@ Failing tests
        so that most pass-2 blocks of their rows hold a streak. The clear sky
        has not been compared.
    * - ``full_search`` (``make top-full4``, outside CI)
-     - Four beams at full size, 16 pulses. The last run that finished had
-       every record and 30,408,704 ring bytes equal to the model, but only 1
-       of 16 pulses reached 80 % of the ideal (7 of 16 with the earlier row
-       rules). It ran with the earlier reset channel mean weight of 1/64 and
-       a stimulus that placed two pulses inside the row warm-up and stopped
-       before the pass-2 clusters closed. Both faults are fixed in the test,
-       which needs 8,600 periods (about 22 million cycles). A rerun on the
-       tree before the ring code's tie rule changed simulated 950 to 3,600
-       cycles a second beside other jobs (load average 24 to 47 on 8 cores)
-       and was stopped after 2 hours and 7 minutes, having fed 5,568 of the
-       8,600 periods (15.1 million cycles), before the pass-2 pulses
-       (arrivals near sample 10,170). Up to then its 25 candidate and
-       trigger records compared equal the model and no check had failed, but
-       it gives no fidelity or latency figure yet. On the model, with its own
-       noise, 10 of the same 16 pulses reach 80 % of the ideal, and 14 of 16
-       when each channel is cut into 16 sub-bands
+     - Four beams at full size, 16 pulses over 8,600 periods of 2,400
+       cycles. The last run (24,357,716 cycles, about 73 minutes on one
+       Verilator thread) ran on the tree before the ring issue stage lost its
+       fill skip and before the cluster unit counted the blocks in flight.
+       Its 53 records (23 candidates, 15 triggers, 15 completions), 1,876
+       blocks and 43,614,208 ring bytes equal the model, but 12 of 16 pulses
+       reach 80 % of the ideal S/N (75 %, against a target of 95 %). The four
+       misses are a pass-0 pulse of width 7 (0.74), two pulses of width 1 and
+       2 (0.62 and 0.65) and one of width 8 (0.79). The trigger latency was
+       386.7 periods on average and 434 at worst over 15 pulses, within the
+       limit of 512, and the pulse of S/N 12.1 (beam 0, arrival 5,901) raised
+       no trigger. The input FIFO high-water mark was 206 of 512. On the
+       model, with its own noise, 10 of the same 16 pulses reach 80 % of the
+       ideal, and 14 of 16 when each channel is cut into 16 sub-bands
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
@@ -180,12 +178,12 @@ Features not built or not measured
    * - layout
      - ``make pnr`` passes at both corners on ``mfrb_out``, ``mfrb_norm``,
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_out``, ``mfrb_trial_fetch``,
-       ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot`` and
-       ``mfrb_trial_wr``. ``mfrb_ring_pack`` and ``mfrb_ring_fill`` pass
-       but predate the overflow gap queue and the lead rule of the ring
-       writer, so they must be laid out again. ``mfrb_fdmt_reader``, the
-       only unit routed at the four-beam size, misses (units that miss
-       timing). No other unit or part has been routed. Detailed routing
+       ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot``,
+       ``mfrb_trial_wr`` and ``mfrb_ring_pack`` at the full size, and on
+       ``mfrb_fdmt_reader``, ``mfrb_ring_pack`` and ``mfrb_ring_fill`` at the
+       four-beam size. ``mfrb_ring_fill`` misses setup at the full size
+       (units that miss timing). No other unit or part has been routed.
+       Detailed routing
        needs far more memory than the cell count suggests (8.6 GB for
        ``mfrb_trial_snr`` at 29,294 cells, 9.1 GB for ``mfrb_fdmt_on_out`` at
        30,064, on two threads), so every unit past about 40,000 cells needs
@@ -275,12 +273,12 @@ Timing and area
      - These units miss setup at the slow corner in their latest figures
        (README, section Timing):
 
-       - ``mfrb_fdmt_reader``, routed at the four-beam size under the earlier
-         clock rule, by 45.5 ps from ``ctrl_all_mem_cfg`` into the request
-         address register. The path carries 14 hold buffers of that rule
-         (about 450 ps), and the input had a share of 55 %. The base
-         addresses on that bus now have 25 %, and the reader has not been
-         laid out again.
+       - ``mfrb_ring_fill``, routed, by 127.7 ps from the input
+         ``gapq_fill_urgent_beam`` into the fill position register
+         (``cur_seq_q``). The input arrives at its share of 60 % and passes
+         12 levels of logic inside the unit. Taking the urgent beam into a
+         register at the unit's input, or an earlier share at the ring
+         writer's glue, would close it. Neither has been tried.
        - ``mfrb_ingest``, placed, by 28.7 ps on ``ing_ctrl_beam_exp``, a flop
          that drove an output at a share of 25 % across the die. The control
          unit now takes the beam view into its read register in the setup
@@ -422,10 +420,7 @@ Timing and area
        reference flop (*Unit layout*, section Reference flop), so a port
        sees only the unit's own skew about the reference. The reference is
        picked by its slow-corner arrival, so at the fast corner it can sit
-       off the mean by up to that skew. The routed ``mfrb_fdmt_reader`` is
-       the only figure in the README laid out under the earlier rule, and
-       its failing path carries hold buffers sized for the whole clock
-       insertion.
+       off the mean by up to that skew.
    * - assembled boundary timing
      - No boundary of the assembled block has been timed on routed units.
        ``make top-sta`` fails before mapping while any leaf of the parent

@@ -238,11 +238,13 @@ row says so.
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `mfrb_out` | whole, full, present clock rule | 2,125 | 275 | +78.6 ps, +212.2 ps | +25.3 ps, +19.0 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
-| `mfrb_ring_pack` | sub-module, full, present clock rule, predates the overflow gap queue and the lead rule | 16,178 (13 macros) | 3,586 | +96.4 ps, +229.2 ps | +38.5 ps, +23.8 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
-| `mfrb_ring_fill` | sub-module, full, present clock rule, predates the overflow gap queue and the lead rule | 20,164 | 1,746 | +21.6 ps, +249.2 ps | +36.4 ps, +29.9 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
+| `mfrb_ring_pack` | sub-module, full, present clock rule | 16,039 (13 macros) | 3,606 | +110.9 ps, +236.1 ps | +32.3 ps, +22.4 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
+| `mfrb_ring_fill` | sub-module, full, present clock rule | 20,850 | 1,809 | -127.7 ps, +238.4 ps, missed | +46.7 ps, +32.2 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
+| `mfrb_ring_pack` | sub-module, full4, present clock rule | 14,870 (13 macros) | 3,473 | +106.3 ps, +230.2 ps | +31.9 ps, +19.1 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full4` |
+| `mfrb_ring_fill` | sub-module, full4, present clock rule | 3,484 | 361 | +31.9 ps, +229.8 ps | +34.6 ps, +26.6 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full4` |
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
-| `mfrb_fdmt_reader` | whole, full4, earlier clock rule | 45,063 (16 macros) | 9,682 | -45.5 ps, +196.2 ps, missed | +72.6 ps, +17.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
+| `mfrb_fdmt_reader` | whole, full4, present clock rule | 32,823 (16 macros) | 8,771 | +13.5 ps, +239.7 ps | +34.8 ps, +17.7 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
 | `mfrb_fdmt_off_slot` | sub-module, full, present clock rule | 6,740 | 1,015 | +106.9 ps, +385.9 ps | +20.1 ps, +24.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_off_slot CONFIG=full` |
 | `mfrb_trial_wr` | sub-module, full, present clock rule | 13,908 | 2,150 | +113.1 ps, +399.8 ps | +32.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_wr CONFIG=full` |
@@ -263,9 +265,10 @@ the fourth, and no record had differed from the model when the run stopped at
 its checkpoint (317 records taken, 215 of them already produced by the model
 and equal). The fourth window and the final checks have not run. The real-rate figures of `accept_realtime` come from a
 shortened run on the tree before the injector and the row-statistics rules,
-and none of the 32-beam runs is the specified acceptance run. The four-beam full-size search ran with the earlier
-reset channel mean weight of 1/64 and before its stimulus waited out the row
-warm-up. The 2,000-pulse surveys of each sky ran on the model only, the
+and none of the 32-beam runs is the specified acceptance run. The four-beam full-size search ran to its end
+on the tree before the ring issue stage lost its fill skip and before the
+cluster unit counted the blocks in flight, with every record and ring byte
+equal to the model. The 2,000-pulse surveys of each sky ran on the model only, the
 clear sky in 12 parts merged into one score, on the current row rules (a
 quantile scale with disturbed and gapped blocks kept out of its update).
 The clear sky ran again with the ring code rounding ties to the even level,
@@ -291,7 +294,7 @@ tests show leave the block rate unchanged.
 | the same with five single losses, 12 periods (search off) | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_five_realtime`) |
 | FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,455, on-chip 13,411, reader 7,551, over 128 paced periods | `make fdmt-full` (`load`) |
 | FDMT memory traffic at 32 beams with every ring wrapped, and its mean read burst | under 24 GB/s with every client, at least 8 beats | 12.40 GB/s (8.20 read, 4.20 written; by pass 8.38, 2.68 and 1.34), 10.27 beats | `make fdmt-full` (`load`) |
-| pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 94.5 % (1,890 of 2,000), by pass 90.4 %, 99.1 % and 98.3 %, 98.5 % at 70 %, missed (90.5 % before the ring code rounded ties to the even level) | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12` for K = 0 to 11, then `python3 dv/fidelity/merge_survey.py STEM --parts=12` |
+| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 75 % (12 of 16), missed, on the tree before the fill skip removal and the block count of the cluster unit | `make top-full4` (`full_search`) |
 | the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.2 % (1,705 of 2,000), by pass 85.0 %, 96.4 % and 72.9 %, 97.2 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=2000` |
 | the dense survey with the earlier row rules | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
 | pulses reaching 80 % of the ideal, four beams at full size, RTL, first 3,600 periods of the dense sky (6 pulses, sweeps of 36 to 52 samples), reset front-end setting | at least 95 % | 0 % (0 of 6, ratios 0 to 0.76), missed, with 56 records, 784 blocks and 22,626,304 ring bytes equal to the model | `make fidelity-full FIDELITY_STEPS=rtl` |
@@ -300,4 +303,4 @@ tests show leave the block rate unchanged.
 | noise candidates and detections after a 1,024-sample gap, and the pulse after it, four beams at full size, model, one beam and then every beam gapped | at most the Gaussian count allows (0), pulse at 80 % of the ideal | 0 and 0, pulses at 0.88 to 0.97 of the ideal | `make fidelity-full FIDELITY_STEPS=gap` |
 | pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 6 % (1 of 16) with the row rules before the last change, 44 % (7 of 16) with the ones before them, missed; no figure on the current tree (a rerun, stopped after 5,568 of 8,600 periods, had its 25 candidate and trigger records equal to the model) | `make top-full4` (`full_search`) |
 | the same 16 pulses on the model, with its own noise | at least 95 % | 62.5 % (10 of 16), 87.5 % (14 of 16) with 16 sub-bands a channel, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search` (`--subbands=16`) |
-| trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 421, mean 323 over 15 pulses, one pulse without a trigger, with the row rules before the last change and not measured on the current tree | `make top-full4` (`full_search`) |
+| trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 434, mean 386.7 over 15 pulses, one pulse (S/N 12.1) without a trigger, on the same tree | `make top-full4` (`full_search`) |
