@@ -11,8 +11,9 @@ module mfrb_cluster_beam
   input  logic [          SEQ_W-1:0] block_end,
   input  logic [         PASS_W-1:0] block_pass,
   input  logic                       block_first,
-  input  logic [  EPOCH_COUNT_W-1:0] block_epoch,
   input  logic [      NUM_BEAMS-1:0] rw_clu_generation,
+  input  logic                       fdmt_clu_issue,
+  input  logic [         BEAM_W-1:0] fdmt_clu_issue_beam,
   input  logic                       start_swap,
   input  logic                       start_key,
   input  logic                       start_done,
@@ -78,6 +79,12 @@ module mfrb_cluster_beam
   logic [NUM_BEAMS-1:0]                    moved;
   logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] beam_epoch_count;
   logic [NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] epoch_count_q;
+  logic [NUM_BEAMS-1:0]                    issued;
+  logic [NUM_BEAMS-1:0]                    started;
+  logic [NUM_BEAMS-1:0][BEAM_BLOCKS_W-1:0] waiting;
+  logic [NUM_BEAMS-1:0][BEAM_BLOCKS_W-1:0] waiting_q;
+  logic [NUM_BEAMS-1:0][BEAM_BLOCKS_W-1:0] older_q;
+  logic [NUM_BEAMS-1:0]                    block_behind;
   logic [NUM_BEAMS-1:0]                    behind_q;
 
   for (genvar index = 0; index < NUM_BEAMS; index++) begin : g_epoch
@@ -97,6 +104,42 @@ module mfrb_cluster_beam
       end
     end
 
+    // Count the blocks issued and not yet started
+    assign issued[index] = fdmt_clu_issue && (fdmt_clu_issue_beam == BEAM_W'(index));
+    assign started[index] = start_done && (beam == BEAM_W'(index));
+    assign waiting[index] = waiting_q[index] + BEAM_BLOCKS_W'(issued[index]) -
+                            BEAM_BLOCKS_W'(started[index]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q[index] <= '0;
+      end else if (ctrl_all_clear) begin
+        waiting_q[index] <= '0;
+      end else if (issued[index] || started[index]) begin
+        waiting_q[index] <= waiting[index];
+      end
+    end
+
+    // Keep the blocks issued before the last restart. An issue strobe in the
+    // cycle of a restart counts among them, because the strobe is registered
+    // and its block was issued in the cycle before.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        older_q[index] <= '0;
+      end else if (ctrl_all_clear) begin
+        older_q[index] <= '0;
+      end else if (moved[index]) begin
+        older_q[index] <= waiting[index];
+      end else if (started[index] && (older_q[index] != '0)) begin
+        older_q[index] <= older_q[index] - 1'b1;
+      end
+    end
+
+    // Judge a starting block by the older blocks still to start, because the
+    // blocks of a beam start in issue order. A restart in its start cycle
+    // makes it older as well.
+    assign block_behind[index] = moved[index] || (older_q[index] != '0);
+
     // Mark the beam's clusters as of an earlier epoch. A block sets the mark
     // only after its flush, because the flushed clusters belong to the block
     // before it.
@@ -105,8 +148,8 @@ module mfrb_cluster_beam
         behind_q[index] <= 1'b0;
       end else if (ctrl_all_clear) begin
         behind_q[index] <= 1'b0;
-      end else if (start_done && (beam == BEAM_W'(index))) begin
-        behind_q[index] <= beam_epoch_count[index] != block_epoch;
+      end else if (started[index]) begin
+        behind_q[index] <= block_behind[index];
       end else if (moved[index]) begin
         behind_q[index] <= 1'b1;
       end

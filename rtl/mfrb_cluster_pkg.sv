@@ -15,6 +15,13 @@ package mfrb_cluster_pkg;
   localparam int unsigned X_LOW_W = XCODE_W + 2;
   localparam int unsigned WM_OFF_W = 9;
 
+  // Blocks of one beam between issue and the start of their clustering: one a
+  // pass until the off-chip engine reports it done, the four contexts of the
+  // trial unit, the eight entries of its record FIFO, and the two entries of
+  // this unit's input FIFO and its first stage
+  localparam int unsigned BEAM_BLOCKS_MAX = NUM_PASSES + 4 + 8 + 3;
+  localparam int unsigned BEAM_BLOCKS_W = $clog2(BEAM_BLOCKS_MAX + 1);
+
   // Entry of a cluster table, valid kept apart
   typedef struct packed {
     logic closed;

@@ -8,6 +8,8 @@ module mfrb_cluster_seq
   input  logic                                                      rst_n,
   input  logic                                                      ctrl_all_clear,
   input  logic           [      NUM_BEAMS-1:0]                      rw_clu_generation,
+  input  logic                                                      fdmt_clu_issue,
+  input  logic           [         BEAM_W-1:0]                      fdmt_clu_issue_beam,
   input  logic                                                      s1_valid,
   input  clu_item_t                                                 s1_item,
   input  logic                                                      s2_valid,
@@ -151,7 +153,6 @@ module mfrb_cluster_seq
   logic           [          SEQ_W-1:0] block_end_q;
   logic           [         PASS_W-1:0] pass_q;
   logic                                 first_q;
-  logic           [  EPOCH_COUNT_W-1:0] epoch_q;
   logic           [  EPOCH_COUNT_W-1:0] epoch_count;
   logic                                 old_epoch;
   blk_cfg_t                             cfg_q;
@@ -650,40 +651,40 @@ module mfrb_cluster_seq
       block_end_q <= s1_item.det.block_end_seq;
       pass_q <= s1_item.det.pass;
       first_q <= s1_item.det.first;
-      epoch_q <= s1_item.det.epoch_count;
       cfg_q <= s1_item.det.cfg;
     end
   end
 
   // Per-beam valid bits, floors and last keys
   mfrb_cluster_beam u_beam (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ctrl_all_clear   (ctrl_all_clear),
-    .beam             (beam_q),
-    .block_end        (block_end_q),
-    .block_pass       (pass_q),
-    .block_first      (first_q),
-    .block_epoch      (epoch_q),
-    .rw_clu_generation(rw_clu_generation),
-    .start_swap       (state_q == S_START_SWAP),
-    .start_key        (state_q == S_START_KEY),
-    .start_done       (state_q == S_START_DONE),
-    .ram_we           (ram_we),
-    .table_valid      (table_valid),
-    .floor_write      (floor_write),
-    .floor_clear      (floor_clear),
-    .floor_next       (floor_next),
-    .resident_hit     (resident_hit),
-    .resident_valid   (resident_valid),
-    .ram_raddr        (ram_raddr),
-    .ram_waddr        (ram_waddr),
-    .load_valid       (load_valid),
-    .time_back        (time_back),
-    .epoch_count      (epoch_count),
-    .old_epoch        (old_epoch),
-    .floor_valid      (floor_valid),
-    .floor_seq        (floor_seq)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_all_clear     (ctrl_all_clear),
+    .beam               (beam_q),
+    .block_end          (block_end_q),
+    .block_pass         (pass_q),
+    .block_first        (first_q),
+    .rw_clu_generation  (rw_clu_generation),
+    .fdmt_clu_issue     (fdmt_clu_issue),
+    .fdmt_clu_issue_beam(fdmt_clu_issue_beam),
+    .start_swap         (state_q == S_START_SWAP),
+    .start_key          (state_q == S_START_KEY),
+    .start_done         (state_q == S_START_DONE),
+    .ram_we             (ram_we),
+    .table_valid        (table_valid),
+    .floor_write        (floor_write),
+    .floor_clear        (floor_clear),
+    .floor_next         (floor_next),
+    .resident_hit       (resident_hit),
+    .resident_valid     (resident_valid),
+    .ram_raddr          (ram_raddr),
+    .ram_waddr          (ram_waddr),
+    .load_valid         (load_valid),
+    .time_back          (time_back),
+    .epoch_count        (epoch_count),
+    .old_epoch          (old_epoch),
+    .floor_valid        (floor_valid),
+    .floor_seq          (floor_seq)
   );
 
   // Register one record a cycle for the queue side

@@ -34,6 +34,8 @@ module mfrb_fdmt
   output logic                                                   fdmt_ctrl_block_start,
   output logic                                                   fdmt_ctrl_block_done,
   output fdmt_blk_t                                              fdmt_ctrl_block,
+  output logic                                                   fdmt_clu_issue,
+  output logic        [   BEAM_W-1:0]                            fdmt_clu_issue_beam,
   output logic                                                   fdmt_ctrl_oldest_valid,
   output logic        [    SEQ_W-1:0]                            fdmt_ctrl_oldest_seq,
   output logic                                                   fdmt_ctrl_idle
@@ -91,6 +93,8 @@ module mfrb_fdmt
     .fdmt_ctrl_block_start (fdmt_ctrl_block_start),
     .fdmt_ctrl_block_done  (fdmt_ctrl_block_done),
     .fdmt_ctrl_block       (fdmt_ctrl_block),
+    .fdmt_clu_issue        (fdmt_clu_issue),
+    .fdmt_clu_issue_beam   (fdmt_clu_issue_beam),
     .fdmt_ctrl_oldest_valid(fdmt_ctrl_oldest_valid),
     .fdmt_ctrl_oldest_seq  (fdmt_ctrl_oldest_seq),
     .sch_ctrl_idle         (sch_ctrl_idle)

@@ -23,6 +23,8 @@ module mfrb_fdmt_sched
   output logic                                                   fdmt_ctrl_block_start,
   output logic                                                   fdmt_ctrl_block_done,
   output fdmt_blk_t                                              fdmt_ctrl_block,
+  output logic                                                   fdmt_clu_issue,
+  output logic        [   BEAM_W-1:0]                            fdmt_clu_issue_beam,
   output logic                                                   fdmt_ctrl_oldest_valid,
   output logic        [    SEQ_W-1:0]                            fdmt_ctrl_oldest_seq,
   output logic                                                   sch_ctrl_idle
@@ -536,6 +538,20 @@ module mfrb_fdmt_sched
         fdmt_ctrl_block <= off_sch_done_blk;
       end else if (s3_issue) begin
         fdmt_ctrl_block <= s3_blk;
+      end
+    end
+  end
+
+  // Tell clustering the beam of every issued block. A skipped block has no
+  // rows and never reaches clustering, so it is left out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fdmt_clu_issue <= 1'b0;
+      fdmt_clu_issue_beam <= '0;
+    end else begin
+      fdmt_clu_issue <= s3_issue;
+      if (s3_issue) begin
+        fdmt_clu_issue_beam <= s3_blk.beam;
       end
     end
   end

@@ -26,8 +26,9 @@ package mfrb_pkg;
   localparam int unsigned BANK_W = 2;
 
   // Starts and resynchronizations of a beam are counted modulo 2^EPOCH_COUNT_W.
-  // A block or trigger meets at most 32 restarts of its beam in flight, so six
-  // bits tell every such count apart from none.
+  // Only cut-out admission decides by this count, over the fixed 9 cycles from
+  // the cluster port, in which no 64 restarts fit. Clustering places a block
+  // in its epoch by counting the blocks issued instead.
   localparam int unsigned EPOCH_COUNT_W = 6;
 
   // Sequence numbers compare by their signed 48-bit difference

@@ -164,6 +164,8 @@ module mfrb_top
 
   // Clustering
   logic [NUM_BEAMS-1:0] rw_clu_generation;
+  logic fdmt_clu_issue;
+  logic [BEAM_W-1:0] fdmt_clu_issue_beam;
   logic clu_cq_cand_valid;
   rec_candidate_t clu_cq_cand;
   logic cq_clu_cand_ready;
@@ -460,6 +462,8 @@ module mfrb_top
     .fdmt_ctrl_block_start (fdmt_ctrl_block_start),
     .fdmt_ctrl_block_done  (fdmt_ctrl_block_done),
     .fdmt_ctrl_block       (fdmt_ctrl_block),
+    .fdmt_clu_issue        (fdmt_clu_issue),
+    .fdmt_clu_issue_beam   (fdmt_clu_issue_beam),
     .fdmt_ctrl_oldest_valid(fdmt_ctrl_oldest_valid),
     .fdmt_ctrl_oldest_seq  (fdmt_ctrl_oldest_seq),
     .fdmt_ctrl_idle        (fdmt_ctrl_idle)
@@ -508,27 +512,29 @@ module mfrb_top
   end
 
   mfrb_cluster u_cluster (
-    .clk               (clk),
-    .rst_n             (rst_sync_n),
-    .ctrl_all_halt     (ctrl_all_halt),
-    .ctrl_all_clear    (ctrl_all_clear),
-    .rw_clu_generation (rw_clu_generation),
-    .trl_clu_valid     (trl_clu_valid),
-    .trl_clu_det       (trl_clu_det),
-    .clu_trl_ready     (clu_trl_ready),
-    .clu_cq_cand_valid (clu_cq_cand_valid),
-    .clu_cq_cand       (clu_cq_cand),
-    .cq_clu_cand_ready (cq_clu_cand_ready),
-    .clu_cq_trig_valid (clu_cq_trig_valid),
-    .clu_cq_trig       (clu_cq_trig),
-    .cq_clu_trig_ready (cq_clu_trig_ready),
-    .clu_cq_cand_blk   (clu_cq_cand_blk),
-    .clu_cq_trig_blk   (clu_cq_trig_blk),
-    .clu_cq_beam_clear (clu_cq_beam_clear),
-    .clu_cq_clear_beam (clu_cq_clear_beam),
-    .clu_ctrl_evict    (clu_ctrl_evict),
-    .clu_ctrl_late_drop(clu_ctrl_late_drop),
-    .clu_ctrl_idle     (clu_ctrl_idle)
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .ctrl_all_halt      (ctrl_all_halt),
+    .ctrl_all_clear     (ctrl_all_clear),
+    .rw_clu_generation  (rw_clu_generation),
+    .fdmt_clu_issue     (fdmt_clu_issue),
+    .fdmt_clu_issue_beam(fdmt_clu_issue_beam),
+    .trl_clu_valid      (trl_clu_valid),
+    .trl_clu_det        (trl_clu_det),
+    .clu_trl_ready      (clu_trl_ready),
+    .clu_cq_cand_valid  (clu_cq_cand_valid),
+    .clu_cq_cand        (clu_cq_cand),
+    .cq_clu_cand_ready  (cq_clu_cand_ready),
+    .clu_cq_trig_valid  (clu_cq_trig_valid),
+    .clu_cq_trig        (clu_cq_trig),
+    .cq_clu_trig_ready  (cq_clu_trig_ready),
+    .clu_cq_cand_blk    (clu_cq_cand_blk),
+    .clu_cq_trig_blk    (clu_cq_trig_blk),
+    .clu_cq_beam_clear  (clu_cq_beam_clear),
+    .clu_cq_clear_beam  (clu_cq_clear_beam),
+    .clu_ctrl_evict     (clu_ctrl_evict),
+    .clu_ctrl_late_drop (clu_ctrl_late_drop),
+    .clu_ctrl_idle      (clu_ctrl_idle)
   );
 
   // Candidate queue and triggers

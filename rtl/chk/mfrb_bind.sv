@@ -34,7 +34,17 @@ bind mfrb_fdmt_on_hist mfrb_fdmt_on_hist_chk u_fdmt_on_hist_chk (
   .carry_hit(carry_hit)
 );
 bind mfrb_trial mfrb_trial_chk u_trial_chk (.*);
-bind mfrb_cluster mfrb_cluster_chk u_cluster_chk (.*);
+
+// The cluster checker also reads the block counts of every beam
+bind mfrb_cluster mfrb_cluster_chk u_cluster_chk (
+  .*,
+  .beam_moved      (u_seq.u_beam.moved),
+  .beam_behind     (u_seq.u_beam.block_behind),
+  .beam_epoch_count(u_seq.u_beam.beam_epoch_count),
+  .beam_waiting    (u_seq.u_beam.waiting_q),
+  .beam_older      (u_seq.u_beam.older_q)
+);
+
 bind mfrb_cq mfrb_cq_chk u_cq_chk (.*);
 bind mfrb_cutout mfrb_cutout_chk u_cutout_chk (.*);
 bind mfrb_ring_track mfrb_ring_track_chk #(

@@ -4,44 +4,53 @@ module mfrb_cluster_chk
   import mfrb_pkg::*;
   import mfrb_cluster_pkg::*;
 (
-  input logic                                 clk,
-  input logic                                 rst_n,
-  input logic                                 ctrl_all_clear,
-  input logic                                 trl_clu_valid,
-  input det_t                                 trl_clu_det,
-  input logic                                 clu_trl_ready,
-  input logic                                 clu_cq_cand_valid,
-  input rec_candidate_t                       clu_cq_cand,
-  input logic                                 cq_clu_cand_ready,
-  input logic                                 clu_cq_trig_valid,
-  input cut_req_t                             clu_cq_trig,
-  input logic                                 cq_clu_trig_ready,
-  input clu_blk_t                             clu_cq_cand_blk,
-  input clu_blk_t                             clu_cq_trig_blk,
-  input logic                                 clu_cq_beam_clear,
-  input logic           [         BEAM_W-1:0] clu_cq_clear_beam,
-  input logic                                 clu_ctrl_evict,
-  input logic                                 clu_ctrl_late_drop,
-  input logic                                 clu_ctrl_idle,
-  input clu_op_e                              op,
-  input logic           [CLUSTER_ENTRIES-1:0] op_target,
-  input logic           [CLUSTER_ENTRIES-1:0] op_source,
-  input logic           [CLUSTER_ENTRIES-1:0] op_place,
-  input clu_entry_t     [CLUSTER_ENTRIES-1:0] table_entry,
-  input logic           [CLUSTER_ENTRIES-1:0] table_valid,
-  input logic                                 s1_load,
-  input logic                                 s2_move,
-  input logic                                 seq_idle,
-  input logic                                 s3_done,
-  input clu_fwd_t                             fwd,
-  input logic                                 s3_valid_q,
-  input clu_item_t                            s3_item_q,
-  input clu_rel_t       [CLUSTER_ENTRIES-1:0] s3_rel,
-  input logic           [CLUSTER_ENTRIES-1:0] s3_friend,
-  input logic           [CLUSTER_ENTRIES-1:0] s3_place,
-  input logic                                 s3_merge,
-  input logic                                 s3_full,
-  input logic                                 s3_late
+  input logic                                                    clk,
+  input logic                                                    rst_n,
+  input logic                                                    ctrl_all_clear,
+  input logic                                                    trl_clu_valid,
+  input det_t                                                    trl_clu_det,
+  input logic                                                    clu_trl_ready,
+  input logic                                                    clu_cq_cand_valid,
+  input rec_candidate_t                                          clu_cq_cand,
+  input logic                                                    cq_clu_cand_ready,
+  input logic                                                    clu_cq_trig_valid,
+  input cut_req_t                                                clu_cq_trig,
+  input logic                                                    cq_clu_trig_ready,
+  input clu_blk_t                                                clu_cq_cand_blk,
+  input clu_blk_t                                                clu_cq_trig_blk,
+  input logic                                                    clu_cq_beam_clear,
+  input logic           [         BEAM_W-1:0]                    clu_cq_clear_beam,
+  input logic                                                    clu_ctrl_evict,
+  input logic                                                    clu_ctrl_late_drop,
+  input logic                                                    clu_ctrl_idle,
+  input clu_op_e                                                 op,
+  input logic           [CLUSTER_ENTRIES-1:0]                    op_target,
+  input logic           [CLUSTER_ENTRIES-1:0]                    op_source,
+  input logic           [CLUSTER_ENTRIES-1:0]                    op_place,
+  input clu_entry_t     [CLUSTER_ENTRIES-1:0]                    table_entry,
+  input logic           [CLUSTER_ENTRIES-1:0]                    table_valid,
+  input logic                                                    s1_load,
+  input logic                                                    s2_move,
+  input logic                                                    seq_idle,
+  input logic                                                    s3_done,
+  input clu_fwd_t                                                fwd,
+  input logic                                                    s3_valid_q,
+  input clu_item_t                                               s3_item_q,
+  input clu_rel_t       [CLUSTER_ENTRIES-1:0]                    s3_rel,
+  input logic           [CLUSTER_ENTRIES-1:0]                    s3_friend,
+  input logic           [CLUSTER_ENTRIES-1:0]                    s3_place,
+  input logic                                                    s3_merge,
+  input logic                                                    s3_full,
+  input logic                                                    s3_late,
+  input logic                                                    fdmt_clu_issue,
+  input logic           [         BEAM_W-1:0]                    fdmt_clu_issue_beam,
+  input logic                                                    s1_started,
+  input clu_item_t                                               s1_item_q,
+  input logic           [      NUM_BEAMS-1:0]                    beam_moved,
+  input logic           [      NUM_BEAMS-1:0]                    beam_behind,
+  input logic           [      NUM_BEAMS-1:0][EPOCH_COUNT_W-1:0] beam_epoch_count,
+  input logic           [      NUM_BEAMS-1:0][BEAM_BLOCKS_W-1:0] beam_waiting,
+  input logic           [      NUM_BEAMS-1:0][BEAM_BLOCKS_W-1:0] beam_older
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -173,6 +182,44 @@ module mfrb_cluster_chk
       !seq_before(
         clu_cq_cand.head.seq, released_peak_q[beam]
     ));
+  end
+
+  // Blocks still to start stay within the bound of the beam, so neither count
+  // wraps, and a block judged of the present epoch carries the beam's count
+  for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_blocks
+    logic start_here;
+
+    assign start_here = s1_started && (s1_item_q.det.beam == BEAM_W'(beam));
+
+    a_waiting_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (beam_waiting[beam] <= BEAM_BLOCKS_W'(BEAM_BLOCKS_MAX)) &&
+      (beam_older[beam] <= beam_waiting[beam]));
+
+    a_start_issued :
+    assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      start_here |-> beam_waiting[beam] != '0);
+
+    a_older_step :
+    assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      !beam_moved[beam] |=> beam_older[beam] <= $past(
+        beam_older[beam]
+    ));
+
+    a_present_count :
+    assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      start_here && !beam_behind[beam] |->
+      s1_item_q.det.epoch_count == beam_epoch_count[beam])
+    else
+      $error(
+          "beam %0d: block of the present epoch carries count %0d, the beam is at %0d",
+          beam,
+          s1_item_q.det.epoch_count,
+          beam_epoch_count[beam]
+      );
+
+    c_start_older :
+    cover property (@(posedge clk) disable iff (!rst_n) start_here && (beam_older[beam] != '0));
   end
 
   // A cluster raises its trigger once

@@ -271,6 +271,9 @@ class Bench {
   std::deque<std::pair<size_t, std::vector<RowWords>>> row_queue_;
   uint32_t row_index_ = 0;
   bool row_valid_ = false;
+  // Issue report of the block queued at this edge, as the scheduler gives it
+  bool issue_valid_ = false;
+  uint32_t issue_beam_ = 0;
   uint32_t row_gap_percent_ = 10;
   uint64_t rows_sent_ = 0;
 
@@ -445,6 +448,10 @@ void Bench::start_beam(uint32_t beam, uint64_t epoch, uint64_t end) {
   sky_.set_epoch(beam, epoch);
   model_.set_epoch(beam, epoch);
   if (shadow_) shadow_->set_epoch(beam, epoch);
+
+  // Show the new generation at the next edge, the edge that also takes the
+  // issue report of a block queued before the restart
+  drive();
 }
 
 // Start every pass of a beam again at a later block, as after its passes were
@@ -521,6 +528,10 @@ void Bench::drive() {
     put_bits(t.tb_ring_durable, beam * kSeqBits, kSeqBits, feed.durable);
     put_bits(t.tb_ring_valid_from, beam * kSeqBits, kSeqBits, uint64_t(from));
   }
+
+  // Issue report
+  t.tb_issue_valid = issue_valid_;
+  t.tb_issue_beam = issue_beam_;
 
   // Row stream
   t.tb_row_valid = row_valid_;
@@ -775,6 +786,8 @@ bool Bench::queue_block() {
   fed.start = block.start;
   fed.first = block.first;
   fed.epoch_count = feed.starts;
+  issue_valid_ = true;
+  issue_beam_ = beam;
   const int64_t n = int64_t(block.start / kBlock);
   const uint32_t base = first_row(dims_, block.pass);
   for (uint32_t r = 0; r < row_count(dims_, block.pass); ++r) {
@@ -855,9 +868,11 @@ void Bench::gap_step() {
   }
 }
 
+// Queue one block a cycle at most, because the cluster unit takes one issue
+// report a cycle
 void Bench::feed_step() {
-  while (row_queue_.size() < kQueuedBlocks && queue_block()) {
-  }
+  issue_valid_ = false;
+  if (row_queue_.size() < kQueuedBlocks) queue_block();
 }
 
 void Bench::write_ring(uint32_t beam, uint64_t upto) {

@@ -77,6 +77,8 @@ module mfrb_cluster_tb;
 
   logic                         ctrl_all_clear;
   logic            [NUM_BEAMS-1:0] rw_clu_generation;
+  logic                         fdmt_clu_issue;
+  logic            [BEAM_W-1:0] fdmt_clu_issue_beam;
   logic                         trl_clu_valid;
   det_t                         trl_clu_det;
   logic                         clu_trl_ready;
@@ -107,6 +109,8 @@ module mfrb_cluster_tb;
   int unsigned                  ref_key_pass        [NUM_BEAMS];
   longint unsigned              ref_epoch           [NUM_BEAMS];
   longint unsigned              ref_table_epoch     [NUM_BEAMS];
+  longint unsigned              ref_issued_epoch    [NUM_BEAMS][$];
+  int unsigned                  issue_beams         [$];
   longint unsigned              place_cycle         [$];
   logic [CLUSTER_ENTRIES-1:0]   place_entry         [$];
   int unsigned                  back_to_back;
@@ -123,6 +127,8 @@ module mfrb_cluster_tb;
     .ctrl_all_halt     (1'b0),
     .ctrl_all_clear    (ctrl_all_clear),
     .rw_clu_generation (rw_clu_generation),
+    .fdmt_clu_issue    (fdmt_clu_issue),
+    .fdmt_clu_issue_beam(fdmt_clu_issue_beam),
     .trl_clu_valid     (trl_clu_valid),
     .trl_clu_det       (trl_clu_det),
     .clu_trl_ready     (clu_trl_ready),
@@ -265,9 +271,12 @@ module mfrb_cluster_tb;
       end
     end
 
-    // Take the block's epoch, which lies fewer than 2^EPOCH_COUNT_W restarts back
-    ref_table_epoch[beam] = ref_epoch[beam] -
-        ((ref_epoch[beam] - longint'(item.epoch_count)) % (64'd1 << EPOCH_COUNT_W));
+    // Take the epoch in which the block was issued
+    if (ref_issued_epoch[beam].size() == 0) begin
+      fail($sformatf("beam %0d starts a block that was never issued", beam));
+    end else begin
+      ref_table_epoch[beam] = ref_issued_epoch[beam].pop_front();
+    end
   endtask
 
   task automatic ref_detection(input det_t item);
@@ -467,10 +476,21 @@ module mfrb_cluster_tb;
       ref_key_pass[beam] = 0;
       ref_epoch[beam] = 0;
       ref_table_epoch[beam] = 0;
+      ref_issued_epoch[beam].delete();
     end
   endtask
 
-  // Items of a block carry its key and settings
+  // Issue the blocks one a cycle, as the scheduler reports them
+  always @(negedge clk) begin
+    fdmt_clu_issue = 1'b0;
+    if (rst_n && issue_beams.size() != 0) begin
+      fdmt_clu_issue = 1'b1;
+      fdmt_clu_issue_beam = BEAM_W'(issue_beams.pop_front());
+    end
+  end
+
+  // Items of a block carry its key and settings. Making one issues the block
+  // in the beam's present epoch.
   function automatic det_t block_item(input int unsigned beam, input int unsigned pass,
                                       input logic [SEQ_W-1:0] block_end, input bit first);
     det_t item;
@@ -480,6 +500,8 @@ module mfrb_cluster_tb;
     item.block_end_seq = block_end;
     item.first = first;
     item.epoch_count = EPOCH_COUNT_W'(ref_epoch[beam]);
+    ref_issued_epoch[beam].push_back(ref_epoch[beam]);
+    issue_beams.push_back(beam);
     item.cfg.clus_time_link = 16'(settings.time_link);
     item.cfg.clus_dm_link = 12'(settings.dm_link);
     item.cfg.clus_width_link = 4'(settings.width_link);
@@ -655,6 +677,7 @@ module mfrb_cluster_tb;
   // again with no restart
   task automatic test_epoch();
     int unsigned restarts[] = '{16, 17, 32, 64, 65, 1};
+    int unsigned back[] = '{63, 64};
     logic [SEQ_W-1:0] block_end[NUM_BEAMS];
     det_t block;
     det_t items[$];
@@ -673,14 +696,18 @@ module mfrb_cluster_tb;
       open_owed(beam, block_end[beam], 1'b1, 200 + round);
     end
 
-    // A block issued 63 restarts back, whose own trigger is raised at its end
-    $display("cluster: beam 0, a block issued 63 restarts back");
-    block_end[0] += SEQ_W'(512);
-    block = block_item(0, 0, block_end[0], 1'b1);
-    restart_beam(0, 63);
-    items.push_back(detection(block, 300, 2, block_end[0] - 150, 3300));
-    send_block(block, items, 0);
-    drain();
+    // Blocks issued 63 and 64 restarts back, whose own triggers are raised at
+    // their ends
+    foreach (back[round]) begin
+      $display("cluster: beam 0, a block issued %0d restarts back", back[round]);
+      block_end[0] += SEQ_W'(512);
+      block = block_item(0, 0, block_end[0], 1'b1);
+      restart_beam(0, back[round]);
+      items.delete();
+      items.push_back(detection(block, 300 + round, 2, block_end[0] - 150, 3300 + round));
+      send_block(block, items, 0);
+      drain();
+    end
 
     // Restarts between the detections and the end of their block
     $display("cluster: beam 1, restarts while a block is clustered");
@@ -723,7 +750,7 @@ module mfrb_cluster_tb;
       end
     end
     $display("cluster: %0d triggers, %0d of them of an earlier epoch", triggers, old_triggers);
-    if (old_triggers != 9 || triggers != 16) begin
+    if (old_triggers != 10 || triggers != 17) begin
       fail("the reference does not mark the expected triggers");
     end
   endtask
@@ -900,6 +927,8 @@ module mfrb_cluster_tb;
     rst_n = 1'b0;
     ctrl_all_clear = 1'b0;
     rw_clu_generation = '0;
+    fdmt_clu_issue = 1'b0;
+    fdmt_clu_issue_beam = '0;
     trl_clu_valid = 1'b0;
     trl_clu_det = '0;
     expected_evict = 0;

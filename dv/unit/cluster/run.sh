@@ -24,7 +24,8 @@ checkers=(rtl/chk/mfrb_fifo_chk.sv rtl/chk/mfrb_ram_chk.sv rtl/chk/mfrb_prim_bin
 (
   flock 9
   echo "cluster: building mfrb_cluster_tb in ${obj#"$root"/}"
-  grep "^bind mfrb_cluster " rtl/chk/mfrb_bind.sv > "$build/cluster_bind.sv"
+  awk '/^bind mfrb_cluster / { keep = 1 } keep { print } /;/ { keep = 0 }' rtl/chk/mfrb_bind.sv \
+    > "$build/cluster_bind.sv"
   verilator --binary --timing --assert --build-jobs "${MFRB_BUILD_JOBS:-2}" \
     --x-initial unique --x-assign unique -Wno-fatal \
     --top-module mfrb_cluster_tb \

@@ -34,6 +34,8 @@ module mfrb_cluster_corner_tb;
   longint unsigned              cycle;
 
   logic                         ctrl_all_clear;
+  logic                         fdmt_clu_issue;
+  logic            [BEAM_W-1:0] fdmt_clu_issue_beam;
   logic                         trl_clu_valid;
   det_t                         trl_clu_det;
   logic                         clu_trl_ready;
@@ -49,19 +51,20 @@ module mfrb_cluster_corner_tb;
   logic                         clu_ctrl_late_drop;
   logic                         clu_ctrl_idle;
 
-  cluster_t                     sent               [        $];
-  cluster_t                     released           [        $];
-  swap_t                        swaps              [        $];
+  cluster_t                     sent                [        $];
+  cluster_t                     released            [        $];
+  swap_t                        swaps               [        $];
   int unsigned                  ram_reads;
   int unsigned                  ram_writes;
   int unsigned                  triggers;
   int unsigned                  evictions;
   int unsigned                  late_drops;
-  logic            [ SEQ_W-1:0] beam_end           [NUM_BEAMS];
-  bit                           beam_seen          [NUM_BEAMS];
+  logic            [ SEQ_W-1:0] beam_end            [NUM_BEAMS];
+  bit                           beam_seen           [NUM_BEAMS];
   bit                           resident_valid;
   int unsigned                  resident;
   int unsigned                  next_dm;
+  int unsigned                  issue_beams         [        $];
 
   initial begin
     clk = 1'b0;
@@ -69,26 +72,28 @@ module mfrb_cluster_corner_tb;
   end
 
   mfrb_cluster dut (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .ctrl_all_halt     (1'b0),
-    .ctrl_all_clear    (ctrl_all_clear),
-    .trl_clu_valid     (trl_clu_valid),
-    .trl_clu_det       (trl_clu_det),
-    .clu_trl_ready     (clu_trl_ready),
-    .clu_cq_cand_valid (clu_cq_cand_valid),
-    .clu_cq_cand       (clu_cq_cand),
-    .cq_clu_cand_ready (1'b1),
-    .clu_cq_trig_valid (clu_cq_trig_valid),
-    .clu_cq_trig       (clu_cq_trig),
-    .cq_clu_trig_ready (1'b1),
-    .clu_cq_cand_blk   (clu_cq_cand_blk),
-    .clu_cq_trig_blk   (clu_cq_trig_blk),
-    .clu_cq_beam_clear (clu_cq_beam_clear),
-    .clu_cq_clear_beam (clu_cq_clear_beam),
-    .clu_ctrl_evict    (clu_ctrl_evict),
-    .clu_ctrl_late_drop(clu_ctrl_late_drop),
-    .clu_ctrl_idle     (clu_ctrl_idle)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ctrl_all_halt      (1'b0),
+    .ctrl_all_clear     (ctrl_all_clear),
+    .fdmt_clu_issue     (fdmt_clu_issue),
+    .fdmt_clu_issue_beam(fdmt_clu_issue_beam),
+    .trl_clu_valid      (trl_clu_valid),
+    .trl_clu_det        (trl_clu_det),
+    .clu_trl_ready      (clu_trl_ready),
+    .clu_cq_cand_valid  (clu_cq_cand_valid),
+    .clu_cq_cand        (clu_cq_cand),
+    .cq_clu_cand_ready  (1'b1),
+    .clu_cq_trig_valid  (clu_cq_trig_valid),
+    .clu_cq_trig        (clu_cq_trig),
+    .cq_clu_trig_ready  (1'b1),
+    .clu_cq_cand_blk    (clu_cq_cand_blk),
+    .clu_cq_trig_blk    (clu_cq_trig_blk),
+    .clu_cq_beam_clear  (clu_cq_beam_clear),
+    .clu_cq_clear_beam  (clu_cq_clear_beam),
+    .clu_ctrl_evict     (clu_ctrl_evict),
+    .clu_ctrl_late_drop (clu_ctrl_late_drop),
+    .clu_ctrl_idle      (clu_ctrl_idle)
   );
 
   task automatic fail(input string message);
@@ -158,6 +163,15 @@ module mfrb_cluster_corner_tb;
     repeat (2) @(negedge clk);
   endtask
 
+  // Issue the blocks one a cycle, as the scheduler reports them
+  always @(negedge clk) begin
+    fdmt_clu_issue = 1'b0;
+    if (rst_n && issue_beams.size() != 0) begin
+      fdmt_clu_issue = 1'b1;
+      fdmt_clu_issue_beam = BEAM_W'(issue_beams.pop_front());
+    end
+  end
+
   // Offer one item and wait until the input buffer takes it
   task automatic send(input det_t item);
     trl_clu_valid = 1'b1;
@@ -201,6 +215,7 @@ module mfrb_cluster_corner_tb;
     resident_valid = 1'b1;
     resident = beam;
 
+    issue_beams.push_back(beam);
     first = !beam_seen[beam];
     beam_seen[beam] = 1'b1;
     beam_end[beam] += SEQ_W'(step);
@@ -359,6 +374,8 @@ module mfrb_cluster_corner_tb;
     cycle = 0;
     rst_n = 1'b0;
     ctrl_all_clear = 1'b0;
+    fdmt_clu_issue = 1'b0;
+    fdmt_clu_issue_beam = '0;
     trl_clu_valid = 1'b0;
     trl_clu_det = '0;
     ram_reads = 0;

@@ -41,7 +41,8 @@ mkdir -p "$obj"
   flock 9
   echo "mutkill: building mfrb_${bench}_tb in ${obj#"$root"/}"
   grep "^bind mfrb_ctrl " rtl/chk/mfrb_bind.sv > "$build/ctrl_bind.sv"
-  grep "^bind mfrb_cluster " rtl/chk/mfrb_bind.sv > "$build/cluster_bind.sv"
+  awk '/^bind mfrb_cluster / { keep = 1 } keep { print } /;/ { keep = 0 }' rtl/chk/mfrb_bind.sv \
+    > "$build/cluster_bind.sv"
   verilator --binary --timing --assert --build-jobs "${MFRB_BUILD_JOBS:-2}" \
     --x-initial unique --x-assign unique -Wno-fatal \
     --top-module "mfrb_${bench}_tb" \
