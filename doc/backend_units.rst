@@ -37,6 +37,8 @@ Port                     Direction  Meaning
 ``clu_ctrl_late_drop``   out        ``LATE_DROP`` event
 ``clu_ctrl_idle``        out        no item held or in flight, no strobe pending
 ``rw_clu_generation``    in         generation bit of every beam's pass-0 ring
+``fdmt_clu_issue``       in         one-cycle strobe, the scheduler has issued a block
+``fdmt_clu_issue_beam``  in         beam of the block of ``fdmt_clu_issue``
 ``ctrl_all_clear``       in         clears every table, floor and last key
 ``ctrl_all_halt``        in         not used, the unit does no memory work
 =======================  =========  ===========================================================
@@ -257,25 +259,39 @@ a search clear has no last key, so it clears nothing and sends no
 ``clu_cq_beam_clear`` (the queue side starts cleared anyway). The last key is
 stored at the start of every block.
 
-The unit counts the restarts of every beam from the generation bit of its
-pass-0 ring, as the scheduler does, and keeps one flag a beam that marks the
-beam's clusters as belonging to an earlier epoch. The flag is set by every
-restart of the beam. When a block has started, after its flush, the flag is
-set if the beam's count differs from the block's ``epoch_count`` and cleared
-otherwise. A trigger carries the flag in ``cut_req_t.old_epoch`` and the beam's
-count of the cycle it is raised in ``epoch_count``. The triggers of a flush are
-raised before the flag takes the new block, so they are judged by the block
-before it. The clusters of a beam always belong to its last block, because a
-new epoch begins with a flush.
+A restart of a beam is a change of the generation bit of its pass-0 ring. The
+unit keeps one flag a beam that marks the beam's clusters as belonging to an
+earlier epoch. Every restart of the beam sets the flag. When a block has
+started, after its flush, the flag is set if the block was issued before the
+beam's last restart and cleared otherwise. A trigger carries the flag in
+``cut_req_t.old_epoch``. The triggers of a flush are raised before the flag
+takes the new block, so they are judged by the block before it. The clusters
+of a beam always belong to its last block, because a new epoch begins with a
+flush.
 
-The count is ``EPOCH_COUNT_W`` = 6 bits wide, and it needs to cover only the
-restarts that come while a block is on its way from the scheduler to the start
-of its clustering, or while a trigger takes the 9 cycles from the cluster port
-to the admission decision. In real-time operation a block is clustered within
-64 sample periods of its issue (*Back-end rules*, section Trigger latency), and
-a restart takes two spectra of the beam, the held one and the next. At most 32
-restarts of a beam can therefore fall in the flight of one of its blocks. The
-flag covers any number of restarts while the clusters wait in the table.
+Whether a block was issued before the last restart is decided by counting
+blocks, so the rule holds for any number of restarts. The scheduler asserts
+``fdmt_clu_issue`` with the beam in the cycle after it issues a block, and the
+blocks of one beam start their clustering in the order of issue (*Back-end
+rules*, section Block order into clustering). A skipped block of a disabled
+pass is not reported, because it never reaches clustering. For every beam the
+unit counts the blocks issued and not yet started. At each restart it copies
+that count into a count of older blocks, and a strobe in the cycle of the
+restart is included, because its block was issued in the cycle before. A block
+that starts while the older count is not zero, or in the cycle of a restart of
+its beam, belongs to an earlier epoch, and the older count steps down.
+
+At most 18 blocks of a beam lie between issue and the start of their
+clustering: one a pass until the off-chip engine reports it done, four in the
+contexts of the trial unit, eight in its record FIFO, and three in the input
+FIFO and first stage of this unit. Both counts of a beam are therefore 5 bits
+wide.
+
+The unit also counts the restarts of every beam modulo ``2^EPOCH_COUNT_W``
+(64), as the scheduler does, and a trigger carries the count of the cycle it
+is raised in ``cut_req_t.epoch_count``. Only the cut-out admission decides by
+this count (section Admission below). The count in the block records serves
+the checker only.
 
 ``ctrl_all_clear`` clears every valid bit, floor and last key and forgets which
 beam is in the working table. It is given only when the unit is idle, so no
@@ -298,7 +314,9 @@ compare stage, and that every detection taken is joined, started or dropped and
 counted once the unit is idle. In the decide cycle it also searches the table
 afresh and checks that the registered friend set, placement, floor test and
 time relations equal that search, so a fault of the forwarding is caught in the
-cycle where it happens.
+cycle where it happens. For the epochs it checks that both block counts of
+every beam stay within 18, that no block starts with none issued, and that a
+block judged to be of the present epoch carries the epoch count of its beam.
 
 Candidate queue and cut-out DMA
 -------------------------------
@@ -433,7 +451,10 @@ Admission keeps this count itself, adding one whenever the generation bit of
 the beam's pass-0 ring changes, and clears it with ``ctrl_all_clear``, so it
 follows the count that the scheduler gives every block. The count includes a
 change in the same cycle, so it always agrees with the epoch that the stage
-reads beside it. A restart in the decision cycle also marks the entry. A stale
+reads beside it. A restart in the decision cycle also marks the entry. A
+trigger takes a fixed 9 cycles from the cluster port to the decision, and no
+stage on that path can stall, while 64 restarts of a beam take at least 128
+of its spectra, so the compare of the 6-bit counts is exact. A stale
 trigger is admitted, refused and counted like any other. The scheduler, the
 cluster unit and admission step their counters on the same clock edge, and the
 checker ``mfrb_epoch_count_chk``, bound at the top level, asserts that they are

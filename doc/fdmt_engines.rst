@@ -325,9 +325,11 @@ Every beam also has an epoch count, the number of restarts of its pass-0 ring
 modulo ``2^EPOCH_COUNT_W``, and each block is issued with it in
 ``fdmt_blk_t.epoch_count``. A block leaves only while the restart counts of the
 beam's passes agree, so the count names the epoch of the block in every pass.
-The engines and the trial unit pass it on unchanged, and the cluster unit
-compares it with its own count of the beam (*Back-end units*, section
-Clustering unit, where the width and its bound are given).
+The engines and the trial unit pass it on unchanged. The scheduler also
+reports the beam of every issued block to the cluster unit on
+``fdmt_clu_issue`` and ``fdmt_clu_issue_beam``, one cycle after the issue, and
+the cluster unit places each block in its epoch by counting these reports
+(*Back-end units*, section Clustering unit).
 
 A chosen block goes through three register stages. The first reads the entry,
 the second checks readiness again and looks up the configuration bank of the

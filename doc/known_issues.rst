@@ -503,8 +503,8 @@ Timing and area
    * - layout after the last design changes
      - The sequence wrap, the context flags of the off-chip engine, the ring
        writer's pending gaps, input buffers, registered handshake and
-       overflow gap queues, and the epoch count of cut-outs changed
-       ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
+       overflow gap queues, the epoch count of cut-outs and the block
+       count of clustering changed ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
        ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
        ``mfrb_cluster`` and ``mfrb_cutout``. The README marks the figures
        that predate these changes. ``mfrb_fdmt_sched``, ``mfrb_ring_issue``,
@@ -604,14 +604,6 @@ Weaknesses
      - The DMA waits for a whole read chunk (up to 16 samples in the small
        configuration) to be durable, so a timed-out cut-out stops at a chunk
        boundary. *Back-end rules* describes the wait per sample.
-   * - epoch count of a block in flight
-     - A block carries the epoch of its beam as a count of restarts modulo
-       64. If 64 restarts of the beam, or a multiple of 64, come while the
-       block is between the scheduler and the start of its clustering, its
-       clusters are taken for ones of the current epoch and a cut-out of them
-       is copied from the new epoch. Real-time input allows at most 32 such
-       restarts (*Back-end units*, section Clustering unit). Input much faster
-       than the real rate can exceed it, and no test does.
    * - cut-outs across the 48-bit wrap in the back-end testbench
      - The back-end testbench counts positions past 2^48 without a wrap, and
        its cut-out checks compare the model's wrapped span with those
