@@ -76,6 +76,7 @@ module mfrb_cluster_corner_tb;
     .rst_n              (rst_n),
     .ctrl_all_halt      (1'b0),
     .ctrl_all_clear     (ctrl_all_clear),
+    .rw_clu_generation  ('0),
     .fdmt_clu_issue     (fdmt_clu_issue),
     .fdmt_clu_issue_beam(fdmt_clu_issue_beam),
     .trl_clu_valid      (trl_clu_valid),
