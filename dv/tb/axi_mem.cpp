@@ -99,6 +99,14 @@ void AxiMem::hold_write_responses(uint64_t first, uint64_t last) {
   bresp_holds_.push_back({first, last});
 }
 
+void AxiMem::hold_read_data(uint64_t first, uint64_t last) { read_holds_.push_back({first, last}); }
+
+void AxiMem::end_read_holds(uint64_t last) {
+  for (auto& hold : read_holds_) {
+    if (hold.second > last) hold.second = std::max(hold.first, last);
+  }
+}
+
 void AxiMem::inject_read_error(uint64_t addr) { read_errors_.push_back(addr); }
 
 void AxiMem::inject_write_error(uint64_t addr) { write_errors_.push_back(addr); }
@@ -275,6 +283,9 @@ void AxiMem::present_read(AxiRsp& rsp) {
   rsp.rid = 0;
   rsp.rresp = kRespOkay;
   std::memset(rsp.rdata, 0, sizeof(rsp.rdata));
+  for (const auto& hold : read_holds_) {
+    if (cycle_ >= hold.first && cycle_ < hold.second) return;
+  }
 
   if (!read_active_) {
     if (hold_reads) return;

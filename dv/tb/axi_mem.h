@@ -101,6 +101,11 @@ class AxiMem {
   void set_write_latency(uint32_t low, uint32_t high);
   // Keep bvalid low from cycle first up to, not including, cycle last
   void hold_write_responses(uint64_t first, uint64_t last);
+  // Start no read beat from cycle first up to, not including, cycle last, also
+  // inside a burst. A beat already shown stays valid until it is taken.
+  void hold_read_data(uint64_t first, uint64_t last = UINT64_MAX);
+  // End every read data hold that is still open at cycle last
+  void end_read_holds(uint64_t last);
   uint64_t cycle() const { return cycle_; }
 
   void inject_read_error(uint64_t addr);
@@ -116,9 +121,9 @@ class AxiMem {
     transfer_all(file, hold_writes, hold_reads, config_, rng_, cycle_, pages_, rsp_, last_req_,
                  aw_pending_, w_pending_, ar_pending_, reads_, reads_outstanding_, read_order_,
                  read_active_, read_active_id_, write_data_queue_, write_resp_queue_, bresp_index_,
-                 write_latency_low_, write_latency_high_, bresp_holds_, read_errors_, write_errors_,
-                 read_bursts_, read_beats_, write_bursts_, write_beats_, max_outstanding_reads_,
-                 protocol_errors_, first_error_);
+                 write_latency_low_, write_latency_high_, bresp_holds_, read_holds_, read_errors_,
+                 write_errors_, read_bursts_, read_beats_, write_bursts_, write_beats_,
+                 max_outstanding_reads_, protocol_errors_, first_error_);
   }
 
  private:
@@ -192,6 +197,7 @@ class AxiMem {
   uint32_t write_latency_low_ = 0;
   uint32_t write_latency_high_ = 0;
   std::vector<std::pair<uint64_t, uint64_t>> bresp_holds_;
+  std::vector<std::pair<uint64_t, uint64_t>> read_holds_;
 
   std::vector<uint64_t> read_errors_;
   std::vector<uint64_t> write_errors_;

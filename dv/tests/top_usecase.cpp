@@ -321,6 +321,15 @@ class Bench {
     poll();
   }
 
+  // Wait until the stream has taken every queued packet, and give the model its samples
+  void wait_taken() {
+    uint64_t start = h_.cycle();
+    while (!h_.stream.idle() && h_.cycle() - start < 400000) step(16);
+    h_.check(h_.stream.idle(), "input not taken after %llu cycles",
+             (unsigned long long)(h_.cycle() - start));
+    poll();
+  }
+
   // Wait for the search and the cut-out DMA to finish what is due
   void settle() {
     h_.progress("waiting for the search to go idle");
@@ -1924,11 +1933,17 @@ void restart_beam(TopHarness& h, Bench& bench, size_t number, uint64_t held, uin
   bench.feed(periods);
 }
 
-// Restart beam 0 once at each held sequence number and let the search go idle after each pair
-void restart_pairs(TopHarness& h, Bench& bench, const std::vector<uint64_t>& held) {
+// Restart beam 0 once at each held sequence number. After each pair the search goes idle,
+// or, while the search is held up, the pair is only taken.
+void restart_pairs(TopHarness& h, Bench& bench, const std::vector<uint64_t>& held,
+                   bool wait_search = true) {
   for (size_t k = 0; k < held.size(); k++) {
     restart_beam(h, bench, k + 1, held[k], 2);
-    bench.wait_idle();
+    if (wait_search) {
+      bench.wait_idle();
+    } else {
+      bench.wait_taken();
+    }
   }
   h.check(bench.chain().triggers(0) == 0, "trigger raised during the restart pairs");
 }
@@ -2149,6 +2164,112 @@ void test_stale_two_beams(TopHarness& h) {
   h.expect_reg(MFRB_CNT_CUTOUT_DONE, 1, 0xFFFFFFFF, "CNT_CUTOUT_DONE");
 }
 
+// Held sequence numbers one ring depth apart from 21,430 on
+std::vector<uint64_t> ring_pairs(TopHarness& h, uint32_t count) {
+  const uint64_t depth = h.model.sizes().ring_depth(0);
+  std::vector<uint64_t> held;
+  for (uint64_t k = 1; k <= count; k++) held.push_back(21430 + depth * k);
+  return held;
+}
+
+// Hold the input while the search is more than two blocks behind the model
+void follow_search(Bench& bench) {
+  bench.pace = 1;
+  bench.during_period = [&bench](uint64_t) {
+    bench.poll();
+    while (bench.chain().blocks().size() > size_t(bench.read(MFRB_CNT_BLOCKS)) + 2) {
+      bench.step(32);
+      bench.poll();
+    }
+  };
+}
+
+// Cycle from which uc_cutout_stale_flight_* hold read data off, about 320 cycles
+// after the pulse segment has been taken
+constexpr uint64_t kFlightHold = 20576;
+
+// Read data is held off with blocks of beam 0 in flight, beam 0 restarts far
+// ahead in pairs and then once back over its pulse, and read data returns. The
+// flush at the first block of the last epoch raises the owed trigger, whose
+// cluster is then as many epochs old as there were restarts. A hold cycle of 0
+// starts the hold as soon as the pulse segment has been taken. Without the drain,
+// read data returns 2,000 cycles after the last restart is taken, while the
+// front end may still be working through the restarts.
+void run_stale_flight(TopHarness& h, uint32_t pairs, uint64_t hold_from = kFlightHold,
+                      bool drain = true) {
+  Bench bench(h);
+  Pulse pulse = owed_pulse(h, bench);
+  bench.noise(100, 8);
+  h.mem.set_write_latency(4, 40);
+  h.write(MFRB_IRQ_ENABLE, MFRB_EVT_CUTOUT_INCOMPLETE);
+  uint64_t irq_edge = 0;
+  h.on_edge = [&](const EdgeSample& e) {
+    if (e.irq && irq_edge == 0) irq_edge = e.edge;
+  };
+  if (hold_from != 0) h.mem.hold_read_data(hold_from);
+
+  // Send the pulse as fast as the search follows
+  follow_search(bench);
+  bench.next_seq = kOwedStart;
+  bench.feed(430);
+  bench.wait_taken();
+  bench.during_period = nullptr;
+  h.progress("pulse segment taken at cycle %llu", (unsigned long long)h.mem.cycle());
+  if (hold_from == 0) {
+    hold_from = h.mem.cycle();
+    h.mem.hold_read_data(hold_from);
+  }
+  h.check(h.mem.cycle() <= hold_from, "read data held off from cycle %llu, before the pulse was "
+          "taken", (unsigned long long)hold_from);
+
+  // Hold read data off and check that blocks are still due
+  if (h.mem.cycle() < hold_from) bench.step(hold_from - h.mem.cycle());
+  h.progress("read data held off from cycle %llu", (unsigned long long)hold_from);
+  bench.step(3000);
+  const uint32_t done = bench.read(MFRB_CNT_BLOCKS);
+  const size_t due = bench.chain().blocks().size();
+  h.progress("CNT_BLOCKS %u with %zu blocks due", done, due);
+  h.check(done < due, "every due block is done, so no block is in flight across the restarts");
+
+  // Restart far ahead, then back over the pulse
+  restart_pairs(h, bench, ring_pairs(h, pairs), false);
+  restart_beam(h, bench, pairs + 1, 19330, 2);
+  bench.wait_taken();
+
+  // Wait for the front end to pass on every restart before read data returns.
+  // Restarts queue up in the input FIFO, and the blocks in flight must reach
+  // clustering only after the last of them.
+  const uint64_t taken = h.cycle();
+  while (drain && !(bench.read(MFRB_STATUS) & MFRB_STATUS_FRONT_END_IDLE) &&
+         h.cycle() - taken < 400000) {
+    bench.step(64);
+  }
+  bool idle = bench.read(MFRB_STATUS) & MFRB_STATUS_FRONT_END_IDLE;
+  h.check(idle || !drain, "front end not idle %llu cycles after the last restart was taken",
+          (unsigned long long)(h.cycle() - taken));
+  h.progress("front end %s %llu cycles after the last restart was taken",
+             idle ? "idle" : "busy", (unsigned long long)(h.cycle() - taken));
+  bench.step(2000);
+  h.mem.end_read_holds(h.mem.cycle());
+  h.progress("read data returns after %llu cycles",
+             (unsigned long long)(h.mem.cycle() - hold_from));
+
+  // Send the last epoch on and check the cut-out
+  follow_search(bench);
+  bench.feed(1249);
+  bench.settle();
+  bench.compare(true);
+  check_stale_cutout(h, bench, pulse);
+  h.on_edge = nullptr;
+  h.progress("irq first high at edge %llu", (unsigned long long)irq_edge);
+  h.check(irq_edge != 0 && h.last_edge().irq, "irq not high with CUTOUT_INCOMPLETE enabled");
+}
+
+void test_stale_flight_63(TopHarness& h) { run_stale_flight(h, 62); }
+void test_stale_flight_64(TopHarness& h) { run_stale_flight(h, 63); }
+void test_stale_flight_128(TopHarness& h) { run_stale_flight(h, 127); }
+void test_stale_flight_early(TopHarness& h) { run_stale_flight(h, 62, 0, false); }
+
 // The owed pulse of uc_cutout_owed_no_restart, with beam 0 moved 100,000 samples
 // ahead (a held packet and the next) as soon as the first sample of its span
 // has come back from memory. The restart then lands while the copy still has
@@ -2333,6 +2454,15 @@ const std::vector<TestEntry>& usecase_test_list() {
        test_stale_copy_restart},
       {"uc_cutout_stale_two_beams",
        "owed triggers of two beams, one of which restarts 16 times", test_stale_two_beams},
+      {"uc_cutout_stale_flight_63",
+       "owed trigger raised after 63 restarts with blocks in flight", test_stale_flight_63},
+      {"uc_cutout_stale_flight_64",
+       "owed trigger raised after 64 restarts with blocks in flight", test_stale_flight_64},
+      {"uc_cutout_stale_flight_128",
+       "owed trigger raised after 128 restarts with blocks in flight", test_stale_flight_128},
+      {"uc_cutout_stale_flight_early",
+       "63 restarts with blocks in flight, read data back while restarts still queue",
+       test_stale_flight_early},
       {"uc_cutout_restart_in_copy", "a restart while the cut-out of its beam is being read",
        test_restart_in_copy},
       {"uc_cutout_owed_no_restart", "owed trigger raised by the time link, cut-out complete",
