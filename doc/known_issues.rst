@@ -14,6 +14,16 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``uc_cutout_stale_flight_early``
+     - Read data is held off with two blocks of beam 0 in flight, and beam 0
+       restarts 63 times, ending back over its pulse. When read data returns
+       2,000 cycles after the last restart is taken, while the front end is
+       still working through the queued restarts, the pulse's candidate,
+       trigger and cut-out never leave the block, and no drop, eviction or
+       late-drop counter counts them. ``CNT_BLOCKS`` equals the model. With
+       read data held until the front end is idle
+       (``uc_cutout_stale_flight_63``), the same restarts give the stale
+       cut-out that the model predicts. The cause has not been found.
    * - ``make fidelity-full`` (outside CI)
      - Missed on the model. At the reset front-end setting (zero-DM on),
        1,890 of 2,000 pulses of the clear sky (94.5 %, 98.5 % at 70 %) reach
