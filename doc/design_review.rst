@@ -363,14 +363,19 @@ shortened or not made, the row says so.
        the new epoch's spectra and completed with status 0.
      - moderate
      - The cluster unit marks the clusters of a beam that restarted after
-       their block, triggers carry the mark and the beam's epoch count, and
-       admission marks a trigger of an earlier epoch stale, so its slot is
-       written as zeros and it completes with status 1 (*Back-end rules*,
-       Copy and completion). This holds for any number of restarts.
+       their block, and it counts the blocks of every beam issued and not yet
+       started, so a block issued before a restart is known as old however
+       many restarts come while it is in flight. Triggers carry the mark and
+       the beam's epoch count, and admission marks a trigger of an earlier
+       epoch stale, so its slot is written as zeros and it completes with
+       status 1 (*Back-end rules*, Copy and completion). This holds for any
+       number of restarts.
      - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``, the
        ``uc_cutout_stale`` groups (15, 16, 31 and 32 restarts, forward round
        the wrap, back to the same start and to the cluster's own epoch start,
-       a restart during the copy, two beams), ``uc_cutout_restart_in_copy``,
+       a restart during the copy, two beams), the ``uc_cutout_stale_flight``
+       groups (63, 64 and 128 restarts while blocks wait for read data),
+       ``uc_cutout_restart_in_copy``,
        ``be_cutout_epoch``, ``be_cutout_restarts``, ``be_cutout_upper`` (no
        history read below the epoch) and ``cluster_epoch``.
    * - R24
