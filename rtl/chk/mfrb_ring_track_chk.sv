@@ -17,6 +17,9 @@ module mfrb_ring_track_chk #(
   input logic [  POS_W-1:0] pack_trk_next,
   input logic [ FILL_W-1:0] pack_trk_count,
   input logic               pack_trk_cancel,
+  input logic               gapq_trk_take,
+  input logic [  POS_W-1:0] gapq_trk_seq,
+  input logic [ FILL_W-1:0] gapq_trk_count,
   input logic               fill_trk_take,
   input logic               iss_trk_raise,
   input logic [  POS_W-1:0] iss_trk_cand,
@@ -45,19 +48,22 @@ module mfrb_ring_track_chk #(
   input logic               trk_queued,
   input logic               trk_skip,
   input logic               trk_hold,
-  input logic               gapq_trk_take,
   input logic               queue_take,
   input logic               queue_start,
   input logic               queue_flush,
   input logic [QUEUE_W-1:0] queue_count_q,
   input logic [QUEUE_W-1:0] queue_skip_q,
   input logic               quiet_now,
-  input logic               cap_on,
-  input logic [  POS_W-1:0] cap,
-  input logic               frozen_q
+  input logic               cap_on
 );
 
   localparam logic [POS_W-1:0] HALF = POS_W'(1) << (POS_W - 1);
+  localparam int unsigned COUNT_W = 32;
+
+  typedef struct packed {
+    logic [POS_W-1:0]  seq;
+    logic [FILL_W-1:0] count;
+  } queued_gap_t;
 
   logic              raised_now;
   logic [ POS_W-1:0] ahead;
@@ -73,6 +79,18 @@ module mfrb_ring_track_chk #(
   logic              quiet_prev_q;
   logic              queued_prev_q;
   logic              skip_prev_q;
+  queued_gap_t       queued                [$];
+  logic              flush;
+  logic              fill_done;
+  logic [COUNT_W-1:0] leftover_q;
+  logic [COUNT_W-1:0] queued_size_q;
+  queued_gap_t       front_q;
+  logic [ POS_W-1:0] queue_fill_next_q;
+  logic [FILL_W-1:0] queue_fill_left_q;
+  logic [COUNT_W-1:0] live_out_q;
+  logic [COUNT_W-1:0] fill_out_q;
+  logic [COUNT_W-1:0] owed_q;
+  logic              cancelled_q;
 
   // Keep explicit previous values, because the tracker sits in a generate
   // loop and $past there reads the first instance
@@ -104,6 +122,92 @@ module mfrb_ring_track_chk #(
       known_q <= pack_trk_seq;
     end else if (pack_trk_live || pack_trk_gap) begin
       known_q <= pack_trk_next;
+    end
+  end
+
+  // Follow the beam's queued gaps, leftovers, fills and writes in flight.
+  // A resync, or a cancel while gaps are queued, turns every queued gap into
+  // a leftover, together with a gap pushed and a head taken in that cycle.
+  assign flush = pack_trk_resync || (pack_trk_cancel && (queued_size_q != '0));
+  assign fill_done = cmp_trk_done && !cmp_trk_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    logic [COUNT_W-1:0] leftover;
+    logic [ POS_W-1:0] fill_next;
+    logic [FILL_W-1:0] fill_left;
+    logic [COUNT_W-1:0] owed;
+    queued_gap_t        entry;
+
+    if (!rst_n || ctrl_all_clear) begin
+      queued.delete();
+      leftover_q <= '0;
+      queued_size_q <= '0;
+      front_q <= '0;
+      queue_fill_next_q <= '0;
+      queue_fill_left_q <= '0;
+      live_out_q <= '0;
+      fill_out_q <= '0;
+      owed_q <= '0;
+      cancelled_q <= 1'b0;
+    end else begin
+      leftover  = leftover_q;
+      fill_next = queue_fill_next_q;
+      fill_left = queue_fill_left_q;
+      owed      = owed_q;
+
+      // Count fill samples not yet taken
+      if (pack_trk_gap && !pack_trk_queue) begin
+        owed = owed + COUNT_W'(pack_trk_count);
+      end
+      owed = owed - COUNT_W'(fill_trk_take);
+
+      // Advance the queued fill
+      if (fill_done && (fill_left != '0)) begin
+        fill_next = fill_next + 1'b1;
+        fill_left = fill_left - 1'b1;
+      end
+
+      // Hand the head over, dropping leftovers first
+      if (gapq_trk_take) begin
+        if (leftover != '0) begin
+          leftover = leftover - 1'b1;
+        end else if (queued.size() != 0) begin
+          entry = queued.pop_front();
+          if (!flush) begin
+            fill_next = entry.seq;
+            fill_left = entry.count;
+            owed = owed + COUNT_W'(entry.count);
+          end
+        end
+      end
+
+      // Queue the pushed gap
+      if (pack_trk_gap && pack_trk_queue) begin
+        entry.seq   = pack_trk_seq;
+        entry.count = pack_trk_count;
+        queued.push_back(entry);
+      end
+
+      if (flush) begin
+        leftover = leftover + COUNT_W'(queued.size());
+        queued.delete();
+      end
+
+      // Start the new epoch with nothing owed
+      if (pack_trk_resync) begin
+        fill_left = '0;
+        owed = '0;
+      end
+
+      leftover_q <= leftover;
+      queued_size_q <= COUNT_W'(queued.size());
+      front_q <= (queued.size() != 0) ? queued[0] : '0;
+      queue_fill_next_q <= fill_next;
+      queue_fill_left_q <= fill_left;
+      owed_q <= owed;
+      live_out_q <= live_out_q + COUNT_W'(pack_trk_live) - COUNT_W'(cmp_trk_done && cmp_trk_live);
+      fill_out_q <= fill_out_q + COUNT_W'(fill_trk_take) - COUNT_W'(fill_done);
+      cancelled_q <= !pack_trk_resync && (cancelled_q || pack_trk_cancel);
     end
   end
 
@@ -145,10 +249,12 @@ module mfrb_ring_track_chk #(
     pack_trk_gap && !pack_trk_queue && pend_full |-> tail_q && !gap_pend);
 
   // A gap reaches the fill registers only while none of the beam waits in
-  // the queue, and a queued gap starts only on an idle beam
+  // the queue or is being filled from it, and a queued gap starts only on an
+  // idle beam
   a_gap_behind_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pack_trk_gap && !pack_trk_queue |-> !trk_queued && !cap_on);
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    pack_trk_gap && !pack_trk_queue |->
+      !trk_queued && (queued_size_q == '0) && (queue_fill_left_q == '0));
 
   a_queue_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) queue_start |-> !trk_fill_active);
@@ -166,10 +272,23 @@ module mfrb_ring_track_chk #(
   c_take_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) queue_take && queue_flush);
 
-  // A resync finds no write outstanding, no fill and no queued gap of its own
-  // epoch
+  // A resync finds no write outstanding and no queued gap of its own epoch,
+  // and every fill sample of the epoch written unless a cancel came
   a_resync_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_trk_resync |-> quiet_now);
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    pack_trk_resync |-> (live_out_q == '0) && (fill_out_q == '0) && (queued_size_q == '0) &&
+      ((owed_q == '0) || cancelled_q));
+
+  // The tracker counts the same queued gaps and leftovers
+  a_queue_counts :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    checked_q |-> (COUNT_W'(queue_count_q) == queued_size_q) && (COUNT_W'(queue_skip_q) == leftover_q));
+
+  // The queue hands over the beam's gaps in the order they were pushed
+  a_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+    gapq_trk_take && (leftover_q == '0) |->
+      (queued_size_q != '0) && (gapq_trk_seq == front_q.seq) && (gapq_trk_count == front_q.count));
 
   // The flags trail the state by exactly one cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,10 +310,12 @@ module mfrb_ring_track_chk #(
     flags_guard_q |-> (trk_quiet == quiet_prev_q) && (trk_queued == queued_prev_q) &&
                       (trk_skip == skip_prev_q));
 
-  // Durable stays at or below the oldest queued gap
+  // Durable stays at or below the oldest queued gap and the first incomplete
+  // sample of a fill taken from the queue
   a_durable_cap :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
-    checked_q && cap_on && !frozen_q |-> (cap - trk_durable) < HALF);
+    checked_q |-> ((queued_size_q == '0) || ((front_q.seq - trk_durable) < HALF)) &&
+      ((queue_fill_left_q == '0) || ((queue_fill_next_q - trk_durable) < HALF)));
 
   c_queue_start :
   cover property (@(posedge clk) disable iff (!rst_n) queue_start);
