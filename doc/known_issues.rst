@@ -691,16 +691,12 @@ Weaknesses
          ``a_decide_place``) apply while ``seq_idle`` is high, because the
          checker has no model of the sequencer. A placement in another cycle
          is not compared with a fresh search.
-       - ``mfrb_ring_track_chk``, ``a_durable_cap`` takes its bound and its
-         exemption from ``cap``, ``cap_on`` and ``frozen_q``, and
-         ``a_gap_behind_queue`` expects ``cap_on`` low, because the checker
-         keeps no queue of the beam's overflow gaps.
-       - ``mfrb_ring_track_chk``, ``a_resync_quiet`` expects ``quiet_now``,
-         because the checker does not count the beam's writes in flight.
-       - ``mfrb_ring_pack_chk``, ``a_gap_held`` takes the reasons that allow
-         a held gap from ``gap_queue``, ``fifo_empty`` and the ``event_*_q``
-         flags, and ``a_gap_queued`` applies while ``gap_fits`` is low,
-         because the checker does not model the packer's buffer.
+       - ``mfrb_ring_track_chk``, ``a_flags_lag`` compares the quiet and
+         queued flags with ``quiet_now`` and ``cap_on`` of the cycle before,
+         because the checker does not know the cycle in which the tracker
+         retires a fill. A wrong quiet or queued state is caught only by its
+         effect, in ``a_resync_quiet``, ``a_gap_behind_queue`` and
+         ``a_durable_cap``.
        - ``mfrb_ring_writer_chk``, ``a_addr``, ``a_mark_last``,
          ``a_ring_slot``, ``a_valid_from_cover`` and ``a_fill_current`` take
          the sample of a beat from ``iss_out_*``, and ``a_durable_complete``

@@ -4230,6 +4230,26 @@ into its checker.
        ``a_ack_settled`` holds from the acknowledge until the first header
        after the hold has left the input buffer. ``a_ack_quiet`` keeps the
        hold and the buffer output.
+   * - ``mfrb_ring_track_chk``
+     - the bound of ``a_durable_cap``, the queued state that
+       ``a_gap_behind_queue`` excludes and the quiet state that
+       ``a_resync_quiet`` expects
+     - the beam's queued gaps, pushed by the packer and handed over by the
+       queue, the leftovers that a resync or a cancel leaves, the fill taken
+       from the queue and followed by its completions, the live and fill
+       writes in flight and the fill samples not yet taken. ``a_queue_counts``
+       asserts that the tracker counts the same queued gaps and leftovers, and
+       ``a_take_order`` that the queue hands the beam's gaps over in push
+       order.
+   * - ``mfrb_ring_pack_chk``
+     - the reasons that let ``a_gap_held`` and ``a_live_held`` hold an item,
+       and the gaps that ``a_gap_queued`` sends to the queue
+     - the input buffer, followed from the decimator handshake, the words of
+       earlier spectra still in the sample FIFO, the trackers' room and queued
+       flags at the packer's ports, and the cycle after each item on
+       ``pack_trk_*``. ``a_head`` asserts that the buffer's output agrees with
+       the copy, and ``a_gap_queued`` also compares the beam, first sample
+       and size of every gap handed on.
 
 The assertions that still take a reference from the unit they check are
 listed in *Known issues*, section Weaknesses.
@@ -4304,6 +4324,49 @@ so that every failing assertion was counted.
      - ``a_ack_quiet`` fails 20 times, because the unit's own idle drops in
        the cycle after the acknowledge. The test fails on 10 commit
        decisions.
+
+The ring tracker and packer faults were run in the ring writer testbench
+(four beams of 1,024 channels), with the new checkers only. The old form was
+not run beside them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Test
+     - Result
+   * - ``mfrb_ring_track``, the bound of a fill taken from the queue is its
+       end rather than its first incomplete sample
+     - ``ringwr_queue_full``, ``ringwr_queue_resync``
+     - ``a_durable_cap`` fails, together with ``a_durable_complete`` of
+       ``mfrb_ring_writer_chk``. ``ringwr_queue_gaps``, ``ringwr_queue_wrap``
+       and ``ringwr_third_gap`` pass with the fault.
+   * - ``mfrb_ring_track``, the queued state leaves out a fill taken from the
+       queue
+     - ``ringwr_full``, ``ringwr_queue_resync``
+     - ``a_gap_behind_queue`` fails 6 times in ``ringwr_full``, and
+       ``a_durable_cap`` fails in both
+   * - ``mfrb_ring_track``, the quiet state leaves out the live writes in
+       flight
+     - ``ringwr_full``
+     - ``a_resync_quiet`` fails at the first resync that finds a live write
+       outstanding. ``ringwr_queue_resync`` and ``ringwr_queue_full`` pass
+       with the fault.
+   * - ``mfrb_ring_pack``, a gap is sent to the queue while any beam of its
+       pass has queued gaps
+     - ``ringwr_full``
+     - ``a_gap_queued`` fails 12 times, and the test passes otherwise.
+       ``ringwr_queue_full`` and ``ringwr_queue_gaps`` pass with the fault.
+   * - ``mfrb_ring_pack``, the room of a gap is read for the beam of the
+       previous item
+     - ``ringwr_queue_gaps``
+     - ``a_gap_queued`` fails 18 times, with ``a_gap_room`` and
+       ``a_gap_pending_tail`` of the tracker checker and
+       ``a_durable_complete``
+   * - ``mfrb_ring_pack``, a gap also waits while a second beat is buffered
+       behind it
+     - ``ringwr_queue_gaps``
+     - ``a_gap_held`` fails from the first such gap, and the run stops
 
 The same kind of fault in the sequence stage of ingest shows at no port in
 ``fe_commit_live``, ``fe_commit_race`` or ``fe_reconfig``. Both forms stay
@@ -4532,16 +4595,18 @@ without checking them again. The room is offered from a register, one cycle
 behind the entries, so ``a_gap_pending_tail`` also catches a gap that the
 older room let in but that no longer fits. ``a_room_open`` asserts that the room
 is unlimited one cycle after an entry is free, and ``a_gap_held`` of
-``mfrb_ring_pack_chk`` that the packer holds a gap only while it does not fit,
-earlier items of its pass are still on their way to memory or the room has not
-yet seen the last item. ``a_raise_ahead`` asserts at every tracker that the
+``mfrb_ring_pack_chk`` that the packer holds a gap only while the queue it
+needs is full, words of earlier spectra are still in the packer or the room has
+not yet seen the last item. ``a_raise_ahead`` asserts at every tracker that the
 issue stage raises ``valid_from`` only to a candidate above it.
 
 The quiet, queued and leftover flags trail the tracker's state by one cycle,
 which ``a_flags_lag`` asserts. ``a_resync_quiet`` asserts that a resync finds
-its tracker with no live sample outstanding, no fill and no queued gap, and
-``a_gap_behind_queue`` that a gap reaches the fill registers only while the
-beam has no queued gap or queued fill, both by the state and not the flags.
+no live or fill write in flight and no queued gap of its epoch, and every fill
+sample of the epoch taken unless a cancel came. ``a_gap_behind_queue`` asserts
+that a gap reaches the fill registers only while the beam has no queued gap
+and no incomplete fill taken from the queue. Both use the checker's own
+counts, not the tracker's flags.
 ``a_take_leftover`` asserts that a take from the gap queue meets an active
 fill only as a leftover, and ``a_take_alone`` that a take that is not a
 leftover never meets a gap from the packer, because the fill range loads on
