@@ -76,15 +76,6 @@ Failing tests
        (``bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search``,
        with ``--subbands=16``), so the target of 95 % is missed on the model
        as well.
-   * - ``uc_reconfig`` and ``uc_reconfig_no_zdm`` on seed 4 (outside CI)
-     - Both stop at cycle 709,480 (709,482 without zero-DM), about 2,500
-       samples in, after the late commit for sample 2337 has been refused as
-       planned. The harness waits for a packet header on ``s_axis`` to place
-       the next commit, and none is shown for 200,000 cycles. The cause is
-       not known, so it is not yet decided whether the testbench or the
-       block is at fault. Their groups in ``make test`` run seed 1, and both
-       passed on seeds 2 and 3 on an earlier tree. They have not been run
-       again on seeds 1 to 3 on the tree that fails.
 
 
 Features not built or not measured
@@ -128,9 +119,8 @@ Features not built or not measured
        ``search_gap_all`` and ``search_gap_queue`` on seed 3 and the
        ``uc_cutout_*``, ``uc_release_first_cycle``, ``uc_gap_passes_off``,
        ``uc_restart_backward`` and ``uc_interferer`` tests on both seeds.
-       All 37 of them ran on seed 4 on the tree of this change. The 35 other
-       than ``uc_reconfig`` and ``uc_reconfig_no_zdm`` passed (verification
-       document, section Runs on other seeds). No seed above 4 has run.
+       All 37 of them passed on seed 4 (verification document, section Runs
+       on other seeds). No seed above 4 has run.
    * - CI time
      - The last run of ``.ci/run``, on the present tree and 8 cores beside a
        layout and a gate-level simulation, passed in 1,732 s (29 minutes)

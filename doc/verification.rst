@@ -225,11 +225,11 @@ at a time and shortest first, with every ``search_*`` and ``uc_*`` test of
    * - ``uc_reconfig``
      - pass
      - pass
-     - fail
+     - pass
    * - ``uc_reconfig_no_zdm``
      - pass
      - pass
-     - fail
+     - pass
    * - ``uc_cutouts``
      - pass
      - pass
@@ -330,14 +330,9 @@ and ``search_gap_all`` read 0.88 to 1.01 of their ideal on seeds 2 and 3, at
 most 0.66 of their ceiling, with no noise candidate or detection after the
 gap.
 
-On seed 4 ``uc_reconfig`` and ``uc_reconfig_no_zdm`` fail in the same way.
-The commits for samples 2280 and 2366 are accepted and the late commit for
-sample 2337 is refused, as planned. The harness then waits for the next
-commit's packet header, and no header is shown on ``s_axis`` for 200,000
-cycles, so the test stops at cycle 709,480 (709,482 without zero-DM) after
-about 2,500 samples. Whether the beamformer model stopped offering spectra
-or the block stopped taking them has not been found, and neither group has
-been run again on seeds 1 to 3 on the tree of this change.
+On seed 4 ``uc_reconfig`` has 20 of 20 injected pulses at 80 % of the ideal
+and ``uc_reconfig_no_zdm`` 19 of 20, in each case the same pulses as the
+model alone.
 
 FDMT at the top level
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1256,16 +1251,16 @@ The use-case tests gave these figures with seed 1.
        with 44 missing and 14 duplicated, every one was counted once.
      - pass
    * - ``uc_reconfig``
-     - 9 commits were accepted and 1 refused. 22 candidates, 22 triggers, 22
-       completions, 439,232 cut-out bytes and 1,462,784 ring bytes equal the
+     - 9 commits were accepted and 1 refused. 24 candidates, 22 triggers, 22
+       completions, 438,720 cut-out bytes and 1,462,784 ring bytes equal the
        model, with zero-DM subtraction on as after reset. 20 of 20 injected
        pulses reach 80 % of the ideal S/N, the same 20 in the model alone,
-       with reported over ideal from 0.86 to 1.27.
+       with reported over ideal from 0.85 to 1.36.
      - pass
    * - ``uc_reconfig_no_zdm``
-     - 20 of 20 injected pulses reach 80 % of the ideal S/N, the same 20 in
-       the model alone, with every record and ring byte equal to the model.
-       An earlier tree gave 19 of 20, and seed 2 also gives 19 of 20.
+     - 19 of 20 injected pulses reach 80 % of the ideal S/N, as in the model
+       alone, with every record and ring byte equal to the model. Seed 2
+       also gives 19 of 20.
      - pass
    * - ``uc_cutouts``
      - The trigger latency is 141 periods on average and 201 at worst over 16

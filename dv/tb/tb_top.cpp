@@ -587,6 +587,17 @@ mfrb::CommitDecision TopHarness::commit_live(uint64_t eff, uint32_t delay, LiveC
   write(MFRB_COMMIT_SEQ_HI, uint32_t(eff >> 32) & 0xFFFF);
   live.valid_before = sync_banks();
 
+  // Stop at once when no header is left to show. Nothing is queued while the
+  // caller sits in this wait, so it would only run into its time-out.
+  bool header_left = header_shown_edge_ == cycle_ || stream.queued() > (stream.mid_packet() ? 1u : 0u);
+  if (!header_left) {
+    check(false, "commit at %llu has no packet header left in the stream queue to follow",
+          (unsigned long long)eff);
+    std::printf("FAIL %s\n", test_.c_str());
+    std::fflush(stdout);
+    std::exit(1);
+  }
+
   // Place the access phase some edges after a header is shown
   wait_for([&] { return header_shown_edge_ == cycle_; }, 200000, "a packet header on the stream");
   run(delay);

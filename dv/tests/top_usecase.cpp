@@ -940,13 +940,15 @@ void run_reconfig(TopHarness& h, bool zero_dm) {
             [](const auto& a, const auto& b) { return a.first < b.first; });
 
   bool refused_done = false;
+  bool staged = false;
   size_t next_action = 0;
   uint32_t commits = 0;
-  // A commit needs a header shown after it starts, so one commit a period at most
+  // A commit waits for a header of its own period. Write the shadow set one
+  // period ahead, because those writes outlast a period's packets and would
+  // leave no header to wait for.
   bench.during_period = [&](uint64_t seq) {
-    if (next_action < actions.size() && seq + 24 >= actions[next_action].first) {
+    if (staged) {
       uint64_t eff = actions[next_action].first;
-      actions[next_action].second();
       mfrb::CommitDecision d = h.commit_live(eff, uint32_t(rng() % 40));
       commits++;
       h.progress("commit for %llu %s", (unsigned long long)eff, d.refused ? "refused" : "accepted");
@@ -957,7 +959,11 @@ void run_reconfig(TopHarness& h, bool zero_dm) {
           if (p.injected && p.window_end() > eff && p.first() < eff + 600) p.counted = false;
         }
       }
+      staged = false;
       next_action++;
+    } else if (next_action < actions.size() && seq + 25 >= actions[next_action].first) {
+      actions[next_action].second();
+      staged = true;
     } else if (!refused_done && next_action == 2) {
       // Refuse one commit, at a sample already taken
       uint64_t eff = bench.newest() - 5;
@@ -974,6 +980,8 @@ void run_reconfig(TopHarness& h, bool zero_dm) {
   h.progress("%zu injected pulses in %u rounds, %zu commits planned", bench.pulses.size(), rounds,
              actions.size());
   bench.feed(last_sample - bench.next_seq);
+  h.check(next_action == actions.size(), "%zu of %zu commits placed", next_action, actions.size());
+  h.check(refused_done, "the late commit was never placed");
   bench.settle();
   h.model.set_frontend_tap(nullptr);
   bench.compare(true);
