@@ -128,7 +128,11 @@ Features not built or not measured
        ``uc_cutout_*``, ``uc_release_first_cycle``, ``uc_gap_passes_off``,
        ``uc_restart_backward`` and ``uc_interferer`` tests on both seeds.
        All 37 of them passed on seed 4 (verification document, section Runs
-       on other seeds). No seed above 4 has run.
+       on other seeds), ``uc_reconfig`` and ``uc_reconfig_no_zdm`` after
+       their test was mended to write each shadow set a period ahead of its
+       commit. Before that mend the test waited for a packet that it had not
+       queued, on seeds 3 and 4, and neither group has run on seeds 2 and 3
+       since. No seed above 4 has run.
    * - CI time
      - The last run of ``.ci/run``, on the present tree and 8 cores beside a
        layout and a gate-level simulation, passed in 1,732 s (29 minutes)
