@@ -135,17 +135,18 @@ Features not built or not measured
        since. No seed above 4 has run.
    * - CI time
      - The last run of ``.ci/run``, on the present tree and 8 cores beside a
-       layout and a gate-level simulation, passed in 1,732 s (29 minutes)
-       and used about 12,070 CPU seconds. A two-core run takes about half of
-       its CPU seconds, about 100 minutes, within the 120-minute limit but
-       with little margin. It has not been measured on the present tree (a
-       run held to two cores passed in 109 minutes on an earlier tree). The
-       changes listed in the README under CI run time cut about 1,200 CPU
-       seconds, and the groups added since take about as much. Coverage
-       builds at ``-O2`` gave no gain on the top-level harness (verification
-       document, section CPU time). The full elaboration (about 11.4 GB) is
-       the largest process, and a machine with less memory than this one
-       has not been tried.
+       layout on four cores (load 15 to 17), passed in 2,550 s (43 minutes)
+       and used about 17,600 CPU seconds, against 12,070 in the run before
+       at a load of 9 to 12. Two unit testbenches timed on the trees before
+       and after took 10 % and 4 % longer, so most of the rise comes from
+       the load. A two-core run takes about half of its CPU seconds, which
+       at the lower load of the earlier run is about 100 minutes and at the
+       figure of the last run would pass the 120-minute limit. It has not
+       been measured on the present tree (a run held to two cores passed in
+       109 minutes on an earlier tree). Coverage builds at ``-O2`` gave no
+       gain on the top-level harness (verification document, section CPU
+       time). The full elaboration (about 11.4 GB) is the largest process,
+       and a machine with less memory than this one has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run it
        reached 99.2 % of lines (8,178 of 8,244) and 98.8 % of branches

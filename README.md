@@ -127,15 +127,21 @@ by part (24 instances) on the same netlist.
 ### CI run time
 
 The last run of `.ci/run` on a fresh clone of the present tree passed in
-1,732 s (29 minutes) on a machine of 8 cores, beside a layout on two cores
-and a gate-level simulation. Its 222 test groups passed in 1,728 s (9,763 CPU
-seconds), coverage met its targets (84 files, 40 of 40 test plan cover
-points), every proof and all 36 mutant rows passed (1,460 CPU seconds), and
-lint, the share check and both elaborations passed. The run used about 12,070
-CPU seconds in all. On two cores the run is bound by its CPU seconds and takes
-about half of them in seconds, about 100 minutes. A run held to two cores
-(`taskset`, so `nproc` gave 2) of an earlier tree passed in 6,567 s (109
-minutes), and no two-core run of the present tree has been made.
+2,550 s (43 minutes) on a machine of 8 cores, beside a layout on four cores,
+at a load average of 15 to 17. Its 226 test groups ran in 2,542 s (13,851 CPU
+seconds), with 225 passed and one failing group listed in *Known issues*.
+Coverage met its targets (84 files, 40 of 40 test plan cover points), every
+proof and all 36 mutant rows passed (2,320 CPU seconds), and lint, the share
+check and both elaborations passed. The run used about 17,600 CPU seconds in
+all, against about 12,070 in the run before it, which ran at a load of 9 to
+12. The groups added since take about 200 of them. A unit testbench build and
+run timed on the tree before and after this change, two at once on the same
+machine, took 98 and 109 s for `ringwr_full` and 329 and 343 s for
+`be_gap_stats`, so most of the rise is the higher load, not the tree. On two
+cores the run is bound by its CPU seconds and takes about half of them in
+seconds. A run held to two cores (`taskset`, so `nproc` gave 2) of an earlier
+tree passed in 6,567 s (109 minutes), and no two-core run of the present tree
+has been made.
 
 The changes below keep every group, its stimulus and its checks, every
 coverage figure and every mutant verdict. Each was measured on the parts that
