@@ -220,6 +220,8 @@ Features not built or not measured
        - ``mfrb_trial_ctx`` (82,271 cells) missed setup by 1,474 ps over
          14,133 endpoints after clock tree synthesis, on the write data of
          its pending-gap RAM (gap RAM size and timing), and was stopped.
+         With the pipelined gap RAM it synthesizes to 92,845 cells, and its
+         first layout was stopped for time in global placement.
        - ``mfrb_cq`` stands at +66.7 ps of setup slack after global routing
          and its repair. Its detailed routing grew to 13.9 GB at 20 % of the
          first iteration with no violation so far, and was stopped there.
