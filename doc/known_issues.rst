@@ -367,7 +367,14 @@ Timing and area
        stopped in the timing repair of its floorplan at -99.6 ps, on
        wire-load estimates, from the issue sequence register of ``u_fill``
        and the ``trk_valid_from`` registers of the 96 ring trackers.
-       ``mfrb_ring_issue`` has not been laid out.
+       ``mfrb_ring_issue`` has not been routed. At the four-beam size it
+       synthesizes to 45,744 cells and stood at -426.9 ps of setup slack
+       (total -484.6 ps) after global routing and its repair. Detailed
+       routing left its first iteration with 9,859 violations and reached
+       14.5 GB at 40 % of the second, beside a CI run, and was stopped for
+       time. It is the one leaf of ``mfrb_ring_writer`` at the four-beam size
+       without a routed abstract, so ``make top-sta STA_PARENT=mfrb_ring_writer
+       CONFIG=full4`` has not run.
 
        ``mfrb_fdmt_sched`` (four-beam size) and the parts of the FDMT
        engines and of the trial unit that have neither a row in the README
