@@ -371,7 +371,7 @@ Timing and area
        synthesizes to 45,744 cells and stood at -426.9 ps of setup slack
        (total -484.6 ps) after global routing and its repair. Detailed
        routing left its first iteration with 9,859 violations and reached
-       14.5 GB at 40 % of the second, beside a CI run, and was stopped for
+       14.5 GB at 40 % of the second, and was stopped for
        time. It is the one leaf of ``mfrb_ring_writer`` at the four-beam size
        without a routed abstract, so ``make top-sta STA_PARENT=mfrb_ring_writer
        CONFIG=full4`` has not run.
