@@ -133,6 +133,7 @@ endif
 MFRB_PORT_PINS.mfrb_ctrl.full := 16425
 MFRB_PORT_PINS.mfrb_cutout.full := 17463
 MFRB_PORT_PINS.mfrb_fdmt_on_init.full := 19768
+MFRB_PORT_PINS.mfrb_fdmt_sched.full4 := 4343
 MFRB_PORT_PINS.mfrb_ring_fill.full := 5936
 MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
 MFRB_PINS_PER_UM := 146
