@@ -133,7 +133,6 @@ endif
 MFRB_PORT_PINS.mfrb_ctrl.full := 16425
 MFRB_PORT_PINS.mfrb_cutout.full := 17463
 MFRB_PORT_PINS.mfrb_fdmt_on_init.full := 19768
-MFRB_PORT_PINS.mfrb_fdmt_sched.full4 := 4343
 MFRB_PORT_PINS.mfrb_ring_fill.full := 5936
 MFRB_PORT_PINS := $(MFRB_PORT_PINS.$(UNIT).$(CONFIG))
 MFRB_PINS_PER_UM := 146
@@ -144,6 +143,15 @@ MFRB_CORE_SIDE := $(shell awk 'BEGIN { printf "%.2f", $(MFRB_DIE_SIDE) - $(MFRB_
 export CORE_UTILIZATION :=
 export DIE_AREA = 0 0 $(MFRB_DIE_SIDE) $(MFRB_DIE_SIDE)
 export CORE_AREA = $(MFRB_CORE_MARGIN) $(MFRB_CORE_MARGIN) $(MFRB_CORE_SIDE) $(MFRB_CORE_SIDE)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# A unit listed here keeps the die of its cells but has more ports than M4 and
+# M5 have pin sites around it, so its pins also take M6 and M7
+MFRB_WIDE_PINS.mfrb_fdmt_sched.full4 := 1
+ifneq ($(MFRB_WIDE_PINS.$(UNIT).$(CONFIG)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
