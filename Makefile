@@ -75,10 +75,12 @@ lint-chk:
 # Elaborate each shipped build in Yosys
 elab: $(foreach config,$(CONFIGS),elab-$(config))
 
+# Yosys runs its cleanup on one thread here, because its threaded opt_clean
+# once overflowed a worker's stack and crashed the small elaboration
 elab-%:
 	@$(call require,yosys)
 	@$(call require_file,$(LIST_DIR)/$*.f)
-	MFRB_FILE_LIST=$(LIST_DIR)/$*.f MFRB_TOP=$(TOP) MFRB_ELAB_DIR=$(BUILD)/elab/$* \
+	MFRB_FILE_LIST=$(LIST_DIR)/$*.f MFRB_TOP=$(TOP) MFRB_ELAB_DIR=$(BUILD)/elab/$* YOSYS_MAX_THREADS=1 \
 	  yosys -q -l $(BUILD)/elab/$*.log -c syn/yosys_elab.tcl
 
 $(BUILD)/elab:
