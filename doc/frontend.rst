@@ -449,6 +449,17 @@ counted from the RTL:
 The queue hands its head to the trackers from registers, and the trackers'
 queued flag reaches the packer from their own flops.
 
+The urgent request of each queue (``gapq_fill_urgent``) selects the fill
+flag of the head's tracker in the same cycle and reaches the fill engine late,
+while the head's beam (``gapq_fill_urgent_beam``) comes straight from the head
+register. The fill engine applies the request per pass only. It takes the
+urgent entry of the lowest pass whose fill is pending, and the entry that it
+holds keeps running despite its floor hold while that entry is urgent. Its
+scan over all entries ignores the request, because a pending urgent entry is
+always taken ahead of the scan. The held entry is also kept as a one-hot
+register (96 flops at the full size), so the flags of that entry are selected
+by an AND-OR rather than a mux.
+
 Lead over the fills
 ~~~~~~~~~~~~~~~~~~~
 

@@ -186,8 +186,9 @@ Features not built or not measured
        ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot``,
        ``mfrb_trial_wr`` and ``mfrb_ring_pack`` at the full size, and on
        ``mfrb_fdmt_reader``, ``mfrb_ring_pack`` and ``mfrb_ring_fill`` at the
-       four-beam size. ``mfrb_ring_fill`` misses setup at the full size
-       (units that miss timing). No other unit or part has been routed.
+       four-beam size. ``mfrb_ring_fill`` missed setup at the full size, and
+       its present RTL has been placed but not routed (units that miss
+       timing). No other unit or part has been routed.
        Detailed routing
        needs far more memory than the cell count suggests (8.6 GB for
        ``mfrb_trial_snr`` at 29,294 cells, 9.1 GB for ``mfrb_fdmt_on_out`` at
@@ -282,10 +283,13 @@ Timing and area
 
        - ``mfrb_ring_fill``, routed, by 127.7 ps from the input
          ``gapq_fill_urgent_beam`` into the fill position register
-         (``cur_seq_q``). The input arrives at its share of 60 % and passes
-         12 levels of logic inside the unit. Taking the urgent beam into a
-         register at the unit's input, or an earlier share at the ring
-         writer's glue, would close it. Neither has been tried.
+         (``cur_seq_q``), when that input had a share of 60 % and the
+         urgent request was decoded for every entry. The present RTL applies
+         the request per pass and takes the beam at 25 %, the share of the
+         head register that drives it. Placed, it has 112.2 ps of setup
+         slack at the slow corner, from ``gapq_fill_urgent`` into the pick
+         register, and 129.7 ps from ``trk_fill_hold`` into ``cur_seq_q``.
+         It has not been routed.
        - ``mfrb_ingest``, placed, by 28.7 ps on ``ing_ctrl_beam_exp``, a flop
          that drove an output at a share of 25 % across the die. The control
          unit now takes the beam view into its read register in the setup

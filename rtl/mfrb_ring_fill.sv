@@ -25,12 +25,14 @@ module mfrb_ring_fill
   output logic                               fill_wr_busy
 );
 
+  logic [NUM_ENTRIES-1:0] pending;
   logic [NUM_ENTRIES-1:0] eligible;
-  logic [NUM_ENTRIES-1:0] urgent_hit;
-  logic [NUM_ENTRIES-1:0] allowed;
   logic [NUM_ENTRIES-1:0] reported;
+  logic [ NUM_PASSES-1:0] urgent_pending;
+  logic [ NUM_PASSES-1:0] urgent_current;
   logic                   urgent_any;
   logic [    ENTRY_W-1:0] urgent_entry;
+  logic                   urgent_held;
   logic                   pick_found;
   logic [    ENTRY_W-1:0] pick_entry;
   logic                   pick_load;
@@ -44,13 +46,18 @@ module mfrb_ring_fill
 
   logic                   cur_valid_q;
   logic [    ENTRY_W-1:0] cur_entry_q;
+  logic [NUM_ENTRIES-1:0] cur_select_q;
   logic [      SEQ_W-1:0] cur_seq_q;
   logic [      GAP_W-1:0] cur_left_q;
+  logic                   cur_ready;
+  logic                   cur_hold;
+  logic                   cur_urgent;
   logic                   cur_ok;
   logic                   cur_preempt;
   logic                   cur_end;
   logic [     PASS_W-1:0] load_pass;
   logic [     PASS_W-1:0] cur_pass;
+  logic [     BEAM_W-1:0] cur_beam;
   logic                   offer_taken;
   logic                   offer_load;
 
@@ -61,37 +68,46 @@ module mfrb_ring_fill
 
   // Entries with samples still to write. The tracker counts a take one
   // cycle after the sample was offered, so a sample just reported is taken
-  // off its count here. A fill held by its beam floor waits, unless it holds
-  // up the head of a gap queue. Letting that one run keeps the queues from
-  // waiting on each other across passes.
-  for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_eligible
-    localparam int unsigned PASS = entry / NUM_BEAMS;
-    localparam int unsigned BEAM = entry % NUM_BEAMS;
-
-    assign urgent_hit[entry] = gapq_fill_urgent[PASS] &&
-                               (gapq_fill_urgent_beam[PASS] == BEAM_W'(BEAM));
-    assign allowed[entry] = !trk_fill_hold[entry] || urgent_hit[entry];
+  // off its count here. A fill held by its beam floor waits.
+  for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_pending
     assign reported[entry] = take_q && (offer_entry_q == ENTRY_W'(entry));
-    assign eligible[entry] = trk_fill_active[entry] && !trk_fill_cancel[entry] && allowed[entry] &&
-                             (trk_fill_left[entry] != GAP_W'(reported[entry]));
+    assign pending[entry] = trk_fill_active[entry] && !trk_fill_cancel[entry] &&
+                            (trk_fill_left[entry] != GAP_W'(reported[entry]));
+    assign eligible[entry] = pending[entry] && !trk_fill_hold[entry];
+  end
+
+  // Match each urgent beam against the pending and held entries
+  // A held fill still runs when it holds up the head of a gap queue, which
+  // keeps the queues from waiting on each other across passes. The urgent
+  // flags arrive late, so they gate only these per-pass terms and never the
+  // scan over all entries or a select by the held entry.
+  for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_urgent
+    logic [NUM_BEAMS-1:0] pass_pending;
+
+    assign pass_pending = pending[pass*NUM_BEAMS+:NUM_BEAMS];
+    assign urgent_pending[pass] = gapq_fill_urgent[pass] &&
+                                  pass_pending[gapq_fill_urgent_beam[pass]];
+    assign urgent_current[pass] = (cur_pass == PASS_W'(pass)) &&
+                                  (gapq_fill_urgent_beam[pass] == cur_beam);
   end
 
   // The fill that holds up the head of a gap queue goes first
   always_comb begin
     urgent_any   = 1'b0;
     urgent_entry = '0;
+    urgent_held  = 1'b0;
     for (int pass = NUM_PASSES - 1; pass >= 0; pass--) begin
-      logic [ENTRY_W-1:0] entry;
-
-      entry = ENTRY_W'({PASS_W'(pass), gapq_fill_urgent_beam[pass]});
-      if (gapq_fill_urgent[pass] && eligible[entry]) begin
+      if (urgent_pending[pass]) begin
         urgent_any   = 1'b1;
-        urgent_entry = entry;
+        urgent_entry = ENTRY_W'({PASS_W'(pass), gapq_fill_urgent_beam[pass]});
+        urgent_held  = urgent_current[pass];
       end
     end
   end
 
   // Otherwise take the lowest entry
+  // The scan leaves out the urgent exception to the hold. An urgent entry
+  // that is pending is taken above, so the exception cannot change the pick.
   always_comb begin
     pick_found = urgent_any;
     pick_entry = urgent_entry;
@@ -144,17 +160,24 @@ module mfrb_ring_fill
     end
   end
 
-  // Take the pass of the loaded and held entries
+  // Split the loaded and held entries
   assign load_pass = load_entry_q[ENTRY_W-1:BEAM_W];
   assign cur_pass = cur_entry_q[ENTRY_W-1:BEAM_W];
+  assign cur_beam = cur_entry_q[BEAM_W-1:0];
+
+  // Select the flags of the held entry
+  // The one-hot select turns the late hold flag into an AND-OR instead of a
+  // mux tree, and the urgent exception is matched by beam.
+  assign cur_ready = |(cur_select_q & trk_fill_active & ~trk_fill_cancel);
+  assign cur_hold = |(cur_select_q & trk_fill_hold);
+  assign cur_urgent = |(gapq_fill_urgent & urgent_current);
 
   // Move the next sample of the held entry into the offer register
-  assign cur_ok = cur_valid_q && trk_fill_active[cur_entry_q] && !trk_fill_cancel[cur_entry_q] &&
-                  allowed[cur_entry_q] && (cur_left_q != '0);
+  assign cur_ok = cur_valid_q && cur_ready && (!cur_hold || cur_urgent) && (cur_left_q != '0);
   assign offer_taken = offer_valid_q && iss_fill_take;
   assign offer_load = cur_ok && !ctrl_all_halt && (!offer_valid_q || offer_taken);
 
-  assign cur_preempt = urgent_any && (urgent_entry != cur_entry_q);
+  assign cur_preempt = urgent_any && !urgent_held;
   assign cur_end = !cur_ok || cur_preempt || (offer_load && (cur_left_q == GAP_W'(1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,17 +194,20 @@ module mfrb_ring_fill
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_entry_q <= '0;
-      cur_seq_q   <= '0;
-      cur_left_q  <= '0;
+      cur_entry_q  <= '0;
+      cur_select_q <= '0;
+      cur_seq_q    <= '0;
+      cur_left_q   <= '0;
     end else if (ctrl_all_clear) begin
-      cur_entry_q <= '0;
-      cur_seq_q   <= '0;
-      cur_left_q  <= '0;
+      cur_entry_q  <= '0;
+      cur_select_q <= '0;
+      cur_seq_q    <= '0;
+      cur_left_q   <= '0;
     end else if (load_valid_q) begin
-      cur_entry_q <= load_entry_q;
-      cur_seq_q   <= pass_wrap(load_hi_q - SEQ_W'(load_left_q), load_pass);
-      cur_left_q  <= load_left_q;
+      cur_entry_q  <= load_entry_q;
+      cur_select_q <= NUM_ENTRIES'(1) << load_entry_q;
+      cur_seq_q    <= pass_wrap(load_hi_q - SEQ_W'(load_left_q), load_pass);
+      cur_left_q   <= load_left_q;
     end else if (offer_load) begin
       cur_seq_q  <= pass_wrap(cur_seq_q + 1'b1, cur_pass);
       cur_left_q <= cur_left_q - 1'b1;

@@ -142,7 +142,8 @@ array set arrival_share {
 # trackers only load the candidate. The parent's gap queues
 # hand their heads to the trackers from flops, and their urgent request
 # selects a tracker's fill flag by the head's beam, so it reaches the fill
-# engine at 60 % as the packers' request did before. The parent registers each
+# engine at 60 %. The head's beam goes to the fill engine straight from the
+# head register at 25 %. The parent registers each
 # tracker's floor, and the tracker compares its fill range with it into the
 # fill engine's hold flag, which leaves at 50 %. A checker output fed from the
 # inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block and gets
@@ -304,12 +305,12 @@ array set unit_share {
   mfrb_ring_fill/fill_trk_take            0.20
   mfrb_ring_fill/fill_wr_busy             0.30
   mfrb_ring_fill/gapq_fill_urgent         0.60
-  mfrb_ring_fill/gapq_fill_urgent_beam    0.60
+  mfrb_ring_fill/gapq_fill_urgent_beam    0.25
   mfrb_ring_gapq/trk_gapq_active          0.30
   mfrb_ring_gapq/trk_gapq_skip            0.15
   mfrb_ring_gapq/gapq_pack_room           0.15
   mfrb_ring_gapq/gapq_fill_urgent         0.60
-  mfrb_ring_gapq/gapq_fill_urgent_beam    0.60
+  mfrb_ring_gapq/gapq_fill_urgent_beam    0.25
   mfrb_ring_fill/iss_fill_take            0.20
   mfrb_ring_issue/iss_wr_busy             0.30
   mfrb_ring_issue/iss_wr_pending          0.30
