@@ -15,15 +15,34 @@ Failing tests
    * - Test
      - Reason
    * - ``uc_cutout_stale_flight_early``
-     - Read data is held off with two blocks of beam 0 in flight, and beam 0
-       restarts 63 times, ending back over its pulse. When read data returns
-       2,000 cycles after the last restart is taken, while the front end is
-       still working through the queued restarts, the pulse's candidate,
-       trigger and cut-out never leave the block, and no drop, eviction or
-       late-drop counter counts them. ``CNT_BLOCKS`` equals the model. With
-       read data held until the front end is idle
-       (``uc_cutout_stale_flight_63``), the same restarts give the stale
-       cut-out that the model predicts. The cause has not been found.
+     - The pulse's input block is read as zeros, so its detections never
+       form. Here the hold of read data begins as soon as the pulse segment
+       is taken. The reader has already requested the whole pass-0 block
+       that ends at 20,415 (samples 20,381 to 20,415) and the pass-1 block
+       that ends at 20,415, and their data return while the ring writer is
+       still taking the far restarts. The reader then checks each returned
+       sample against the ``valid_from`` of the current epoch (about
+       1,000,000) and writes zeros, although each restart wrote only a sample
+       or two, at other ring slots. The block reaches clustering with
+       no detection, and nothing counts the zeros, because the check is made
+       in the numbering of a later epoch and ``CNT_RING_OVERRUN`` sees only
+       overwrites inside one epoch. The model runs the block with its ring
+       data and predicts the candidate, trigger and incomplete cut-out. In
+       ``uc_cutout_stale_flight_63``, ``_64`` and ``_128`` that block's
+       input returns before the hold, and only the later steps of the block
+       wait across the restarts, so they pass. *FDMT engines*, section
+       Resynchronization, leaves the contents of a block in flight at a
+       restart undefined, and the reader resolves them as zeros without a
+       count. The same holds for the requests of such a block that are not
+       yet formed and for a block that waits in the hand-off at the restart.
+       Reading the reader also shows the opposite fault. After a restart to
+       an earlier sample, an old sample at or above the new epoch passes the
+       check even where the new epoch has rewritten its slot, so new data can
+       stand in for old without a count. No test makes that case.
+       A mend would have to judge the samples of an old-epoch block by the
+       ring slots that the later epochs have written (``valid_from`` does not
+       show the write position in the first ring depth of an epoch), and
+       count every zeroed block. It has not been made.
    * - ``make fidelity-full`` (outside CI)
      - Missed on the model. At the reset front-end setting (zero-DM on),
        1,890 of 2,000 pulses of the clear sky (94.5 %, 98.5 % at 70 %) reach
