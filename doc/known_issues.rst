@@ -30,7 +30,9 @@ Failing tests
        data and predicts the candidate, trigger and incomplete cut-out. In
        ``uc_cutout_stale_flight_63``, ``_64`` and ``_128`` that block's
        input returns before the hold, and only the later steps of the block
-       wait across the restarts, so they pass. *FDMT engines*, section
+       wait across the restarts, so they pass. With the ``valid_from`` check
+       taken out of a copy of the reader, the group passes with no error, so
+       the zeros are the only cause. *FDMT engines*, section
        Resynchronization, leaves the contents of a block in flight at a
        restart undefined, and the reader resolves them as zeros without a
        count. The same holds for the requests of such a block that are not
