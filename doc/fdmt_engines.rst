@@ -428,6 +428,15 @@ more, because its samples are no longer durable in the new epoch, and it sends
 zeros for the samples it has not read. Samples already read are checked
 against the new ``valid_from`` and may therefore also turn to zeros.
 
+The reader sees a restart by the ``generation`` of the block's beam and pass.
+From the cycle in which it takes the epoch, it compares the generation in
+every cycle with its value in the cycle before and keeps a flag that is set at
+the first change. A request is formed only while the flag is clear, the
+generation has not changed in that cycle and the epoch still equals the one
+taken. Because the generation changes at most once a cycle, any number of
+restarts is seen, including two that bring back the epoch sample of the
+block, which a compare with a copy taken at the epoch would miss.
+
 Halt, clear and idle
 ^^^^^^^^^^^^^^^^^^^^
 

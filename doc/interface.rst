@@ -1161,7 +1161,10 @@ means the later of two positions by the rule above:
        depth)`` where ``w`` is one past the newest sample written
    * - generation
      - one bit that toggles at every start and resynchronization, so that a
-       restart at an unchanged epoch is seen
+       restart at an unchanged epoch is seen. It toggles at most once a
+       cycle, so a reader that compares it with its value in the cycle before
+       sees every restart. A copy kept over several cycles cannot tell an
+       even number of restarts from none.
 
 DM-time plane and cut-out slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -560,13 +560,6 @@ Weaknesses
        against a free floor at or below its ``durable``. It cannot show how
        far the floor falls when another pass joins it, and it never hands
        the tracker a queued gap, so both exemptions rest on simulation.
-   * - reader's restart test
-     - ``mfrb_fdmt_reader`` finds that a block's epoch has ended by the
-       generation bit of its beam, one bit, so two restarts while a request
-       waits in its setup state would go unseen. Only the data that a block
-       of an earlier epoch reads is affected, and the cluster unit still marks
-       that block as old by its count of blocks in flight. No test reaches
-       the case.
    * - pending completion count of the issue stage
      - ``pend_q`` of ``mfrb_ring_issue`` moves only when a write completion
        arrives before its record has reached the head of the completion

@@ -3074,8 +3074,9 @@ The harness writes the input rings by backdoor, at the addresses of the
 memory registers. Each beam advances its full-rate position by 1 to 40 samples
 at random moments (up to 128 in every cycle in ``throughput``). Pass 1 and
 pass 2 advance with it (``floor(w / 2)`` and ``floor(w / 4)``), ``durable``
-follows the write, and ``valid_from`` is ``max(epoch, w - depth)``. The writer
-never runs more than 12 blocks (24 in ``throughput``) ahead of the oldest
+follows the write, and ``valid_from`` is ``max(epoch, w - depth)``. A start
+or restart of a beam sets the epoch of all three passes at once and toggles
+their ``generation``. The writer never runs more than 12 blocks (24 in ``throughput``) ahead of the oldest
 unfinished block, and it never lets ``valid_from`` pass a sample that a pending
 block still needs, except in the ``overrun`` test. Samples are noise at the
 normalized level with stretches of full-scale random values and of saturated
@@ -3927,7 +3928,7 @@ trial_ctx_NAME`` line.
 Corner-case testbenches
 -----------------------
 
-Six small test groups cover behaviour that the unit testbenches do not reach.
+Seven small test groups cover behaviour that the unit testbenches do not reach.
 They are listed in ``dv/unit/mutkill/tests.list``, which the test runner reads
 after ``dv/tests/tests.list``. The simulations are SystemVerilog testbenches
 built with ``verilator --binary`` by ``dv/unit/mutkill/run.sh``, which you call
@@ -3975,6 +3976,16 @@ with a test name and a seed, like the other runners. The build goes to
        beam at each change after the first, and in no other cycle; every
        detection comes back once as a one-member candidate of its beam, in
        time order per beam
+   * - ``reader_corner_restart_twice``
+     - ``mfrb_fdmt_reader``
+     - a block of beam 1 waits for room behind four blocks whose output is
+       held, while its beam restarts away and back to the same epoch, three
+       cycles apart. The block is streamed as zeros and its ring is never
+       read. Then eight blocks of beam 3 pass 1 each see two such restarts,
+       the first in the cycle in which the reader takes the epoch or up to 7
+       cycles later. No request is formed in or after the cycle of a restart,
+       a block without a request is streamed as zeros and a block with one
+       carries the ring data.
    * - ``formal_ring_overrun``
      - ``mfrb_ring_track``
      - proof below, run by ``make formal``
@@ -4329,6 +4340,14 @@ into its checker.
        when the request is taken. A block whose beam restarts may end early,
        and so may a block that is not durable in the epoch in which it is
        accepted, because the scheduler issued it just before a restart.
+       Restarts are the checker's own count of ``generation`` changes from
+       one cycle to the next, per beam and pass, never a compare of two
+       generation bits.
+   * - ``mfrb_fdmt_reader_chk``
+     - the restarts that ``a_req_epoch`` forbids before a request
+     - the same restart count, taken one cycle after the block is accepted,
+       when the reader takes its epoch. A request formed after any later
+       restart of the block's beam and pass fails.
    * - ``mfrb_ingest_chk``
      - the commit decision behind ``a_ack_quiet``
      - ``ing_ctrl_newest_seq`` and ``ing_ctrl_newest_valid``, which

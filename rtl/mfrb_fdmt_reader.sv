@@ -101,6 +101,7 @@ module mfrb_fdmt_reader
   logic       [                SEQ_W-1:0] rq_epoch_q;
   logic                                   rq_generation_q;
   logic                                   rq_gone_q;
+  logic                                   rq_ended_q;
   logic       [                SEQ_W-1:0] rq_window_q;
   logic       [              COUNT_W-1:0] rq_skip_q;
   logic       [                SEQ_W-1:0] rq_seq_q;
@@ -116,6 +117,8 @@ module mfrb_fdmt_reader
   logic       [           MEM_ADDR_W-1:0] rq_offset;
   logic       [               PAGE_W-1:0] rq_base;
   logic       [             CREDIT_W-1:0] rq_chunk_beats;
+  logic                                   rq_generation;
+  logic                                   rq_restart;
   logic                                   rq_stale;
   logic                                   rq_truncate;
   logic                                   rq_finish;
@@ -270,11 +273,14 @@ module mfrb_fdmt_reader
 
   // Reserve buffer room before the request goes out
   assign rq_chunk_beats = CREDIT_W'(rq_chunk_q) << SPEC_SHIFT;
+
   // Stop reading a block whose beam has restarted, because its samples are no
   // longer durable in the new epoch
-  assign rq_stale = rq_gone_q ||
+  assign rq_generation = rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].generation;
+  assign rq_restart = rq_generation != rq_generation_q;
+  assign rq_stale = rq_gone_q || rq_ended_q ||
                     (rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].epoch != rq_epoch_q) ||
-                    (rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].generation != rq_generation_q);
+                    rq_restart;
   assign rq_truncate = (rq_state_q == RQ_ISSUE) && rq_stale;
   assign rq_form = (rq_state_q == RQ_ISSUE) && !rq_stale && !req_valid_q && track_push_ready &&
                    (credit_q >= rq_chunk_beats) && !ctrl_all_halt;
@@ -323,7 +329,6 @@ module mfrb_fdmt_reader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_epoch_q  <= '0;
-      rq_generation_q <= 1'b0;
       rq_gone_q <= 1'b0;
       rq_window_q <= '0;
     end else if (rq_state_q == RQ_EPOCH) begin
@@ -333,8 +338,30 @@ module mfrb_fdmt_reader
                    pass_before(rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].durable,
                                rq_blk_q.start + SEQ_W'(BLOCK_LEN), rq_blk_q.pass);
       rq_epoch_q  <= rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].epoch;
-      rq_generation_q <= rw_all_ring_state[rq_blk_q.beam][rq_blk_q.pass].generation;
       rq_window_q <= pass_wrap(rq_blk_q.start - SEQ_W'(OVERLAP), rq_blk_q.pass);
+    end
+  end
+
+  // Follow the generation of the block's beam and pass from its epoch on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_generation_q <= 1'b0;
+    end else if (rq_state_q != RQ_IDLE) begin
+      rq_generation_q <= rq_generation;
+    end
+  end
+
+  // Keep every restart seen since the epoch was taken
+  // Compare the generation with its value one cycle earlier and not with the
+  // copy taken at the epoch, because two restarts toggle it back. It toggles
+  // at most once a cycle, so every restart is seen.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_ended_q <= 1'b0;
+    end else if (rq_state_q == RQ_EPOCH) begin
+      rq_ended_q <= 1'b0;
+    end else if (rq_restart && (rq_state_q != RQ_IDLE)) begin
+      rq_ended_q <= 1'b1;
     end
   end
 

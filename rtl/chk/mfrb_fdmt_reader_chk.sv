@@ -49,7 +49,7 @@ module mfrb_fdmt_reader_chk
     logic [PASS_W-1:0] pass;
     logic [SEQ_W-1:0]  next;
     logic [SEQ_W-1:0]  stop;
-    logic              generation;
+    longint unsigned   restarts;
     logic              durable;
   } block_t;
 
@@ -76,9 +76,45 @@ module mfrb_fdmt_reader_chk
   int                           out_sample;
   logic                         out_open;
   fdmt_blk_t                    out_blk;
+  logic                         generation_q  [NUM_BEAMS][NUM_PASSES];
+  longint unsigned              restarts_q    [NUM_BEAMS][NUM_PASSES];
+  logic                         epoch_due_q;
+  logic      [BEAM_W-1:0]       epoch_beam;
+  logic      [PASS_W-1:0]       epoch_pass;
+  longint unsigned              epoch_restarts;
+  logic                         req_epoch_q;
 
   assign req_fire = rd_mm_rd_valid && mm_rd_rd_ready;
   assign out_fire = rd_on_valid && on_rd_ready;
+
+  // Count the restarts of every beam and pass, one for each change of the
+  // generation from one cycle to the next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        for (int pass = 0; pass < NUM_PASSES; pass++) begin
+          generation_q[beam][pass] <= 1'b0;
+          restarts_q[beam][pass] <= 0;
+        end
+      end
+    end else begin
+      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+        for (int pass = 0; pass < NUM_PASSES; pass++) begin
+          generation_q[beam][pass] <= rw_all_ring_state[beam][pass].generation;
+          if (rw_all_ring_state[beam][pass].generation != generation_q[beam][pass]) begin
+            restarts_q[beam][pass] <= restarts_q[beam][pass] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Restarts up to and including the present cycle
+  function automatic longint unsigned restarts_now(logic [BEAM_W-1:0] beam,
+                                                   logic [PASS_W-1:0] pass);
+    return restarts_q[beam][pass] +
+           ((rw_all_ring_state[beam][pass].generation != generation_q[beam][pass]) ? 1 : 0);
+  endfunction
 
   // Samples a block still has to request, and the length of its next request
   function automatic longint unsigned samples_left(block_t block);
@@ -134,15 +170,28 @@ module mfrb_fdmt_reader_chk
       req_ring_q <= 1'b1;
       req_durable_q <= 1'b1;
       req_formed_q <= 1'b1;
+      req_epoch_q <= 1'b1;
+      epoch_due_q <= 1'b0;
+      epoch_beam = '0;
+      epoch_pass = '0;
+      epoch_restarts = 0;
     end else begin
       if (rq_form) begin
         formed.push_back(rw_all_ring_state);
       end
 
+      // Take the restart count as the reader takes the epoch, a cycle after
+      // acceptance, and see that no request follows a later restart
+      if (epoch_due_q) begin
+        epoch_restarts = restarts_now(epoch_beam, epoch_pass);
+      end
+      epoch_due_q <= sch_rd_valid && rd_sch_ready;
+      req_epoch_q <= !rq_form || (restarts_now(epoch_beam, epoch_pass) == epoch_restarts);
+
       if (req_fire) begin
         while ((blocks.size() > 0) && (block_done(blocks[0]) ||
-               ((!blocks[0].durable || (rw_all_ring_state[blocks[0].beam][blocks[0].pass].generation !=
-                                        blocks[0].generation)) &&
+               ((!blocks[0].durable ||
+                 (restarts_now(blocks[0].beam, blocks[0].pass) != blocks[0].restarts)) &&
                 (longint'(rd_mm_rd_req.addr) != slot_addr(blocks[0]))))) begin
           void'(blocks.pop_front());
         end
@@ -190,11 +239,13 @@ module mfrb_fdmt_reader_chk
                         sch_rd_blk.pass)) begin
           accepted.next = rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].epoch;
         end
-        accepted.generation = rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].generation;
+        accepted.restarts = restarts_now(sch_rd_blk.beam, sch_rd_blk.pass);
         accepted.durable = rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].started &&
                            !pass_before(rw_all_ring_state[sch_rd_blk.beam][sch_rd_blk.pass].durable,
                                         accepted.stop, sch_rd_blk.pass);
         blocks.push_back(accepted);
+        epoch_beam = sch_rd_blk.beam;
+        epoch_pass = sch_rd_blk.pass;
       end
     end
   end
@@ -293,6 +344,11 @@ module mfrb_fdmt_reader_chk
   // request was formed
   a_req_durable :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) req_durable_q);
+
+  // No request for a block once its beam and pass have restarted after the
+  // reader took the epoch, however many restarts came
+  a_req_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) req_epoch_q);
 
   // Block framing: samples in order, SPEC_BEATS beats each, last on the final beat
   a_frame_sample :

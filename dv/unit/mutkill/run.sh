@@ -29,6 +29,11 @@ case "$test_name" in
     done
     sources+=(rtl/chk/mfrb_fifo_chk.sv rtl/chk/mfrb_ram_chk.sv rtl/chk/mfrb_prim_bind.sv
       rtl/chk/mfrb_cluster_chk.sv "$build/cluster_bind.sv") ;;
+  restart_twice)
+    bench=reader_corner
+    sources=("${common[@]}" rtl/cfg/small/mfrb_fdmt_tab_pkg.sv rtl/mfrb_ram_*.sv rtl/mfrb_fifo*.sv
+      rtl/mfrb_fdmt_reader.sv rtl/chk/mfrb_fifo_chk.sv rtl/chk/mfrb_ram_chk.sv rtl/chk/mfrb_prim_bind.sv
+      rtl/chk/mfrb_fdmt_reader_chk.sv "$build/reader_bind.sv") ;;
   *)
     echo "FAIL $test_name: no such corner-case test"
     exit 2 ;;
@@ -41,6 +46,7 @@ mkdir -p "$obj"
   flock 9
   echo "mutkill: building mfrb_${bench}_tb in ${obj#"$root"/}"
   grep "^bind mfrb_ctrl " rtl/chk/mfrb_bind.sv > "$build/ctrl_bind.sv"
+  grep "^bind mfrb_fdmt_reader " rtl/chk/mfrb_bind.sv > "$build/reader_bind.sv"
   awk '/^bind mfrb_cluster / { keep = 1 } keep { print } /;/ { keep = 0 }' rtl/chk/mfrb_bind.sv \
     > "$build/cluster_bind.sv"
   verilator --binary --timing --assert --build-jobs "${MFRB_BUILD_JOBS:-2}" \
