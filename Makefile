@@ -287,6 +287,8 @@ gate-netlist: $(GATE_DIR)/mfrb_top_cells.v
 GATE_UNITS ?=
 GATE_SIM_DIR ?= $(GATE_DIR)/sim_units
 GATE_JOBS ?= 2
+# Build a netlist harness at -O1, because -O2 was timed only on the RTL harness
+GATE_MAKEFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 gate-sim: $(GATE_DIR)/mfrb_top_cells.v
 	@$(call require,verilator)
@@ -299,7 +301,7 @@ ifneq ($(strip $(GATE_UNITS)),)
 	  $(GATE_SIM_DIR)/units_cells.v >> $(GATE_SIM_DIR)/gate.f
 	: > $(GATE_DIR)/no_checkers.f
 	TOP_VERIF_DIR=$(GATE_SIM_DIR)/top_verif TOP_VERIF_LIST=$(GATE_SIM_DIR)/gate.f \
-	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=$(GATE_JOBS) TOP_VERIF_SAVABLE=0 prlimit --as=$(GATE_MEM_LIMIT) \
+	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=$(GATE_JOBS) TOP_VERIF_SAVABLE=0 TOP_VERIF_MAKEFLAGS="$(GATE_MAKEFLAGS)" prlimit --as=$(GATE_MEM_LIMIT) \
 	  /usr/bin/time -v -o $(GATE_SIM_DIR)/sim_time.txt bash dv/tests/run_top.sh $(GATE_TEST) 1
 	@grep -E 'Elapsed|Maximum resident' $(GATE_SIM_DIR)/sim_time.txt
 else
@@ -307,7 +309,7 @@ else
 	  $(GATE_DIR)/mfrb_top_cells.v > $(GATE_DIR)/gate.f
 	: > $(GATE_DIR)/no_checkers.f
 	TOP_VERIF_DIR=$(GATE_DIR)/top_verif TOP_VERIF_LIST=$(GATE_DIR)/gate.f \
-	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=$(GATE_JOBS) TOP_VERIF_SAVABLE=0 prlimit --as=$(GATE_MEM_LIMIT) \
+	  TOP_VERIF_CHK=$(GATE_DIR)/no_checkers.f TOP_VERIF_JOBS=$(GATE_JOBS) TOP_VERIF_SAVABLE=0 TOP_VERIF_MAKEFLAGS="$(GATE_MAKEFLAGS)" prlimit --as=$(GATE_MEM_LIMIT) \
 	  /usr/bin/time -v -o $(GATE_DIR)/sim_time.txt bash dv/tests/run_top.sh $(GATE_TEST) 1
 	@grep -E 'Elapsed|Maximum resident' $(GATE_DIR)/sim_time.txt
 endif

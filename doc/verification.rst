@@ -1650,7 +1650,7 @@ and ``TOP_VERIF_THREADS=1`` without threads into ``build/top_full`` (or
 and rebuilds the harness, objects included, when they change. The full-size
 harness is built with ``--savable`` so that it can write checkpoints (see
 Checkpoints below), and ``TOP_VERIF_SAVABLE=0`` builds it without. The small harness of ``make test``
-keeps ``-O1`` and one thread, with its constructors at ``-O0``, and
+compiles its evaluation at ``-O2`` on one thread, with its constructors at ``-O0``, and
 ``run_top.sh`` builds it with ``--savable`` as well. ``make top-full4`` runs ``full_search`` and
 ``make accept`` runs the four ``accept_`` tests with their defaults.
 ``make top-full4`` and ``make fidelity-full`` build the ``full4`` harness under ``BUILD`` and honour ``TOP_VERIF_THREADS``, so both use one
@@ -5879,7 +5879,11 @@ A profile of ``search_normal`` on the top-level coverage harness puts 12 % of
 its time in the run-time assertion control of Verilator
 (``assertCtlGet`` and ``assertOnMask``), which every concurrent assertion
 calls, and spreads the rest over the generated evaluation code. No build
-option removes that share without turning assertions off.
+option removes that share without turning assertions off. The query walks a
+bit mask in a loop with a branch a bit, and at ``-O3`` the compiler unrolls
+it. In profiles of ``fe_normal`` on the coverage harness, the query took
+4.1 CPU seconds with the run-time library at ``-O1`` and 2.1 s with it at
+``-O3``, so the coverage builds compile that library at ``-O3``.
 
 The whole run on 8 cores after the change, with 144 groups against 132, used
 11,204 CPU seconds (8,818 in the tests and 1,713 in the mutants), so a run on

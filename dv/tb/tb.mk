@@ -8,10 +8,12 @@ TOP_VERIF_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 8 ? 8 : n )))
 TOP_VERIF_THREADS ?= 1
 # Extra Verilator options, and variables for the generated makefile. The
 # constructors and the settle code run once, so they compile at -O0, which
-# takes about a quarter of the time of -O1 and does not slow the run.
+# takes about a quarter of the time of -O1 and does not slow the run. The
+# evaluation at -O2 builds in the same CPU time as at -O1 and runs about a
+# tenth faster.
 TOP_VERIF_VFLAGS ?=
 TOP_VERIF_OPT ?=
-TOP_VERIF_MAKEFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TOP_VERIF_MAKEFLAGS ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 # Set to 1 for a model that can write and read checkpoints (not with --coverage)
 TOP_VERIF_SAVABLE ?= 0
 TOP_VERIF_BIN := $(TOP_VERIF_DIR)/mfrb_top_test

@@ -161,11 +161,26 @@ savings are estimates.
 | 20 more top-level groups on the normal harness (`dv/cov/skip.txt`) | 1,026 CPU s on the coverage harness in the last CI run, 649 s on the normal harness | about 380 |
 | Mutant rows of one shared unit testbench build run in one folder per worker, so they do not verilate it again | four back-end rows on one job took 13, 17, 9 and 12 s before, 5, 9, 1 and 5 s after | about 175 on two cores, for 22 rows of unit testbenches; less where two rows run at once |
 | Builds on one job when the groups fill the cores, mutants one row at a time below 4 cores | not measured | not measured |
+| Evaluation of the normal top-level harness at `-O2` instead of `-O1` | savable build on one job 355 CPU s before, 351 s after; `uc_cutout_stale_16` 41.0 s before, 36.2 s after; `search_gap_one` 255.6 s before, 232.6 s after, both printing the same lines | about 500, from the share of the run that the 50 groups on that harness take |
+| Verilator run-time library of the coverage builds at `-O3` instead of `-O1` | its objects and the link 24.0 CPU s before, 29.2 s after; on the top-level coverage harness `regs_ring_overrun` 204.1 s before, 191.4 s after, and `uc_cutout_stale_two_beams` 63.0 and 60.8 s before, 56.9 and 53.9 s after, with byte-identical coverage data | about 150 on the counted top-level groups, less about 75 for the longer compile of about 15 coverage builds |
 
-Together this is about 1,200 CPU seconds. The groups added since (the stress
-groups, the gap walk of the trial context and the lead test of the ring
-writer) take about as much again, so the present run uses about as many CPU
-seconds as before the changes.
+Together the first six rows are about 1,200 CPU seconds. The groups added
+with them (the stress groups, the gap walk of the trial context and the lead
+test of the ring writer) take about as much again, so that run used about as
+many CPU seconds as before those changes.
+
+The last two rows were measured on single builds and groups, two at a time on
+the shared machine at a load of 2 to 10, and no CI run has been made with
+them. Together they save about 600 CPU seconds, or about 4 % of the last run,
+so a run on two cores still needs over two hours by its CPU seconds. The
+evaluation of the coverage builds stays at `-O1`, because at `-O2` the
+top-level coverage harness took 582 CPU seconds to build against 405 and
+`fe_normal` ran no faster on it (30.4 and 28.6 s against 23.6 and 26.2 s).
+`make mutants MUTANT_UNITS=ingest MUTANT_JOBS=1` used 658 CPU seconds, nearly
+all in the shared build of the top-level harness and its unmutated run of
+`fe_random_long` (603 s). Its two rows were killed in 32 and 22 s, because the
+harness ends a stalled run at its watchdog, so ending a killed row at its
+first error would save little there.
 
 The 20 groups are those whose points other counted groups also hit, each
 taking 30 CPU seconds or more with coverage. `dv/cov/skip.txt` names, for each
