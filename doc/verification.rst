@@ -66,7 +66,11 @@ written only when the input stream has drained and the front end is idle, so
 the newest ingested sample is known. Banks that the block has freed are taken
 over by the model, after checking that no started beam still needs them.
 Resync records may be dropped on a full queue, so the record check accepts a
-gap in the expected sequence exactly when ``CNT_RESYNC_DROP`` counts it.
+gap in the expected sequence exactly when ``CNT_RESYNC_DROP`` counts it. The
+``RESYNC_DROP`` event is not predicted for the same reason, and a test that
+drops resync records checks the bit and clears it. A read beat or write
+response other than OKAY that the block takes at the memory port is counted by
+the model in ``CNT_MEM_ERR`` and raises ``MEM_ERR``.
 
 End-of-test checks
 ~~~~~~~~~~~~~~~~~~
@@ -159,7 +163,9 @@ and 3 ran on an earlier tree, two at a time on a shared machine, and a test
 marked not run there had not been reached when that sweep was stopped for
 lack of machine time. The ``uc_cutout_*``, ``uc_release_first_cycle``,
 ``uc_gap_passes_off``, ``uc_restart_backward`` and ``uc_interferer`` tests
-were not part of that sweep. Seed 4 ran on the tree of this change, one test
+were not part of that sweep. The ``uc_output_priority``, ``uc_mem_errors``,
+``uc_reset_held_record`` and ``uc_counters_live`` tests have run on seed 1
+only. Seed 4 ran on the tree of this change, one test
 at a time and shortest first, with every ``search_*`` and ``uc_*`` test of
 ``make test`` reached.
 
@@ -1078,6 +1084,56 @@ the rings, counters and records of each test are compared with the model.
        end of the copy, and the records and counters are compared with it.
        In the last run 21 of the 154 samples came back before the new epoch.
      - *Back-end rules*: Copy and completion
+   * - ``uc_output_priority``
+     - 20 pass-0 pulses (five a beam) with ``m_axis_tready`` held low from
+       before the first trigger until the search has been idle for 40,000
+       cycles, so that more triggers are raised than the trigger queue of 16
+       holds. Then, with the output held again, every beam restarts five
+       times (a held packet 5,000 samples ahead and the one after it, beams 0
+       and 1 back to back), and 4 more pulses run in the new epochs. After
+       each hold the records must leave by kind: every trigger before any
+       resync or candidate, a completion ready at the release before them,
+       and every resync before any candidate, apart from the record already
+       shown. 3 or 4 of the 20 resync records must be dropped (the queue of
+       16 and at most one record at the output), and ``RESYNC_DROP`` must be
+       set. Every record, cut-out byte and drop counter is compared with the
+       model.
+     - *Interface specification*: Output stream; *Back-end rules*: Candidate
+       queue and triggers
+   * - ``uc_mem_errors``
+     - 8 pass-0 pulses while SLVERR and DECERR answer, in three rounds, the
+       next read beat and the next write burst in each region (the three
+       input rings, the FDMT rings, the plane, and writes of the cut-out
+       slots). The memory model keeps the data of a failed write and returns
+       the stored data with a failed read, so every record, cut-out byte,
+       plane byte and ring byte must equal the model. ``CNT_MEM_ERR``, read
+       every period, must never fall or run ahead of the error responses
+       taken, and must equal them at the end. ``irq`` must be high with
+       ``MEM_ERR`` enabled and fall after the bit is cleared in a quiet
+       stretch.
+     - *Interface specification*: Bus use, Global registers
+   * - ``uc_reset_held_record``
+     - 12 pass-0 pulses behind a held output, then one word of a record let
+       out and the output held again while ``SEARCH_RESET`` is written with
+       12 cut-outs queued or being copied. ``SEARCH_RESET`` must read 1 for
+       the 20,000 cycles of the hold. Once the output opens, the held record
+       must complete and no other record may start. ``CUTOUT_FILL`` and the
+       cut-out counters must keep their values, and the first cut-out of the
+       new search must take the slot under the kept pointer.
+     - *Interface specification*: Search reset, DM-time plane and cut-out
+       slots
+   * - ``uc_counters_live``
+     - 12 pass-0 pulses with single missing, flagged and repeated spectra.
+       Every period ``CNT_SPECTRA``, ``CNT_GAP_SAMPLES``, ``CNT_FLAGGED``,
+       ``CNT_DUP``, ``CNT_CANDIDATES``, ``CNT_TRIGGERS`` and ``CNT_BLOCKS``
+       are read. None may fall, the front-end counters may not run ahead of
+       the model, and the record counters may not fall behind the records
+       already taken. From a third of the run, the four front-end counters
+       are cleared right after their read every third period, and the sum of
+       the reads before each clear and the last value must lie between the
+       model's count less one event for each clear (an event between a read
+       and its clear) and the model's count.
+     - *Interface specification*: Counters, Concurrent requests
    * - ``stress_memory_wrap``
      - four beams whose first samples lie 500 to 900 below 2^48, so that
        they start up to 400 periods apart and every pass of every beam
@@ -1321,6 +1377,40 @@ The use-case tests gave these figures with seed 1.
        candidates, 6 triggers, 6 completions and 122,368 cut-out bytes equal
        the model, and 6 of 6 pulses are found, the three of beam 0 among
        them.
+     - pass
+   * - ``uc_output_priority``
+     - After the first hold, 17 triggers left first (the first of them
+       already shown), then 2 completions, the 20 candidates and the other
+       18 completions. 3 triggers were dropped on the full queue and all 20
+       completions came. After the second hold, a resync already shown, 4
+       triggers, 2 completions, 16 resyncs, 4 candidates and 2 completions
+       left in that order, and 3 resync records were dropped. 24 candidates,
+       21 triggers, 24 completions, 334,464 cut-out bytes and 423,424 ring
+       bytes equal the model. 185 CPU seconds on a loaded machine (958,044
+       cycles).
+     - pass
+   * - ``uc_mem_errors``
+     - 15 read beats and 18 write bursts were answered with SLVERR or
+       DECERR, 3 reads and 3 writes in each region and 3 slot writes, and
+       ``CNT_MEM_ERR`` read 33. 8 candidates, 8 triggers, 8 completions,
+       97,792 cut-out bytes, 131,072 plane bytes and 751,104 ring bytes equal
+       the model. 86 CPU seconds.
+     - pass
+   * - ``uc_reset_held_record``
+     - The reset was written with 12 cut-outs owed and a trigger record held
+       after its first word. ``SEARCH_RESET`` read 1 through the hold, the
+       clear came 12 cycles after the output opened, and only the held record
+       left. After the reset 4 candidates, 4 triggers and 4 completions equal
+       the model, the first in the slot after the 12 taken. 144 CPU seconds
+       on a loaded machine.
+     - pass
+   * - ``uc_counters_live``
+     - Each front-end counter was cleared 326 times under traffic. The reads
+       before the clears and the last values add up to the model's counts
+       exactly (5,820 spectra, 20 gap samples, 16 flagged and 133
+       duplicates), so no event fell between a read and its clear. 12
+       candidates, 12 triggers and 12 completions equal the model. 90 CPU
+       seconds on a loaded machine.
      - pass
 
 The register and reset tests gave these figures with seed 1.
@@ -2870,9 +2960,12 @@ be used.
    * - unwritten byte
      - the XOR of the five bytes of its address and ``0xA5``
    * - injected error
-     - ``inject_read_error`` gives SLVERR on the next R beat that covers the
-       address, ``inject_write_error`` on the next write burst that covers it;
-       the data of a failed write burst is discarded
+     - ``inject_read_error`` gives SLVERR, or the response it is given, on
+       the next R beat that covers the address, and ``inject_write_error`` on
+       the next write burst that covers it. ``inject_read_error_in`` and
+       ``inject_write_error_in`` take the next beat or burst that overlaps an
+       address range. The data of a failed write burst is discarded unless
+       ``keep_failed_writes`` is set.
    * - reset
      - ``reset()`` drops every burst in flight and every pending response;
        memory contents and statistics stay
@@ -6013,7 +6106,7 @@ leave data.
    * - ``fdmt_full_rows``
      - builds the full4 configuration, while the counted lines are those of
        the small configuration
-   * - 49 top-level groups, among them ``fe_random_long`` (both seeds),
+   * - 54 top-level groups, among them ``fe_random_long`` (both seeds),
        ``fe_normal_seed_5``, ``fe_gaps``, most search groups, the ``bank_wrap``
        groups and most use-case and cut-out groups
      - kept on the normal top-level harness to keep the CI time. Each row of

@@ -42,6 +42,11 @@ class MfrbModel {
   // Port activity, in the order the block sees it
   void stream_beat(const uint8_t* bytes, bool last);
   void apb_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
+  // A read beat or write response other than OKAY taken at the memory port
+  void memory_error() {
+    status_.count(cnt::kMemErr);
+    status_.raise(ev::kMemErr);
+  }
 
   // Commits
   BankUse bank_use(uint32_t bank) const;

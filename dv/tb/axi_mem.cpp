@@ -107,9 +107,30 @@ void AxiMem::end_read_holds(uint64_t last) {
   }
 }
 
-void AxiMem::inject_read_error(uint64_t addr) { read_errors_.push_back(addr); }
+void AxiMem::inject_read_error(uint64_t addr, uint32_t resp) {
+  inject_read_error_in(addr, addr + 1, resp);
+}
 
-void AxiMem::inject_write_error(uint64_t addr) { write_errors_.push_back(addr); }
+void AxiMem::inject_write_error(uint64_t addr, uint32_t resp) {
+  inject_write_error_in(addr, addr + 1, resp);
+}
+
+void AxiMem::inject_read_error_in(uint64_t first, uint64_t last, uint32_t resp) {
+  ArmedError armed;
+  armed.first = first;
+  armed.last = last;
+  armed.resp = resp;
+  read_errors_.push_back(armed);
+}
+
+void AxiMem::inject_write_error_in(uint64_t first, uint64_t last, uint32_t resp) {
+  ArmedError armed;
+  armed.first = first;
+  armed.last = last;
+  armed.resp = resp;
+  armed.write = true;
+  write_errors_.push_back(armed);
+}
 
 bool AxiMem::chance(uint32_t percent) {
   return std::uniform_int_distribution<uint32_t>(0, 99)(rng_) < percent;
@@ -182,12 +203,17 @@ void AxiMem::check_stable(const AxiReq& req) {
   }
 }
 
-bool AxiMem::take_error(std::vector<uint64_t>& armed, uint64_t first, uint64_t last) {
-  auto hit = std::find_if(armed.begin(), armed.end(),
-                          [&](uint64_t addr) { return addr >= first && addr < last; });
-  if (hit == armed.end()) return false;
+uint32_t AxiMem::take_error(std::vector<ArmedError>& armed, uint64_t first, uint64_t last) {
+  auto hit = std::find_if(armed.begin(), armed.end(), [&](const ArmedError& error) {
+    return error.first < last && first < error.last;
+  });
+  if (hit == armed.end()) return kRespOkay;
+  ArmedError taken = *hit;
   armed.erase(hit);
-  return true;
+  taken.hit = first;
+  taken.cycle = cycle_;
+  errors_taken_.push_back(taken);
+  return taken.resp;
 }
 
 void AxiMem::accept_read(const AxiReq& req) {
@@ -260,13 +286,13 @@ void AxiMem::accept_write_data(const AxiReq& req) {
     burst.ready_cycle = cycle_ + kWriteRespLatency + stall;
   }
   const uint64_t end = burst.addr + uint64_t{burst.beats} * kBeatBytes;
-  burst.error = take_error(write_errors_, burst.addr, end);
+  burst.resp = take_error(write_errors_, burst.addr, end);
   write_resp_queue_.push_back(std::move(burst));
   write_data_queue_.pop_front();
 }
 
 void AxiMem::retire_write(const WriteBurst& burst) {
-  if (burst.error) return;
+  if (burst.resp != kRespOkay && !keep_failed_writes) return;
   for (uint32_t beat = 0; beat < burst.beats; ++beat) {
     for (uint32_t byte = 0; byte < kBeatBytes; ++byte) {
       if ((burst.strobes[beat] >> byte) & 1) {
@@ -324,7 +350,7 @@ void AxiMem::present_read(AxiRsp& rsp) {
   rsp.rvalid = true;
   rsp.rid = burst.id;
   rsp.rlast = burst.sent + 1 == burst.beats;
-  rsp.rresp = take_error(read_errors_, addr, addr + kBeatBytes) ? kRespSlverr : kRespOkay;
+  rsp.rresp = take_error(read_errors_, addr, addr + kBeatBytes);
 }
 
 void AxiMem::present_write_response(AxiRsp& rsp) {
@@ -351,7 +377,7 @@ void AxiMem::present_write_response(AxiRsp& rsp) {
   const WriteBurst& burst = write_resp_queue_[bresp_index_];
   rsp.bvalid = true;
   rsp.bid = burst.id;
-  rsp.bresp = burst.error ? kRespSlverr : kRespOkay;
+  rsp.bresp = burst.resp;
 }
 
 AxiRsp AxiMem::step(const AxiReq& req) {
@@ -367,6 +393,7 @@ AxiRsp AxiMem::step(const AxiReq& req) {
   // Retire the response beats taken at this edge
   if (r_handshake) {
     ++read_beats_;
+    if (rsp_.rresp != kRespOkay) ++read_error_beats_;
     ReadBurst& burst = reads_[read_active_id_].front();
     ++burst.sent;
     if (burst.sent == burst.beats) {
@@ -376,6 +403,7 @@ AxiRsp AxiMem::step(const AxiReq& req) {
     }
   }
   if (b_handshake) {
+    if (rsp_.bresp != kRespOkay) ++write_error_bursts_;
     retire_write(write_resp_queue_[bresp_index_]);
     write_resp_queue_.erase(write_resp_queue_.begin() + bresp_index_);
   }

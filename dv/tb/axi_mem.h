@@ -71,6 +71,7 @@ class AxiMem {
   static constexpr uint32_t kSizeBeat = 6;
   static constexpr uint32_t kRespOkay = 0;
   static constexpr uint32_t kRespSlverr = 2;
+  static constexpr uint32_t kRespDecerr = 3;
 
   explicit AxiMem(const AxiMemConfig& config);
 
@@ -108,8 +109,31 @@ class AxiMem {
   void end_read_holds(uint64_t last);
   uint64_t cycle() const { return cycle_; }
 
-  void inject_read_error(uint64_t addr);
-  void inject_write_error(uint64_t addr);
+  // Answer the next read beat or write burst that covers addr, or that
+  // overlaps first to last (not included), with resp in place of OKAY
+  void inject_read_error(uint64_t addr, uint32_t resp = kRespSlverr);
+  void inject_write_error(uint64_t addr, uint32_t resp = kRespSlverr);
+  void inject_read_error_in(uint64_t first, uint64_t last, uint32_t resp);
+  void inject_write_error_in(uint64_t first, uint64_t last, uint32_t resp);
+  // Store the data of a write burst that gets an error response all the same
+  bool keep_failed_writes = false;
+  // Error responses taken by the manager
+  uint64_t read_error_beats() const { return read_error_beats_; }
+  uint64_t write_error_bursts() const { return write_error_bursts_; }
+  size_t errors_armed() const { return read_errors_.size() + write_errors_.size(); }
+
+  struct ArmedError {
+    uint64_t first = 0;
+    uint64_t last = 0;
+    uint32_t resp = kRespSlverr;
+    bool write = false;
+    // Address of the beat or burst that took it, and the cycle
+    uint64_t hit = 0;
+    uint64_t cycle = 0;
+
+    void checkpoint(StateFile& file) { transfer_all(file, first, last, resp, write, hit, cycle); }
+  };
+  const std::vector<ArmedError>& errors_taken() const { return errors_taken_; }
 
   // Value of a byte that nothing has written
   static uint8_t fill_pattern(uint64_t addr);
@@ -123,7 +147,8 @@ class AxiMem {
                  read_active_, read_active_id_, write_data_queue_, write_resp_queue_, bresp_index_,
                  write_latency_low_, write_latency_high_, bresp_holds_, read_holds_, read_errors_,
                  write_errors_, read_bursts_, read_beats_, write_bursts_, write_beats_,
-                 max_outstanding_reads_, protocol_errors_, first_error_);
+                 max_outstanding_reads_, protocol_errors_, first_error_, keep_failed_writes,
+                 read_error_beats_, write_error_bursts_, errors_taken_);
   }
 
  private:
@@ -146,13 +171,13 @@ class AxiMem {
     uint64_t addr;
     uint32_t beats;
     uint32_t received;
-    bool error;
+    uint32_t resp;
     std::vector<uint8_t> data;
     std::vector<uint64_t> strobes;
     uint64_t ready_cycle;
 
     void checkpoint(StateFile& file) {
-      transfer_all(file, id, addr, beats, received, error, data, strobes, ready_cycle);
+      transfer_all(file, id, addr, beats, received, resp, data, strobes, ready_cycle);
     }
   };
 
@@ -164,7 +189,7 @@ class AxiMem {
   void accept_write_address(const AxiReq& req);
   void accept_write_data(const AxiReq& req);
   void retire_write(const WriteBurst& burst);
-  bool take_error(std::vector<uint64_t>& armed, uint64_t first, uint64_t last);
+  uint32_t take_error(std::vector<ArmedError>& armed, uint64_t first, uint64_t last);
   void present_read(AxiRsp& rsp);
   void present_write_response(AxiRsp& rsp);
   bool chance(uint32_t percent);
@@ -199,8 +224,11 @@ class AxiMem {
   std::vector<std::pair<uint64_t, uint64_t>> bresp_holds_;
   std::vector<std::pair<uint64_t, uint64_t>> read_holds_;
 
-  std::vector<uint64_t> read_errors_;
-  std::vector<uint64_t> write_errors_;
+  std::vector<ArmedError> read_errors_;
+  std::vector<ArmedError> write_errors_;
+  std::vector<ArmedError> errors_taken_;
+  uint64_t read_error_beats_ = 0;
+  uint64_t write_error_bursts_ = 0;
 
   uint64_t read_bursts_ = 0;
   uint64_t read_beats_ = 0;

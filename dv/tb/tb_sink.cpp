@@ -27,6 +27,8 @@ std::string RecordSink::edge(bool tvalid, bool tready, uint64_t tdata, bool tlas
   partial_.words.push_back(tdata);
   if (tlast) {
     received_[partial_.kind() & 7].push_back(partial_);
+    records_++;
+    last_kind_ = partial_.kind();
     partial_.words.clear();
   }
   return error;

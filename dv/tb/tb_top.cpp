@@ -189,6 +189,8 @@ void TopHarness::tick() {
   if (last_rsp_.bvalid && req.bready) b_taken_++;
   if (req.arvalid && last_rsp_.arready) ar_taken_++;
   if (last_rsp_.rvalid && req.rready && last_rsp_.rlast) rlast_taken_++;
+  if (last_rsp_.rvalid && req.rready && last_rsp_.rresp != AxiMem::kRespOkay) model.memory_error();
+  if (last_rsp_.bvalid && req.bready && last_rsp_.bresp != AxiMem::kRespOkay) model.memory_error();
   bool transfer = (tvalid && tready_) || (mvalid && sink_ready_) || apb_access ||
                   (req.awvalid && last_rsp_.awready) || (req.wvalid && last_rsp_.wready) ||
                   (req.arvalid && last_rsp_.arready) || (last_rsp_.rvalid && req.rready) ||

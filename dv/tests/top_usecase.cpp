@@ -2415,6 +2415,534 @@ void test_reconfig(TopHarness& h) { run_reconfig(h, true); }
 
 void test_reconfig_no_zero_dm(TopHarness& h) { run_reconfig(h, false); }
 
+// Output order, memory errors and a search reset behind a held record
+
+// Kinds of the records taken from m_axis, in order
+class OrderLog {
+ public:
+  explicit OrderLog(TopHarness& h) : h_(h) {
+    h_.on_edge = [this](const EdgeSample&) {
+      if (h_.sink.records() == seen_) return;
+      seen_ = h_.sink.records();
+      kinds.push_back(h_.sink.last_kind());
+    };
+  }
+  ~OrderLog() { h_.on_edge = nullptr; }
+
+  std::vector<uint8_t> kinds;
+
+  void restart() {
+    kinds.clear();
+    seen_ = h_.sink.records();
+  }
+
+ private:
+  TopHarness& h_;
+  uint64_t seen_ = 0;
+};
+
+std::string kind_letters(const std::vector<uint8_t>& kinds) {
+  const char letters[] = "?cTRD";
+  std::string text;
+  for (uint8_t kind : kinds) text += kind <= 4 ? letters[kind] : '?';
+  return text;
+}
+
+// A record already shown or half sent when the output opens leaves first
+bool output_started(TopHarness& h) {
+  return h.sink.mid_record() || (h.last_edge().m_tvalid && !h.last_edge().m_tready);
+}
+
+// Records queued behind a held output leave by kind once it opens. The search is
+// idle, so no trigger, resync or candidate joins them, and a cut-out that has
+// finished its copy is ready from the start.
+void check_release_order(TopHarness& h, const std::vector<uint8_t>& kinds, bool started,
+                         bool completion_ready, const char* when) {
+  size_t from = started && !kinds.empty() ? 1 : 0;
+  size_t last_trigger = SIZE_MAX;
+  size_t first_completion = SIZE_MAX;
+  size_t first_resync = SIZE_MAX;
+  size_t last_resync = SIZE_MAX;
+  size_t first_candidate = SIZE_MAX;
+  for (size_t i = from; i < kinds.size(); i++) {
+    if (kinds[i] == Record::kTrigger) last_trigger = i;
+    if (kinds[i] == Record::kCutout && first_completion == SIZE_MAX) first_completion = i;
+    if (kinds[i] == Record::kResync) {
+      if (first_resync == SIZE_MAX) first_resync = i;
+      last_resync = i;
+    }
+    if (kinds[i] == Record::kCandidate && first_candidate == SIZE_MAX) first_candidate = i;
+  }
+  size_t lower = std::min(first_resync, first_candidate);
+  h.progress("%s: %zu records after the release%s: %s", when, kinds.size(),
+             started ? ", the first already started" : "", kind_letters(kinds).c_str());
+  h.check(last_trigger == SIZE_MAX || last_trigger < lower,
+          "%s: trigger at position %zu after a resync or candidate at %zu", when, last_trigger,
+          lower);
+  h.check(last_resync == SIZE_MAX || first_candidate == SIZE_MAX || last_resync < first_candidate,
+          "%s: resync at position %zu after the candidate at %zu", when, last_resync,
+          first_candidate);
+  if (completion_ready) {
+    h.check(first_completion != SIZE_MAX && first_completion < lower,
+            "%s: first completion at position %zu, resync or candidate at %zu", when,
+            first_completion, lower);
+  }
+}
+
+// Pass-0 pulses in every beam, one after another
+void pass0_pulses(TopHarness& h, Bench& bench, std::mt19937_64& rng, uint64_t from,
+                  uint32_t per_beam, double snr) {
+  const uint32_t delays = h.model.sizes().num_delays;
+  for (uint32_t beam = 0; beam < h.model.sizes().num_beams; beam++) {
+    uint64_t start = from + 20 * beam;
+    for (uint32_t k = 0; k < per_beam; k++) {
+      uint32_t trial = draw_trial(rng, 0, delays);
+      uint32_t width = 1u << (rng() % 4);
+      uint32_t sweep = bench.tracks().offset(trial, h.model.sizes().num_channels - 1);
+      const Pulse& p =
+          bench.add(beam, start + sweep, trial, width, raw_amplitude(h, snr, width), false);
+      start = p.tail() + 150;
+    }
+  }
+}
+
+// Hold the output over a run of pulses, then let it drain with the search idle
+void hold_over_pulses(TopHarness& h, Bench& bench, OrderLog& log, const char* when) {
+  h.sink.ready_percent = 0;
+  bench.feed_to_end(400);
+  bench.wait_idle();
+  // Give the DMA time to finish the copy it can make while the output is held
+  bench.step(20000);
+  bool started = output_started(h);
+  size_t due = bench.chain().completions();
+  size_t taken = bench.count(Record::kCutout);
+  log.restart();
+  bench.settle();
+  check_release_order(h, log.kinds, started, due > taken, when);
+}
+
+void test_output_priority(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({{MFRB_SH_RATE, 0x00400040}});
+  OrderLog log(h);
+  std::mt19937_64 rng(h.seed() * 53 + 23);
+  const uint32_t beams = h.model.sizes().num_beams;
+
+  // Five pulses a beam behind a held output, more triggers than the queue of 16
+  pass0_pulses(h, bench, rng, bench.next_seq + pass_ready(h, 0) + 80, 5, 40);
+  h.progress("%zu pass-0 pulses with the output held", bench.pulses.size());
+  bench.feed(20);
+  hold_over_pulses(h, bench, log, "first hold");
+  bench.compare(true);
+
+  // Five restarts of every beam behind the held output, beams 0 and 1 back to back
+  h.progress("every beam restarts five times with the output held");
+  h.sink.ready_percent = 0;
+  uint32_t drops_before = h.read(MFRB_CNT_RESYNC_DROP);
+  uint64_t target = bench.next_seq;
+  for (uint32_t round = 0; round < 5; round++) {
+    target += 5000;
+    for (uint32_t beam = 0; beam < beams; beam++) {
+      h.send(h.beamformer.packet(beam, target, bench.spectrum(beam, target, Rfi::kNone)));
+    }
+    for (uint32_t beam = 0; beam < beams; beam++) {
+      h.send(h.beamformer.packet(beam, target + 1, bench.spectrum(beam, target + 1, Rfi::kNone)));
+    }
+    bench.wait_taken();
+    bench.wait_idle();
+  }
+  bench.next_seq = target + 2;
+  uint32_t drops = h.read(MFRB_CNT_RESYNC_DROP) - drops_before;
+  h.progress("%u resync records dropped behind the held output", drops);
+  // The queue holds 16, and one more may wait at the output
+  h.check(drops == 5 * beams - 16 || drops == 5 * beams - 17,
+          "%u resync records dropped of %u raised behind the held output", drops, 5 * beams);
+
+  // The model cannot tell when the queue was full, so the event is checked and cleared here
+  h.check(h.read(MFRB_EVENT) & MFRB_EVT_RESYNC_DROP, "RESYNC_DROP not set after %u drops", drops);
+  h.write(MFRB_EVENT, MFRB_EVT_RESYNC_DROP);
+
+  // Pulses in the new epochs, still held
+  pass0_pulses(h, bench, rng, bench.next_seq + pass_ready(h, 0) + 80, 1, 40);
+  hold_over_pulses(h, bench, log, "second hold");
+  bench.compare(true);
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) found += bench.best_candidate(p) != nullptr;
+  h.check(found == bench.pulses.size(), "%u of %zu pulses found", found, bench.pulses.size());
+}
+
+// Region of memory that a test arms errors in
+struct ErrorRegion {
+  const char* name;
+  uint64_t first;
+  uint64_t last;
+  bool read;
+};
+
+void test_mem_errors(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({{MFRB_SH_RATE, 0x00400040}});
+  h.mem.keep_failed_writes = true;
+  h.write(MFRB_IRQ_ENABLE, MFRB_EVT_MEM_ERR);
+  std::mt19937_64 rng(h.seed() * 59 + 29);
+  const mfrb::Sizes& sizes = h.model.sizes();
+
+  // Regions from the base registers
+  auto base = [&](uint32_t addr) { return uint64_t(h.read(addr)) << MFRB_PAGE_SHIFT; };
+  const uint64_t hist = base(MFRB_HIST_BASE);
+  const uint64_t p1 = base(MFRB_P1_BASE);
+  const uint64_t p2 = base(MFRB_P2_BASE);
+  const uint64_t fdmt = base(MFRB_FDMT_BASE);
+  const uint64_t plane = base(MFRB_PLANE_BASE);
+  const uint64_t cutout = base(MFRB_CUTOUT_BASE);
+  auto ring_bytes = [&](unsigned pass) {
+    return uint64_t(sizes.num_beams) * sizes.ring_depth(pass) * sizes.num_channels;
+  };
+  const std::vector<ErrorRegion> regions = {
+      {"pass-0 ring", hist, hist + ring_bytes(0), true},
+      {"pass-1 ring", p1, p1 + ring_bytes(1), true},
+      {"pass-2 ring", p2, p2 + ring_bytes(2), true},
+      {"FDMT rings", fdmt, plane, true},
+      {"plane", plane, cutout, true},
+      {"cut-out slots", cutout, cutout + uint64_t(bench.slots()) * bench.slot_pages() * 4096,
+       false},
+  };
+
+  // Every region is armed three times, before and between the pulses
+  uint32_t round = 0;
+  auto arm_round = [&]() {
+    for (const ErrorRegion& region : regions) {
+      uint32_t resp = (round + uint32_t(&region - &regions[0])) % 2 ? AxiMem::kRespDecerr
+                                                                   : AxiMem::kRespSlverr;
+      if (region.read) h.mem.inject_read_error_in(region.first, region.last, resp);
+      h.mem.inject_write_error_in(region.first, region.last, resp ^ 1);
+    }
+    h.progress("error round %u armed", round);
+    round++;
+  };
+
+  // The count can only follow the responses that have been taken
+  uint32_t last_count = 0;
+  bench.during_period = [&](uint64_t seq) {
+    uint64_t taken = h.mem.read_error_beats() + h.mem.write_error_bursts();
+    uint32_t count = bench.read(MFRB_CNT_MEM_ERR);
+    h.check(count >= last_count && count <= taken,
+            "CNT_MEM_ERR reads %u at sample %llu, %llu error responses taken, %u before", count,
+            (unsigned long long)seq, (unsigned long long)taken, last_count);
+    last_count = count;
+  };
+
+  uint64_t origin = bench.next_seq;
+  pass0_pulses(h, bench, rng, origin + pass_ready(h, 1) + 300, 2, 40);
+  h.progress("%zu pass-0 pulses, errors on reads and writes of every region",
+             bench.pulses.size());
+  bench.feed(100);
+  arm_round();
+  bench.feed(300);
+  arm_round();
+
+  // Clear the event once no error has been answered for a while, and see irq fall.
+  // Only the slot writes of each round can still be armed, as no cut-out has run.
+  bench.stop_when = [&] { return h.mem.errors_armed() <= round; };
+  h.check(bench.feed(400), "%zu errors still armed", h.mem.errors_armed());
+  bench.wait_taken();
+  auto quiet = [&] {
+    const auto& hits = h.mem.errors_taken();
+    return !hits.empty() && h.mem.cycle() - hits.back().cycle > 500;
+  };
+  for (uint32_t i = 0; i < 400 && !quiet(); i++) bench.step(100);
+  h.check(quiet(), "no quiet stretch after %zu errors", h.mem.errors_taken().size());
+  h.check(h.top().irq, "irq low with MEM_ERR set and enabled");
+  uint64_t before = h.mem.read_error_beats() + h.mem.write_error_bursts();
+  h.write(MFRB_EVENT, MFRB_EVT_MEM_ERR);
+  h.run(2);
+  if (h.mem.read_error_beats() + h.mem.write_error_bursts() == before) {
+    h.check(!h.top().irq, "irq high two cycles after MEM_ERR was cleared");
+  }
+  arm_round();
+  bench.feed_to_end(400);
+  bench.settle();
+  bench.compare(true);
+  bench.check_plane("at the end");
+
+  // Every region took an error in each direction it is used in
+  for (const ErrorRegion& region : regions) {
+    uint32_t reads = 0;
+    uint32_t writes = 0;
+    for (const AxiMem::ArmedError& e : h.mem.errors_taken()) {
+      if (e.first != region.first) continue;
+      (e.write ? writes : reads)++;
+    }
+    h.progress("%s: %u read and %u write errors taken", region.name, reads, writes);
+    h.check(writes > 0 && (reads > 0 || !region.read), "%s took %u read and %u write errors",
+            region.name, reads, writes);
+  }
+  uint64_t taken = h.mem.read_error_beats() + h.mem.write_error_bursts();
+  uint32_t count = h.read(MFRB_CNT_MEM_ERR);
+  h.progress("%llu read beats and %llu write bursts answered with an error, %zu still armed, "
+             "CNT_MEM_ERR %u",
+             (unsigned long long)h.mem.read_error_beats(),
+             (unsigned long long)h.mem.write_error_bursts(), h.mem.errors_armed(), count);
+  h.check(count == taken, "CNT_MEM_ERR %u, %llu error responses taken", count,
+          (unsigned long long)taken);
+  h.check(h.read(MFRB_EVENT) & MFRB_EVT_MEM_ERR, "MEM_ERR not set after the last round");
+  h.check(h.top().irq, "irq low with MEM_ERR set and enabled");
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) found += bench.best_candidate(p) != nullptr;
+  h.check(found == bench.pulses.size(), "%u of %zu pulses found", found, bench.pulses.size());
+}
+
+void test_reset_held_record(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({{MFRB_SH_RATE, 0x00400040}});
+  std::mt19937_64 rng(h.seed() * 61 + 31);
+
+  // Pulses behind a held output, so that triggers, completions and candidates queue
+  pass0_pulses(h, bench, rng, bench.next_seq + pass_ready(h, 0) + 80, 3, 40);
+  h.progress("%zu pass-0 pulses with the output held", bench.pulses.size());
+  bench.feed(20);
+  h.sink.ready_percent = 0;
+  bench.feed_to_end(400);
+  bench.wait_idle();
+  bench.step(20000);
+  const uint32_t fill = bench.read(MFRB_CUTOUT_FILL) & 0xFF;
+  const uint32_t done = bench.read(MFRB_CNT_CUTOUT_DONE);
+  const uint32_t incomplete = bench.read(MFRB_CNT_CUTOUT_INCOMPLETE);
+  const uint32_t timeout = bench.read(MFRB_CNT_CUTOUT_TIMEOUT);
+  size_t owed = bench.chain().completions() - bench.count(Record::kCutout);
+  h.progress("CUTOUT_FILL %u, %zu completions owed", fill, owed);
+  h.check(owed > 0, "no cut-out queued or being copied when the reset is written");
+
+  // Let one word of the next record out
+  h.sink.ready_percent = 100;
+  for (uint32_t i = 0; i < 2000 && !h.sink.mid_record(); i++) bench.step(1);
+  h.sink.ready_percent = 0;
+  h.check(h.sink.mid_record(), "no record started on m_axis");
+  const uint8_t kind = h.sink.partial().kind();
+  const size_t words = h.sink.partial().words.size();
+  const uint64_t records = h.sink.records();
+
+  // The clear waits for the record that has started
+  h.stream.paused = true;
+  h.start_search_reset();
+  uint64_t written = h.cycle();
+  uint32_t early = 0;
+  while (h.cycle() - written < 20000) {
+    early += !(bench.read(MFRB_CONTROL) & MFRB_CONTROL_SEARCH_RESET);
+    bench.step(200);
+  }
+  h.check(early == 0, "SEARCH_RESET read 0 %u times while a record of kind %u was half sent",
+          early, kind);
+  h.check(h.sink.records() == records && h.sink.mid_record(),
+          "record of kind %u cut or ended while the output was held", kind);
+
+  // Open the output: the record completes and no other one starts
+  h.progress("record of kind %u held after %zu words for 20,000 cycles, output opened", kind,
+             words);
+  h.sink.ready_percent = 100;
+  uint64_t opened = h.cycle();
+  uint64_t cleared = 0;
+  while (!cleared && h.cycle() - opened < 100000) {
+    if (!(bench.read(MFRB_CONTROL) & MFRB_CONTROL_SEARCH_RESET)) cleared = h.cycle();
+    bench.step(8);
+  }
+  h.check(cleared != 0, "search reset still busy %llu cycles after the output opened",
+          (unsigned long long)(h.cycle() - opened));
+  bench.step(20000);
+  h.progress("search reset done %llu cycles after the output opened, %llu records after it",
+             (unsigned long long)(cleared - opened),
+             (unsigned long long)(h.sink.records() - records));
+  h.check(h.sink.records() == records + 1 && !h.sink.mid_record(),
+          "%llu records completed after the output opened, the held one only expected",
+          (unsigned long long)(h.sink.records() - records));
+  h.check(h.sink.last_kind() == kind, "last record of kind %u, the held one was %u",
+          h.sink.last_kind(), kind);
+
+  // Dropped cut-outs keep their slots and send no completion
+  h.expect_reg(MFRB_CUTOUT_FILL, fill, 0xFF, "CUTOUT_FILL after the search reset");
+  h.expect_reg(MFRB_CNT_CUTOUT_DONE, done, 0xFFFFFFFF, "CNT_CUTOUT_DONE after the search reset");
+  h.expect_reg(MFRB_CNT_CUTOUT_INCOMPLETE, incomplete, 0xFFFFFFFF,
+               "CNT_CUTOUT_INCOMPLETE after the search reset");
+  h.expect_reg(MFRB_CNT_CUTOUT_TIMEOUT, timeout, 0xFFFFFFFF,
+               "CNT_CUTOUT_TIMEOUT after the search reset");
+  h.expect_reg(MFRB_EVENT, MFRB_EVT_SEARCH_RESET_DONE, MFRB_EVT_SEARCH_RESET_DONE,
+               "EVENT after the search reset");
+  bench.poll();
+  bench.compare(false);
+
+  // A new search from the slot pointer that the reset kept
+  h.finish_search_reset();
+  bench.new_segment(fill);
+  clear_backend_counters(h);
+  h.stream.paused = false;
+  bench.next_seq += 2000;
+  bench.pulses.clear();
+  pass0_pulses(h, bench, rng, bench.next_seq + pass_ready(h, 0) + 80, 1, 40);
+  bench.feed_to_end(400);
+  bench.settle();
+  bench.compare(true);
+  const Taken* first = nullptr;
+  for (const Taken& t : bench.taken) {
+    if (t.record.kind() == Record::kCutout && !first) first = &t;
+  }
+  h.check(first != nullptr, "no cut-out completed after the search reset");
+  if (first) {
+    uint32_t slot = uint32_t(bits(first->record.words[1], 48, 8));
+    h.check(slot == fill % bench.slots(), "first cut-out after the reset in slot %u, pointer %u",
+            slot, fill % bench.slots());
+  }
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) found += bench.best_candidate(p) != nullptr;
+  h.check(found == bench.pulses.size(), "%u of %zu pulses found after the reset", found,
+          bench.pulses.size());
+}
+
+
+// Counter reads and clears while spectra and records flow
+void test_counters_live(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({{MFRB_SH_RATE, 0x00400040}});
+  std::mt19937_64 rng(h.seed() * 67 + 37);
+  const uint32_t beams = h.model.sizes().num_beams;
+
+  // Single missing, flagged and repeated spectra, so that each counter moves by at
+  // most one a packet. They keep away from the pulses, because a block with a
+  // missing sample leaves the row statistics alone.
+  const uint64_t start = bench.next_seq;
+  pass0_pulses(h, bench, rng, bench.next_seq + pass_ready(h, 0) + 80, 3, 40);
+  bench.plan = [&](uint32_t beam, uint64_t seq) {
+    if (seq < start + 10 || seq % 7 != 3) return Act::kSend;
+    for (const Pulse& p : bench.pulses) {
+      if (p.beam == beam && seq + 400 > p.first() && seq < p.tail() + 100) return Act::kSend;
+    }
+    uint32_t draw = uint32_t(rng() % 100);
+    if (draw < 8) return Act::kSkip;
+    if (draw < 16) return Act::kFlag;
+    return Act::kSend;
+  };
+  const uint64_t end = [&] {
+    uint64_t last = 0;
+    for (const Pulse& p : bench.pulses) last = std::max(last, p.tail() + 400);
+    return last;
+  }();
+  const uint64_t clear_from = bench.next_seq + (end - bench.next_seq) / 3;
+  h.progress("%zu pulses, counters read every period and cleared from sample %llu",
+             bench.pulses.size(), (unsigned long long)clear_from);
+
+  // Front-end counters are cleared after their read, so the sum of the reads
+  // before each clear and the last value must stay within the events that fell
+  // between a read's setup cycle and the clear's access cycle
+  struct Live {
+    uint32_t addr;
+    const char* name;
+    uint64_t block_sum = 0;
+    uint64_t model_sum = 0;
+    uint32_t last = 0;
+    uint32_t clears = 0;
+  };
+  std::vector<Live> cleared = {{MFRB_CNT_SPECTRA, "CNT_SPECTRA"},
+                               {MFRB_CNT_GAP_SAMPLES, "CNT_GAP_SAMPLES"},
+                               {MFRB_CNT_FLAGGED, "CNT_FLAGGED"},
+                               {MFRB_CNT_DUP, "CNT_DUP"}};
+  uint32_t last_candidates = 0;
+  uint32_t last_triggers = 0;
+  uint32_t last_blocks = 0;
+  uint32_t periods_read = 0;
+  uint32_t live_errors = 0;
+  auto live_check = [&](bool ok, const char* format, auto... args) {
+    if (!ok && live_errors++ < 5) h.check(false, format, args...);
+  };
+
+  bench.during_period = [&](uint64_t seq) {
+    // Repeat an old spectrum now and then
+    if (seq % 11 == 5) bench.resend(uint32_t(rng() % beams), seq - 1 - rng() % 40);
+
+    // The model counts a packet as its beats are taken, so none may be taken
+    // between the model's value and the clear
+    bool clear = seq >= clear_from && seq % 3 == 0;
+    if (clear) {
+      h.stream.paused = true;
+      h.wait_for([&] { return !h.stream.in_packet(); }, 20000, "the open packet to finish");
+    }
+    for (Live& c : cleared) {
+      uint32_t value = bench.read(c.addr);
+      uint64_t model_now = h.model.counter(c.addr);
+      live_check(value >= c.last, "%s went back from %u to %u at sample %llu", c.name, c.last,
+                 value, (unsigned long long)seq);
+      live_check(c.block_sum + value <= c.model_sum + model_now,
+                 "%s: %llu counted so far, %llu events taken", c.name,
+                 (unsigned long long)(c.block_sum + value),
+                 (unsigned long long)(c.model_sum + model_now));
+      c.last = value;
+      if (!clear) continue;
+      c.model_sum += h.model.counter(c.addr);
+      c.block_sum += value;
+      c.clears++;
+      h.write(c.addr, uint32_t(rng()));
+      c.last = 0;
+    }
+    h.stream.paused = false;
+
+    // Back-end counters count a record before its first word leaves
+    size_t candidates = bench.count(Record::kCandidate);
+    size_t triggers = bench.count(Record::kTrigger);
+    uint32_t cand_count = bench.read(MFRB_CNT_CANDIDATES);
+    uint32_t trig_count = bench.read(MFRB_CNT_TRIGGERS);
+    uint32_t blocks = bench.read(MFRB_CNT_BLOCKS);
+    live_check(cand_count >= last_candidates && cand_count >= candidates,
+               "CNT_CANDIDATES %u at sample %llu, %zu candidates taken, %u before", cand_count,
+               (unsigned long long)seq, candidates, last_candidates);
+    live_check(trig_count >= last_triggers && trig_count >= triggers,
+               "CNT_TRIGGERS %u at sample %llu, %zu triggers taken, %u before", trig_count,
+               (unsigned long long)seq, triggers, last_triggers);
+    live_check(blocks >= last_blocks, "CNT_BLOCKS went back from %u to %u", last_blocks, blocks);
+    last_candidates = cand_count;
+    last_triggers = trig_count;
+    last_blocks = blocks;
+    periods_read++;
+  };
+  bench.feed(end - bench.next_seq);
+  bench.during_period = nullptr;
+  bench.plan = nullptr;
+  bench.wait_taken();
+  bench.wait_idle();
+
+  // The last values, and a clear with the front end idle so that the model agrees
+  for (Live& c : cleared) {
+    uint32_t value = bench.read(c.addr);
+    uint64_t model_total = c.model_sum + h.model.counter(c.addr);
+    uint64_t block_total = c.block_sum + value;
+    h.progress("%s: %llu counted over %u clears, %llu events", c.name,
+               (unsigned long long)block_total, c.clears, (unsigned long long)model_total);
+    h.check(block_total <= model_total && block_total + c.clears >= model_total,
+            "%s: %llu counted over %u clears, %llu events", c.name,
+            (unsigned long long)block_total, c.clears, (unsigned long long)model_total);
+    h.check(c.clears > 100, "%s cleared only %u times", c.name, c.clears);
+    h.write(c.addr, 0);
+  }
+  bench.settle();
+  bench.compare(true);
+
+  // The reads never ran ahead of the final counts
+  uint32_t final_candidates = bench.read(MFRB_CNT_CANDIDATES);
+  uint32_t final_triggers = bench.read(MFRB_CNT_TRIGGERS);
+  uint32_t final_blocks = bench.read(MFRB_CNT_BLOCKS);
+  h.check(last_candidates <= final_candidates && last_triggers <= final_triggers &&
+              last_blocks <= final_blocks,
+          "live reads %u, %u and %u above the final %u, %u and %u", last_candidates,
+          last_triggers, last_blocks, final_candidates, final_triggers, final_blocks);
+  h.check(live_errors == 0, "%u live counter reads out of bounds", live_errors);
+  h.progress("%u periods read live, final CNT_CANDIDATES %u, CNT_TRIGGERS %u, CNT_BLOCKS %u",
+             periods_read, final_candidates, final_triggers, final_blocks);
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) found += bench.best_candidate(p) != nullptr;
+  h.check(found == bench.pulses.size(), "%u of %zu pulses found", found, bench.pulses.size());
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& usecase_test_list() {
@@ -2477,6 +3005,14 @@ const std::vector<TestEntry>& usecase_test_list() {
        test_owed_no_restart},
       {"uc_cutout_owed_after_restarts",
        "owed trigger of a pulse after 16 restarts, cut-out complete", test_owed_after_restarts},
+      {"uc_output_priority", "records queued behind a held output leave by kind, restarts behind it",
+       test_output_priority},
+      {"uc_mem_errors", "SLVERR and DECERR on reads and writes of every region during a search",
+       test_mem_errors},
+      {"uc_reset_held_record", "search reset with a record half sent and cut-outs queued",
+       test_reset_held_record},
+      {"uc_counters_live", "counters read every period and cleared while traffic flows",
+       test_counters_live},
   };
   return tests;
 }
