@@ -356,7 +356,10 @@ newer one, goes to the overflow gap queue of its pass (``mfrb_ring_gapq``).
 Every later gap of that beam follows it there while the beam has a gap in the
 queue or is filling one taken from it, so the gaps of a beam stay in order.
 The queue keeps the beam, first sample and size of each gap in a RAM of
-``GAP_QUEUE_DEPTH`` entries and never merges two gaps. ``GAP_QUEUE_DEPTH`` is
+``GAP_QUEUE_DEPTH`` entries and never merges two gaps. The head waits in a
+register beside the RAM, so a queue holds ``GAP_QUEUE_DEPTH + 1`` gaps until
+they are handed to their trackers. It reports no room exactly while it holds
+that many, from the cycle after the push that fills it. ``GAP_QUEUE_DEPTH`` is
 32 in the small configuration, 128 in the four-beam configuration and 1,024 at
 the full size. The head of the queue
 is handed to the tracker of its beam as the new active fill once that beam has
@@ -385,9 +388,16 @@ the resync arrives is dropped, because it belongs to the old epoch. A search
 clear empties the queues.
 
 The queued and leftover flags also leave each tracker from registers, one
-cycle behind its counts. The queued flag rises only with a gap that the packer
-sends to the queue, and the next gap waits a cycle behind it, so no gap
-overtakes a queued one. When a beam's last queued fill ends, the packer may
+cycle behind its counts. The quiet flag is set while the beam and pass have no
+live write outstanding, no open fill and no gap in the queue. The queued flag
+is set while the beam has a gap in the queue or its open fill came from the
+queue, and the leftover flag while a leftover of the beam is still in the
+queue. A fill stays open, with the pending gaps behind it, until one cycle
+after its last sample is taken and complete. After a cancel it closes one
+cycle after the samples already taken are complete. A gap or a fill take that
+reaches the tracker in that cycle keeps the fill open for one more cycle. The
+queued flag rises only with a gap that the packer sends to the queue, and the
+next gap waits a cycle behind it, so no gap overtakes a queued one. When a beam's last queued fill ends, the packer may
 still send the gap of the next cycle to the queue, which only delays that gap.
 The queue hands a beam its next head at least two cycles after the previous
 one, so it never mistakes a gap of the new epoch for a leftover. A head that

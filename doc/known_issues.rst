@@ -714,12 +714,6 @@ Weaknesses
          ``a_decide_place``) apply while ``seq_idle`` is high, because the
          checker has no model of the sequencer. A placement in another cycle
          is not compared with a fresh search.
-       - ``mfrb_ring_track_chk``, ``a_flags_lag`` compares the quiet and
-         queued flags with ``quiet_now`` and ``cap_on`` of the cycle before,
-         because the checker does not know the cycle in which the tracker
-         retires a fill. A wrong quiet or queued state is caught only by its
-         effect, in ``a_resync_quiet``, ``a_gap_behind_queue`` and
-         ``a_durable_cap``.
        - ``mfrb_ring_writer_chk``, ``a_fill_slot_free`` takes the fill
          sample from the fill engine's offer (``fill_iss_*``), and
          ``a_queue_order`` and ``a_queue_room`` take the gaps that enter a

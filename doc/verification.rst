@@ -4092,6 +4092,22 @@ equivalent, because that register holds zeros for a fill beat.
      - 5,697 and 62,580
      - 0
      - 16,834,560
+   * - ``ringwr_reader``
+     - 1
+     - 1,514,699
+     - 5,676 and 60,355
+     - 0
+     - 18,352,128
+
+In every case but ``reader`` no reader is reported, and the run fails when
+``rw_ctrl_overrun`` is set at the end. The ``reader`` case (group
+``ringwr_reader``) is a random run with a slow reader on every ring. Each
+reader reports the ``valid_from`` that it last saw as the oldest sample it
+needs, in 7 of 8 looks, and looks again after 100 to 3,000 cycles, so the
+writer overruns it once the ring has wrapped. The run fails unless a write
+overran a reader, and the run above counted 3,170 such writes. It is the only
+unit run in which ``a_ring_slot`` can fail, because that assertion applies
+only to the slot of a sample that a reader still needs.
 
 The ``lag_gap`` case plays, in every pass at once, what ingest sends after an
 outage of every beam. Beam 0 moves ahead, and beams 1 to 3 each get a lag fill
@@ -4168,6 +4184,13 @@ holds a long fill and both pending gaps when its later gaps arrive.
   then wait for room, and the wait limit applies until the queue fills. In
   the run below the packers waited 13,820, 24,363 and 29,962 cycles in all
   for room.
+- ``queue_fit``: only beam 0 gets the long fill and both pending gaps. It then
+  sends ``GAP_QUEUE_DEPTH + 1`` gaps of one sample, which fill the queue, and
+  beam 1, which has no fill, sends a gap of 5 samples. That gap fits its
+  tracker, so it must reach the tracker within 8 cycles of its offer, past
+  the full queue, and the case fails unless the queue is still full and the
+  gap does not go to it. The case reads the queue's room flag and the
+  packer's hand-over to the trackers by name.
 - ``queue_resync``: the fourth gaps (200 samples shifted right by ``p`` in
   beam 1) and fifth gaps go to the queue. Beam 2 then resyncs while its
   queued gaps wait behind those of beams 0 and 1, and it queues gaps of its
@@ -4214,12 +4237,17 @@ Every ``queue`` case also fails unless each pass queued at least
      - 147,090
      - 552 and 14,576
      - 16
+   * - ``ringwr_queue_fit``
+     - 28, 31 and 47 cycles before the queue filled
+     - 39,784
+     - 81 and 2,215
+     - 129
 
 Each random group runs 2,000 items a pass. You run one with
 ``dv/unit/ringwr/run.sh SEED [ITEMS] [CASE]``, where ``CASE`` is ``random``
-(the default), ``lag_gap``, ``third_gap``, one of the ``queue`` cases above or
+(the default), ``lag_gap``, ``third_gap``, one of the ``queue`` cases above,
 ``wrap`` (a random run that starts every ring below the sequence wrap of its
-pass). The build goes to ``build/ringwr``
+pass) or ``reader``. The build goes to ``build/ringwr``
 unless ``RINGWR_VERIF_DIR`` names another folder. ``dv/unit/ringwr/coverage.vlt``
 turns the coverage counters of the primitives off in this build, because
 their counted lines are judged at the sizes of the small configuration.
@@ -4346,6 +4374,16 @@ into its checker.
        asserts that the tracker counts the same queued gaps and leftovers, and
        ``a_take_order`` that the queue hands the beam's gaps over in push
        order.
+   * - ``mfrb_ring_track_chk``
+     - the quiet, queued and leftover flags that ``a_flags_lag`` expects
+     - the same counts, with the checker's own open fill. The fill opens with
+       a gap or a take from the queue, and closes one cycle after no sample of
+       it is owed (or a cancel came) and none is in flight, or a cycle later
+       when a gap or a fill take reaches the tracker in that cycle.
+   * - ``mfrb_ring_writer_chk``
+     - the room of each gap queue, which ``a_queue_level`` compares with
+       ``gapq_pack_room``
+     - the gaps pushed into the queue and not yet handed to a tracker
    * - ``mfrb_ring_pack_chk``
      - the reasons that let ``a_gap_held`` and ``a_live_held`` hold an item,
        and the gaps that ``a_gap_queued`` sends to the queue
@@ -4472,6 +4510,53 @@ not run beside them.
        behind it
      - ``ringwr_queue_gaps``
      - ``a_gap_held`` fails from the first such gap, and the run stops
+   * - ``mfrb_ring_track``, the quiet state leaves out the queued gaps
+     - ``ringwr_queue_resync``, ``ringwr_queue_full``, ``ringwr_full``
+     - ``a_flags_lag`` fails 4,489, 728 and 34 times, and the runs pass
+       otherwise
+   * - ``mfrb_ring_track``, the queued state leaves out a fill taken from the
+       queue
+     - ``ringwr_queue_gaps``, ``ringwr_queue_resync``, ``ringwr_full``
+     - ``a_flags_lag`` fails in every cycle of a queued fill, until the error
+       limit of 100,000 stops each run. ``a_gap_behind_queue`` also fails in
+       ``ringwr_full``.
+   * - ``mfrb_ring_issue``, ``valid_from`` of passes 1 and 2 raised to
+       ``w - DEC_DEPTH`` instead of ``w + 1 - DEC_DEPTH``
+     - ``ringwr_reader``, ``ringwr_full``
+     - ``a_ring_slot`` fails from the same write as ``a_valid_from_cover``
+       in ``ringwr_reader``, 46,513 times before the error limit of 100,000
+       stopped the run. In ``ringwr_full``, which has no reader, only
+       ``a_valid_from_cover`` fails, and the testbench finds ``valid_from``
+       one short on 4 rings at the end.
+   * - ``mfrb_ring_writer``, the lead limit of every tracker set to
+       ``DEPTH - BLOCK_LEN``
+     - ``ringwr_full``, ``ringwr_full_seed_2``, ``ringwr_lag_gap``
+     - ``a_live_margin`` fails 16 and 36 times in the random runs, and the
+       runs pass otherwise. ``a_live_lead`` takes the same limit and stays
+       silent. ``ringwr_lag_gap`` passes with the fault, because its fills
+       never hold a spectrum back.
+   * - ``mfrb_ring_pack``, every gap waits while the queue of its pass is
+       full, also one that fits its tracker
+     - ``ringwr_queue_fit``, ``ringwr_queue_full``,
+       ``ringwr_queue_resync``, ``ringwr_full``
+     - ``a_gap_held`` fails while the gap of beam 1 waits, and the testbench
+       finds it at its tracker 15,560, 26,123 and 31,607 cycles late in
+       passes 0, 1 and 2. The other three groups pass with the fault,
+       because no gap that fits its tracker meets a full queue in them.
+   * - ``mfrb_ring_gapq``, the room flag drops one entry early
+     - ``ringwr_queue_full``, ``ringwr_queue_fit``, ``ringwr_queue_gaps``
+     - ``a_queue_level`` fails in both full cases, and ``ringwr_queue_full``
+       passes otherwise. In ``ringwr_queue_fit`` the last gap of beam 0 then
+       waits for room, and the gap of beam 1 behind it reaches its tracker
+       15,566 to 31,613 cycles late. ``a_gap_held`` is silent, because it
+       takes the room from the queue's port. ``ringwr_queue_gaps`` never
+       fills its queue and passes.
+
+The last six faults were run with ``+verilator+error+limit`` raised, so
+that every failing assertion was counted, and with the checkers of the present
+tree only. The old form of
+``a_flags_lag`` compared the flags with ``quiet_now`` and ``cap_on`` of the
+tracker, which carry the first two faults themselves, so it was not run.
 
 The same kind of fault in the sequence stage of ingest shows at no port in
 ``fe_commit_live``, ``fe_commit_race`` or ``fe_reconfig``. Both forms stay
@@ -4747,13 +4832,17 @@ older room let in but that no longer fits. ``a_room_open`` asserts that the room
 is unlimited one cycle after an entry is free, and ``a_gap_held`` of
 ``mfrb_ring_pack_chk`` that the packer holds a gap only while the queue it
 needs is full, words of earlier spectra are still in the packer or the room has
-not yet seen the last item. ``a_raise_ahead`` asserts at every tracker that the
-issue stage raises ``valid_from`` only to a candidate above it.
+not yet seen the last item. ``a_queue_level`` of ``mfrb_ring_writer_chk``
+asserts that a queue reports itself full exactly while more than
+``GAP_QUEUE_DEPTH`` of its gaps have been pushed and not handed to a tracker.
+``a_raise_ahead`` asserts at every tracker that the issue stage raises
+``valid_from`` only to a candidate above it.
 
-The quiet, queued and leftover flags trail the tracker's state by one cycle,
-which ``a_flags_lag`` asserts. ``a_resync_quiet`` asserts that a resync finds
-no live or fill write in flight and no queued gap of its epoch, and every fill
-sample of the epoch taken unless a cancel came. ``a_gap_behind_queue`` asserts
+The quiet, queued and leftover flags trail the tracker's state by one cycle.
+``a_flags_lag`` compares them with the checker's own counts of that state.
+``a_resync_quiet`` asserts that a resync finds no live or fill write in flight
+and no queued gap of its epoch, and every fill sample of the epoch taken unless
+a cancel came. ``a_gap_behind_queue`` asserts
 that a gap reaches the fill registers only while the beam has no queued gap
 and no incomplete fill taken from the queue. Both use the checker's own
 counts, not the tracker's flags.

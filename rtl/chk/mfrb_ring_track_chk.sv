@@ -52,9 +52,7 @@ module mfrb_ring_track_chk #(
   input logic               queue_start,
   input logic               queue_flush,
   input logic [QUEUE_W-1:0] queue_count_q,
-  input logic [QUEUE_W-1:0] queue_skip_q,
-  input logic               quiet_now,
-  input logic               cap_on
+  input logic [QUEUE_W-1:0] queue_skip_q
 );
 
   localparam logic [POS_W-1:0] HALF = POS_W'(1) << (POS_W - 1);
@@ -75,10 +73,9 @@ module mfrb_ring_track_chk #(
   logic [ POS_W-1:0] known_q;
   logic [FILL_W-1:0] room_q;
   logic              open_q;
-  logic              flags_guard_q;
-  logic              quiet_prev_q;
-  logic              queued_prev_q;
-  logic              skip_prev_q;
+  logic              quiet_expect_q;
+  logic              queued_expect_q;
+  logic              skip_expect_q;
   queued_gap_t       queued                [$];
   logic              flush;
   logic              fill_done;
@@ -91,6 +88,9 @@ module mfrb_ring_track_chk #(
   logic [COUNT_W-1:0] fill_out_q;
   logic [COUNT_W-1:0] owed_q;
   logic              cancelled_q;
+  logic              fill_busy;
+  logic              fill_open_q;
+  logic              queue_fill_open_q;
 
   // Keep explicit previous values, because the tracker sits in a generate
   // loop and $past there reads the first instance
@@ -131,11 +131,18 @@ module mfrb_ring_track_chk #(
   assign flush = pack_trk_resync || (pack_trk_cancel && (queued_size_q != '0));
   assign fill_done = cmp_trk_done && !cmp_trk_live;
 
+  // A fill is busy while a sample is in flight, or owed and not cancelled
+  assign fill_busy = (fill_out_q != '0) || ((owed_q != '0) && !cancelled_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     logic [COUNT_W-1:0] leftover;
     logic [ POS_W-1:0] fill_next;
     logic [FILL_W-1:0] fill_left;
     logic [COUNT_W-1:0] owed;
+    logic [COUNT_W-1:0] fill_out;
+    logic               cancelled;
+    logic               taken_from_queue;
+    logic               fill_end;
     queued_gap_t        entry;
 
     if (!rst_n || ctrl_all_clear) begin
@@ -149,11 +156,14 @@ module mfrb_ring_track_chk #(
       fill_out_q <= '0;
       owed_q <= '0;
       cancelled_q <= 1'b0;
+      fill_open_q <= 1'b0;
+      queue_fill_open_q <= 1'b0;
     end else begin
-      leftover  = leftover_q;
-      fill_next = queue_fill_next_q;
-      fill_left = queue_fill_left_q;
-      owed      = owed_q;
+      leftover         = leftover_q;
+      fill_next        = queue_fill_next_q;
+      fill_left        = queue_fill_left_q;
+      owed             = owed_q;
+      taken_from_queue = 1'b0;
 
       // Count fill samples not yet taken
       if (pack_trk_gap && !pack_trk_queue) begin
@@ -177,6 +187,7 @@ module mfrb_ring_track_chk #(
             fill_next = entry.seq;
             fill_left = entry.count;
             owed = owed + COUNT_W'(entry.count);
+            taken_from_queue = 1'b1;
           end
         end
       end
@@ -199,6 +210,21 @@ module mfrb_ring_track_chk #(
         owed = '0;
       end
 
+      // Count fill samples in flight and note a cancel
+      fill_out  = fill_out_q + COUNT_W'(fill_trk_take) - COUNT_W'(fill_done);
+      cancelled = !pack_trk_resync && (cancelled_q || pack_trk_cancel);
+
+      // End the open fill one cycle after it is no longer busy. A gap or a
+      // fill take in that cycle keeps it open for one more cycle.
+      fill_end = fill_open_q && !fill_busy && !pack_trk_gap && !fill_trk_take;
+
+      // Note whether the open fill came from the queue
+      if (taken_from_queue) begin
+        queue_fill_open_q <= 1'b1;
+      end else if (fill_end || (pack_trk_gap && !pack_trk_queue && !fill_open_q)) begin
+        queue_fill_open_q <= 1'b0;
+      end
+
       leftover_q <= leftover;
       queued_size_q <= COUNT_W'(queued.size());
       front_q <= (queued.size() != 0) ? queued[0] : '0;
@@ -206,8 +232,9 @@ module mfrb_ring_track_chk #(
       queue_fill_left_q <= fill_left;
       owed_q <= owed;
       live_out_q <= live_out_q + COUNT_W'(pack_trk_live) - COUNT_W'(cmp_trk_done && cmp_trk_live);
-      fill_out_q <= fill_out_q + COUNT_W'(fill_trk_take) - COUNT_W'(fill_done);
-      cancelled_q <= !pack_trk_resync && (cancelled_q || pack_trk_cancel);
+      fill_out_q <= fill_out;
+      cancelled_q <= cancelled;
+      fill_open_q <= (fill_out != '0) || ((owed != '0) && !cancelled) || (fill_open_q && !fill_end);
     end
   end
 
@@ -290,25 +317,28 @@ module mfrb_ring_track_chk #(
     gapq_trk_take && (leftover_q == '0) |->
       (queued_size_q != '0) && (gapq_trk_seq == front_q.seq) && (gapq_trk_count == front_q.count));
 
-  // The flags trail the state by exactly one cycle
+  // Work out the quiet, queued and leftover flags from the checker's own
+  // counts. The tracker offers them from registers, so they trail by a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flags_guard_q <= 1'b0;
-      quiet_prev_q  <= 1'b1;
-      queued_prev_q <= 1'b0;
-      skip_prev_q   <= 1'b0;
+      quiet_expect_q  <= 1'b1;
+      queued_expect_q <= 1'b0;
+      skip_expect_q   <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      quiet_expect_q  <= 1'b1;
+      queued_expect_q <= 1'b0;
+      skip_expect_q   <= 1'b0;
     end else begin
-      flags_guard_q <= !ctrl_all_clear;
-      quiet_prev_q  <= quiet_now;
-      queued_prev_q <= cap_on;
-      skip_prev_q   <= queue_skip_q != '0;
+      quiet_expect_q  <= (live_out_q == '0) && !fill_open_q && (queued_size_q == '0);
+      queued_expect_q <= (queued_size_q != '0) || queue_fill_open_q;
+      skip_expect_q   <= leftover_q != '0;
     end
   end
 
   a_flags_lag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    flags_guard_q |-> (trk_quiet == quiet_prev_q) && (trk_queued == queued_prev_q) &&
-                      (trk_skip == skip_prev_q));
+    (trk_quiet == quiet_expect_q) && (trk_queued == queued_expect_q) &&
+      (trk_skip == skip_expect_q));
 
   // Durable stays at or below the oldest queued gap and the first incomplete
   // sample of a fill taken from the queue

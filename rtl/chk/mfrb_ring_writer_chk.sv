@@ -91,6 +91,8 @@ module mfrb_ring_writer_chk
   logic                              fill_ok_q;
   queued_t                           queued            [ NUM_PASSES] [$];
   logic            [ NUM_PASSES-1:0] queue_ok;
+  int                                queue_level_q     [ NUM_PASSES];
+  logic                              room_known_q;
 
   function automatic longint signed pos_diff(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b,
                                              logic [PASS_W-1:0] pass);
@@ -479,7 +481,10 @@ module mfrb_ring_writer_chk
   // Every queued gap leaves its queue once, in the order it came
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n || ctrl_all_clear) begin
-      for (int pass = 0; pass < NUM_PASSES; pass++) queued[pass].delete();
+      for (int pass = 0; pass < NUM_PASSES; pass++) begin
+        queued[pass].delete();
+        queue_level_q[pass] <= 0;
+      end
       queue_ok <= '1;
     end else begin
       for (int pass = 0; pass < NUM_PASSES; pass++) begin
@@ -507,6 +512,7 @@ module mfrb_ring_writer_chk
           queued[pass].push_back('{beam: int'(pack_trk_beam[pass]), seq: pack_trk_seq[pass],
                                  count: pack_trk_count[pass]});
         end
+        queue_level_q[pass] <= queued[pass].size();
       end
     end
   end
@@ -520,14 +526,23 @@ module mfrb_ring_writer_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q <= '0;
+      room_known_q <= 1'b0;
     end else begin
       room_q <= gapq_pack_room;
+      room_known_q <= 1'b1;
     end
   end
 
   for (genvar pass = 0; pass < NUM_PASSES; pass++) begin : g_queue
     a_queue_room :
     assert property (@(posedge clk) disable iff (!rst_n) pack_gapq_push[pass] |-> room_q[pass]);
+
+    // A queue holds GAP_QUEUE_DEPTH gaps in its RAM and one more in its head
+    // or hand-over register, and offers room until both are taken. The room
+    // flag comes up one cycle after reset.
+    a_queue_level :
+    assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
+      room_known_q |-> gapq_pack_room[pass] == (queue_level_q[pass] <= int'(GAP_QUEUE_DEPTH)));
 
     a_queue_idle :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -261,6 +261,8 @@ module mfrb_ringwr_tb;
   int unsigned open_beats;
   int unsigned run_now;
   int unsigned run_peak;
+  bit reader_mode;
+  int unsigned overruns;
 
   // Clock
   initial begin
@@ -596,6 +598,33 @@ module mfrb_ringwr_tb;
         end
         if (durable > rings[r].checked_to) rings[r].checked_to = durable;
       end
+    end
+  end
+
+  // Play a slow reader on every ring. It keeps the valid_from it last saw as
+  // the oldest sample it needs and looks again after a random pause, so the
+  // writer overruns it once the ring has wrapped.
+  int unsigned reader_pause[NUM_RINGS];
+
+  always @(posedge clk) begin
+    if (!rst_n || !reader_mode) begin
+      rd_rw_oldest <= '0;
+      rd_rw_oldest_valid <= '0;
+      for (int r = 0; r < NUM_RINGS; r++) reader_pause[r] = 0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ring_state_t state;
+        state = rw_all_ring_state[rings[r].beam][rings[r].pass];
+        if (reader_pause[r] > 0) begin
+          reader_pause[r]--;
+        end else begin
+          rd_rw_oldest[rings[r].beam][rings[r].pass] <= state.valid_from;
+          rd_rw_oldest_valid[rings[r].beam][rings[r].pass] <= state.started &&
+              ($urandom_range(0, 7) != 0);
+          reader_pause[r] = $urandom_range(100, 3000);
+        end
+      end
+      if (rw_ctrl_overrun) overruns++;
     end
   end
 
@@ -994,6 +1023,63 @@ module mfrb_ringwr_tb;
     pass_done[pass] = 1'b1;
   endtask
 
+  // Fill the queue of a pass with single-sample gaps of beam 0, then give
+  // beam 1, which has no fill, a gap of its own. That gap fits its tracker and
+  // must not wait for room in the full queue.
+  task automatic run_queue_fit(int unsigned pass);
+    longint unsigned first;
+    int unsigned waited;
+
+    first = start_seq >> pass;
+    for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_resync(pass, beam, first);
+    repeat (2) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+
+    // Give beam 0 a long fill and two pending gaps, then fill the queue
+    send_gap(pass, 0, GAP_MAX >> pass);
+    send_spectrum(pass, 0);
+    for (int unsigned count = 4; count >= 3; count--) begin
+      send_gap(pass, 0, count);
+      send_spectrum(pass, 0);
+    end
+    for (int unsigned gap = 0; gap < GAP_QUEUE_DEPTH + 1; gap++) send_gap(pass, 0, 1);
+    idle(pass, 1);
+    waited = 0;
+    while (u_dut.gapq_pack_room[pass] && waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= DRAIN_CYCLES) fail($sformatf("pass %0d gap queue never filled", pass));
+    $display("ringwr: pass %0d, queue full after %0d single gaps of beam 0", pass,
+             GAP_QUEUE_DEPTH + 1);
+
+    // Send the gap of beam 1 and time it to its tracker
+    send_gap(pass, 1, 5);
+    idle(pass, 1);
+    waited = 0;
+    while (!(u_dut.pack_trk_gap[pass] && u_dut.pack_trk_beam[pass] == BEAM_W'(1)) &&
+           waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited > 8) begin
+      fail($sformatf("pass %0d gap of beam 1 reached its tracker after %0d cycles", pass, waited));
+    end else if (u_dut.gapq_pack_room[pass]) begin
+      fail($sformatf("pass %0d queue had room when the gap of beam 1 was taken", pass));
+    end else if (u_dut.pack_trk_queue[pass]) begin
+      fail($sformatf("pass %0d gap of beam 1 went to the queue", pass));
+    end
+    $display("ringwr: pass %0d, gap of beam 1 at its tracker %0d cycles after its offer", pass,
+             waited);
+
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned beam = 0; beam < NUM_BEAMS; beam++) send_spectrum(pass, beam);
+    end
+    idle(pass, 1);
+    pass_done[pass] = 1'b1;
+  endtask
+
   // Wait until a beam fills a gap from its queue, with the stream idle
   task automatic wait_queue_fill(int unsigned pass, int unsigned beam);
     int unsigned waited;
@@ -1186,10 +1272,12 @@ module mfrb_ringwr_tb;
     start_seq = (longint'({$urandom, $urandom}) & 64'h00FF_FFFF_FFFF) / HIST_DEPTH;
     start_seq = (start_seq + 1) * HIST_DEPTH - 80;
     wrap_mode = test_case == "wrap";
-    if (wrap_mode) test_case = "random";
+    reader_mode = test_case == "reader";
+    if (wrap_mode || reader_mode) test_case = "random";
+    overruns = 0;
     wait_bounded = (test_case == "lag_gap") || (test_case == "third_gap") ||
         (test_case == "queue_gaps") || (test_case == "queue_wrap") ||
-        (test_case == "queue_full") || (test_case == "queue_clear");
+        (test_case == "queue_full") || (test_case == "queue_fit") || (test_case == "queue_clear");
     third_gaps = 0;
     late_gaps = 0;
     void'($urandom(seed));
@@ -1227,9 +1315,10 @@ module mfrb_ringwr_tb;
     open_beats = 0;
     run_now = 0;
     run_peak = 0;
-    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, %0d items a pass, case %s%s",
+    $display("ringwr: %0d channels, %0d beats a sample, %0d beams, seed %0d, %0d items a pass, case %s%s%s",
              NUM_CHANNELS, SAMPLE_BEATS, NUM_BEAMS, seed, items, test_case,
-             wrap_mode ? ", starting below the sequence wrap" : "");
+             wrap_mode ? ", starting below the sequence wrap" : "",
+             reader_mode ? ", with slow readers" : "");
 
     // Give the asynchronous reset an edge before the first clock edge
     rst_n = 1'b1;
@@ -1237,8 +1326,6 @@ module mfrb_ringwr_tb;
     ctrl_all_halt = 1'b0;
     ctrl_all_clear = 1'b0;
     mm_rw_wr_done_err = 1'b0;
-    rd_rw_oldest = '0;
-    rd_rw_oldest_valid = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -1303,6 +1390,16 @@ module mfrb_ringwr_tb;
         run_queue_full(1);
         run_queue_full(2);
       join
+    end else if (test_case == "queue_fit") begin
+      phase_left = DRAIN_CYCLES;
+      ready_percent = 100;
+      delay_max = 8;
+      stall_left = 0;
+      fork
+        run_queue_fit(0);
+        run_queue_fit(1);
+        run_queue_fit(2);
+      join
     end else if (test_case == "queue_resync") begin
       fork
         run_queue_resync(0);
@@ -1349,7 +1446,12 @@ module mfrb_ringwr_tb;
     for (int r = 0; r < NUM_RINGS; r++) fill_skipped += rings[r].skipped + rings[r].count_skipped();
     if (gaps.size() != 0) fail($sformatf("%0d pass-0 gaps never reported", gaps.size()));
     if (written.size() != 0) fail($sformatf("%0d beats never completed", written.size()));
-    if (rw_ctrl_overrun) fail("overrun without a reader");
+    if (reader_mode) begin
+      $display("ringwr: %0d samples written over a slot that a reader still needed", overruns);
+      if (overruns == 0) fail("no reader was overrun");
+    end else if (rw_ctrl_overrun) begin
+      fail("overrun without a reader");
+    end
 
     $display("ringwr: %0d cycles, %0d live and %0d fill samples, %0d gaps, %0d resyncs", cycle,
              live_samples, fill_samples, gap_items, resync_items);
@@ -1405,7 +1507,7 @@ module mfrb_ringwr_tb;
       for (int pass = 0; pass < NUM_PASSES; pass++) begin
         if (queued_gaps[pass] < NUM_BEAMS) fail($sformatf("pass %0d queued %0d gaps", pass,
                                                           queued_gaps[pass]));
-        if ((test_case == "queue_full") != queue_filled[pass]) begin
+        if (((test_case == "queue_full") || (test_case == "queue_fit")) != queue_filled[pass]) begin
           fail($sformatf("pass %0d queue %s full", pass, queue_filled[pass] ? "was" : "never"));
         end
         if (test_case == "queue_full" && full_wait[pass] == 0) begin
