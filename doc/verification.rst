@@ -4542,7 +4542,9 @@ not run beside them.
      - ``a_gap_held`` fails while the gap of beam 1 waits, and the testbench
        finds it at its tracker 15,560, 26,123 and 31,607 cycles late in
        passes 0, 1 and 2. The other three groups pass with the fault,
-       because no gap that fits its tracker meets a full queue in them.
+       because no gap that fits its tracker meets a full queue in them, and
+       so do the top-level groups ``fe_gap_queue_full`` and
+       ``fe_gap_queue_all``, run on a copy of the whole tree.
    * - ``mfrb_ring_gapq``, the room flag drops one entry early
      - ``ringwr_queue_full``, ``ringwr_queue_fit``, ``ringwr_queue_gaps``
      - ``a_queue_level`` fails in both full cases, and ``ringwr_queue_full``
