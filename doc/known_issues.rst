@@ -650,7 +650,9 @@ Weaknesses
        ``ringwr_third_gap`` and the ``ringwr_queue`` groups (four beams of
        1,024 channels), ``fe_gap_lag_all``, ``fe_gap_wait_beams``, the
        ``fe_gap_pending`` and the ``fe_gap_queue`` groups (the small configuration, faster than the
-       real rate). The ``ring_ptr`` proof covers fills extended by a
+       real rate). A gap that fits its tracker while the queue of its pass
+       is full is played only by ``ringwr_queue_fit``, and no top-level
+       group sends one. The ``ring_ptr`` proof covers fills extended by a
        directly following gap, but never a pending or queued gap, which the
        ring writer testbench and the bound checkers check alone. The depth
        of the full-size gap queue rests on the fill backlog estimated in
