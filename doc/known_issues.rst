@@ -668,7 +668,9 @@ Weaknesses
        ``ringwr_third_gap`` and the ``ringwr_queue`` groups (four beams of
        1,024 channels), ``fe_gap_lag_all``, ``fe_gap_wait_beams``, the
        ``fe_gap_pending`` and the ``fe_gap_queue`` groups (the small configuration, faster than the
-       real rate). The ``ring_ptr`` proof covers fills extended by a
+       real rate). A gap that fits its tracker while the queue of its pass
+       is full is played only by ``ringwr_queue_fit``, and no top-level
+       group sends one. The ``ring_ptr`` proof covers fills extended by a
        directly following gap, but never a pending or queued gap, which the
        ring writer testbench and the bound checkers check alone. The depth
        of the full-size gap queue rests on the fill backlog estimated in
@@ -732,12 +734,6 @@ Weaknesses
          ``a_decide_place``) apply while ``seq_idle`` is high, because the
          checker has no model of the sequencer. A placement in another cycle
          is not compared with a fresh search.
-       - ``mfrb_ring_track_chk``, ``a_flags_lag`` compares the quiet and
-         queued flags with ``quiet_now`` and ``cap_on`` of the cycle before,
-         because the checker does not know the cycle in which the tracker
-         retires a fill. A wrong quiet or queued state is caught only by its
-         effect, in ``a_resync_quiet``, ``a_gap_behind_queue`` and
-         ``a_durable_cap``.
        - ``mfrb_ring_writer_chk``, ``a_fill_slot_free`` takes the fill
          sample from the fill engine's offer (``fill_iss_*``), and
          ``a_queue_order`` and ``a_queue_room`` take the gaps that enter a
