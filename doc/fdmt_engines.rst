@@ -275,12 +275,22 @@ Scheduling
 ^^^^^^^^^^
 
 The scheduler keeps, for every beam and pass, the start of the next block, a
-``first`` flag, an in-flight flag, the epoch it last saw in
+``first`` flag, an in-flight flag, the generation it last saw in
 ``rw_all_ring_state`` and a two-bit count of restarts. When a beam starts, or
-its epoch or generation changes, the next block is the one that holds the
-epoch sample (``start = floor(epoch/32)*32``) and ``first`` is set. A block is
-ready when the beam is started, no block of that beam and pass is in flight,
-and ``durable >= start + 32``.
+its generation changes, the next block is the one that holds the epoch sample
+(``start = floor(epoch/32)*32``) and ``first`` is set. A block is ready when
+the beam is started, no block of that beam and pass is in flight, and
+``durable >= start + 32``.
+
+The epoch itself is never compared. The ring tracker toggles ``generation``
+at every start and resynchronization and changes ``epoch`` only then. It
+clears all three fields at reset and at ``ctrl_all_clear``, in the same cycle
+as the scheduler clears its own state. The scheduler samples the
+ring state every cycle, so a changed generation marks exactly the cycles in
+which a started ring shows a new epoch, including a resynchronization to the
+same epoch sample or one across the sequence wrap. If you drive
+``rw_all_ring_state`` from anything other than the ring writer, you must keep
+this rule, which the bound checker asserts (``a_epoch_generation``).
 
 The blocks of one beam are issued, or skipped, in increasing key order (*Back-end
 rules*, section Block order into clustering). For every beam the scheduler
@@ -334,7 +344,8 @@ the cluster unit places each block in its epoch by counting these reports
 A chosen block goes through three register stages. The first reads the entry,
 the second checks readiness again and looks up the configuration bank of the
 full-rate sample ``start << pass``, and the third reads that bank's pass
-enable. An enabled block is then handed to the reader. A disabled block is
+enable and holds the start of the block after it, which the entry takes when
+the block is issued or skipped. An enabled block is then handed to the reader. A disabled block is
 skipped without being read and counts as done, and the next block of that pass
 carries ``first = 1``. The scheduler handles one block at a time in these
 stages and waits one more cycle after the third, so that the head and ready

@@ -376,9 +376,10 @@ Timing and area
        without a routed abstract, so ``make top-sta STA_PARENT=mfrb_ring_writer
        CONFIG=full4`` has not run.
 
-       ``mfrb_fdmt_sched`` (four-beam size) and the parts of the FDMT
-       engines and of the trial unit that have neither a row in the README
-       nor a layout that did not finish (layout) have not been placed.
+       ``mfrb_fdmt_sched`` has been placed at the four-beam size but not
+       routed. The parts of the FDMT engines and of the trial unit that have
+       neither a row in the README nor a layout that did not finish (layout)
+       have not been placed.
    * - on-chip FDMT buffers
      - The block buffers and the input buffer of the on-chip engine read
        through the pipelined RAM wrapper. Counted from the wrapper's RTL, its
@@ -402,8 +403,9 @@ Timing and area
        tree, and the present unit has not been placed. ``mfrb_rfi``,
        ``mfrb_fdmt_sched`` and ``mfrb_trial_ctx`` also take
        ``ctrl_all_bank_info`` from their ports straight into
-       ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, and the other two
-       have not been placed whole.
+       ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, the path has
+       +257.0 ps in ``mfrb_fdmt_sched`` placed at the four-beam size, and
+       ``mfrb_trial_ctx`` has not been placed whole.
    * - unit boundary budgets
      - Most placed figures in the README were measured with the earlier
        budgets, so those units have not been timed against the present ones.
@@ -529,7 +531,7 @@ Timing and area
        count of clustering changed ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
        ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
        ``mfrb_cluster`` and ``mfrb_cutout``. The README marks the figures
-       that predate these changes. ``mfrb_fdmt_sched``, ``mfrb_ring_issue``,
+       that predate these changes. ``mfrb_ring_issue``,
        ``mfrb_trial_ctx``, ``mfrb_cutout`` and the present ``mfrb_cluster``
        have no figure at all. The registered handshake added 3,626 flops at
        the full size (counted from the RTL), most of them in

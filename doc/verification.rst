@@ -4485,8 +4485,8 @@ beam's epochs themselves. Without that checker, ``a_oldest_forward`` fails
 one cycle later in both forms, because it already took its restarts from the
 ring state. ``a_key_order`` was therefore tried with the other assertions of
 both scheduler checkers removed. The fault does not show in
-``fdmt_top_resync``, or in ``fdmt_restart``, whose testbench never changes
-the generation bit of a ring.
+``fdmt_top_resync``. It has not been tried in ``fdmt_restart``, whose
+testbench drives the generation bit of every ring as the ring tracker does.
 
 Formal proofs
 -------------

@@ -41,13 +41,27 @@ module mfrb_fdmt_sched
   localparam int unsigned KEY_W = 8;
   localparam int unsigned RESTART_W = 2;
 
+  // Test that a - b modulo 2^(BLK_W-pass) lies between 1 and half the range
+  // less one, as the sign and zero tests of block_diff do. The zero test
+  // compares a with b, so that it runs beside the subtract and not after it.
+  function automatic logic block_ahead(input logic [BLK_W-1:0] a, input logic [BLK_W-1:0] b,
+                                       input logic [PASS_W-1:0] pass);
+    logic [BLK_W-1:0] diff;
+
+    diff = a - b;
+    case (pass)
+      2'd0: return !diff[BLK_W-1] && (a != b);
+      2'd1: return !diff[BLK_W-2] && (a[BLK_W-2:0] != b[BLK_W-2:0]);
+      default: return !diff[BLK_W-3] && (a[BLK_W-3:0] != b[BLK_W-3:0]);
+    endcase
+  endfunction
+
   if (OVERLAP < 1 || OVERLAP > BLOCK_LEN) begin : g_overlap_check
     $error("mfrb_fdmt_sched needs an input overlap of 1 to BLOCK_LEN samples");
   end
 
   // Per beam and pass state
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                active_q;
-  logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][    SEQ_W-1:0] epoch_q;
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                generation_q;
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0][    BLK_W-1:0] next_block_q;
   logic      [NUM_BEAMS-1:0][NUM_PASSES-1:0]                first_q;
@@ -103,15 +117,18 @@ module mfrb_fdmt_sched
   logic                                                     s3_valid_q;
   logic      [   SLOT_W-1:0]                                s3_slot_q;
   logic      [    BLK_W-1:0]                                s3_block_q;
+  logic      [    BLK_W-1:0]                                s3_next_q;
   logic                                                     s3_first_q;
   logic                                                     s3_ready_q;
   logic      [   BANK_W-1:0]                                s3_bank;
   logic      [   PASS_W-1:0]                                s3_pass;
   logic                                                     s3_enabled;
+  logic                                                     s3_base;
   logic                                                     s3_go;
   logic                                                     s3_hold;
   logic                                                     s3_issue;
   logic                                                     s3_skip;
+  logic                                                     skip_unused;
   fdmt_blk_t                                                s3_blk;
 
   // Hand-off to the reader
@@ -160,27 +177,33 @@ module mfrb_fdmt_sched
 
       ring_state_t             ring;
       logic                    stop;
+      logic                    take;
       logic                    issue;
       logic                    skip;
       logic                    read_done;
       logic                    done;
       logic        [BLK_W-1:0] durable_block;
-      logic        [BLK_W-1:0] margin;
+      logic                    durable_ahead;
       logic        [BLK_W-1:0] oldest_block;
       logic                    ring_unused;
 
       assign ring = rw_all_ring_state[beam][pass];
       assign ring_unused = (|ring.valid_from) || (|ring.durable[BLOCK_LEN_W-1:0]);
 
-      // Detect a start or a new epoch
+      // Detect a start or a new epoch. The tracker toggles the generation at
+      // every resynchronization and changes the epoch only then, so the
+      // generation alone marks a new epoch and no epoch compare is needed.
       assign restart[beam][pass] = ring.started &&
-                                   (!active_q[beam][pass] || (ring.epoch != epoch_q[beam][pass]) ||
+                                   (!active_q[beam][pass] ||
                                     (ring.generation != generation_q[beam][pass]));
       assign stop = !ring.started && active_q[beam][pass];
 
-      // Decode the events of this entry
-      assign issue = s3_issue && (s3_slot_q == SLOT);
-      assign skip = s3_skip && (s3_slot_q == SLOT);
+      // Decode the events of this entry. The restart of its own beam is
+      // taken here rather than through the stage-3 slot select, to keep the
+      // ring state ports off the select.
+      assign take = s3_base && (s3_slot_q == SLOT) && !slot_restart[SLOT];
+      assign issue = take && s3_enabled && !off_sch_done_valid;
+      assign skip = take && !s3_enabled;
       assign read_done = rd_sch_read_done && (rd_sch_read_beam == BEAM_W'(beam)) &&
                          (rd_sch_read_pass == PASS_W'(pass));
       assign done = off_sch_done_valid && (off_sch_done_blk.beam == BEAM_W'(beam)) &&
@@ -189,15 +212,12 @@ module mfrb_fdmt_sched
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           active_q[beam][pass] <= 1'b0;
-          epoch_q[beam][pass] <= '0;
           generation_q[beam][pass] <= 1'b0;
         end else if (ctrl_all_clear) begin
           active_q[beam][pass] <= 1'b0;
-          epoch_q[beam][pass] <= '0;
           generation_q[beam][pass] <= 1'b0;
         end else if (restart[beam][pass] || stop) begin
           active_q[beam][pass] <= ring.started;
-          epoch_q[beam][pass] <= ring.epoch;
           generation_q[beam][pass] <= ring.generation;
         end
       end
@@ -213,7 +233,9 @@ module mfrb_fdmt_sched
         end
       end
 
-      // Start at the block that holds the epoch sample
+      // Start at the block that holds the epoch sample. An issue or skip
+      // takes the successor from stage 3, which holds this entry's next
+      // block, so that no increment sits behind the late issue strobe.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           next_block_q[beam][pass] <= '0;
@@ -225,7 +247,7 @@ module mfrb_fdmt_sched
           next_block_q[beam][pass] <= ring.epoch[SEQ_W-1:BLOCK_LEN_W];
           first_q[beam][pass] <= 1'b1;
         end else if (issue || skip) begin
-          next_block_q[beam][pass] <= block_wrap(next_block_q[beam][pass] + 1'b1, PASS);
+          next_block_q[beam][pass] <= s3_next_q;
           first_q[beam][pass] <= skip;
         end
       end
@@ -253,14 +275,14 @@ module mfrb_fdmt_sched
 
       // Mark the entry ready once its block is durable
       assign durable_block = ring.durable[SEQ_W-1:BLOCK_LEN_W];
-      assign margin = block_diff(durable_block, next_block_q[beam][pass], PASS);
+      assign durable_ahead = block_ahead(durable_block, next_block_q[beam][pass], PASS);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ready_q[beam][pass] <= 1'b0;
         end else begin
           ready_q[beam][pass] <= active_q[beam][pass] && !restart[beam][pass] &&
-                                 !in_flight_q[beam][pass] && !margin[BLK_W-1] && (margin != '0);
+                                 !in_flight_q[beam][pass] && durable_ahead;
         end
       end
 
@@ -447,12 +469,7 @@ module mfrb_fdmt_sched
   // Stage 2: check durability again and look up the bank
   assign s2_kill = slot_restart[s2_slot_q];
 
-  always_comb begin
-    logic [BLK_W-1:0] margin;
-
-    margin   = block_diff(s2_durable_q, s2_block_q, s2_slot_q[PASS_W-1:0]);
-    s2_ready = s2_free_q && !margin[BLK_W-1] && (margin != '0);
-  end
+  assign s2_ready = s2_free_q && block_ahead(s2_durable_q, s2_block_q, s2_slot_q[PASS_W-1:0]);
 
   assign s2_start = {s2_block_q, BLOCK_LEN_W'(0)};
   assign s2_full_seq = s2_start << s2_slot_q[PASS_W-1:0];
@@ -471,6 +488,7 @@ module mfrb_fdmt_sched
       s3_valid_q <= 1'b0;
       s3_slot_q  <= '0;
       s3_block_q <= '0;
+      s3_next_q  <= '0;
       s3_first_q <= 1'b0;
       s3_ready_q <= 1'b0;
     end else if (ctrl_all_clear) begin
@@ -479,6 +497,7 @@ module mfrb_fdmt_sched
       s3_valid_q <= !s2_kill;
       s3_slot_q  <= s2_slot_q;
       s3_block_q <= s2_block_q;
+      s3_next_q  <= block_wrap(s2_block_q + 1'b1, s2_slot_q[PASS_W-1:0]);
       s3_first_q <= s2_first_q;
       s3_ready_q <= s2_ready;
     end else if (!s3_hold) begin
@@ -489,12 +508,17 @@ module mfrb_fdmt_sched
   // Stage 3: issue, skip a disabled pass, or drop
   assign s3_pass = s3_slot_q[PASS_W-1:0];
   assign s3_enabled = bank_pass_en_q[s3_bank][s3_pass];
-  assign s3_go = s3_valid_q && s3_ready_q && !slot_restart[s3_slot_q] && !ctrl_all_halt;
+  assign s3_base = s3_valid_q && s3_ready_q && !ctrl_all_halt;
+  assign s3_go = s3_base && !slot_restart[s3_slot_q];
 
   // Wait a cycle when a completion takes the shared block report
   assign s3_hold = s3_go && s3_enabled && off_sch_done_valid;
   assign s3_issue = s3_go && s3_enabled && !off_sch_done_valid;
   assign s3_skip = s3_go && !s3_enabled;
+
+  // Only the bound checker reads the skip strobe, because each entry decodes
+  // its own issue and skip
+  assign skip_unused = s3_skip;
 
   assign s3_blk.beam = s3_slot_q[SLOT_W-1:PASS_W];
   assign s3_blk.pass = s3_pass;

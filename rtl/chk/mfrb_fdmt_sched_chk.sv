@@ -3,28 +3,29 @@
 module mfrb_fdmt_sched_chk
   import mfrb_pkg::*;
 (
-  input logic                                                   clk,
-  input logic                                                   rst_n,
-  input logic                                                   ctrl_all_halt,
-  input logic                                                   ctrl_all_clear,
-  input ring_state_t [NUM_BEAMS-1:0][NUM_PASSES-1:0]            rw_all_ring_state,
-  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][SEQ_W-1:0] rd_rw_oldest,
-  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]            rd_rw_oldest_valid,
-  input logic                                                   sch_rd_valid,
-  input fdmt_blk_t                                              sch_rd_blk,
-  input logic                                                   rd_sch_ready,
-  input logic                                                   rd_sch_read_done,
-  input logic        [   BEAM_W-1:0]                            rd_sch_read_beam,
-  input logic        [   PASS_W-1:0]                            rd_sch_read_pass,
-  input logic                                                   off_sch_done_valid,
-  input fdmt_blk_t                                              off_sch_done_blk,
-  input logic                                                   fdmt_ctrl_block_start,
-  input logic                                                   fdmt_ctrl_block_done,
-  input fdmt_blk_t                                              fdmt_ctrl_block,
-  input logic                                                   sch_ctrl_idle,
-  input logic                                                   s3_issue,
-  input logic                                                   s3_skip,
-  input fdmt_blk_t                                              s3_blk
+  input logic                                                         clk,
+  input logic                                                         rst_n,
+  input logic                                                         ctrl_all_halt,
+  input logic                                                         ctrl_all_clear,
+  input ring_state_t [NUM_BEAMS-1:0][NUM_PASSES-1:0]                  rw_all_ring_state,
+  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][      SEQ_W-1:0] rd_rw_oldest,
+  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0]                  rd_rw_oldest_valid,
+  input logic                                                         sch_rd_valid,
+  input fdmt_blk_t                                                    sch_rd_blk,
+  input logic                                                         rd_sch_ready,
+  input logic                                                         rd_sch_read_done,
+  input logic        [   BEAM_W-1:0]                                  rd_sch_read_beam,
+  input logic        [   PASS_W-1:0]                                  rd_sch_read_pass,
+  input logic                                                         off_sch_done_valid,
+  input fdmt_blk_t                                                    off_sch_done_blk,
+  input logic                                                         fdmt_ctrl_block_start,
+  input logic                                                         fdmt_ctrl_block_done,
+  input fdmt_blk_t                                                    fdmt_ctrl_block,
+  input logic                                                         sch_ctrl_idle,
+  input logic                                                         s3_issue,
+  input logic                                                         s3_skip,
+  input fdmt_blk_t                                                    s3_blk,
+  input logic        [NUM_BEAMS-1:0][NUM_PASSES-1:0][BLOCK_NUM_W-1:0] next_block_q
 );
 
   localparam int unsigned OVERLAP = mfrb_fdmt_tab_pkg::INPUT_OVERLAP;
@@ -83,6 +84,13 @@ module mfrb_fdmt_sched_chk
           ring_epoch_q[beam][pass] <= ring.epoch;
         end
       end
+
+      // New epochs come with a new generation, which the scheduler's restart
+      // detection relies on
+      a_epoch_generation :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ring.started && ring_started_q[beam][pass] && (ring.epoch != ring_epoch_q[beam][pass]) |->
+        ring.generation != ring_generation_q[beam][pass]);
 
       // Count restarts per pass, modulo four
       always_ff @(posedge clk or negedge rst_n) begin
@@ -181,6 +189,11 @@ module mfrb_fdmt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) s3_issue && issue_same_epoch && (pos_diff(
       s3_blk.start, shadow_start[s3_blk.beam][s3_blk.pass], s3_blk.pass
   ) == longint'(BLOCK_LEN)) |-> !s3_blk.first);
+
+  // The entry still holds the block in stage 3, whose successor it takes
+  a_stage_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_issue || s3_skip |->
+    {next_block_q[s3_blk.beam][s3_blk.pass], BLOCK_LEN_W'(0)} == s3_blk.start);
 
   // Completions and read releases belong to a block in flight
   a_done_known :

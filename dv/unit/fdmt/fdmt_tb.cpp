@@ -628,6 +628,7 @@ void Bench::drive() {
       const uint32_t index = beam * kPasses + p;
       const Lane& l = lane(beam, p);
       put_bits(t.tb_ring_started, index, 1, beams_[beam].started);
+      put_bits(t.tb_ring_generation, index, 1, beams_[beam].generation & 1);
       put_bits(t.tb_ring_epoch, index * kSeqBits, kSeqBits, l.epoch & pos_mask(p));
       put_bits(t.tb_ring_durable, index * kSeqBits, kSeqBits, l.durable & pos_mask(p));
       put_bits(t.tb_ring_valid_from, index * kSeqBits, kSeqBits, l.valid_from & pos_mask(p));

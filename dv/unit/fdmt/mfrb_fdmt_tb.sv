@@ -18,6 +18,7 @@ module mfrb_fdmt_tb
   input  logic [              PAGE_W-1:0]             tb_p2_base,
   input  logic [              PAGE_W-1:0]             tb_fdmt_base,
   input  logic [NUM_BEAMS*NUM_PASSES-1:0]             tb_ring_started,
+  input  logic [NUM_BEAMS*NUM_PASSES-1:0]             tb_ring_generation,
   input  logic [NUM_BEAMS*NUM_PASSES-1:0][ SEQ_W-1:0] tb_ring_epoch,
   input  logic [NUM_BEAMS*NUM_PASSES-1:0][ SEQ_W-1:0] tb_ring_durable,
   input  logic [NUM_BEAMS*NUM_PASSES-1:0][ SEQ_W-1:0] tb_ring_valid_from,
@@ -141,6 +142,7 @@ module mfrb_fdmt_tb
     for (int beam = 0; beam < NUM_BEAMS; beam++) begin
       for (int pass = 0; pass < NUM_PASSES; pass++) begin
         rw_all_ring_state[beam][pass].started = tb_ring_started[beam*NUM_PASSES+pass];
+        rw_all_ring_state[beam][pass].generation = tb_ring_generation[beam*NUM_PASSES+pass];
         rw_all_ring_state[beam][pass].epoch = tb_ring_epoch[beam*NUM_PASSES+pass];
         rw_all_ring_state[beam][pass].durable = tb_ring_durable[beam*NUM_PASSES+pass];
         rw_all_ring_state[beam][pass].valid_from = tb_ring_valid_from[beam*NUM_PASSES+pass];
