@@ -45,6 +45,25 @@ Failing tests
        ring slots that the later epochs have written (``valid_from`` does not
        show the write position in the first ring depth of an epoch), and
        count every zeroed block. It has not been made.
+   * - ``uc_restart_two_beams``
+     - ``CNT_BLOCKS`` reads fewer blocks than the model (469 against 475 on
+       seed 1), while
+       every record, cut-out byte, ring byte and other counter equals the
+       model. At the restarts the search is 19 blocks behind the input. The
+       model runs every complete block of the old epoch of a beam, while
+       *FDMT engines*, section Scheduling, moves the next block of a beam to
+       the block that holds the new epoch sample as soon as the epoch
+       changes. Only the blocks already in flight finish, so the durable
+       blocks of the old epoch that were still waiting are never run and
+       not counted. The RTL follows that section, and the model is wrong
+       for a search that lags its input at a restart. The number of such
+       blocks depends on how far the search lags, so the model cannot
+       predict it from the port traffic alone. Note that a pulse in those
+       blocks would be lost without a count, and the *Interface
+       specification* does not say so. A mend would state in that document
+       that a restart drops the old epoch's blocks not yet issued, and would
+       let the model take the dropped count from the block's progress or
+       leave ``CNT_BLOCKS`` out of the comparison after such a restart.
    * - ``make fidelity-full`` (outside CI)
      - Missed on the model. At the reset front-end setting (zero-DM on),
        1,890 of 2,000 pulses of the clear sky (94.5 %, 98.5 % at 70 %) reach

@@ -164,8 +164,8 @@ marked not run there had not been reached when that sweep was stopped for
 lack of machine time. The ``uc_cutout_*``, ``uc_release_first_cycle``,
 ``uc_gap_passes_off``, ``uc_restart_backward`` and ``uc_interferer`` tests
 were not part of that sweep. The ``uc_output_priority``, ``uc_mem_errors``,
-``uc_reset_held_record`` and ``uc_counters_live`` tests have run on seed 1
-only. Seed 4 ran on the tree of this change, one test
+``uc_reset_held_record``, ``uc_counters_live``, ``uc_mask_beam_commit`` and
+``uc_restart_two_beams`` tests have run on seed 1 only. Seed 4 ran on the tree of this change, one test
 at a time and shortest first, with every ``search_*`` and ``uc_*`` test of
 ``make test`` reached.
 
@@ -1134,6 +1134,28 @@ the rings, counters and records of each test are compared with the model.
        model's count less one event for each clear (an event between a read
        and its clear) and the model's count.
      - *Interface specification*: Counters, Concurrent requests
+   * - ``uc_mask_beam_commit``
+     - Beam 1 has a noise sigma of 1.5 counts against 5 in the other beams.
+       A commit under traffic raises the lowest scale to 2.5, which masks
+       every channel of beam 1 through the automatic mask and no channel of
+       the others, and a second commit 400 samples later sets it back. Each
+       beam has a pulse before, inside and after the masked stretch. Every
+       normalized spectrum of beam 1 inside the stretch must be zero and no
+       other spectrum may be. The pulse of beam 1 inside the stretch must
+       give no candidate and every other pulse must be found. Every record,
+       counter and ring byte is compared with the model.
+     - *Interface specification*: Configuration sets; *Front-end
+       processing*: Channel statistics
+   * - ``uc_restart_two_beams``
+     - After a pulse in every beam, the input runs at full rate for 160
+       periods so that the search falls behind it. Beam 0 then restarts
+       3,000 samples ahead and beam 1 1,400 samples back, with the held
+       packets and the resynchronizing packets of the two beams back to
+       back. A pulse of beam 2 is still in the search at the restarts, and
+       every beam has one more pulse after them. Every pulse must be found,
+       and every record, counter and ring byte is compared with the model.
+     - *Interface specification*: Sequence rules; *FDMT engines*:
+       Scheduling, Resynchronization
    * - ``stress_memory_wrap``
      - four beams whose first samples lie 500 to 900 below 2^48, so that
        they start up to 400 periods apart and every pass of every beam
@@ -1412,6 +1434,21 @@ The use-case tests gave these figures with seed 1.
        candidates, 12 triggers and 12 completions equal the model. 90 CPU
        seconds on a loaded machine.
      - pass
+   * - ``uc_mask_beam_commit``
+     - Both commits were accepted. All 400 normalized spectra of beam 1 in
+       the stretch were zero, and no other spectrum was. 11 of 12 pulses
+       were found, the missing one being the pulse of beam 1 inside the
+       stretch. 15 candidates, 11 triggers, 11 completions, 167,232 cut-out
+       bytes and 862,720 ring bytes equal the model. 105 CPU seconds on a
+       loaded machine (585,584 cycles).
+     - pass
+   * - ``uc_restart_two_beams``
+     - At the restarts ``CNT_BLOCKS`` read 165 with 184 blocks due. 9 of 9
+       pulses were found, and 10 candidates, 10 triggers, 10 completions,
+       117,376 cut-out bytes and 771,072 ring bytes equal the model, but
+       ``CNT_BLOCKS`` read 469 against 475 in the model (see *Known
+       issues*). 110 CPU seconds on a loaded machine (622,930 cycles).
+     - fail
 
 The register and reset tests gave these figures with seed 1.
 

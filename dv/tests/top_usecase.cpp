@@ -98,6 +98,7 @@ class Bench {
     sent_.assign(beams_, 0);
     skipped_.assign(beams_, 0);
     first_seq_.assign(beams_, UINT64_MAX);
+    restarts.assign(beams_, {});
     restart_chain();
   }
 
@@ -117,6 +118,11 @@ class Bench {
   std::vector<int64_t> shift;
   // Release every slot once its completion is taken, as software would
   bool release_on_completion = false;
+  // Send the beams of a period in ascending order instead of a shuffled one
+  bool in_order = false;
+  // Epoch starts of each beam's later restarts, oldest first. Candidate peaks
+  // may step back once at each, because a new epoch counts time again.
+  std::vector<std::vector<uint64_t>> restarts;
 
   const mfrb::InjectorModel& tracks() const { return tracks_; }
   mfrb::SearchModel& chain() { return *chain_; }
@@ -258,7 +264,11 @@ class Bench {
       uint64_t begin = h_.cycle();
       while (h_.stream.queued() > beams_) step(16);
 
-      std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
+      if (in_order) {
+        std::iota(order.begin(), order.end(), 0);
+      } else {
+        std::shuffle(order.begin(), order.end(), h_.beamformer.rng());
+      }
       Rfi rfi = storm ? storm(next_seq) : Rfi::kNone;
       for (uint32_t beam : order) {
         uint64_t seq = mfrb::seq_add(next_seq, shift[beam]);
@@ -603,10 +613,15 @@ class Bench {
 
   void check_time_order(uint32_t beam) {
     const Taken* last = nullptr;
+    size_t epoch = 0;
     for (const Taken& t : taken) {
       if (t.record.beam() != beam || t.record.kind() != Record::kCandidate) continue;
-      if (last) {
-        h_.check(seq_diff(t.record.seq(), last->record.seq()) >= 0,
+      bool back = last && seq_diff(t.record.seq(), last->record.seq()) < 0;
+      if (back && epoch < restarts[beam].size() &&
+          seq_diff(t.record.seq(), restarts[beam][epoch]) >= 0) {
+        epoch++;
+      } else if (last) {
+        h_.check(!back,
                  "beam %u: candidate peak %llu at cycle %llu after peak %llu", beam,
                  (unsigned long long)t.record.seq(), (unsigned long long)t.cycle,
                  (unsigned long long)last->record.seq());
@@ -2943,6 +2958,222 @@ void test_counters_live(TopHarness& h) {
   h.check(found == bench.pulses.size(), "%u of %zu pulses found", found, bench.pulses.size());
 }
 
+// Beam 1 is quiet, so a lowest scale of 2.5 masks every one of its channels
+// through the automatic mask and leaves the other beams alone
+constexpr uint32_t kQuietBeam = 1;
+constexpr double kQuietSigma = 1.5;
+constexpr uint32_t kScaleMaskQuiet = 0x40000280;
+constexpr uint32_t kScaleReset = 0x40000010;
+
+// Raw amplitude for an S/N over the whole band in a beam of the given noise
+double beam_amplitude(const TopHarness& h, double snr, uint32_t width, double sigma) {
+  return snr * sigma / std::sqrt(double(h.model.sizes().num_channels) * width);
+}
+
+// Pulse of one pass in a beam, its sweep starting at a given sample
+const Pulse& pulse_from(TopHarness& h, Bench& bench, std::mt19937_64& rng, uint32_t beam,
+                        uint64_t from, uint32_t pass, double sigma) {
+  const uint32_t delays = h.model.sizes().num_delays;
+  const uint32_t channels = h.model.sizes().num_channels;
+  uint32_t trial = draw_trial(rng, pass, delays);
+  uint32_t width = (1u << (rng() % 3)) << pass;
+  uint32_t sweep = bench.tracks().offset(trial, channels - 1);
+  double snr = std::uniform_real_distribution<double>(25, 40)(rng);
+  return bench.add(beam, from + sweep, trial, width, beam_amplitude(h, snr, width, sigma), false);
+}
+
+// Every channel of the quiet beam is masked by one commit and unmasked by the
+// next, with pulses in every beam before, during and after the masked stretch
+void test_mask_beam_commit(TopHarness& h) {
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  h.beamformer.noise(kQuietBeam).sigma = kQuietSigma;
+  bench.configure({{MFRB_SH_RATE, 0x00400040}});
+  std::mt19937_64 rng(h.seed() * 71 + 41);
+  const uint32_t beams = h.model.sizes().num_beams;
+  auto sigma_of = [](uint32_t beam) { return beam == kQuietBeam ? kQuietSigma : kNoiseSigma; };
+
+  // Place the stretch off the block grid, so that blocks straddle both edges
+  const uint64_t eff_mask = bench.next_seq + pass_ready(h, 1) + 93;
+  const uint64_t eff_unmask = eff_mask + 400;
+  h.progress("beam %u masked from %llu to %llu", kQuietBeam, (unsigned long long)eff_mask,
+             (unsigned long long)(eff_unmask - 1));
+
+  // Place three pulses a beam, the middle one inside the stretch
+  std::vector<uint32_t> masked_ids;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    const Pulse& before = pulse_from(h, bench, rng, beam, bench.next_seq + pass_ready(h, 0) + 60 +
+                                     30 * beam, 0, sigma_of(beam));
+    h.check(before.tail() + 100 < eff_mask, "pulse %u reaches the masked stretch", before.id);
+    const Pulse& during = pulse_from(h, bench, rng, beam, eff_mask + 30 + 20 * beam, 0,
+                                     sigma_of(beam));
+    h.check(during.tail() + 100 < eff_unmask, "pulse %u leaves the masked stretch", during.id);
+    if (beam == kQuietBeam) masked_ids.push_back(during.id);
+    pulse_from(h, bench, rng, beam, eff_unmask + 150 + 30 * beam, (beam + 1) % 2, sigma_of(beam));
+  }
+  for (const Pulse& p : bench.pulses) {
+    h.progress("pulse %u beam %u trial %u width %u from %llu to %llu", p.id, p.beam, p.trial,
+               p.width, (unsigned long long)p.first(), (unsigned long long)p.tail());
+  }
+
+  // Count the normalized spectra of every beam that come out all zero
+  std::vector<uint64_t> zero_inside(beams, 0);
+  std::vector<uint64_t> zero_outside(beams, 0);
+  std::vector<uint64_t> inside(beams, 0);
+  h.model.set_frontend_tap([&](uint32_t beam, uint64_t seq, const std::vector<int8_t>&,
+                               const std::vector<int8_t>& after) {
+    bool zero = std::all_of(after.begin(), after.end(), [](int8_t v) { return v == 0; });
+    bool masked = seq >= eff_mask && seq < eff_unmask;
+    inside[beam] += masked;
+    (masked ? zero_inside : zero_outside)[beam] += zero;
+  });
+
+  // Write each shadow set a period ahead of its commit, so that a header is left to follow
+  struct Step {
+    uint64_t eff;
+    uint32_t scale;
+    bool staged;
+    bool done;
+  };
+  std::vector<Step> steps = {{eff_mask, kScaleMaskQuiet, false, false},
+                             {eff_unmask, kScaleReset, false, false}};
+  bench.during_period = [&](uint64_t seq) {
+    for (Step& step : steps) {
+      if (step.done || seq + 30 < step.eff) continue;
+      if (!step.staged) {
+        h.write(MFRB_SH_RFI_SCALE, step.scale);
+        step.staged = true;
+        return;
+      }
+      mfrb::CommitDecision d = h.commit_live(step.eff, uint32_t(rng() % 40));
+      h.progress("commit of lowest scale 0x%04x for %llu %s", step.scale & 0xFFFF,
+                 (unsigned long long)step.eff, d.refused ? "refused" : "accepted");
+      h.check(!d.refused, "commit for %llu refused with reason %u", (unsigned long long)step.eff,
+              d.reason);
+      step.done = true;
+      return;
+    }
+  };
+  bench.feed_to_end();
+  bench.during_period = nullptr;
+  h.check(steps[0].done && steps[1].done, "a commit was never placed");
+  bench.settle();
+  h.model.set_frontend_tap(nullptr);
+  bench.compare(true);
+
+  // Check the model's spectra: the quiet beam zero throughout the stretch, and nowhere else
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    h.progress("beam %u: %llu of %llu spectra zero in the stretch, %llu zero outside it", beam,
+               (unsigned long long)zero_inside[beam], (unsigned long long)inside[beam],
+               (unsigned long long)zero_outside[beam]);
+    bool quiet = beam == kQuietBeam;
+    h.check(inside[beam] == eff_unmask - eff_mask, "beam %u: %llu spectra in the stretch", beam,
+            (unsigned long long)inside[beam]);
+    h.check(zero_inside[beam] == (quiet ? inside[beam] : 0),
+            "beam %u: %llu spectra zero in the stretch", beam,
+            (unsigned long long)zero_inside[beam]);
+    h.check(zero_outside[beam] == 0, "beam %u: %llu spectra zero outside the stretch", beam,
+            (unsigned long long)zero_outside[beam]);
+  }
+
+  // Check that only the masked pulse went unseen
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) {
+    bool masked = std::find(masked_ids.begin(), masked_ids.end(), p.id) != masked_ids.end();
+    bool seen = bench.best_candidate(p) != nullptr;
+    h.progress("pulse %u beam %u arrival %llu: %s%s", p.id, p.beam, (unsigned long long)p.arrival,
+               seen ? "found" : "missed", masked ? " (masked)" : "");
+    h.check(seen != masked, "pulse %u of beam %u %s", p.id, p.beam,
+            masked ? "found while its beam was masked" : "missed");
+    found += seen;
+  }
+  h.progress("%u of %zu pulses found", found, bench.pulses.size());
+}
+
+// Restart offsets of the two beams, one far ahead and one behind the lag-fill reach
+constexpr uint32_t kForwardBeam = 0;
+constexpr uint32_t kBackwardBeam = 1;
+constexpr int64_t kForwardJump = 3000;
+constexpr int64_t kBackwardJump = -1400;
+
+// Beams 0 and 1 restart in consecutive packets while the search runs behind
+// the input, with pulses before and after in every beam
+void test_restart_two_beams(TopHarness& h) {
+  h.watchdog_cycles = 8000000;
+  Bench bench(h);
+  bench.noise(kNoiseMean, kNoiseSigma);
+  bench.configure({{MFRB_SH_RATE, 0x00400040}});
+  bench.next_seq = 10000;
+  std::mt19937_64 rng(h.seed() * 73 + 43);
+  const uint32_t beams = h.model.sizes().num_beams;
+
+  // Place a pulse in every beam well ahead of the restarts
+  const uint64_t start = bench.next_seq;
+  for (uint32_t beam = 0; beam < beams; beam++) {
+    pulse_from(h, bench, rng, beam, start + pass_ready(h, 0) + 60 + 40 * beam, 0, kNoiseSigma);
+  }
+  const uint64_t fast_from = start + 700;
+  const uint64_t restart_at = fast_from + 160;
+
+  // Pulse in beam 2 whose blocks are still due at the restarts
+  const Pulse& across = pulse_from(h, bench, rng, 2, restart_at - 120, 0, kNoiseSigma);
+  h.progress("beam 2 pulse %u from %llu to %llu, restarts at %llu", across.id,
+             (unsigned long long)across.first(), (unsigned long long)across.tail(),
+             (unsigned long long)restart_at);
+  bench.feed(fast_from - bench.next_seq);
+  bench.wait_idle();
+
+  // Send as fast as the input takes it, so that the search falls behind
+  h.progress("input at full rate from %llu", (unsigned long long)bench.next_seq);
+  bench.pace = 1;
+  bench.feed(restart_at - bench.next_seq);
+  bench.wait_taken();
+  const uint32_t done = bench.read(MFRB_CNT_BLOCKS);
+  const size_t due = bench.chain().blocks().size();
+  h.progress("CNT_BLOCKS %u with %zu blocks due at the restarts", done, due);
+  h.check(done < due, "the search caught up with the input before the restarts");
+
+  // Hold both beams in one period and resynchronize them in the next, back to back
+  const uint64_t held_forward = mfrb::seq_add(bench.next_seq, kForwardJump);
+  const uint64_t held_backward = mfrb::seq_add(bench.next_seq, kBackwardJump - 1);
+  bench.shift[kForwardBeam] = kForwardJump;
+  bench.shift[kBackwardBeam] = kBackwardJump - 1;
+  bench.in_order = true;
+  bench.feed(2);
+  bench.in_order = false;
+  const uint64_t epoch_forward = held_forward + 1;
+  const uint64_t epoch_backward = held_backward + 1;
+  bench.restarts[kForwardBeam].push_back(epoch_forward);
+  bench.restarts[kBackwardBeam].push_back(epoch_backward);
+  h.progress("beam %u restarts at %llu and beam %u at %llu", kForwardBeam,
+             (unsigned long long)epoch_forward, kBackwardBeam,
+             (unsigned long long)epoch_backward);
+
+  // Place a pulse in each restarted beam once its new epoch reports, and one in each other beam
+  for (uint32_t beam : {kForwardBeam, kBackwardBeam}) {
+    uint64_t epoch = beam == kForwardBeam ? epoch_forward : epoch_backward;
+    pulse_from(h, bench, rng, beam, epoch + pass_ready(h, 0) + 40 + 20 * beam, 0, kNoiseSigma);
+  }
+  for (uint32_t beam = 2; beam < beams; beam++) {
+    pulse_from(h, bench, rng, beam, bench.next_seq + 150 + 40 * beam, 0, kNoiseSigma);
+  }
+
+  // Return to the real pace and run every pulse through
+  bench.pace = kPace;
+  bench.feed_to_end(300);
+  bench.settle();
+  bench.compare(true);
+
+  uint32_t found = 0;
+  for (const Pulse& p : bench.pulses) {
+    bool seen = bench.best_candidate(p) != nullptr;
+    found += seen;
+    h.progress("pulse %u beam %u trial %u arrival %llu: %s", p.id, p.beam, p.trial,
+               (unsigned long long)p.arrival, seen ? "found" : "missed");
+  }
+  h.check(found == bench.pulses.size(), "%u of %zu pulses found", found, bench.pulses.size());
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& usecase_test_list() {
@@ -3013,6 +3244,10 @@ const std::vector<TestEntry>& usecase_test_list() {
        test_reset_held_record},
       {"uc_counters_live", "counters read every period and cleared while traffic flows",
        test_counters_live},
+      {"uc_mask_beam_commit", "every channel of one beam masked and unmasked by commits, pulses "
+       "around", test_mask_beam_commit},
+      {"uc_restart_two_beams", "two beams restart back to back with the search behind the input",
+       test_restart_two_beams},
   };
   return tests;
 }
