@@ -108,10 +108,12 @@ Failing tests
        has not been compared.
    * - ``full_search`` (``make top-full4``, outside CI)
      - Four beams at full size, 16 pulses over 8,600 periods of 2,400
-       cycles. The last run (24,357,716 cycles, about 73 minutes on one
-       Verilator thread) ran on the tree before the ring issue stage lost its
-       fill skip and before the cluster unit counted the blocks in flight.
-       Its 53 records (23 candidates, 15 triggers, 15 completions), 1,876
+       cycles. The last run (24,357,716 cycles, about 75 minutes on one
+       Verilator thread) ran on the tree with the ring issue stage's fill
+       skip removed and the cluster unit's count of blocks in flight, before
+       the scheduler's generation rule, the reader's restart flag and the fill
+       engine's urgent-request change. It gave the same figures as the run
+       before those two changes. Its 53 records (23 candidates, 15 triggers, 15 completions), 1,876
        blocks and 43,614,208 ring bytes equal the model, but 12 of 16 pulses
        reach 80 % of the ideal S/N (75 %, against a target of 95 %). The four
        misses are a pass-0 pulse of width 7 (0.74), two pulses of width 1 and

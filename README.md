@@ -288,8 +288,8 @@ its checkpoint (317 records taken, 215 of them already produced by the model
 and equal). The fourth window and the final checks have not run. The real-rate figures of `accept_realtime` come from a
 shortened run on the tree before the injector and the row-statistics rules,
 and none of the 32-beam runs is the specified acceptance run. The four-beam full-size search ran to its end
-on the tree before the ring issue stage lost its fill skip and before the
-cluster unit counted the blocks in flight, with every record and ring byte
+on the tree with the cluster unit's count of blocks in flight, before the
+scheduler, reader and fill engine changes that followed, with every record and ring byte
 equal to the model. The 2,000-pulse surveys of each sky ran on the model only, the
 clear sky in 12 parts merged into one score, on the current row rules (a
 quantile scale with disturbed and gapped blocks kept out of its update).
@@ -316,7 +316,7 @@ tests show leave the block rate unchanged.
 | the same with five single losses, 12 periods (search off) | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_five_realtime`) |
 | FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,455, on-chip 13,411, reader 7,551, over 128 paced periods | `make fdmt-full` (`load`) |
 | FDMT memory traffic at 32 beams with every ring wrapped, and its mean read burst | under 24 GB/s with every client, at least 8 beats | 12.40 GB/s (8.20 read, 4.20 written; by pass 8.38, 2.68 and 1.34), 10.27 beats | `make fdmt-full` (`load`) |
-| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 75 % (12 of 16), missed, on the tree before the fill skip removal and the block count of the cluster unit | `make top-full4` (`full_search`) |
+| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 75 % (12 of 16), missed, on the tree with the block count of the cluster unit, before the scheduler, reader and fill engine changes | `make top-full4` (`full_search`) |
 | the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.2 % (1,705 of 2,000), by pass 85.0 %, 96.4 % and 72.9 %, 97.2 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=2000` |
 | the dense survey with the earlier row rules | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
 | pulses reaching 80 % of the ideal, four beams at full size, RTL, first 3,600 periods of the dense sky (6 pulses, sweeps of 36 to 52 samples), reset front-end setting | at least 95 % | 0 % (0 of 6, ratios 0 to 0.76), missed, with 56 records, 784 blocks and 22,626,304 ring bytes equal to the model | `make fidelity-full FIDELITY_STEPS=rtl` |
