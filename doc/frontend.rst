@@ -429,7 +429,7 @@ size, the issue stage's buffers and drop add 3,569 flops, nearly all of them
 the two held beats of 570 bits per pass, and the fill engine's offer adds 57.
 
 At the full size the overflow gap queues cost three RAMs of 1,024 entries of
-64 bits, each tiled onto eight 128 x 64 register-file macros, and 7,557 flops
+64 bits, each tiled onto eight 128 x 64 register-file macros, and 7,653 flops
 counted from the RTL:
 
 .. list-table::
@@ -439,10 +439,10 @@ counted from the RTL:
      - Flops
    * - Queue pointers, counts, head and hand-over registers (214 a pass)
      - 642
-   * - Tracker queue count, leftover count, queued-fill flag, durable bound
-       and the registered queued and leftover flags (73, 72 and 71 a beam in
-       passes 0, 1 and 2)
-     - 6,912
+   * - Tracker queue count and its non-empty flag, leftover count,
+       queued-fill flag, durable bound and the registered queued and leftover
+       flags (74, 73 and 72 a beam in passes 0, 1 and 2)
+     - 7,008
    * - Packer queue flag (one a pass)
      - 3
 
@@ -510,16 +510,24 @@ the real rate can reach the limit. The input FIFO then fills and
 ``s_axis_tready`` goes low, as for a full gap queue, and ``CNT_RING_OVERRUN``
 stays 0.
 
-Each tracker offers the spectrum hold from a register that follows its floor
-register, so the flag trails the durable positions by two cycles. Within an
-epoch the floor falls only when another pass starts a fill, and then only to
-that pass's newest sample, so a late flag never lets a spectrum through too
-early. A
-spectrum, like a gap, waits for one cycle after the previous item of its pass
-has reached the trackers, because the flag is worked out for the sample that
-follows that item. The fill hold compares the first sample of the fill that
-the tracker has not yet counted as taken, with a slack of two for the samples
-that the fill engine has offered in the meantime.
+Each tracker offers the spectrum hold and the fill hold from registers that
+follow its floor register, so both flags trail the durable positions by two
+cycles. Within an epoch the floor falls only when another pass starts a fill,
+and then only to that pass's newest sample, so a late flag never lets a
+spectrum or a fill through too early. A spectrum, like a gap, waits for one
+cycle after the previous item of its pass has reached the trackers, because
+the flag is worked out for the sample that follows that item.
+
+The fill hold compares the first sample of the fill that the tracker has not
+yet counted as taken. The fill engine acts on the flag one cycle later, and
+by then it may have offered two samples beyond that one, so the flag is set
+while that sample lies more than ``LEAD_MAX - 3`` above the floor. A fill
+sample is then offered at most ``LEAD_MAX - 1`` above the floor that its flag
+was worked out from, one sample inside the rule. The fill engine offers the
+first sample of a new fill range no sooner than three cycles after the range
+loads in the tracker, so the flag has already seen the range. The ring pointer
+proof checks the lead of every fill sample against the floor that its flag
+was worked out from.
 
 A fill sample that is not yet written lies at or above the ``durable``
 position of its pass, and so at or above the floor. A spectrum of the same
@@ -530,11 +538,12 @@ slot taken. The issue stage therefore writes every fill sample it takes. The
 bound checker asserts that a fill sample is at or above ``valid_from`` when
 the issue stage takes it (``a_fill_slot_free``).
 
-At the full size the lead rule adds 4,800 flops counted from the RTL: the
+At the full size the lead rule adds 4,896 flops counted from the RTL: the
 floor registers (48, 47 and 46 bits a beam in passes 0, 1 and 2, 4,512 in
-all), a spectrum hold flag and a two-bit start count for every beam and pass.
-The floor compares three 48-bit positions and the holds subtract it from the
-tracker's positions. None of this has been synthesized or timed.
+all), a spectrum hold flag, a fill hold flag and a two-bit start count for
+every beam and pass. The floor compares three 48-bit positions in the ring
+writer's glue, and the holds subtract it from the tracker's positions into
+the hold flags.
 
 Bank selection
 --------------

@@ -179,7 +179,10 @@ Features not built or not measured
        tracker's flags allow it, while the fill engine reports a take one
        cycle after it offered the sample, so the proof does not cover a take
        that arrives together with a cancel. That case is left to simulation,
-       and no run has been shown to reach it.
+       and no run has been shown to reach it. The harness takes the first
+       sample of a new fill range two cycles after the range loads, one
+       cycle sooner than the fill engine can, because the registered fill
+       hold has seen the range only from then on.
    * - layout
      - ``make pnr`` passes at both corners on ``mfrb_out``, ``mfrb_norm``,
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_out``, ``mfrb_trial_fetch``,
@@ -286,10 +289,11 @@ Timing and area
          (``cur_seq_q``), when that input had a share of 60 % and the
          urgent request was decoded for every entry. The present RTL applies
          the request per pass and takes the beam at 25 %, the share of the
-         head register that drives it. Placed, it has 112.2 ps of setup
-         slack at the slow corner, from ``gapq_fill_urgent`` into the pick
-         register, and 129.7 ps from ``trk_fill_hold`` into ``cur_seq_q``.
-         It has not been routed.
+         head register that drives it. The trackers now drive
+         ``trk_fill_hold`` from a flop at 15 % instead of 50 %. Placed, the
+         unit has 122.3 ps of setup slack at the slow corner, from
+         ``gapq_fill_urgent`` into the pick register. It has not been
+         routed.
        - ``mfrb_ingest``, placed, by 28.7 ps on ``ing_ctrl_beam_exp``, a flop
          that drove an output at a share of 25 % across the die. The control
          unit now takes the beam view into its read register in the setup
@@ -493,11 +497,12 @@ Timing and area
        its own, because an instance whose port widths differ from its part's
        default makes ``make top-sta`` fail. One tracker has been placed alone
        at the four-beam size with its default parameters (README, section
-       Timing), and not routed. Its worst path is a gap size from the packer
-       into a pending entry. Its quiet, queued and leftover flags leave
-       122 ps after the clock (share 15 %, 250 ps), its gap room 124 ps
-       (share 20 %, 333 ps), and the cancel request (70 %) reaches its
-       registers with 127.3 ps to spare.
+       Timing). Placed, its worst path is the filling flag, an OR of three flops
+       that leaves 191.0 ps after the clock (share 15 %, 250 ps). Its quiet,
+       queued, leftover and hold flags leave within 140 ps, its gap room
+       123 ps (share 20 %, 333 ps), and a gap size from the packer (40 %)
+       reaches the fill range with 74.1 ps to spare and the cancel request
+       (70 %) the leftover count with 79.1 ps.
    * - ``mfrb_ingest`` placement
      - ``s_axis_tready`` comes from the register of the input buffer, and
        ``make share-check`` finds no path from an input port of the unit

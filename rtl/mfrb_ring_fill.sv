@@ -166,8 +166,8 @@ module mfrb_ring_fill
   assign cur_beam = cur_entry_q[BEAM_W-1:0];
 
   // Select the flags of the held entry
-  // The one-hot select turns the late hold flag into an AND-OR instead of a
-  // mux tree, and the urgent exception is matched by beam.
+  // The one-hot select turns the hold flags into an AND-OR instead of a mux
+  // tree, and the urgent exception is matched by beam.
   assign cur_ready = |(cur_select_q & trk_fill_active & ~trk_fill_cancel);
   assign cur_hold = |(cur_select_q & trk_fill_hold);
   assign cur_urgent = |(gapq_fill_urgent & urgent_current);

@@ -80,12 +80,14 @@ module mfrb_ring_track #(
   logic [    FILL_W-1:0]             gap_room_q;
   logic [   QUEUE_W-1:0]             queue_count_q;
   logic [   QUEUE_W-1:0]             queue_skip_q;
+  logic                              queue_any_q;
   logic                              queue_fill_q;
   logic [     POS_W-1:0]             queue_cap_q;
   logic                              quiet_q;
   logic                              queued_q;
   logic                              skip_q;
   logic                              hold_q;
+  logic                              fill_hold_q;
   logic [           1:0]             restarts_q;
 
   logic                              live_done;
@@ -113,6 +115,7 @@ module mfrb_ring_track #(
   logic                              queue_flush;
   logic                              queue_take;
   logic                              queue_start;
+  logic [   QUEUE_W-1:0]             queue_count_next;
   logic                              cap_on;
   logic [     POS_W-1:0]             cap;
   logic [     POS_W-1:0]             durable_free;
@@ -200,9 +203,10 @@ module mfrb_ring_track #(
   // cancel that comes before it, turn them into leftovers that are dropped as
   // they reach the head. A gap handed over in the same cycle is dropped too.
   assign gap_push = pack_trk_gap && pack_trk_queue;
-  assign queue_flush = pack_trk_resync || (pack_trk_cancel && (queue_count_q != '0));
+  assign queue_flush = pack_trk_resync || (pack_trk_cancel && queue_any_q);
   assign queue_take = gapq_trk_take && (queue_skip_q == '0);
   assign queue_start = queue_take && !queue_flush;
+  assign queue_count_next = queue_count_q + QUEUE_W'(gap_push) - QUEUE_W'(queue_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,8 +219,20 @@ module mfrb_ring_track #(
       queue_count_q <= '0;
       queue_skip_q  <= queue_skip_q + queue_count_q + QUEUE_W'(gap_push) - QUEUE_W'(gapq_trk_take);
     end else if (gap_push || gapq_trk_take) begin
-      queue_count_q <= queue_count_q + QUEUE_W'(gap_push) - QUEUE_W'(queue_take);
+      queue_count_q <= queue_count_next;
       queue_skip_q  <= queue_skip_q - QUEUE_W'(gapq_trk_take && !queue_take);
+    end
+  end
+
+  // Keep a flop that flags a count above zero, because the filling flag
+  // must leave at 15 % and an OR over the count does not fit there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_any_q <= 1'b0;
+    end else if (ctrl_all_clear || queue_flush) begin
+      queue_any_q <= 1'b0;
+    end else if (gap_push || gapq_trk_take) begin
+      queue_any_q <= queue_count_next != '0;
     end
   end
 
@@ -246,7 +262,7 @@ module mfrb_ring_track #(
     end
   end
 
-  assign cap_on = (queue_count_q != '0) || queue_fill_q;
+  assign cap_on = queue_any_q || queue_fill_q;
   assign cap = queue_fill_q ? fill_pos_q : queue_cap_q;
 
   // Retire a finished or cancelled fill, one cycle after a gap that may extend
@@ -652,10 +668,25 @@ module mfrb_ring_track #(
 
   assign trk_hold = hold_q;
 
-  // Hold the fill on the same rule. The fill engine may have offered up to two
-  // samples that are not yet counted here, so the bound is two lower.
+  // Hold the fill on the same rule, from a register to keep the compare off
+  // the fill engine's cycle. The engine acts on a flag one cycle old, when it
+  // may have offered two samples that the flag has not counted, so the bound
+  // is three lower. The engine offers the first sample of a new fill range no
+  // sooner than three cycles after the range loads here, so the flag has
+  // seen the range by then.
   assign fill_lead = fill_hi_q - POS_W'(fill_left_q) - wr_trk_floor;
-  assign trk_fill_hold = fill_lead > POS_W'(LEAD_MAX - 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_hold_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      fill_hold_q <= 1'b0;
+    end else begin
+      fill_hold_q <= fill_lead > POS_W'(LEAD_MAX - 3);
+    end
+  end
+
+  assign trk_fill_hold = fill_hold_q;
 
   // Find the samples that a new gap may bring without waiting
   always_comb begin

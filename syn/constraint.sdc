@@ -144,10 +144,10 @@ array set arrival_share {
 # selects a tracker's fill flag by the head's beam, so it reaches the fill
 # engine at 60 %. The head's beam goes to the fill engine straight from the
 # head register at 25 %. The parent registers each
-# tracker's floor, and the tracker compares its fill range with it into the
-# fill engine's hold flag, which leaves at 50 %. A checker output fed from the
-# inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block and gets
-# 75 %.
+# tracker's floor, and the tracker compares its fill range with it into a
+# flop, so the fill engine's hold flag leaves at 15 %. A checker output fed
+# from the inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block
+# and gets 75 %.
 # The scheduler's rd_rw_oldest passes the top level's own logic to the ring
 # writer's input of the same name, so the FDMT side is listed here.
 array set unit_share {
@@ -265,7 +265,7 @@ array set unit_share {
   mfrb_ring_track/trk_filling             0.15
   mfrb_ring_track/trk_restarts            0.15
   mfrb_ring_track/wr_trk_floor            0.15
-  mfrb_ring_track/trk_fill_hold           0.50
+  mfrb_ring_track/trk_fill_hold           0.15
   mfrb_ring_track/pack_trk_queue          0.30
   mfrb_ring_track/gapq_trk_take           0.45
   mfrb_ring_track/cmp_trk_done            0.45
@@ -298,7 +298,7 @@ array set unit_share {
   mfrb_ring_pack/iss_pack_pop             0.20
   mfrb_ring_fill/trk_fill_active          0.30
   mfrb_ring_fill/trk_fill_cancel          0.30
-  mfrb_ring_fill/trk_fill_hold            0.50
+  mfrb_ring_fill/trk_fill_hold            0.15
   mfrb_ring_fill/fill_iss_entry           0.20
   mfrb_ring_fill/fill_iss_valid           0.20
   mfrb_ring_fill/fill_iss_seq             0.20

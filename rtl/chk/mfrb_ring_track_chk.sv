@@ -53,6 +53,7 @@ module mfrb_ring_track_chk #(
   input logic               queue_flush,
   input logic [QUEUE_W-1:0] queue_count_q,
   input logic [QUEUE_W-1:0] queue_skip_q,
+  input logic               queue_any_q,
   input logic               quiet_now,
   input logic               cap_on
 );
@@ -283,6 +284,10 @@ module mfrb_ring_track_chk #(
   a_queue_counts :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
     checked_q |-> (COUNT_W'(queue_count_q) == queued_size_q) && (COUNT_W'(queue_skip_q) == leftover_q));
+
+  // The flag of a non-empty queue follows the count
+  a_queue_any :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_any_q == (queue_count_q != '0));
 
   // The queue hands over the beam's gaps in the order they were pushed
   a_take_order :

@@ -77,6 +77,7 @@ module mfrb_ring_ptr_formal #(
   logic [             1:0][POS_W-1:0] floor_history_q;
   logic                               live_hold_q;
   logic                               fill_offer_q;
+  logic                               fill_settled_q;
   logic                               resync_wait_q;
 
   // Events offered to the tracker
@@ -148,7 +149,9 @@ module mfrb_ring_ptr_formal #(
   assign do_issue_live = rst_n && want_issue_live && (live_waiting_q != '0) && flight_room;
 
   // Take a fill sample one cycle after the fill engine offered it under a
-  // clear fill hold
+  // clear fill hold. The engine picks and loads a new fill range before it
+  // offers from it, so an offer waits until the range has been active for
+  // two cycles.
   assign do_fill = rst_n && !do_issue_live && want_fill && fill_active && !fill_cancel &&
                    fill_offer_q && (fill_left != '0) && flight_room;
   assign do_issue = do_issue_live || do_fill;
@@ -241,10 +244,12 @@ module mfrb_ring_ptr_formal #(
     if (!rst_n) begin
       live_hold_q <= 1'b0;
       fill_offer_q <= 1'b0;
+      fill_settled_q <= 1'b0;
       resync_wait_q <= 1'b0;
     end else begin
       live_hold_q <= hold;
-      fill_offer_q <= fill_active && !fill_cancel && !fill_hold;
+      fill_offer_q <= fill_active && fill_settled_q && !fill_cancel && !fill_hold;
+      fill_settled_q <= fill_active;
       resync_wait_q <= !do_resync && items_blocked;
     end
   end
@@ -472,7 +477,7 @@ module mfrb_ring_ptr_formal #(
       // No gap goes to the overflow queue here
       a_inv_no_queue :
       assert ((u_track.queue_count_q == '0) && (u_track.queue_skip_q == '0) &&
-              !u_track.queue_fill_q);
+              !u_track.queue_any_q && !u_track.queue_fill_q);
       a_inv_tail : assert (u_track.tail_q == gap_tail_q);
       a_inv_tail_quiet : assert (!gap_tail_q || (live_waiting_q == '0));
       a_inv_tail_after :
@@ -550,8 +555,7 @@ module mfrb_ring_ptr_formal #(
   end
 
   // Check the lead rule against the floor that each hold was worked out from.
-  // The spectrum hold trails the floor by two cycles and the fill hold by
-  // one. A floor that falls meanwhile, as when another pass of the beam
+  // Both holds trail the floor by two cycles. A floor that falls meanwhile, as when another pass of the beam
   // starts a fill, may leave a sample up to that fall above LEAD_MAX.
   logic floor_steady;
 
@@ -567,9 +571,9 @@ module mfrb_ring_ptr_formal #(
         a_live_lead_now : assert (32'(POS_W'(known_q - writer_floor)) <= LEAD_MAX);
       end
       if (do_fill) begin
-        a_fill_lead : assert (32'(POS_W'(fill_seq - floor_history_q[0])) <= LEAD_MAX);
+        a_fill_lead : assert (32'(POS_W'(fill_seq - floor_history_q[1])) <= LEAD_MAX);
       end
-      if (do_fill && ahead_or_equal(writer_floor, floor_history_q[0])) begin
+      if (do_fill && floor_steady) begin
         a_fill_lead_now : assert (32'(POS_W'(fill_seq - writer_floor)) <= LEAD_MAX);
       end
     end
@@ -587,8 +591,8 @@ module mfrb_ring_ptr_formal #(
       cover (do_live && (32'(POS_W'(known_q - floor_history_q[1])) == LEAD_MAX) &&
              (known_q != epoch) && (floor_history_q[1] != durable));
       c_fill_edge :
-      cover (do_fill && (32'(POS_W'(fill_seq - floor_history_q[0])) == LEAD_MAX - 1) &&
-             (floor_history_q[0] != durable));
+      cover (do_fill && (32'(POS_W'(fill_seq - floor_history_q[1])) == LEAD_MAX - 1) &&
+             (floor_history_q[1] != durable));
     end
   end
 

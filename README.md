@@ -234,7 +234,8 @@ row says so.
 | `mfrb_ingest` | whole, full | 104,898 (96 macros) | 41,186 | -28.7 ps, missed | beam view at a share of 25 %, not placed since it moved to 50 % | `make synth UNIT=mfrb_ingest CONFIG=full` |
 | `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | earlier budgets, predates its registered input beat and bank table | `make synth UNIT=mfrb_inj CONFIG=full` |
 | `mfrb_decim` | whole, full | 38,127 (64 macros) | 23,150 | +106.2 ps | earlier budgets, predates the sequence wrap | `make synth UNIT=mfrb_decim CONFIG=full` |
-| `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0) | 6,370 | 803 | +121.9 ps | present budgets | `make synth UNIT=mfrb_ring_track CONFIG=full4` |
+| `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0) | 7,867 | 958 | +59.0 ps | present budgets, the same at full | `make synth UNIT=mfrb_ring_track CONFIG=full4` |
+| `mfrb_ring_fill` | sub-module, full | 20,718 | 1,813 | +122.3 ps | present budgets, not routed since the fill hold moved to 15 % | `make synth UNIT=mfrb_ring_fill CONFIG=full` |
 | `mfrb_mm` | whole, full | 174,746 (117 macros) | 56,047 | -49.2 ps, missed | earlier budgets, predates its registered inputs | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 41,959 | 5,045 | +433.9 ps | predates the shares of the off-chip parts' ports | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
 | `mfrb_trial_stats` | sub-module, full | 54,230 (64 macros) | 224,138 | +52.0 ps | earlier budgets | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
