@@ -176,17 +176,18 @@ Features not built or not measured
        queued, on seeds 3 and 4, and neither group has run on seeds 2 and 3
        since. No seed above 4 has run.
    * - CI time
-     - The last run of ``.ci/run``, on the present tree and 8 cores beside a
-       layout on four cores (load 15 to 17), passed in 2,550 s (43 minutes)
-       and used about 17,600 CPU seconds, against 12,070 in the run before
-       at a load of 9 to 12. Two unit testbenches timed on the trees before
-       and after took 10 % and 4 % longer, so most of the rise comes from
-       the load. A two-core run takes about half of its CPU seconds, which
-       at the lower load of the earlier run is about 100 minutes and at the
-       figure of the last run would pass the 120-minute limit. It has not
-       been measured on the present tree (a run held to two cores passed in
-       109 minutes on an earlier tree). Coverage builds at ``-O2`` gave no
-       gain on the top-level harness (verification document, section CPU
+     - The last run of ``.ci/run``, on the present tree and 8 cores beside
+       two layouts (load about 10 to 15), passed in 2,312 s (39 minutes) and
+       used about 16,250 CPU seconds. A two-core run takes about half of its
+       CPU seconds, about 135 minutes at this load, which is over the
+       120-minute limit. The run before at a load of 9 to 12 used 12,070 CPU
+       seconds, which would give about 100 minutes, so the figure depends
+       on the load and the machine. It has not been measured on the present
+       tree (a run held to two cores passed in 109 minutes on an earlier
+       tree). The groups added with the last changes take about 800 CPU
+       seconds, and the faster harness builds save about 600. Coverage builds
+       at ``-O2`` gave no gain on the top-level harness (verification
+       document, section CPU
        time). The full elaboration (about 11.4 GB) is the largest process,
        and a machine with less memory than this one has not been tried.
    * - coverage in CI
@@ -231,8 +232,11 @@ Features not built or not measured
        ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot``,
        ``mfrb_trial_wr`` and ``mfrb_ring_pack`` at the full size, and on
        ``mfrb_fdmt_reader``, ``mfrb_ring_pack`` and ``mfrb_ring_fill`` at the
-       four-beam size. ``mfrb_ring_fill`` missed setup at the full size, and
-       its present RTL has been placed but not routed (units that miss
+       four-beam size. ``mfrb_ring_fill`` at the full size passes with its
+       present logic (+95.6 ps), routed under the earlier share of 50 % for
+       the trackers' fill hold, which the trackers now drive from a flop at
+       15 %. Its four-beam figure predates that logic. ``mfrb_ring_track``
+       missed at the four-beam size on its earlier RTL (units that miss
        timing). No other unit or part has been routed.
        Detailed routing
        needs far more memory than the cell count suggests (8.6 GB for
@@ -326,16 +330,13 @@ Timing and area
      - These units miss setup at the slow corner in their latest figures
        (README, section Timing):
 
-       - ``mfrb_ring_fill``, routed, by 127.7 ps from the input
-         ``gapq_fill_urgent_beam`` into the fill position register
-         (``cur_seq_q``), when that input had a share of 60 % and the
-         urgent request was decoded for every entry. The present RTL applies
-         the request per pass and takes the beam at 25 %, the share of the
-         head register that drives it. The trackers now drive
-         ``trk_fill_hold`` from a flop at 15 % instead of 50 %. Placed, the
-         unit has 122.3 ps of setup slack at the slow corner, from
-         ``gapq_fill_urgent`` into the pick register. It has not been
-         routed.
+       - ``mfrb_ring_track``, routed at the four-beam size on its earlier
+         RTL (8,395 cells), by 239.4 ps at the slow corner (fast corner
+         +103.0 ps, hold +35.0 and +26.4 ps, no DRC violation), on the
+         path from ``wr_trk_floor`` (15 %) through the floor compare into
+         the output ``trk_fill_hold``, then due at 50 %. The present RTL
+         drives that output from a flop and places at +59.0 ps (README,
+         section Timing). It has not been routed.
        - ``mfrb_ingest``, placed, by 28.7 ps on ``ing_ctrl_beam_exp``, a flop
          that drove an output at a share of 25 % across the die. The control
          unit now takes the beam view into its read register in the setup
@@ -578,8 +579,8 @@ Timing and area
    * - layout after the last design changes
      - The sequence wrap, the context flags of the off-chip engine, the ring
        writer's pending gaps, input buffers, registered handshake and
-       overflow gap queues, the epoch count of cut-outs and the block
-       count of clustering changed ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
+       overflow gap queues, the epoch count of cut-outs, the block
+       count of clustering and the reader's restart flag changed ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
        ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
        ``mfrb_cluster`` and ``mfrb_cutout``. The README marks the figures
        that predate these changes. ``mfrb_ring_issue``,

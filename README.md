@@ -127,19 +127,15 @@ by part (24 instances) on the same netlist.
 ### CI run time
 
 The last run of `.ci/run` on a fresh clone of the present tree passed in
-2,550 s (43 minutes) on a machine of 8 cores, beside a layout on four cores,
-at a load average of 15 to 17. Its 226 test groups ran in 2,542 s (13,851 CPU
-seconds), with 225 passed and one failing group listed in *Known issues*.
-Coverage met its targets (84 files, 40 of 40 test plan cover points), every
-proof and all 36 mutant rows passed (2,320 CPU seconds), and lint, the share
-check and both elaborations passed. The run used about 17,600 CPU seconds in
-all, against about 12,070 in the run before it, which ran at a load of 9 to
-12. The groups added since take about 200 of them. A unit testbench build and
-run timed on the tree before and after this change, two at once on the same
-machine, took 98 and 109 s for `ringwr_full` and 329 and 343 s for
-`be_gap_stats`, so most of the rise is the higher load, not the tree. On two
-cores the run is bound by its CPU seconds and takes about half of them in
-seconds. A run held to two cores (`taskset`, so `nproc` gave 2) of an earlier
+2,312 s (39 minutes) on a machine of 8 cores, beside two layouts on three and
+two cores, at a load average of about 10 to 15. Its 235 test groups ran in
+2,305 s (13,003 CPU seconds), with 233 passed and two failing groups listed in
+*Known issues*. Coverage met its targets (84 files, 40 of 40 test plan cover
+points), every proof and all 36 mutant rows passed (2,023 CPU seconds), and
+lint, the share check and both elaborations passed, with Yosys on one thread.
+The run used about 16,250 CPU seconds in all. On two cores the run is bound by
+its CPU seconds and takes about half of them in seconds, about 135 minutes at
+this load, over the limit of 120. A run held to two cores (`taskset`, so `nproc` gave 2) of an earlier
 tree passed in 6,567 s (109 minutes), and no two-core run of the present tree
 has been made.
 
@@ -170,7 +166,7 @@ test of the ring writer) take about as much again, so that run used about as
 many CPU seconds as before those changes.
 
 The last two rows were measured on single builds and groups, two at a time on
-the shared machine at a load of 2 to 10, and no CI run has been made with
+the shared machine at a load of 2 to 10, and the last CI run above includes
 them. Together they save about 600 CPU seconds, or about 4 % of the last run,
 so a run on two cores still needs over two hours by its CPU seconds. The
 evaluation of the coverage builds stays at `-O1`, because at `-O2` the
@@ -250,7 +246,6 @@ row says so.
 | `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | earlier budgets, predates its registered input beat and bank table | `make synth UNIT=mfrb_inj CONFIG=full` |
 | `mfrb_decim` | whole, full | 38,127 (64 macros) | 23,150 | +106.2 ps | earlier budgets, predates the sequence wrap | `make synth UNIT=mfrb_decim CONFIG=full` |
 | `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0) | 7,867 | 958 | +59.0 ps | present budgets, the same at full | `make synth UNIT=mfrb_ring_track CONFIG=full4` |
-| `mfrb_ring_fill` | sub-module, full | 20,718 | 1,813 | +122.3 ps | present budgets, not routed since the fill hold moved to 15 % | `make synth UNIT=mfrb_ring_fill CONFIG=full` |
 | `mfrb_mm` | whole, full | 174,746 (117 macros) | 56,047 | -49.2 ps, missed | earlier budgets, predates its registered inputs | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 41,959 | 5,045 | +433.9 ps | predates the shares of the off-chip parts' ports | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
 | `mfrb_trial_stats` | sub-module, full | 54,230 (64 macros) | 224,138 | +52.0 ps | earlier budgets | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
@@ -262,12 +257,12 @@ row says so.
 |---|---|---|---|---|---|---|---|---|
 | `mfrb_out` | whole, full, present clock rule | 2,125 | 275 | +78.6 ps, +212.2 ps | +25.3 ps, +19.0 ps | 0 | 0 | `make pnr UNIT=mfrb_out CONFIG=full` |
 | `mfrb_ring_pack` | sub-module, full, present clock rule | 16,039 (13 macros) | 3,606 | +110.9 ps, +236.1 ps | +32.3 ps, +22.4 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
-| `mfrb_ring_fill` | sub-module, full, present clock rule | 20,850 | 1,809 | -127.7 ps, +238.4 ps, missed | +46.7 ps, +32.2 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
+| `mfrb_ring_fill` | sub-module, full, present clock rule, fill hold taken at 50 % | 20,742 | 1,823 | +95.6 ps, +246.6 ps | +27.8 ps, +28.6 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
 | `mfrb_ring_pack` | sub-module, full4, present clock rule | 14,870 (13 macros) | 3,473 | +106.3 ps, +230.2 ps | +31.9 ps, +19.1 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full4` |
 | `mfrb_ring_fill` | sub-module, full4, present clock rule | 3,484 | 361 | +31.9 ps, +229.8 ps | +34.6 ps, +26.6 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full4` |
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
-| `mfrb_fdmt_reader` | whole, full4, present clock rule | 32,823 (16 macros) | 8,771 | +13.5 ps, +239.7 ps | +34.8 ps, +17.7 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
+| `mfrb_fdmt_reader` | whole, full4, present clock rule, before the restart flag of its requests | 32,823 (16 macros) | 8,771 | +13.5 ps, +239.7 ps | +34.8 ps, +17.7 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
 | `mfrb_fdmt_off_slot` | sub-module, full, present clock rule | 6,740 | 1,015 | +106.9 ps, +385.9 ps | +20.1 ps, +24.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_off_slot CONFIG=full` |
 | `mfrb_trial_wr` | sub-module, full, present clock rule | 13,908 | 2,150 | +113.1 ps, +399.8 ps | +32.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_wr CONFIG=full` |
