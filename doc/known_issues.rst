@@ -427,8 +427,13 @@ Timing and area
        without a routed abstract, so ``make top-sta STA_PARENT=mfrb_ring_writer
        CONFIG=full4`` has not run.
 
-       ``mfrb_fdmt_sched`` has been placed at the four-beam size but not
-       routed. The parts of the FDMT engines and of the trial unit that have
+       ``mfrb_fdmt_sched`` at the four-beam size (16,478 cells) stood at
+       +175.2 ps of setup slack at the slow corner after global routing,
+       with no negative slack, and its detailed routing was stopped for
+       time, so it has no routed figure. Its first layout, before the
+       scheduler took restarts from the generation alone, placed at
+       -161.7 ps on the 48-bit epoch compare and was stopped in the repair
+       after clock tree synthesis at -153.2 ps. The parts of the FDMT engines and of the trial unit that have
        neither a row in the README nor a layout that did not finish (layout)
        have not been placed.
    * - on-chip FDMT buffers
