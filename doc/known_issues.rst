@@ -235,9 +235,10 @@ Features not built or not measured
        four-beam size. ``mfrb_ring_fill`` at the full size passes with its
        present logic (+95.6 ps), routed under the earlier share of 50 % for
        the trackers' fill hold, which the trackers now drive from a flop at
-       15 %. Its four-beam figure predates that logic. ``mfrb_ring_track``
-       missed at the four-beam size on its earlier RTL (units that miss
-       timing). No other unit or part has been routed.
+       15 %. Its four-beam figure predates that logic. One ring tracker
+       passes at the four-beam size with its default parameters (+55.2 ps),
+       after its earlier RTL missed by 239.4 ps from the floor into the
+       combinational fill hold. No other unit or part has been routed.
        Detailed routing
        needs far more memory than the cell count suggests (8.6 GB for
        ``mfrb_trial_snr`` at 29,294 cells, 9.1 GB for ``mfrb_fdmt_on_out`` at
@@ -330,13 +331,6 @@ Timing and area
      - These units miss setup at the slow corner in their latest figures
        (README, section Timing):
 
-       - ``mfrb_ring_track``, routed at the four-beam size on its earlier
-         RTL (8,395 cells), by 239.4 ps at the slow corner (fast corner
-         +103.0 ps, hold +35.0 and +26.4 ps, no DRC violation), on the
-         path from ``wr_trk_floor`` (15 %) through the floor compare into
-         the output ``trk_fill_hold``, then due at 50 %. The present RTL
-         drives that output from a flop and places at +59.0 ps (README,
-         section Timing). It has not been routed.
        - ``mfrb_ingest``, placed, by 28.7 ps on ``ing_ctrl_beam_exp``, a flop
          that drove an output at a share of 25 % across the die. The control
          unit now takes the beam view into its read register in the setup
@@ -545,7 +539,7 @@ Timing and area
        abstract and are mapped, unplaced, with the ring writer's glue. They
        can become parts only with an abstract for each pass under a name of
        its own, because an instance whose port widths differ from its part's
-       default makes ``make top-sta`` fail. One tracker has been placed alone
+       default makes ``make top-sta`` fail. One tracker has been routed alone
        at the four-beam size with its default parameters (README, section
        Timing). Placed, its worst path is the filling flag, an OR of three flops
        that leaves 191.0 ps after the clock (share 15 %, 250 ps). Its quiet,

@@ -245,7 +245,6 @@ row says so.
 | `mfrb_ingest` | whole, full | 104,898 (96 macros) | 41,186 | -28.7 ps, missed | beam view at a share of 25 %, not placed since it moved to 50 % | `make synth UNIT=mfrb_ingest CONFIG=full` |
 | `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | earlier budgets, predates its registered input beat and bank table | `make synth UNIT=mfrb_inj CONFIG=full` |
 | `mfrb_decim` | whole, full | 38,127 (64 macros) | 23,150 | +106.2 ps | earlier budgets, predates the sequence wrap | `make synth UNIT=mfrb_decim CONFIG=full` |
-| `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0) | 7,867 | 958 | +59.0 ps | present budgets, the same at full | `make synth UNIT=mfrb_ring_track CONFIG=full4` |
 | `mfrb_mm` | whole, full | 174,746 (117 macros) | 56,047 | -49.2 ps, missed | earlier budgets, predates its registered inputs | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 41,959 | 5,045 | +433.9 ps | predates the shares of the off-chip parts' ports | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
 | `mfrb_trial_stats` | sub-module, full | 54,230 (64 macros) | 224,138 | +52.0 ps | earlier budgets | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
@@ -259,6 +258,7 @@ row says so.
 | `mfrb_ring_pack` | sub-module, full, present clock rule | 16,039 (13 macros) | 3,606 | +110.9 ps, +236.1 ps | +32.3 ps, +22.4 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full` |
 | `mfrb_ring_fill` | sub-module, full, present clock rule, fill hold taken at 50 % | 20,742 | 1,823 | +95.6 ps, +246.6 ps | +27.8 ps, +28.6 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
 | `mfrb_ring_pack` | sub-module, full4, present clock rule | 14,870 (13 macros) | 3,473 | +106.3 ps, +230.2 ps | +31.9 ps, +19.1 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full4` |
+| `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0), present clock rule | 7,941 | 980 | +55.2 ps, +163.5 ps | +21.8 ps, +19.3 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_track CONFIG=full4` |
 | `mfrb_ring_fill` | sub-module, full4, present clock rule | 3,484 | 361 | +31.9 ps, +229.8 ps | +34.6 ps, +26.6 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full4` |
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
