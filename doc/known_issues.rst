@@ -235,7 +235,8 @@ Features not built or not measured
        four-beam size. ``mfrb_ring_fill`` at the full size passes with its
        present logic (+95.6 ps), routed under the earlier share of 50 % for
        the trackers' fill hold, which the trackers now drive from a flop at
-       15 %. Its four-beam figure predates that logic. One ring tracker
+       15 %. At the four-beam size it passes under the present shares
+       (+102.6 ps). One ring tracker
        passes at the four-beam size with its default parameters (+55.2 ps),
        after its earlier RTL missed by 239.4 ps from the floor into the
        combinational fill hold. No other unit or part has been routed.

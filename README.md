@@ -259,7 +259,7 @@ row says so.
 | `mfrb_ring_fill` | sub-module, full, present clock rule, fill hold taken at 50 % | 20,742 | 1,823 | +95.6 ps, +246.6 ps | +27.8 ps, +28.6 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full` |
 | `mfrb_ring_pack` | sub-module, full4, present clock rule | 14,870 (13 macros) | 3,473 | +106.3 ps, +230.2 ps | +31.9 ps, +19.1 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full4` |
 | `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0), present clock rule | 7,941 | 980 | +55.2 ps, +163.5 ps | +21.8 ps, +19.3 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_track CONFIG=full4` |
-| `mfrb_ring_fill` | sub-module, full4, present clock rule | 3,484 | 361 | +31.9 ps, +229.8 ps | +34.6 ps, +26.6 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full4` |
+| `mfrb_ring_fill` | sub-module, full4, present clock rule | 3,443 | 361 | +102.6 ps, +232.9 ps | +17.3 ps, +17.4 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full4` |
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_reader` | whole, full4, present clock rule, before the restart flag of its requests | 32,823 (16 macros) | 8,771 | +13.5 ps, +239.7 ps | +34.8 ps, +17.7 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
