@@ -7,8 +7,8 @@ severity, the fix taken and the test or run that covers it. A second reading
 of the plan against the requirements added the rows numbered R1 to R6. A
 reading of the first landed RTL added R7 to R10, and later tests and probes
 added R11 to R25. Every row but R24, a timing budget covered by layout runs,
-names tests that pass in ``make test`` or ``make formal``, and R25 also names
-the case it leaves open. Where a figure also comes from a run outside CI that was
+names tests that pass in ``make test`` or ``make formal``, and R17 and R19
+also name what they leave open. Where a figure also comes from a run outside CI that was
 shortened or not made, the row says so.
 
 .. list-table::
@@ -38,9 +38,10 @@ shortened or not made, the row says so.
      - serious
      - Four channels a cycle, one spectrum held locally for zero-DM.
      - ``fe_common_gap`` checks the input FIFO high-water mark during a gap in
-       every beam. At 32 beams, ``accept_throughput`` of ``make accept``
-       measured 20,736 cycles a period over a window of 128 periods, not over
-       the 1,024 periods of the requirements (see the known issues).
+       every beam. At 32 beams, ``accept_throughput`` (``make accept-part``,
+       outside CI) measured 22,403 and 22,592 cycles a period over its first
+       two windows of 1,024 periods on an earlier tree. Its last window and
+       final checks have not run (see the known issues).
    * - 3
      - Linear 8-bit ring words clip a width-1 pulse of S/N 100 at about 62.
      - serious
@@ -373,8 +374,8 @@ shortened or not made, the row says so.
      - ``uc_cutout_old_epoch``, ``uc_cutout_restart_forward``, the
        ``uc_cutout_stale`` groups (15, 16, 31 and 32 restarts, forward round
        the wrap, back to the same start and to the cluster's own epoch start,
-       a restart during the copy, two beams), the ``uc_cutout_stale_flight``
-       groups (63, 64 and 128 restarts while blocks wait for read data),
+       a restart during the copy, two beams), ``uc_cutout_stale_flight_63``,
+       ``_64`` and ``_128`` (restarts while blocks wait for read data),
        ``uc_cutout_restart_in_copy``,
        ``be_cutout_epoch``, ``be_cutout_restarts``, ``be_cutout_upper`` (no
        history read below the epoch) and ``cluster_epoch``.

@@ -77,11 +77,11 @@ Failing tests
        nearest integer delays loses for narrow pulses. Zero-DM takes the
        pass-0 5th percentile from 0.849 to 0.763, because it removes part of
        wide pulses at low DM. The loss budget by stage is in the
-       verification document. The figure was 90.5 % before the ring code
-       rounded ties to the even level, which took the code's loss from 4 to
-       5 % to about 1 % in every pass. The dense sky (85.2 %) and the RTL
-       step have not run since that change, and no step has run since the
-       plane code took the same tie rule. The clear sky ran in 12 parts
+       verification document. The figure comes from the ring code that
+       rounds ties to the even level, whose loss is about 1 % in every pass.
+       The dense sky (85.2 %) and the RTL step ran on the ring code before
+       that rule, and no step has run since the plane code took the same
+       rule. The clear sky ran in 12 parts
        (``FIDELITY_PARTS``), each taking 55 to 70 minutes at 50 to 70
        periods a second on the loaded machine. The RTL step (``make fidelity-full
        FIDELITY_STEPS=rtl``, the first 3,600 periods of the dense sky) ran in
@@ -112,8 +112,7 @@ Failing tests
        Verilator thread) ran on the tree with the ring issue stage's fill
        skip removed and the cluster unit's count of blocks in flight, before
        the scheduler's generation rule, the reader's restart flag and the fill
-       engine's urgent-request change. It gave the same figures as the run
-       before those two changes. Its 53 records (23 candidates, 15 triggers, 15 completions), 1,876
+       engine's urgent-request change. Its 53 records (23 candidates, 15 triggers, 15 completions), 1,876
        blocks and 43,614,208 ring bytes equal the model, but 12 of 16 pulses
        reach 80 % of the ideal S/N (75 %, against a target of 95 %). The four
        misses are a pass-0 pulse of width 7 (0.74), two pulses of width 1 and
@@ -169,37 +168,36 @@ Features not built or not measured
        ``search_gap_all`` and ``search_gap_queue`` on seed 3 and the
        ``uc_cutout_*``, ``uc_release_first_cycle``, ``uc_gap_passes_off``,
        ``uc_restart_backward`` and ``uc_interferer`` tests on both seeds.
-       All 37 of them passed on seed 4 (verification document, section Runs
-       on other seeds), ``uc_reconfig`` and ``uc_reconfig_no_zdm`` after
-       their test was mended to write each shadow set a period ahead of its
-       commit. Before that mend the test waited for a packet that it had not
-       queued, on seeds 3 and 4, and neither group has run on seeds 2 and 3
-       since. No seed above 4 has run.
+       On a later tree 37 of them passed on seed 4 (*Verification*, section
+       Runs on other seeds), ``uc_reconfig`` and ``uc_reconfig_no_zdm`` with
+       their present stimulus, which writes each shadow set a period ahead
+       of its commit. Those two have not run on seeds 2 and 3 with that
+       stimulus. No run on another seed is recorded for the
+       ``uc_cutout_stale_flight`` groups, ``uc_output_priority``,
+       ``uc_mem_errors``, ``uc_reset_held_record``, ``uc_counters_live``,
+       ``uc_mask_beam_commit`` and ``uc_restart_two_beams``. No seed above 4
+       has run.
    * - CI time
      - The last run of ``.ci/run``, on the present tree and 8 cores beside
        two layouts (load about 10 to 15), passed in 2,312 s (39 minutes) and
        used about 16,250 CPU seconds. A two-core run takes about half of its
        CPU seconds, about 135 minutes at this load, which is over the
-       120-minute limit. The run before at a load of 9 to 12 used 12,070 CPU
-       seconds, which would give about 100 minutes, so the figure depends
-       on the load and the machine. It has not been measured on the present
-       tree (a run held to two cores passed in 109 minutes on an earlier
-       tree). The groups added with the last changes take about 800 CPU
-       seconds, and the faster harness builds save about 600. Coverage builds
-       at ``-O2`` gave no gain on the top-level harness (verification
-       document, section CPU
-       time). The full elaboration (about 11.4 GB) is the largest process,
+       120-minute limit. The CPU seconds of a run depend on the load of the
+       machine, so the figure is an estimate. No two-core run of the present
+       tree has been made (a run held to two cores passed in 109 minutes on
+       an earlier tree). Coverage builds at ``-O2`` gave no gain on the
+       top-level harness (*Verification*, section CPU time). The full elaboration (about 11.4 GB) is the largest process,
        and a machine with less memory than this one has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run it
        reached 99.2 % of lines (8,178 of 8,244) and 98.8 % of branches
        (3,653 of 3,698), every file at 90 % or more, and all 40 test plan
-       cover points. The 55 groups of
-       ``dv/cov/skip.txt`` (top-level groups whose points counted groups
-       hit, checks without RTL, the full4 build and the checkpoint group on
-       the savable harness) are not counted. The
+       cover points. The 61 groups of
+       ``dv/cov/skip.txt`` (top-level groups kept on the normal harness to
+       keep the CI time, checks without RTL, the full4 build and the
+       checkpoint group on the savable harness) are not counted. The
        saturation and code scale 0 arms of ``mfrb_fdmt_off_code`` and the
-       multi-beat arms of ``mfrb_ring_issue`` are no longer excluded, because
+       multi-beat arms of ``mfrb_ring_issue`` are not excluded, because
        ``offcode_ring`` and the ``ringwr_full`` groups run them with
        coverage.
    * - proofs
@@ -237,9 +235,8 @@ Features not built or not measured
        the trackers' fill hold, which the trackers now drive from a flop at
        15 %. At the four-beam size it passes under the present shares
        (+102.6 ps). One ring tracker
-       passes at the four-beam size with its default parameters (+55.2 ps),
-       after its earlier RTL missed by 239.4 ps from the floor into the
-       combinational fill hold. No other unit or part has been routed.
+       passes at the four-beam size with its default parameters (+55.2 ps).
+       No other unit or part has been routed.
        Detailed routing
        needs far more memory than the cell count suggests (8.6 GB for
        ``mfrb_trial_snr`` at 29,294 cells, 9.1 GB for ``mfrb_fdmt_on_out`` at
@@ -799,12 +796,12 @@ Weaknesses
    * - ideal S/N of smeared pulses
      - The ideal uses a boxcar of the true width on a pulse smeared within
        each channel, so narrow pass-2 pulses are reported at up to 1.57 of it.
-       The survey scripts now also score each pulse against the best boxcar
+       The survey scripts also score each pulse against the best boxcar
        of any width at the true sweep, but no full-size survey has run with
        that score, so the clear and dense skies give the first figure only.
    * - cut-out bandwidth at the top
-     - ``regs_cutout_bandwidth`` sees the DMA at 0.102 beats a cycle during a
-       gap fill, but the memory model never saturates the port, so the
+     - ``regs_cutout_bandwidth`` sees the DMA at 0.0918 beats a cycle read
+       and 0.0923 written during a gap fill, but the memory model never saturates the port, so the
        guarantee itself is tested only in ``mm_fill``.
    * - counter saturation at the top
      - No top-level test drives a counter to 0xFFFF_FFFF. The primitive is
@@ -843,8 +840,8 @@ Weaknesses
    * - FDMT reader request load
      - The request register of ``mfrb_fdmt_reader`` loads in four slices,
        each on its own copy of the empty flag, so the ring-state select drives
-       only the valid flag. Yosys merged the four copies into one flop, so
-       each copy now has a keep attribute. A Yosys synthesis of the reader
+       only the valid flag. Each copy has a keep attribute, because Yosys
+       would otherwise merge the four into one flop. A Yosys synthesis of the reader
        alone at the four-beam full size (the flow's frontend options, generic
        synthesis without ABC and mapping to the ASAP7 flops, run outside
        ``make synth``) left one flop on the copies before the change and four
@@ -873,21 +870,18 @@ Weaknesses
        8-bit select of ``mfrb_ctrl`` to the release register of
        ``mfrb_cutout``. Neither unit has been synthesized or placed with it.
    * - cut-out release ahead of the fill count
-     - *Interface specification*, section Memory registers, now says which
+     - *Interface specification*, section Memory registers, says which
        ``CUTOUT_RELEASE`` values software writes and that any other value is
        taken modulo 256 by the admission rule. The assertion
-       ``a_slot_released`` of ``mfrb_cutout_chk`` used to widen the subtract
-       to the width of its compare, so it fired on a release count ahead of
-       ``CUTOUT_FILL`` (0xFD with four slots after a hard reset) although the
-       DMA wrote a slot that the modulo rule counts as free. It now counts
-       modulo 256, as admission does. A local variant of
+       ``a_slot_released`` of ``mfrb_cutout_chk`` counts modulo 256, as
+       admission does, so it accepts a release count ahead of
+       ``CUTOUT_FILL`` (0xFD with four slots after a hard reset). No
+       committed test writes such a value. A variant of
        ``uc_release_first_cycle`` that writes 0xFD with four slots after the
-       hard reset stopped at the old assertion (seed 1, edge 167,443) and
-       passes with the new one, with 1 candidate, 1 trigger and 1 completion
-       equal to the model. The variant is not committed, so no committed test
-       writes such a value.
+       hard reset passes, with 1 candidate, 1 trigger and 1 completion equal
+       to the model, but it is not in the tree.
    * - back-end testbench cut-out wait
-     - The back-end testbench now counts a cut-out's wait only while its next
+     - The back-end testbench counts a cut-out's wait only while its next
        chunk is not durable, as the DMA does, but it clears its count in any
        cycle in which no chunk waits where the DMA holds it, and it also
        counts for a cut-out that the DMA has not started. No test fails on
@@ -922,8 +916,9 @@ Weaknesses
        pipelined wrapper in two parts of 64 macros, the write is registered
        in the unit before it fans out to the parts, and the compare of an
        entry's 48-bit first sample with the block end has a register of its
-       own after the read data. The changed unit has not been synthesized or
-       placed, so its slack is not known.
+       own after the read data. The unit synthesizes to 92,845 cells this way,
+       but its layout was stopped for time in global placement (layout), so
+       its slack is not known.
    * - gap test ceiling
      - ``search_gap_one`` and ``search_gap_all`` bound the reported S/N of
        the pulse after the gap by 1.25 times its best boxcar plus a noise
@@ -962,13 +957,14 @@ Weaknesses
        binary that is being linked, which fails it. Sources never change
        during a CI run.
    * - long groups without coverage
-     - Twenty-nine long top-level groups run on the normal harness in CI to
-       keep its time, so their coverage is not counted. For 15 of them
+     - 55 top-level groups run on the normal harness in CI to keep its
+       time, so their coverage is not counted. For 35 of them
        ``dv/cov/skip.txt`` names counted groups that hit every point they
-       hit. This was checked on the coverage data of the last CI run and,
-       for ``search_gap_one`` and ``seq_wrap_inject``, which ran without
-       coverage there, on one coverage run of each. The other 14 have no
-       such check.
+       hit. This was checked on the coverage data of earlier CI runs and,
+       for ``search_gap_one`` and ``seq_wrap_inject``, on one coverage run
+       of each. The other 20 (``fe_random_long`` on both seeds,
+       ``fe_normal_seed_5``, six ``search_*`` groups and eleven ``uc_*``
+       groups) have no such check.
    * - gate-level synthesis time
      - ``read_slang`` writes one module for every instance. The netlist
        script merges identical copies after the read (179 of 429 modules

@@ -165,9 +165,10 @@ lack of machine time. The ``uc_cutout_*``, ``uc_release_first_cycle``,
 ``uc_gap_passes_off``, ``uc_restart_backward`` and ``uc_interferer`` tests
 were not part of that sweep. The ``uc_output_priority``, ``uc_mem_errors``,
 ``uc_reset_held_record``, ``uc_counters_live``, ``uc_mask_beam_commit`` and
-``uc_restart_two_beams`` tests have run on seed 1 only. Seed 4 ran on the tree of this change, one test
-at a time and shortest first, with every ``search_*`` and ``uc_*`` test of
-``make test`` reached.
+``uc_restart_two_beams`` tests have run on seed 1 only, and no run of the
+``uc_cutout_stale_flight`` groups on another seed is recorded. Seed 4 ran on a
+later tree than seeds 2 and 3, one test at a time and shortest first, with
+every other ``search_*`` and ``uc_*`` test reached.
 
 .. list-table::
    :header-rows: 1
@@ -6257,14 +6258,18 @@ leave data.
    * - ``fdmt_full_rows``
      - builds the full4 configuration, while the counted lines are those of
        the small configuration
-   * - 54 top-level groups, among them ``fe_random_long`` (both seeds),
+   * - 55 top-level groups, among them ``fe_random_long`` (both seeds),
        ``fe_normal_seed_5``, ``fe_gaps``, most search groups, the ``bank_wrap``
        groups and most use-case and cut-out groups
-     - kept on the normal top-level harness to keep the CI time. Each row of
-       the list names the counted groups that hit every point the group hits
-       on a coverage build, and the counted groups alone give the same
+     - kept on the normal top-level harness to keep the CI time. For 35 of
+       them the row names the counted groups that hit every point the group
+       hits on a coverage build, and the counted groups alone give the same
        judgement of every file and all 40 test-plan cover points as every
-       group together did in a CI run.
+       group together did in a CI run. The other 20 have no such check
+       (*Known issues*).
+   * - ``checkpoint_accept_throughput``
+     - resumes from a checkpoint on the savable normal harness, and Verilator
+       cannot build a savable harness with coverage
 
 In a coverage run, the groups of this list that use the top-level harness
 build the normal harness in ``build/top_verif`` beside the coverage harness.

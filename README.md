@@ -42,18 +42,19 @@ its tests.
 
 The four-beam search runs end to end in the small configuration: the top-level
 tests compare every output record, every cut-out byte and the back-end
-counters with the model. The 32-beam acceptance run has not been run at its
-specified length (see below). The known issues are in `doc/known_issues.rst`.
+counters with the model. Two top-level groups fail, and the 32-beam acceptance
+run has not been run at its specified length (see below). Failing tests,
+missed targets and open weaknesses are listed in *Known issues*.
 
-The specification is in `doc/`: `interface.rst` (ports, packets, records,
-registers, memory map, resets, concurrent requests), `frontend.rst`
-(front-end arithmetic), `fdmt.rst` (FDMT formulation, tables, rounding bound,
-SRAM budget), `backend.rst` (back-end rules), `memory_manager.rst`,
-`fdmt_engines.rst` and `backend_units.rst` (microarchitecture),
-`verification.rst` (testbenches, test plan, proofs and mutants),
-`ring_protocol.rst` (the Murphi model of the ring protocol),
-`layout.rst` (unit layout, port budgets and boundary timing),
-`design_review.rst` and `known_issues.rst`. Software sees the registers through `sw/mfrb_regs.h`.
+The documents in `doc/` are the specification: *Interface specification*
+(ports, packets, records, registers, memory map, resets, concurrent requests),
+*Front-end processing* (front-end arithmetic), *FDMT formulation* (tables,
+rounding bound, SRAM budget), *Back-end rules*, the microarchitecture in
+*Memory manager*, *FDMT engines* and *Back-end units*, *Verification*
+(testbenches, test plan, proofs and mutants), *Ring protocol model* (the
+Murphi model of the ring protocol), *Unit layout* (port budgets and boundary
+timing), *Design review* and *Known issues*. Software sees the registers
+through `sw/mfrb_regs.h`.
 
 ## Configurations
 
@@ -66,7 +67,7 @@ adds the bound checkers.
 ## Running the checks
 
 Every check runs from the repository root on a machine with Verilator 5,
-slang, Yosys with read_slang, SymbiYosys and Python 3 with NumPy and pytest. The
+slang, Yosys with read_slang, SymbiYosys, eqy and Python 3 with NumPy and pytest. The
 gate-level targets also need Icarus Verilog, `prlimit`, GNU `time` and the
 ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 
@@ -84,7 +85,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make accept-part` | runs the 4,096-period throughput acceptance one window of 1,024 periods a call, resuming from a checkpoint (`ACCEPT_TEST=accept_realtime` for the real-rate test) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
-| `make fidelity-full` | runs the detection-fidelity survey of 2,000 pulses at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
+| `make fidelity-full` | runs the detection-fidelity surveys of 2,000 pulses of the clear and the dense sky at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
 | `make top-sta STA_PARENT=mfrb_top CONFIG=full` | maps the own logic of a parent and of every parent below it, and times it at both corners with the routed abstracts of the leaf units |
@@ -110,29 +111,36 @@ as many jobs as the cores left over by the running groups, which is one job
 whenever the groups fill the cores. The run has every mutant row of the table.
 
 `make fdmt-full`, `make top-full4`, `make fidelity-full`, `make accept`,
-`make accept-part`, `make model`, `make synth`, `make pnr` and the three gate-level targets run outside CI.
+`make accept-part`, `make model`, `make synth`, `make pnr`, `make top-sta` and
+the three gate-level targets run outside CI.
 `make gate-netlist` keeps every RAM macro and every wrapper's flop array as a
-black box. On the present RTL it took 21 minutes at 2.34 GB, for 1.86 million
-cells, 486 macros and 56 arrays. Neither simulator holds a netlist of this size
-within 8 GiB, so `make gate-sim` and `make gate-reset` run on unit netlists cut
-from it (`GATE_UNITS=...`, see the verification document, section Gate-level
-checks). On this netlist `fe_normal` passes with the netlists of 13 of the 15
-units in place of their RTL, one group of units at a time, and with `u_trial`
-part by part. Of `u_fdmt` only the scheduler, the reader and five parts of the
-on-chip engine (25 % of its cells) have run in the harness. The reset check,
-which looks at every bit of the valid, ready, done and err outputs and at the
-valid fields of struct ports, passes on every unit alone and on `u_fdmt` part
-by part (24 instances) on the same netlist.
+black box. Its last run took 36 minutes at 2.36 GB and kept 14 wrapper arrays
+as black boxes, on a tree before the pipelined gap RAM of the trial unit. An
+earlier netlist held 1.86 million cells and 486 macros. Neither simulator
+holds a netlist of this size within 8 GiB, so `make gate-sim` and
+`make gate-reset` run on unit netlists cut from it (`GATE_UNITS=...`, see
+*Verification*, section Gate-level checks). On the earlier netlist `fe_normal`
+passes with the netlists of 13 of the 15 units in place of their RTL, one
+group of units at a time, and with `u_trial` part by part. On the last netlist
+it passes with those of the control unit, the front end, the injector, the
+decimators, the ring writer and the output framing. Of `u_fdmt` only the
+scheduler, the reader and five parts of the on-chip engine (25 % of its cells)
+have run in the harness. The reset check, which looks at every bit of the
+valid, ready, done and err outputs and at the valid fields of struct ports,
+passes on every unit alone and on `u_fdmt` part by part (24 instances) on the
+earlier netlist.
 
 ### CI run time
 
 The last run of `.ci/run` on a fresh clone of the present tree passed in
 2,312 s (39 minutes) on a machine of 8 cores, beside two layouts on three and
-two cores, at a load average of about 10 to 15. Its 235 test groups ran in
-2,305 s (13,003 CPU seconds), with 233 passed and two failing groups listed in
-*Known issues*. Coverage met its targets (84 files, 40 of 40 test plan cover
-points), every proof and all 36 mutant rows passed (2,023 CPU seconds), and
-lint, the share check and both elaborations passed, with Yosys on one thread.
+two cores, at a load average of about 10 to 15. Its 194 test groups ran in
+2,305 s (13,003 CPU seconds), with 192 passed and the two failing groups
+listed in *Known issues*. Coverage met its targets (84 files, 40 of 40 test
+plan cover points), all 5 proofs and all 36 mutant rows passed (2,023 CPU
+seconds), and lint, the share check and both elaborations passed, with Yosys
+on one thread. The closing line of the run, which counts groups, proofs and
+mutant rows together, read 233 passed and 2 failed.
 The run used about 16,250 CPU seconds in all. On two cores the run is bound by
 its CPU seconds and takes about half of them in seconds, about 135 minutes at
 this load, over the limit of 120. A run held to two cores (`taskset`, so `nproc` gave 2) of an earlier
@@ -154,10 +162,10 @@ savings are estimates.
 | Constructors of every Verilator build at `-O0` (they run once) | top-level coverage harness build on one job 285 s before, 216 s after; normal harness 168 s before, 156 s after; back-end testbench build with `be_flood` 227 s before, 202 s after; FDMT testbench build with `fdmt_stream` 222 s before, 192 s after | about 150 for the top-level builds and the mutant copies of the unit testbenches; the coverage builds of the unit testbenches were not measured |
 | `checkpoint_accept_throughput` on the normal harness, which is now built with `--savable` | its own savable build took 190 s; the normal build takes 161 s with `--savable` and 156 s without | about 185 |
 | An FDMT testbench run ends at its first watchdog | mutant rows M017 and M020 took 194 s and 162 s, now 21 s and 16 s, both killed | about 320 |
-| 20 more top-level groups on the normal harness (`dv/cov/skip.txt`) | 1,026 CPU s on the coverage harness in the last CI run, 649 s on the normal harness | about 380 |
+| 20 more top-level groups on the normal harness (`dv/cov/skip.txt`) | 1,026 CPU s on the coverage harness in an earlier CI run, 649 s on the normal harness | about 380 |
 | Mutant rows of one shared unit testbench build run in one folder per worker, so they do not verilate it again | four back-end rows on one job took 13, 17, 9 and 12 s before, 5, 9, 1 and 5 s after | about 175 on two cores, for 22 rows of unit testbenches; less where two rows run at once |
 | Builds on one job when the groups fill the cores, mutants one row at a time below 4 cores | not measured | not measured |
-| Evaluation of the normal top-level harness at `-O2` instead of `-O1` | savable build on one job 355 CPU s before, 351 s after; `uc_cutout_stale_16` 41.0 s before, 36.2 s after; `search_gap_one` 255.6 s before, 232.6 s after, both printing the same lines | about 500, from the share of the run that the 50 groups on that harness take |
+| Evaluation of the normal top-level harness at `-O2` instead of `-O1` | savable build on one job 355 CPU s before, 351 s after; `uc_cutout_stale_16` 41.0 s before, 36.2 s after; `search_gap_one` 255.6 s before, 232.6 s after, both printing the same lines | about 500, from the share of an earlier run that the 50 groups then on that harness took |
 | Verilator run-time library of the coverage builds at `-O3` instead of `-O1` | its objects and the link 24.0 CPU s before, 29.2 s after; on the top-level coverage harness `regs_ring_overrun` 204.1 s before, 191.4 s after, and `uc_cutout_stale_two_beams` 63.0 and 60.8 s before, 56.9 and 53.9 s after, with byte-identical coverage data | about 150 on the counted top-level groups, less about 75 for the longer compile of about 15 coverage builds |
 
 Together the first six rows are about 1,200 CPU seconds. The groups added
@@ -179,10 +187,10 @@ harness ends a stalled run at its watchdog, so ending a killed row at its
 first error would save little there.
 
 The 20 groups are those whose points other counted groups also hit, each
-taking 30 CPU seconds or more with coverage. `dv/cov/skip.txt` names, for each
-of the 49 top-level groups on the normal harness, counted groups that hit its
-points. `make coverage-report` on the data of the last CI run without the 20
-groups gives the same per-file table and hits all 40 test plan cover points
+taking 30 CPU seconds or more with coverage. `dv/cov/skip.txt` names, for 35
+of the 55 top-level groups on the normal harness, counted groups that hit its
+points. `make coverage-report` on the data of an earlier CI run, in which the
+20 groups were counted, gives without them the same per-file table and hits all 40 test plan cover points
 and every checker cover point that the whole run hit, with lower counts. The
 normal harness simulates 8,000 to 9,400 cycles a CPU second and the coverage
 harness 4,900 to 5,600.
@@ -292,7 +300,8 @@ quantile scale with disturbed and gapped blocks kept out of its update).
 The clear sky ran again with the ring code rounding ties to the even level,
 and the dense sky only before that change. The RTL step of
 `make fidelity-full` ran before that change, and every record equalled the
-model, but its 3,600 periods hold only six pulses, all at low DM. The FDMT rows come from the FDMT testbench alone, which holds the
+model, but its 3,600 periods hold only six pulses, all at low DM. No survey
+has run since the plane code took the same tie rule. The FDMT rows come from the FDMT testbench alone, which holds the
 engines and the memory manager but no front end and no back end. They ran
 on the tree before the off-chip iteration buffer gained its request register
 and the on-chip buffers their write registers, which the small-configuration
@@ -312,13 +321,12 @@ tests show leave the block rate unchanged.
 | the same with five single losses, 12 periods (search off) | as above | no stall, level 0 at every period end after the opening, high-water mark 1,517 after the opening bursts, ring bytes and counters equal to the model | `make accept` (`accept_gap_flap_five_realtime`) |
 | FDMT busy cycles per period at 32 beams with every ring wrapped, each stage (32 pass-0, 16 pass-1, 8 pass-2 blocks per 32 periods) | under 30,720 | off-chip 13,455, on-chip 13,411, reader 7,551, over 128 paced periods | `make fdmt-full` (`load`) |
 | FDMT memory traffic at 32 beams with every ring wrapped, and its mean read burst | under 24 GB/s with every client, at least 8 beats | 12.40 GB/s (8.20 read, 4.20 written; by pass 8.38, 2.68 and 1.34), 10.27 beats | `make fdmt-full` (`load`) |
-| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 75 % (12 of 16), missed, on the tree with the block count of the cluster unit, before the scheduler, reader and fill engine changes | `make top-full4` (`full_search`) |
+| pulses reaching 80 % of the ideal, four beams at full size, S/N 12 and up, reset front-end setting (zero-DM on), model, current row rules, pulses spaced so that none overlap (clear sky) | at least 95 % of 2,000 | 94.5 % (1,890 of 2,000), by pass 90.4 %, 99.1 % and 98.3 %, 98.5 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --pulses=2000 --part=K/12` for K = 0 to 11, then `python3 dv/fidelity/merge_survey.py STEM --parts=12` |
 | the same on the dense sky of earlier runs, a robustness figure | at least 95 % of 2,000 | 85.2 % (1,705 of 2,000), by pass 85.0 %, 96.4 % and 72.9 %, 97.2 % at 70 %, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --sky=dense --pulses=2000` |
-| the dense survey with the earlier row rules | at least 95 % | 68.5 % (1,369 of 2,000), 89.0 % at 70 % of the ideal, missed | `make fidelity-full` (model part) |
 | pulses reaching 80 % of the ideal, four beams at full size, RTL, first 3,600 periods of the dense sky (6 pulses, sweeps of 36 to 52 samples), reset front-end setting | at least 95 % | 0 % (0 of 6, ratios 0 to 0.76), missed, with 56 records, 784 blocks and 22,626,304 ring bytes equal to the model | `make fidelity-full FIDELITY_STEPS=rtl` |
 | row scale at each pulse's row within 3 % of its value without pulses, dense sky, 2,000 pulses | every pulse | 1,175 of 2,000 (medians per pass 1.000, 1.006 and 1.072), missed | `python3 dv/fidelity/compare_scale.py` on the dense survey and its `--gain=0` run |
 | row scale within 10 % of its settled value after a step of the noise, to twice and to half | 96 and 48 blocks (*Back-end rules*) | 71 and 32 blocks | `make test` (`be_model`) |
 | noise candidates and detections after a 1,024-sample gap, and the pulse after it, four beams at full size, model, one beam and then every beam gapped | at most the Gaussian count allows (0), pulse at 80 % of the ideal | 0 and 0, pulses at 0.88 to 0.97 of the ideal | `make fidelity-full FIDELITY_STEPS=gap` |
-| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 6 % (1 of 16) with the row rules before the last change, 44 % (7 of 16) with the ones before them, missed; no figure on the current tree (a rerun, stopped after 5,568 of 8,600 periods, had its 25 candidate and trigger records equal to the model) | `make top-full4` (`full_search`) |
+| pulses reaching 80 % of the ideal, four beams at full size, 16 pulses, RTL | at least 95 % | 75 % (12 of 16), missed, on the tree with the block count of the cluster unit, before the scheduler, reader and fill engine changes | `make top-full4` (`full_search`) |
 | the same 16 pulses on the model, with its own noise | at least 95 % | 62.5 % (10 of 16), 87.5 % (14 of 16) with 16 sub-bands a channel, missed | `bash dv/fidelity/run_fidelity.sh --config=full4 --plan=full_search` (`--subbands=16`) |
-| trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 434, mean 386.7 over 15 pulses, one pulse (S/N 12.1) without a trigger, on the same tree | `make top-full4` (`full_search`) |
+| trigger latency, four beams at full size, input paced at 2,400 cycles a period | at most 512 periods | worst 434, mean 386.7 over 15 pulses, one pulse (S/N 12.1) without a trigger, in the same run as the 12 of 16 above | `make top-full4` (`full_search`) |
