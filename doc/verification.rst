@@ -3125,7 +3125,9 @@ does not build.
 Results
 ~~~~~~~
 
-Every test passed with seeds 1 and 2. The figures of seed 1 are below.
+Every test passed with seeds 1 and 2. The figures of seed 1 are below. Those
+of ``bursts`` and ``share`` are the latest, and the others come from an earlier
+tree.
 
 .. list-table::
    :header-rows: 1
@@ -3137,14 +3139,13 @@ Every test passed with seeds 1 and 2. The figures of seed 1 are below.
      - 64 reads outstanding
      - 64
    * - ``bursts``
-     - mean read burst 14.42 beats (2,880 bursts, 2,849 with the fewest
-       possible splits)
+     - mean read burst 14.39 beats
      - at least 8
    * - ``random``
      - mean read burst 14.00 beats, mean write burst 2.75 beats
      - none
    * - ``share``
-     - cut-out at least 0.0608 read and 0.0696 write beats a cycle in every
+     - cut-out at least 0.0603 read and 0.0818 write beats a cycle in every
        window
      - 0.0521 (one beat per 19.2 cycles)
    * - ``halt``

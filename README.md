@@ -85,7 +85,7 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make accept-part` | runs the 4,096-period throughput acceptance one window of 1,024 periods a call, resuming from a checkpoint (`ACCEPT_TEST=accept_realtime` for the real-rate test) |
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
-| `make fidelity-full` | runs the detection-fidelity surveys of 2,000 pulses of the clear and the dense sky at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the survey (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
+| `make fidelity-full` | runs the detection-fidelity surveys of 2,000 pulses of the clear and the dense sky at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the dense sky (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
 | `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
 | `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
 | `make top-sta STA_PARENT=mfrb_top CONFIG=full` | maps the own logic of a parent and of every parent below it, and times it at both corners with the routed abstracts of the leaf units |
