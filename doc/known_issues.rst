@@ -76,8 +76,8 @@ Failing tests
        rms from the exact sweep, about 7 % more than a direct sum along the
        nearest integer delays loses for narrow pulses. Zero-DM takes the
        pass-0 5th percentile from 0.849 to 0.763, because it removes part of
-       wide pulses at low DM. The loss budget by stage is in the
-       verification document. The figure comes from the ring code that
+       wide pulses at low DM. The loss budget by stage is in
+       *Verification*, section Loss budget. The figure comes from the ring code that
        rounds ties to the even level, whose loss is about 1 % in every pass.
        The dense sky (85.2 %) and the RTL step ran on the ring code before
        that rule, and no step has run since the plane code took the same
