@@ -292,9 +292,9 @@ Features not built or not measured
          of them in placement, at no more than 1.1 GB. Its worst setup slack
          after detailed placement, with the clock ideal, was -8.1 ps.
 
-       ``mfrb_ingest`` and ``mfrb_inj`` have changed since their placed
-       misses and have not been placed again. Without every leaf of a parent
-       routed, ``make top-sta`` has not timed any parent's boundaries.
+       ``mfrb_ingest`` has changed since its placed miss and has not been
+       placed again. Without every leaf of a parent routed, ``make top-sta``
+       has not timed any parent's boundaries.
    * - gate-level checks
      - ``make gate-netlist`` gives the small top with 14 wrapper arrays
        kept as black boxes in 36 minutes at 2.36 GB resident (the earlier
@@ -337,8 +337,6 @@ Timing and area
          unit now takes the beam view into its read register in the setup
          cycle of a read, so the four beam view nets arrive at 50 %, and the
          unit has not been placed with that share.
-       - ``mfrb_inj``, placed, by 20.5 ps before its input beat and bank
-         table were registered (pulse injector).
        - ``mfrb_mm``, placed with the earlier budgets, by 49.2 ps from the
          input ``ctrl_mm_weight`` (500 ps input delay) through the write
          arbiter's weight compare into a combiner's descriptor ring. The
@@ -446,13 +444,13 @@ Timing and area
    * - pulse injector
      - The input beat and the bank table are registered inside the unit, so
        the bank selection starts from flops and every beat takes one cycle
-       more. Before that, ``make synth UNIT=mfrb_inj CONFIG=full`` (62,916
-       cells, 4 macros) missed by 20.5 ps at the slow corner, on the path
-       from the input port ``nrm_inj_beat`` (the descriptor's sequence
-       number) through the bank selection into its register. A version with
-       the same registers placed at +109.4 ps (64,304 cells) on an earlier
-       tree, and the present unit has not been placed. ``mfrb_rfi``,
-       ``mfrb_fdmt_sched`` and ``mfrb_trial_ctx`` also take
+       more. Placed this way, ``make synth UNIT=mfrb_inj CONFIG=full`` meets
+       setup at the slow corner by 155.0 ps with the clock ideal. Its worst
+       paths end in the products ``F(u) * K`` of stage 6 (+155.0 ps), and the
+       next worst leave on the output ports (``inj_dec_valid``, +216.6 ps).
+       The bank selection has +511.5 ps. The unit has not been routed, so it
+       has no figure with the clock propagated or at the fast corner.
+       ``mfrb_rfi``, ``mfrb_fdmt_sched`` and ``mfrb_trial_ctx`` also take
        ``ctrl_all_bank_info`` from their ports straight into
        ``mfrb_bank_sel``. ``mfrb_rfi`` meets timing placed, the path has
        +257.0 ps in ``mfrb_fdmt_sched`` placed at the four-beam size, and

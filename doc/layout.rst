@@ -116,10 +116,11 @@ share, so the two budgets of a net add up to one period.
 
 A net on a combinational path through a unit has an earlier share at that
 unit's input and a later one at its output, and the unit has the difference
-for the path. The ready outputs of the output framing (60 %), the injector and
-the decimators (55 %) are of this kind. The nets between the parts of a
-parent have shares as well, and a parent's glue between two parts counts as a
-path through a unit. A net that a part drives from its flops through a few
+for the path. The ready outputs of the output framing (60 %) and the
+decimators (55 %) are of this kind. The injector's ready leaves a flop, and
+its net keeps the share of 55 %. The nets between the parts of a parent have
+shares as well, and a parent's glue between two parts counts as a path
+through a unit. A net that a part drives from its flops through a few
 gates has 30 % (25 % for a bare flop where the next stage is long), and a net
 that a part or the glue gates from such inputs in the same cycle has 60 %.
 

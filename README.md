@@ -243,7 +243,7 @@ row says so.
 |---|---|---|---|---|---|---|
 | `mfrb_rfi` | whole, full | 99,334 (140 macros) | 53,149 | +10.6 ps | earlier budgets | `make synth UNIT=mfrb_rfi CONFIG=full` |
 | `mfrb_ingest` | whole, full | 104,898 (96 macros) | 41,186 | -28.7 ps, missed | beam view at a share of 25 %, not placed since it moved to 50 % | `make synth UNIT=mfrb_ingest CONFIG=full` |
-| `mfrb_inj` | whole, full | 62,916 (4 macros) | 9,466 | -20.5 ps, missed | earlier budgets, predates its registered input beat and bank table | `make synth UNIT=mfrb_inj CONFIG=full` |
+| `mfrb_inj` | whole, full | 64,369 (4 macros) | 9,727 | +155.0 ps | present budgets | `make synth UNIT=mfrb_inj CONFIG=full` |
 | `mfrb_decim` | whole, full | 38,127 (64 macros) | 23,150 | +106.2 ps | earlier budgets, predates the sequence wrap | `make synth UNIT=mfrb_decim CONFIG=full` |
 | `mfrb_mm` | whole, full | 174,746 (117 macros) | 56,047 | -49.2 ps, missed | earlier budgets, predates its registered inputs | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 41,959 | 5,045 | +433.9 ps | predates the shares of the off-chip parts' ports | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
