@@ -229,8 +229,8 @@ Features not built or not measured
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_out``, ``mfrb_trial_fetch``,
        ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot``,
        ``mfrb_trial_wr`` and ``mfrb_ring_pack`` at the full size, and on
-       ``mfrb_fdmt_reader``, ``mfrb_ring_pack`` and ``mfrb_ring_fill`` at the
-       four-beam size. ``mfrb_ring_fill`` at the full size passes with its
+       ``mfrb_fdmt_sched``, ``mfrb_fdmt_reader``, ``mfrb_ring_pack`` and
+       ``mfrb_ring_fill`` at the four-beam size. ``mfrb_ring_fill`` at the full size passes with its
        present logic (+95.6 ps), routed under the earlier share of 50 % for
        the trackers' fill hold, which the trackers now drive from a flop at
        15 %. At the four-beam size it passes under the present shares
@@ -417,13 +417,7 @@ Timing and area
        without a routed abstract, so ``make top-sta STA_PARENT=mfrb_ring_writer
        CONFIG=full4`` has not run.
 
-       ``mfrb_fdmt_sched`` at the four-beam size (16,478 cells) stood at
-       +175.2 ps of setup slack at the slow corner after global routing,
-       with no negative slack, and its detailed routing was stopped for
-       time, so it has no routed figure. Its first layout, before the
-       scheduler took restarts from the generation alone, placed at
-       -161.7 ps on the 48-bit epoch compare and was stopped in the repair
-       after clock tree synthesis at -153.2 ps. The parts of the FDMT engines and of the trial unit that have
+       The parts of the FDMT engines and of the trial unit that have
        neither a row in the README nor a layout that did not finish (layout)
        have not been placed.
    * - on-chip FDMT buffers

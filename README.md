@@ -258,7 +258,6 @@ row says so.
 | `mfrb_trial_stats` | sub-module, full | 54,230 (64 macros) | 224,138 | +52.0 ps | earlier budgets | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
 | `mfrb_cluster` | whole, full4 | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | earlier budgets, predates the registered friend search | `make synth UNIT=mfrb_cluster CONFIG=full4` |
 | `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps | earlier budgets | `make synth UNIT=mfrb_cq CONFIG=full` |
-| `mfrb_fdmt_sched` | whole, full4 | 16,478 | 2,047 | +203.7 ps | present budgets, +175.2 ps after global routing | `make synth UNIT=mfrb_fdmt_sched CONFIG=full4` |
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
@@ -270,6 +269,7 @@ row says so.
 | `mfrb_ring_fill` | sub-module, full4, present clock rule | 3,443 | 361 | +102.6 ps, +232.9 ps | +17.3 ps, +17.4 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full4` |
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
+| `mfrb_fdmt_sched` | whole, full4, present clock rule | 16,688 | 2,106 | +189.3 ps, +390.0 ps | +29.6 ps, +20.7 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_sched CONFIG=full4` |
 | `mfrb_fdmt_reader` | whole, full4, present clock rule, before the restart flag of its requests | 32,823 (16 macros) | 8,771 | +13.5 ps, +239.7 ps | +34.8 ps, +17.7 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_reader CONFIG=full4` |
 | `mfrb_trial_fetch` | sub-module, full, present clock rule | 10,924 (16 macros) | 4,914 | +20.5 ps, +331.3 ps | +35.7 ps, +23.6 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_fetch CONFIG=full` |
 | `mfrb_fdmt_off_slot` | sub-module, full, present clock rule | 6,740 | 1,015 | +106.9 ps, +385.9 ps | +20.1 ps, +24.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_off_slot CONFIG=full` |
