@@ -38,6 +38,15 @@ module mfrb_trial_gap
   localparam int unsigned PART_DEPTH = RAM_DEPTH / PARTS;
   localparam int unsigned PART_ADDR_W = $clog2(PART_DEPTH);
 
+  // Copies of the looked-up beam, one-hot, each for one group of per-beam
+  // selects
+  localparam int unsigned SEL_PREV = 0;
+  localparam int unsigned SEL_NEWEST = 1;
+  localparam int unsigned SEL_LAST = 2;
+  localparam int unsigned SEL_HEAD = 3;
+  localparam int unsigned SEL_CONTROL = 4;
+  localparam int unsigned SEL_COPIES = 5;
+
   // Pending gap, its first missing sample and its length
   typedef struct packed {
     logic [SEQ_W-1:0]    first;
@@ -81,6 +90,19 @@ module mfrb_trial_gap
   // Lookup
   look_e                                      state_q;
   logic     [      BEAM_W-1:0]                beam_q;
+  logic     [  SEL_COPIES-1:0][NUM_BEAMS-1:0] beam_onehot_q;
+  logic     [   NUM_BEAMS-1:0]                beam_onehot;
+  logic     [       SEQ_W-1:0]                look_prev_end;
+  logic     [      PASS_W-1:0]                look_prev_pass;
+  logic                                       look_prev_known;
+  logic     [     COUNT_W-1:0]                look_count;
+  logic     [       SEQ_W-1:0]                look_newest_next;
+  logic                                       look_known;
+  logic     [       SEQ_W-1:0]                look_last;
+  logic                                       look_restarted;
+  logic     [   GAP_PTR_W-1:0]                look_head;
+  logic                                       look_restart;
+  logic                                       look_drop;
   logic     [       SEQ_W-1:0]                end_q;
   logic     [      PASS_W-1:0]                pass_q;
   logic                                       first_q;
@@ -136,15 +158,53 @@ module mfrb_trial_gap
   logic                                       walk_end;
   logic                                       walk_issue;
 
+  // Select the looked-up beam's state. Each group of arrays takes its own
+  // one-hot copy of the beam, because one binary select register would fan
+  // out to every bit of every array.
+  always_comb begin
+    look_prev_end    = '0;
+    look_prev_pass   = '0;
+    look_prev_known  = 1'b0;
+    look_count       = '0;
+    look_newest_next = '0;
+    look_known       = 1'b0;
+    look_last        = '0;
+    look_restarted   = 1'b0;
+    look_head        = '0;
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      if (beam_onehot_q[SEL_PREV][beam]) begin
+        look_prev_end   |= prev_end_q[beam];
+        look_prev_pass  |= prev_pass_q[beam];
+        look_prev_known |= prev_known_q[beam];
+      end
+      if (beam_onehot_q[SEL_NEWEST][beam]) begin
+        look_count       |= count_q[beam];
+        look_newest_next |= newest_next_q[beam];
+      end
+      if (beam_onehot_q[SEL_LAST][beam]) begin
+        look_known     |= known_q[beam];
+        look_last      |= last_q[beam];
+        look_restarted |= restarted_q[beam];
+      end
+      if (beam_onehot_q[SEL_HEAD][beam]) begin
+        look_head |= head_q[beam];
+      end
+    end
+  end
+
+  // Match a gap report with the looked-up beam by its beam number
+  assign look_restart = rw_trl_gap_valid && push_restart && (rw_trl_gap_beam == beam_q);
+  assign look_drop = rw_trl_gap_valid && push_drop && (rw_trl_gap_beam == beam_q);
+
   // Find a restart behind the previous lookup of the beam. Its first block
   // has a key that is not above the key of that lookup.
-  assign key_step = end_q - prev_end_q[beam_q];
-  assign backward = first_q && prev_known_q[beam_q] &&
-                    (key_step[SEQ_W-1] || ((key_step == '0) && (pass_q <= prev_pass_q[beam_q])));
+  assign key_step = end_q - look_prev_end;
+  assign backward = first_q && look_prev_known &&
+                    (key_step[SEQ_W-1] || ((key_step == '0) && (pass_q <= look_prev_pass)));
 
   // A gap report that restarts the looked-up beam cancels the rest of the
   // lookup, because its copy of the beam's state is gone
-  assign cancel = cancel_q || ((state_q != LOOK_IDLE) && restart[beam_q]);
+  assign cancel = cancel_q || ((state_q != LOOK_IDLE) && look_restart);
   assign quiet = cancel || hold_q;
 
   // Step through a lookup. The beam's state is copied first, then the queue
@@ -167,13 +227,13 @@ module mfrb_trial_gap
   // or, after the decide step, one cycle later.
   assign ram_read = ((state_q == LOOK_DECIDE) && !cancel_q && !hold_q && !discard_q && (count_snap_q != '0) &&
                      !flush) || walk_issue;
-  assign read_ptr = (state_q == LOOK_DECIDE) ? head_q[beam_q] : walk_ptr_q;
+  assign read_ptr = (state_q == LOOK_DECIDE) ? look_head : walk_ptr_q;
 
   // Take an entry that starts at or before the block end. It is popped only
   // while it is still at the head, because a drop from a full queue may
   // already have removed it.
   assign take = look_valid_q && look_inside_q && !quiet;
-  assign take_pop = look_valid_q && look_inside_q && !cancel_q && !hold_q && (head_q[beam_q] == look_slot_q);
+  assign take_pop = look_valid_q && look_inside_q && !cancel_q && !hold_q && (look_head == look_slot_q);
 
   // Pops leave out a restart of the looked-up beam in the same cycle. That
   // restart empties the queue and keeps the new gap from being joined or
@@ -213,6 +273,22 @@ module mfrb_trial_gap
     end
   end
 
+  always_comb begin
+    beam_onehot = '0;
+    beam_onehot[ctx_gap_beam] = 1'b1;
+  end
+
+  for (genvar copy = 0; copy < SEL_COPIES; copy++) begin : g_select_copy
+    // Keep every copy. Synthesis would merge the equal registers back into
+    // one select of the whole state.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (ctx_gap_valid && (state_q == LOOK_IDLE)) begin
+        beam_onehot_q[copy] <= beam_onehot;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ctx_gap_valid && (state_q == LOOK_IDLE)) begin
       beam_q   <= ctx_gap_beam;
@@ -224,12 +300,12 @@ module mfrb_trial_gap
       cancel_q <= 1'b1;
     end
     if (state_q == LOOK_SELECT) begin
-      count_snap_q  <= count_q[beam_q] - COUNT_W'(drop[beam_q]);
-      newest_snap_q <= newest_next_q[beam_q];
-      known_sel_q   <= known_q[beam_q];
-      last_sel_q    <= last_q[beam_q];
-      discard_q     <= backward && !restarted_q[beam_q];
-      hold_q        <= restarted_q[beam_q] && !first_q;
+      count_snap_q  <= look_count - COUNT_W'(look_drop);
+      newest_snap_q <= look_newest_next;
+      known_sel_q   <= look_known;
+      last_sel_q    <= look_last;
+      discard_q     <= backward && !look_restarted;
+      hold_q        <= look_restarted && !first_q;
     end
     if (state_q == LOOK_DECIDE) begin
       taken_q <= 1'b0;
@@ -348,13 +424,15 @@ module mfrb_trial_gap
   // Queue the gaps of each beam
   for (genvar beam = 0; beam < NUM_BEAMS; beam++) begin : g_beam
     logic push;
+    logic looked;
     logic selected;
     logic [COUNT_W-1:0] lookup_pop;
     logic [COUNT_W-1:0] pop;
 
     assign push = rw_trl_gap_valid && (rw_trl_gap_beam == BEAM_W'(beam));
-    assign selected = (state_q == LOOK_SELECT) && (beam_q == BEAM_W'(beam));
-    assign lookup_pop = (beam_q == BEAM_W'(beam)) ? pop_count : '0;
+    assign looked = beam_onehot_q[SEL_CONTROL][beam];
+    assign selected = (state_q == LOOK_SELECT) && looked;
+    assign lookup_pop = looked ? pop_count : '0;
     assign restart[beam] = push && push_restart;
     assign drop[beam] = push && push_drop;
     assign added[beam] = push && !push_extend;
@@ -406,7 +484,7 @@ module mfrb_trial_gap
         newest_known_q[beam] <= 1'b0;
       end else if (push) begin
         newest_known_q[beam] <= 1'b1;
-      end else if ((state_q == LOOK_DECIDE) && (beam_q == BEAM_W'(beam)) && discard_q && !quiet) begin
+      end else if ((state_q == LOOK_DECIDE) && looked && discard_q && !quiet) begin
         newest_known_q[beam] <= 1'b0;
       end
     end
@@ -420,15 +498,15 @@ module mfrb_trial_gap
         known_q[beam] <= 1'b0;
       end else if (restart[beam]) begin
         known_q[beam] <= 1'b0;
-      end else if ((state_q == LOOK_DECIDE) && (beam_q == BEAM_W'(beam)) && discard_q && !quiet) begin
+      end else if ((state_q == LOOK_DECIDE) && looked && discard_q && !quiet) begin
         known_q[beam] <= 1'b0;
-      end else if ((state_q == LOOK_FINISH) && (beam_q == BEAM_W'(beam)) && !quiet && (flush_q || taken_q)) begin
+      end else if ((state_q == LOOK_FINISH) && looked && !quiet && (flush_q || taken_q)) begin
         known_q[beam] <= 1'b1;
       end
     end
 
     always_ff @(posedge clk) begin
-      if ((state_q == LOOK_FINISH) && (beam_q == BEAM_W'(beam)) && !quiet && (flush_q || taken_q)) begin
+      if ((state_q == LOOK_FINISH) && looked && !quiet && (flush_q || taken_q)) begin
         last_q[beam] <= last_new;
       end
     end
