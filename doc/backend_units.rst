@@ -862,7 +862,9 @@ small one. A 64-bit entry fills a word of the 64-bit register-file macros. Each
 beam keeps a head pointer, a count, the newest gap (its first sample and its
 end), the recorded sample and the key of its previous lookup in flops, so a gap
 is queued for the RAM in the cycle that it arrives, or rewrites the newest
-entry when it extends it. Flops for all 512 entries of 32 beams would take a
+entry when it extends it. A lookup reads its beam's fields through registered
+one-hot copies of the beam number, one copy for each group of fields, so that
+no single register drives the select of every field. Flops for all 512 entries of 32 beams would take a
 million bits with a comparator on each. A bit map of missing samples over the
 lag window would need a search back over up to ``GAP_SPAN_MAX`` samples for
 every block. Back-pressure on the gap reports is not allowed, and stalling the
@@ -887,8 +889,9 @@ lookup has ended.
 ==========  ======================================================================
 Step        Action
 ==========  ======================================================================
-select      the count, the newest end and the recorded sample of the beam are
-            registered, and the key is compared with the previous lookup
+select      the count, the newest end less one and the recorded sample of the
+            beam are registered, together with whether the newest gap ends at
+            or before ``E``, and the key is compared with the previous lookup
 decide      a lookup that found a restart drops every pending entry. A lookup
             of an old-epoch block after a restart takes nothing. With no
             pending gap, the recorded sample is used. When the newest gap ends
@@ -901,8 +904,10 @@ walk        the entries are read one a cycle from the oldest, up to the count
             One cycle later an entry that starts at or before ``E`` is taken.
             The first entry that starts after ``E``, or the last entry read,
             ends the walk, and the reads still in flight are ignored.
-finish      the last missing sample of the newest gap taken, its first sample
-            plus its length less one, is recorded
+finish      the last missing sample of the newest gap taken is recorded. It is
+            formed when the gap is found, as the newest end less one or, for
+            an entry taken in the walk, as its first sample plus its length
+            less one
 done        the distance is formed and stored in the context
 ==========  ======================================================================
 

@@ -107,14 +107,14 @@ module mfrb_trial_gap
   logic     [      PASS_W-1:0]                pass_q;
   logic                                       first_q;
   logic     [     COUNT_W-1:0]                count_snap_q;
-  logic     [       SEQ_W-1:0]                newest_snap_q;
+  logic     [       SEQ_W-1:0]                newest_last_q;
+  logic                                       newest_inside_q;
   logic                                       discard_q;
   logic                                       hold_q;
   logic                                       cancel_q;
   logic                                       taken_q;
   logic                                       flush_q;
-  logic     [       SEQ_W-1:0]                taken_first_q;
-  logic     [    LENGTH_W-1:0]                taken_length_q;
+  logic     [       SEQ_W-1:0]                taken_last_q;
   logic                                       known_sel_q;
   logic     [       SEQ_W-1:0]                last_sel_q;
 
@@ -122,6 +122,7 @@ module mfrb_trial_gap
   logic                                       backward;
   logic                                       cancel;
   logic                                       quiet;
+  logic     [       SEQ_W-1:0]                newest_reach;
   logic     [       SEQ_W-1:0]                dist_full;
   logic     [       SEQ_W-1:0]                last_new;
   logic                                       flush;
@@ -212,7 +213,7 @@ module mfrb_trial_gap
   // else walked from its oldest entry while the entries start at or before
   // the block end. Gaps pushed during a lookup lie after the block end,
   // because the block is durable.
-  assign flush = (count_snap_q != '0) && !dist_full[SEQ_W-1];
+  assign flush = (count_snap_q != '0) && newest_inside_q;
 
   // Read the walk's entries back to back, at most the count copied in the
   // select step. A drop pops one entry a cycle at most, so the head never
@@ -300,12 +301,13 @@ module mfrb_trial_gap
       cancel_q <= 1'b1;
     end
     if (state_q == LOOK_SELECT) begin
-      count_snap_q  <= look_count - COUNT_W'(look_drop);
-      newest_snap_q <= look_newest_next;
-      known_sel_q   <= look_known;
-      last_sel_q    <= look_last;
-      discard_q     <= backward && !look_restarted;
-      hold_q        <= look_restarted && !first_q;
+      count_snap_q    <= look_count - COUNT_W'(look_drop);
+      newest_last_q   <= look_newest_next - 1'b1;
+      newest_inside_q <= !newest_reach[SEQ_W-1];
+      known_sel_q     <= look_known;
+      last_sel_q      <= look_last;
+      discard_q       <= backward && !look_restarted;
+      hold_q          <= look_restarted && !first_q;
     end
     if (state_q == LOOK_DECIDE) begin
       taken_q <= 1'b0;
@@ -315,9 +317,8 @@ module mfrb_trial_gap
       end
     end
     if (take) begin
-      taken_q        <= 1'b1;
-      taken_first_q  <= look_entry_q.first;
-      taken_length_q <= look_entry_q.length;
+      taken_q      <= 1'b1;
+      taken_last_q <= look_entry_q.first + SEQ_W'(look_entry_q.length) - 1'b1;
     end
     if ((state_q == LOOK_FINISH) && !quiet && (flush_q || taken_q)) begin
       known_sel_q <= 1'b1;
@@ -372,15 +373,18 @@ module mfrb_trial_gap
     end
   end
 
-  // Form the last missing sample of the newest gap taken
-  assign last_new = flush_q ? (newest_snap_q - 1'b1) :
-      (taken_first_q + SEQ_W'(taken_length_q) - 1'b1);
+  // Tell in the select step whether the newest gap ends at or before the
+  // block end. The decide step then starts its pops from a flop instead of
+  // a 48-bit subtract.
+  assign newest_reach = end_q - look_newest_next + 1'b1;
+
+  // Form the last missing sample of the newest gap taken. Both candidates
+  // are registered when they are found, so the finish step only selects.
+  assign last_new = flush_q ? newest_last_q : taken_last_q;
 
   // Measure the distance from the block end back to the last missing sample.
-  // In the decide step the same subtractor tells whether the newest gap ends
-  // at or before the block end. A gap that reaches past the block end counts
-  // as distance 0.
-  assign dist_full = (state_q == LOOK_DECIDE) ? (end_q - newest_snap_q + 1'b1) : (end_q - last_sel_q);
+  // A gap that reaches past the block end counts as distance 0.
+  assign dist_full = end_q - last_sel_q;
 
   always_comb begin
     if (!known_sel_q) begin
