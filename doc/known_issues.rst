@@ -272,8 +272,9 @@ Features not built or not measured
        - ``mfrb_trial_ctx`` (82,271 cells) missed setup by 1,474 ps over
          14,133 endpoints after clock tree synthesis, on the write data of
          its pending-gap RAM (gap RAM size and timing), and was stopped.
-         With the pipelined gap RAM it synthesizes to 92,845 cells, and its
-         first layout was stopped for time in global placement.
+         With the pipelined gap RAM it synthesized to 92,845 cells, and its
+         first layout was stopped for time in global placement. The present
+         unit synthesizes to 85,633 cells and has not been placed.
        - ``mfrb_cq`` stands at +66.7 ps of setup slack after global routing
          and its repair. Its detailed routing grew to 13.9 GB at 20 % of the
          first iteration with no violation so far, and was stopped there.
@@ -922,8 +923,79 @@ Weaknesses
        pipelined wrapper in two parts of 64 macros, the write is registered
        in the unit before it fans out to the parts, and the compare of an
        entry's 48-bit first sample with the block end has a register of its
-       own after the read data. The changed unit has not been synthesized or
-       placed, so its slack is not known.
+       own after the read data.
+
+       The unit has been synthesized with the flow's synthesis step and timed
+       unplaced with OpenSTA, the slow-corner libraries and the unit's
+       constraints, with the clock ideal and no wire load. It has not been
+       placed. Its cells split as follows (the logic of an array counts the
+       cells whose outputs reach only that array).
+
+       .. list-table::
+          :header-rows: 1
+          :widths: 46 18 18
+
+          * - Part
+            - Cells before the one-hot lookup selects
+            - Cells now
+          * - gap RAM wrappers, two parts, without their 128 macros
+            - 26,932
+            - 26,932
+          * - of these, the 8-way row selects of the read data in each group
+            - 18,048
+            - 18,048
+          * - ``mfrb_trial_gap`` logic
+            - 52,748
+            - 45,708
+          * - of these, the four 48-bit fields of each beam (newest first
+              sample, newest end, recorded sample, previous key), 6,144 flops
+              with their enables and write data
+            - 20,064
+            - 20,384
+          * - of these, the count and head of each beam
+            - 6,927
+            - 6,707
+          * - of these, the lookup's select step (selects of the previous
+              key, the recorded sample and the newest end, and the one-hot
+              copies of the beam)
+            - 9,703
+            - 4,297
+          * - ``mfrb_trial_ctx`` logic
+            - 13,162
+            - 12,990
+          * - of these, the four contexts (1,484 flops)
+            - 5,933
+            - 5,934
+          * - of these, the bank choice of the 32 samples of a block
+            - 4,112
+            - 3,949
+          * - whole unit
+            - 92,845
+            - 85,633
+
+       The RAM and the per-beam fields are the state that the pending-gap
+       rule needs at 32 beams. Each field array is below the 4,096 bits at
+       which a RAM goes on macros, and the library has no flop with an
+       enable, so every bit carries a select of its own. The row selects are
+       the cost of tiling 16,384 words onto 128-word macros.
+
+       Every path from a register to a register meets the clock (worst +10.1
+       ps, from a beam's newest end into its queue count). The worst slack is
+       -785.4 ps and the total -1,573.6 ns (before the one-hot selects -791.1
+       ps, -2,192.6 ns, and -211.1 ps from the lookup's beam register into
+       its copy of the newest end). Nearly all failing paths start at the gap
+       report ports (4,096 endpoints, worst from ``rw_trl_gap_beam`` to
+       ``ctx_chk_gap_drop``), and one starts at a register (-99.5 ps, from a
+       beam's newest end to ``ctx_chk_gap_drop``). A gap report is decided in
+       the cycle that it arrives. Its beam number selects the beam's newest
+       gap, count and head, a 48-bit subtract decides restart, extension or
+       drop, and the result reaches the count and head of every beam and the
+       write of the RAM, with the beam number and the decision each fanning
+       out through long buffer chains in the synthesized netlist. Registering
+       the report first would remove these paths, but it moves every push one
+       cycle later against the lookup, so the cancel, pop and extension rules
+       of the lookup would have to be restated for it, and the checker
+       outputs would move by a cycle. That has not been done.
    * - gap test ceiling
      - ``search_gap_one`` and ``search_gap_all`` bound the reported S/N of
        the pulse after the gap by 1.25 times its best boxcar plus a noise
