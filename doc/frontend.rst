@@ -426,9 +426,15 @@ because the packer counts a whole sample. The fill engine offers one sample at
 a time from a register and reports it to the tracker as taken in the next
 cycle. A fill sample offered just before a cancel is still written, and the
 tracker keeps the fill open until it completes. The issue stage also decides
-every raise of ``valid_from``. It selects the ``valid_from`` of the beam and
-pass in its stage A by their registers and compares it with the sample's
-candidate, so a tracker only loads the candidate when it is told to. During
+every raise of ``valid_from``, so a tracker only loads the candidate when it
+is told to. The decision is made in the cycle a sample starts, for the head
+of each packer buffer and of the fill buffer, each compared with the
+``valid_from`` of its own beam and pass, and it is kept in stage A until the
+first beat moves on. With one beat a sample, the sample that leaves stage A
+in that cycle may raise the same ``valid_from``, and its candidate then
+takes the place of ``valid_from`` in the compare. A ``valid_from`` moves
+only by these raises while a write of its ring is in flight, so the outcome
+is that of a compare made as the first beat moves on. During
 a search reset the issue stage raises the drop (``wr_pack_drop``) from a
 register, one cycle after its last started sample has gone out, and the
 packers and the issue stage's buffers then discard what they hold. Every handshake signal between the

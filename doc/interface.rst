@@ -729,8 +729,10 @@ Memory registers
 A base register holds address bits 33:12 in its bits 21:0, so every region
 starts on a 4 KiB boundary. These registers and ``LAG_LIMIT`` take effect at
 once. ``MM_WEIGHT`` takes effect one cycle later than them, because the memory
-manager registers it where it enters. Change the bases and the cut-out slot
-setup only while ``CONTROL.ENABLE`` is 0, after a search reset, and only when
+manager registers it where it enters. The ring writer registers
+``HIST_BASE``, ``P1_BASE`` and ``P2_BASE`` in the same way, so its writes
+take them one cycle later too. Change the bases and the cut-out slot setup
+only while ``CONTROL.ENABLE`` is 0, after a search reset, and only when
 every cut-out slot has been released (``CUTOUT_RELEASE`` equal to
 ``CUTOUT_FILL``).
 

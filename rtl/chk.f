@@ -22,6 +22,7 @@ rtl/chk/mfrb_ram_chk.sv
 rtl/chk/mfrb_rfi_chk.sv
 rtl/chk/mfrb_ring_writer_chk.sv
 rtl/chk/mfrb_ring_pack_chk.sv
+rtl/chk/mfrb_ring_issue_chk.sv
 rtl/chk/mfrb_row_order_chk.sv
 rtl/chk/mfrb_epoch_count_chk.sv
 rtl/chk/mfrb_trial_chk.sv

@@ -53,7 +53,13 @@ module mfrb_ring_issue
   localparam int unsigned DEC_DEPTH_W = $clog2(DEC_DEPTH);
   localparam int unsigned PAGE_SHIFT = 12 - MEM_BEAT_SHIFT;
   localparam int unsigned SPEC_SHIFT = $clog2(SPEC_BEATS);
-  localparam int unsigned COMP_DEPTH = 64;
+  localparam bit ONE_BEAT = SPEC_BEATS == 1;
+  localparam int unsigned LOW_W = SEQ_W - NUM_PASSES;
+  localparam int unsigned TREE_W = 1 << $clog2(LOW_W);
+  // Keep 128 completion records, so that the record RAM is larger than 4,096
+  // bits and goes onto a register-file macro. At 64 records it stayed in
+  // about 3,400 flops with a 64-way read mux, 40 % of the unit's cells.
+  localparam int unsigned COMP_DEPTH = 128;
   localparam int unsigned COMP_LEVEL_W = $clog2(COMP_DEPTH + 1);
   localparam int unsigned PEND_W = COMP_LEVEL_W + 1;
   localparam int unsigned HELD_DEPTH = 2;
@@ -89,6 +95,55 @@ module mfrb_ring_issue
     logic [SEQ_W-1:0] seq;
   } comp_t;
 
+  // Candidate valid_from of a sample. The slot of sample w held sample
+  // w - depth, so valid_from must reach w + 1 - depth.
+  function automatic logic [SEQ_W-1:0] cand_of(input logic [SEQ_W-1:0] seq,
+                                               input logic [PASS_W-1:0] pass);
+    if (pass == PASS_W'(0)) begin
+      return seq + SEQ_W'(1) - SEQ_W'(HIST_DEPTH);
+    end
+    return pass_wrap(seq + SEQ_W'(1) - SEQ_W'(DEC_DEPTH), pass);
+  endfunction
+
+  // Order the bits below every pass's sign bit in a tree, so that no borrow
+  // ripples through them. Returns {a < b, a == b}.
+  function automatic logic [1:0] low_order(input logic [LOW_W-1:0] a, input logic [LOW_W-1:0] b);
+    logic [TREE_W-1:0] less;
+    logic [TREE_W-1:0] same;
+    less = '0;
+    same = '1;
+    less[LOW_W-1:0] = ~a & b;
+    same[LOW_W-1:0] = ~(a ^ b);
+    for (int span = 1; span < TREE_W; span = 2 * span) begin
+      for (int index = 0; index < TREE_W; index += 2 * span) begin
+        less[index] = less[index+span] || (same[index+span] && less[index]);
+        same[index] = same[index+span] && same[index];
+      end
+    end
+    return {less[0], same[0]};
+  endfunction
+
+  // Test a strictly after b modulo 2^(SEQ_W-p). The difference has the sign
+  // of the top bits of a and b and of the borrow from the bits below them.
+  function automatic logic ahead_of(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b,
+                                    input logic [PASS_W-1:0] pass);
+    int   top;
+    logic less;
+    logic same;
+    logic sign;
+    top = SEQ_W - 1 - int'(pass);
+    {less, same} = low_order(a[LOW_W-1:0], b[LOW_W-1:0]);
+    for (int index = LOW_W; index < SEQ_W - 1; index++) begin
+      if (index < top) begin
+        less = (!a[index] && b[index]) || ((a[index] == b[index]) && less);
+        same = same && (a[index] == b[index]);
+      end
+    end
+    sign = a[top] ^ b[top] ^ less;
+    same = same && (a[top] == b[top]);
+    return !same && !sign;
+  endfunction
+
   src_e                            src_q;
   logic         [      PASS_W-1:0] src_pass_q;
   logic         [      BEAM_W-1:0] fill_beam_q;
@@ -116,8 +171,19 @@ module mfrb_ring_issue
   logic                            sending;
   logic                            drop_q;
 
+  logic         [       SEQ_W-1:0] live_cand       [NUM_PASSES];
+  logic         [  NUM_PASSES-1:0] live_raise;
+  logic         [       SEQ_W-1:0] fill_cand;
+  logic         [       SEQ_W-1:0] fill_floor;
+  logic                            fill_same;
+  logic                            fill_over_floor;
+  logic                            fill_over_prev;
+  logic                            fill_raise;
+
   logic                            live_any;
   logic         [      PASS_W-1:0] live_pass;
+  logic         [  NUM_PASSES-1:0] live_start;
+  logic                            a_start;
   logic                            start_live;
   logic                            start_fill;
   logic                            cont_live;
@@ -134,9 +200,8 @@ module mfrb_ring_issue
   logic         [       SEQ_W-1:0] a_seq_q;
   logic         [       SEQ_W-1:0] a_cand_q;
   logic         [ SPEC_BEAT_W-1:0] a_index_q;
-  logic         [       SEQ_W-1:0] a_floor;
-  logic         [       SEQ_W-1:0] a_cand_ahead;
-  logic                            a_raise;
+  logic                            a_raise_q;
+  logic                            raise_armed;
   logic                            a_first_q;
   logic                            a_last_q;
   logic                            a_live_q;
@@ -150,6 +215,9 @@ module mfrb_ring_issue
   logic                            next_live;
   logic         [  AXI_DATA_W-1:0] next_data;
   logic         [       SEQ_W-1:0] next_cand;
+  logic                            next_raise;
+
+  logic         [      PAGE_W-1:0] base_q          [NUM_PASSES];
 
   logic         [  MEM_ADDR_W-1:0] a_base;
   logic         [  MEM_ADDR_W-1:0] a_offset;
@@ -188,6 +256,10 @@ module mfrb_ring_issue
     logic                    last_in;
     logic                    last_out;
     logic [HELD_LEVEL_W-1:0] lasts_q;
+    logic [       SEQ_W-1:0] floor;
+    logic                    same;
+    logic                    over_floor;
+    logic                    over_prev;
 
     assign live_in[pass].data = pack_iss_data[pass];
     assign live_in[pass].beam = pack_iss_beam[pass];
@@ -230,8 +302,16 @@ module mfrb_ring_issue
 
     // The head sample is whole once its last beat is held here, or else
     // once the packer counts a whole sample, which is then the head sample
-    assign live_whole[pass]  = (lasts_q != '0) || pack_iss_sample[pass];
+    assign live_whole[pass] = (lasts_q != '0) || pack_iss_sample[pass];
     assign live_unused[pass] = (|level) || full;
+
+    // Decide the raise of the head sample before it starts
+    assign live_cand[pass] = cand_of(live_head[pass].seq, PASS_W'(pass));
+    assign floor = trk_iss_valid_from[pass][live_head[pass].beam];
+    assign same = (a_pass_q == PASS_W'(pass)) && (a_beam_q == live_head[pass].beam);
+    assign over_floor = ahead_of(live_cand[pass], floor, PASS_W'(pass));
+    assign over_prev = ahead_of(live_cand[pass], a_cand_q, PASS_W'(pass));
+    assign live_raise[pass] = (ONE_BEAT && iss_trk_raise && same) ? over_prev : over_floor;
   end
 
   assign fill_in.entry = fill_iss_entry;
@@ -256,6 +336,14 @@ module mfrb_ring_issue
     .empty    (fill_empty)
   );
 
+  // Decide the raise of the fill sample before it starts
+  assign fill_cand = cand_of(fill_head.seq, fill_pass);
+  assign fill_floor = trk_iss_valid_from[fill_pass][fill_beam];
+  assign fill_same = (a_pass_q == fill_pass) && (a_beam_q == fill_beam);
+  assign fill_over_floor = ahead_of(fill_cand, fill_floor, fill_pass);
+  assign fill_over_prev = ahead_of(fill_cand, a_cand_q, fill_pass);
+  assign fill_raise = (ONE_BEAT && iss_trk_raise && fill_same) ? fill_over_prev : fill_over_floor;
+
   // Lowest pass with a whole sample held
   always_comb begin
     live_any  = 1'b0;
@@ -276,11 +364,14 @@ module mfrb_ring_issue
   assign cont_live = (src_q == SRC_LIVE) && a_free && live_valid[src_pass_q];
   assign cont_fill = (src_q == SRC_FILL) && a_free;
   assign a_load = start_live || start_fill || cont_live || cont_fill;
+  assign a_start = start_live || start_fill;
 
   always_comb begin
-    live_pop = '0;
+    live_start = '0;
+    live_pop   = '0;
     if (start_live) begin
-      live_pop[live_pass] = 1'b1;
+      live_start[live_pass] = 1'b1;
+      live_pop[live_pass]   = 1'b1;
     end else if (cont_live) begin
       live_pop[src_pass_q] = 1'b1;
     end
@@ -298,7 +389,6 @@ module mfrb_ring_issue
     next_index = '0;
     next_last  = 1'b0;
     next_live  = 1'b0;
-    next_data  = '0;
     if (start_live || cont_live) begin
       next_pass  = start_live ? live_pass : src_pass_q;
       next_beam  = live_head[next_pass].beam;
@@ -306,7 +396,6 @@ module mfrb_ring_issue
       next_index = live_head[next_pass].index;
       next_last  = live_head[next_pass].last;
       next_live  = 1'b1;
-      next_data  = live_head[next_pass].data;
     end else if (start_fill) begin
       next_pass = fill_pass;
       next_beam = fill_beam;
@@ -321,12 +410,21 @@ module mfrb_ring_issue
     end
   end
 
-  // The slot of sample w held sample w - depth, so valid_from must reach w + 1 - depth
+  // Select the data by the one-hot pop, so fill beats enter as zeros
   always_comb begin
-    if (next_pass == PASS_W'(0)) begin
-      next_cand = next_seq + SEQ_W'(1) - SEQ_W'(HIST_DEPTH);
-    end else begin
-      next_cand = pass_wrap(next_seq + SEQ_W'(1) - SEQ_W'(DEC_DEPTH), next_pass);
+    next_data = '0;
+    for (int pass = 0; pass < NUM_PASSES; pass++) begin
+      next_data = next_data | (live_head[pass].data & {AXI_DATA_W{live_pop[pass]}});
+    end
+  end
+
+  // Take the candidate and its raise from the source that starts
+  always_comb begin
+    next_cand  = start_fill ? fill_cand : '0;
+    next_raise = start_fill && fill_raise;
+    for (int pass = 0; pass < NUM_PASSES; pass++) begin
+      next_cand  = next_cand | (live_cand[pass] & {SEQ_W{live_start[pass]}});
+      next_raise = next_raise || (live_start[pass] && live_raise[pass]);
     end
   end
 
@@ -376,7 +474,6 @@ module mfrb_ring_issue
       a_pass_q  <= next_pass;
       a_beam_q  <= next_beam;
       a_seq_q   <= next_seq;
-      a_cand_q  <= next_cand;
       a_index_q <= next_index;
       a_first_q <= next_index == '0;
       a_last_q  <= next_last;
@@ -385,12 +482,28 @@ module mfrb_ring_issue
     end
   end
 
+  // The later beats of a sample keep the candidate of its first beat
+  always_ff @(posedge clk) begin
+    if (a_start) begin
+      a_cand_q  <= next_cand;
+      a_raise_q <= next_raise;
+    end
+  end
+
+  // Register the ring bases where they enter, because they arrive late and
+  // only change while the search is stopped
+  always_ff @(posedge clk) begin
+    base_q[0] <= ctrl_rw_hist_base;
+    base_q[1] <= ctrl_rw_p1_base;
+    base_q[2] <= ctrl_rw_p2_base;
+  end
+
   // Ring address of the beat
   always_comb begin
     case (a_pass_q)
-      PASS_W'(0): a_base = MEM_ADDR_W'({ctrl_rw_hist_base, PAGE_SHIFT'(0)});
-      PASS_W'(1): a_base = MEM_ADDR_W'({ctrl_rw_p1_base, PAGE_SHIFT'(0)});
-      default:    a_base = MEM_ADDR_W'({ctrl_rw_p2_base, PAGE_SHIFT'(0)});
+      PASS_W'(0): a_base = MEM_ADDR_W'({base_q[0], PAGE_SHIFT'(0)});
+      PASS_W'(1): a_base = MEM_ADDR_W'({base_q[1], PAGE_SHIFT'(0)});
+      default:    a_base = MEM_ADDR_W'({base_q[2], PAGE_SHIFT'(0)});
     endcase
     if (a_pass_q == PASS_W'(0)) begin
       a_offset = MEM_ADDR_W'({a_beam_q, a_seq_q[HIST_DEPTH_W-1:0]}) << SPEC_SHIFT;
@@ -417,7 +530,7 @@ module mfrb_ring_issue
   always_ff @(posedge clk) begin
     if (b_load) begin
       b_beat_q.addr <= a_base + a_offset;
-      b_beat_q.data <= a_live_q ? a_data_q : '0;
+      b_beat_q.data <= a_data_q;
       b_beat_q.strb <= '1;
       b_beat_q.mark <= a_last_q;
       b_pass_q <= a_pass_q;
@@ -431,13 +544,18 @@ module mfrb_ring_issue
   assign rw_mm_wr_valid = b_valid_q;
   assign rw_mm_wr_beat = b_beat_q;
 
-  // Raise valid_from in the cycle the first beat reaches the port, where the
-  // candidate lies above it. Comparing here on stage A's registers spares
-  // every tracker a compare on the broadcast candidate.
-  assign a_floor = trk_iss_valid_from[a_pass_q][a_beam_q];
-  assign a_cand_ahead = pass_diff(a_cand_q, a_floor, a_pass_q);
-  assign a_raise = !a_cand_ahead[SEQ_W-1] && (a_cand_ahead != '0);
-  assign iss_trk_raise = b_load && a_first_q && a_raise;
+  // Raise valid_from as the first beat goes to stage B, where the candidate
+  // lies above it. The compare is made as the sample starts, against the
+  // valid_from of that cycle or, with one beat a sample, against the
+  // candidate that the sample leaving stage A raises it to in that cycle.
+  // Nothing else moves a valid_from while a write of its ring is in flight,
+  // so the result is the same as a compare made here. Comparing in this stage
+  // spares every tracker a compare on the broadcast candidate.
+  assign raise_armed = a_valid_q && a_first_q && a_raise_q && (!a_last_q || comp_in_ready);
+
+  // Repeat the terms of b_load, so that the memory manager's ready reaches
+  // the port without passing the enable tree of stage B
+  assign iss_trk_raise = raise_armed && (!b_valid_q || mm_rw_wr_ready);
   assign iss_trk_pass = a_pass_q;
   assign iss_trk_beam = a_beam_q;
   assign iss_trk_cand = a_cand_q;

@@ -137,9 +137,9 @@ array set arrival_share {
 # up to 60 % for their cancel request. The parent decodes that request by beam,
 # and the trackers take it at 70 % into their flags and counts only, because
 # their fill range loads on a queue take without it. Each tracker's valid_from leaves
-# its flop at 25 %, and the issue stage selects it by stage A's beam and
-# compares it with the candidate before the raise leaves at 60 %. The
-# trackers only load the candidate. The parent's gap queues
+# its flop at 25 %, and the issue stage compares it with the candidate of the
+# sample that starts into a flop. The raise leaves at 60 %, gated by the
+# memory manager's ready. The trackers only load the candidate. The parent's gap queues
 # hand their heads to the trackers from flops, and their urgent request
 # selects a tracker's fill flag by the head's beam, so it reaches the fill
 # engine at 60 %. The head's beam goes to the fill engine straight from the

@@ -13,6 +13,7 @@ bind mfrb_inj mfrb_inj_chk u_inj_chk (.*);
 bind mfrb_decim mfrb_decim_chk u_decim_chk (.*);
 bind mfrb_ring_writer mfrb_ring_writer_chk u_ring_writer_chk (.*);
 bind mfrb_ring_pack mfrb_ring_pack_chk u_ring_pack_chk (.*);
+bind mfrb_ring_issue mfrb_ring_issue_chk u_ring_issue_chk (.*);
 bind mfrb_mm mfrb_mm_chk u_mm_chk (.*);
 bind mfrb_mm_wr mfrb_mm_wr_chk u_mm_wr_chk (.*);
 bind mfrb_out mfrb_out_chk u_out_chk (.*);

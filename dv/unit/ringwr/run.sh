@@ -17,7 +17,8 @@ sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/cfg/full/mfrb_fdmt_tab_pkg.sv rtl/mfr
   rtl/mfrb_ring_issue.sv
   rtl/mfrb_ring_track.sv rtl/mfrb_ring_writer.sv
   rtl/chk/mfrb_fifo_chk.sv rtl/chk/mfrb_ram_chk.sv rtl/chk/mfrb_prim_bind.sv
-  rtl/chk/mfrb_ring_writer_chk.sv rtl/chk/mfrb_ring_pack_chk.sv rtl/chk/mfrb_ring_track_chk.sv
+  rtl/chk/mfrb_ring_writer_chk.sv rtl/chk/mfrb_ring_pack_chk.sv rtl/chk/mfrb_ring_issue_chk.sv
+  rtl/chk/mfrb_ring_track_chk.sv
   "$build/ring_bind.sv"
   dv/unit/ringwr/mfrb_ringwr_tb.sv)
 
@@ -27,9 +28,9 @@ sources=(rtl/cfg/full4/mfrb_cfg_pkg.sv rtl/cfg/full/mfrb_fdmt_tab_pkg.sv rtl/mfr
   echo "ringwr: building in ${build#"$root"/}"
 
   # Take the ring checker binds from the shared bind file
-  awk '/^bind mfrb_ring_(writer|pack|track) /{keep = 1} keep {print} keep && /;$/{keep = 0}' \
+  awk '/^bind mfrb_ring_(writer|pack|issue|track) /{keep = 1} keep {print} keep && /;$/{keep = 0}' \
     rtl/chk/mfrb_bind.sv > "$build/ring_bind.sv"
-  if [ "$(grep -c '^bind' "$build/ring_bind.sv")" -ne 3 ]; then
+  if [ "$(grep -c '^bind' "$build/ring_bind.sv")" -ne 4 ]; then
     echo "FAIL ringwr: the ring checker binds are not in rtl/chk/mfrb_bind.sv"
     exit 2
   fi
