@@ -202,6 +202,7 @@ module mfrb_ring_issue
   logic         [ SPEC_BEAT_W-1:0] a_index_q;
   logic                            a_raise_q;
   logic                            raise_armed;
+  logic                            b_busy_q;
   logic                            a_first_q;
   logic                            a_last_q;
   logic                            a_live_q;
@@ -553,9 +554,21 @@ module mfrb_ring_issue
   // spares every tracker a compare on the broadcast candidate.
   assign raise_armed = a_valid_q && a_first_q && a_raise_q && (!a_last_q || comp_in_ready);
 
-  // Repeat the terms of b_load, so that the memory manager's ready reaches
-  // the port without passing the enable tree of stage B
-  assign iss_trk_raise = raise_armed && (!b_valid_q || mm_rw_wr_ready);
+  // Repeat the terms of b_load on a kept copy of b_valid_q. Synthesis would
+  // otherwise merge the two flops and hang the raise at the end of the
+  // enable tree of stage B, behind the memory manager's late ready.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_busy_q <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      b_busy_q <= 1'b0;
+    end else if (!b_busy_q || mm_rw_wr_ready) begin
+      b_busy_q <= b_load;
+    end
+  end
+
+  assign iss_trk_raise = raise_armed && (!b_busy_q || mm_rw_wr_ready);
   assign iss_trk_pass = a_pass_q;
   assign iss_trk_beam = a_beam_q;
   assign iss_trk_cand = a_cand_q;
