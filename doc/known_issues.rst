@@ -413,14 +413,18 @@ Timing and area
        stopped in the timing repair of its floorplan at -99.6 ps, on
        wire-load estimates, from the issue sequence register of ``u_fill``
        and the ``trk_valid_from`` registers of the 96 ring trackers.
-       ``mfrb_ring_issue`` has not been routed. At the four-beam size it
-       synthesizes to 45,744 cells and stood at -426.9 ps of setup slack
-       (total -484.6 ps) after global routing and its repair. Detailed
-       routing left its first iteration with 9,859 violations and reached
-       14.5 GB at 40 % of the second, and was stopped for
-       time. It is the one leaf of ``mfrb_ring_writer`` at the four-beam size
-       without a routed abstract, so ``make top-sta STA_PARENT=mfrb_ring_writer
-       CONFIG=full4`` has not run.
+       ``mfrb_ring_issue`` has not been routed. Its first layout at the
+       four-beam size (45,744 cells) stood at -426.9 ps of setup slack
+       (total -484.6 ps) after global routing and its repair, on the
+       select and 48-bit compare of the trackers' ``valid_from`` in front
+       of ``iss_trk_raise``, and its detailed routing was stopped for time
+       with 9,859 violations at 14.5 GB. The raise is now decided into a
+       flop as a sample starts, and the completion queue sits on one
+       register-file macro instead of flops. The unit now places at
+       +93.6 ps with 29,524 cells (``make synth``), but it has not been
+       routed, so it is still the one leaf of ``mfrb_ring_writer`` at the
+       four-beam size without a routed abstract, and ``make top-sta
+       STA_PARENT=mfrb_ring_writer CONFIG=full4`` has not run.
 
        ``mfrb_fdmt_sched`` at the four-beam size (16,478 cells) stood at
        +175.2 ps of setup slack at the slow corner after global routing,
@@ -583,9 +587,9 @@ Timing and area
        count of clustering and the reader's restart flag changed ``mfrb_decim``, ``mfrb_ring_writer``, ``mfrb_fdmt_sched``,
        ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
        ``mfrb_cluster`` and ``mfrb_cutout``. The README marks the figures
-       that predate these changes. ``mfrb_ring_issue``,
-       ``mfrb_trial_ctx``, ``mfrb_cutout`` and the present ``mfrb_cluster``
-       have no figure at all. The registered handshake added 3,626 flops at
+       that predate these changes. ``mfrb_trial_ctx``, ``mfrb_cutout`` and
+       the present ``mfrb_cluster`` have no figure at all, and
+       ``mfrb_ring_issue`` has a placed figure only. The registered handshake added 3,626 flops at
        the full size (counted from the RTL), most of them in
        ``mfrb_ring_issue``, and the reset-loaded bank flag added 4 flops to
        ``mfrb_ctrl``.
@@ -674,7 +678,7 @@ Weaknesses
        groups of the top level use the small configuration, whose FIFOs
        hold two beats.
    * - layout of the ring writer files
-     - ``mfrb_ring_fill.sv``, ``mfrb_ring_issue.sv``,
+     - ``mfrb_ring_fill.sv``,
        ``mfrb_fdmt_reader.sv``, ``mfrb_decim_chk.sv``
        and ``mfrb_fdmt_reader_chk.sv`` differ from the output of ``make
        format`` in their port and parameter indentation.

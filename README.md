@@ -251,6 +251,7 @@ row says so.
 | `mfrb_cluster` | whole, full4 | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | earlier budgets, predates the registered friend search | `make synth UNIT=mfrb_cluster CONFIG=full4` |
 | `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps | earlier budgets | `make synth UNIT=mfrb_cq CONFIG=full` |
 | `mfrb_fdmt_sched` | whole, full4 | 16,478 | 2,047 | +203.7 ps | present budgets, +175.2 ps after global routing | `make synth UNIT=mfrb_fdmt_sched CONFIG=full4` |
+| `mfrb_ring_issue` | sub-module, full4 | 29,524 (1 macro) | 4,309 | +93.6 ps | present budgets, not yet routed | `make synth UNIT=mfrb_ring_issue CONFIG=full4` |
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
