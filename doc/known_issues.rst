@@ -1050,14 +1050,6 @@ Weaknesses
    * - pulse placement copies
      - ``place_by_pass`` exists twice, in ``dv/tests/top_accept.cpp`` and in
        ``dv/model/mfrb_model_sky.cpp``.
-   * - RAM checker in full-size runs
-     - ``mfrb_ram_chk`` keeps an associative shadow and a queue of expected
-       words for every RAM wrapper and allocates memory on every edge. It is
-       the largest single cost of the ``full`` harness (13.7 % of the
-       samples). A version with a fixed shadow array, a written bit a word
-       and a shift register of expected words made the same checks and ran
-       the speed measurement about 10 % faster a CPU second, but it has not
-       replaced the checker.
    * - threads and optimization of the full-size builds
      - The full-size scripts build with four Verilator threads and at
        ``-O2``. On the shared machine both were measured against one thread

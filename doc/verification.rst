@@ -1978,7 +1978,7 @@ measured rates, wall-clock first.
      - 1,047
      - 3,966
      - 42.4 h, 11.2 h
-   * - ``-O1``, no threads, RAM checker with fixed arrays (not in the tree),
+   * - ``-O1``, no threads, RAM checker with fixed arrays (its present form),
        beside the row above
      - 15 to 28
      - 1,085
@@ -2062,13 +2062,13 @@ The harness, the model, the memory model and the stimulus take under 1 % of
 the time, so none of them was changed. No unit spends its time in a loop over
 a whole table. The design's share is spread over replicated logic, such as
 the 96 ring trackers and the RAM banks of the on-chip engine, which the
-synthesizer pays for too. The largest single item is the RAM checker, which
-keeps an associative shadow and a queue of wide expected words for every RAM
-wrapper and allocates memory on every edge. A version with a fixed shadow
+synthesizer pays for too. The largest single item was the RAM checker, which
+then kept an associative shadow and a queue of wide expected words for every
+RAM wrapper and allocated memory on every edge. It now keeps a fixed shadow
 array, one written bit a word and a shift register of ``READ_LATENCY``
-expected words makes the same checks. Built at ``-O1`` it gave the same
-result on the measurement command at 10 % more cycles a CPU second than the
-``-O2`` build run beside it, and it is not in the tree. In a four-thread
+expected words, which make the same checks (see Checker cost in simulation).
+Built at ``-O1``, that form gave the same result on the measurement command
+at 10 % more cycles a CPU second than the ``-O2`` build run beside it. In a four-thread
 ``-O2`` build under load, the four threads took 21, 20, 16 and 14 % of the
 samples, the serial part of each evaluation 10 % and threads waiting for work
 15 %.
@@ -4723,6 +4723,65 @@ ring state. ``a_key_order`` was therefore tried with the other assertions of
 both scheduler checkers removed. The fault does not show in
 ``fdmt_top_resync``. It has not been tried in ``fdmt_restart``, whose
 testbench drives the generation bit of every ring as the ring tracker does.
+
+Checker cost in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator copies every variable that a concurrent assertion reads at the
+start of each evaluation, so that the assertion sees the values from before
+the edge. The top-level harness evaluates twice a clock cycle. Where a
+property compares wide words or reads a shadow queue, the checker computes
+the comparison in a one-bit signal of its own and the property reads that
+bit. The signal is marked ``/* verilator public_flat_rd */``, because
+Verilator otherwise substitutes the expression back into the property and
+copies its operands again. Only the design and the checker change those
+operands, never the harness between two evaluations, so the copied bit
+always equals the comparison of the copied operands and an assertion fails
+in the same cycles as before. The properties in this form are
+``a_out_stable`` and ``a_data_order`` of ``mfrb_fifo_chk``, ``a_read_data``
+of ``mfrb_ram_chk`` and the queue checks of the cut-out, candidate queue,
+injector, off-chip FDMT and trial checkers. In the top-level harness the
+copy fell from about 20,100 words an evaluation, most of them the shadow
+contents of the FIFO checkers, to about 3,400, and from nine checker queues,
+each of which allocated memory on every copy, to none.
+
+``mfrb_ram_chk`` keeps a fixed shadow array over every address that the port
+can carry, with a written bit a word, and a shift register of
+``READ_LATENCY`` expected words with a count of the edges seen, in place of
+an associative array and a queue. It makes the same checks and allocates no
+memory while it runs.
+
+Planted faults were applied to copies of the tree and run in ``prim_flop``
+(seed 1, ``+verilator+error+limit+200``) with the old and the new checkers:
+inverted ring data in ``mfrb_fifo`` and an inverted word at address 0 in
+``mfrb_ram_1r1w``. Each fault gave the same 200 assertion failures at the
+same times with both forms (``a_data_order`` and ``a_read_data``), and only
+the order of the failures within one time step differed. The groups below
+were run with the harness built before and after the change, side by side
+under the same load (about 10 to 16 on 8 cores). Each printed the same lines
+apart from its speed, and the coverage data of ``uc_cutout_stale_two_beams``
+was equal point for point apart from the source lines of the moved cover
+properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Harness
+     - CPU seconds before
+     - CPU seconds after
+   * - ``uc_cutout_stale_16``
+     - normal
+     - 53.7
+     - 42.6
+   * - ``search_normal``
+     - normal
+     - 160.7
+     - 130.1
+   * - ``uc_cutout_stale_two_beams``
+     - coverage
+     - 75.3
+     - 61.1
 
 Formal proofs
 -------------

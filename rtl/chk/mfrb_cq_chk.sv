@@ -222,11 +222,20 @@ module mfrb_cq_chk
     cq_ctrl_idle && !dma_cq_adm_busy && !clu_cq_cand_valid && !clu_cq_trig_valid |->
       (cand_in_count == cand_out_count) && (trig_in_count == trig_offered_count));
 
+  // Reduce the queue check to a single bit
+  // The simulator copies every variable that a property reads on each
+  // evaluation, and a copied queue allocates memory. This result is public
+  // so that its expression is not folded back into the property.
+  logic trig_ahead  /* verilator public_flat_rd */;
+
+  always_comb begin
+    trig_ahead = (queued_stamp.size() > 0) &&
+      (trig_done_count + COUNT_W'(cq_ctrl_trig_drop_full) >= queued_stamp[0]);
+  end
+
   // A trigger leaves ahead of every candidate that came in after it
   a_trigger_first :
-  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
-    cand_taken |-> (queued_stamp.size() > 0) &&
-      (trig_done_count + COUNT_W'(cq_ctrl_trig_drop_full) >= queued_stamp[0]));
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) cand_taken |-> trig_ahead);
 
   a_trigger_priority :
   assert property (@(posedge clk) disable iff (!rst_n) cand_taken |-> !cq_out_trigger_valid);

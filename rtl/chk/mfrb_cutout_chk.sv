@@ -309,13 +309,24 @@ module mfrb_cutout_chk
   a_overtaken_flagged :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) behind |-> ##2 copy_incomplete);
 
+  // Reduce the queue checks to single bits
+  // The simulator copies every variable that a property reads on each
+  // evaluation, and a copied queue allocates memory. These results are public
+  // so that their expressions are not folded back into the properties.
+  logic record_matches  /* verilator public_flat_rd */;
+  logic record_stale  /* verilator public_flat_rd */;
+
+  always_comb begin
+    record_matches = (reported.size() > 0) && (dma_out_cutout.slot == reported[0].slot) &&
+      (dma_out_cutout.span_start == reported[0].first) &&
+      (dma_out_cutout.head.beam == 8'(reported[0].beam));
+    record_stale = (reported.size() > 0) && reported[0].stale;
+  end
+
   // Completion records in admission order, with the fields of their trigger
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_out_cutout_valid && out_dma_cutout_ready |->
-      (reported.size() > 0) && (dma_out_cutout.slot == reported[0].slot) &&
-      (dma_out_cutout.span_start == reported[0].first) &&
-      (dma_out_cutout.head.beam == 8'(reported[0].beam)));
+    dma_out_cutout_valid && out_dma_cutout_ready |-> record_matches);
 
   // A cut-out of an earlier epoch's cluster reads nothing and is never complete
   a_stale_no_read :
@@ -328,7 +339,7 @@ module mfrb_cutout_chk
 
   a_stale_incomplete :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_out_cutout_valid && out_dma_cutout_ready && (reported.size() > 0) && reported[0].stale |->
+    dma_out_cutout_valid && out_dma_cutout_ready && record_stale |->
       (dma_out_cutout.status != CUT_COMPLETE));
 
   // Known status, counted once under its own event a cycle after it leaves

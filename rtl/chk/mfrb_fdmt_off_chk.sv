@@ -282,15 +282,29 @@ module mfrb_fdmt_off_chk
   a_ring_write_clear :
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> wr_read_clear);
 
+  // Reduce the queue checks to single bits
+  // The simulator copies every variable that a property reads on each
+  // evaluation, and a copied queue allocates memory. These results are public
+  // so that their expressions are not folded back into the properties.
+  logic reads_open  /* verilator public_flat_rd */;
+  logic marks_open  /* verilator public_flat_rd */;
+  logic blocks_none  /* verilator public_flat_rd */;
+
+  always_comb begin
+    reads_open  = reads.size() > 0;
+    marks_open  = mark_owner.size() > 0;
+    blocks_none = blocks.size() == 0;
+  end
+
   // Read data only for requested beats, and done only when complete
   a_rd_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_off_rd_valid |-> reads.size() > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) mm_off_rd_valid |-> reads_open);
 
   a_done_complete :
   assert property (@(posedge clk) disable iff (!rst_n) off_sch_done_valid |-> done_ok);
 
   a_done_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) mm_off_wr_done |-> mark_owner.size() > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) mm_off_wr_done |-> marks_open);
 
   // The scheduler keeps one block of a beam and pass in flight
   a_one_per_ring :
@@ -319,7 +333,7 @@ module mfrb_fdmt_off_chk
   // Idle only with no block in flight, outside halt
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    off_ctrl_idle && !ctrl_all_halt |-> blocks.size() == 0);
+    off_ctrl_idle && !ctrl_all_halt |-> blocks_none);
 
   a_clear_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_clear |-> off_ctrl_idle);

@@ -73,6 +73,17 @@ module mfrb_fifo_chk #(
     end
   end
 
+  // Compare the data words outside the properties
+  // The simulator copies every variable that a property reads on each
+  // evaluation, and the shadow contents were most of that copy, so the
+  // properties read these one-bit results. They are public so that the
+  // comparison is not folded back into the properties.
+  logic out_held  /* verilator public_flat_rd */;
+  logic out_in_order  /* verilator public_flat_rd */;
+
+  assign out_held     = out_data == out_data_q;
+  assign out_in_order = out_data == shadow_mem[shadow_head_q];
+
   // Quiet ports in reset and in the first cycle after it
   // The check starts one edge late because a reset that is low from power-up
   // has no edge in simulation and takes effect at the first clock.
@@ -108,12 +119,11 @@ module mfrb_fifo_chk #(
   // Output held under back-pressure
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && out_data == out_data_q);
+    out_valid && !out_ready |=> out_valid && out_held);
 
   // Data in push order
   a_data_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> out_data == shadow_mem[shadow_head_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_in_order);
 
   // Output valid within the fill latency
   if (FILL_LATENCY == 0) begin : g_fill_now

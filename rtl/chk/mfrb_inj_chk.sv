@@ -212,15 +212,25 @@ module mfrb_inj_chk
     end
   end
 
+  // Reduce the queue checks to single bits
+  // The simulator copies every variable that a property reads on each
+  // evaluation, and a copied queue allocates memory. These results are public
+  // so that their expressions are not folded back into the properties.
+  logic sum_known  /* verilator public_flat_rd */;
+  logic sample_expected  /* verilator public_flat_rd */;
+
+  always_comb begin
+    sum_known = (power_queue.size() != 0) && (zero_dm_queue.size() != 0);
+    sample_expected = (total_queue.size() != 0) && (inj_dec_beat.sample == expected_sample);
+  end
+
   // A spectrum leaves only after its sum is known
   a_sum_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_spectrum |-> (power_queue.size() != 0) && (zero_dm_queue.size() != 0));
+  assert property (@(posedge clk) disable iff (!rst_n) out_spectrum |-> sum_known);
 
   // Every data beat leaves with its total added and its share removed
   a_out_sample :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_data |-> (total_queue.size() != 0) && (inj_dec_beat.sample == expected_sample));
+  assert property (@(posedge clk) disable iff (!rst_n) out_data |-> sample_expected);
 
   // Edge offsets rise across a beat and carry over to the next beat. The
   // fifth edge comes from its own table read, so a wrong index shows here.

@@ -101,7 +101,9 @@ module mfrb_trial_chk
   logic out_match;
   logic out_order_ok;
   logic wr_mark_ok;
-  logic marks_owed;
+  // Public so that the queue is not folded into the idle property, where the
+  // simulator would copy it on each evaluation
+  logic marks_owed  /* verilator public_flat_rd */;
   logic in_row_ok;
   logic out_settled;
   logic out_in_epoch;
