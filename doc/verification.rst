@@ -4759,9 +4759,9 @@ same times with both forms (``a_data_order`` and ``a_read_data``), and only
 the order of the failures within one time step differed. The groups below
 were run with the harness built before and after the change, side by side
 under the same load (about 10 to 16 on 8 cores). Each printed the same lines
-apart from its speed, and the coverage data of ``uc_cutout_stale_two_beams``
-was equal point for point apart from the source lines of the moved cover
-properties.
+apart from its speed, and the coverage data of the two groups on the
+coverage harness was equal point for point apart from the source lines of the
+moved cover properties.
 
 .. list-table::
    :header-rows: 1
@@ -4782,6 +4782,10 @@ properties.
      - coverage
      - 75.3
      - 61.1
+   * - ``uc_bad_input``
+     - coverage
+     - 197.0
+     - 175.9
 
 Formal proofs
 -------------
@@ -5803,6 +5807,12 @@ M022 cannot be seen from outside. ``s2_first_q`` is read only into
 ``s2_valid_q`` is set only in the cycle after ``s1_valid_q`` has loaded
 ``s2_first_q``. Its eqy script keeps these three flops inside one partition,
 so that the sequential proof sees that rule.
+
+The proof is the largest single item of the mutant stage. eqy splits the
+scheduler into 3,125 partitions and proves each with its own Yosys run of the
+``sat`` strategy. Run alone on one job (``eqy -j 1``) at a load of about 8 to
+10 on 8 cores, it took 426 s and 400 CPU seconds, of which 96 s were system
+time spent starting those runs.
 
 Continuous integration
 ----------------------
