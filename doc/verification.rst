@@ -5808,11 +5808,19 @@ M022 cannot be seen from outside. ``s2_first_q`` is read only into
 ``s2_first_q``. Its eqy script keeps these three flops inside one partition,
 so that the sequential proof sees that rule.
 
-The proof is the largest single item of the mutant stage. eqy splits the
-scheduler into 3,125 partitions and proves each with its own Yosys run of the
-``sat`` strategy. Run alone on one job (``eqy -j 1``) at a load of about 8 to
-10 on 8 cores, it took 426 s and 400 CPU seconds, of which 96 s were system
-time spent starting those runs.
+Left to itself, eqy splits the scheduler into 3,125 partitions, one a bit,
+and proves each with a Yosys run of its own, which made this proof the
+longest item of the mutant stage. The script therefore keeps the bits of each
+ring, durable block table and bank record in one partition, which leaves 652.
+A partition with fewer cut points gives a proof that is no weaker. Run alone
+with ``eqy -j 1`` at a load of about 8 to 10 on 8 cores, the proof took 400
+CPU seconds (426 s) with one partition a bit and 118 CPU seconds (130 s) with
+the grouped partitions, and both passed. Through ``mfrb_mutants.py run --ids
+M022`` it took 110 CPU seconds (63 s), where the last CI run spent 720 s on
+it. As a check of the grouped script, the same script was run on a copy in
+which the loaded value of ``s2_first_q`` was also inverted, and it failed in
+partition ``s3_first_q``, with ``sat`` undecided and ``sby`` finding the two
+sides different.
 
 Continuous integration
 ----------------------

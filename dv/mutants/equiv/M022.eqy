@@ -36,3 +36,12 @@ depth 5
 use sby
 depth 5
 engine smtbmc yices
+
+# Keep the bits of each ring, durable block table and bank record in one
+# partition. eqy otherwise gives every bit a partition and a Yosys run of its
+# own, about 3,100 runs, which made this the longest item of the mutant
+# stage. Larger partitions have fewer cut points, so each proof is no weaker.
+[collect *]
+group *.ring
+group *.durable_block
+group u_bank_sel.ctrl_bank_info

@@ -160,6 +160,7 @@ savings are estimates.
 | Evaluation of the normal top-level harness at `-O2` instead of `-O1` | savable build on one job 355 CPU s before, 351 s after; `uc_cutout_stale_16` 41.0 s before, 36.2 s after; `search_gap_one` 255.6 s before, 232.6 s after, both printing the same lines | about 500, from the share of the run that the 50 groups on that harness take |
 | Verilator run-time library of the coverage builds at `-O3` instead of `-O1` | its objects and the link 24.0 CPU s before, 29.2 s after; on the top-level coverage harness `regs_ring_overrun` 204.1 s before, 191.4 s after, and `uc_cutout_stale_two_beams` 63.0 and 60.8 s before, 56.9 and 53.9 s after, with byte-identical coverage data | about 150 on the counted top-level groups, less about 75 for the longer compile of about 15 coverage builds |
 | Checkers compare wide words and read their shadow queues in one-bit public signals, which the properties read, and the RAM checker keeps fixed arrays (see *Checker cost in simulation* in the verification document) | run side by side at a load of 10 to 16, `uc_cutout_stale_16` 53.7 s before, 42.6 s after and `search_normal` 160.7 s before, 130.1 s after on the normal harness, `uc_cutout_stale_two_beams` 75.3 s before, 61.1 s after and `uc_bad_input` 197.0 s before, 175.9 s after on the coverage harness, each printing the same lines, with equal coverage data | about 1,600 on the top-level groups (about 20 % of the 5,900 CPU seconds of runs on the normal harness and 15 % of the 2,800 on the coverage harness); the unit testbenches and the mutant rows, which bind the same FIFO and RAM checkers, were not measured |
+| The eqy proof of M022 keeps the bits of each ring, durable block table and bank record in one partition, 652 partitions instead of 3,125 | on one job 400 CPU s before, 118 s after, both proved; through `mfrb_mutants.py run --ids M022` 110 CPU s (63 s, against 720 s in the last CI run) | about 300 to 600, depending on the load |
 
 Together the first six rows are about 1,200 CPU seconds. The groups added
 with them (the stress groups, the gap walk of the trial context and the lead
