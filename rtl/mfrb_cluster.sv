@@ -60,6 +60,7 @@ module mfrb_cluster
   logic                                                  s1_started;
   logic                                                  seq_idle;
   clu_op_e                                               op;
+  clu_step_t  [ CLUSTER_GROUPS-1:0]                      op_step;
   logic       [CLUSTER_ENTRIES-1:0]                      op_target;
   logic       [CLUSTER_ENTRIES-1:0]                      op_source;
   logic       [CLUSTER_ENTRIES-1:0]                      op_place;
@@ -92,6 +93,7 @@ module mfrb_cluster
   logic                                                  ready_unused;
   logic                                                  level_unused;
   logic                                                  halt_unused;
+  logic                                                  op_unused;
 
   logic                                                  in_block_q;
   logic                                                  s1_valid_q;
@@ -112,6 +114,10 @@ module mfrb_cluster
   assign ready_unused = cq_clu_cand_ready || cq_clu_trig_ready;
   assign halt_unused  = ctrl_all_halt;
   assign level_unused = in_full || (|in_level);
+
+  // The table takes the step flags, so the decoded operation only names the
+  // cycle's operation for the checker
+  assign op_unused = ^op;
 
   // Buffer the detections
   mfrb_fifo #(
@@ -241,7 +247,8 @@ module mfrb_cluster
   mfrb_cluster_table u_table (
     .clk          (clk),
     .rst_n        (rst_n),
-    .op           (op),
+    .op_step      (op_step),
+    .op_clear     (ctrl_all_clear),
     .op_target    (op_target),
     .op_source    (op_source),
     .op_place     (op_place),
@@ -352,6 +359,7 @@ module mfrb_cluster
     .table_better       (table_better),
     .table_earlier      (table_earlier),
     .op                 (op),
+    .op_step            (op_step),
     .op_target          (op_target),
     .op_source          (op_source),
     .op_place           (op_place),

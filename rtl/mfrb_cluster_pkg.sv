@@ -5,6 +5,8 @@ package mfrb_cluster_pkg;
   import mfrb_pkg::*;
 
   localparam int unsigned CLUSTER_ENTRIES = 16;
+  localparam int unsigned CLUSTER_GROUP = 4;
+  localparam int unsigned CLUSTER_GROUPS = CLUSTER_ENTRIES / CLUSTER_GROUP;
   localparam int unsigned XCODE_W = 4;
   localparam int unsigned MEMBERS_W = 16;
   localparam int unsigned WIDTH_W = 4;
@@ -95,6 +97,18 @@ package mfrb_cluster_pkg;
     OP_FREE,
     OP_CLEAR
   } clu_op_e;
+
+  // Sequencer steps that write the working table, one flag each
+  typedef struct packed {
+    logic start_load;
+    logic flush_close;
+    logic end_close;
+    logic trigger;
+    logic evict_trigger;
+    logic release_closed;
+    logic evict_leave;
+    logic merge_apply;
+  } clu_step_t;
 
   // Width code of width index w in pass p
   function automatic logic [XCODE_W-1:0] width_code(logic [PASS_W-1:0] pass,

@@ -27,6 +27,7 @@ module mfrb_cluster_seq
   input  logic           [CLUSTER_ENTRIES-1:0]                      table_better,
   input  logic           [CLUSTER_ENTRIES-1:0][CLUSTER_ENTRIES-1:0] table_earlier,
   output clu_op_e                                                   op,
+  output clu_step_t      [ CLUSTER_GROUPS-1:0]                      op_step,
   output logic           [CLUSTER_ENTRIES-1:0]                      op_target,
   output logic           [CLUSTER_ENTRIES-1:0]                      op_source,
   output logic           [CLUSTER_ENTRIES-1:0]                      op_place,
@@ -101,6 +102,8 @@ module mfrb_cluster_seq
   localparam logic [7:0] FLAG_WINDOW = 8'h04;
 
   state_e                               state_next;
+  clu_step_t                            step_next;
+  clu_step_t                            step;
   logic                                 is_det;
   logic           [CLUSTER_ENTRIES-1:0] friend_rest;
   logic           [CLUSTER_ENTRIES-1:0] free_low;
@@ -125,6 +128,8 @@ module mfrb_cluster_seq
   logic                                 time_back;
 
   state_e                               state_q;
+  logic                                 idle_q;
+  clu_step_t      [ CLUSTER_GROUPS:0]   step_q;
   logic                                 place_go_q;
   logic                                 start_go_q;
   after_e                               after_q;
@@ -234,7 +239,7 @@ module mfrb_cluster_seq
     end
     fwd.start = fwd.place & ~table_valid;
     fwd.peak  = fwd.place & (~table_valid | table_better);
-    if (op == OP_FOLD) begin
+    if (step.merge_apply) begin
       fwd.fold_target = op_target;
       fwd.fold_source = op_source;
       fwd.fold_first  = op_fold_first;
@@ -246,12 +251,6 @@ module mfrb_cluster_seq
   // Step through the block start, block end and slow detections
   always_comb begin
     state_next = state_q;
-    op = OP_NONE;
-    op_target = '0;
-    op_source = '0;
-    op_place = '0;
-    op_close = '0;
-    op_window = '0;
     ram_re = 1'b0;
     ram_we = 1'b0;
     s3_done = 1'b0;
@@ -303,10 +302,6 @@ module mfrb_cluster_seq
         end
       end
       S_START_LOAD: begin
-        if (load_strobe) begin
-          op = OP_LOAD;
-          op_target = load_target;
-        end
         if (load_done) begin
           state_next = S_START_KEY;
         end
@@ -317,8 +312,6 @@ module mfrb_cluster_seq
 
       // Flush the beam before a block with the first flag
       S_FLUSH_CLOSE: begin
-        op = OP_CLOSE;
-        op_close = table_valid;
         state_next = S_TRIGGER_PICK;
       end
       S_FLUSH_RESTART: begin
@@ -344,9 +337,6 @@ module mfrb_cluster_seq
         state_next = S_END_CLOSE;
       end
       S_END_CLOSE: begin
-        op = OP_CLOSE;
-        op_close = table_valid & ~closed_bits(table_entry) & (close_link_q | close_window_q);
-        op_window = table_valid & ~closed_bits(table_entry) & ~close_link_q & close_window_q;
         state_next = S_TRIGGER_PICK;
       end
 
@@ -358,8 +348,6 @@ module mfrb_cluster_seq
         if (pick_q == '0) begin
           state_next = S_RELEASE_PICK;
         end else begin
-          op = OP_TRIGGERED;
-          op_target = pick_q;
           emit_trigger = 1'b1;
         end
       end
@@ -370,8 +358,6 @@ module mfrb_cluster_seq
       end
       S_RELEASE: begin
         if (pick_closed_q) begin
-          op = OP_FREE;
-          op_source = pick_q;
           emit_candidate = 1'b1;
           floor_write = 1'b1;
         end else begin
@@ -389,16 +375,12 @@ module mfrb_cluster_seq
       end
       S_EVICT_TRIGGER: begin
         if (victim_owed_q) begin
-          op = OP_TRIGGERED;
-          op_target = target_q;
           emit_trigger = 1'b1;
           emit_entry = victim_entry;
         end
         state_next = S_EVICT_LEAVE;
       end
       S_EVICT_LEAVE: begin
-        op = OP_FREE;
-        op_source = target_q;
         emit_candidate = 1'b1;
         emit_entry = victim_entry;
         emit_evicted = 1'b1;
@@ -428,9 +410,6 @@ module mfrb_cluster_seq
         state_next = S_MERGE_APPLY;
       end
       S_MERGE_APPLY: begin
-        op = OP_FOLD;
-        op_target = target_q;
-        op_source = source_q;
         state_next = ((mask_q & ~source_q) != '0) ? S_MERGE_PICK : S_DONE;
       end
 
@@ -444,11 +423,78 @@ module mfrb_cluster_seq
 
     if (ctrl_all_clear) begin
       state_next = S_IDLE;
+    end
+  end
+
+  // Flag the table steps of the next cycle, one registered copy for each
+  // group of entries and one for the decode below. The copies are kept,
+  // because synthesis merges flops with equal inputs and would bring back
+  // one decode driving the enables of the whole table.
+  always_comb begin
+    step_next = '0;
+    step_next.start_load = state_next == S_START_LOAD;
+    step_next.flush_close = state_next == S_FLUSH_CLOSE;
+    step_next.end_close = state_next == S_END_CLOSE;
+    step_next.trigger = state_next == S_TRIGGER;
+    step_next.evict_trigger = state_next == S_EVICT_TRIGGER;
+    step_next.release_closed = state_next == S_RELEASE;
+    step_next.evict_leave = state_next == S_EVICT_LEAVE;
+    step_next.merge_apply = state_next == S_MERGE_APPLY;
+  end
+
+  for (genvar copy = 0; copy <= CLUSTER_GROUPS; copy++) begin : g_step
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        step_q[copy] <= '0;
+      end else begin
+        step_q[copy] <= step_next;
+      end
+    end
+  end
+
+  assign step = step_q[CLUSTER_GROUPS];
+  assign op_step = step_q[CLUSTER_GROUPS-1:0];
+
+  // Decode the table operation of this cycle from the registered step
+  always_comb begin
+    op = OP_NONE;
+    if (step.start_load && load_strobe) begin
+      op = OP_LOAD;
+    end
+    if (step.flush_close || step.end_close) begin
+      op = OP_CLOSE;
+    end
+    if ((step.trigger && (pick_q != '0)) || (step.evict_trigger && victim_owed_q)) begin
+      op = OP_TRIGGERED;
+    end
+    if ((step.release_closed && pick_closed_q) || step.evict_leave) begin
+      op = OP_FREE;
+    end
+    if (step.merge_apply) begin
+      op = OP_FOLD;
+    end
+    if (ctrl_all_clear) begin
       op = OP_CLEAR;
     end
+  end
 
-    // Place from registers only. A clear comes only when the unit is idle,
-    // so it never meets a placement.
+  assign op_target = ({CLUSTER_ENTRIES{step.start_load && load_strobe}} & load_target) |
+      ({CLUSTER_ENTRIES{step.trigger}} & pick_q) |
+      ({CLUSTER_ENTRIES{(step.evict_trigger && victim_owed_q) || step.merge_apply}} & target_q);
+  assign op_source = ({CLUSTER_ENTRIES{step.release_closed && pick_closed_q}} & pick_q) |
+      ({CLUSTER_ENTRIES{step.evict_leave}} & target_q) |
+      ({CLUSTER_ENTRIES{step.merge_apply}} & source_q);
+  assign op_close = table_valid & (({CLUSTER_ENTRIES{step.flush_close}}) |
+      ({CLUSTER_ENTRIES{step.end_close}} & ~closed_bits(table_entry) &
+       (close_link_q | close_window_q)));
+  assign op_window = {CLUSTER_ENTRIES{step.end_close}} & table_valid &
+      ~closed_bits(table_entry) & ~close_link_q & close_window_q;
+
+  // Place from registers only. A clear comes only when the unit is idle,
+  // so it never meets a placement.
+  always_comb begin
+    op_place = '0;
     if (place_go_q && !s3_late) begin
       op_place = s3_place;
     end else if (start_go_q) begin
@@ -480,6 +526,15 @@ module mfrb_cluster_seq
       state_q <= S_IDLE;
     end else if (state_next != state_q) begin
       state_q <= state_next;
+    end
+  end
+
+  // Flag the idle state in a flop of its own for the unit's idle output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= state_next == S_IDLE;
     end
   end
 
@@ -747,7 +802,7 @@ module mfrb_cluster_seq
     end
   end
 
-  assign seq_idle = state_q == S_IDLE;
+  assign seq_idle = idle_q;
   assign clu_cq_cand_valid = cand_valid_q;
   assign clu_cq_cand = cand_q;
   assign clu_cq_trig_valid = trig_valid_q;

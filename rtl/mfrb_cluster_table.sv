@@ -6,7 +6,8 @@ module mfrb_cluster_table
 (
   input  logic                                                  clk,
   input  logic                                                  rst_n,
-  input  clu_op_e                                               op,
+  input  clu_step_t  [ CLUSTER_GROUPS-1:0]                      op_step,
+  input  logic                                                  op_clear,
   input  logic       [CLUSTER_ENTRIES-1:0]                      op_target,
   input  logic       [CLUSTER_ENTRIES-1:0]                      op_source,
   input  logic       [CLUSTER_ENTRIES-1:0]                      op_place,
@@ -29,10 +30,10 @@ module mfrb_cluster_table
   localparam logic [MEMBERS_W-1:0] MEMBERS_MAX = '1;
 
   clu_entry_t                                            point;
+  clu_entry_t                                            source;
+  logic                                                  source_fold;
   logic       [CLUSTER_ENTRIES-1:0]                      better;
   logic       [CLUSTER_ENTRIES-1:0]                      peak_moved;
-  logic                                                  fold_op;
-  logic                                                  fold_peak;
   logic       [CLUSTER_ENTRIES-1:0]                      fold_row;
   logic       [CLUSTER_ENTRIES-1:0]                      fold_column;
   logic                                                  fields_unused;
@@ -50,7 +51,7 @@ module mfrb_cluster_table
   endfunction
 
   // Link bounds and the state bits of a folded entry are not needed here
-  assign fields_unused = (^op_item) ^ op_fold_entry.closed ^ op_fold_entry.window;
+  assign fields_unused = (^op_item) ^ source.closed ^ source.window;
 
   // Build a cluster of the detection alone
   always_comb begin
@@ -78,11 +79,11 @@ module mfrb_cluster_table
           (op_rel[index].eq_peak && (op_item.det.dm < entry_q[index].peak_dm))));
   end
 
-  // Keep the placement apart from the operation, because it is decided late
-  // in the cycle and must only drive the write enables of its own entry
-  assign fold_op = op == OP_FOLD;
-  assign fold_peak = fold_op && op_fold_peak;
-  assign peak_moved = (op_place & (~valid_q | better)) | (fold_peak ? op_target : '0);
+  // Take the fields to merge from the folded entry or the detection. One
+  // shared select keeps the fold flag off the entries' own multiplexers.
+  assign source_fold = op_step[0].merge_apply;
+
+  assign source = source_fold ? op_fold_entry : point;
 
   // Pick the order row and column of the folded entry
   always_comb begin
@@ -98,143 +99,106 @@ module mfrb_cluster_table
     end
   end
 
+  // Mark the entries whose peak this write replaces. The placement is
+  // decided late in the cycle, so it drives only the enables of its own entry.
+  for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_peak
+    assign peak_moved[index] = (op_place[index] && (!valid_q[index] || better[index])) ||
+        (op_step[index/CLUSTER_GROUP].merge_apply && op_fold_peak && op_target[index]);
+  end
+
   // Update each entry
   for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_entry
+    logic       load_step;
+    logic       fold_step;
+    logic       trigger_step;
     clu_entry_t merged;
     clu_entry_t entry_next;
-    logic       entry_write;
+    logic       take_first;
+    logic       take_last;
+    logic       take_peak;
+    logic       fields_write;
+    logic       trigger_write;
     logic       valid_next;
     logic       valid_write;
 
+    // Use the step copy of this entry's group
+    assign load_step = op_step[index/CLUSTER_GROUP].start_load;
+    assign fold_step = op_step[index/CLUSTER_GROUP].merge_apply;
+    assign trigger_step = op_step[index/CLUSTER_GROUP].trigger ||
+        op_step[index/CLUSTER_GROUP].evict_trigger;
+
     // Merge the detection or another entry into this one
     always_comb begin
+      take_first = fold_step ? op_fold_first : op_rel[index].lt_first;
+      take_last  = fold_step ? op_fold_last : op_rel[index].gt_last;
+      take_peak  = fold_step ? op_fold_peak : better[index];
+
       merged = entry_q[index];
-      if (fold_op) begin
-        if (op_fold_first) begin
-          merged.first = op_fold_entry.first;
-        end
-        if (op_fold_last) begin
-          merged.last = op_fold_entry.last;
-        end
-        if (op_fold_peak) begin
-          merged.peak_time = op_fold_entry.peak_time;
-          merged.peak_dm = op_fold_entry.peak_dm;
-          merged.peak_width = op_fold_entry.peak_width;
-          merged.peak_snr = op_fold_entry.peak_snr;
-          merged.peak_trig = op_fold_entry.peak_trig;
-        end
-        if (op_fold_entry.dm_min < merged.dm_min) begin
-          merged.dm_min = op_fold_entry.dm_min;
-        end
-        if (op_fold_entry.dm_max > merged.dm_max) begin
-          merged.dm_max = op_fold_entry.dm_max;
-        end
-        if (op_fold_entry.x_min < merged.x_min) begin
-          merged.x_min = op_fold_entry.x_min;
-        end
-        if (op_fold_entry.x_max > merged.x_max) begin
-          merged.x_max = op_fold_entry.x_max;
-        end
-        merged.triggered = merged.triggered || op_fold_entry.triggered;
-        merged.members = add_members(merged.members, op_fold_entry.members);
-        merged.passes = merged.passes | op_fold_entry.passes;
-      end else begin
-        if (op_rel[index].lt_first) begin
-          merged.first = point.first;
-        end
-        if (op_rel[index].gt_last) begin
-          merged.last = point.last;
-        end
-        if (better[index]) begin
-          merged.peak_time = point.peak_time;
-          merged.peak_dm = point.peak_dm;
-          merged.peak_width = point.peak_width;
-          merged.peak_snr = point.peak_snr;
-          merged.peak_trig = point.peak_trig;
-        end
-        if (point.dm_min < merged.dm_min) begin
-          merged.dm_min = point.dm_min;
-        end
-        if (point.dm_max > merged.dm_max) begin
-          merged.dm_max = point.dm_max;
-        end
-        if (point.x_min < merged.x_min) begin
-          merged.x_min = point.x_min;
-        end
-        if (point.x_max > merged.x_max) begin
-          merged.x_max = point.x_max;
-        end
-        merged.members = add_members(merged.members, MEMBERS_W'(1));
-        merged.passes  = merged.passes | point.passes;
+      if (take_first) begin
+        merged.first = source.first;
       end
+      if (take_last) begin
+        merged.last = source.last;
+      end
+      if (take_peak) begin
+        merged.peak_time = source.peak_time;
+        merged.peak_dm = source.peak_dm;
+        merged.peak_width = source.peak_width;
+        merged.peak_snr = source.peak_snr;
+        merged.peak_trig = source.peak_trig;
+      end
+      if (source.dm_min < merged.dm_min) begin
+        merged.dm_min = source.dm_min;
+      end
+      if (source.dm_max > merged.dm_max) begin
+        merged.dm_max = source.dm_max;
+      end
+      if (source.x_min < merged.x_min) begin
+        merged.x_min = source.x_min;
+      end
+      if (source.x_max > merged.x_max) begin
+        merged.x_max = source.x_max;
+      end
+      merged.triggered = merged.triggered || source.triggered;
+      merged.members = add_members(merged.members, source.members);
+      merged.passes = merged.passes | source.passes;
     end
 
     // Choose the next entry value
     always_comb begin
-      entry_next  = entry_q[index];
-      entry_write = 1'b0;
-      case (op)
-        OP_NONE: begin
-          entry_next  = valid_q[index] ? merged : point;
-          entry_write = op_place[index];
-        end
-        OP_LOAD: begin
-          entry_next  = load_word.entry;
-          entry_write = op_target[index];
-        end
-        OP_FOLD: begin
-          entry_next  = merged;
-          entry_write = op_target[index];
-        end
-        OP_CLOSE: begin
-          entry_next.closed = entry_q[index].closed || op_close[index];
-          entry_next.window = entry_q[index].window || op_window[index];
-          entry_write = op_close[index];
-        end
-        OP_TRIGGERED: begin
-          entry_next.triggered = 1'b1;
-          entry_write = op_target[index];
-        end
-        default: begin
-          entry_next  = entry_q[index];
-          entry_write = 1'b0;
-        end
-      endcase
+      if (load_step) begin
+        entry_next = load_word.entry;
+      end else if (valid_q[index] || fold_step) begin
+        entry_next = merged;
+      end else begin
+        entry_next = point;
+      end
     end
 
+    // Write the fields on a placement, load or fold, and the state bits also
+    // on a close or trigger
+    assign fields_write = op_place[index] ||
+        ((load_step || fold_step) && op_target[index]);
+    assign trigger_write = trigger_step && op_target[index];
+
     always_ff @(posedge clk) begin
-      if (entry_write) begin
+      if (fields_write) begin
         entry_q[index] <= entry_next;
+      end
+      if (op_close[index]) begin
+        entry_q[index].closed <= 1'b1;
+        entry_q[index].window <= entry_q[index].window || op_window[index];
+      end
+      if (trigger_write) begin
+        entry_q[index].triggered <= 1'b1;
       end
     end
 
     // Track the entries in use
-    always_comb begin
-      valid_next  = valid_q[index];
-      valid_write = 1'b0;
-      case (op)
-        OP_LOAD: begin
-          valid_next  = load_valid[index];
-          valid_write = op_target[index];
-        end
-        OP_NONE: begin
-          valid_next  = 1'b1;
-          valid_write = op_place[index];
-        end
-        OP_FOLD, OP_FREE: begin
-          valid_next  = 1'b0;
-          valid_write = op_source[index];
-        end
-        OP_CLEAR: begin
-          valid_next  = 1'b0;
-          valid_write = 1'b1;
-        end
-        default: begin
-          valid_next  = valid_q[index];
-          valid_write = 1'b0;
-        end
-      endcase
-    end
+    assign valid_write = op_clear || op_place[index] || op_source[index] ||
+        (load_step && op_target[index]);
+    assign valid_next = !op_clear &&
+        (op_place[index] || (load_step && load_valid[index]));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -249,18 +213,18 @@ module mfrb_cluster_table
       logic order_write;
       logic order_next;
 
-      assign order_write = ((op == OP_LOAD) && op_target[index]) || peak_moved[index] ||
+      assign order_write = (load_step && op_target[index]) || peak_moved[index] ||
           peak_moved[other];
 
       always_comb begin
-        if (op == OP_LOAD) begin
+        if (load_step) begin
           order_next = load_word.earlier[other];
         end else if (other == index) begin
           order_next = 1'b0;
         end else if (peak_moved[index]) begin
-          order_next = fold_op ? fold_row[other] : op_rel[other].lt_peak;
+          order_next = fold_step ? fold_row[other] : op_rel[other].lt_peak;
         end else begin
-          order_next = fold_op ? fold_column[index] :
+          order_next = fold_step ? fold_column[index] :
               !op_rel[index].lt_peak && !op_rel[index].eq_peak;
         end
       end
