@@ -34,8 +34,9 @@ module mfrb_cluster_cmp
   logic                           dm_high_point;
   logic                           x_low_point;
   logic                           x_high_point;
-  logic     [CLUSTER_ENTRIES-1:0] s2_valid_next;
+  logic                           start_friend;
   logic     [CLUSTER_ENTRIES-1:0] s2_friend;
+  logic                           s2_any_friend;
   logic     [CLUSTER_ENTRIES-1:0] s2_free;
   logic     [CLUSTER_ENTRIES-1:0] s2_place;
   logic     [CLUSTER_ENTRIES-1:0] friend_low;
@@ -153,9 +154,9 @@ module mfrb_cluster_cmp
     );
   end
 
-  // Keep the relations of the waiting detection current. The friend search
-  // applies only the placement, because the detection never moves on in a
-  // cycle with a fold, and this keeps the fold select out of its path.
+  // Keep the relations of the waiting detection current. The detection
+  // never moves on in a cycle with a fold, so the relations it takes to the
+  // decide stage apply only the placement.
   for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_move_fwd
     assign s2_rel_move[index] = forward(
         s2_rel_q[index],
@@ -212,46 +213,55 @@ module mfrb_cluster_cmp
   assign x_low_point   = s2_item.x_plus >= X_LINK_W'(s3_item.x);
   assign x_high_point  = s2_item.x_minus <= $signed(X_LOW_W'(s3_item.x));
 
-  assign s2_valid_next = table_valid | fwd.place;
+  assign start_friend = s2_point_q.t_low && s2_point_q.t_high && dm_low_point && dm_high_point &&
+      x_low_point && x_high_point;
 
-  // Find the friends in the table after this cycle's write
+  // Find the friends in the table after this cycle's write. Each entry is
+  // tested as it stands and as joined by the placed detection, so that the
+  // placement, which settles late, only selects the answer.
   for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_friend
     clu_entry_t entry;
     logic       entry_unused;
+    logic       t_low;
+    logic       t_high;
+    logic       open;
     logic       dm_low;
     logic       dm_high;
     logic       x_low;
     logic       x_high;
-    logic       open;
+    logic       keep_friend;
+    logic       join_friend;
 
     assign entry = table_entry[index];
+    assign t_low = s2_rel_q[index].t_low;
+    assign t_high = s2_rel_q[index].t_high;
     assign entry_unused = ^entry;
 
+    assign open    = table_valid[index] && !entry.closed;
+    assign dm_low  = s2_item.dm_plus >= DM_LINK_W'(entry.dm_min);
+    assign dm_high = s2_item.dm_minus <= $signed(DM_LOW_W'(entry.dm_max));
+    assign x_low   = s2_item.x_plus >= X_LINK_W'(entry.x_min);
+    assign x_high  = s2_item.x_minus <= $signed(X_LOW_W'(entry.x_max));
+
+    assign keep_friend = open && t_low && t_high && dm_low && dm_high && x_low && x_high;
+    assign join_friend = open && (t_low || s2_point_q.t_low) && (t_high || s2_point_q.t_high) &&
+        (dm_low || dm_low_point) && (dm_high || dm_high_point) && (x_low || x_low_point) &&
+        (x_high || x_high_point);
+
     always_comb begin
-      dm_low  = s2_item.dm_plus >= DM_LINK_W'(entry.dm_min);
-      dm_high = s2_item.dm_minus <= $signed(DM_LOW_W'(entry.dm_max));
-      x_low   = s2_item.x_plus >= X_LINK_W'(entry.x_min);
-      x_high  = s2_item.x_minus <= $signed(X_LOW_W'(entry.x_max));
-      open    = !entry.closed;
-      if (fwd.place[index] && fwd.start[index]) begin
-        dm_low  = dm_low_point;
-        dm_high = dm_high_point;
-        x_low   = x_low_point;
-        x_high  = x_high_point;
-        open    = 1'b1;
-      end else if (fwd.place[index]) begin
-        dm_low  = dm_low || dm_low_point;
-        dm_high = dm_high || dm_high_point;
-        x_low   = x_low || x_low_point;
-        x_high  = x_high || x_high_point;
+      if (!fwd.place[index]) begin
+        s2_friend[index] = keep_friend;
+      end else if (table_valid[index]) begin
+        s2_friend[index] = join_friend;
+      end else begin
+        s2_friend[index] = start_friend;
       end
     end
+  end
 
-    assign s2_friend[index] = s2_valid_next[index] && open && s2_rel_move[index].t_low &&
-        s2_rel_move[index].t_high && dm_low && dm_high && x_low && x_high;
-  end  // Join the lowest friend, or start in the lowest free entry. Each lowest
+  // Join the lowest friend, or start in the lowest free entry. Each lowest
   // bit tests the bits below it directly, which is shallower than a carry.
-  assign s2_free = ~s2_valid_next;
+  assign s2_free = ~(table_valid | fwd.place);
 
   for (genvar index = 0; index < CLUSTER_ENTRIES; index++) begin : g_lowest
     localparam logic [CLUSTER_ENTRIES-1:0] BELOW = (CLUSTER_ENTRIES'(1) << index) - 1'b1;
@@ -260,7 +270,8 @@ module mfrb_cluster_cmp
     assign free_low[index]   = s2_free[index] && ((s2_free & BELOW) == '0);
   end
 
-  assign s2_place = (s2_friend != '0) ? friend_low : free_low;
+  assign s2_any_friend = s2_friend != '0;
+  assign s2_place = s2_any_friend ? friend_low : free_low;
 
   // Test against the floor, which only a sequence moves
   assign s2_late  = floor_valid && seq_before(s2_item.det.time_seq, floor_seq);
@@ -271,8 +282,8 @@ module mfrb_cluster_cmp
       s3_rel_q <= s2_rel_move;
       s3_friend_q <= s2_friend;
       s3_place_q <= s2_place;
-      s3_merge_q <= (s2_friend & ~s2_place) != '0;
-      s3_full_q <= s2_place == '0;
+      s3_merge_q <= (s2_friend & ~friend_low) != '0;
+      s3_full_q <= !s2_any_friend && (s2_free == '0);
       s3_late_q <= s2_late;
     end
   end
