@@ -116,9 +116,11 @@ those of the placed detection where its peak wins. The compare stage applies
 this to its results with its compare against the detection being decided. The
 friend stage applies it with the time compare against the detection ahead,
 which it registered one cycle earlier, and with a DM and width test of its own
-against that detection. Back-to-back detections of one beam are thus decided
-at one a cycle, and the placement of the cycle reaches either stage only as
-the select of a 2:1 multiplexer.
+against that detection. It forms the friend test of every entry as the entry
+stands, as joined by the placed detection and as started by it, and the
+placement only selects one of the three. Back-to-back detections of one beam
+are thus decided at one a cycle, and the placement of the cycle reaches either
+stage only as the select of a multiplexer.
 
 While the decide stage runs a sequence, the next detection waits in the friend
 stage and the compare stage is not loaded. The waiting detection's time
@@ -214,6 +216,14 @@ cycle and no table operation waits for a pick. An eviction registers whether
 its victim owes a trigger in the same way. A release run releases the valid
 entry with the earliest peak while it is closed. Each release sets the beam's
 floor.
+
+The sequencer also registers, from its next state, which of its table steps
+runs in the next cycle: load, close, trigger, release, eviction or fold. Each
+group of four entries has its own copy of these flags, so the write enables
+and multiplexer selects of an entry come from its group's registers, and no
+decode of the sequencer state is spread over the whole table. A further copy
+forms the table operation and the entry masks of the cycle (the target,
+source and close masks), each from registers through an AND and an OR.
 
 .. table:: Sequences
 

@@ -345,8 +345,6 @@ Timing and area
          weight and the halt are now registered where they enter the unit,
          and the changed unit has no placed figure (units without a placed
          figure).
-       - ``mfrb_cluster``, placed at the four-beam size before its decision
-         was pipelined (clustering unit).
 
        Two layouts that did not finish also stood at negative setup slack:
        ``mfrb_ctrl`` after detailed placement (layout) and
@@ -370,22 +368,13 @@ Timing and area
        counts follow from the tiling rule and the SRAM budget of *FDMT
        formulation*.
    * - clustering unit
-     - The present ``mfrb_cluster`` has not been placed, so ``make synth``
-       has no figure for it. Its friend search and placement end in
-       registers of their own, the decision applies the registered
-       placement, the trigger and release picks are registered a cycle
-       ahead, and the table RAM holds one entry a word on the pipelined
-       wrapper (4 macros at four beams, 16 at 32). The last placed unit,
-       without these registers, missed by 1,646.5 ps at the four-beam size
-       with a total negative slack of 4,102 ns, on a path from an entry's
-       valid flag through about 1.3 ns of friend search and place logic and
-       a buffer tree into a table entry register. Only the flow's synthesis
-       step of the small configuration has run on the present unit, with a
-       timing check of the unplaced netlist. Its longest
-       register-to-register paths are the decode of the sequencer's table
-       operation into the enables of every entry register, across a buffer
-       tree over the whole table, and the friend search into the registered
-       placement.
+     - ``mfrb_cluster`` meets setup after placement at the four-beam size
+       with 328.3 ps of slack (README, section Timing), but it has not been
+       routed, so it has no figure at the fast corner or for hold. The worst
+       path is the flop of ``clu_trl_ready`` to its port, and the worst
+       register-to-register path (371.2 ps) runs from the sequencer state
+       through the stall of the detection stages into the read of the input
+       FIFO. The unit has not been placed at the full size.
    * - units without a placed figure
      - The pin-bound units need a die sized from their port count (*Unit
        layout*, section Shared configuration). ``mfrb_cutout`` (17,463 pins
@@ -584,9 +573,9 @@ Timing and area
        ``mfrb_fdmt_reader``, ``mfrb_fdmt_off``, ``mfrb_trial``,
        ``mfrb_cluster`` and ``mfrb_cutout``. The README marks the figures
        that predate these changes. ``mfrb_ring_issue``,
-       ``mfrb_trial_ctx``, ``mfrb_cutout`` and the present ``mfrb_cluster``
-       have no figure at all. The registered handshake added 3,626 flops at
-       the full size (counted from the RTL), most of them in
+       ``mfrb_trial_ctx`` and ``mfrb_cutout`` have no figure at all. The
+       registered handshake added 3,626 flops at the full size (counted from
+       the RTL), most of them in
        ``mfrb_ring_issue``, and the reset-loaded bank flag added 4 flops to
        ``mfrb_ctrl``.
    * - full elaboration memory

@@ -248,7 +248,7 @@ row says so.
 | `mfrb_mm` | whole, full | 174,746 (117 macros) | 56,047 | -49.2 ps, missed | earlier budgets, predates its registered inputs | `make synth UNIT=mfrb_mm CONFIG=full` |
 | `mfrb_fdmt_off_code` | sub-module, full | 41,959 | 5,045 | +433.9 ps | predates the shares of the off-chip parts' ports | `make synth UNIT=mfrb_fdmt_off_code CONFIG=full` |
 | `mfrb_trial_stats` | sub-module, full | 54,230 (64 macros) | 224,138 | +52.0 ps | earlier budgets | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
-| `mfrb_cluster` | whole, full4 | 85,520 (86 macros) | 20,132 | -1,646.5 ps, missed | earlier budgets, predates the registered friend search | `make synth UNIT=mfrb_cluster CONFIG=full4` |
+| `mfrb_cluster` | whole, full4 | 78,915 (4 macros) | 11,226 | +328.3 ps | present budgets | `make synth UNIT=mfrb_cluster CONFIG=full4` |
 | `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps | earlier budgets | `make synth UNIT=mfrb_cq CONFIG=full` |
 | `mfrb_fdmt_sched` | whole, full4 | 16,478 | 2,047 | +203.7 ps | present budgets, +175.2 ps after global routing | `make synth UNIT=mfrb_fdmt_sched CONFIG=full4` |
 
