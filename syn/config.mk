@@ -80,10 +80,11 @@ endif
 # left in the channels between macro columns, as the decimators did. They take
 # the decimators' halo, density and utilization. So do the on-chip input
 # buffer, whose 35 banks of 12 fakeregfile_32x46 take about half of its area,
-# and the on-chip block buffer and the off-chip prefetch stage, which failed
-# detailed placement the same way.
+# and the on-chip block buffer, the off-chip prefetch stage and the off-chip
+# write stage (73 macros), which failed detailed placement the same way. The
+# off-chip ring stage (221 macros) takes the same settings unrun.
 ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf mfrb_fdmt_off_prefetch mfrb_fdmt_on_inbuf \
-  mfrb_fdmt_on_buf),)
+  mfrb_fdmt_on_buf mfrb_fdmt_off_write mfrb_fdmt_off_ring),)
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
