@@ -861,7 +861,7 @@ bits for every beam, 16,384 words in the full configuration and 2,048 in the
 small one. A 64-bit entry fills a word of the 64-bit register-file macros. Each
 beam keeps a head pointer, a count, the newest gap (its first sample and its
 end), the recorded sample and the key of its previous lookup in flops, so a gap
-is queued for the RAM in the cycle that it arrives, or rewrites the newest
+is queued for the RAM in the cycle that it is decided, or rewrites the newest
 entry when it extends it. A lookup reads its beam's fields through registered
 one-hot copies of the beam number, one copy for each group of fields, so that
 no single register drives the select of every field. Flops for all 512 entries of 32 beams would take a
@@ -870,6 +870,22 @@ lag window would need a search back over up to ``GAP_SPAN_MAX`` samples for
 every block. Back-pressure on the gap reports is not allowed, and stalling the
 trial unit's own row input does not shorten the lag. The RAM keeps exactly the
 state that the rule needs and is read only from the head onwards.
+
+The gap unit registers the lookup request of the context unit and each gap
+report (valid, beam, first missing sample and the sample after it) where they
+enter, so both reach the lookup and the queues one cycle after the ports and
+keep their order. A report is decided from its registers in the next cycle:
+restart, extension or drop, the new count and head of its beam and the RAM
+write. As the report is registered, the end and the first sample of its beam's
+newest gap are copied beside it, and the end is taken from the report decided
+in that cycle when that report is for the same beam. Whether that report took a
+new entry, and so became the newest first sample, is only known at the end of
+the cycle, so the choice between the two first samples is made in the deciding
+cycle. Registered one-hot copies of the beam select its count, head and
+newest-gap flag. Every rule of this section counts from the registered request
+and report. The drop and restart flags for the checker (``ctx_chk_gap_drop``,
+``ctx_chk_gap_restart``) leave from flops one cycle after the decision, and the
+checker follows the ports through the same stages.
 
 The RAM takes the pipelined wrapper, which registers each request beside every
 group of eight macros and the read data beside each group before its select,
@@ -911,7 +927,7 @@ finish      the last missing sample of the newest gap taken is recorded. It is
 done        the distance is formed and stored in the context
 ==========  ======================================================================
 
-A lookup that reads no entry ends 4 cycles after the first row of its block is
+A lookup that reads no entry ends 5 cycles after the first row of its block is
 taken. A walk adds 5 cycles for the first entry that it reads and one cycle for
 each further entry, the entry that ends it included. The lookup holds back only
 the first row of the next block, and the rows of its own block keep entering

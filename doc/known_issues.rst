@@ -271,7 +271,7 @@ Features not built or not measured
          its pending-gap RAM (gap RAM size and timing), and was stopped.
          With the pipelined gap RAM it synthesized to 92,845 cells, and its
          first layout was stopped for time in global placement. The present
-         unit synthesizes to 85,633 cells and has not been placed.
+         unit synthesizes to 87,225 cells and has not been placed.
        - ``mfrb_cq`` stands at +66.7 ps of setup slack after global routing
          and its repair. Its detailed routing grew to 13.9 GB at 20 % of the
          first iteration with no violation so far, and was stopped there.
@@ -919,45 +919,33 @@ Weaknesses
 
        .. list-table::
           :header-rows: 1
-          :widths: 46 18 18
+          :widths: 64 18
 
           * - Part
-            - Cells before the one-hot lookup selects
-            - Cells now
+            - Cells
           * - gap RAM wrappers, two parts, without their 128 macros
-            - 26,932
             - 26,932
           * - of these, the 8-way row selects of the read data in each group
             - 18,048
-            - 18,048
           * - ``mfrb_trial_gap`` logic
-            - 52,748
-            - 45,708
+            - 47,263
           * - of these, the four 48-bit fields of each beam (newest first
               sample, newest end, recorded sample, previous key), 6,144 flops
               with their enables and write data
-            - 20,064
-            - 20,384
+            - 20,251
           * - of these, the count and head of each beam
-            - 6,927
-            - 6,707
-          * - of these, the lookup's select step (selects of the previous
-              key, the recorded sample and the newest end, and the one-hot
-              copies of the beam)
-            - 9,703
-            - 4,297
+            - 7,080
+          * - of these, the registered gap report, with the copies of its
+              beam's newest end and first sample and their 32-way selects
+            - 6,774
           * - ``mfrb_trial_ctx`` logic
-            - 13,162
-            - 12,990
+            - 13,027
           * - of these, the four contexts (1,484 flops)
-            - 5,933
-            - 5,934
+            - 5,929
           * - of these, the bank choice of the 32 samples of a block
-            - 4,112
-            - 3,949
+            - 3,981
           * - whole unit
-            - 92,845
-            - 85,633
+            - 87,225
 
        The RAM and the per-beam fields are the state that the pending-gap
        rule needs at 32 beams. Each field array is below the 4,096 bits at
@@ -965,23 +953,15 @@ Weaknesses
        enable, so every bit carries a select of its own. The row selects are
        the cost of tiling 16,384 words onto 128-word macros.
 
-       Every path from a register to a register meets the clock (worst +10.1
-       ps, from a beam's newest end into its queue count). The worst slack is
-       -785.4 ps and the total -1,573.6 ns (before the one-hot selects -791.1
-       ps, -2,192.6 ns, and -211.1 ps from the lookup's beam register into
-       its copy of the newest end). Nearly all failing paths start at the gap
-       report ports (4,096 endpoints, worst from ``rw_trl_gap_beam`` to
-       ``ctx_chk_gap_drop``), and one starts at a register (-99.5 ps, from a
-       beam's newest end to ``ctx_chk_gap_drop``). A gap report is decided in
-       the cycle that it arrives. Its beam number selects the beam's newest
-       gap, count and head, a 48-bit subtract decides restart, extension or
-       drop, and the result reaches the count and head of every beam and the
-       write of the RAM, with the beam number and the decision each fanning
-       out through long buffer chains in the synthesized netlist. Registering
-       the report first would remove these paths, but it moves every push one
-       cycle later against the lookup, so the cancel, pop and extension rules
-       of the lookup would have to be restated for it, and the checker
-       outputs would move by a cycle. That has not been done.
+       Every path meets the clock. The worst slack is +63.5 ps, on a path
+       from a register (from the flag that tells whether the previous report
+       of the same beam took a new entry into a beam's queue head). The worst
+       path from an input port has +302.4 ps (a bank's information into the
+       bank choice), the gap report ports have +448.9 ps and
+       ``ctx_chk_gap_drop`` and ``ctx_chk_gap_restart`` leave from flops with
+       +577.6 ps. These figures include no wire delay, and a placed unit can
+       lose much of this margin on the per-beam selects, which span the
+       6,144 field flops.
    * - gap test ceiling
      - ``search_gap_one`` and ``search_gap_all`` bound the reported S/N of
        the pulse after the gap by 1.25 times its best boxcar plus a noise

@@ -47,6 +47,16 @@ module mfrb_trial_gap
   localparam int unsigned SEL_CONTROL = 4;
   localparam int unsigned SEL_COPIES = 5;
 
+  // Copies of the registered report's beam, one-hot and zero without a
+  // report, each for one group of per-beam selects
+  localparam int unsigned REPORT_KNOWN = 0;
+  localparam int unsigned REPORT_QUEUE = 1;
+  localparam int unsigned REPORT_PUSH = 2;
+  localparam int unsigned REPORT_COPIES = 3;
+
+  // Low bits of the distance that a gap must keep from the newest gap
+  localparam int unsigned NEAR_W = $clog2(GAP_SPAN_MIN + 1);
+
   // Pending gap, its first missing sample and its length
   typedef struct packed {
     logic [SEQ_W-1:0]    first;
@@ -62,102 +72,203 @@ module mfrb_trial_gap
     LOOK_DONE
   } look_e;
 
+  // Lookup request and gap report, registered
+  logic                                        request_valid_q;
+  logic     [       BEAM_W-1:0]                request_beam_q;
+  logic     [       PASS_W-1:0]                request_pass_q;
+  logic                                        request_first_q;
+  logic     [        SEQ_W-1:0]                request_end_q;
+  logic                                        report_valid_q;
+  logic     [       BEAM_W-1:0]                report_beam_q;
+  logic     [        SEQ_W-1:0]                report_seq_q;
+  logic     [        SEQ_W-1:0]                report_next_q;
+  logic     [REPORT_COPIES-1:0][NUM_BEAMS-1:0] report_onehot_q;
+  logic     [    NUM_BEAMS-1:0]                report_onehot;
+  logic     [      COUNT_W-1:0]                report_count;
+  logic     [    GAP_PTR_W-1:0]                report_head;
+  logic                                        report_known;
+
   // Queue of each beam
-  logic     [   NUM_BEAMS-1:0][  COUNT_W-1:0] count_q;
-  logic     [   NUM_BEAMS-1:0][GAP_PTR_W-1:0] head_q;
-  logic     [   NUM_BEAMS-1:0]                newest_known_q;
-  logic     [   NUM_BEAMS-1:0][    SEQ_W-1:0] newest_first_q;
-  logic     [   NUM_BEAMS-1:0][    SEQ_W-1:0] newest_next_q;
-  logic     [   NUM_BEAMS-1:0]                known_q;
-  logic     [   NUM_BEAMS-1:0][    SEQ_W-1:0] last_q;
-  logic     [   NUM_BEAMS-1:0]                prev_known_q;
-  logic     [   NUM_BEAMS-1:0][    SEQ_W-1:0] prev_end_q;
-  logic     [   NUM_BEAMS-1:0][   PASS_W-1:0] prev_pass_q;
-  logic     [   NUM_BEAMS-1:0]                restarted_q;
-  logic     [   NUM_BEAMS-1:0]                first_seen_q;
-  logic     [     COUNT_W-1:0]                push_lookup_pop;
-  logic     [     COUNT_W-1:0]                push_left;
-  logic                                       push_looked;
-  logic     [       SEQ_W-1:0]                push_apart;
-  logic     [       SEQ_W-1:0]                push_span;
-  logic                                       push_restart;
-  logic                                       push_extend;
-  logic                                       push_drop;
-  logic     [   NUM_BEAMS-1:0]                restart;
-  logic     [   NUM_BEAMS-1:0]                drop;
-  logic     [   NUM_BEAMS-1:0]                added;
+  logic     [    NUM_BEAMS-1:0][  COUNT_W-1:0] count_q;
+  logic     [    NUM_BEAMS-1:0][GAP_PTR_W-1:0] head_q;
+  logic     [    NUM_BEAMS-1:0]                newest_known_q;
+  logic     [    NUM_BEAMS-1:0][    SEQ_W-1:0] newest_first_q;
+  logic     [    NUM_BEAMS-1:0][    SEQ_W-1:0] newest_next_q;
+  logic     [    NUM_BEAMS-1:0]                known_q;
+  logic     [    NUM_BEAMS-1:0][    SEQ_W-1:0] last_q;
+  logic     [    NUM_BEAMS-1:0]                prev_known_q;
+  logic     [    NUM_BEAMS-1:0][    SEQ_W-1:0] prev_end_q;
+  logic     [    NUM_BEAMS-1:0][   PASS_W-1:0] prev_pass_q;
+  logic     [    NUM_BEAMS-1:0]                restarted_q;
+  logic     [    NUM_BEAMS-1:0]                first_seen_q;
+  logic     [      COUNT_W-1:0]                push_lookup_pop;
+  logic                                        report_same;
+  logic     [        SEQ_W-1:0]                entry_next_q;
+  logic     [        SEQ_W-1:0]                entry_first_q;
+  logic     [        SEQ_W-1:0]                previous_seq_q;
+  logic                                        previous_added_q;
+  logic     [        SEQ_W-1:0]                newest_first;
+  logic     [      COUNT_W-1:0]                push_left;
+  logic                                        push_looked;
+  logic     [        SEQ_W-1:0]                push_apart;
+  logic     [        SEQ_W-1:0]                push_span;
+  logic                                        push_restart;
+  logic                                        push_extend;
+  logic                                        push_drop;
+  logic     [    NUM_BEAMS-1:0]                restart;
+  logic     [    NUM_BEAMS-1:0]                drop;
+  logic     [    NUM_BEAMS-1:0]                added;
 
   // Lookup
-  look_e                                      state_q;
-  logic     [      BEAM_W-1:0]                beam_q;
-  logic     [  SEL_COPIES-1:0][NUM_BEAMS-1:0] beam_onehot_q;
-  logic     [   NUM_BEAMS-1:0]                beam_onehot;
-  logic     [       SEQ_W-1:0]                look_prev_end;
-  logic     [      PASS_W-1:0]                look_prev_pass;
-  logic                                       look_prev_known;
-  logic     [     COUNT_W-1:0]                look_count;
-  logic     [       SEQ_W-1:0]                look_newest_next;
-  logic                                       look_known;
-  logic     [       SEQ_W-1:0]                look_last;
-  logic                                       look_restarted;
-  logic     [   GAP_PTR_W-1:0]                look_head;
-  logic                                       look_restart;
-  logic                                       look_drop;
-  logic     [       SEQ_W-1:0]                end_q;
-  logic     [      PASS_W-1:0]                pass_q;
-  logic                                       first_q;
-  logic     [     COUNT_W-1:0]                count_snap_q;
-  logic     [       SEQ_W-1:0]                newest_last_q;
-  logic                                       newest_inside_q;
-  logic                                       discard_q;
-  logic                                       hold_q;
-  logic                                       cancel_q;
-  logic                                       taken_q;
-  logic                                       flush_q;
-  logic     [       SEQ_W-1:0]                taken_last_q;
-  logic                                       known_sel_q;
-  logic     [       SEQ_W-1:0]                last_sel_q;
+  look_e                                       state_q;
+  logic     [       BEAM_W-1:0]                beam_q;
+  logic     [   SEL_COPIES-1:0][NUM_BEAMS-1:0] beam_onehot_q;
+  logic     [    NUM_BEAMS-1:0]                beam_onehot;
+  logic     [        SEQ_W-1:0]                look_prev_end;
+  logic     [       PASS_W-1:0]                look_prev_pass;
+  logic                                        look_prev_known;
+  logic     [      COUNT_W-1:0]                look_count;
+  logic     [        SEQ_W-1:0]                look_newest_next;
+  logic                                        look_known;
+  logic     [        SEQ_W-1:0]                look_last;
+  logic                                        look_restarted;
+  logic     [    GAP_PTR_W-1:0]                look_head;
+  logic                                        look_restart;
+  logic                                        look_drop;
+  logic     [        SEQ_W-1:0]                end_q;
+  logic     [       PASS_W-1:0]                pass_q;
+  logic                                        first_q;
+  logic     [      COUNT_W-1:0]                count_snap_q;
+  logic     [        SEQ_W-1:0]                newest_last_q;
+  logic                                        newest_inside_q;
+  logic                                        discard_q;
+  logic                                        hold_q;
+  logic                                        cancel_q;
+  logic                                        taken_q;
+  logic                                        flush_q;
+  logic     [        SEQ_W-1:0]                taken_last_q;
+  logic                                        known_sel_q;
+  logic     [        SEQ_W-1:0]                last_sel_q;
 
-  logic     [       SEQ_W-1:0]                key_step;
-  logic                                       backward;
-  logic                                       cancel;
-  logic                                       quiet;
-  logic     [       SEQ_W-1:0]                newest_reach;
-  logic     [       SEQ_W-1:0]                dist_full;
-  logic     [       SEQ_W-1:0]                last_new;
-  logic                                       flush;
-  logic                                       take;
-  logic                                       take_pop;
-  logic     [     COUNT_W-1:0]                pop_count;
+  logic     [        SEQ_W-1:0]                key_step;
+  logic                                        backward;
+  logic                                        cancel;
+  logic                                        quiet;
+  logic     [        SEQ_W-1:0]                newest_reach;
+  logic     [        SEQ_W-1:0]                dist_full;
+  logic     [        SEQ_W-1:0]                last_new;
+  logic                                        flush;
+  logic                                        take;
+  logic                                        take_pop;
+  logic     [      COUNT_W-1:0]                pop_count;
 
   // Pending-gap RAM
-  logic                                       ram_read;
-  logic     [   GAP_PTR_W-1:0]                read_ptr;
-  logic     [  RAM_ADDR_W-1:0]                read_addr;
-  logic     [      PART_W-1:0]                read_part;
-  pending_t [       PARTS-1:0]                part_rdata;
-  pending_t                                   read_entry;
-  logic                                       ram_write;
-  logic     [   GAP_PTR_W-1:0]                write_ptr;
-  pending_t                                   write_entry;
-  logic                                       write_valid_q;
-  logic     [  RAM_ADDR_W-1:0]                write_addr_q;
-  pending_t                                   write_entry_q;
-  logic     [      PART_W-1:0]                write_part;
+  logic                                        ram_read;
+  logic     [    GAP_PTR_W-1:0]                read_ptr;
+  logic     [   RAM_ADDR_W-1:0]                read_addr;
+  logic     [       PART_W-1:0]                read_part;
+  pending_t [        PARTS-1:0]                part_rdata;
+  pending_t                                    read_entry;
+  logic                                        ram_write;
+  logic     [    GAP_PTR_W-1:0]                write_ptr;
+  pending_t                                    write_entry;
+  logic                                        write_valid_q;
+  logic     [   RAM_ADDR_W-1:0]                write_addr_q;
+  pending_t                                    write_entry_q;
+  logic     [       PART_W-1:0]                write_part;
 
   // Walk of the queue
-  logic     [   GAP_PTR_W-1:0]                walk_ptr_q;
-  logic     [     COUNT_W-1:0]                walk_left_q;
-  logic     [READ_LATENCY-1:0]                read_valid_q;
-  logic     [READ_LATENCY-1:0][GAP_PTR_W-1:0] read_slot_q;
-  logic     [READ_LATENCY-1:0][   PART_W-1:0] read_part_q;
-  logic                                       look_valid_q;
-  logic                                       look_inside_q;
-  logic     [   GAP_PTR_W-1:0]                look_slot_q;
-  pending_t                                   look_entry_q;
-  logic                                       walk_stop;
-  logic                                       walk_end;
-  logic                                       walk_issue;
+  logic     [    GAP_PTR_W-1:0]                walk_ptr_q;
+  logic     [      COUNT_W-1:0]                walk_left_q;
+  logic     [ READ_LATENCY-1:0]                read_valid_q;
+  logic     [ READ_LATENCY-1:0][GAP_PTR_W-1:0] read_slot_q;
+  logic     [ READ_LATENCY-1:0][   PART_W-1:0] read_part_q;
+  logic                                        look_valid_q;
+  logic                                        look_inside_q;
+  logic     [    GAP_PTR_W-1:0]                look_slot_q;
+  pending_t                                    look_entry_q;
+  logic                                        walk_stop;
+  logic                                        walk_end;
+  logic                                        walk_issue;
+
+  // Register the lookup request and each gap report, so that both reach the
+  // lookup and the queues one cycle after the ports and keep their order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+      report_valid_q  <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      request_valid_q <= 1'b0;
+      report_valid_q  <= 1'b0;
+    end else begin
+      request_valid_q <= ctx_gap_valid;
+      report_valid_q  <= rw_trl_gap_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctx_gap_valid) begin
+      request_beam_q  <= ctx_gap_beam;
+      request_pass_q  <= ctx_gap_pass;
+      request_first_q <= ctx_gap_first;
+      request_end_q   <= ctx_gap_end;
+    end
+  end
+
+  always_comb begin
+    report_onehot = '0;
+    report_onehot[rw_trl_gap_beam] = rw_trl_gap_valid;
+  end
+
+  for (genvar copy = 0; copy < REPORT_COPIES; copy++) begin : g_report_copy
+    // Keep every copy, as for the lookup's beam
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        report_onehot_q[copy] <= '0;
+      end else if (ctrl_all_clear) begin
+        report_onehot_q[copy] <= '0;
+      end else begin
+        report_onehot_q[copy] <= report_onehot;
+      end
+    end
+  end
+
+  // Copy the reported beam's newest gap as the report is registered. The
+  // report decided in the same cycle may change that gap, so its end is taken
+  // from that report when the beams match, and its first sample is chosen in
+  // the next cycle, once it is known whether that report took a new entry.
+  assign report_same = report_valid_q && (report_beam_q == rw_trl_gap_beam);
+
+  always_ff @(posedge clk) begin
+    if (rw_trl_gap_valid) begin
+      report_beam_q    <= rw_trl_gap_beam;
+      report_seq_q     <= rw_trl_gap_seq;
+      report_next_q    <= rw_trl_gap_next;
+      entry_next_q     <= report_same ? report_next_q : newest_next_q[rw_trl_gap_beam];
+      entry_first_q    <= newest_first_q[rw_trl_gap_beam];
+      previous_seq_q   <= report_seq_q;
+      previous_added_q <= report_same && !push_extend;
+    end
+  end
+
+  assign newest_first = previous_added_q ? previous_seq_q : entry_first_q;
+
+  // Select the reported beam's state
+  always_comb begin
+    report_count = '0;
+    report_head  = '0;
+    report_known = 1'b0;
+    for (int beam = 0; beam < NUM_BEAMS; beam++) begin
+      if (report_onehot_q[REPORT_KNOWN][beam]) begin
+        report_known |= newest_known_q[beam];
+      end
+      if (report_onehot_q[REPORT_QUEUE][beam]) begin
+        report_count |= count_q[beam];
+        report_head |= head_q[beam];
+      end
+    end
+  end
 
   // Select the looked-up beam's state. Each group of arrays takes its own
   // one-hot copy of the beam, because one binary select register would fan
@@ -174,17 +285,17 @@ module mfrb_trial_gap
     look_head        = '0;
     for (int beam = 0; beam < NUM_BEAMS; beam++) begin
       if (beam_onehot_q[SEL_PREV][beam]) begin
-        look_prev_end   |= prev_end_q[beam];
-        look_prev_pass  |= prev_pass_q[beam];
+        look_prev_end |= prev_end_q[beam];
+        look_prev_pass |= prev_pass_q[beam];
         look_prev_known |= prev_known_q[beam];
       end
       if (beam_onehot_q[SEL_NEWEST][beam]) begin
-        look_count       |= count_q[beam];
+        look_count |= count_q[beam];
         look_newest_next |= newest_next_q[beam];
       end
       if (beam_onehot_q[SEL_LAST][beam]) begin
-        look_known     |= known_q[beam];
-        look_last      |= last_q[beam];
+        look_known |= known_q[beam];
+        look_last |= last_q[beam];
         look_restarted |= restarted_q[beam];
       end
       if (beam_onehot_q[SEL_HEAD][beam]) begin
@@ -194,8 +305,8 @@ module mfrb_trial_gap
   end
 
   // Match a gap report with the looked-up beam by its beam number
-  assign look_restart = rw_trl_gap_valid && push_restart && (rw_trl_gap_beam == beam_q);
-  assign look_drop = rw_trl_gap_valid && push_drop && (rw_trl_gap_beam == beam_q);
+  assign look_restart = report_valid_q && push_restart && (report_beam_q == beam_q);
+  assign look_drop = report_valid_q && push_drop && (report_beam_q == beam_q);
 
   // Find a restart behind the previous lookup of the beam. Its first block
   // has a key that is not above the key of that lookup.
@@ -257,7 +368,7 @@ module mfrb_trial_gap
     end else begin
       case (state_q)
         LOOK_IDLE: begin
-          if (ctx_gap_valid) begin
+          if (request_valid_q) begin
             state_q <= LOOK_SELECT;
           end
         end
@@ -276,7 +387,7 @@ module mfrb_trial_gap
 
   always_comb begin
     beam_onehot = '0;
-    beam_onehot[ctx_gap_beam] = 1'b1;
+    beam_onehot[request_beam_q] = 1'b1;
   end
 
   for (genvar copy = 0; copy < SEL_COPIES; copy++) begin : g_select_copy
@@ -284,18 +395,18 @@ module mfrb_trial_gap
     // one select of the whole state.
     (* keep *)
     always_ff @(posedge clk) begin
-      if (ctx_gap_valid && (state_q == LOOK_IDLE)) begin
+      if (request_valid_q && (state_q == LOOK_IDLE)) begin
         beam_onehot_q[copy] <= beam_onehot;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ctx_gap_valid && (state_q == LOOK_IDLE)) begin
-      beam_q   <= ctx_gap_beam;
-      end_q    <= ctx_gap_end;
-      pass_q   <= ctx_gap_pass;
-      first_q  <= ctx_gap_first;
+    if (request_valid_q && (state_q == LOOK_IDLE)) begin
+      beam_q   <= request_beam_q;
+      end_q    <= request_end_q;
+      pass_q   <= request_pass_q;
+      first_q  <= request_first_q;
       cancel_q <= 1'b0;
     end else if (cancel) begin
       cancel_q <= 1'b1;
@@ -398,19 +509,19 @@ module mfrb_trial_gap
     end
   end
 
-  assign gap_ctx_busy = state_q != LOOK_IDLE;
+  assign gap_ctx_busy = request_valid_q || (state_q != LOOK_IDLE);
   assign gap_ctx_done = state_q == LOOK_DONE;
 
   // Decide on a gap report from its beam's state. A gap that starts before
   // the end of the newest gap of its beam shows that the beam has restarted
   // at an earlier sample since that gap.
-  assign push_lookup_pop = (beam_q == rw_trl_gap_beam) ? pop_count : '0;
-  assign push_left = count_q[rw_trl_gap_beam] - push_lookup_pop;
-  assign push_looked = (ctx_gap_valid && (state_q == LOOK_IDLE) && (ctx_gap_beam == rw_trl_gap_beam)) ||
-                       ((state_q != LOOK_IDLE) && (beam_q == rw_trl_gap_beam));
-  assign push_apart = rw_trl_gap_seq - newest_next_q[rw_trl_gap_beam];
-  assign push_span = rw_trl_gap_next - newest_first_q[rw_trl_gap_beam];
-  assign push_restart = newest_known_q[rw_trl_gap_beam] && push_apart[SEQ_W-1];
+  assign push_lookup_pop = (beam_q == report_beam_q) ? pop_count : '0;
+  assign push_left = report_count - push_lookup_pop;
+  assign push_looked = (request_valid_q && (state_q == LOOK_IDLE) && (request_beam_q == report_beam_q)) ||
+                       ((state_q != LOOK_IDLE) && (beam_q == report_beam_q));
+  assign push_apart = report_seq_q - entry_next_q;
+  assign push_span = report_next_q - newest_first;
+  assign push_restart = report_known && push_apart[SEQ_W-1];
 
   // A gap that starts less than the shortest span after the newest entry ends
   // extends that entry, because every block end in between is gapped in every
@@ -418,7 +529,8 @@ module mfrb_trial_gap
   // The newest entry is not extended during a lookup of its beam, because the
   // lookup may have read it already, nor past the length field.
   assign push_extend = !push_restart && (push_left != '0) && !push_looked &&
-                       (push_apart < SEQ_W'(GAP_SPAN_MIN)) && (push_span < SEQ_W'(1 << LENGTH_W));
+                       (push_apart[SEQ_W-1:NEAR_W] == '0) && (push_apart[NEAR_W-1:0] < NEAR_W'(GAP_SPAN_MIN)) &&
+                       (push_span[SEQ_W-1:LENGTH_W] == '0);
 
   // Drop the oldest entry of a full queue. Entries kept apart start at least
   // GAP_SPAN_MIN + 1 samples apart, so the next entry lies more than the back
@@ -433,7 +545,7 @@ module mfrb_trial_gap
     logic [COUNT_W-1:0] lookup_pop;
     logic [COUNT_W-1:0] pop;
 
-    assign push = rw_trl_gap_valid && (rw_trl_gap_beam == BEAM_W'(beam));
+    assign push = report_onehot_q[REPORT_PUSH][beam];
     assign looked = beam_onehot_q[SEL_CONTROL][beam];
     assign selected = (state_q == LOOK_SELECT) && looked;
     assign lookup_pop = looked ? pop_count : '0;
@@ -471,9 +583,9 @@ module mfrb_trial_gap
 
     always_ff @(posedge clk) begin
       if (push) begin
-        newest_next_q[beam] <= rw_trl_gap_next;
+        newest_next_q[beam] <= report_next_q;
         if (added[beam]) begin
-          newest_first_q[beam] <= rw_trl_gap_seq;
+          newest_first_q[beam] <= report_seq_q;
         end
       end
     end
@@ -558,13 +670,13 @@ module mfrb_trial_gap
   // pop in the same cycle moves. A restart or a drop moves the head past
   // the slot, so the new gap becomes the oldest entry or replaces it.
   always_comb begin
-    ram_write   = rw_trl_gap_valid;
-    write_ptr   = head_q[rw_trl_gap_beam] + GAP_PTR_W'(count_q[rw_trl_gap_beam]);
-    write_entry = '{first: rw_trl_gap_seq, length: LENGTH_W'(rw_trl_gap_next - rw_trl_gap_seq)};
-    if (!added[rw_trl_gap_beam]) begin
+    ram_write   = report_valid_q;
+    write_ptr   = report_head + GAP_PTR_W'(report_count);
+    write_entry = '{first: report_seq_q, length: LENGTH_W'(report_next_q - report_seq_q)};
+    if (push_extend) begin
       write_ptr = write_ptr - 1'b1;
-      write_entry.first = newest_first_q[rw_trl_gap_beam];
-      write_entry.length = LENGTH_W'(rw_trl_gap_next - newest_first_q[rw_trl_gap_beam]);
+      write_entry.first = newest_first;
+      write_entry.length = LENGTH_W'(push_span);
     end
   end
 
@@ -582,7 +694,7 @@ module mfrb_trial_gap
 
   always_ff @(posedge clk) begin
     if (ram_write) begin
-      write_addr_q  <= RAM_ADDR_W'({rw_trl_gap_beam, write_ptr});
+      write_addr_q  <= RAM_ADDR_W'({report_beam_q, write_ptr});
       write_entry_q <= write_entry;
     end
   end
@@ -627,7 +739,19 @@ module mfrb_trial_gap
     );
   end
 
-  assign gap_chk_drop = |drop;
-  assign gap_chk_restart = |restart;
+  // Flag a drop or a restart to the checker from flops, one cycle after the
+  // report is decided, to keep the decision off the output path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_chk_drop    <= 1'b0;
+      gap_chk_restart <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      gap_chk_drop    <= 1'b0;
+      gap_chk_restart <= 1'b0;
+    end else begin
+      gap_chk_drop    <= |drop;
+      gap_chk_restart <= |restart;
+    end
+  end
 
 endmodule

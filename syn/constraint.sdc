@@ -146,8 +146,7 @@ array set arrival_share {
 # head register at 25 %. The parent registers each
 # tracker's floor, and the tracker compares its fill range with it into a
 # flop, so the fill engine's hold flag leaves at 15 %. A checker output fed
-# from the inputs (ctx_chk_gap_drop, pack_wr_take) drives nothing in the block
-# and gets 75 %.
+# from the inputs (pack_wr_take) drives nothing in the block and gets 75 %.
 # The scheduler's rd_rw_oldest passes the top level's own logic to the ring
 # writer's input of the same name, so the FDMT side is listed here.
 array set unit_share {
@@ -211,10 +210,6 @@ array set unit_share {
   mfrb_trial_ctx/ctx_all                  0.30
   mfrb_trial_ctx/ctx_ctrl_busy            0.30
   mfrb_trial_ctx/in_ctx_alloc             0.60
-  mfrb_trial_ctx/ctx_chk_gap_restart      0.75
-  mfrb_trial_ctx/ctx_chk_gap_drop         0.75
-  mfrb_trial_gap/gap_chk_restart          0.75
-  mfrb_trial_gap/gap_chk_drop             0.75
   mfrb_trial_fetch/buf_iss_ready          0.30
   mfrb_trial_fetch/fetch_ctrl_busy        0.30
   mfrb_trial_fetch/fetch_ctrl_mem_busy    0.30

@@ -377,6 +377,13 @@ module mfrb_trial_chk
   localparam int unsigned DROP_SAMPLES = (GAP_DEPTH - 1) * (GAP_SPAN_MIN + 1);
   localparam logic [SEQ_W-1:0] DROP_REACH = SEQ_W'(DROP_SAMPLES);
 
+  logic report_valid_q;
+  logic [BEAM_W-1:0] report_beam_q;
+  logic [SEQ_W-1:0] report_seq_q;
+  logic [SEQ_W-1:0] report_next_q;
+  logic gap_back_q;
+  logic [BEAM_W-1:0] flag_beam_q;
+  logic [SEQ_W-1:0] flag_seq_q;
   logic [NUM_BEAMS-1:0] gap_seen_q;
   logic [NUM_BEAMS-1:0][SEQ_W-1:0] gap_next_q;
   logic [NUM_BEAMS-1:0] look_seen_q;
@@ -384,30 +391,68 @@ module mfrb_trial_chk
   logic [NUM_BEAMS-1:0][PASS_W-1:0] look_pass_q;
   logic [NUM_BEAMS-1:0] floor_valid_q;
   logic [NUM_BEAMS-1:0][SEQ_W-1:0] floor_q;
+  logic look_take_q;
+  fdmt_blk_t look_blk_q;
   logic look_take;
   logic [BEAM_W-1:0] look_beam;
   logic [SEQ_W-1:0] look_end;
   logic look_behind;
   logic look_same;
   logic look_back;
+  logic floor_now_valid;
+  logic [SEQ_W-1:0] floor_now;
   logic look_below;
   logic gap_behind;
   logic gap_back;
   logic [SEQ_W-1:0] gap_length;
 
-  assign look_take = in_take && expect_first_q;
-  assign look_beam = fdmt_trl_row.blk.beam;
-  assign look_end = block_last_seq(fdmt_trl_row.blk.start, fdmt_trl_row.blk.pass);
+  // Follow the gap unit, which takes each lookup and decides each report one
+  // cycle after the ports, and flags a drop or a restart one cycle after that
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_q <= 1'b0;
+      look_take_q    <= 1'b0;
+    end else if (ctrl_all_clear) begin
+      report_valid_q <= 1'b0;
+      look_take_q    <= 1'b0;
+    end else begin
+      report_valid_q <= rw_trl_gap_valid;
+      look_take_q    <= in_take && expect_first_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rw_trl_gap_valid) begin
+      report_beam_q <= rw_trl_gap_beam;
+      report_seq_q  <= rw_trl_gap_seq;
+      report_next_q <= rw_trl_gap_next;
+    end
+    if (in_take && expect_first_q) begin
+      look_blk_q <= fdmt_trl_row.blk;
+    end
+    gap_back_q  <= gap_back;
+    flag_beam_q <= report_beam_q;
+    flag_seq_q  <= report_seq_q;
+  end
+
+  assign look_take = look_take_q;
+  assign look_beam = look_blk_q.beam;
+  assign look_end = block_last_seq(look_blk_q.start, look_blk_q.pass);
 
   // A first block whose key is not above the beam's last block, or a gap
   // before the beam's newest gap, marks a restart at an earlier sample
   assign look_behind = seq_before(look_end, look_end_q[look_beam]);
-  assign look_same = (look_end == look_end_q[look_beam]) && (fdmt_trl_row.blk.pass <= look_pass_q[look_beam]);
-  assign look_back = fdmt_trl_row.blk.first && look_seen_q[look_beam] && (look_behind || look_same);
-  assign look_below = seq_before(look_end, floor_q[look_beam]);
-  assign gap_behind = seq_before(rw_trl_gap_seq, gap_next_q[rw_trl_gap_beam]);
-  assign gap_back = rw_trl_gap_valid && gap_seen_q[rw_trl_gap_beam] && gap_behind;
+  assign look_same = (look_end == look_end_q[look_beam]) && (look_blk_q.pass <= look_pass_q[look_beam]);
+  assign look_back = look_blk_q.first && look_seen_q[look_beam] && (look_behind || look_same);
+  assign gap_behind = seq_before(report_seq_q, gap_next_q[report_beam_q]);
+  assign gap_back = report_valid_q && gap_seen_q[report_beam_q] && gap_behind;
   assign gap_length = rw_trl_gap_next - rw_trl_gap_seq;
+
+  // A drop flagged in this cycle was decided in the previous one, so its
+  // floor already binds a block taken now
+  assign floor_now_valid = (ctx_chk_gap_drop && (flag_beam_q == look_beam)) || floor_valid_q[look_beam];
+  assign floor_now = (ctx_chk_gap_drop && (flag_beam_q == look_beam)) ? flag_seq_q - DROP_REACH : floor_q[look_beam];
+  assign look_below = seq_before(look_end, floor_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,33 +464,34 @@ module mfrb_trial_chk
       look_seen_q   <= '0;
       floor_valid_q <= '0;
     end else begin
-      if (rw_trl_gap_valid) begin
-        gap_seen_q[rw_trl_gap_beam] <= 1'b1;
+      if (report_valid_q) begin
+        gap_seen_q[report_beam_q] <= 1'b1;
       end
       if (look_take) begin
         look_seen_q[look_beam] <= 1'b1;
+      end
+      if (ctx_chk_gap_drop) begin
+        floor_valid_q[flag_beam_q] <= 1'b1;
       end
       if (look_take && look_back) begin
         floor_valid_q[look_beam] <= 1'b0;
       end
       if (gap_back) begin
-        floor_valid_q[rw_trl_gap_beam] <= 1'b0;
-      end else if (ctx_chk_gap_drop) begin
-        floor_valid_q[rw_trl_gap_beam] <= 1'b1;
+        floor_valid_q[report_beam_q] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rw_trl_gap_valid) begin
-      gap_next_q[rw_trl_gap_beam] <= rw_trl_gap_next;
+    if (report_valid_q) begin
+      gap_next_q[report_beam_q] <= report_next_q;
     end
     if (ctx_chk_gap_drop) begin
-      floor_q[rw_trl_gap_beam] <= rw_trl_gap_seq - DROP_REACH;
+      floor_q[flag_beam_q] <= flag_seq_q - DROP_REACH;
     end
     if (look_take) begin
       look_end_q[look_beam]  <= look_end;
-      look_pass_q[look_beam] <= fdmt_trl_row.blk.pass;
+      look_pass_q[look_beam] <= look_blk_q.pass;
     end
   end
 
@@ -456,7 +502,7 @@ module mfrb_trial_chk
 
   // The gap unit restarts a queue only for a gap before the beam's newest gap
   a_gap_restart :
-  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) ctx_chk_gap_restart |-> gap_back);
+  assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear) ctx_chk_gap_restart |-> gap_back_q);
 
   // A full queue drops its oldest entry and keeps the next one, which starts
   // at least (GAP_DEPTH - 1) * (GAP_SPAN_MIN + 1) samples before the new gap.
@@ -465,6 +511,6 @@ module mfrb_trial_chk
   // its distance.
   a_gap_drop_safe :
   assert property (@(posedge clk) disable iff (!rst_n || ctrl_all_clear)
-    look_take && floor_valid_q[look_beam] && !look_back |-> !look_below);
+    look_take && floor_now_valid && !look_back |-> !look_below);
 
 endmodule
