@@ -283,6 +283,16 @@ Features not built or not measured
          overflow) was stopped for memory in its first detailed-routing
          iteration, at 7.1 GB after 41 minutes, with 17,115 violations at
          80 % of that iteration.
+       - ``mfrb_fdmt_reader`` with the restart flag of its requests stood at
+         +12.5 ps of setup slack at the slow corner after global routing
+         (9,080 um2), and its detailed routing was stopped for memory at
+         40 % of the first iteration, at 10.5 GB beside another routing,
+         so the README's routed figure is that of the unit before the flag.
+       - ``mfrb_fdmt_off_write`` (73 macros) stopped at detailed placement
+         with DPL-0036 on the shared settings. With the macro-bound settings
+         it was stopped for memory during clock tree synthesis, so it has
+         no figure. ``mfrb_fdmt_off_ring`` (221 macros) has not been run on
+         those settings.
        - ``mfrb_fdmt_off_code`` was stopped for time in detailed routing
          (``mfrb_fdmt_off_code`` routing).
        - ``mfrb_ctrl``, on its die sized for 16,425 pins, was stopped for
