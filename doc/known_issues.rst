@@ -44,7 +44,11 @@ Failing tests
        A mend would have to judge the samples of an old-epoch block by the
        ring slots that the later epochs have written (``valid_from`` does not
        show the write position in the first ring depth of an epoch), and
-       count every zeroed block. It has not been made.
+       count every zeroed block. It has not been made. On the present tree
+       the group passes, after the issue stage of the ring writer and the
+       pending-gap store of the trial unit changed their timing. The cause
+       above stands, and why the block's data no longer return during the
+       restarts has not been analysed, so the group stays on this list.
    * - ``uc_restart_two_beams``
      - ``CNT_BLOCKS`` reads fewer blocks than the model (469 against 475 on
        seed 1), while
@@ -178,20 +182,25 @@ Features not built or not measured
        ``uc_mask_beam_commit`` and ``uc_restart_two_beams``. No seed above 4
        has run.
    * - CI time
-     - The last run of ``.ci/run``, on the present tree and 8 cores beside
-       two layouts (load about 10 to 15), passed in 2,312 s (39 minutes) and
-       used about 16,250 CPU seconds. A two-core run takes about half of its
-       CPU seconds, about 135 minutes at this load, which is over the
-       120-minute limit. The CPU seconds of a run depend on the load of the
-       machine, so the figure is an estimate. No two-core run of the present
-       tree has been made (a run held to two cores passed in 109 minutes on
-       an earlier tree). Coverage builds at ``-O2`` gave no gain on the
-       top-level harness (*Verification*, section CPU time). The full elaboration (about 11.4 GB) is the largest process,
-       and a machine with less memory than this one has not been tried.
+     - The last run of ``.ci/run``, on 8 cores beside two layouts, passed
+       in 2,722 s (45 minutes) and used about 16,000 CPU seconds. A
+       two-core run takes about half of its CPU seconds, about 135 minutes
+       at this load, which is over the 120-minute limit. The CPU seconds of
+       a run depend on the load of the machine, so the figure is an
+       estimate. No two-core run of the present tree has finished: one held
+       to two cores beside two layouts was stopped after 58 minutes, and a
+       run held to two cores passed in 109 minutes on an earlier tree. The
+       simulation profile of the normal top-level harness is flat (no
+       function above 5 %, of which Verilator's assertion-control query is
+       about 4 %), so the remaining time is the evaluation of the RTL.
+       Coverage builds at ``-O2`` gave no gain on the top-level harness
+       (*Verification*, section CPU time). The full elaboration (about
+       11.4 GB) is the largest process, and a machine with less memory than
+       this one has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run it
-       reached 99.2 % of lines (8,178 of 8,244) and 98.8 % of branches
-       (3,653 of 3,698), every file at 90 % or more, and all 40 test plan
+       reached 99.2 % of lines (8,314 of 8,383) and 98.8 % of branches
+       (3,722 of 3,769), every file at 90 % or more, and all 40 test plan
        cover points. The 61 groups of
        ``dv/cov/skip.txt`` (top-level groups kept on the normal harness to
        keep the CI time, checks without RTL, the full4 build and the
@@ -301,8 +310,8 @@ Features not built or not measured
          after detailed placement, with the clock ideal, was -8.1 ps.
 
        ``mfrb_ingest`` has changed since its placed miss and has not been
-       placed again. Without every leaf of a parent routed, ``make top-sta``
-       has not timed any parent's boundaries.
+       placed again. ``make top-sta`` has timed one parent, the ring writer
+       at the four-beam size (assembled boundary timing).
    * - gate-level checks
      - ``make gate-netlist`` gives the small top with 14 wrapper arrays
        kept as black boxes in 36 minutes at 2.36 GB resident (the earlier
@@ -408,18 +417,9 @@ Timing and area
        stopped in the timing repair of its floorplan at -99.6 ps, on
        wire-load estimates, from the issue sequence register of ``u_fill``
        and the ``trk_valid_from`` registers of the 96 ring trackers.
-       ``mfrb_ring_issue`` has not been routed. Its first layout at the
-       four-beam size (45,744 cells) stood at -426.9 ps of setup slack
-       (total -484.6 ps) after global routing and its repair, on the
-       select and 48-bit compare of the trackers' ``valid_from`` in front
-       of ``iss_trk_raise``, and its detailed routing was stopped for time
-       with 9,859 violations at 14.5 GB. The raise is now decided into a
-       flop as a sample starts, and the completion queue sits on one
-       register-file macro instead of flops. The unit now places at
-       +93.6 ps with 29,524 cells (``make synth``), but it has not been
-       routed, so it is still the one leaf of ``mfrb_ring_writer`` at the
-       four-beam size without a routed abstract, and ``make top-sta
-       STA_PARENT=mfrb_ring_writer CONFIG=full4`` has not run.
+       ``mfrb_ring_issue`` passes routed at the four-beam size (README,
+       section Timing), so every leaf of ``mfrb_ring_writer`` at that size
+       has a routed abstract. At the full size it has not been placed.
 
        The parts of the FDMT engines and of the trial unit that have
        neither a row in the README nor a layout that did not finish (layout)
@@ -482,7 +482,18 @@ Timing and area
        picked by its slow-corner arrival, so at the fast corner it can sit
        off the mean by up to that skew.
    * - assembled boundary timing
-     - No boundary of the assembled block has been timed on routed units.
+     - ``make top-sta STA_PARENT=mfrb_ring_writer CONFIG=full4`` runs on
+       routed abstracts of all three parts and fails. At the slow corner it
+       misses setup by 199.2 ps (10 paths listed, all from
+       ``rd_rw_oldest`` at its share of 40 % through about 1.1 ns of the
+       trackers' unplaced logic into a tracker flop). At the fast corner it
+       misses hold by 5.8 ps where ``rst_n`` meets the 25.8 ps removal time
+       of the glue's flops, against the 20 ps minimum input delay of the
+       port budget. Both failures sit in the glue, which is mapped without
+       timing repair (parents' own logic). The reports list the ten worst
+       paths of each corner, all of these two kinds, so whether a path
+       between two routed parts also fails is not shown. No other parent
+       has been timed.
        ``make top-sta`` fails before mapping while any leaf of the parent
        lacks a routed abstract at either corner, and most leaves have not
        been routed under the present rule (layout). The check reads each
@@ -520,7 +531,9 @@ Timing and area
        (``iss_trk_cand``) went through a compare in every tracker, and one
        path between two tracker flops missed by a few picoseconds. The gap
        room now leaves each tracker from a register and the compare is made
-       once in the issue stage, and ``make top-sta`` has not been run since.
+       once in the issue stage. The run of the four-beam ring writer on
+       routed parts misses setup only in the trackers, on the oldest
+       position from the scheduler (assembled boundary timing).
        These are figures of unplaced logic and stand-in abstracts, not of a
        layout. Timed alone, ``mfrb_fdmt`` also misses hold where its own
        ``rst_n`` port meets the removal time of a glue flop, which exceeds

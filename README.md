@@ -132,20 +132,21 @@ earlier netlist.
 
 ### CI run time
 
-The last run of `.ci/run` on a fresh clone of the present tree passed in
-2,312 s (39 minutes) on a machine of 8 cores, beside two layouts on three and
-two cores, at a load average of about 10 to 15. Its 194 test groups ran in
-2,305 s (13,003 CPU seconds), with 192 passed and the two failing groups
+The last run of `.ci/run` on a fresh clone of the present RTL passed in
+2,722 s (45 minutes) on a machine of 8 cores, beside a layout on three cores
+and another on two. Its full elaboration was held stopped for 16 minutes so
+that it would not run out of memory beside the layout's detailed routing, which
+lengthened the run by about 7 minutes. Its 194 test groups ran in 2,313 s
+(12,152 CPU seconds), with 193 passed and `uc_restart_two_beams` failing as
 listed in *Known issues*. Coverage met its targets (84 files, 40 of 40 test
-plan cover points), all 5 proofs and all 36 mutant rows passed (2,023 CPU
-seconds), and lint, the share check and both elaborations passed, with Yosys
-on one thread. The closing line of the run, which counts groups, proofs and
-mutant rows together, read 233 passed and 2 failed.
-The run used about 16,250 CPU seconds in all. On two cores the run is bound by
-its CPU seconds and takes about half of them in seconds, about 135 minutes at
-this load, over the limit of 120. A run held to two cores (`taskset`, so `nproc` gave 2) of an earlier
-tree passed in 6,567 s (109 minutes), and no two-core run of the present tree
-has been made.
+plan cover points), all 5 proofs and all 36 mutant rows passed (2,347 CPU
+seconds), and lint, the share check and both elaborations passed. The closing
+line read 234 passed and 1 failed. The run used about 16,000 CPU seconds in
+all, which on two cores gives about 135 minutes, over the limit of 120. A run
+held to two cores (`taskset`, so `nproc` gave 2) of an earlier tree passed in
+6,567 s (109 minutes). A run of the present tree held to two cores beside two
+layouts was stopped after 58 minutes with 14 groups done, whose CPU seconds
+were 7 % above those of the 8-core run, so it gives no two-core figure.
 
 The changes below keep every group, its stimulus and its checks, every
 coverage figure and every mutant verdict. Each was measured on the parts that
@@ -175,10 +176,13 @@ with them (the stress groups, the gap walk of the trial context and the lead
 test of the ring writer) take about as much again, so that run used about as
 many CPU seconds as before those changes.
 
-The last two rows were measured on single builds and groups, two at a time on
-the shared machine at a load of 2 to 10, and the last CI run above includes
-them. Together they save about 600 CPU seconds, or about 4 % of the last run,
-so a run on two cores still needs over two hours by its CPU seconds. The
+The two rows on optimization levels were measured on single builds and
+groups, two at a time on the shared machine at a load of 2 to 10, and save
+about 600 CPU seconds together. The last two rows were estimated at about
+1,900 CPU seconds together. The last CI run above includes every row, and its
+tests used 12,152 CPU seconds against 13,003 in the run before it, while its
+mutant rows used 2,347 against 2,023, so a run on two cores still needs over
+two hours by its CPU seconds. The
 evaluation of the coverage builds stays at `-O1`, because at `-O2` the
 top-level coverage harness took 582 CPU seconds to build against 405 and
 `fe_normal` ran no faster on it (30.4 and 28.6 s against 23.6 and 26.2 s).
@@ -260,7 +264,6 @@ row says so.
 | `mfrb_trial_stats` | sub-module, full | 54,230 (64 macros) | 224,138 | +52.0 ps | earlier budgets | `make synth UNIT=mfrb_trial_stats CONFIG=full` |
 | `mfrb_cluster` | whole, full4 | 78,915 (4 macros) | 11,226 | +328.3 ps | present budgets | `make synth UNIT=mfrb_cluster CONFIG=full4` |
 | `mfrb_cq` | whole, full | 53,328 (8 macros) | 10,077 | +323.7 ps | earlier budgets | `make synth UNIT=mfrb_cq CONFIG=full` |
-| `mfrb_ring_issue` | sub-module, full4 | 29,524 (1 macro) | 4,309 | +93.6 ps | present budgets, not yet routed | `make synth UNIT=mfrb_ring_issue CONFIG=full4` |
 
 | Unit | Routed as | Cells | Area (um2) | Setup slack, slow and fast | Hold slack, slow and fast | DRC violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|
@@ -270,6 +273,7 @@ row says so.
 | `mfrb_ring_pack` | sub-module, full4, present clock rule | 14,870 (13 macros) | 3,473 | +106.3 ps, +230.2 ps | +31.9 ps, +19.1 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_pack CONFIG=full4` |
 | `mfrb_ring_track` | sub-module alone, full4, default parameters (pass 0), present clock rule | 7,941 | 980 | +55.2 ps, +163.5 ps | +21.8 ps, +19.3 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_track CONFIG=full4` |
 | `mfrb_ring_fill` | sub-module, full4, present clock rule | 3,443 | 361 | +102.6 ps, +232.9 ps | +17.3 ps, +17.4 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_fill CONFIG=full4` |
+| `mfrb_ring_issue` | sub-module, full4, present clock rule | 30,294 (1 macro) | 4,510 | +95.1 ps, +246.6 ps | +37.1 ps, +2.3 ps | 0 | 0 | `make pnr UNIT=mfrb_ring_issue CONFIG=full4` |
 | `mfrb_norm` | whole, full, present clock rule | 27,760 | 3,612 | +103.3 ps, +324.4 ps | +44.0 ps, +26.8 ps | 0 | 0 | `make pnr UNIT=mfrb_norm CONFIG=full` |
 | `mfrb_fdmt_on_iter` | sub-module, full, present clock rule | 11,820 | 1,470 | +209.5 ps, +369.0 ps | +35.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_iter CONFIG=full` |
 | `mfrb_fdmt_sched` | whole, full4, present clock rule | 16,688 | 2,106 | +189.3 ps, +390.0 ps | +29.6 ps, +20.7 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_sched CONFIG=full4` |
@@ -280,6 +284,16 @@ row says so.
 | `mfrb_trial_peak` | sub-module, full, present clock rule | 17,138 | 2,042 | +44.5 ps, +397.9 ps | +37.6 ps, +31.3 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_peak CONFIG=full` |
 | `mfrb_trial_snr` | sub-module, full, present clock rule | 29,294 | 3,608 | +26.5 ps, +384.6 ps | +52.7 ps, +31.8 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_fdmt_on_out` | sub-module, full, present clock rule | 30,064 | 3,933 | +24.9 ps, +326.1 ps | +41.7 ps, +26.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_out CONFIG=full` |
+
+The boundaries of one parent have been timed on routed parts.
+`make top-sta STA_PARENT=mfrb_ring_writer CONFIG=full4` reads the routed
+abstracts of the packers, the fill engine and the issue stage and fails: the
+ring trackers, which are mapped unplaced with the ring writer's own logic,
+miss setup at the slow corner by 199.2 ps on the oldest position from the
+scheduler, and the own flops of the ring writer miss hold at the fast corner
+by 5.8 ps on the removal time of `rst_n`. The reports list the ten worst
+paths of each corner, all of these two kinds. *Known issues* gives the
+details, and no other parent has been timed.
 
 ### 32-beam and full-size runs
 
