@@ -42,7 +42,7 @@ its tests.
 
 The four-beam search runs end to end in the small configuration: the top-level
 tests compare every output record, every cut-out byte and the back-end
-counters with the model. Two top-level groups fail, and the 32-beam acceptance
+counters with the model. One top-level group fails (a second one listed as failing passes on the present tree), and the 32-beam acceptance
 run has not been run at its specified length (see below). Failing tests,
 missed targets and open weaknesses are listed in *Known issues*.
 
