@@ -242,14 +242,21 @@ SYN_FLOW = $(MAKE) -C $(SYN_DIR) -f $${FLOW_HOME}/Makefile DESIGN_CONFIG=$(CURDI
   MFRB_ROOT=$(CURDIR) MFRB_LIST=$(CURDIR)/$(LIST_DIR)/$(CONFIG).f UNIT=$(UNIT) CONFIG=$(CONFIG) \
   PARAMS="$(PARAMS)" WORK_HOME=$(abspath $(SYN_DIR))
 
+# The top is synthesized whole and timed at both corners without placement.
+# Every other unit is synthesized, placed and timed at the slow corner.
 synth:
 	@$(call require,yosys)
 	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
 	@$(call require_file,$(LIST_DIR)/$(CONFIG).f)
 	mkdir -p $(SYN_DIR)
 	rm -f $(SYN_SUMMARY)
+ifeq ($(UNIT),mfrb_top)
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/synth_sta.tcl RUN_LOG_NAME_STEM=1_sta run
+else
 	$(SYN_FLOW) place
 	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=4_sta run
+endif
 	@test -s $(SYN_SUMMARY) || { echo "make synth: no timing summary for $(UNIT)" >&2; exit 1; }
 	@cat $(SYN_SUMMARY)
 
@@ -358,16 +365,38 @@ PNR_REPORTS = $(SYN_DIR)/reports/asap7/$(SYN_STAGE)
 PNR_FINAL = $(abspath $(SYN_DIR))/logs/asap7/$(SYN_STAGE)/6_report.log \
   $(abspath $(SYN_DIR))/results/asap7/$(SYN_STAGE)/6_final.sdc
 
+# Layouts of the whole block, as unit:config or unit:config:NAME=VALUE,...
+# Units past 40,000 cells at the full size are laid out at the four-beam size
+# where their per-beam state sets the size, and the parents part by part.
+PNR_LAYOUTS ?= mfrb_ctrl:full mfrb_ingest:full mfrb_rfi:full mfrb_norm:full mfrb_inj:full \
+  mfrb_decim_pass:full:OUT_PASS=1 mfrb_decim_pass:full:OUT_PASS=2 mfrb_cluster:full4 mfrb_cq:full \
+  mfrb_cutout:full mfrb_out:full mfrb_mm:full \
+  mfrb_ring_pack:full mfrb_ring_fill:full mfrb_ring_issue:full4 mfrb_ring_track:full4 \
+  mfrb_fdmt_sched:full4 mfrb_fdmt_reader:full4 \
+  mfrb_fdmt_on_inbuf:full mfrb_fdmt_on_iter:full mfrb_fdmt_on_init:full mfrb_fdmt_on_lanes:full \
+  mfrb_fdmt_on_hist:full4 mfrb_fdmt_on_buf:full mfrb_fdmt_on_out:full \
+  mfrb_fdmt_off_slot:full mfrb_fdmt_off_iter:full mfrb_fdmt_off_lanes:full mfrb_fdmt_off_buf:full \
+  mfrb_fdmt_off_code:full mfrb_fdmt_off_write:full mfrb_fdmt_off_ring:full mfrb_fdmt_off_prefetch:full \
+  mfrb_trial_ctx:full mfrb_trial_fetch:full mfrb_trial_stats:full mfrb_trial_snr:full mfrb_trial_wr:full \
+  mfrb_trial_box:full mfrb_trial_peak:full
+PNR_JOBS ?= 1
+PNR_ALL_DIR = $(BUILD)/pnr
+
+# Lay out every unit of PNR_LAYOUTS, or the one unit given by UNIT
 pnr:
 	@$(call require,yosys)
 	@$(call require,$(PYTHON))
 	@test -n "$${FLOW_HOME:-}" || { echo "make: FLOW_HOME is not set" >&2; exit 1; }
 	@$(call require_file,$(LIST_DIR)/$(CONFIG).f)
+ifeq ($(UNIT),mfrb_top)
+	bash syn/pnr_all.sh $(PNR_ALL_DIR) $(PNR_JOBS) $(PNR_LAYOUTS)
+else
 	mkdir -p $(SYN_DIR)
 	rm -f $(PNR_REPORTS)/route_figures.txt
 	$(SYN_FLOW) $(PNR_FINAL)
 	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/route_sta.tcl RUN_LOG_NAME_STEM=6_route_sta run
 	$(PYTHON) syn/pnr_report.py $(PNR_REPORTS) --corners $(PNR_CORNERS) --unit $(SYN_TAG)
+endif
 
 # Time a parent's unit boundaries with its leaf units as abstracts
 # A unit laid out by sub-module is a parent of its parts. Its own logic is

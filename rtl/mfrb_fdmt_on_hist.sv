@@ -63,47 +63,47 @@ module mfrb_fdmt_on_hist
     hist_line_t tail;
   } old_t;
 
-  logic       [       LAST_STAGE:2]                  stage_valid_q;
-  meta_t                                             meta_q        [LAST_STAGE+1];
-  logic       [       OFFSET_W-1:0]                  offset_s2_q;
-  logic       [       LANE_STAGE:2]                  lead_valid_q;
-  pair_t                                             lead_pair_q   [LANE_STAGE+1];
-  logic                                              pair_unused;
-  logic       [      NUM_BEAMS-1:0][HIST_ADDR_W-1:0] beam_base;
+  logic       [              LAST_STAGE:2]                  stage_valid_q;
+  meta_t                                                    meta_q        [LAST_STAGE+1];
+  logic       [              OFFSET_W-1:0]                  offset_s2_q;
+  logic       [              LANE_STAGE:2]                  lead_valid_q;
+  pair_t                                                    lead_pair_q   [LANE_STAGE+1];
+  logic                                                     pair_unused;
+  logic       [             NUM_BEAMS-1:0][HIST_ADDR_W-1:0] beam_base;
 
-  logic       [    HIST_LINE_W-1:0]                  read_line;
-  logic       [      HIST_COLS-1:0]                  col_read;
-  logic       [      HIST_COLS-1:0]                  col_write;
-  logic       [      HIST_COLS-1:0][ HIST_ROW_W-1:0] col_row;
-  hist_line_t [      HIST_COLS-1:0]                  col_wdata;
-  hist_line_t [      HIST_COLS-1:0]                  col_rdata;
-  logic                                              col_write_q;
+  logic       [           HIST_LINE_W-1:0]                  read_line;
+  logic       [             HIST_COLS-1:0]                  col_read;
+  logic       [             HIST_COLS-1:0]                  col_write;
+  logic       [             HIST_COLS-1:0][ HIST_ROW_W-1:0] col_row;
+  hist_line_t [             HIST_COLS-1:0]                  col_wdata;
+  hist_line_t [             HIST_COLS-1:0]                  col_rdata;
+  logic                                                     col_write_q;
 
-  hist_line_t [HIST_SPAN_LINES-1:0][     OCTETS-1:0] octet_q;
-  window_t                                           window_q;
-  old_t                                              old_q         [LAST_STAGE+1];
-  shift_t     [                1:0]                  coarse_q;
-  field_t     [                1:0]                  field_q;
-  row_t       [                1:0]                  unpack_q;
+  hist_line_t [       HIST_SPAN_LINES-1:0][     OCTETS-1:0] octet_q;
+  window_t                                                  window_q;
+  old_t       [MERGE_STAGE:WINDOW_STAGE+1]                  old_q;
+  shift_t     [                       1:0]                  coarse_q;
+  field_t     [                       1:0]                  field_q;
+  row_t       [                       1:0]                  unpack_q;
 
-  row_t       [                1:0]                  tail_q;
-  field_t     [                1:0]                  pack_q;
-  shift_t     [                1:0]                  fine_q;
-  logic       [                1:0][SHIFT_WORDS-1:0] fine_mask_q;
-  window_t                                           merged;
-  logic                                              carry_hit;
-  logic       [          END_W-1:0]                  merge_end;
-  logic                                              carry_valid_q;
-  logic       [    HIST_LINE_W-1:0]                  carry_line_q;
-  hist_line_t                                        carry_q;
-  logic                                              flush;
-  logic                                              write_valid_q;
-  logic       [    HIST_LINE_W-1:0]                  write_line_q;
-  logic       [    HIST_SPAN_W-1:0]                  write_count_q;
-  window_t                                           write_data_q;
-  logic       [    HIST_LINE_W-1:0]                  write_line;
-  logic       [    HIST_SPAN_W-1:0]                  write_count;
-  window_t                                           write_data;
+  row_t       [                       1:0]                  tail_q;
+  field_t     [                       1:0]                  pack_q;
+  shift_t     [                       1:0]                  fine_q;
+  logic       [                       1:0][SHIFT_WORDS-1:0] fine_mask_q;
+  window_t                                                  merged;
+  logic                                                     carry_hit;
+  logic       [                 END_W-1:0]                  merge_end;
+  logic                                                     carry_valid_q;
+  logic       [           HIST_LINE_W-1:0]                  carry_line_q;
+  hist_line_t                                               carry_q;
+  logic                                                     flush;
+  logic                                                     write_valid_q;
+  logic       [           HIST_LINE_W-1:0]                  write_line_q;
+  logic       [           HIST_SPAN_W-1:0]                  write_count_q;
+  window_t                                                  write_data_q;
+  logic       [           HIST_LINE_W-1:0]                  write_line;
+  logic       [           HIST_SPAN_W-1:0]                  write_count;
+  window_t                                                  write_data;
 
   // First word of a pair's row in its window
   function automatic logic [START_W-1:0] row_start(
@@ -442,8 +442,8 @@ module mfrb_fdmt_on_hist
       end
     end
     for (int k = 1; k >= 0; k--) begin
-      logic        [START_W-1:0] start;
-      logic        [INDEX_W-1:0] base;
+      logic [START_W-1:0] start;
+      logic [INDEX_W-1:0] base;
 
       start =
           row_start(meta_q[MERGE_STAGE].addr[HIST_OFFSET_W-1:0], meta_q[MERGE_STAGE].words[0], k);

@@ -37,29 +37,29 @@ module mfrb_fdmt_on_init
     logic [1:0][POS_W-1:0]      wr_pos;
   } init_cmd_t;
 
-  logic                                      subq_valid;
-  sub_rec_t                                  subq_rec;
-  logic                                      subq_pop;
-  logic                                      subq_done;
-  logic      [SUB_IDX_W-1:0]                 pass_base;
+  logic                                                 subq_valid;
+  sub_rec_t                                             subq_rec;
+  logic                                                 subq_pop;
+  logic                                                 subq_done;
+  logic      [           SUB_IDX_W-1:0]                 pass_base;
 
-  logic                                      active_q;
-  logic                                      phase_q;
-  logic      [          1:0][     POS_W-1:0] wr_pos_q;
-  logic                                      issue;
-  logic                                      issue_last;
-  init_cmd_t                                 issue_cmd;
-  logic      [          1:0][   COUNT_W-1:0] pair_count;
-  logic      [          1:0][INIT_ROW_W-1:0] pair_first;
-  logic      [  COUNT_W-1:0]                 phase_row;
-  logic                                      rec_unused;
-  logic                                      cmd_unused;
+  logic                                                 active_q;
+  logic                                                 phase_q;
+  logic      [                     1:0][     POS_W-1:0] wr_pos_q;
+  logic                                                 issue;
+  logic                                                 issue_last;
+  init_cmd_t                                            issue_cmd;
+  logic      [                     1:0][   COUNT_W-1:0] pair_count;
+  logic      [                     1:0][INIT_ROW_W-1:0] pair_first;
+  logic      [             COUNT_W-1:0]                 phase_row;
+  logic                                                 rec_unused;
+  logic                                                 cmd_unused;
 
-  logic      [   STAGES-1:0]                 stage_valid_q;
-  init_cmd_t                                 stage_cmd_q   [                STAGES];
-  channel_t  [          1:0]                 channel_q     [CHAIN_FIRST:CHAIN_LAST];
-  chain_t    [          1:0]                 chain_q       [CHAIN_FIRST:CHAIN_LAST];
-  row_t      [          1:0][           1:0] select_q;
+  logic      [              STAGES-1:0]                 stage_valid_q;
+  init_cmd_t                                            stage_cmd_q   [STAGES];
+  channel_t  [CHAIN_LAST-1:CHAIN_FIRST][           1:0] channel_q;
+  chain_t    [  CHAIN_LAST:CHAIN_FIRST][           1:0] chain_q;
+  row_t      [                     1:0][           1:0] select_q;
 
   // Walk the channel pairs of the pass
   assign pass_base = SUB_IDX_W'(SUB_BASE[seq_ini_pass][0]);
@@ -169,9 +169,16 @@ module mfrb_fdmt_on_init
   for (genvar stage = CHAIN_FIRST + 1; stage <= CHAIN_LAST; stage++) begin : g_chain
     localparam int unsigned M = stage - CHAIN_FIRST;
 
+    if (stage < CHAIN_LAST) begin : g_channel
+      always_ff @(posedge clk) begin
+        if (stage_valid_q[stage-1]) begin
+          channel_q[stage] <= channel_q[stage-1];
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (stage_valid_q[stage-1]) begin
-        channel_q[stage] <= channel_q[stage-1];
         for (int ch = 0; ch < 2; ch++) begin
           chain_q[stage][ch] <= chain_q[stage-1][ch];
           for (int t = 0; t < BLOCK_LEN; t++) begin

@@ -57,11 +57,11 @@ module mfrb_fdmt_on_out
   logic                                     row_ready;
   logic                                     issue;
   logic      [   READ_DELAY-1:0]            read_valid_q;
-  read_t                                    read_q        [ READ_DELAY];
+  read_t                                    read_q        [READ_DELAY];
   buf_rd_t   [    BUF_PORTS-1:0]            request_q;
   logic      [     FLIGHT_W-1:0]            in_flight;
 
-  fdmt_row_t                                queue_mem_q   [QUEUE_DEPTH];
+  fdmt_row_t [  QUEUE_DEPTH-1:0]            queue_mem_q;
   logic      [  QUEUE_PTR_W-1:0]            queue_wr_q;
   logic      [  QUEUE_PTR_W-1:0]            queue_rd_q;
   logic      [QUEUE_LEVEL_W-1:0]            queue_level_q;

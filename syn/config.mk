@@ -111,21 +111,6 @@ ifeq ($(UNIT),mfrb_trial_peak)
 export CORE_UTILIZATION = 30
 endif
 
-# Flop arrays of the on-chip history
-# The history's window, carry and select stages and the initializer's line buffers
-# are arrays of a few wide lines written at a variable index. Yosys collects them as
-# memories of up to 9,216 bits, which the flow's memory size check refuses, although
-# they must stay in flops to be read whole.
-ifneq ($(filter $(UNIT),mfrb_fdmt_on_hist mfrb_fdmt_on_init),)
-export SYNTH_MEMORY_MAX_BITS = 16384
-endif
-
-# The on-chip output stage queues eight rows of 589 bits for the off-chip
-# engine in flops and offers the head row straight from them.
-ifeq ($(UNIT),mfrb_fdmt_on_out)
-export SYNTH_MEMORY_MAX_BITS = 8192
-endif
-
 # Pin-bound units
 # A unit listed here has more ports than a die sized for its cells has pin sites, so its
 # die is sized from the port count instead. Pins go on M4 to M7 one track apart, which
