@@ -106,6 +106,21 @@ contains:
    * - ``<unit>.lef``
      - the unit's abstract LEF
 
+``make pnr`` without ``UNIT`` lays out every entry of ``PNR_LAYOUTS`` in the
+Makefile, one after another (``PNR_JOBS`` runs more at once), each as its own
+``make pnr UNIT=<unit> CONFIG=<config>`` with its log in ``build/pnr``. Every
+entry runs whatever the others give, and the target then prints the outcome
+of each and fails unless all of them passed. You can set ``PNR_LAYOUTS`` on
+the command line to lay out a few entries the same way. An entry with
+parameters is written ``unit:config:NAME=VALUE``.
+
+``make synth`` without ``UNIT`` synthesizes the whole top at the full size
+with the flow's synthesis step, and ``syn/synth_sta.tcl`` times the netlist at
+both corners with the clock ideal and the wires taken as zero length, after
+buffering its wide nets (``repair_design -pre_placement``). It prints one line
+with the cells, macros and buffers and each corner's worst setup and hold
+slack, and fails on negative slack.
+
 Port budgets
 ------------
 
@@ -269,14 +284,6 @@ A few units need settings of their own, all in ``syn/config.mk``:
      - utilization 30 %
      - At 40 % its die has about 3,020 pin sites for 3,088 ports, and at
        35 % pin placement still lacked 8 sites.
-   * - ``mfrb_fdmt_on_out``
-     - memory size limit raised to 8,192 bits
-     - Its queue of eight 589-bit rows for the off-chip engine is kept in
-       flops, and the head row is offered straight from them.
-   * - ``mfrb_fdmt_on_hist``, ``mfrb_fdmt_on_init``
-     - memory size limit raised to 16,384 bits
-     - Their wide flop arrays, written at a variable index, are collected as
-       memories that the flow's size check refuses, and must stay in flops.
    * - ``mfrb_ctrl``, ``mfrb_cutout``, ``mfrb_fdmt_on_init``,
        ``mfrb_ring_fill`` (full size)
      - die sized from the port count, pins on M4 to M7
