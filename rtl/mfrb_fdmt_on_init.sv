@@ -157,6 +157,7 @@ module mfrb_fdmt_on_init
           channel_q[CHAIN_FIRST][ch][sample] <= inb_ini_rdata[sample][
               stage_cmd_q[CHAIN_FIRST-1].lane*PAIR_W+ch*IN_SAMPLE_W+:IN_SAMPLE_W];
         end
+        chain_q[CHAIN_FIRST][ch] <= '0;
         for (int t = 0; t < BLOCK_LEN; t++) begin
           chain_q[CHAIN_FIRST][ch][0][t] <= sum_t'(signed'(inb_ini_rdata[t+INPUT_OVERLAP][
               stage_cmd_q[CHAIN_FIRST-1].lane*PAIR_W+ch*IN_SAMPLE_W+:IN_SAMPLE_W]));
