@@ -378,7 +378,7 @@ PNR_LAYOUTS ?= mfrb_ctrl:full mfrb_ingest:full mfrb_rfi:full mfrb_norm:full mfrb
   mfrb_fdmt_off_slot:full mfrb_fdmt_off_iter:full mfrb_fdmt_off_lanes:full mfrb_fdmt_off_buf:full \
   mfrb_fdmt_off_code:full mfrb_fdmt_off_write:full mfrb_fdmt_off_ring:full mfrb_fdmt_off_prefetch:full \
   mfrb_trial_ctx:full mfrb_trial_fetch:full mfrb_trial_stats:full mfrb_trial_snr:full mfrb_trial_wr:full \
-  mfrb_trial_box:full mfrb_trial_peak:full
+  mfrb_trial_box_sum:full mfrb_trial_box_lane:full mfrb_trial_peak:full
 PNR_JOBS ?= 1
 PNR_ALL_DIR = $(BUILD)/pnr
 
@@ -411,6 +411,7 @@ STA_UNITS.mfrb_fdmt_off := mfrb_fdmt_off_slot mfrb_fdmt_off_iter mfrb_fdmt_off_l
   mfrb_fdmt_off_code mfrb_fdmt_off_write mfrb_fdmt_off_ring mfrb_fdmt_off_prefetch
 STA_UNITS.mfrb_trial := mfrb_trial_ctx mfrb_trial_fetch mfrb_trial_stats mfrb_trial_snr mfrb_trial_wr \
   mfrb_trial_box mfrb_trial_peak
+STA_UNITS.mfrb_trial_box := mfrb_trial_box_sum mfrb_trial_box_lane
 STA_UNITS.mfrb_ring_writer := mfrb_ring_pack mfrb_ring_fill mfrb_ring_issue
 sta_leaves = $(foreach unit,$(STA_UNITS.$(1)),$(if $(STA_UNITS.$(unit)),$(call sta_leaves,$(unit)),$(unit)))
 STA_LEAVES = $(call sta_leaves,$(STA_PARENT))
@@ -451,10 +452,11 @@ SHARE_UNITS := mfrb_ctrl mfrb_ingest mfrb_rfi mfrb_norm mfrb_inj mfrb_decim mfrb
   mfrb_fdmt_on_out mfrb_fdmt_on_subq mfrb_fdmt_on_hist_col mfrb_fdmt_off_slot mfrb_fdmt_off_iter \
   mfrb_fdmt_off_lanes mfrb_fdmt_off_buf mfrb_fdmt_off_code mfrb_fdmt_off_write mfrb_fdmt_off_ring \
   mfrb_fdmt_off_prefetch mfrb_fdmt_off_fifo \
-  mfrb_trial_ctx mfrb_trial_gap mfrb_trial_fetch mfrb_trial_box mfrb_trial_peak mfrb_trial_snr \
-  mfrb_trial_stats mfrb_trial_wr mfrb_fifo mfrb_fifo_ram mfrb_ring_pack mfrb_ring_fill mfrb_ring_issue \
-  mfrb_ring_track mfrb_ring_gapq mfrb_cutout_adm mfrb_cutout_copy mfrb_cq_fifo
-SHARE_PARENTS := mfrb_top mfrb_fdmt mfrb_fdmt_on mfrb_fdmt_off mfrb_trial mfrb_ring_writer mfrb_cutout
+  mfrb_trial_ctx mfrb_trial_gap mfrb_trial_fetch mfrb_trial_box mfrb_trial_box_sum mfrb_trial_box_lane \
+  mfrb_trial_peak mfrb_trial_snr mfrb_trial_stats mfrb_trial_wr mfrb_fifo mfrb_fifo_ram mfrb_ring_pack \
+  mfrb_ring_fill mfrb_ring_issue mfrb_ring_track mfrb_ring_gapq mfrb_cutout_adm mfrb_cutout_copy mfrb_cq_fifo
+SHARE_PARENTS := mfrb_top mfrb_fdmt mfrb_fdmt_on mfrb_fdmt_off mfrb_trial mfrb_trial_box mfrb_ring_writer \
+  mfrb_cutout
 SHARE_DIR = $(BUILD)/share
 SHARE_MEM_LIMIT ?= 3500000000
 

@@ -88,6 +88,7 @@ rtl/mfrb_top.sv
 rtl/mfrb_trial.sv
 rtl/mfrb_trial_box.sv
 rtl/mfrb_trial_box_lane.sv
+rtl/mfrb_trial_box_sum.sv
 rtl/mfrb_trial_gap.sv
 rtl/mfrb_trial_ctx.sv
 rtl/mfrb_trial_fetch.sv

@@ -5,11 +5,11 @@ module mfrb_trial_box_lane
   import mfrb_trial_pkg::*;
 (
   input  logic                                       clk,
-  input  logic                                       box_lane_valid_s5,
-  input  logic                                       box_lane_valid_s6,
-  input  logic                                       box_lane_valid_s7,
-  input  box_sum_t [NUM_WIDTHS-1:0]                  box_lane_sum_s5,
-  input  logic     [NUM_WIDTHS-1:0][BOX_SCALE_W-1:0] box_lane_scale_s5,
+  input  logic                                       sum_lane_valid_s5,
+  input  logic                                       sum_lane_valid_s6,
+  input  logic                                       sum_lane_valid_s7,
+  input  box_sum_t [NUM_WIDTHS-1:0]                  sum_lane_sum_s5,
+  input  logic     [NUM_WIDTHS-1:0][BOX_SCALE_W-1:0] sum_lane_scale_s5,
   output logic     [NUM_WIDTHS-1:0][      SNR_W-1:0] lane_box_snr_s8
 );
 
@@ -28,13 +28,13 @@ module mfrb_trial_box_lane
 
   // Scale in two halves
   always_ff @(posedge clk) begin
-    if (box_lane_valid_s5) begin
+    if (sum_lane_valid_s5) begin
       for (int w = 0; w < NUM_WIDTHS; w++) begin
-        part_lo_s6[w] <= PART_W'(box_lane_sum_s5[w]) * PART_W'($signed(
-            {1'b0, box_lane_scale_s5[w][SCALE_SPLIT-1:0]}
+        part_lo_s6[w] <= PART_W'(sum_lane_sum_s5[w]) * PART_W'($signed(
+            {1'b0, sum_lane_scale_s5[w][SCALE_SPLIT-1:0]}
         ));
-        part_hi_s6[w] <= PART_W'(box_lane_sum_s5[w]) * PART_W'($signed(
-            {1'b0, box_lane_scale_s5[w][BOX_SCALE_W-1:SCALE_SPLIT]}
+        part_hi_s6[w] <= PART_W'(sum_lane_sum_s5[w]) * PART_W'($signed(
+            {1'b0, sum_lane_scale_s5[w][BOX_SCALE_W-1:SCALE_SPLIT]}
         ));
       end
     end
@@ -42,7 +42,7 @@ module mfrb_trial_box_lane
 
   // Add the halves with the rounding bit
   always_ff @(posedge clk) begin
-    if (box_lane_valid_s6) begin
+    if (sum_lane_valid_s6) begin
       for (int w = 0; w < NUM_WIDTHS; w++) begin
         rounded_s7[w] <= PRODUCT_W'(part_lo_s6[w]) + (PRODUCT_W'(part_hi_s6[w]) <<< SCALE_SPLIT) +
                          PRODUCT_W'(1 << (ROUND_SHIFT - 1));
@@ -52,7 +52,7 @@ module mfrb_trial_box_lane
 
   // Scale to u8.8 and clamp
   always_ff @(posedge clk) begin
-    if (box_lane_valid_s7) begin
+    if (sum_lane_valid_s7) begin
       for (int w = 0; w < NUM_WIDTHS; w++) begin
         product_t rounded;
         rounded = rounded_s7[w] >>> ROUND_SHIFT;

@@ -147,6 +147,9 @@ array set arrival_share {
 # tracker's floor, and the tracker compares its fill range with it into a
 # flop, so the fill engine's hold flag leaves at 15 %. A checker output fed
 # from the inputs (pack_wr_take) drives nothing in the block and gets 75 %.
+# The boxcar sum stage hands its sums, scales and stage valids to the eight
+# lanes straight from its registers at 25 %, because the lanes feed the sums
+# and scales into their multipliers and the valids enable every product flop.
 # The scheduler's rd_rw_oldest passes the top level's own logic to the ring
 # writer's input of the same name, so the FDMT side is listed here.
 array set unit_share {
@@ -234,6 +237,18 @@ array set unit_share {
   mfrb_trial_peak/peak_ctrl_busy          0.30
   mfrb_trial_box/box_ctrl_busy            0.30
   mfrb_trial_box/box_peak_info            0.25
+  mfrb_trial_box_sum/box_ctrl_busy        0.30
+  mfrb_trial_box_sum/box_peak_info        0.25
+  mfrb_trial_box_sum/sum_lane_valid_s5    0.25
+  mfrb_trial_box_sum/sum_lane_valid_s6    0.25
+  mfrb_trial_box_sum/sum_lane_valid_s7    0.25
+  mfrb_trial_box_sum/sum_lane_sum_s5      0.25
+  mfrb_trial_box_sum/sum_lane_scale_s5    0.25
+  mfrb_trial_box_lane/sum_lane_valid_s5   0.25
+  mfrb_trial_box_lane/sum_lane_valid_s6   0.25
+  mfrb_trial_box_lane/sum_lane_valid_s7   0.25
+  mfrb_trial_box_lane/sum_lane_sum_s5     0.25
+  mfrb_trial_box_lane/sum_lane_scale_s5   0.25
   mfrb_trial_peak/box_peak_info           0.25
   mfrb_trial_snr/snr_ctrl_busy            0.30
   mfrb_fifo_ram/in_ready                  0.30
