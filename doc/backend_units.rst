@@ -753,7 +753,9 @@ Module                    Job
                           requests and read data
 ``mfrb_trial_snr``        ``Z``, companded code and decoded value ``v``
 ``mfrb_trial_wr``         plane beats and write FIFO
-``mfrb_trial_box``        prefix sums and boxcar sums
+``mfrb_trial_box``        boxcar bank, the sum stage and the eight lanes
+``mfrb_trial_box_sum``    prefix sums, boxcar sums and the row's ``BOX_SCALE``
+                          constants
 ``mfrb_trial_box_lane``   product with ``BOX_SCALE``, rounding and clamp of one
                           lane (eight instances)
 ``mfrb_trial_peak``       thresholds and the best pair of each row block

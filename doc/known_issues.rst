@@ -271,10 +271,15 @@ Features not built or not measured
          when it was stopped for time. ``mfrb_fdmt_on_buf`` stopped at
          detailed placement with DPL-0036 before it had the macro-bound
          settings, and has not run with them.
-       - ``mfrb_trial_box`` synthesizes to 283,344 cells (34,816 um2),
-         nearly all of them the 96 scaling multipliers and the scan adders of
-         the boxcar bank, which do not shrink at a reduced size. It was
-         stopped for time in global placement.
+       - ``mfrb_trial_box`` synthesized whole to 283,344 cells
+         (34,816 um2), nearly all of them the 96 scaling multipliers and the
+         scan adders of the boxcar bank, which do not shrink at a reduced
+         size, and was stopped for time in global placement. It is now laid
+         out part by part, as the sum stage (``mfrb_trial_box_sum``) and the
+         scaling lane (``mfrb_trial_box_lane``, eight instances). A flat
+         Yosys synthesis outside the flow, mapped by ABC to the
+         typical-corner cells, gives about 54,700 cells for the sum stage
+         and 21,600 for one lane. Neither part has been laid out yet.
        - ``mfrb_trial_ctx`` (82,271 cells) missed setup by 1,474 ps over
          14,133 endpoints after clock tree synthesis, on the write data of
          its pending-gap RAM (gap RAM size and timing), and was stopped.

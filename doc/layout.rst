@@ -46,9 +46,11 @@ glue) is never laid out.
        ``_ring``, ``_prefetch``
      - output FIFO
    * - ``mfrb_trial``
-     - ``_ctx``, ``_fetch``, ``_stats``, ``_snr``, ``_wr``, ``_box``,
-       ``_peak``
+     - ``_ctx``, ``_fetch``, ``_stats``, ``_snr``, ``_wr``, ``_peak``
      - row FIFO, detection FIFO
+   * - ``mfrb_trial_box``
+     - ``mfrb_trial_box_sum``, ``mfrb_trial_box_lane`` (eight instances)
+     -
    * - ``mfrb_ring_writer``
      - ``mfrb_ring_pack`` (one a pass), ``mfrb_ring_fill``,
        ``mfrb_ring_issue``
@@ -183,7 +185,7 @@ cells, and every part that ``make pnr`` lays out (a leaf) is read as its
 routed abstract. A path that crosses the boundary of a lower parent (for
 example ``dec_rw_valid`` from ``mfrb_decim`` into the packers of
 ``mfrb_ring_writer``) is timed between two leaf abstracts like any other
-path. For ``mfrb_top`` there are 38 leaves. You can also time a lower parent
+path. For ``mfrb_top`` there are 39 leaves. You can also time a lower parent
 on its own, with its ports at their shares.
 
 The check runs in four steps and prints its progress:
@@ -219,7 +221,7 @@ is how that tree must be balanced. No clock uncertainty is added, because no
 top-level clock tree has been built to give a figure.
 
 A part is laid out with its default parameters, and its one abstract stands
-for every instance of it. The three packers differ
+for every instance of it (the eight boxcar lanes). The three packers differ
 only in their pass number and are timed with the abstract of pass 0. The ring
 trackers differ in position width by pass, so they are mapped with the ring
 writer's glue instead. The parents' FIFOs and gap queues tile their RAMs onto
