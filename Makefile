@@ -370,7 +370,7 @@ PNR_FINAL = $(abspath $(SYN_DIR))/logs/asap7/$(SYN_STAGE)/6_report.log \
 # where their per-beam state sets the size, and the parents part by part.
 PNR_LAYOUTS ?= mfrb_ctrl:full mfrb_ingest:full mfrb_rfi:full mfrb_norm:full mfrb_inj:full \
   mfrb_decim_pass:full:OUT_PASS=1 mfrb_decim_pass:full:OUT_PASS=2 mfrb_cluster:full4 mfrb_cq:full \
-  mfrb_cutout:full mfrb_out:full mfrb_mm:full \
+  mfrb_cutout:full mfrb_out:full mfrb_mm_rd:full mfrb_mm_wr:full \
   mfrb_ring_pack:full mfrb_ring_fill:full mfrb_ring_issue:full4 mfrb_ring_track:full4 \
   mfrb_fdmt_sched:full4 mfrb_fdmt_reader:full4 \
   mfrb_fdmt_on_inbuf:full mfrb_fdmt_on_iter:full mfrb_fdmt_on_init:full mfrb_fdmt_on_lanes:full \
@@ -412,6 +412,7 @@ STA_UNITS.mfrb_fdmt_off := mfrb_fdmt_off_slot mfrb_fdmt_off_iter mfrb_fdmt_off_l
 STA_UNITS.mfrb_trial := mfrb_trial_ctx mfrb_trial_fetch mfrb_trial_stats mfrb_trial_snr mfrb_trial_wr \
   mfrb_trial_box mfrb_trial_peak
 STA_UNITS.mfrb_ring_writer := mfrb_ring_pack mfrb_ring_fill mfrb_ring_issue
+STA_UNITS.mfrb_mm := mfrb_mm_rd mfrb_mm_wr
 sta_leaves = $(foreach unit,$(STA_UNITS.$(1)),$(if $(STA_UNITS.$(unit)),$(call sta_leaves,$(unit)),$(unit)))
 STA_LEAVES = $(call sta_leaves,$(STA_PARENT))
 STA_DIR = $(BUILD)/top_sta/$(STA_PARENT)-$(CONFIG)
@@ -447,6 +448,7 @@ top-sta:
 # arrival shares of syn/constraint.sdc against them
 SHARE_UNITS := mfrb_ctrl mfrb_ingest mfrb_rfi mfrb_norm mfrb_inj mfrb_decim mfrb_ring_writer mfrb_trial \
   mfrb_cluster mfrb_cq mfrb_cutout mfrb_out mfrb_mm mfrb_fdmt_sched mfrb_fdmt_reader mfrb_fdmt_on mfrb_fdmt_off \
+  mfrb_mm_rd mfrb_mm_wr \
   mfrb_fdmt_on_inbuf mfrb_fdmt_on_iter mfrb_fdmt_on_init mfrb_fdmt_on_lanes mfrb_fdmt_on_hist mfrb_fdmt_on_buf \
   mfrb_fdmt_on_out mfrb_fdmt_on_subq mfrb_fdmt_on_hist_col mfrb_fdmt_off_slot mfrb_fdmt_off_iter \
   mfrb_fdmt_off_lanes mfrb_fdmt_off_buf mfrb_fdmt_off_code mfrb_fdmt_off_write mfrb_fdmt_off_ring \
@@ -454,7 +456,7 @@ SHARE_UNITS := mfrb_ctrl mfrb_ingest mfrb_rfi mfrb_norm mfrb_inj mfrb_decim mfrb
   mfrb_trial_ctx mfrb_trial_gap mfrb_trial_fetch mfrb_trial_box mfrb_trial_peak mfrb_trial_snr \
   mfrb_trial_stats mfrb_trial_wr mfrb_fifo mfrb_fifo_ram mfrb_ring_pack mfrb_ring_fill mfrb_ring_issue \
   mfrb_ring_track mfrb_ring_gapq mfrb_cutout_adm mfrb_cutout_copy mfrb_cq_fifo
-SHARE_PARENTS := mfrb_top mfrb_fdmt mfrb_fdmt_on mfrb_fdmt_off mfrb_trial mfrb_ring_writer mfrb_cutout
+SHARE_PARENTS := mfrb_top mfrb_fdmt mfrb_fdmt_on mfrb_fdmt_off mfrb_trial mfrb_ring_writer mfrb_cutout mfrb_mm
 SHARE_DIR = $(BUILD)/share
 SHARE_MEM_LIMIT ?= 3500000000
 

@@ -358,8 +358,8 @@ Timing and area
          input ``ctrl_mm_weight`` (500 ps input delay) through the write
          arbiter's weight compare into a combiner's descriptor ring. The
          weight and the halt are now registered where they enter the unit,
-         and the changed unit has no placed figure (units without a placed
-         figure).
+         and the unit is now laid out as its read and write paths, which
+         have no placed figure (units without a placed figure).
 
        Two layouts that did not finish also stood at negative setup slack:
        ``mfrb_ctrl`` after detailed placement (layout) and
@@ -402,9 +402,16 @@ Timing and area
 
        ``mfrb_mm`` (176,391 instances) and ``mfrb_fdmt_off_buf`` (175,043
        instances) stopped at detailed placement with DPL-0036 on cells
-       between macro columns. The shared configuration now gives both the
+       between macro columns. ``mfrb_fdmt_off_buf`` now takes the
        decimators' halo, density and utilization, which have not yet been
-       run on them.
+       run on it. ``mfrb_mm`` is now laid out part by part, as its read
+       path ``mfrb_mm_rd`` (36,786 generic cells and the 72 macros of the
+       reorder buffer, on the decimators' settings) and its write path
+       ``mfrb_mm_wr`` (43,071 generic cells and 45 macros, on the shared
+       settings), and its own logic is 74 generic cells. Neither part has
+       been placed or routed. The cell counts come from a generic Yosys
+       synthesis with the macros as black boxes. Together they come to
+       79,931 cells, against the flow's 176,391 instances for the whole unit.
 
        The on-chip history ``mfrb_fdmt_on_hist`` at the four-beam size
        synthesized in 65 minutes to 315,764 instances with 64 macros
@@ -1002,8 +1009,8 @@ Weaknesses
        write-data queue. Each combiner and each read splitter keeps its two
        oldest bursts in head registers that fill from registered state, so a
        grant changes only their pointer and count. These changes have not
-       been placed (``make synth UNIT=mfrb_mm CONFIG=full``), so which path
-       limits the unit now is not known.
+       been placed (``make synth UNIT=mfrb_mm_wr CONFIG=full`` and
+       ``UNIT=mfrb_mm_rd``), so which path limits the unit now is not known.
    * - RFI buffer read request
      - The read enable of the zero-DM buffer RAM comes from the room check of
        the output FIFO in the same cycle and reaches the read enables of its

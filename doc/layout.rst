@@ -30,8 +30,7 @@ glue) is never laid out.
    * - ``mfrb_top``
      - ``mfrb_ctrl``, ``mfrb_ingest``, ``mfrb_rfi``, ``mfrb_norm``,
        ``mfrb_inj``, ``mfrb_decim``, ``mfrb_cluster``, ``mfrb_cq``,
-       ``mfrb_cutout``, ``mfrb_out``, ``mfrb_mm``, and the parts of the
-       parents below
+       ``mfrb_cutout``, ``mfrb_out``, and the parts of the parents below
      - reset synchronizer, per-beam bookkeeping, idle and oldest-sequence
        joins
    * - ``mfrb_fdmt``
@@ -53,6 +52,9 @@ glue) is never laid out.
      - ``mfrb_ring_pack`` (one a pass), ``mfrb_ring_fill``,
        ``mfrb_ring_issue``
      - 96 ring trackers (``mfrb_ring_track``), three overflow gap queues
+   * - ``mfrb_mm``
+     - ``mfrb_mm_rd``, ``mfrb_mm_wr``
+     - registered weights and halt, idle flag
 
 The decimators are a special case. Detailed routing of the whole of
 ``mfrb_decim`` needs more than the 23 GB of the layout machine, so each
@@ -183,7 +185,7 @@ cells, and every part that ``make pnr`` lays out (a leaf) is read as its
 routed abstract. A path that crosses the boundary of a lower parent (for
 example ``dec_rw_valid`` from ``mfrb_decim`` into the packers of
 ``mfrb_ring_writer``) is timed between two leaf abstracts like any other
-path. For ``mfrb_top`` there are 38 leaves. You can also time a lower parent
+path. For ``mfrb_top`` there are 39 leaves. You can also time a lower parent
 on its own, with its ports at their shares.
 
 The check runs in four steps and prints its progress:
@@ -254,11 +256,14 @@ A few units need settings of their own, all in ``syn/config.mk``:
      - With a 2 um halo the macro placer left channels a few sites wide
        between the register-file macros, and detailed placement could not
        legalize the cells in them (DPL-0036).
-   * - ``mfrb_mm``, ``mfrb_fdmt_off_buf``, ``mfrb_fdmt_off_prefetch``,
+   * - ``mfrb_mm_rd``, ``mfrb_fdmt_off_buf``, ``mfrb_fdmt_off_prefetch``,
        ``mfrb_fdmt_on_buf``, ``mfrb_fdmt_on_inbuf``
      - the same as the decimators
-     - The first four stopped at detailed placement with DPL-0036 on cells
-       between macro columns. The input buffer holds 35 banks of 12
+     - The whole memory manager and the three FDMT units after it stopped
+       at detailed placement with DPL-0036 on cells between macro columns.
+       The memory manager's read path holds 72 of its 117 macros (the
+       reorder buffer), and its write path (45 macros) keeps the shared
+       settings. The input buffer holds 35 banks of 12
        ``fakeregfile_32x46``, about half of its area.
    * - ``mfrb_fdmt_off_code``
      - the library's hold buffers (``HB1xp67`` to ``HB4xp67``) allowed

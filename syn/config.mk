@@ -75,15 +75,19 @@ export PLACE_DENSITY = 0.50
 export CORE_UTILIZATION = 25
 endif
 
-# The memory manager (117 macros) and the off-chip iteration buffer (many
-# fakeregfile_32x46 columns) stopped at detailed placement with DPL-0036 on cells
-# left in the channels between macro columns, as the decimators did. They take
-# the decimators' halo, density and utilization. So do the on-chip input
-# buffer, whose 35 banks of 12 fakeregfile_32x46 take about half of its area,
-# and the on-chip block buffer, the off-chip prefetch stage and the off-chip
-# write stage (73 macros), which failed detailed placement the same way. The
-# off-chip ring stage (221 macros) takes the same settings unrun.
-ifneq ($(filter $(UNIT),mfrb_mm mfrb_fdmt_off_buf mfrb_fdmt_off_prefetch mfrb_fdmt_on_inbuf \
+# The memory manager (117 macros, laid out whole) and the off-chip iteration
+# buffer (many fakeregfile_32x46 columns) stopped at detailed placement with
+# DPL-0036 on cells left in the channels between macro columns, as the
+# decimators did. The memory manager is now laid out as its read and write
+# paths, and the read path, whose reorder buffer holds 72 of the 117 macros,
+# takes the decimators' halo, density and utilization, as does the iteration
+# buffer. So do the on-chip input buffer, whose 35 banks of 12
+# fakeregfile_32x46 take about half of its area, and the on-chip block buffer,
+# the off-chip prefetch stage and the off-chip write stage (73 macros), which
+# failed detailed placement the same way. The off-chip ring stage (221 macros)
+# takes the same settings unrun. The memory manager's write path (45 macros,
+# one row of nine for each combiner) keeps the shared settings.
+ifneq ($(filter $(UNIT),mfrb_mm_rd mfrb_fdmt_off_buf mfrb_fdmt_off_prefetch mfrb_fdmt_on_inbuf \
   mfrb_fdmt_on_buf mfrb_fdmt_off_write mfrb_fdmt_off_ring),)
 export MACRO_PLACE_HALO = 5 5
 export PLACE_DENSITY = 0.50

@@ -149,6 +149,12 @@ array set arrival_share {
 # from the inputs (pack_wr_take) drives nothing in the block and gets 75 %.
 # The scheduler's rd_rw_oldest passes the top level's own logic to the ring
 # writer's input of the same name, so the FDMT side is listed here.
+# The memory manager hands its registered weights and halt to its read and
+# write paths straight from the flops at 25 %, because the weights decide the
+# arbiters' grants and the halt closes the combiners' open bursts in the same
+# cycle. Each path reports its busy flag, count and error pulse from its own
+# flops at 30 %, and the parent only joins the busy flags into its idle
+# register.
 array set unit_share {
   mfrb_fdmt_off_slot/alloc_busy           0.30
   mfrb_fdmt_off_slot/ctx_valid            0.30
@@ -339,6 +345,15 @@ array set unit_share {
   mfrb_cutout_copy/ctrl_copy_slot_size    0.55
   mfrb_cq_fifo/out_valid                  0.30
   mfrb_cq_fifo/out_ready                  0.60
+  mfrb_mm_rd/weight                       0.25
+  mfrb_mm_rd/busy                         0.30
+  mfrb_mm_rd/reads_outstanding            0.30
+  mfrb_mm_rd/rd_err                       0.30
+  mfrb_mm_wr/weight                       0.25
+  mfrb_mm_wr/halt                         0.25
+  mfrb_mm_wr/busy                         0.30
+  mfrb_mm_wr/writes_outstanding           0.30
+  mfrb_mm_wr/wr_err                       0.30
   mfrb_fdmt_off_slot/fdmt_base            0.55
   mfrb_fdmt_sched/rd_rw_oldest            0.30
   mfrb_fdmt_sched/rd_rw_oldest_valid      0.30
