@@ -86,8 +86,10 @@ ASAP7 platform of the OpenROAD flow in `$FLOW_HOME`.
 | `make model` | checks the Murphi model of the ring protocol with rumur |
 | `make tables` | regenerates the FDMT table packages |
 | `make fidelity-full` | runs the detection-fidelity surveys of 2,000 pulses of the clear and the dense sky at full size on the model, the model through a 1,024-sample gap in one beam and in every beam, then the RTL over the first 3,600 periods of the dense sky (hours, `FIDELITY_PARTS=N` splits each model survey over N processes) |
-| `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner with the OpenROAD flow in `$FLOW_HOME` |
-| `make pnr UNIT=mfrb_out CONFIG=full` | routes the same unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
+| `make synth` | synthesizes the whole top at the full size with the OpenROAD flow in `$FLOW_HOME` and times the netlist at the slow and fast corners, failing on negative slack |
+| `make synth UNIT=mfrb_rfi CONFIG=full` | synthesizes, places and times one unit at the slow corner |
+| `make pnr` | lays out every unit of the block as `PNR_LAYOUTS` lists it, prints the outcome of each and fails unless every layout passed |
+| `make pnr UNIT=mfrb_out CONFIG=full` | routes one unit, times it at the slow and fast corners and fails on negative slack, a router DRC violation or an unrouted net |
 | `make top-sta STA_PARENT=mfrb_top CONFIG=full` | maps the own logic of a parent and of every parent below it, and times it at both corners with the routed abstracts of the leaf units |
 | `make share-check` | searches every unit, every part of a unit laid out by sub-module and the own logic of every parent (with its units or parts as black boxes) for paths between ports in the small configuration, and fails where the arrival shares of `syn/constraint.sdc` leave less than 10 % of the period across a unit or part, less than 5 % across a parent's logic, a later share at the driving end of a plain wire, or a row that names no port (about a minute) |
 | `make gate-netlist` | synthesizes the small-configuration top to ASAP7 cells with Yosys, keeping its hierarchy, its RAM macros and the wrappers' flop arrays as black boxes |
@@ -235,11 +237,15 @@ Figures from the small configuration unless the row says otherwise.
 
 ### Timing
 
-Most units are laid out whole at the full size with the stock OpenROAD flow,
-from one shared configuration and constraint file. The FDMT engines, the trial
-unit and the ring writer are laid out part by part, and each decimation stage
-of `mfrb_decim` on its own. The FDMT scheduler and reader, the on-chip history
-and the clustering unit are laid out at the four-beam size (`CONFIG=full4`).
+The block is past 40,000 cells, so `make pnr` lays it out unit by unit with
+the stock OpenROAD flow, from one shared configuration and constraint file.
+Most units are laid out whole at the full size. The FDMT engines, the trial
+unit, the boxcar bank, the memory manager and the ring writer are laid out part
+by part, and each decimation stage of `mfrb_decim` on its own. The FDMT
+scheduler and reader, the on-chip history, the clustering unit, the ring issue
+stage and the ring tracker are laid out at the four-beam size (`CONFIG=full4`),
+because their size grows with the beams. `PNR_LAYOUTS` in the Makefile lists
+every layout (42 entries).
 *Unit layout* describes the flow, the port budgets and the clock rule. The
 target is no negative setup or hold slack at either corner.
 
