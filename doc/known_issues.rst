@@ -234,7 +234,11 @@ Features not built or not measured
        cycle sooner than the fill engine can, because the registered fill
        hold has seen the range only from then on.
    * - layout
-     - ``make pnr`` passes at both corners on ``mfrb_out``, ``mfrb_norm``,
+     - ``make pnr`` without a unit fails, because not every entry of
+       ``PNR_LAYOUTS`` has been laid out to a pass on the present tree. Its
+       own run here passed ``mfrb_out`` (13 minutes, the figures of the
+       README), and the other entries were run one by one as listed below.
+       Earlier trees passed ``make pnr`` at both corners on ``mfrb_out``, ``mfrb_norm``,
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_out``, ``mfrb_trial_fetch``,
        ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot``,
        ``mfrb_trial_wr`` and ``mfrb_ring_pack`` at the full size, and on
@@ -287,21 +291,30 @@ Features not built or not measured
          first layout was stopped for time in global placement. The present
          unit synthesizes to 87,225 cells and has not been placed.
        - ``mfrb_cq`` stands at +66.7 ps of setup slack after global routing
-         and its repair. Its detailed routing grew to 13.9 GB at 20 % of the
-         first iteration with no violation so far, and was stopped there.
+         and its repair, again on the present tree. Its detailed routing was
+         killed for memory at 15.7 GB, 30 % into the first iteration (3,032
+         violations so far), beside other jobs.
        - ``mfrb_fdmt_off_prefetch`` (63,046 cells after synthesis) stopped at
          detailed placement with DPL-0036 between its tile RAM macros. It
          now has the macro-bound settings, and that run was stopped for time
          during clock tree synthesis.
-       - ``mfrb_fdmt_off_iter`` (22,567 cells after global routing, with no
-         overflow) was stopped for memory in its first detailed-routing
-         iteration, at 7.1 GB after 41 minutes, with 17,115 violations at
-         80 % of that iteration.
-       - ``mfrb_fdmt_reader`` with the restart flag of its requests stood at
-         +12.5 ps of setup slack at the slow corner after global routing
-         (9,080 um2), and its detailed routing was stopped for memory at
-         40 % of the first iteration, at 10.5 GB beside another routing,
-         so the README's routed figure is that of the unit before the flag.
+       - ``mfrb_fdmt_off_iter`` (24,431 cells after synthesis) stands at
+         +110.2 ps of setup slack after global routing. Detailed routing came
+         down to 5 violations in eight iterations (metal spacing and shorts
+         against ``VSS`` on M3, a short on M4 and end-of-line rules), and the
+         ninth, on the stubborn tiles, grew from 7.3 GB to 19.2 GB and was
+         killed for memory.
+       - ``mfrb_fdmt_reader`` with the restart flag of its requests stands
+         at +12.5 ps of setup slack at the slow corner after global routing,
+         in two runs. Its detailed routing was stopped for memory at 40 % of
+         the first iteration (10.5 GB) in the first, and killed for memory at
+         13.4 GB at 60 % of it (5,455 violations so far) in the second, each
+         beside other jobs, so the README's routed figure is that of the unit
+         before the flag.
+       - ``mfrb_inj`` (57,040 cells after synthesis) stands at +78.5 ps of
+         setup slack after global routing, and its detailed routing was
+         killed for memory at about 12.7 GB in the first iteration, beside
+         other jobs.
        - ``mfrb_fdmt_off_write`` (73 macros) stopped at detailed placement
          with DPL-0036 on the shared settings. With the macro-bound settings
          it was stopped for memory during clock tree synthesis, so it has
@@ -606,7 +619,14 @@ Timing and area
        have placed figures only. The registered handshake added 3,626 flops
        at the full size (counted from the RTL), most of them in
        ``mfrb_ring_issue``, and the reset-loaded bank flag added 4 flops to
-       ``mfrb_ctrl``.
+       ``mfrb_ctrl``. The stage arrays of ``mfrb_fdmt_on_hist`` and
+       ``mfrb_fdmt_on_init`` and the row queue of ``mfrb_fdmt_on_out`` are
+       now packed, and the initializer clears the later sums of each chain as
+       it starts. These keep the same logic, but ``mfrb_fdmt_on_out`` has not
+       been laid out again since, so its routed figure is that of the
+       unpacked queue. The boxcar bank and the memory manager are now
+       parents, and none of their parts has a figure except as listed under
+       layout.
    * - full elaboration memory
      - Yosys takes about 11.4 GB to elaborate the full build, and was stopped
        by the out-of-memory killer once while other builds ran beside it.
