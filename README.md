@@ -289,7 +289,7 @@ row says so.
 | `mfrb_trial_wr` | sub-module, full, present clock rule | 13,908 | 2,150 | +113.1 ps, +399.8 ps | +32.3 ps, +25.2 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_wr CONFIG=full` |
 | `mfrb_trial_peak` | sub-module, full, present clock rule | 17,138 | 2,042 | +44.5 ps, +397.9 ps | +37.6 ps, +31.3 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_peak CONFIG=full` |
 | `mfrb_trial_snr` | sub-module, full, present clock rule | 29,294 | 3,608 | +26.5 ps, +384.6 ps | +52.7 ps, +31.8 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_snr CONFIG=full` |
-| `mfrb_fdmt_on_out` | sub-module, full, present clock rule | 30,064 | 3,933 | +24.9 ps, +326.1 ps | +41.7 ps, +26.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_out CONFIG=full` |
+| `mfrb_fdmt_on_out` | sub-module, full, present clock rule, before its row queue was packed (same logic) | 30,064 | 3,933 | +24.9 ps, +326.1 ps | +41.7 ps, +26.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_out CONFIG=full` |
 
 The boundaries of one parent have been timed on routed parts.
 `make top-sta STA_PARENT=mfrb_ring_writer CONFIG=full4` reads the routed
