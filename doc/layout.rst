@@ -361,3 +361,7 @@ the routed rows in the README, each on one to three cores of a machine of
      - 61 min
      - 42 min
      - 9.1 GB
+   * - ``mfrb_trial_box_lane``
+     - 76 min
+     - 60 min
+     - 7.4 GB

@@ -290,6 +290,7 @@ row says so.
 | `mfrb_trial_peak` | sub-module, full, present clock rule | 17,138 | 2,042 | +44.5 ps, +397.9 ps | +37.6 ps, +31.3 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_peak CONFIG=full` |
 | `mfrb_trial_snr` | sub-module, full, present clock rule | 29,294 | 3,608 | +26.5 ps, +384.6 ps | +52.7 ps, +31.8 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_snr CONFIG=full` |
 | `mfrb_fdmt_on_out` | sub-module, full, present clock rule, before its row queue was packed (same logic) | 30,064 | 3,933 | +24.9 ps, +326.1 ps | +41.7 ps, +26.0 ps | 0 | 0 | `make pnr UNIT=mfrb_fdmt_on_out CONFIG=full` |
+| `mfrb_trial_box_lane` | part of the boxcar bank, full, present clock rule | 26,363 | 3,191 | +48.5 ps, +595.5 ps | +75.7 ps, +38.3 ps | 0 | 0 | `make pnr UNIT=mfrb_trial_box_lane CONFIG=full` |
 
 The boundaries of one parent have been timed on routed parts.
 `make top-sta STA_PARENT=mfrb_ring_writer CONFIG=full4` reads the routed
