@@ -135,20 +135,19 @@ earlier netlist.
 ### CI run time
 
 The last run of `.ci/run` on a fresh clone of the present RTL passed in
-2,722 s (45 minutes) on a machine of 8 cores, beside a layout on three cores
-and another on two. Its full elaboration was held stopped for 16 minutes so
-that it would not run out of memory beside the layout's detailed routing, which
-lengthened the run by about 7 minutes. Its 194 test groups ran in 2,313 s
-(12,152 CPU seconds), with 193 passed and `uc_restart_two_beams` failing as
-listed in *Known issues*. Coverage met its targets (84 files, 40 of 40 test
-plan cover points), all 5 proofs and all 36 mutant rows passed (2,347 CPU
-seconds), and lint, the share check and both elaborations passed. The closing
-line read 234 passed and 1 failed. The run used about 16,000 CPU seconds in
-all, which on two cores gives about 135 minutes, over the limit of 120. A run
-held to two cores (`taskset`, so `nproc` gave 2) of an earlier tree passed in
-6,567 s (109 minutes). A run of the present tree held to two cores beside two
-layouts was stopped after 58 minutes with 14 groups done, whose CPU seconds
-were 7 % above those of the 8-core run, so it gives no two-core figure.
+1,942 s (32 minutes) on a machine of 8 cores, with an empty compiler cache,
+beside the whole-block synthesis and a layout on two cores. Its 194 test
+groups ran in 1,781 s (9,169 CPU seconds), with 193 passed and
+`uc_restart_two_beams` failing as listed in *Known issues*. Coverage met its
+targets (84 files, 40 of 40 test plan cover points), all 5 proofs and all 36
+mutant rows passed (1,848 CPU seconds), and lint, the share check and both
+elaborations passed. The closing line read 234 passed and 1 failed. The run
+used about 12,000 CPU seconds in all, which on two cores gives about 100
+minutes, under the limit of 120 but with little margin. The CPU seconds of a
+run depend on the load of the machine: the run before, beside two layouts,
+used about 16,000. A run held to two cores (`taskset`, so `nproc` gave 2) of
+an earlier tree passed in 6,567 s (109 minutes), and no two-core run of the
+present tree has been made.
 
 The changes below keep every group, its stimulus and its checks, every
 coverage figure and every mutant verdict. Each was measured on the parts that
@@ -232,7 +231,7 @@ Figures from the small configuration unless the row says otherwise.
 | dispersed and single-row pulses reaching 80 % of the ideal, back-end testbench | at least 95 % | 100 % (20 of 20) | `make test` (`be_pulses`) |
 | injected pulses reaching 80 % of the ideal S/N, commits mid-pulse | at least 95 % | 100 % (20 of 20) with zero-DM on and with it off | `make test` (`uc_reconfig`, `uc_reconfig_no_zdm`) |
 | cut-out DMA share during a 1,024-sample gap in every beam, top level | 0.052 beats a cycle | 0.0918 read, 0.0923 written | `make test` (`regs_cutout_bandwidth`) |
-| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.8 % overall (8,178 of 8,244 lines, 3,653 of 3,698 branches) in the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
+| lines and branches covered, every RTL file | 90 % each | 99.2 % and 98.8 % overall (8,317 of 8,386 lines, 3,724 of 3,771 branches) in the last CI run, every file at 90 % or more, no exclusion of the full-size arms | `make coverage` |
 | test plan cover points hit | 40 of 40 | 40 of 40 over the same groups | `make coverage` (in `.ci/run`) |
 
 ### Timing
