@@ -181,9 +181,8 @@ The two rows on optimization levels were measured on single builds and
 groups, two at a time on the shared machine at a load of 2 to 10, and save
 about 600 CPU seconds together. The last two rows were estimated at about
 1,900 CPU seconds together. The last CI run above includes every row, and its
-tests used 12,152 CPU seconds against 13,003 in the run before it, while its
-mutant rows used 2,347 against 2,023, so a run on two cores still needs over
-two hours by its CPU seconds. The
+tests used 9,169 CPU seconds and its mutant rows 1,848 on a lightly loaded
+machine, against 12,152 and 2,347 in the run before it beside two layouts. The
 evaluation of the coverage builds stays at `-O1`, because at `-O2` the
 top-level coverage harness took 582 CPU seconds to build against 405 and
 `fe_normal` ran no faster on it (30.4 and 28.6 s against 23.6 and 26.2 s).
