@@ -121,7 +121,9 @@ parameters is written ``unit:config:NAME=VALUE``.
 ``make synth`` without ``UNIT`` synthesizes the whole top at the full size
 with the flow's synthesis step, and ``syn/synth_sta.tcl`` times the netlist at
 both corners with the clock ideal and the wires taken as zero length, after
-buffering its wide nets (``repair_design -pre_placement``). It prints one line
+buffering its wide nets (``repair_design -pre_placement``) and repairing hold
+on its directly registered inputs (``repair_timing -hold``), as the layout of
+each unit does. It prints one line
 with the cells, macros and buffers and each corner's worst setup and hold
 slack, and fails on negative slack.
 

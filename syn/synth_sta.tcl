@@ -35,6 +35,12 @@ puts [format "synth_sta: %d cells (%d macros), %.1f um2" $cells $macros $area]
 # thousands of pins from one gate. They are buffered as the placement of each
 # unit buffers them, with every wire taken as zero length.
 repair_design -pre_placement
+
+# Repair hold
+# The inputs are taken to hold only 20 ps past the clock, and a flop that
+# registers one directly needs more at the slow corner. The layout of each
+# unit repairs these with buffers, so the same repair runs here.
+repair_timing -hold
 set buffered [expr {[llength [$block getInsts]] - $cells}]
 puts "synth_sta: $buffered buffers added"
 
