@@ -243,7 +243,10 @@ by part, and each decimation stage of `mfrb_decim` on its own. The FDMT
 scheduler and reader, the on-chip history, the clustering unit, the ring issue
 stage and the ring tracker are laid out at the four-beam size (`CONFIG=full4`),
 because their size grows with the beams. `PNR_LAYOUTS` in the Makefile lists
-every layout (42 entries).
+every layout (42 entries). Not every entry has passed on the present tree, so
+`make pnr` without a unit fails, and `make synth` without a unit, which
+synthesizes and times the whole top, has not yet finished (*Known issues*,
+sections layout and whole-block synthesis).
 *Unit layout* describes the flow, the port budgets and the clock rule. The
 target is no negative setup or hold slack at either corner.
 
