@@ -182,12 +182,15 @@ Features not built or not measured
        ``uc_mask_beam_commit`` and ``uc_restart_two_beams``. No seed above 4
        has run.
    * - CI time
-     - The last run of ``.ci/run``, on 8 cores beside two layouts, passed
-       in 2,722 s (45 minutes) and used about 16,000 CPU seconds. A
-       two-core run takes about half of its CPU seconds, about 135 minutes
-       at this load, which is over the 120-minute limit. The CPU seconds of
-       a run depend on the load of the machine, so the figure is an
-       estimate. No two-core run of the present tree has finished: one held
+     - The last run of ``.ci/run``, on 8 cores from a fresh clone with an
+       empty compiler cache, beside the whole-block synthesis and one
+       layout, passed in 1,942 s (32 minutes) and used about 12,000 CPU
+       seconds (9,169 in the tests, 1,848 in the mutants). A two-core run
+       takes about half of its CPU seconds, about 100 minutes at this load,
+       close to the 120-minute limit. The CPU seconds of a run depend on the
+       load of the machine (the run before used about 16,000 beside two
+       layouts), so the figure is an estimate. No two-core run of the
+       present tree has been made: one held
        to two cores beside two layouts was stopped after 58 minutes, and a
        run held to two cores passed in 109 minutes on an earlier tree. The
        simulation profile of the normal top-level harness is flat (no
@@ -199,8 +202,8 @@ Features not built or not measured
        this one has not been tried.
    * - coverage in CI
      - ``make coverage`` runs in CI on the test builds. In the last run it
-       reached 99.2 % of lines (8,314 of 8,383) and 98.8 % of branches
-       (3,722 of 3,769), every file at 90 % or more, and all 40 test plan
+       reached 99.2 % of lines (8,317 of 8,386) and 98.8 % of branches
+       (3,724 of 3,771), every file at 90 % or more, and all 40 test plan
        cover points. The 61 groups of
        ``dv/cov/skip.txt`` (top-level groups kept on the normal harness to
        keep the CI time, checks without RTL, the full4 build and the
@@ -233,11 +236,21 @@ Features not built or not measured
        sample of a new fill range two cycles after the range loads, one
        cycle sooner than the fill engine can, because the registered fill
        hold has seen the range only from then on.
+   * - whole-block synthesis
+     - ``make synth`` without a unit synthesizes the whole top at the full
+       size and has not yet finished. The flow's memory size check of 4,096
+       bits, which refused the on-chip engine's stage and queue arrays, now
+       passes. The first run was killed for memory at 10.7 GB after 1 hour
+       32 minutes, in the fine synthesis passes, beside two layouts. SYNTH_RUN_STATE
+       So the whole block has no synthesized cell count and no timing figure.
    * - layout
      - ``make pnr`` without a unit fails, because not every entry of
        ``PNR_LAYOUTS`` has been laid out to a pass on the present tree. Its
-       own run here passed ``mfrb_out`` (13 minutes, the figures of the
-       README), and the other entries were run one by one as listed below.
+       own run of ``mfrb_out`` passed with the README's figures, the scaling
+       lane of the boxcar bank passed on its first layout, and the other
+       entries run on the present tree are listed below with where they
+       stopped. Several detailed routings need 11 GB to 20 GB (below), so
+       the full list needs the machine alone and runs for more than a day.
        Earlier trees passed ``make pnr`` at both corners on ``mfrb_out``, ``mfrb_norm``,
        ``mfrb_fdmt_on_iter``, ``mfrb_fdmt_on_out``, ``mfrb_trial_fetch``,
        ``mfrb_trial_snr``, ``mfrb_trial_peak``, ``mfrb_fdmt_off_slot``,
@@ -283,7 +296,11 @@ Features not built or not measured
          scaling lane (``mfrb_trial_box_lane``, eight instances). A flat
          Yosys synthesis outside the flow, mapped by ABC to the
          typical-corner cells, gives about 54,700 cells for the sum stage
-         and 21,600 for one lane. Neither part has been laid out yet.
+         and 21,600 for one lane. The lane passes ``make pnr`` at both corners (README). The sum stage
+         (69,553 cells after the flow's synthesis) stands at +67.9 ps of setup
+         slack after global routing, and its detailed routing was killed for
+         memory at 10.9 GB, 10 % into the first iteration, beside the
+         whole-block synthesis.
        - ``mfrb_trial_ctx`` (82,271 cells) missed setup by 1,474 ps over
          14,133 endpoints after clock tree synthesis, on the write data of
          its pending-gap RAM (gap RAM size and timing), and was stopped.

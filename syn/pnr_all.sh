@@ -1,11 +1,9 @@
 #!/usr/bin/env bash
 # Layout of every unit
-#
-# Usage: pnr_all.sh OUT_DIR JOBS ENTRY...
-# Each entry is unit:config or unit:config:NAME=VALUE,... and runs as one
-# make pnr in its own work folder. Every entry runs, whatever the others give.
 
 set -u
+
+# Read the log folder, the job count and the entries (unit:config[:NAME=VALUE,...])
 out_dir=$1
 jobs=$2
 shift 2
