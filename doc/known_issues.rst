@@ -241,8 +241,15 @@ Features not built or not measured
        size and has not yet finished. The flow's memory size check of 4,096
        bits, which refused the on-chip engine's stage and queue arrays, now
        passes. The first run was killed for memory at 10.7 GB after 1 hour
-       32 minutes, in the fine synthesis passes, beside two layouts. SYNTH_RUN_STATE
-       So the whole block has no synthesized cell count and no timing figure.
+       32 minutes, in the fine synthesis passes, beside two layouts. The
+       second passed the check (88 memories, the largest 3,072 bits) and the
+       fine synthesis at a peak of 10.8 GB, and was mapping the kept modules
+       with ABC one at a time, 96 of 615 after 3 hours 31 minutes, when it
+       was stopped for time. Slang writes a module for every instance, so
+       identical copies (the 32 history columns, for example) are mapped once
+       each. The whole block therefore has no synthesized cell count and no
+       timing figure. ``syn/synth_sta.tcl`` has run only on the output
+       framing.
    * - layout
      - ``make pnr`` without a unit fails, because not every entry of
        ``PNR_LAYOUTS`` has been laid out to a pass on the present tree. Its
