@@ -646,7 +646,11 @@ Timing and area
        ``mfrb_ctrl``. The stage arrays of ``mfrb_fdmt_on_hist`` and
        ``mfrb_fdmt_on_init`` and the row queue of ``mfrb_fdmt_on_out`` are
        now packed, and the initializer clears the later sums of each chain as
-       it starts. These keep the same logic, but ``mfrb_fdmt_on_out`` has not
+       it starts. A sequential equivalence check with Yosys and ABC, run by hand
+       outside the make targets, proved the packed arrays equal to the
+       unpacked ones at both sizes (the clear of the chain sums came later
+       and was not checked), and the split boxcar bank equal to the whole one
+       in the small configuration. ``mfrb_fdmt_on_out`` has not
        been laid out again since, so its routed figure is that of the
        unpacked queue. The boxcar bank and the memory manager are now
        parents, and none of their parts has a figure except as listed under
